@@ -1,0 +1,30 @@
+# Delmar IFU build, test and sign-off targets
+
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+BUILD_DIR ?= build
+JOBS ?= 2
+PYTHON ?= python3
+VERILATOR ?= verilator
+
+TESTS :=
+FORMAL :=
+MODELS :=
+
+.PHONY: all lint test elab model formal coverage mutants synth pnr clean
+all: lint test elab
+
+include $(sort $(wildcard mk/*.mk))
+
+test:
+	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" $(TESTS)
+
+formal:
+	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" $(FORMAL)
+
+model:
+	$(PYTHON) dv/scripts/run_tests.py --kind model --make "$(MAKE)" $(MODELS)
+
+clean:
+	rm -rf $(BUILD_DIR)

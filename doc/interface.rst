@@ -1,0 +1,675 @@
+Interface
+=========
+
+This note specifies what is seen at the ports and registers of ``dmi_ifu``.
+It is written so that the block can be verified from it alone. Widths and
+encodings come from the shared header ``rtl/include/dmi_defs.vh``, and the
+names below are those of the header.
+
+Clock, reset and parameters
+---------------------------
+
+There is one clock (``clk``, 384 MHz) and one synchronous, active-high reset
+(``rst``). Every input is sampled and every output changes on the rising edge
+of ``clk``.
+
+While ``rst`` is high, every ``ready`` output is low and every ``valid``
+output is low, so no port accepts or offers a transfer. ``rst`` is also the
+reset of the AXI4 read port (ARESETn is its inverse) and of the L2 TLB port.
+The L2 and the L2 TLB must drop every outstanding response when ``rst`` is
+asserted, so no response crosses a reset. A reset may be asserted in any
+cycle, including in mid-burst and mid-walk, and must be held for at least one
+cycle.
+
+In the first cycle after ``rst`` falls, the block starts predicting and
+fetching at ``csr_boot_addr`` and every port is able to accept a transfer. The
+predictor tables are cleared by an init sweep of 512 cycles, during which
+every block is predicted to fall through. Fetch, redirects, commits and fences
+work normally during the sweep.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``VARIANT``
+     - 0
+     - 0 is variant F (prefetches fill the L1I), 1 is variant B (prefetch buffer and hint port)
+   * - ``FTQ_ENTRIES``
+     - 64
+     - FTQ entries, a power of two (8 in the proof build)
+   * - ``FTQ_IDX_W``
+     - 6
+     - log2 of ``FTQ_ENTRIES``
+   * - ``MSHR_COUNT``
+     - 16
+     - MSHRs (2 in the proof build)
+   * - ``PF_MSHR_CAP``
+     - 12
+     - live prefetch MSHRs at most (1 in the proof build)
+   * - ``ITLB_ENTRIES``
+     - 48
+     - ITLB entries
+
+Fetch blocks and FTQ entries
+----------------------------
+
+The IFU fetches fetch blocks. A block starts at any halfword address and
+covers at most 32 bytes. Each block lives in one FTQ entry from prediction
+until the backend commits it, and the entry's index (``FTQ_IDX_W`` bits) is
+carried on every decode lane.
+
+An instruction belongs to the block that holds its last halfword. Its
+*offset* is the halfword offset of that last halfword from the block start
+(0 to 15). A 32-bit instruction that starts in the last halfword of block A
+therefore belongs to the next block B, at offset 0. The same offset names the
+instruction in a redirect. Every block owns at least one instruction or one
+fault lane.
+
+The exit of a block is the instruction at which it ends. A block whose exit
+is at offset ``e`` ends at ``start + 2 * (e + 1)``.
+
+Backend redirect port
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``s_redirect_valid``
+     - in
+     - 1
+     - redirect request
+   * - ``s_redirect_ready``
+     - out
+     - 1
+     - accepted when both are high
+   * - ``s_redirect_idx``
+     - in
+     - ``FTQ_IDX_W``
+     - FTQ entry of the instruction, as delivered on its decode lane
+   * - ``s_redirect_offset``
+     - in
+     - 4
+     - offset of the instruction, as delivered on its decode lane
+   * - ``s_redirect_kind``
+     - in
+     - 4
+     - what the instruction turned out to be (table below)
+   * - ``s_redirect_target``
+     - in
+     - 64
+     - address of the next correct-path instruction
+
+A redirect names an instruction that the IFU delivered and that the backend
+has not committed past. The IFU truncates the named entry after the
+instruction, records the resolved exit (kind and target) for training, drops
+every younger entry and every instruction of the old path, restores the
+speculative history and return stack from the entry's checkpoint plus the
+named instruction's own effect, and starts fetching at the target in the same
+cycle. The first instruction of the target is on the decode port within 5
+cycles when the target block hits in the L1I and the ITLB (a redirect accepted
+in cycle 0 gives ``m_dec_valid`` with the target in cycle 5 or earlier,
+provided ``m_dec_ready`` is high).
+
+``s_redirect_ready`` is low during reset. It is also low while the FTQ holds
+``FTQ_ENTRIES`` entries and ``s_redirect_idx`` names the youngest of them,
+because the target then has no free entry. The redirect is accepted once a
+commit frees the oldest entry, so the backend must keep committing while a
+redirect waits. In every other cycle ``s_redirect_ready`` is high.
+
+A decode bundle transferred in the same cycle as an accepted redirect belongs
+to the old path, and the backend drops it. From the next cycle on, the decode
+port carries only instructions of the new path.
+
+.. list-table:: Redirect kinds
+   :header-rows: 1
+
+   * - kind
+     - code
+     - effect on history and return stack
+   * - ``BRANCH_NT``
+     - 0
+     - a not-taken conditional branch; one history bit
+   * - ``BRANCH_T``
+     - 1
+     - a taken conditional branch; one history bit
+   * - ``JUMP``
+     - 2
+     - a direct jump without link
+   * - ``CALL``
+     - 3
+     - a call (``jal`` with link); pushes the address after the instruction
+   * - ``IJUMP``
+     - 4
+     - an indirect jump without link
+   * - ``ICALL``
+     - 5
+     - an indirect call; pushes the address after the instruction
+   * - ``RET``
+     - 6
+     - a return; pops
+   * - ``RETCALL``
+     - 7
+     - ``jalr`` with link destination and a different link source; pops, then pushes
+   * - ``EXCEPT``
+     - 8
+     - a trap, or ``mret`` or ``sret``; the instruction has no effect, and the entry trains nothing at its exit
+   * - ``REFETCH``
+     - 9
+     - refetch after the named instruction (after a fence, a CSR write or a privilege change); no effect
+
+Link registers are ``x1`` and ``x5``, as in the RISC-V unprivileged
+specification, section "Unconditional Jumps". The address after an instruction
+is ``start + 2 * (offset + 1)`` of its entry, so the IFU does not need the
+instruction length.
+
+Commit port
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``s_commit_valid``
+     - in
+     - 1
+     - the oldest entry is committed
+   * - ``s_commit_ready``
+     - out
+     - 1
+     - accepted when both are high
+   * - ``s_commit_idx``
+     - in
+     - ``FTQ_IDX_W``
+     - index of the committed entry, always the oldest live entry
+
+The backend commits every entry in order, one per cycle at most, once every
+instruction of the entry has retired or been discarded and no redirect can
+still name it. An entry truncated by a redirect is still committed. Commit
+trains the predictor from the entry, and ``s_commit_ready`` drops while the
+training queue is full. It is low during reset. A commit and a redirect can be
+accepted in the same cycle. They name different entries, because the backend
+never redirects on a committed entry, and both take effect.
+
+Fence port
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``s_fence_valid``
+     - in
+     - 1
+     - fence request
+   * - ``s_fence_ready``
+     - out
+     - 1
+     - accepted when both are high; high except during reset
+   * - ``s_fence_kind``
+     - in
+     - 1
+     - 0 is ``fence.i``, 1 is ``sfence.vma``
+   * - ``s_fence_vaddr``
+     - in
+     - 64
+     - ``rs1`` value of ``sfence.vma``
+   * - ``s_fence_vaddr_valid``
+     - in
+     - 1
+     - ``rs1`` is not ``x0``
+   * - ``s_fence_asid``
+     - in
+     - 16
+     - ``rs2`` value of ``sfence.vma``
+   * - ``s_fence_asid_valid``
+     - in
+     - 1
+     - ``rs2`` is not ``x0``
+
+The backend sends a fence when the fence instruction commits, and follows it
+with a ``REFETCH`` redirect naming the fence instruction with the next
+instruction as target. A redirect accepted in the same cycle as the fence
+counts as that following redirect.
+
+``fence.i`` clears every L1I valid bit in the cycle it is accepted, makes
+every miss in flight stale, empties the prefetch buffer (variant B), and
+flushes fetch, the instruction buffer and the decode port. ``sfence.vma``
+invalidates ITLB entries as the RISC-V privileged specification defines in
+section "Supervisor Memory-Management Fence Instruction" (every entry; every
+entry of one ASID except global ones; every entry mapping one address; or
+entries mapping one address in one ASID, except global ones), marks a page
+walk in flight stale, and flushes fetch in the same way. After either fence
+the decode port stays idle until the following redirect.
+
+Outcome when a fence meets work in flight:
+
+* A line whose miss was in flight at ``fence.i`` never becomes valid from that
+  miss. Its AXI burst still completes. A later fetch of the same line waits
+  until the stale miss has finished and then issues a new AR, so a line never
+  has two ARs outstanding.
+* A walk in flight at ``sfence.vma`` or at a change of ``csr_satp`` is
+  dropped when it returns, and the lookup is repeated with a new L2 TLB
+  request.
+
+CSR state
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``csr_priv``
+     - 2
+     - privilege of fetch (0 U, 1 S, 3 M)
+   * - ``csr_satp``
+     - 64
+     - ``satp`` (MODE 0 bare, 8 Sv39, 9 Sv48; ASID; root PPN)
+   * - ``csr_pmpcfg``
+     - 16 x 8
+     - ``pmp0cfg`` in bits 7:0 to ``pmp15cfg`` in bits 127:120
+   * - ``csr_pmpaddr``
+     - 16 x 54
+     - ``pmpaddr0`` in bits 53:0 and so on; each holds physical address bits 55:2
+   * - ``csr_pma_base``
+     - 8 x 44
+     - first 4 KiB page of each PMA region
+   * - ``csr_pma_limit``
+     - 8 x 44
+     - first 4 KiB page after each PMA region
+   * - ``csr_pma_attr``
+     - 8 x 3
+     - per region: bit 0 valid, bit 1 executable, bit 2 cacheable
+   * - ``csr_boot_addr``
+     - 64
+     - reset fetch address
+
+These are level signals. The backend changes them only in a cycle in which it
+also presents a redirect, or while fetch is idle after a fence, so that no
+instruction fetched under the old state reaches decode. M mode fetches are not
+translated. PMP follows the RISC-V privileged specification, section
+"Physical Memory Protection", with a granularity of 64 bytes (G = 4): the
+backend's CSR file makes NA4 unselectable, and the IFU ignores ``pmpaddr``
+bits 3:0 of TOR entries and treats a NAPOT entry smaller than 64 bytes as a
+64-byte region. A page in no valid PMA region is inaccessible. A line in a
+region that is executable but not cacheable is fetched uncached and never
+filled into the L1I.
+
+Decode port
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width per lane
+     - meaning
+   * - ``m_dec_valid``
+     - out
+     - 1 (bundle)
+     - a bundle is offered
+   * - ``m_dec_ready``
+     - in
+     - 1 (bundle)
+     - the bundle is taken when both are high
+   * - ``m_dec_lane_valid``
+     - out
+     - 1
+     - lanes 0 to n-1 are valid, with no gap
+   * - ``m_dec_inst``
+     - out
+     - 32
+     - instruction, RVC expanded to its 32-bit form
+   * - ``m_dec_rvc``
+     - out
+     - 1
+     - the instruction was compressed
+   * - ``m_dec_raw``
+     - out
+     - 16
+     - the compressed encoding when ``m_dec_rvc`` is set
+   * - ``m_dec_pc``
+     - out
+     - 64
+     - address of the instruction's first byte
+   * - ``m_dec_ftq_idx``
+     - out
+     - ``FTQ_IDX_W``
+     - FTQ entry the instruction belongs to
+   * - ``m_dec_offset``
+     - out
+     - 4
+     - offset of the instruction's last halfword in that entry
+   * - ``m_dec_cfi``
+     - out
+     - 3
+     - control-flow type found by predecode (table below)
+   * - ``m_dec_pred_taken``
+     - out
+     - 1
+     - the instruction is its block's exit and is predicted taken
+   * - ``m_dec_pred_target``
+     - out
+     - 64
+     - predicted target when ``m_dec_pred_taken`` is set
+   * - ``m_dec_fault``
+     - out
+     - 2
+     - 0 none, 1 instruction page fault (cause 12), 2 instruction access fault (cause 1)
+   * - ``m_dec_fault_upper``
+     - out
+     - 1
+     - the fault is on the upper half of a 32-bit instruction that crosses into the faulting line or page
+
+A bundle holds up to eight instructions in program order of the predicted
+path, and can span several blocks. ``m_dec_valid`` and the lanes are held
+stable until ``m_dec_ready`` is high, unless a redirect or a fence is
+accepted, which may withdraw them.
+
+An illegal compressed encoding is delivered with ``m_dec_rvc`` set, its bits
+in ``m_dec_raw`` and ``m_dec_inst`` zero, so that decode raises an illegal
+instruction exception.
+
+A fault is delivered as one lane with ``m_dec_fault`` set. Its PC is the
+address of the first instruction that needs a byte of the faulting line or
+page, and ``m_dec_fault_upper`` is set when that instruction starts before the
+faulting line. Every instruction of the block that lies wholly before the
+faulting line is delivered normally first. When the block exits before the
+faulting line, no fault is delivered. When the first line of a block faults,
+the fault lane is at the block start. The fault lane carries no instruction,
+and the backend is expected to redirect with ``EXCEPT``.
+
+.. list-table:: Control-flow types
+   :header-rows: 1
+
+   * - type
+     - code
+     - instruction
+   * - ``NONE``
+     - 0
+     - not a control-flow instruction
+   * - ``BRANCH``
+     - 1
+     - conditional branch
+   * - ``JUMP``
+     - 2
+     - ``jal`` without link destination
+   * - ``CALL``
+     - 3
+     - ``jal`` with link destination
+   * - ``IJUMP``
+     - 4
+     - ``jalr`` without link destination, source not a link register
+   * - ``ICALL``
+     - 5
+     - ``jalr`` with link destination and source not a link register, or the same link register
+   * - ``RET``
+     - 6
+     - ``jalr`` with a link source and no link destination
+   * - ``RETCALL``
+     - 7
+     - ``jalr`` with link destination and a different link source
+
+AXI4 read port
+--------------
+
+The port is an AXI4 read master with 56-bit addresses, 256-bit data and 4-bit
+IDs. Every AR is a line request of two 32-byte beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``ARID``
+     - index of the MSHR, so at most one AR per ID is outstanding
+   * - ``ARADDR``
+     - 32-byte aligned address of the half line holding the missed window start (critical half first)
+   * - ``ARLEN``
+     - 1 (two beats)
+   * - ``ARSIZE``
+     - 5 (32 bytes)
+   * - ``ARBURST``
+     - WRAP
+   * - ``ARCACHE``
+     - 1111 for a line fill, 0010 for an uncached fetch
+   * - ``ARPROT``
+     - 100 (instruction, secure, unprivileged)
+
+The L2 answers every AR with exactly one burst of two beats, the second with
+``RLAST``. Beats of different IDs may interleave, and beats of one ID come in
+order. ``RRESP`` of SLVERR or DECERR on either beat fails the whole line. The
+IFU may hold ``RREADY`` low while its beat buffer is full. ``ARVALID`` and the
+AR fields are held until ``ARREADY``, as AXI requires.
+
+A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
+cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
+earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it). A
+line has at most one outstanding AR. A failed demand fill leaves the line
+invalid and delivers an instruction access fault; a failed prefetch is
+dropped.
+
+L2 TLB port
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``m_tlb_req_valid``
+     - out
+     - 1
+     - walk request, held until ``m_tlb_req_ready``
+   * - ``m_tlb_req_ready``
+     - in
+     - 1
+     - accepted when both are high
+   * - ``m_tlb_req_vpn``
+     - out
+     - 36
+     - virtual page number (Sv39 uses bits 26:0)
+   * - ``m_tlb_req_asid``
+     - out
+     - 16
+     - ASID of the request
+   * - ``m_tlb_req_satp``
+     - out
+     - 64
+     - ``satp`` the walk uses
+   * - ``m_tlb_resp_valid``
+     - in
+     - 1
+     - response, one cycle, no backpressure
+   * - ``m_tlb_resp_vpn``
+     - in
+     - 36
+     - echo of the request's VPN
+   * - ``m_tlb_resp_asid``
+     - in
+     - 16
+     - echo of the request's ASID
+   * - ``m_tlb_resp_pte``
+     - in
+     - 64
+     - leaf PTE
+   * - ``m_tlb_resp_level``
+     - in
+     - 2
+     - level of the leaf: 0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB
+   * - ``m_tlb_resp_fault``
+     - in
+     - 2
+     - 0 none, 1 page fault during the walk, 2 access fault during the walk
+
+The IFU has at most one request outstanding. A response arrives at least one
+cycle after its request is accepted. A response whose VPN and ASID do not
+match the outstanding request, or that arrives with no request outstanding,
+is dropped. The IFU checks the leaf itself: a fetch from a page that is not
+valid, not executable, not accessed (A clear), a user page in S mode or a
+supervisor page in U mode takes an instruction page fault, as does a
+non-canonical address (bits 63 to 39 in Sv39, or 63 to 48 in Sv48, not equal
+to the top bit of the VPN). In bare mode and M mode, a fetch address with any
+of bits 63 to 56 set takes an instruction access fault. Faults are not kept
+in the ITLB.
+
+L2 prefetch hint port
+---------------------
+
+Variant B passes line addresses of predicted blocks beyond the L1 prefetch
+lead to the L2 prefetcher. ``m_hint_valid`` is held with ``m_hint_addr`` (a
+64-byte aligned physical address) until ``m_hint_ready``. There is no
+response. In variant F ``m_hint_valid`` is always low.
+
+Register port
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``s_reg_req_valid``
+     - in
+     - 1
+     - register access
+   * - ``s_reg_req_ready``
+     - out
+     - 1
+     - high except during reset
+   * - ``s_reg_req_write``
+     - in
+     - 1
+     - 1 write, 0 read
+   * - ``s_reg_req_addr``
+     - in
+     - 8
+     - byte address of a 64-bit register
+   * - ``s_reg_req_wdata``
+     - in
+     - 64
+     - write data
+   * - ``s_reg_resp_valid``
+     - out
+     - 1
+     - one cycle after each accepted access
+   * - ``s_reg_resp_rdata``
+     - out
+     - 64
+     - read data (zero for a write)
+   * - ``s_reg_resp_error``
+     - out
+     - 1
+     - the address is not a register, or a read-only register was written
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0x1
+     - bit 0 prefetch enable, bit 1 hint enable (variant B)
+   * - 0x08
+     - ``LEAD``
+     - RW
+     - 0x20_0410
+     - bits 5:0 initial lead, 13:8 minimum lead, 21:16 maximum lead, in blocks (at most 32)
+   * - 0x10
+     - ``STATUS``
+     - RO
+     - variant
+     - bit 0 variant (1 for B), bits 13:8 current lead
+   * - 0x20
+     - ``DEMAND_MISS``
+     - RW
+     - 0
+     - demand misses (a demand fetch that allocates an MSHR or merges into one)
+   * - 0x28
+     - ``MISS_STALL``
+     - RW
+     - 0
+     - cycles in which a demand miss is parked and the instruction buffer and decode port are empty
+   * - 0x30
+     - ``PF_ISSUED``
+     - RW
+     - 0
+     - prefetch MSHRs allocated
+   * - 0x38
+     - ``PF_USED``
+     - RW
+     - 0
+     - prefetched lines used by a demand fetch before eviction
+   * - 0x40
+     - ``PF_LATE``
+     - RW
+     - 0
+     - demand misses that merged into a prefetch in flight
+   * - 0x48
+     - ``PF_UNUSED``
+     - RW
+     - 0
+     - prefetched lines evicted or invalidated unused
+   * - 0x50
+     - ``RAS_DROP``
+     - RW
+     - 0
+     - speculative pushes dropped because every return stack node was live
+
+Counters are 64 bits, count up by one per event and wrap. A write sets a
+counter to the written value. The C header ``sw/dmi_ifu_regs.h`` lists the
+same map.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - backend redirect and a refill write in the same cycle
+     - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
+   * - a refill and a lookup of the same line
+     - the lookup either hits the completed line or waits for the fill; the line gets one AR and one MSHR
+   * - a refill and a lookup of the same set, different line
+     - the victim way is fixed when the miss is allocated and is never one that another miss in flight holds; the lookup sees either the old line or a miss, never a mixed line
+   * - ``fence.i`` and misses in flight
+     - see the fence port; no line filled by a miss that was in flight becomes valid
+   * - ``sfence.vma`` or a ``satp`` change and a walk in flight
+     - the walk's response is dropped and the lookup is repeated
+   * - commit and redirect in one cycle
+     - both are accepted and take effect
+   * - predecode correction and backend redirect in one cycle
+     - the backend redirect wins and the correction is dropped with the rest of the old path
+   * - a predictor training write and a lookup in the same bank
+     - the lookup goes first and the write waits; commit stalls only when the training queue is full
+   * - a demand and a prefetch for the same line
+     - one MSHR serves both; a demand that finds the prefetch in flight merges into it, counts as late and marks the line used
+   * - a demand and a prefetch for the same way
+     - a prefetch never takes the last way of a set that no miss holds, so a demand finds a victim unless misses already hold every way of the set, in which case it waits for one to finish
+   * - a fence and a redirect in one cycle
+     - the fence takes effect, and the redirect is the one that restarts fetch

@@ -1,0 +1,636 @@
+-- Miss-handling messages of the L1I: MSHRs, AXI bursts, refill, fence.i, redirect and the prefetch buffer move.
+
+-- SIZE
+const
+  WAYS: 2;
+  MSHRS: 2;
+  DEMAND_RESERVE: 1;
+  PREFETCH_CAP: MSHRS - DEMAND_RESERVE;
+  SLOTS: 1;                                -- prefetch buffer lines
+  MOVE: MSHRS;                             -- record index of the move
+  VARIANT_B: true;
+  MOVE_RECORD: true;                       -- false reproduces the unprotected move
+
+type
+  LineT: enum { LINE_A, LINE_B };          -- two lines of one set
+  WayT: 0..WAYS-1;
+  SlotT: 0..SLOTS-1;
+  MshrT: 0..MSHRS-1;
+  RecT: 0..MSHRS;
+  MatchT: 0..MSHRS+1;                      -- MSHRS+1 means no match
+  HalfT: 0..1;
+  BeatCount: 0..2;
+  CountT: 0..MSHRS+1;
+
+  DataT: record
+    line: LineT;
+    current: boolean;                      -- cleared by every fence.i
+  end;
+
+  EntryT: record
+    valid: boolean;
+    tag: LineT;
+    half: array[HalfT] of DataT;
+  end;
+
+  RecState: enum { R_FREE, R_WAIT_AR, R_WAIT_R, R_DONE };
+
+  -- MSHR, or the move when the index is MOVE
+  RecordT: record
+    state: RecState;
+    line: LineT;
+    demand: boolean;
+    to_buffer: boolean;
+    way: WayT;
+    slot: SlotT;
+    stale: boolean;
+    failed: boolean;
+    received: BeatCount;
+    written: BeatCount;
+  end;
+
+  BeatT: record
+    full: boolean;
+    id: MshrT;
+    index: HalfT;
+    failed: boolean;
+    data: DataT;
+  end;
+
+  BurstT: record
+    busy: boolean;
+    line: LineT;
+    current: boolean;
+    sent: HalfT;
+  end;
+
+  FetchState: enum { F_IDLE, F_LOOKUP, F_PARKED, F_WAIT_FREE, F_WAIT_ANY };
+
+  FetchT: record
+    state: FetchState;
+    line: LineT;
+    owner: RecT;
+  end;
+
+var
+  cache: array[WayT] of EntryT;
+  plru: WayT;                              -- next victim
+  buffer: array[SlotT] of EntryT;
+  rec: array[RecT] of RecordT;
+  beat: BeatT;
+  l2: array[MshrT] of BurstT;
+  fetch: FetchT;
+  quiesce: boolean;                        -- no more blocks, probes, redirects or fences
+
+-- HELPERS
+function live(r: RecT): boolean;
+begin
+  return rec[r].state != R_FREE;
+end;
+
+function checked(r: RecT): boolean;
+begin
+  return live(r) & (r != MOVE | MOVE_RECORD);
+end;
+
+function holds_way(r: RecT; w: WayT): boolean;
+begin
+  return checked(r) & !rec[r].to_buffer & rec[r].way = w;
+end;
+
+function way_held(w: WayT): boolean;
+begin
+  return exists r: RecT do holds_way(r, w) endexists;
+end;
+
+function slot_held(s: SlotT): boolean;
+begin
+  return exists r: RecT do checked(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
+end;
+
+function unheld_ways(): 0..WAYS;
+var count: 0..WAYS;
+begin
+  count := 0;
+  for w: WayT do
+    if !way_held(w) then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function pick_victim(): WayT;
+begin
+  if !way_held(plru) then return plru; endif;
+  for w: WayT do
+    if !way_held(w) then return w; endif;
+  endfor;
+  error "no unheld way";
+end;
+
+function prefetch_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & !rec[m].demand then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function free_mshr(): CountT;
+begin
+  for m: MshrT do
+    if !live(m) then return m; endif;
+  endfor;
+  return MSHRS;
+end;
+
+function cache_hit(x: LineT): boolean;
+begin
+  return exists w: WayT do cache[w].valid & cache[w].tag = x endexists;
+end;
+
+function buffer_hit(x: LineT): boolean;
+begin
+  return VARIANT_B & exists s: SlotT do buffer[s].valid & buffer[s].tag = x endexists;
+end;
+
+function match_live(x: LineT): MatchT;
+begin
+  for r: RecT do
+    if checked(r) & !rec[r].stale & rec[r].line = x then return r; endif;
+  endfor;
+  return MOVE + 1;
+end;
+
+function match_any(x: LineT): boolean;
+begin
+  return exists r: RecT do checked(r) & rec[r].line = x endexists;
+end;
+
+function match_stale(x: LineT): MatchT;
+begin
+  for r: RecT do
+    if checked(r) & rec[r].stale & rec[r].line = x then return r; endif;
+  endfor;
+  return MOVE + 1;
+end;
+
+function good(d: DataT; x: LineT): boolean;
+begin
+  return d.line = x & d.current;
+end;
+
+procedure clear_record(r: RecT);
+begin
+  rec[r].state := R_FREE;
+  undefine rec[r].line;
+  undefine rec[r].demand;
+  undefine rec[r].to_buffer;
+  undefine rec[r].way;
+  undefine rec[r].slot;
+  undefine rec[r].stale;
+  undefine rec[r].failed;
+  undefine rec[r].received;
+  undefine rec[r].written;
+end;
+
+procedure allocate(m: MshrT; x: LineT; demand: boolean; to_buffer: boolean);
+var
+  s: SlotT;
+  w: WayT;
+begin
+  if to_buffer then
+    for t: SlotT do
+      if !slot_held(t) then s := t; endif;
+    endfor;
+    rec[m].slot := s;
+  else
+    w := pick_victim();
+    rec[m].way := w;
+    plru := 1 - w;
+  endif;
+  rec[m].state := R_WAIT_AR;
+  rec[m].line := x;
+  rec[m].demand := demand;
+  rec[m].to_buffer := to_buffer;
+  rec[m].stale := false;
+  rec[m].failed := false;
+  rec[m].received := 0;
+  rec[m].written := 0;
+end;
+
+-- A parked block is abandoned, so its MSHR joins the prefetch class when the cap allows.
+procedure abandon();
+var r: RecT;
+begin
+  if fetch.state = F_PARKED | fetch.state = F_WAIT_FREE then
+    r := fetch.owner;
+    if r != MOVE & live(r) & rec[r].demand & prefetch_count() < PREFETCH_CAP then
+      rec[r].demand := false;
+    endif;
+  endif;
+end;
+
+procedure fetch_idle();
+begin
+  fetch.state := F_IDLE;
+  undefine fetch.line;
+  undefine fetch.owner;
+end;
+
+procedure complete(r: RecT);
+begin
+  rec[r].state := R_DONE;
+  if fetch.state = F_PARKED & fetch.owner = r then
+    if rec[r].failed & !rec[r].stale then
+      -- demand error is delivered as an access fault, without replay
+      assert !cache_hit(fetch.line) "faulting line is valid";
+      fetch_idle();
+    else
+      fetch.state := F_LOOKUP;
+      undefine fetch.owner;
+    endif;
+  endif;
+end;
+
+-- STARTSTATE
+startstate
+begin
+  for w: WayT do
+    cache[w].valid := false;
+    undefine cache[w].tag;
+    undefine cache[w].half;
+  endfor;
+  plru := 0;
+  for s: SlotT do
+    buffer[s].valid := false;
+    undefine buffer[s].tag;
+    undefine buffer[s].half;
+  endfor;
+  for r: RecT do
+    clear_record(r);
+  endfor;
+  beat.full := false;
+  undefine beat.id;
+  undefine beat.index;
+  undefine beat.failed;
+  undefine beat.data;
+  for m: MshrT do
+    l2[m].busy := false;
+    undefine l2[m].line;
+    undefine l2[m].current;
+    undefine l2[m].sent;
+  endfor;
+  fetch.state := F_IDLE;
+  undefine fetch.line;
+  undefine fetch.owner;
+  quiesce := false;
+end;
+
+-- NEW BLOCK OR REDIRECT
+ruleset x: LineT do
+  rule "new block or redirect"
+    !quiesce
+  ==>
+  begin
+    abandon();
+    fetch.state := F_LOOKUP;
+    fetch.line := x;
+    undefine fetch.owner;
+  end;
+end;
+
+-- DEMAND LOOKUP
+rule "demand lookup"
+  fetch.state = F_LOOKUP
+==>
+var
+  x: LineT;
+  r: MatchT;
+  m: CountT;
+  s: SlotT;
+begin
+  x := fetch.line;
+
+  -- hit
+  for w: WayT do
+    if cache[w].valid & cache[w].tag = x then
+      assert good(cache[w].half[0], x) & good(cache[w].half[1], x) "bad data delivered from L1I";
+      plru := 1 - w;
+      fetch_idle();
+      return;
+    endif;
+  endfor;
+
+  -- prefetch buffer hit starts a move when a way and the move are free
+  if buffer_hit(x) then
+    for t: SlotT do
+      if buffer[t].valid & buffer[t].tag = x then s := t; endif;
+    endfor;
+    assert good(buffer[s].half[0], x) & good(buffer[s].half[1], x) "bad data delivered from buffer";
+    if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(x)) then
+      rec[MOVE].way := pick_victim();
+      plru := 1 - rec[MOVE].way;
+      rec[MOVE].state := R_WAIT_R;
+      rec[MOVE].line := x;
+      rec[MOVE].to_buffer := false;
+      rec[MOVE].slot := s;
+      rec[MOVE].stale := false;
+      rec[MOVE].failed := false;
+      rec[MOVE].written := 0;
+    endif;
+    fetch_idle();
+    return;
+  endif;
+
+  -- live record for the line
+  r := match_live(x);
+  if r <= MOVE then
+    if rec[r].state = R_DONE | r = MOVE then
+      fetch.state := F_WAIT_FREE;
+    else
+      if !rec[r].demand then
+        rec[r].demand := true;             -- late prefetch
+      endif;
+      fetch.state := F_PARKED;
+    endif;
+    fetch.owner := r;
+    return;
+  endif;
+
+  -- stale record for the line
+  r := match_stale(x);
+  if r <= MOVE then
+    fetch.state := F_WAIT_FREE;
+    fetch.owner := r;
+    return;
+  endif;
+
+  -- allocate
+  m := free_mshr();
+  if m = MSHRS | unheld_ways() = 0 then
+    fetch.state := F_WAIT_ANY;
+    return;
+  endif;
+  allocate(m, x, true, false);
+  fetch.state := F_PARKED;
+  fetch.owner := m;
+end;
+
+-- PREFETCH PROBE
+ruleset x: LineT do
+  rule "prefetch probe"
+    !quiesce
+  ==>
+  var m: CountT;
+  begin
+    if cache_hit(x) | buffer_hit(x) | match_any(x) then return; endif;
+    if prefetch_count() >= PREFETCH_CAP then return; endif;
+    m := free_mshr();
+    if m = MSHRS then return; endif;
+    if VARIANT_B then
+      if forall s: SlotT do slot_held(s) endforall then return; endif;
+      allocate(m, x, false, true);
+    else
+      -- a prefetch never takes the last unheld way
+      if unheld_ways() < 2 then return; endif;
+      allocate(m, x, false, false);
+    endif;
+  end;
+end;
+
+-- AR
+ruleset m: MshrT do
+  rule "send AR"
+    rec[m].state = R_WAIT_AR
+    & (rec[m].demand | !exists n: MshrT do rec[n].state = R_WAIT_AR & rec[n].demand endexists)
+  ==>
+  begin
+    assert !l2[m].busy "AR on an ID with a burst outstanding";
+    l2[m].busy := true;
+    l2[m].line := rec[m].line;
+    l2[m].current := true;
+    l2[m].sent := 0;
+    rec[m].state := R_WAIT_R;
+  end;
+end;
+
+-- R BEAT INTO THE BEAT BUFFER
+ruleset m: MshrT; err: boolean do
+  rule "R beat"
+    l2[m].busy & !beat.full
+  ==>
+  begin
+    assert rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent "unexpected R beat";
+    beat.full := true;
+    beat.id := m;
+    beat.index := l2[m].sent;
+    beat.failed := err;
+    beat.data.line := l2[m].line;
+    beat.data.current := l2[m].current;
+    rec[m].received := rec[m].received + 1;
+    if l2[m].sent = 1 then
+      l2[m].busy := false;
+      undefine l2[m].line;
+      undefine l2[m].current;
+      undefine l2[m].sent;
+    else
+      l2[m].sent := 1;
+    endif;
+  end;
+end;
+
+-- BEAT WRITE
+rule "beat write"
+  beat.full
+==>
+var
+  m: MshrT;
+  h: HalfT;
+begin
+  m := beat.id;
+  h := beat.index;
+  assert rec[m].state = R_WAIT_R & rec[m].written = h "beat for an MSHR that does not expect it";
+  if beat.failed then
+    rec[m].failed := true;
+  endif;
+
+  if !rec[m].stale then
+    if rec[m].to_buffer then
+      alias e: buffer[rec[m].slot] do
+        if h = 0 then
+          e.valid := false;
+          e.tag := rec[m].line;
+        endif;
+        if !beat.failed then
+          e.half[h] := beat.data;
+        endif;
+        if h = 1 & !rec[m].failed then
+          e.valid := true;
+        endif;
+      endalias;
+    else
+      alias e: cache[rec[m].way] do
+        if h = 0 then
+          e.valid := false;                -- victim dies on the first beat
+          e.tag := rec[m].line;
+        endif;
+        if !beat.failed then
+          e.half[h] := beat.data;
+        endif;
+        if h = 1 & !rec[m].failed then
+          e.valid := true;
+        endif;
+      endalias;
+    endif;
+  endif;
+
+  rec[m].written := rec[m].written + 1;
+  beat.full := false;
+  undefine beat.id;
+  undefine beat.index;
+  undefine beat.failed;
+  undefine beat.data;
+  if rec[m].written = 2 then
+    complete(m);
+  endif;
+end;
+
+-- MOVE WRITE
+rule "move write"
+  rec[MOVE].state = R_WAIT_R
+==>
+var h: HalfT;
+begin
+  h := rec[MOVE].written;
+  if !rec[MOVE].stale then
+    alias e: cache[rec[MOVE].way] do
+      alias b: buffer[rec[MOVE].slot] do
+        if h = 0 then
+          e.valid := false;
+          e.tag := rec[MOVE].line;
+        endif;
+        e.half[h] := b.half[h];
+        if h = 1 then
+          e.valid := true;
+          b.valid := false;
+        endif;
+      endalias;
+    endalias;
+  endif;
+  rec[MOVE].written := rec[MOVE].written + 1;
+  if rec[MOVE].written = 2 then
+    complete(MOVE);
+  endif;
+end;
+
+-- RELEASE
+ruleset r: RecT do
+  rule "release"
+    rec[r].state = R_DONE
+  ==>
+  begin
+    clear_record(r);
+    if (fetch.state = F_WAIT_FREE & fetch.owner = r) | fetch.state = F_WAIT_ANY then
+      fetch.state := F_LOOKUP;
+      undefine fetch.owner;
+    endif;
+  end;
+end;
+
+-- FENCE.I
+rule "fence.i"
+  !quiesce
+==>
+begin
+  abandon();
+  fetch_idle();
+  for w: WayT do
+    cache[w].valid := false;
+    for h: HalfT do
+      if !isundefined(cache[w].half[h].current) then cache[w].half[h].current := false; endif;
+    endfor;
+  endfor;
+  for s: SlotT do
+    buffer[s].valid := false;
+    for h: HalfT do
+      if !isundefined(buffer[s].half[h].current) then buffer[s].half[h].current := false; endif;
+    endfor;
+  endfor;
+  for r: RecT do
+    if checked(r) then rec[r].stale := true; endif;
+  endfor;
+  if beat.full then beat.data.current := false; endif;
+  for m: MshrT do
+    if l2[m].busy then l2[m].current := false; endif;
+  endfor;
+end;
+
+rule "quiesce"
+  !quiesce
+==>
+begin
+  quiesce := true;
+end;
+
+-- OWNERSHIP
+invariant "one record per line"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & checked(r1) & checked(r2)) -> rec[r1].line != rec[r2].line
+  endforall endforall;
+
+invariant "one fill per way"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer)
+      -> rec[r1].way != rec[r2].way
+  endforall endforall;
+
+invariant "one fill per buffer slot"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE))
+      -> rec[r1].slot != rec[r2].slot
+  endforall endforall;
+
+invariant "one valid copy per line"
+  forall w1: WayT do forall w2: WayT do
+    (w1 != w2 & cache[w1].valid & cache[w2].valid) -> cache[w1].tag != cache[w2].tag
+  endforall endforall;
+
+invariant "prefetch cap"
+  prefetch_count() <= PREFETCH_CAP;
+
+-- DATA
+invariant "valid line is whole and current"
+  forall w: WayT do
+    cache[w].valid -> (good(cache[w].half[0], cache[w].tag) & good(cache[w].half[1], cache[w].tag))
+  endforall;
+
+invariant "valid buffer line is whole and current"
+  forall s: SlotT do
+    buffer[s].valid -> (good(buffer[s].half[0], buffer[s].tag) & good(buffer[s].half[1], buffer[s].tag))
+  endforall;
+
+-- ORDER
+invariant "beats written in order"
+  forall m: MshrT do
+    live(m) -> (rec[m].written <= rec[m].received
+                & (rec[m].state = R_WAIT_AR -> rec[m].received = 0)
+                & (rec[m].state = R_DONE -> rec[m].written = 2))
+  endforall;
+
+invariant "burst belongs to a waiting MSHR"
+  forall m: MshrT do
+    l2[m].busy -> (rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent)
+  endforall;
+
+invariant "parked block waits on a live record"
+  (fetch.state = F_PARKED -> (live(fetch.owner) & rec[fetch.owner].state != R_DONE
+                              & !rec[fetch.owner].stale))
+  & (fetch.state = F_WAIT_FREE -> live(fetch.owner));
+
+-- PROGRESS
+liveness "drained"
+  quiesce & fetch.state = F_IDLE & !beat.full
+  & forall r: RecT do rec[r].state = R_FREE endforall
+  & forall m: MshrT do !l2[m].busy endforall;

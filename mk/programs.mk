@@ -1,0 +1,103 @@
+# RISC-V test programs and their commit traces
+
+PROGRAMS_DIR := $(BUILD_DIR)/programs
+PROGRAMS_CASES := dv/tests/cases
+PROGRAMS_SCRIPTS := dv/programs
+
+PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
+
+# Programs that leave M mode need the CPU state and PMP events in the log
+PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault
+
+RISCV_PREFIX ?= riscv64-unknown-elf-
+QEMU_RISCV ?= qemu-system-riscv64
+QEMU_TIMEOUT ?= 600
+
+CALLGRAPH_SEED := 11
+CALLGRAPH_CALLS := 300
+CALLGRAPH512_SEED := 512
+CALLGRAPH512_CALLS ?= 1024
+
+# Tools are looked up only when a recipe runs, so other targets work without them
+program_tool = $(or $(shell command -v $(1) 2>/dev/null),$(error $(1) is not installed))
+RISCV_CC = $(call program_tool,$(RISCV_PREFIX)gcc)
+RISCV_OBJDUMP = $(call program_tool,$(RISCV_PREFIX)objdump)
+QEMU_RISCV_TOOL = $(call program_tool,$(QEMU_RISCV))
+
+RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+  -fno-pic -fno-asynchronous-unwind-tables -nostdlib -nostartfiles -static \
+  -I$(PROGRAMS_CASES) -Wa,-march=rv64gc
+RISCV_LDFLAGS := -T $(PROGRAMS_CASES)/link.ld -Wl,--build-id=none -Wl,--no-warn-rwx-segments
+
+QEMU_FLAGS := -M virt -m 128M -smp 1 -bios none -nographic -monitor none -serial none \
+  -accel tcg,one-insn-per-tb=on
+QEMU_LOG := in_asm,exec,nochain,int
+QEMU_LOG_CPU := $(QEMU_LOG),cpu,trace:pmpcfg_csr_write,trace:pmpaddr_csr_write
+
+PROGRAMS_COMMON := $(PROGRAMS_CASES)/crt.S $(PROGRAMS_CASES)/test_macros.h $(PROGRAMS_CASES)/link.ld
+
+# GENERATED SOURCES
+$(PROGRAMS_DIR)/callgraph/callgraph.S: $(PROGRAMS_SCRIPTS)/gen_callgraph.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $(CALLGRAPH_SEED) --functions 180 --function-bytes 1024 \
+	  --cold-bytes 80 --calls $(CALLGRAPH_CALLS) --dispatch direct --out $@
+
+$(PROGRAMS_DIR)/callgraph512/params: FORCE
+	@mkdir -p $(@D)
+	@echo "$(CALLGRAPH512_SEED) $(CALLGRAPH512_CALLS)" | cmp -s - $@ || \
+	  echo "$(CALLGRAPH512_SEED) $(CALLGRAPH512_CALLS)" > $@
+
+$(PROGRAMS_DIR)/callgraph512/callgraph512.S: $(PROGRAMS_SCRIPTS)/gen_callgraph.py \
+    $(PROGRAMS_DIR)/callgraph512/params
+	$(PYTHON) $< --seed $(CALLGRAPH512_SEED) --functions 512 --function-bytes 1024 \
+	  --cold-bytes 128 --calls $(CALLGRAPH512_CALLS) --dispatch table --out $@
+
+PROGRAM_SOURCES_callgraph := $(PROGRAMS_DIR)/callgraph/callgraph.S
+PROGRAM_SOURCES_callgraph512 := $(PROGRAMS_DIR)/callgraph512/callgraph512.S
+PROGRAM_SOURCES_interp := $(PROGRAMS_CASES)/interp.c
+PROGRAM_SOURCES_recursion := $(PROGRAMS_CASES)/recursion.S
+PROGRAM_SOURCES_rvc := $(PROGRAMS_CASES)/rvc.S $(PROGRAMS_CASES)/rvc_compiled.c
+PROGRAM_SOURCES_vm_sv39 := $(PROGRAMS_CASES)/vm_sv39.S
+PROGRAM_SOURCES_vm_sv48 := $(PROGRAMS_CASES)/vm_sv48.S
+PROGRAM_SOURCES_pagecross := $(PROGRAMS_CASES)/pagecross.S
+PROGRAM_SOURCES_pmpfault := $(PROGRAMS_CASES)/pmpfault.S
+
+PROGRAM_DEPS_vm_sv39 := $(PROGRAMS_CASES)/vm_common.S
+PROGRAM_DEPS_vm_sv48 := $(PROGRAMS_CASES)/vm_common.S
+
+# PER-PROGRAM RULES
+define program_rules
+$(PROGRAMS_DIR)/$(1)/$(1).elf: $(PROGRAM_SOURCES_$(1)) $(PROGRAM_DEPS_$(1)) $(PROGRAMS_COMMON)
+	@mkdir -p $$(@D)
+	$$(RISCV_CC) $$(RISCV_CFLAGS) -o $$@ $(PROGRAMS_CASES)/crt.S $(PROGRAM_SOURCES_$(1)) $$(RISCV_LDFLAGS)
+
+$(PROGRAMS_DIR)/$(1)/$(1).hex: $(PROGRAMS_DIR)/$(1)/$(1).elf $(PROGRAMS_SCRIPTS)/elf_image.py
+	$$(PYTHON) $(PROGRAMS_SCRIPTS)/elf_image.py $$< $$@ || { rm -f $$@; exit 1; }
+
+$(PROGRAMS_DIR)/$(1)/$(1).dis: $(PROGRAMS_DIR)/$(1)/$(1).elf
+	$$(RISCV_OBJDUMP) -d $$< > $$@ || { rm -f $$@; exit 1; }
+
+$(PROGRAMS_DIR)/$(1)/$(1).trace: $(PROGRAMS_DIR)/$(1)/$(1).elf $(PROGRAMS_SCRIPTS)/qemu_trace.py \
+    $(PROGRAMS_SCRIPTS)/elf_image.py
+	rm -f $$@ $$(@:.trace=.cfg)
+	timeout $(QEMU_TIMEOUT) $$(QEMU_RISCV_TOOL) $(QEMU_FLAGS) -kernel $$< \
+	  -d $(if $(filter $(1),$(PROGRAMS_CPU_LOG)),$(QEMU_LOG_CPU),$(QEMU_LOG)) \
+	  -D $$(@:.trace=.log) || { echo "$(1): QEMU exited with status $$$$?"; exit 1; }
+	$$(PYTHON) $(PROGRAMS_SCRIPTS)/qemu_trace.py --log $$(@:.trace=.log) --elf $$< \
+	  --trace $$@.tmp --cfg $$(@:.trace=.cfg) $(PROGRAM_PMA_$(1)) && mv $$@.tmp $$@
+
+programs-$(1): $(addprefix $(PROGRAMS_DIR)/$(1)/$(1).,elf hex dis trace)
+endef
+
+$(foreach program,$(PROGRAMS),$(eval $(call program_rules,$(program))))
+
+.PHONY: programs test-programs FORCE $(addprefix programs-,$(PROGRAMS))
+FORCE:
+
+programs: $(addprefix programs-,$(PROGRAMS))
+
+TESTS += programs
+
+test-programs:
+	-@$(MAKE) --no-print-directory -k programs
+	$(PYTHON) $(PROGRAMS_SCRIPTS)/check_trace.py --dir $(PROGRAMS_DIR) $(PROGRAMS)

@@ -1,0 +1,1 @@
+rtl/bpu/dmi_bpu.v

@@ -1,0 +1,1 @@
+rtl/deliver/dmi_deliver.v

@@ -1,0 +1,1 @@
+rtl/fence/dmi_fence_mon.v

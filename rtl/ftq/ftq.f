@@ -1,0 +1,1 @@
+rtl/ftq/dmi_ftq.v

@@ -1,0 +1,1 @@
+rtl/icache/dmi_icache.v
