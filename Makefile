@@ -28,3 +28,6 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py

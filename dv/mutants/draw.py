@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Draws RTL lines for mutation and appends them to the mutant table.
+
+Lines are drawn once with shuf from a fixed random source, half from control
+logic and half from the rest, and each gets a fault from a fixed list of
+operators. Earlier rows are never changed; later draws only add rows.
+"""
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+# Operator list, tried in order on a drawn line; the first that applies is used.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", ">="),
+    (r"(?<![<>=!])>(?![>=])", "<="),
+    (r" \+ 1", " + 2"),
+    (r" - 1", " + 1"),
+    (r" \+ ", " - "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[a-z_(])", ""),
+    (r"~(?=[a-z_(])", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|stall|flush|ptr|count|full|empty|hit|miss|"
+    r"grant|select|sel|enable|en|we|wr_en|rd_en|stale|busy|done|kill|fire)\w*", re.I)
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|inout|wire|reg|integer|"
+                  r"parameter|localparam|genvar|function|endfunction|begin|end\b|else\s*$|"
+                  r"always|assign\s+\w+\s*=\s*\w+\s*;|\)|\.)")
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        # keep the assignment operator of "x <= y" intact
+        body = text
+        prefix = ""
+        match = re.match(r"^(\s*[\w\[\]:.]+\s*<=)(.*)$", text)
+        if match:
+            prefix, body = match.group(1), match.group(2)
+        new_body, count = re.subn(pattern, replacement, body, count=1)
+        if count:
+            return prefix + new_body
+    return None
+
+
+def candidates(units):
+    rows = []
+    for unit, test in units:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                code = text.split("//")[0].rstrip()
+                if not code.strip() or SKIP.match(code):
+                    continue
+                new = mutate(code)
+                if new is None or new == code:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((unit, str(path.relative_to(ROOT)), number, kind, code, new, test))
+    return rows
+
+
+def shuf(items, seed):
+    text = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 1000000"],
+                            capture_output=True).stdout
+    tmp = ROOT / "build" / "mutants"
+    tmp.mkdir(parents=True, exist_ok=True)
+    (tmp / "random_source").write_bytes(source)
+    out = subprocess.run(["shuf", f"--random-source={tmp / 'random_source'}"],
+                         input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(line)] for line in out.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--unit", action="append", required=True,
+                        help="unit folder under rtl/ and its make test target, as unit:target")
+    args = parser.parse_args()
+
+    units = [tuple(item.split(":", 1)) for item in args.unit]
+    existing = []
+    if TABLE.exists():
+        with open(TABLE) as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in candidates(units) if (row[1], str(row[2])) not in taken]
+    drawn = shuf(pool, args.seed)
+    control = [row for row in drawn if row[3] == "control"][: (args.count + 1) // 2]
+    data = [row for row in drawn if row[3] == "data"][: args.count - len(control)]
+
+    next_id = len(existing) + 1
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        if not existing:
+            writer.writeheader()
+        for unit, path, number, kind, old, new, test in control + data:
+            writer.writerow({"id": f"M{next_id:02d}", "unit": unit, "file": path,
+                             "line": number, "class": kind, "old": old.strip(),
+                             "new": new.strip(), "test": test})
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of the tree and runs its test.
+
+These are deliberate test bugs: every row is a one-line fault planted in a
+copy, never in the product. A mutant is killed when its test fails or its
+cycle watchdog fires. A build error or a wall-clock time-out is no kill, and
+a row whose line no longer matches is reported so that it leaves the table.
+"""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+BUILD_ERROR_MARKS = ("%Error", "error:", "Error-", "syntax error")
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    ignore = shutil.ignore_patterns(".git", "build", "__pycache__")
+    shutil.copytree(ROOT, dest, ignore=ignore)
+
+
+def apply(tree, row):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    if not TABLE.exists():
+        print("FAIL mutant table missing")
+        return 1
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant_id, _, reason = line.partition("\t")
+                waived[mutant_id] = reason
+    if len(waived) > 2:
+        print("FAIL more than two waived mutants")
+        return 1
+
+    results = {"killed": 0, "survived": 0, "waived": 0, "broken": 0}
+    for row in rows:
+        if args.only is not None and row["id"] not in args.only:
+            continue
+        tree = ROOT / "build" / "mutants" / row["id"]
+        copy_tree(tree)
+        if not apply(tree, row):
+            print(f"FAIL {row['id']} line gone: {row['file']}:{row['line']}")
+            results["broken"] += 1
+            continue
+        log = ROOT / "build" / "mutants" / f"{row['id']}.log"
+        try:
+            with open(log, "w") as out:
+                rc = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
+                                    cwd=tree, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+        text = log.read_text(errors="replace")
+        passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in text.splitlines())
+        if rc == "timeout":
+            verdict, key = "time-out, no kill", "survived"
+        elif passed:
+            verdict, key = "survived", "survived"
+        elif any(mark in text for mark in BUILD_ERROR_MARKS) and "PASS" not in text \
+                and "FAIL" not in text:
+            verdict, key = "build error, no kill", "broken"
+        else:
+            verdict, key = "killed", "killed"
+        if key == "survived" and row["id"] in waived:
+            verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
+        results[key] += 1
+        status = "PASS" if key in ("killed", "waived") else "FAIL"
+        print(f"{status} {row['id']} {row['file']}:{row['line']} [{row['test']}] {verdict}")
+        sys.stdout.flush()
+
+    print(f"mutants: {results['killed']} killed, {results['survived']} survived, "
+          f"{results['waived']} waived, {results['broken']} broken")
+    return 0 if results["survived"] == 0 and results["broken"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
