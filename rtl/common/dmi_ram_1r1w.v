@@ -13,6 +13,75 @@ module dmi_ram_1r1w #(
     input  wire [WIDTH-1:0]  wr_data
 );
 
+`ifdef DMI_ASAP7_MACROS
+  localparam BITS = DEPTH * WIDTH;
+  localparam MACRO_W = (DEPTH == 64 || DEPTH == 128) ? 64 : (DEPTH == 32) ? 46 : 0;
+  localparam TILES = (MACRO_W == 0) ? 1 : (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam PAD_W = TILES * MACRO_W;
+
+  generate
+    if (BITS <= 4096) begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          rd_data_reg <= mem[rd_addr];
+        end
+      end
+      assign rd_data = rd_data_reg;
+    end else if (MACRO_W == 0) begin : g_unsupported
+      // No macro fits this shape, so elaboration stops here
+      dmi_ram_shape_unsupported u_unsupported ();
+    end else begin : g_macros
+      wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      wire [PAD_W-1:0] rd_data_pad;
+      genvar tile;
+      for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
+        if (DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
+              .raddr_in (rd_addr),
+              .ren_in   (rd_en),
+              .rclk     (clk),
+              .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
+              .waddr_in (wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .wclk     (clk)
+          );
+        end else if (DEPTH == 128) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
+              .raddr_in (rd_addr),
+              .ren_in   (rd_en),
+              .rclk     (clk),
+              .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
+              .waddr_in (wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .wclk     (clk)
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
+              .raddr_in (rd_addr),
+              .ren_in   (rd_en),
+              .rclk     (clk),
+              .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
+              .waddr_in (wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .wclk     (clk)
+          );
+        end
+      end
+      assign rd_data = rd_data_pad[WIDTH-1:0];
+    end
+  endgenerate
+`else
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
   reg             collide_reg;
@@ -30,13 +99,22 @@ module dmi_ram_1r1w #(
 `ifdef SYNTHESIS
   assign rd_data = rd_data_reg;
 `else
+  function random_bit;
+    input dummy;
+    reg [31:0] word;
+    begin
+      word = $random;
+      random_bit = ^word ^ dummy;
+    end
+  endfunction
+
   // A read of the row written in the same cycle returns unknown data, so
   // simulation scrambles it and users must bypass.
   reg [WIDTH-1:0] scramble;
   integer bit_index;
   always @(posedge clk) begin
     for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
-      scramble[bit_index] <= $random;
+      scramble[bit_index] <= random_bit(0);
     end
   end
   assign rd_data = collide_reg ? scramble : rd_data_reg;
@@ -45,14 +123,16 @@ module dmi_ram_1r1w #(
   initial begin
     for (row = 0; row < DEPTH; row = row + 1) begin
       for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
-        mem[row][bit_index] = $random;
+        mem[row][bit_index] = random_bit(0);
       end
     end
     for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
-      rd_data_reg[bit_index] = $random;
+      rd_data_reg[bit_index] = random_bit(0);
     end
     collide_reg = 1'b0;
   end
+`endif
+
 `endif
 
 endmodule

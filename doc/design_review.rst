@@ -1,0 +1,93 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had only the
+requirements and the plan, and a second set of cases was later found by
+reading the plan against the requirements. Each row below is a case that
+broke the plan, the fix we made, and the test or run that covers it. A row
+whose cover is marked "not built" names the test that the test plan holds
+for it and that has not been written yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A redirect to a hitting block meets an R beat in cycle 0, refill writes take the macros first, and delivery slips to cycle 6 or later.
+     - high
+     - A redirect's F0 read wins over every macro write. Beats wait in a beat buffer with RREADY backpressure, and the MSHR stays visible until its buffered beats are written.
+     - not built
+   * - Two MSHRs for different lines of one set both take way w from an unchanged PLRU, and interleaved beats leave a line tagged E holding half of line A.
+     - high
+     - The victim is chosen at allocation among ways no live MSHR of the set holds, stored in the MSHR, and the PLRU updates at allocation. A prefetch never takes the last unheld way.
+     - not built
+   * - After a redirect, F0 fetches the target from the port and again from P1, and with a full FTQ fetches a stalled P1 block whose index aliases the oldest entry.
+     - high
+     - Fetch keeps the index of its next block, and P1 is bypassed to F0 only in the cycle P1 writes the entry with that index. F0 idles when the FTQ is full and fully fetched.
+     - not built
+   * - A redirect into the last halfword of a line holding a 32-bit instruction reaches decode in cycle 7, because blocks ended at the line end.
+     - high
+     - A block covers 32 bytes from its start and may cross one line and one page. Tags are split into even and odd sets, data halves are separate macros, and the ITLB has two fetch lookups.
+     - not built
+   * - A call in P2 pushes its return address in the same cycle that the next block in P1 writes its checkpoint, and a mispredict in that block restores a stack without the return address.
+     - medium
+     - The recovery checkpoint is written at P2, with the RAS fields taken from the state entering the block's own push or pop.
+     - not built
+   * - A prefetch MSHR fetching old code is made stale by fence.i, a demand for the new code merges into it, and the parked block waits for ever.
+     - high
+     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete.
+     - not built
+   * - The IFU alone is reset during a walk, and the old walk's response is installed as the translation of a new request. The same holds for AXI IDs.
+     - medium
+     - The IFU's reset is also the reset of its AXI and L2 TLB ports. The L2 TLB response echoes VPN and ASID, and a mismatch is dropped.
+     - not built
+   * - A prefetch AR waits for ARREADY during an L2 stall when a demand miss is detected, and AXI forbids withdrawing it.
+     - medium
+     - Target 4 is measured from detection to ARVALID with the demand address, cycles lost to an earlier AR waiting on ARREADY are reported apart, and the target is also measured with ARREADY held high.
+     - not built
+   * - In F2 the path from the physical address through 16 PMP compares to the allocate decision and the MSHR write enables takes about 2.85 ns against 2.604 ns.
+     - medium
+     - MSHRs are allocated from the tag miss and MSHR match alone. The PMP and PMA result is registered and gates ARVALID in the next cycle, and a faulting block frees its MSHR without an AR.
+     - not built
+   * - With 2 MSHRs a prefetch cap of 12 lets prefetches hold every MSHR, and redirects that abandon demand misses can use up the demand reserve.
+     - medium
+     - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows.
+     - not built
+   * - Blocks predicted during the init sweep commit after it ends and train tables from metadata that no lookup produced.
+     - medium
+     - FTQ entries predicted during the sweep are flagged and train nothing.
+     - not built
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The backend holds all 64 FTQ blocks and redirects on the youngest. The next entry is the oldest uncommitted one, so the target either has no entry or overwrites a live one.
+     - high
+     - ``s_redirect_ready`` (and the predecode correction's ready) is low while the FTQ is full and the redirect names the youngest entry, until a commit frees the oldest. The backend keeps committing while a redirect waits.
+     - not built
+   * - A block starting at page offset 0xFF0 holds four 32-bit instructions and its window crosses into an unmapped page. The fault was reported at the block start on a legal instruction.
+     - high
+     - Faults are kept per line. Instructions wholly before the faulting line are delivered, the fault goes to the first instruction that needs a byte of that line, and no fault is delivered when the block exits earlier.
+     - not built
+   * - In variant B, a line moving from the prefetch buffer into the L1I takes two writes, fence.i arrives between them, and the second write sets the valid bit of the old line.
+     - high
+     - Each move is done by an MSHR-like record (line, victim way, stale bit) that takes part in the fence.i, duplicate-line and victim checks until its last write is visible.
+     - not built
+   * - A 32-bit taken branch straddles two blocks, and neither the IFU nor the backend had a rule for which FTQ entry owns it.
+     - medium
+     - An instruction belongs to the block that holds its last halfword and uses that halfword's offset for decode lanes, redirects, commit, training and history.
+     - not built
