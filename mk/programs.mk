@@ -1,5 +1,3 @@
-# RISC-V test programs and their commit traces
-
 PROGRAMS_DIR := $(BUILD_DIR)/programs
 PROGRAMS_CASES := dv/tests/cases
 PROGRAMS_SCRIPTS := dv/programs
@@ -62,6 +60,10 @@ PROGRAM_SOURCES_vm_sv48 := $(PROGRAMS_CASES)/vm_sv48.S
 PROGRAM_SOURCES_pagecross := $(PROGRAMS_CASES)/pagecross.S
 PROGRAM_SOURCES_pmpfault := $(PROGRAMS_CASES)/pmpfault.S
 
+# pmpfault runs one page from an executable region that is not cacheable
+PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \
+  --pma 80197000:7e69000:1:1
+
 PROGRAM_DEPS_vm_sv39 := $(PROGRAMS_CASES)/vm_common.S
 PROGRAM_DEPS_vm_sv48 := $(PROGRAMS_CASES)/vm_common.S
 
@@ -98,6 +100,9 @@ programs: $(addprefix programs-,$(PROGRAMS))
 
 TESTS += programs
 
+# A failed build leaves older outputs behind, so it fails the test on its own
 test-programs:
-	-@$(MAKE) --no-print-directory -k programs
-	$(PYTHON) $(PROGRAMS_SCRIPTS)/check_trace.py --dir $(PROGRAMS_DIR) $(PROGRAMS)
+	@status=0; \
+	$(MAKE) --no-print-directory -k programs || { echo "FAIL programs: build failed"; status=1; }; \
+	$(PYTHON) $(PROGRAMS_SCRIPTS)/check_trace.py --dir $(PROGRAMS_DIR) $(PROGRAMS) || status=1; \
+	exit $$status

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Reads a RISC-V ELF and writes the $readmemh memory image of the testbench."""
 import argparse
 import struct
 import sys

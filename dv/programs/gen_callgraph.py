@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Generates the call-graph test programs as RV64GC assembly.
-
-The generator also runs the program on its own model of the few operations it
-emits, and the program compares its checksum with the model's value.
-"""
 import argparse
 import random
 import sys
@@ -89,6 +84,7 @@ def emit_function(rng, function, lines):
     lines.append("  ret")
 
 
+# Model of the emitted code, whose result the program checks
 def run_function(function, state):
     a4, a5 = state
     for chunk in function.chunks:

@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Converts a QEMU execution log into the commit trace and the CSR configuration.
-
-QEMU must run with one instruction per translation block and with
--d in_asm,exec,nochain,int. Programs that leave M mode also need -d cpu and
-the pmpcfg_csr_write and pmpaddr_csr_write trace events.
-"""
 import argparse
 import re
 import sys
@@ -12,8 +6,6 @@ import sys
 from elf_image import Elf
 
 PRIV_M = 3
-PRIV_S = 1
-PRIV_U = 0
 PMP_ENTRIES = 16
 PMP_ADDR_BITS = 54
 CSR_SATP = 0x180
@@ -27,6 +19,7 @@ TB_FLAGS_PRIV_SHIFT = 22
 
 INSN = re.compile(r"^0x([0-9a-f]+):\s+([0-9a-f]+)\s")
 EXEC = re.compile(r"^Trace \d+: (0x[0-9a-f]+) \[[0-9a-f]+/([0-9a-f]+)/([0-9a-f]+)/[0-9a-f]+\]")
+DUMP_FIELDS = {"mstatus", "satp", "medeleg"}
 DUMP = re.compile(r"^ (mstatus|satp|medeleg)\s+([0-9a-f]+)\s*$")
 TRAP = re.compile(r"^riscv_cpu_do_interrupt: hart:\d+, async:(\d+), cause:([0-9a-f]+), "
                   r"epc:0x([0-9a-f]+), tval:0x([0-9a-f]+)")
@@ -60,7 +53,9 @@ def read_events(path):
                 if pending is not None and pending[0] == pc:
                     blocks[host] = pending
                 pending = None
-                if host not in blocks or blocks[host][0] != pc:
+                # Blocks are shared between virtual aliases of one physical page, so a block
+                # translated at one address can run at another without a new translation.
+                if host not in blocks:
                     raise LogError(f"line {number}: executed block at {pc:#x} was never translated")
                 events.append({"kind": "exec", "pc": pc, "bits": blocks[host][1],
                                "priv": (flags >> TB_FLAGS_PRIV_SHIFT) & 3, "dump": None,
@@ -163,10 +158,13 @@ def convert(events, entry, finish_pc):
                 retire(last)
                 if last["pc"] == finish_pc and last["priv"] == PRIV_M:
                     return records, pmp_config, pmp_address
+                expected = priv_after(last)
+                if trap is None and expected is not None and expected != event["priv"]:
+                    raise LogError(f"line {event['line']}: block flags and mstatus disagree")
             if trap is not None:
                 records[trap] = records[trap].replace("HANDLER", f"{event['pc']:016x}")
                 trap = None
-            if event["dump"] is not None and event["priv"] != PRIV_M and "mstatus" not in event["dump"]:
+            if event["dump"] is not None and set(event["dump"]) != DUMP_FIELDS:
                 raise LogError(f"line {event['line']}: incomplete CPU state")
             emit_transitions(event["priv"], event["dump"], event["line"])
             last = event
@@ -214,6 +212,9 @@ def convert(events, entry, finish_pc):
                 if event["index"] >= PMP_ENTRIES or event["value"] >> PMP_ADDR_BITS:
                     raise LogError(f"line {event['line']}: PMP address out of range")
                 pmp_address[event["index"]] = event["value"]
+    if last is not None and last["pc"] == finish_pc and last["priv"] == PRIV_M:
+        retire(last)
+        return records, pmp_config, pmp_address
     raise LogError("the program never reached the finisher store in M mode")
 
 

@@ -1,0 +1,2 @@
+#define VM_LEVELS 3
+#include "vm_common.S"

@@ -1,0 +1,2 @@
+#define VM_LEVELS 4
+#include "vm_common.S"
