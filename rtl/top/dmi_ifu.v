@@ -92,7 +92,10 @@ module dmi_ifu #(
 
     // L2 PREFETCH HINT
     output wire                       m_hint_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The hint port has no driver until the prefetch engine is present
     input  wire                       m_hint_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`DMI_AXI_ADDR_W-1:0] m_hint_addr,
 
     // REGISTERS
@@ -174,6 +177,9 @@ module dmi_ifu #(
   wire                       ic_miss_parked;
 
   // PREFETCH
+  // The prefetch engine is not yet present, so its ITLB results and controls
+  // have no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                       pf_tlb_valid;
   wire [`DMI_VA_W-1:0]       pf_tlb_vaddr;
   wire                       pf_tlb_hit;
@@ -184,6 +190,12 @@ module dmi_ifu #(
   wire                       pf_late;
   wire                       pf_unused;
   wire [`DMI_LEAD_W-1:0]     pf_lead;
+  wire                       ctrl_pf_enable;
+  wire                       ctrl_hint_enable;
+  wire [`DMI_LEAD_W-1:0]     ctrl_lead_init;
+  wire [`DMI_LEAD_W-1:0]     ctrl_lead_min;
+  wire [`DMI_LEAD_W-1:0]     ctrl_lead_max;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DELIVERY
   wire                         ic_pkt_valid;
@@ -224,11 +236,6 @@ module dmi_ifu #(
   wire                   fn_sfence_asid_valid;
   wire                   fn_satp_change;
   wire                   fn_flush;
-  wire                   ctrl_pf_enable;
-  wire                   ctrl_hint_enable;
-  wire [`DMI_LEAD_W-1:0] ctrl_lead_init;
-  wire [`DMI_LEAD_W-1:0] ctrl_lead_min;
-  wire [`DMI_LEAD_W-1:0] ctrl_lead_max;
 
   // PREFETCH ENGINE NOT YET PRESENT
   assign pf_tlb_valid = 1'b0;

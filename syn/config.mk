@@ -1,0 +1,36 @@
+# OpenROAD flow configuration of dmi_ifu on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = dmi_ifu
+export DESIGN_NICKNAME = dmi_ifu
+
+DMI_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DMI_FLIST := $(shell awk -v root=$(DMI_ROOT) 'function walk(f,  line) { while ((getline line < f) > 0) { if (line ~ /^-f /) walk(root "/" substr(line, 4)); else if (line ~ /^\+incdir/) continue; else if (line != "") print root "/" line } } BEGIN { walk(root "/rtl/dmi_ifu.f") }')
+
+export VERILOG_FILES = $(DMI_FLIST)
+export VERILOG_INCLUDE_DIRS = $(DMI_ROOT)/rtl/include
+export VERILOG_DEFINES = -DSYNTHESIS -DDMI_ASAP7_MACROS
+export SDC_FILE = $(DMI_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+
+DMI_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram_256x128 fakeram_512x8 \
+             fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(DMI_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DMI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# The instruction buffer is written and read eight entries a cycle, so it
+# stays in flops although it holds more than 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 16384
