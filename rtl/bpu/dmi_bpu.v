@@ -3,7 +3,7 @@
 
 module dmi_bpu #(
     parameter FTQ_ENTRIES = 64,
-    parameter FTQ_IDX_W = 6
+    parameter FTQ_IDX_W   = 6
 ) (
     input wire clk,
     input wire rst,
@@ -16,54 +16,613 @@ module dmi_bpu #(
 
     // PREDICTION WRITES
     output wire                     bp_p1_valid,
-    output wire [`DMI_VA_W-1:0]     bp_p1_start,
+    output wire [    `DMI_VA_W-1:0] bp_p1_start,
     output wire                     bp_p1_taken,
     output wire [`DMI_HW_IDX_W-1:0] bp_p1_offset,
-    output wire [`DMI_CFI_W-1:0]    bp_p1_cfi,
-    output wire [`DMI_VA_W-1:0]     bp_p1_target,
+    output wire [   `DMI_CFI_W-1:0] bp_p1_cfi,
+    output wire [    `DMI_VA_W-1:0] bp_p1_target,
     output wire                     bp_p1_sweep,
     output wire                     bp_p2_valid,
-    output wire [FTQ_IDX_W:0]       bp_p2_ptr,
+    output wire [      FTQ_IDX_W:0] bp_p2_ptr,
     output wire                     bp_p2_taken,
     output wire [`DMI_HW_IDX_W-1:0] bp_p2_offset,
-    output wire [`DMI_CFI_W-1:0]    bp_p2_cfi,
-    output wire [`DMI_VA_W-1:0]     bp_p2_target,
+    output wire [   `DMI_CFI_W-1:0] bp_p2_cfi,
+    output wire [    `DMI_VA_W-1:0] bp_p2_target,
     output wire                     bp_p3_valid,
-    output wire [FTQ_IDX_W:0]       bp_p3_ptr,
+    output wire [      FTQ_IDX_W:0] bp_p3_ptr,
     output wire                     bp_p3_taken,
     output wire [`DMI_HW_IDX_W-1:0] bp_p3_offset,
-    output wire [`DMI_CFI_W-1:0]    bp_p3_cfi,
-    output wire [`DMI_VA_W-1:0]     bp_p3_target,
+    output wire [   `DMI_CFI_W-1:0] bp_p3_cfi,
+    output wire [    `DMI_VA_W-1:0] bp_p3_target,
 
     // RECOVERY
     input wire                     ftq_rec_valid,
-    input wire [`DMI_SRC_W-1:0]    ftq_rec_src,
-    input wire [FTQ_IDX_W:0]       ftq_rec_ptr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   `DMI_SRC_W-1:0] ftq_rec_src,     // every source repairs the same way
+    input wire [      FTQ_IDX_W:0] ftq_rec_ptr,     // wrap bit not needed to index
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`DMI_HW_IDX_W-1:0] ftq_rec_offset,
-    input wire [`DMI_KIND_W-1:0]   ftq_rec_kind,
-    input wire [`DMI_VA_W-1:0]     ftq_rec_target,
-    input wire [`DMI_VA_W-1:0]     ftq_rec_start,
+    input wire [  `DMI_KIND_W-1:0] ftq_rec_kind,
+    input wire [    `DMI_VA_W-1:0] ftq_rec_target,
+    input wire [    `DMI_VA_W-1:0] ftq_rec_start,
 
     // COMMIT TRAINING
     input  wire                       ftq_cm_valid,
     output wire                       bp_cm_ready,
-    input  wire [FTQ_IDX_W:0]         ftq_cm_ptr,
-    input  wire [`DMI_VA_W-1:0]       ftq_cm_start,
+    input  wire [        FTQ_IDX_W:0] ftq_cm_ptr,
+    input  wire [      `DMI_VA_W-1:0] ftq_cm_start,
     input  wire                       ftq_cm_taken,
-    input  wire [`DMI_HW_IDX_W-1:0]   ftq_cm_offset,
-    input  wire [`DMI_CFI_W-1:0]      ftq_cm_cfi,
-    input  wire [`DMI_VA_W-1:0]       ftq_cm_target,
+    input  wire [  `DMI_HW_IDX_W-1:0] ftq_cm_offset,
+    input  wire [     `DMI_CFI_W-1:0] ftq_cm_cfi,
+    input  wire [      `DMI_VA_W-1:0] ftq_cm_target,
     input  wire                       ftq_cm_redirected,
-    input  wire [`DMI_KIND_W-1:0]     ftq_cm_kind,
+    input  wire [    `DMI_KIND_W-1:0] ftq_cm_kind,
     input  wire                       ftq_cm_sweep,
-    input  wire [1:0]                 ftq_cm_br_valid,
+    input  wire [                1:0] ftq_cm_br_valid,
     input  wire [2*`DMI_HW_IDX_W-1:0] ftq_cm_br_offset,
-    input  wire [2*`DMI_CFI_W-1:0]    ftq_cm_br_cfi,
-    input  wire [2*`DMI_VA_W-1:0]     ftq_cm_br_target,
+    input  wire [   2*`DMI_CFI_W-1:0] ftq_cm_br_cfi,
+    input  wire [    2*`DMI_VA_W-1:0] ftq_cm_br_target,
     input  wire                       ftq_cm_br_more,
 
     // EVENTS
     output wire bp_ras_drop
 );
+
+  // BTB ENTRY FIELDS
+  localparam BTB_ENTRY_W = 128;
+  localparam BTB_WAYS = 4;
+  localparam TAG_W = 20;
+  localparam TAG_LSB = 1;
+  localparam CUT_BIT = 21;
+  localparam SLOT_W = 30;
+  localparam SLOT0_LSB = 22;
+  localparam SLOT_OFFSET_LSB = 1;
+  localparam SLOT_CFI_LSB = 5;
+  localparam SLOT_CODE_LSB = 8;
+  localparam SLOT_LOW_LSB = 10;
+  localparam LOW_W = 20;
+  localparam UPPER_W = `DMI_VA_W - LOW_W - 1;
+  localparam CODE_SAME = 2'd0;
+  localparam CODE_PLUS = 2'd1;
+  localparam CODE_MINUS = 2'd2;
+  localparam CODE_NONE = 2'd3;
+
+  // TABLE SIZES
+  localparam BTB_SET_W = 10;
+  localparam BIM_INDEX_W = 12;
+  localparam BIM_ROW_W = 8;
+  localparam SWEEP_W = 10;  // 512 cycles and a done state
+  localparam RAS_STATE_W = 18;
+  localparam META_W = BTB_ENTRY_W + 17;
+  localparam LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
+  localparam [`DMI_VA_W-1:0] HALFWORD = 2;
+
+  // SWEEP
+  reg  [SWEEP_W-1:0] sweep_count_reg;
+  wire               sweeping = !sweep_count_reg[SWEEP_W-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_count_reg <= {SWEEP_W{1'b0}};
+    end else if (sweeping) begin
+      sweep_count_reg <= sweep_count_reg + 1'b1;
+    end
+  end
+
+  // P1 MICRO BTB
+  reg  [    `DMI_VA_W-1:0] p1_start_reg;
+  wire                     ubtb_hit;
+  wire                     ubtb_taken;
+  wire [`DMI_HW_IDX_W-1:0] ubtb_offset;
+  wire [   `DMI_CFI_W-1:0] ubtb_cfi;
+  wire [    `DMI_VA_W-1:0] ubtb_target;
+  wire                     ubtb_upd_valid;
+  wire [    `DMI_VA_W-1:0] ubtb_upd_start;
+  wire                     ubtb_upd_taken;
+  wire [`DMI_HW_IDX_W-1:0] ubtb_upd_offset;
+  wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi;
+  wire [    `DMI_VA_W-1:0] ubtb_upd_target;
+
+  dmi_ubtb u_ubtb (
+      .clk          (clk),
+      .rst          (rst),
+      .lookup_start (p1_start_reg),
+      .lookup_hit   (ubtb_hit),
+      .lookup_taken (ubtb_taken),
+      .lookup_offset(ubtb_offset),
+      .lookup_cfi   (ubtb_cfi),
+      .lookup_target(ubtb_target),
+      .upd_valid    (ubtb_upd_valid),
+      .upd_start    (ubtb_upd_start),
+      .upd_taken    (ubtb_upd_taken),
+      .upd_offset   (ubtb_upd_offset),
+      .upd_cfi      (ubtb_upd_cfi),
+      .upd_target   (ubtb_upd_target)
+  );
+
+  // P1 EXIT
+  wire p1_taken = !sweeping && ubtb_hit && ubtb_taken;
+  wire [`DMI_VA_W-1:0] p1_fall_through = {p1_start_reg[`DMI_VA_W-1:5] + 1'b1, p1_start_reg[4:0]};
+  wire [`DMI_HW_IDX_W-1:0] p1_offset = p1_taken ? ubtb_offset : LAST_OFFSET;
+  wire [`DMI_CFI_W-1:0] p1_cfi = p1_taken ? ubtb_cfi : `DMI_CFI_NONE;
+  wire [`DMI_VA_W-1:0] p1_next = p1_taken ? ubtb_target : p1_fall_through;
+
+  // P1 HANDSHAKE
+  wire p2_fire;
+  wire p3_fire;
+  wire [`DMI_VA_W-1:0] p2_next;
+  wire [`DMI_VA_W-1:0] p3_next;
+
+  assign bp_p1_valid = !rst && !p2_fire && !p3_fire;
+  assign bp_p1_start = p1_start_reg;
+  assign bp_p1_taken = p1_taken;
+  assign bp_p1_offset = p1_offset;
+  assign bp_p1_cfi = p1_cfi;
+  assign bp_p1_target = p1_next;
+  assign bp_p1_sweep = sweeping;
+
+  wire p1_fire = bp_p1_valid && ftq_alloc_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_start_reg <= csr_boot_addr;
+    end else if (ftq_rec_valid) begin
+      p1_start_reg <= ftq_rec_target;
+    end else if (p3_fire) begin
+      p1_start_reg <= p3_next;
+    end else if (p2_fire) begin
+      p1_start_reg <= p2_next;
+    end else if (p1_fire) begin
+      p1_start_reg <= p1_next;
+    end
+  end
+
+  // P1 CANDIDATE TARGETS
+  wire [    UPPER_W-1:0] upper_same = p1_start_reg[`DMI_VA_W-1:LOW_W+1];
+  wire [    UPPER_W-1:0] upper_plus = upper_same + 1'b1;
+  wire [    UPPER_W-1:0] upper_minus = upper_same - 1'b1;
+  wire [    UPPER_W-1:0] p1_next_upper = p1_next[`DMI_VA_W-1:LOW_W+1];
+
+  // P1 LOOKUP LAUNCH
+  wire [  BTB_SET_W-1:0] p1_btb_set;
+  wire [      TAG_W-1:0] p1_btb_tag;
+  wire [BIM_INDEX_W-1:0] p1_bim_index;
+  wire                   lookup_en = !rst && !sweeping && ftq_alloc_ready;
+
+  dmi_bpu_hash u_hash (
+      .start    (p1_start_reg),
+      .btb_set  (p1_btb_set),
+      .btb_tag  (p1_btb_tag),
+      .bim_index(p1_bim_index)
+  );
+
+  // P2 REGISTERS
+  reg                     p2_valid_reg;
+  reg [      FTQ_IDX_W:0] p2_ptr_reg;
+  reg [    `DMI_VA_W-1:0] p2_start_reg;
+  reg                     p2_sweep_reg;
+  reg [        TAG_W-1:0] p2_tag_reg;
+  reg                     p2_p1_taken_reg;
+  reg [`DMI_HW_IDX_W-1:0] p2_p1_offset_reg;
+  reg [   `DMI_CFI_W-1:0] p2_p1_cfi_reg;
+  reg [    `DMI_VA_W-1:0] p2_p1_target_reg;
+  reg [      UPPER_W-1:0] p2_upper_same_reg;
+  reg [      UPPER_W-1:0] p2_upper_plus_reg;
+  reg [      UPPER_W-1:0] p2_upper_minus_reg;
+  reg                     p2_eq_same_reg;
+  reg                     p2_eq_plus_reg;
+  reg                     p2_eq_minus_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg <= p1_fire && !ftq_rec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_fire) begin
+      p2_ptr_reg <= ftq_alloc_ptr;
+      p2_start_reg <= p1_start_reg;
+      p2_sweep_reg <= sweeping;
+      p2_tag_reg <= p1_btb_tag;
+      p2_p1_taken_reg <= p1_taken;
+      p2_p1_offset_reg <= p1_offset;
+      p2_p1_cfi_reg <= p1_cfi;
+      p2_p1_target_reg <= p1_next;
+      p2_upper_same_reg <= upper_same;
+      p2_upper_plus_reg <= upper_plus;
+      p2_upper_minus_reg <= upper_minus;
+      p2_eq_same_reg <= p1_next_upper == upper_same;
+      p2_eq_plus_reg <= p1_next_upper == upper_plus;
+      p2_eq_minus_reg <= p1_next_upper == upper_minus;
+    end
+  end
+
+  // TABLE MACROS
+  wire [BTB_WAYS*BTB_ENTRY_W-1:0] btb_ways;
+  wire                            btb_wr_valid;
+  wire                            btb_wr_ready;
+  wire [           BTB_SET_W-1:0] btb_wr_set;
+  wire [                     1:0] btb_wr_way;
+  wire [         BTB_ENTRY_W-1:0] btb_wr_entry;
+  wire [           BIM_ROW_W-1:0] bim_row;
+  wire                            bim_wr_valid;
+  wire                            bim_wr_ready;
+  wire [         BIM_INDEX_W-1:0] bim_wr_index;
+  wire [           BIM_ROW_W-1:0] bim_wr_row;
+
+  dmi_bpu_table #(
+      .SET_W  (BTB_SET_W),
+      .BANK_W (2),
+      .WAYS   (BTB_WAYS),
+      .WAY_W  (2),
+      .ENTRY_W(BTB_ENTRY_W)
+  ) u_btb (
+      .clk        (clk),
+      .rst        (rst),
+      .lookup_en  (lookup_en),
+      .lookup_set (p1_btb_set),
+      .lookup_ways(btb_ways),
+      .wr_valid   (btb_wr_valid),
+      .wr_ready   (btb_wr_ready),
+      .wr_set     (btb_wr_set),
+      .wr_way     (btb_wr_way),
+      .wr_entry   (btb_wr_entry),
+      .sweep_valid(sweeping && !sweep_count_reg[SWEEP_W-2]),
+      .sweep_row  (sweep_count_reg[SWEEP_W-3:0])
+  );
+
+  dmi_bpu_table #(
+      .SET_W  (BIM_INDEX_W),
+      .BANK_W (3),
+      .WAYS   (1),
+      .WAY_W  (1),
+      .ENTRY_W(BIM_ROW_W)
+  ) u_bim (
+      .clk        (clk),
+      .rst        (rst),
+      .lookup_en  (lookup_en),
+      .lookup_set (p1_bim_index),
+      .lookup_ways(bim_row),
+      .wr_valid   (bim_wr_valid),
+      .wr_ready   (bim_wr_ready),
+      .wr_set     (bim_wr_index),
+      .wr_way     (1'b0),
+      .wr_entry   (bim_wr_row),
+      .sweep_valid(sweeping),
+      .sweep_row  (sweep_count_reg[SWEEP_W-2:0])
+  );
+
+  // P2 TAG MATCH
+  reg     [BTB_WAYS-1:0] way_valid;
+  reg     [BTB_WAYS-1:0] way_match;
+  reg     [         1:0] hit_way;
+  integer                way;
+
+  always @(*) begin
+    hit_way = 2'd0;
+    for (way = BTB_WAYS - 1; way >= 0; way = way - 1) begin
+      way_valid[way] = btb_ways[way*BTB_ENTRY_W];
+      way_match[way] = way_valid[way] && (btb_ways[way*BTB_ENTRY_W+TAG_LSB+:TAG_W] == p2_tag_reg);
+      if (way_match[way]) begin
+        hit_way = way[1:0];
+      end
+    end
+  end
+
+  wire                        btb_hit = (|way_match) && !p2_sweep_reg;
+  wire    [  BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
+  wire                        hit_cut = hit_entry[CUT_BIT];
+
+  // P2 RAS VIEW
+  wire    [    `DMI_VA_W-1:0] ras_top;
+  wire                        ras_eq = ras_top == p2_p1_target_reg;
+
+  // P2 SLOTS
+  reg     [       SLOT_W-1:0] slot_field                                             [0:1];
+  reg     [              1:0] slot_valid;
+  reg     [              1:0] slot_taken;
+  reg     [              1:0] slot_return;
+  reg     [              1:0] slot_eq;
+  reg     [              1:0] slot_differs;
+  reg     [`DMI_HW_IDX_W-1:0] slot_offset                                            [0:1];
+  reg     [   `DMI_CFI_W-1:0] slot_cfi                                               [0:1];
+  reg     [    `DMI_VA_W-1:0] slot_target                                            [0:1];
+  reg     [    `DMI_VA_W-1:0] slot_fall_through                                      [0:1];
+  reg     [      UPPER_W-1:0] slot_upper;
+  reg                         slot_upper_eq;
+  integer                     slot;
+
+  // Each candidate upper part was compared with the P1 target in P1, so
+  // only the low bits are compared here, ahead of the direction select.
+  always @(*) begin
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      slot_field[slot] = hit_entry[SLOT0_LSB+slot*SLOT_W+:SLOT_W];
+      slot_valid[slot] = slot_field[slot][0];
+      slot_offset[slot] = slot_field[slot][SLOT_OFFSET_LSB+:`DMI_HW_IDX_W];
+      slot_cfi[slot] = slot_field[slot][SLOT_CFI_LSB+:`DMI_CFI_W];
+      slot_return[slot] = (slot_cfi[slot] == `DMI_CFI_RET) || (slot_cfi[slot] == `DMI_CFI_RETCALL);
+      case (slot_field[slot][SLOT_CODE_LSB+:2])
+        CODE_PLUS: begin
+          slot_upper = p2_upper_plus_reg;
+          slot_upper_eq = p2_eq_plus_reg;
+        end
+        CODE_MINUS: begin
+          slot_upper = p2_upper_minus_reg;
+          slot_upper_eq = p2_eq_minus_reg;
+        end
+        CODE_SAME: begin
+          slot_upper = p2_upper_same_reg;
+          slot_upper_eq = p2_eq_same_reg;
+        end
+        default: begin
+          slot_upper = p2_upper_same_reg;
+          slot_upper_eq = 1'b0;
+        end
+      endcase
+      slot_target[slot] = slot_return[slot] ? ras_top :
+          {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0};
+      slot_eq[slot] = slot_return[slot] ? ras_eq :
+          (slot_upper_eq &&
+           (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target_reg[LOW_W:1]));
+      slot_taken[slot] = slot_valid[slot] &&
+          ((slot_cfi[slot] == `DMI_CFI_BRANCH) ? bim_row[2*slot+1] :
+           (slot_cfi[slot] != `DMI_CFI_NONE)) &&
+          ((slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot]);
+      slot_differs[slot] = !p2_p1_taken_reg || (slot_offset[slot] != p2_p1_offset_reg) ||
+          (slot_cfi[slot] != p2_p1_cfi_reg) || !slot_eq[slot];
+      slot_fall_through[slot] = p2_start_reg +
+          {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, slot_offset[slot], 1'b0} + HALFWORD;
+    end
+  end
+
+  // P2 DIRECTION SELECT
+  // Every candidate exit is compared with the P1 exit before the select, so
+  // the override decision is a mux of precomputed bits.
+  reg p2_taken;
+  reg [`DMI_HW_IDX_W-1:0] p2_offset;
+  reg [`DMI_CFI_W-1:0] p2_cfi;
+  reg [`DMI_VA_W-1:0] p2_target;
+  reg [`DMI_VA_W-1:0] p2_fall_through;
+  reg p2_differs;
+
+  wire [`DMI_VA_W-1:0] p1_fall_through_p2 = p2_start_reg +
+      {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, p2_p1_offset_reg, 1'b0} + HALFWORD;
+  wire p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) || (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
+
+  always @(*) begin
+    p2_taken = p2_p1_taken_reg;
+    p2_offset = p2_p1_offset_reg;
+    p2_cfi = p2_p1_cfi_reg;
+    p2_target = p2_p1_target_reg;
+    p2_fall_through = p1_fall_through_p2;
+    p2_differs = 1'b0;
+    if (btb_hit) begin
+      if (slot_taken[0]) begin
+        p2_taken = 1'b1;
+        p2_offset = slot_offset[0];
+        p2_cfi = slot_cfi[0];
+        p2_target = slot_target[0];
+        p2_fall_through = slot_fall_through[0];
+        p2_differs = slot_differs[0];
+      end else if (slot_taken[1]) begin
+        p2_taken = 1'b1;
+        p2_offset = slot_offset[1];
+        p2_cfi = slot_cfi[1];
+        p2_target = slot_target[1];
+        p2_fall_through = slot_fall_through[1];
+        p2_differs = slot_differs[1];
+      end else if (hit_cut && slot_valid[1]) begin
+        p2_taken = 1'b0;
+        p2_offset = slot_offset[1];
+        p2_cfi = slot_cfi[1];
+        p2_target = slot_fall_through[1];
+        p2_fall_through = slot_fall_through[1];
+        p2_differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
+            (slot_cfi[1] != p2_p1_cfi_reg);
+      end else begin
+        p2_taken = 1'b0;
+        p2_offset = LAST_OFFSET;
+        p2_cfi = `DMI_CFI_NONE;
+        p2_target = {p2_start_reg[`DMI_VA_W-1:5] + 1'b1, p2_start_reg[4:0]};
+        p2_fall_through = p2_target;
+        p2_differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
+            (p2_p1_cfi_reg != `DMI_CFI_NONE);
+      end
+    end else if (p2_p1_taken_reg && p1_return) begin
+      p2_target  = ras_top;
+      p2_differs = !ras_eq;
+    end
+  end
+
+  // P2 OVERRIDE
+  // A redirect in the same cycle wins in the FTQ and reloads P1, so the
+  // override is not gated by it. The gating would close a loop through the
+  // FTQ's redirect arbitration.
+  assign p2_fire = p2_valid_reg && p2_differs && !p3_fire && !rst;
+  assign p2_next = p2_taken ? p2_target : p2_fall_through;
+  assign bp_p2_valid = p2_fire;
+  assign bp_p2_ptr = p2_ptr_reg;
+  assign bp_p2_taken = p2_taken;
+  assign bp_p2_offset = p2_offset;
+  assign bp_p2_cfi = p2_cfi;
+  assign bp_p2_target = p2_next;
+
+  // P2 RETURN STACK
+  wire [RAS_STATE_W-1:0] ras_state;
+  wire p2_live = p2_valid_reg && !ftq_rec_valid && !rst;
+  wire p2_pop = p2_taken && ((p2_cfi == `DMI_CFI_RET) || (p2_cfi == `DMI_CFI_RETCALL));
+  wire p2_push = p2_taken && ((p2_cfi == `DMI_CFI_CALL) || (p2_cfi == `DMI_CFI_ICALL) ||
+                              (p2_cfi == `DMI_CFI_RETCALL));
+
+  // RECOVERY CHECKPOINT
+  wire [RAS_STATE_W-1:0] ckpt_rdata;
+  reg rec_pending_reg;
+  reg [`DMI_KIND_W-1:0] rec_kind_reg;
+  reg [`DMI_VA_W-1:0] rec_return_reg;
+
+  dmi_ram_1r1w #(
+      .DEPTH (FTQ_ENTRIES),
+      .WIDTH (RAS_STATE_W),
+      .ADDR_W(FTQ_IDX_W)
+  ) u_ckpt (
+      .clk    (clk),
+      .rd_en  (ftq_rec_valid),
+      .rd_addr(ftq_rec_ptr[FTQ_IDX_W-1:0]),
+      .rd_data(ckpt_rdata),
+      .wr_en  (p2_live),
+      .wr_addr(p2_ptr_reg[FTQ_IDX_W-1:0]),
+      .wr_data(ras_state)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_pending_reg <= 1'b0;
+    end else begin
+      rec_pending_reg <= ftq_rec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ftq_rec_valid) begin
+      rec_kind_reg <= ftq_rec_kind;
+      rec_return_reg <= ftq_rec_start +
+          {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, ftq_rec_offset, 1'b0} + HALFWORD;
+    end
+  end
+
+  wire rec_pop = (rec_kind_reg == `DMI_KIND_RET) || (rec_kind_reg == `DMI_KIND_RETCALL);
+  wire rec_push = (rec_kind_reg == `DMI_KIND_CALL) || (rec_kind_reg == `DMI_KIND_ICALL) ||
+                  (rec_kind_reg == `DMI_KIND_RETCALL);
+
+  // RETURN STACK
+  wire ras_cm_valid;
+  wire ras_cm_pop;
+  wire ras_cm_push;
+  wire [`DMI_VA_W-1:0] ras_cm_addr;
+  wire ras_cm_free;
+  wire [5:0] ras_cm_free_ptr;
+
+  dmi_ras u_ras (
+      .clk          (clk),
+      .rst          (rst),
+      .top_addr     (ras_top),
+      .state        (ras_state),
+      .spec_valid   (p2_live),
+      .spec_pop     (p2_pop),
+      .spec_push    (p2_push),
+      .spec_addr    (p2_fall_through),
+      .restore_valid(rec_pending_reg && !rst),
+      .restore_state(ckpt_rdata),
+      .restore_pop  (rec_pop),
+      .restore_push (rec_push),
+      .restore_addr (rec_return_reg),
+      .cm_valid     (ras_cm_valid),
+      .cm_pop       (ras_cm_pop),
+      .cm_push      (ras_cm_push),
+      .cm_addr      (ras_cm_addr),
+      .cm_free      (ras_cm_free),
+      .cm_free_ptr  (ras_cm_free_ptr),
+      .drop         (bp_ras_drop)
+  );
+
+  // P3 REGISTERS
+  reg                     p3_valid_reg;
+  reg [      FTQ_IDX_W:0] p3_ptr_reg;
+  reg                     p3_taken_reg;
+  reg [`DMI_HW_IDX_W-1:0] p3_offset_reg;
+  reg [   `DMI_CFI_W-1:0] p3_cfi_reg;
+  reg [    `DMI_VA_W-1:0] p3_target_reg;
+  reg [       META_W-1:0] p3_meta_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p3_valid_reg <= 1'b0;
+    end else begin
+      p3_valid_reg <= p2_live && !p3_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_ptr_reg <= p2_ptr_reg;
+      p3_taken_reg <= p2_taken;
+      p3_offset_reg <= p2_offset;
+      p3_cfi_reg <= p2_cfi;
+      p3_target_reg <= p2_next;
+      p3_meta_reg <= {
+        ras_state[12:7],
+        bim_row[3:0],
+        way_valid,
+        hit_way,
+        btb_hit,
+        btb_hit ? hit_entry : {BTB_ENTRY_W{1'b0}}
+      };
+    end
+  end
+
+  // P3 OVERRIDE
+  // ITTAGE takes this stage. Until then P3 agrees with P2 and never fires.
+  assign p3_fire = 1'b0;
+  assign p3_next = p3_target_reg;
+  assign bp_p3_valid = p3_fire;
+  assign bp_p3_ptr = p3_ptr_reg;
+  assign bp_p3_taken = p3_taken_reg;
+  assign bp_p3_offset = p3_offset_reg;
+  assign bp_p3_cfi = p3_cfi_reg;
+  assign bp_p3_target = p3_target_reg;
+
+  // TRAINING
+  dmi_bpu_train #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .META_W     (META_W),
+      .BTB_ENTRY_W(BTB_ENTRY_W)
+  ) u_train (
+      .clk              (clk),
+      .rst              (rst),
+      .meta_wr_valid    (p3_valid_reg),
+      .meta_wr_index    (p3_ptr_reg[FTQ_IDX_W-1:0]),
+      .meta_wr_data     (p3_meta_reg),
+      .ftq_cm_valid     (ftq_cm_valid),
+      .bp_cm_ready      (bp_cm_ready),
+      .ftq_cm_ptr       (ftq_cm_ptr),
+      .ftq_cm_start     (ftq_cm_start),
+      .ftq_cm_taken     (ftq_cm_taken),
+      .ftq_cm_offset    (ftq_cm_offset),
+      .ftq_cm_cfi       (ftq_cm_cfi),
+      .ftq_cm_target    (ftq_cm_target),
+      .ftq_cm_redirected(ftq_cm_redirected),
+      .ftq_cm_kind      (ftq_cm_kind),
+      .ftq_cm_sweep     (ftq_cm_sweep),
+      .ftq_cm_br_valid  (ftq_cm_br_valid),
+      .ftq_cm_br_offset (ftq_cm_br_offset),
+      .ftq_cm_br_cfi    (ftq_cm_br_cfi),
+      .ftq_cm_br_target (ftq_cm_br_target),
+      .ftq_cm_br_more   (ftq_cm_br_more),
+      .ubtb_upd_valid   (ubtb_upd_valid),
+      .ubtb_upd_start   (ubtb_upd_start),
+      .ubtb_upd_taken   (ubtb_upd_taken),
+      .ubtb_upd_offset  (ubtb_upd_offset),
+      .ubtb_upd_cfi     (ubtb_upd_cfi),
+      .ubtb_upd_target  (ubtb_upd_target),
+      .btb_wr_valid     (btb_wr_valid),
+      .btb_wr_ready     (btb_wr_ready),
+      .btb_wr_set       (btb_wr_set),
+      .btb_wr_way       (btb_wr_way),
+      .btb_wr_entry     (btb_wr_entry),
+      .bim_wr_valid     (bim_wr_valid),
+      .bim_wr_ready     (bim_wr_ready),
+      .bim_wr_index     (bim_wr_index),
+      .bim_wr_row       (bim_wr_row),
+      .ras_cm_valid     (ras_cm_valid),
+      .ras_cm_pop       (ras_cm_pop),
+      .ras_cm_push      (ras_cm_push),
+      .ras_cm_addr      (ras_cm_addr),
+      .ras_cm_free      (ras_cm_free),
+      .ras_cm_free_ptr  (ras_cm_free_ptr)
+  );
 
 endmodule

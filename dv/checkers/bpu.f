@@ -1,0 +1,4 @@
+dv/checkers/dmi_bpu_checker.sv
+dv/checkers/dmi_bpu_train_checker.sv
+dv/checkers/dmi_ras_checker.sv
+dv/checkers/dmi_ubtb_checker.sv

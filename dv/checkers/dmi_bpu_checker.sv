@@ -1,0 +1,85 @@
+// Handshake, override and recovery properties of the prediction pipeline.
+module dmi_bpu_checker #(
+    parameter FTQ_IDX_W = 6
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               ftq_alloc_ready,
+    input logic [FTQ_IDX_W:0] ftq_alloc_ptr,
+    input logic               bp_p1_valid,
+    input logic [       63:0] bp_p1_start,
+    input logic               bp_p2_valid,
+    input logic               bp_p3_valid,
+    input logic               bp_cm_ready,
+    input logic               bp_ras_drop,
+    input logic               ftq_rec_valid,
+    input logic [FTQ_IDX_W:0] ftq_rec_ptr,
+    input logic [       63:0] ftq_rec_target,
+    input logic               p2_valid_reg,
+    input logic [FTQ_IDX_W:0] p2_ptr_reg,
+    input logic               p3_valid_reg,
+    input logic [FTQ_IDX_W:0] p3_ptr_reg,
+    input logic               sweeping,
+    input logic               lookup_en
+);
+
+  // RESET
+  assert property (@(posedge clk) rst |-> !bp_p1_valid && !bp_p2_valid && !bp_p3_valid &&
+                                          !bp_cm_ready && !bp_ras_drop);
+
+  // P1 HANDSHAKE
+  assert property (@(posedge clk) disable iff (rst)
+                   bp_p1_valid && !ftq_alloc_ready && !ftq_rec_valid |=>
+                   bp_p1_valid && $stable(
+      bp_p1_start
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+                   bp_p1_valid && ftq_alloc_ready && !ftq_rec_valid |=>
+                   p2_valid_reg && (p2_ptr_reg == $past(
+      ftq_alloc_ptr
+  )));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> bp_p1_valid || bp_p2_valid);
+
+  // OVERRIDES
+  assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> p2_valid_reg && !bp_p1_valid);
+  assert property (@(posedge clk) disable iff (rst) ftq_rec_valid |-> !bp_p3_valid);
+  assert property (@(posedge clk) disable iff (rst) !bp_p3_valid);
+
+  // RECOVERY
+  assert property (@(posedge clk) disable iff (rst) ftq_rec_valid |=> (bp_p1_start == $past(
+      ftq_rec_target
+  )) && !p2_valid_reg);
+  // The redirected entry has left P2, so its checkpoint row is not being written
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_rec_valid && p2_valid_reg |-> ftq_rec_ptr != p2_ptr_reg);
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_rec_valid && p3_valid_reg |-> ftq_rec_ptr != p3_ptr_reg);
+
+  // INIT SWEEP
+  assert property (@(posedge clk) disable iff (rst) sweeping |-> !lookup_en);
+
+endmodule
+
+bind dmi_bpu dmi_bpu_checker #(
+    .FTQ_IDX_W(FTQ_IDX_W)
+) u_bpu_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .ftq_alloc_ready(ftq_alloc_ready),
+    .ftq_alloc_ptr  (ftq_alloc_ptr),
+    .bp_p1_valid    (bp_p1_valid),
+    .bp_p1_start    (bp_p1_start),
+    .bp_p2_valid    (bp_p2_valid),
+    .bp_p3_valid    (bp_p3_valid),
+    .bp_cm_ready    (bp_cm_ready),
+    .bp_ras_drop    (bp_ras_drop),
+    .ftq_rec_valid  (ftq_rec_valid),
+    .ftq_rec_ptr    (ftq_rec_ptr),
+    .ftq_rec_target (ftq_rec_target),
+    .p2_valid_reg   (p2_valid_reg),
+    .p2_ptr_reg     (p2_ptr_reg),
+    .p3_valid_reg   (p3_valid_reg),
+    .p3_ptr_reg     (p3_ptr_reg),
+    .sweeping       (sweeping),
+    .lookup_en      (lookup_en)
+);
