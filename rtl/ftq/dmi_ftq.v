@@ -3,18 +3,18 @@
 
 module dmi_ftq #(
     parameter FTQ_ENTRIES = 64,
-    parameter FTQ_IDX_W = 6
+    parameter FTQ_IDX_W   = 6
 ) (
     input wire clk,
     input wire rst,
 
     // BACKEND REDIRECT
-    input  wire                   s_redirect_valid,
-    output wire                   s_redirect_ready,
-    input  wire [FTQ_IDX_W-1:0]   s_redirect_idx,
+    input  wire                     s_redirect_valid,
+    output wire                     s_redirect_ready,
+    input  wire [    FTQ_IDX_W-1:0] s_redirect_idx,
     input  wire [`DMI_HW_IDX_W-1:0] s_redirect_offset,
-    input  wire [`DMI_KIND_W-1:0] s_redirect_kind,
-    input  wire [`DMI_VA_W-1:0]   s_redirect_target,
+    input  wire [  `DMI_KIND_W-1:0] s_redirect_kind,
+    input  wire [    `DMI_VA_W-1:0] s_redirect_target,
 
     // COMMIT
     input  wire                 s_commit_valid,
@@ -23,58 +23,58 @@ module dmi_ftq #(
 
     // PREDICTION WRITES
     output wire                     ftq_alloc_ready,
-    output wire [FTQ_IDX_W:0]       ftq_alloc_ptr,
+    output wire [      FTQ_IDX_W:0] ftq_alloc_ptr,
     input  wire                     bp_p1_valid,
-    input  wire [`DMI_VA_W-1:0]     bp_p1_start,
+    input  wire [    `DMI_VA_W-1:0] bp_p1_start,
     input  wire                     bp_p1_taken,
     input  wire [`DMI_HW_IDX_W-1:0] bp_p1_offset,
-    input  wire [`DMI_CFI_W-1:0]    bp_p1_cfi,
-    input  wire [`DMI_VA_W-1:0]     bp_p1_target,
+    input  wire [   `DMI_CFI_W-1:0] bp_p1_cfi,
+    input  wire [    `DMI_VA_W-1:0] bp_p1_target,
     input  wire                     bp_p1_sweep,
     input  wire                     bp_p2_valid,
-    input  wire [FTQ_IDX_W:0]       bp_p2_ptr,
+    input  wire [      FTQ_IDX_W:0] bp_p2_ptr,
     input  wire                     bp_p2_taken,
     input  wire [`DMI_HW_IDX_W-1:0] bp_p2_offset,
-    input  wire [`DMI_CFI_W-1:0]    bp_p2_cfi,
-    input  wire [`DMI_VA_W-1:0]     bp_p2_target,
+    input  wire [   `DMI_CFI_W-1:0] bp_p2_cfi,
+    input  wire [    `DMI_VA_W-1:0] bp_p2_target,
     input  wire                     bp_p3_valid,
-    input  wire [FTQ_IDX_W:0]       bp_p3_ptr,
+    input  wire [      FTQ_IDX_W:0] bp_p3_ptr,
     input  wire                     bp_p3_taken,
     input  wire [`DMI_HW_IDX_W-1:0] bp_p3_offset,
-    input  wire [`DMI_CFI_W-1:0]    bp_p3_cfi,
-    input  wire [`DMI_VA_W-1:0]     bp_p3_target,
+    input  wire [   `DMI_CFI_W-1:0] bp_p3_cfi,
+    input  wire [    `DMI_VA_W-1:0] bp_p3_target,
 
     // RECOVERY TO PREDICTION
     output wire                     ftq_rec_valid,
-    output wire [`DMI_SRC_W-1:0]    ftq_rec_src,
-    output wire [FTQ_IDX_W:0]       ftq_rec_ptr,
+    output wire [   `DMI_SRC_W-1:0] ftq_rec_src,
+    output wire [      FTQ_IDX_W:0] ftq_rec_ptr,
     output wire [`DMI_HW_IDX_W-1:0] ftq_rec_offset,
-    output wire [`DMI_KIND_W-1:0]   ftq_rec_kind,
-    output wire [`DMI_VA_W-1:0]     ftq_rec_target,
-    output wire [`DMI_VA_W-1:0]     ftq_rec_start,
+    output wire [  `DMI_KIND_W-1:0] ftq_rec_kind,
+    output wire [    `DMI_VA_W-1:0] ftq_rec_target,
+    output wire [    `DMI_VA_W-1:0] ftq_rec_start,
 
     // COMMIT TO TRAINING
     output wire                       ftq_cm_valid,
     input  wire                       bp_cm_ready,
-    output wire [FTQ_IDX_W:0]         ftq_cm_ptr,
-    output wire [`DMI_VA_W-1:0]       ftq_cm_start,
+    output wire [        FTQ_IDX_W:0] ftq_cm_ptr,
+    output wire [      `DMI_VA_W-1:0] ftq_cm_start,
     output wire                       ftq_cm_taken,
-    output wire [`DMI_HW_IDX_W-1:0]   ftq_cm_offset,
-    output wire [`DMI_CFI_W-1:0]      ftq_cm_cfi,
-    output wire [`DMI_VA_W-1:0]       ftq_cm_target,
+    output wire [  `DMI_HW_IDX_W-1:0] ftq_cm_offset,
+    output wire [     `DMI_CFI_W-1:0] ftq_cm_cfi,
+    output wire [      `DMI_VA_W-1:0] ftq_cm_target,
     output wire                       ftq_cm_redirected,
-    output wire [`DMI_KIND_W-1:0]     ftq_cm_kind,
+    output wire [    `DMI_KIND_W-1:0] ftq_cm_kind,
     output wire                       ftq_cm_sweep,
-    output wire [1:0]                 ftq_cm_br_valid,
+    output wire [                1:0] ftq_cm_br_valid,
     output wire [2*`DMI_HW_IDX_W-1:0] ftq_cm_br_offset,
-    output wire [2*`DMI_CFI_W-1:0]    ftq_cm_br_cfi,
-    output wire [2*`DMI_VA_W-1:0]     ftq_cm_br_target,
+    output wire [   2*`DMI_CFI_W-1:0] ftq_cm_br_cfi,
+    output wire [    2*`DMI_VA_W-1:0] ftq_cm_br_target,
     output wire                       ftq_cm_br_more,
 
     // FETCH REQUESTS
     output wire                 ftq_f0_valid,
     input  wire                 ic_f0_ready,
-    output wire [FTQ_IDX_W:0]   ftq_f0_ptr,
+    output wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     output wire [`DMI_VA_W-1:0] ftq_f0_start,
     output wire                 ftq_f0_redirect,
 
@@ -84,33 +84,460 @@ module dmi_ftq #(
     output wire [FTQ_IDX_W:0] ftq_flush_ptr,
 
     // D2 EXIT READ
-    input  wire [FTQ_IDX_W:0]       dl_d2_ptr,
-    output wire [`DMI_VA_W-1:0]     ftq_d2_start,
+    input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
+    output wire [    `DMI_VA_W-1:0] ftq_d2_start,
     output wire                     ftq_d2_taken,
     output wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
-    output wire [`DMI_CFI_W-1:0]    ftq_d2_cfi,
-    output wire [`DMI_VA_W-1:0]     ftq_d2_target,
+    output wire [   `DMI_CFI_W-1:0] ftq_d2_cfi,
+    output wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
     input wire                       dl_pd_valid,
-    input wire [FTQ_IDX_W:0]         dl_pd_ptr,
-    input wire [1:0]                 dl_pd_br_valid,
+    input wire [        FTQ_IDX_W:0] dl_pd_ptr,
+    input wire [                1:0] dl_pd_br_valid,
     input wire [2*`DMI_HW_IDX_W-1:0] dl_pd_br_offset,
-    input wire [2*`DMI_CFI_W-1:0]    dl_pd_br_cfi,
-    input wire [2*`DMI_VA_W-1:0]     dl_pd_br_target,
+    input wire [   2*`DMI_CFI_W-1:0] dl_pd_br_cfi,
+    input wire [    2*`DMI_VA_W-1:0] dl_pd_br_target,
     input wire                       dl_pd_br_more,
 
     // PREDECODE REDIRECT
     input  wire                     dl_pdr_valid,
     output wire                     ftq_pdr_ready,
-    input  wire [FTQ_IDX_W:0]       dl_pdr_ptr,
+    input  wire [      FTQ_IDX_W:0] dl_pdr_ptr,
     input  wire                     dl_pdr_taken,
     input  wire [`DMI_HW_IDX_W-1:0] dl_pdr_offset,
-    input  wire [`DMI_CFI_W-1:0]    dl_pdr_cfi,
-    input  wire [`DMI_VA_W-1:0]     dl_pdr_target,
+    input  wire [   `DMI_CFI_W-1:0] dl_pdr_cfi,
+    input  wire [    `DMI_VA_W-1:0] dl_pdr_target,
 
     // FENCE
     input wire fn_flush
 );
+
+  localparam PTR_W = FTQ_IDX_W + 1;
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [PTR_W-1:0] PTR_TWO = 2;
+  localparam [PTR_W:0] ENTRY_COUNT = 1 << FTQ_IDX_W;
+  localparam RECORD_W = 2 + 2 * `DMI_HW_IDX_W + 2 * `DMI_CFI_W + 2 * `DMI_VA_W + 1;
+
+  // a is younger than b
+  function automatic is_younger;
+    input [PTR_W-1:0] a;
+    input [PTR_W-1:0] b;
+    reg [PTR_W-1:0] distance;
+    begin
+      distance   = a - b;
+      is_younger = (distance != {PTR_W{1'b0}}) && ({1'b0, distance} <= ENTRY_COUNT);
+    end
+  endfunction
+
+  // POINTERS
+  reg [PTR_W-1:0] commit_ptr_reg;
+  reg [PTR_W-1:0] commit_ptr_next;
+  reg [PTR_W-1:0] fetch_ptr_reg;
+  reg [PTR_W-1:0] fetch_ptr_next;
+  reg [PTR_W-1:0] predict_ptr_reg;
+  reg [PTR_W-1:0] predict_ptr_next;
+  reg target_pending_reg;  // entry at predict was fetched as a redirect target
+  reg target_pending_next;
+  reg fetch_halt_reg;  // fence seen, waiting for the backend redirect
+  reg fetch_halt_next;
+
+  // ENTRY FIELDS
+  reg [`DMI_VA_W-1:0] start_mem[0:FTQ_ENTRIES-1];
+  reg [`DMI_VA_W-1:0] target_mem[0:FTQ_ENTRIES-1];
+  reg [`DMI_HW_IDX_W-1:0] offset_mem[0:FTQ_ENTRIES-1];
+  reg [`DMI_CFI_W-1:0] cfi_mem[0:FTQ_ENTRIES-1];
+  reg [`DMI_KIND_W-1:0] kind_mem[0:FTQ_ENTRIES-1];
+  reg [FTQ_ENTRIES-1:0] taken_reg;
+  reg [FTQ_ENTRIES-1:0] taken_next;
+  reg [FTQ_ENTRIES-1:0] redirected_reg;
+  reg [FTQ_ENTRIES-1:0] redirected_next;
+  reg [FTQ_ENTRIES-1:0] sweep_reg;
+  reg [FTQ_ENTRIES-1:0] sweep_next;
+  reg [FTQ_ENTRIES-1:0] recorded_reg;  // predecode records written
+  reg [FTQ_ENTRIES-1:0] recorded_next;
+
+  // OCCUPANCY
+  wire [PTR_W-1:0] occupancy = predict_ptr_reg - commit_ptr_reg;
+  wire queue_full = {1'b0, occupancy} == ENTRY_COUNT;
+  wire queue_empty = occupancy == {PTR_W{1'b0}};
+  wire [PTR_W-1:0] youngest_ptr = predict_ptr_reg - PTR_ONE;
+
+  // LIVE RANGE CHECKS
+  wire [FTQ_IDX_W-1:0] commit_idx = commit_ptr_reg[FTQ_IDX_W-1:0];
+  wire commit_wrap = commit_ptr_reg[FTQ_IDX_W];
+  wire redirect_wrap = (s_redirect_idx >= commit_idx) ? commit_wrap : !commit_wrap;
+  wire [PTR_W-1:0] redirect_ptr = {redirect_wrap, s_redirect_idx};
+  wire commit_idx_wrap = (s_commit_idx >= commit_idx) ? commit_wrap : !commit_wrap;
+  wire [PTR_W-1:0] commit_read_ptr = {commit_idx_wrap, s_commit_idx};
+
+  wire [PTR_W-1:0] redirect_age = redirect_ptr - commit_ptr_reg;
+  wire [PTR_W-1:0] pdr_age = dl_pdr_ptr - commit_ptr_reg;
+  wire [PTR_W-1:0] p3_age = bp_p3_ptr - commit_ptr_reg;
+  wire [PTR_W-1:0] p2_age = bp_p2_ptr - commit_ptr_reg;
+  wire [PTR_W-1:0] record_age = dl_pd_ptr - commit_ptr_reg;
+  wire redirect_live = redirect_age < occupancy;
+  wire pdr_live = pdr_age < occupancy;
+  wire p3_live = p3_age < occupancy;
+  wire p2_live = p2_age < occupancy;
+  wire record_live = record_age < occupancy;
+
+  // HANDSHAKES
+  // The target of a redirect from the youngest entry of a full queue has no
+  // entry to go into, so the redirect waits for the next commit.
+  assign s_redirect_ready = !rst && !(queue_full && (s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
+  assign ftq_pdr_ready = !rst && !(queue_full && (dl_pdr_ptr == youngest_ptr));
+  assign ftq_alloc_ready = !rst && !queue_full;
+  assign ftq_alloc_ptr = predict_ptr_reg;
+
+  // REDIRECT ARBITRATION
+  wire backend_fire = s_redirect_valid && s_redirect_ready && redirect_live;
+  wire pdr_request = dl_pdr_valid && ftq_pdr_ready && pdr_live;
+  wire p3_request = bp_p3_valid && p3_live;
+  wire p2_request = bp_p2_valid && p2_live;
+
+  wire p3_older_than_pdr = is_younger(dl_pdr_ptr, bp_p3_ptr);
+  wire p2_older_than_pdr = is_younger(dl_pdr_ptr, bp_p2_ptr);
+  wire p2_older_than_p3 = is_younger(bp_p3_ptr, bp_p2_ptr);
+
+  wire pdr_win = !backend_fire && pdr_request &&
+      !(p3_request && p3_older_than_pdr) && !(p2_request && p2_older_than_pdr);
+  wire p3_win = !backend_fire && p3_request &&
+      !(pdr_request && !p3_older_than_pdr) && !(p2_request && p2_older_than_p3);
+  wire p2_win = !backend_fire && p2_request &&
+      !(pdr_request && !p2_older_than_pdr) && !(p3_request && !p2_older_than_p3);
+
+  wire restart = backend_fire || pdr_win;
+  wire [PTR_W-1:0] restart_ptr = backend_fire ? redirect_ptr : dl_pdr_ptr;
+  wire [`DMI_VA_W-1:0] restart_target = backend_fire ? s_redirect_target : dl_pdr_target;
+  wire override_win = p3_win || p2_win;
+  wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
+  wire truncate = restart || override_win;
+  wire [PTR_W-1:0] truncate_ptr = restart ? restart_ptr : override_ptr;
+  wire [FTQ_IDX_W-1:0] truncate_idx = truncate_ptr[FTQ_IDX_W-1:0];
+
+  // RESOLVED EXIT OF A BACKEND REDIRECT
+  reg backend_taken;
+  reg [`DMI_CFI_W-1:0] backend_cfi;
+  always @(*) begin
+    backend_taken = 1'b1;
+    case (s_redirect_kind)
+      `DMI_KIND_BRANCH_NT: begin
+        backend_taken = 1'b0;
+        backend_cfi   = `DMI_CFI_BRANCH;
+      end
+      `DMI_KIND_BRANCH_T: backend_cfi = `DMI_CFI_BRANCH;
+      `DMI_KIND_JUMP: backend_cfi = `DMI_CFI_JUMP;
+      `DMI_KIND_CALL: backend_cfi = `DMI_CFI_CALL;
+      `DMI_KIND_IJUMP: backend_cfi = `DMI_CFI_IJUMP;
+      `DMI_KIND_ICALL: backend_cfi = `DMI_CFI_ICALL;
+      `DMI_KIND_RET: backend_cfi = `DMI_CFI_RET;
+      `DMI_KIND_RETCALL: backend_cfi = `DMI_CFI_RETCALL;
+      default: begin
+        backend_taken = 1'b0;
+        backend_cfi   = `DMI_CFI_NONE;
+      end
+    endcase
+  end
+
+  // RECOVERY KIND OF A PREDECODE CORRECTION
+  reg [`DMI_KIND_W-1:0] pdr_kind;
+  always @(*) begin
+    if (dl_pdr_taken) begin
+      pdr_kind = (dl_pdr_cfi == `DMI_CFI_CALL) ? `DMI_KIND_CALL : `DMI_KIND_JUMP;
+    end else begin
+      pdr_kind = (dl_pdr_cfi == `DMI_CFI_BRANCH) ? `DMI_KIND_BRANCH_NT : `DMI_KIND_REFETCH;
+    end
+  end
+
+  // NEW EXIT OF THE TRUNCATED ENTRY
+  reg                     exit_taken;
+  reg [`DMI_HW_IDX_W-1:0] exit_offset;
+  reg [   `DMI_CFI_W-1:0] exit_cfi;
+  reg [    `DMI_VA_W-1:0] exit_target;
+  always @(*) begin
+    if (backend_fire) begin
+      exit_taken  = backend_taken;
+      exit_offset = s_redirect_offset;
+      exit_cfi    = backend_cfi;
+      exit_target = s_redirect_target;
+    end else if (pdr_win) begin
+      exit_taken  = dl_pdr_taken;
+      exit_offset = dl_pdr_offset;
+      exit_cfi    = dl_pdr_cfi;
+      exit_target = dl_pdr_target;
+    end else if (p3_win) begin
+      exit_taken  = bp_p3_taken;
+      exit_offset = bp_p3_offset;
+      exit_cfi    = bp_p3_cfi;
+      exit_target = bp_p3_target;
+    end else begin
+      exit_taken  = bp_p2_taken;
+      exit_offset = bp_p2_offset;
+      exit_cfi    = bp_p2_cfi;
+      exit_target = bp_p2_target;
+    end
+  end
+
+  // PREDICTION WRITE
+  // A P1 block in the cycle of a redirect or an override is younger than the
+  // truncated entry. Its write lands in a slot past the new predict pointer
+  // and is dropped with it, so the late truncate term stays off the write
+  // enables.
+  wire p1_fire = bp_p1_valid && ftq_alloc_ready;
+  wire [FTQ_IDX_W-1:0] alloc_idx = predict_ptr_reg[FTQ_IDX_W-1:0];
+  wire record_write = dl_pd_valid && record_live;
+
+  // FETCH REQUEST
+  wire [FTQ_IDX_W-1:0] fetch_idx = fetch_ptr_reg[FTQ_IDX_W-1:0];
+  wire fetch_written = !target_pending_reg && (fetch_ptr_reg != predict_ptr_reg);
+  wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
+  wire fetch_open = !rst && !fetch_halt_reg && !fn_flush;
+  wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_ptr);
+  wire f0_redirect = backend_fire || (pdr_win && fetch_open);
+  wire f0_normal = fetch_open && !restart && !fetch_squashed && (fetch_written || fetch_bypass);
+  wire f0_advance = f0_normal && ic_f0_ready;
+
+  assign ftq_f0_valid = f0_redirect || f0_normal;
+  assign ftq_f0_redirect = f0_redirect;
+  assign ftq_f0_ptr = f0_redirect ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
+  assign ftq_f0_start = f0_redirect ? restart_target :
+      (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
+
+  // RECOVERY AND FLUSHES
+  assign ftq_rec_valid = restart;
+  assign ftq_rec_src = backend_fire ? `DMI_SRC_BACKEND : `DMI_SRC_PREDECODE;
+  assign ftq_rec_ptr = restart_ptr;
+  assign ftq_rec_offset = backend_fire ? s_redirect_offset : dl_pdr_offset;
+  assign ftq_rec_kind = backend_fire ? s_redirect_kind : pdr_kind;
+  assign ftq_rec_target = restart_target;
+  assign ftq_rec_start = start_mem[restart_ptr[FTQ_IDX_W-1:0]];
+
+  assign ftq_flush_all = backend_fire || fn_flush;
+  assign ftq_flush_valid = pdr_win || override_win;
+  assign ftq_flush_ptr = truncate_ptr;
+
+  // D2 EXIT READ
+  // Delivery flushes every block that leaves the live range, so the D2 read
+  // needs no age check and the wrap bit goes unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PTR_W-1:0] d2_ptr = dl_d2_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FTQ_IDX_W-1:0] d2_idx = d2_ptr[FTQ_IDX_W-1:0];
+  assign ftq_d2_start  = start_mem[d2_idx];
+  assign ftq_d2_taken  = taken_reg[d2_idx];
+  assign ftq_d2_offset = offset_mem[d2_idx];
+  assign ftq_d2_cfi    = cfi_mem[d2_idx];
+  assign ftq_d2_target = target_mem[d2_idx];
+
+  // POINTER UPDATE
+  wire commit_fire = s_commit_valid && s_commit_ready && !queue_empty;
+
+  always @(*) begin
+    commit_ptr_next = commit_fire ? (commit_ptr_reg + PTR_ONE) : commit_ptr_reg;
+
+    if (restart) begin
+      predict_ptr_next    = restart_ptr + PTR_ONE;
+      fetch_ptr_next      = restart_ptr + PTR_TWO;
+      target_pending_next = 1'b1;
+    end else if (override_win) begin
+      predict_ptr_next = override_ptr + PTR_ONE;
+      fetch_ptr_next      = fetch_squashed ? (override_ptr + PTR_ONE) :
+          (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg);
+      target_pending_next = 1'b0;
+    end else begin
+      predict_ptr_next    = p1_fire ? (predict_ptr_reg + PTR_ONE) : predict_ptr_reg;
+      fetch_ptr_next      = f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg;
+      target_pending_next = target_pending_reg && !p1_fire;
+    end
+
+    if (backend_fire) begin
+      fetch_halt_next = 1'b0;
+    end else if (fn_flush) begin
+      fetch_halt_next = 1'b1;
+    end else begin
+      fetch_halt_next = fetch_halt_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_ptr_reg     <= {PTR_W{1'b0}};
+      fetch_ptr_reg      <= {PTR_W{1'b0}};
+      predict_ptr_reg    <= {PTR_W{1'b0}};
+      target_pending_reg <= 1'b0;
+      fetch_halt_reg     <= 1'b0;
+    end else begin
+      commit_ptr_reg     <= commit_ptr_next;
+      fetch_ptr_reg      <= fetch_ptr_next;
+      predict_ptr_reg    <= predict_ptr_next;
+      target_pending_reg <= target_pending_next;
+      fetch_halt_reg     <= fetch_halt_next;
+    end
+  end
+
+  // ENTRY FLAGS
+  always @(*) begin
+    taken_next      = taken_reg;
+    redirected_next = redirected_reg;
+    sweep_next      = sweep_reg;
+    recorded_next   = recorded_reg;
+
+    if (p1_fire) begin
+      taken_next[alloc_idx]      = bp_p1_taken;
+      redirected_next[alloc_idx] = 1'b0;
+      sweep_next[alloc_idx]      = bp_p1_sweep;
+      recorded_next[alloc_idx]   = 1'b0;
+    end
+
+    if (truncate) begin
+      taken_next[truncate_idx] = exit_taken;
+    end
+
+    if (backend_fire) begin
+      redirected_next[truncate_idx] = 1'b1;
+    end
+
+    if (record_write) begin
+      recorded_next[dl_pd_ptr[FTQ_IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_reg      <= {FTQ_ENTRIES{1'b0}};
+      redirected_reg <= {FTQ_ENTRIES{1'b0}};
+      sweep_reg      <= {FTQ_ENTRIES{1'b0}};
+      recorded_reg   <= {FTQ_ENTRIES{1'b0}};
+    end else begin
+      taken_reg      <= taken_next;
+      redirected_reg <= redirected_next;
+      sweep_reg      <= sweep_next;
+      recorded_reg   <= recorded_next;
+    end
+  end
+
+  // ENTRY PAYLOAD
+  always @(posedge clk) begin
+    if (p1_fire) begin
+      start_mem[alloc_idx]  <= bp_p1_start;
+      target_mem[alloc_idx] <= bp_p1_target;
+      offset_mem[alloc_idx] <= bp_p1_offset;
+      cfi_mem[alloc_idx]    <= bp_p1_cfi;
+      kind_mem[alloc_idx]   <= `DMI_KIND_BRANCH_NT;
+    end
+
+    if (truncate) begin
+      target_mem[truncate_idx] <= exit_target;
+      offset_mem[truncate_idx] <= exit_offset;
+      cfi_mem[truncate_idx]    <= exit_cfi;
+    end
+
+    if (backend_fire) begin
+      kind_mem[truncate_idx] <= s_redirect_kind;
+    end
+  end
+
+  // PREDECODE RECORDS
+  wire [RECORD_W-1:0] record_wdata = {
+    dl_pd_br_more, dl_pd_br_target, dl_pd_br_cfi, dl_pd_br_offset, dl_pd_br_valid
+  };
+  wire [RECORD_W-1:0] record_rdata;
+  wire [FTQ_IDX_W-1:0] commit_read_idx = commit_read_ptr[FTQ_IDX_W-1:0];
+  wire record_collide = record_write && (dl_pd_ptr[FTQ_IDX_W-1:0] == commit_read_idx);
+
+  dmi_ram_1r1w #(
+      .DEPTH (FTQ_ENTRIES),
+      .WIDTH (RECORD_W),
+      .ADDR_W(FTQ_IDX_W)
+  ) u_records (
+      .clk    (clk),
+      .rd_en  (commit_fire),
+      .rd_addr(commit_read_idx),
+      .rd_data(record_rdata),
+      .wr_en  (record_write),
+      .wr_addr(dl_pd_ptr[FTQ_IDX_W-1:0]),
+      .wr_data(record_wdata)
+  );
+
+  // COMMIT STAGE
+  reg                     cm_valid_reg;
+  reg                     cm_valid_next;
+  reg [        PTR_W-1:0] cm_ptr_reg;
+  reg [    `DMI_VA_W-1:0] cm_start_reg;
+  reg                     cm_taken_reg;
+  reg [`DMI_HW_IDX_W-1:0] cm_offset_reg;
+  reg [   `DMI_CFI_W-1:0] cm_cfi_reg;
+  reg [    `DMI_VA_W-1:0] cm_target_reg;
+  reg                     cm_redirected_reg;
+  reg [  `DMI_KIND_W-1:0] cm_kind_reg;
+  reg                     cm_sweep_reg;
+  reg                     cm_recorded_reg;
+  reg                     cm_bypass_reg;  // records written in the read cycle
+  reg [     RECORD_W-1:0] cm_bypass_data_reg;
+
+  assign s_commit_ready = !rst && (!cm_valid_reg || bp_cm_ready);
+
+  always @(*) begin
+    if (commit_fire) begin
+      cm_valid_next = 1'b1;
+    end else if (bp_cm_ready) begin
+      cm_valid_next = 1'b0;
+    end else begin
+      cm_valid_next = cm_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cm_valid_reg <= 1'b0;
+    end else begin
+      cm_valid_reg <= cm_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_fire) begin
+      cm_ptr_reg         <= commit_read_ptr;
+      cm_start_reg       <= start_mem[commit_read_idx];
+      cm_taken_reg       <= taken_reg[commit_read_idx];
+      cm_offset_reg      <= offset_mem[commit_read_idx];
+      cm_cfi_reg         <= cfi_mem[commit_read_idx];
+      cm_target_reg      <= target_mem[commit_read_idx];
+      cm_redirected_reg  <= redirected_reg[commit_read_idx];
+      cm_kind_reg        <= kind_mem[commit_read_idx];
+      cm_sweep_reg       <= sweep_reg[commit_read_idx];
+      cm_recorded_reg    <= recorded_reg[commit_read_idx] || record_collide;
+      cm_bypass_reg      <= record_collide;
+      cm_bypass_data_reg <= record_wdata;
+    end
+  end
+
+  // Records past the final exit belong to the old path of a truncated block
+  // and are masked, so training sees only the branches the block executed.
+  wire [RECORD_W-1:0] cm_record = cm_bypass_reg ? cm_bypass_data_reg : record_rdata;
+  wire [1:0] cm_record_valid = cm_record[1:0];
+  wire [2*`DMI_HW_IDX_W-1:0] cm_record_offset = cm_record[2+:2*`DMI_HW_IDX_W];
+  wire [1:0] cm_record_kept;
+  assign cm_record_kept[0] = cm_recorded_reg && cm_record_valid[0] &&
+      (cm_record_offset[0+:`DMI_HW_IDX_W] <= cm_offset_reg);
+  assign cm_record_kept[1] = cm_recorded_reg && cm_record_valid[1] &&
+      (cm_record_offset[`DMI_HW_IDX_W+:`DMI_HW_IDX_W] <= cm_offset_reg);
+
+  assign ftq_cm_valid = cm_valid_reg && !rst;
+  assign ftq_cm_ptr = cm_ptr_reg;
+  assign ftq_cm_start = cm_start_reg;
+  assign ftq_cm_taken = cm_taken_reg;
+  assign ftq_cm_offset = cm_offset_reg;
+  assign ftq_cm_cfi = cm_cfi_reg;
+  assign ftq_cm_target = cm_target_reg;
+  assign ftq_cm_redirected = cm_redirected_reg;
+  assign ftq_cm_kind = cm_kind_reg;
+  assign ftq_cm_sweep = cm_sweep_reg;
+  assign ftq_cm_br_valid = cm_record_kept;
+  assign ftq_cm_br_offset = cm_record_offset;
+  assign ftq_cm_br_cfi = cm_record[2+2*`DMI_HW_IDX_W+:2*`DMI_CFI_W];
+  assign ftq_cm_br_target = cm_record[2+2*`DMI_HW_IDX_W+2*`DMI_CFI_W+:2*`DMI_VA_W];
+  assign ftq_cm_br_more = cm_record[RECORD_W-1] && (&cm_record_kept);
 
 endmodule

@@ -1,0 +1,217 @@
+Fetch target queue
+==================
+
+The FTQ (``dmi_ftq``) holds the predicted fetch blocks from P1 until the
+backend commits them. It hands the blocks to F0 in order, answers the D2 exit
+read, arbitrates the four sources that rewrite an entry, and passes committed
+entries to training. Its ports are listed in the interface note and the
+microarchitecture note, and this note covers what those leave to the unit.
+
+Storage
+-------
+
+Every field that fetch, D2 or recovery reads in the same cycle sits in flops.
+The predecode records are read only at commit, so they go into a
+``dmi_ram_1r1w`` regfile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - storage
+     - written by
+   * - start
+     - 64
+     - flops
+     - P1
+   * - exit (taken, offset, cfi, target)
+     - 72
+     - flops
+     - P1, P2, P3, predecode correction, backend redirect
+   * - redirected flag and kind
+     - 5
+     - flops
+     - cleared by P1, set by a backend redirect
+   * - sweep flag
+     - 1
+     - flops
+     - P1
+   * - recorded flag
+     - 1
+     - flops
+     - cleared by P1, set by ``dl_pd_valid``
+   * - predecode records
+     - 145
+     - regfile, ``FTQ_ENTRIES`` rows
+     - ``dl_pd_valid``
+
+The per-entry flags are reset. The payload is not, because an entry is always
+written by P1 before anything reads it.
+
+Pointers
+--------
+
+Three pointers with wrap bits are kept: commit, fetch and predict. Live
+entries run from commit up to predict, and the queue is full when it holds
+``FTQ_ENTRIES`` of them. The prefetch pointer will sit between fetch and
+predict and restart at the fetch pointer on every redirect, so none of the
+rules below change when it is added.
+
+A backend redirect or predecode correction of entry ``k`` sends the target to
+F0 as entry ``k + 1`` in the same cycle, but the BPU writes that entry only in
+the next cycle. We keep the predict pointer at ``k + 1`` so that the ordinary
+P1 write fills it, set the fetch pointer to ``k + 2``, and mark the slot with a
+target-pending flag. While the flag is set the fetch pointer is exactly one
+past the predict pointer and the slot is never offered to F0 again. The first
+P1 write clears the flag. The invariant is therefore commit <= fetch <=
+predict, or fetch = predict + 1 with the flag set.
+
+The wrap bits of ``s_redirect_idx`` and ``s_commit_idx`` are rebuilt from the
+commit pointer, which is correct because no live entry is more than
+``FTQ_ENTRIES - 1`` past it.
+
+Rewrites and arbitration
+------------------------
+
+In one cycle at most one entry is rewritten and every younger entry dropped:
+
+* A backend redirect always wins, as the interface note requires.
+* Otherwise the oldest of the predecode correction, P3 and P2 wins, and a tie
+  goes to predecode, then P3. With a legal BPU and delivery this is the fixed
+  order predecode, P3, P2, because the D2 block is always older than the
+  blocks in P2 and P3.
+* A request naming an entry outside the live range is ignored. The bound
+  checker reports it as a broken contract.
+
+The winner's effect:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - predict pointer
+     - fetch pointer
+     - outputs
+   * - backend redirect of ``k``
+     - ``k + 1``
+     - ``k + 2``, target pending
+     - ``ftq_rec_*``, ``ftq_flush_all``, target on F0
+   * - predecode correction of ``k``
+     - ``k + 1``
+     - ``k + 2``, target pending
+     - ``ftq_rec_*``, ``ftq_flush_valid``, target on F0
+   * - P3 or P2 override of ``k``
+     - ``k + 1``
+     - ``k + 1`` if it was past ``k``
+     - ``ftq_flush_valid``
+
+A backend redirect writes the exit from the kind: taken for ``BRANCH_T``
+through ``RETCALL``, not taken for ``BRANCH_NT``, ``EXCEPT`` and ``REFETCH``.
+The cfi follows the kind (``BRANCH`` for both branch kinds, ``NONE`` for
+``EXCEPT`` and ``REFETCH``), and the target is always ``s_redirect_target``,
+so an ``EXCEPT`` entry keeps the trap target. Only a backend redirect sets the
+redirected flag. ``ftq_cm_kind`` reads ``BRANCH_NT`` on an entry that was never
+redirected.
+
+A P1 block presented in the cycle of a rewrite is younger than the rewritten
+entry. Its write still lands in the slot at the old predict pointer, which is
+past the new one, so it is lost with the drop. This keeps the late arbitration
+result off the write enables, and ``ftq_alloc_ready`` depends only on the
+pointers.
+
+Fetch requests
+--------------
+
+F0 is offered, in priority order, the redirect target, the entry at the fetch
+pointer when it has been written, or the P1 block when P1 writes the entry at
+the fetch pointer in the same cycle. A normal request is withdrawn in a cycle
+in which an override drops it, because the icache keeps a request offered in
+the cycle of a flush.
+
+``fn_flush`` stops fetch until the next backend redirect. In the cycle of
+``fn_flush`` and while stopped, a predecode correction is still accepted and
+reported on ``ftq_rec_*``, but its target is not sent to F0. A backend
+redirect in the same cycle as ``fn_flush`` restarts fetch.
+
+Commit
+------
+
+Commit is a one-entry stage. An accepted commit copies the entry's flop fields
+into the stage registers and launches the regfile read, and the records
+appear with the stage one cycle later. ``s_commit_ready`` is high when the
+stage is empty or ``bp_cm_ready`` is high, so commits stream at one per cycle.
+A records write to the row being read is bypassed, because the regfile
+returns unknown data then.
+
+A backend redirect can truncate a block after predecode wrote its records.
+Records whose offset lies past the final exit are therefore masked at commit,
+and ``ftq_cm_br_more`` is kept only when both records are. An entry that was
+never predecoded (for example a fault block) commits with no records.
+
+Timing
+------
+
+The redirect ready, F0 request and ``ftq_rec_*`` outputs are combinational
+from the ports, as the redirect chain requires. The deepest path runs from
+``s_redirect_idx`` through the wrap rebuild, the live check and the
+arbitration to the pointer registers and ``ftq_f0_valid``. The ``ftq_rec_start``
+and D2 reads are 64-to-1 multiplexers on the entry flops.
+
+Verification
+------------
+
+The testbench (``dv/unit/ftq``) drives random stand-ins for the BPU (P1 with
+stalls, P2 and P3 overrides, now and then of an arbitrary undelivered entry),
+the icache (random ``ic_f0_ready``), delivery (D2 reads, records, predecode
+corrections held by ``ftq_pdr_ready``) and the backend (redirects to delivered
+entries, often the youngest, fences with their following ``REFETCH``, commit
+stalls that fill the queue, in-order commits). Resets are asserted in
+mid-traffic. A queue model written from the interface notes predicts every
+output every cycle. On top of it, each committed entry must have been fetched
+exactly once on its final path, and the committed blocks must chain through
+their final exits from the boot address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - build
+     - what it covers
+   * - ``ftq_random64``, ``ftq_random8``
+     - 64 and 8 entries, seeds 1 to 3, 100,000 cycles
+     - random traffic as above
+   * - ``ftq_full64``, ``ftq_full8``
+     - 64 and 8 entries, seeds 1 to 3
+     - commit stalled until the queue is full and fetched, F0 idle, a redirect on the youngest entry held for 8 cycles, then accepted after one commit with its target sent as the next entry
+   * - ``formal-ftq``
+     - 8 entries, SymbiYosys, smtbmc with yices
+     - complete proof by k-induction at depth 12, and 9 covers reached
+
+The proof and the bound checker share a shadow of the queue (``dmi_ftq_shadow``)
+that is rebuilt from port events alone. It proves, with every input free
+except the backend and delivery contracts below and reset allowed in any
+cycle:
+
+* occupancy at most 8, and commit <= fetch <= predict (or the target-pending
+  case above);
+* a P1 write never lands on a live entry and a truncated entry is live, and
+  the live range of the FTQ equals that of the shadow in every cycle, so every
+  allocated entry leaves exactly once, by commit or by a drop;
+* every normal F0 request names a live entry not yet handed over on its path,
+  or the P1 block written in that cycle, and a redirect request names the
+  entry after the redirected one;
+* every live entry older than the fetch pointer has been handed over and no
+  younger one has;
+* commits reach training in pointer order;
+* the redirect and predecode ready rules, and no fetch after a fence until a
+  backend redirect.
+
+The contracts assumed in the proof, and asserted in the checker, are that the
+backend commits the oldest entry, and that backend redirects and predecode
+corrections name live entries that have been handed to F0. The checker also
+asserts reset behaviour, the commit-stage hold, and that an F0 request is held
+until taken unless a flush or fence withdraws it.
+
+Not covered: the top-level run with the real BPU, icache and delivery, and
+random runs longer than the CI length (set ``FTQ_CYCLES`` and ``FTQ_SEEDS``).

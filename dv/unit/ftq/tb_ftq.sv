@@ -1,0 +1,1004 @@
+`include "dmi_defs.vh"
+
+module tb_ftq;
+
+  parameter int FTQ_ENTRIES = 64;
+  parameter int FTQ_IDX_W = 6;
+
+  localparam int PTRS = 2 * FTQ_ENTRIES;
+  localparam int RECORD_W = 2 + 2 * `DMI_HW_IDX_W + 2 * `DMI_CFI_W + 2 * `DMI_VA_W + 1;
+  localparam logic [63:0] BOOT_ADDR = 64'h0000_0000_8000_0000;
+
+  // DUT PORTS
+  logic                       clk;
+  logic                       rst = 1'b1;
+  logic                       s_redirect_valid;
+  logic                       s_redirect_ready;
+  logic [      FTQ_IDX_W-1:0] s_redirect_idx;
+  logic [  `DMI_HW_IDX_W-1:0] s_redirect_offset;
+  logic [    `DMI_KIND_W-1:0] s_redirect_kind;
+  logic [      `DMI_VA_W-1:0] s_redirect_target;
+  logic                       s_commit_valid;
+  logic                       s_commit_ready;
+  logic [      FTQ_IDX_W-1:0] s_commit_idx;
+  logic                       ftq_alloc_ready;
+  logic [        FTQ_IDX_W:0] ftq_alloc_ptr;
+  logic                       bp_p1_valid;
+  logic [      `DMI_VA_W-1:0] bp_p1_start;
+  logic                       bp_p1_taken;
+  logic [  `DMI_HW_IDX_W-1:0] bp_p1_offset;
+  logic [     `DMI_CFI_W-1:0] bp_p1_cfi;
+  logic [      `DMI_VA_W-1:0] bp_p1_target;
+  logic                       bp_p1_sweep;
+  logic                       bp_p2_valid;
+  logic [        FTQ_IDX_W:0] bp_p2_ptr;
+  logic                       bp_p2_taken;
+  logic [  `DMI_HW_IDX_W-1:0] bp_p2_offset;
+  logic [     `DMI_CFI_W-1:0] bp_p2_cfi;
+  logic [      `DMI_VA_W-1:0] bp_p2_target;
+  logic                       bp_p3_valid;
+  logic [        FTQ_IDX_W:0] bp_p3_ptr;
+  logic                       bp_p3_taken;
+  logic [  `DMI_HW_IDX_W-1:0] bp_p3_offset;
+  logic [     `DMI_CFI_W-1:0] bp_p3_cfi;
+  logic [      `DMI_VA_W-1:0] bp_p3_target;
+  logic                       ftq_rec_valid;
+  logic [     `DMI_SRC_W-1:0] ftq_rec_src;
+  logic [        FTQ_IDX_W:0] ftq_rec_ptr;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_rec_offset;
+  logic [    `DMI_KIND_W-1:0] ftq_rec_kind;
+  logic [      `DMI_VA_W-1:0] ftq_rec_target;
+  logic [      `DMI_VA_W-1:0] ftq_rec_start;
+  logic                       ftq_cm_valid;
+  logic                       bp_cm_ready;
+  logic [        FTQ_IDX_W:0] ftq_cm_ptr;
+  logic [      `DMI_VA_W-1:0] ftq_cm_start;
+  logic                       ftq_cm_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_cm_offset;
+  logic [     `DMI_CFI_W-1:0] ftq_cm_cfi;
+  logic [      `DMI_VA_W-1:0] ftq_cm_target;
+  logic                       ftq_cm_redirected;
+  logic [    `DMI_KIND_W-1:0] ftq_cm_kind;
+  logic                       ftq_cm_sweep;
+  logic [                1:0] ftq_cm_br_valid;
+  logic [2*`DMI_HW_IDX_W-1:0] ftq_cm_br_offset;
+  logic [   2*`DMI_CFI_W-1:0] ftq_cm_br_cfi;
+  logic [    2*`DMI_VA_W-1:0] ftq_cm_br_target;
+  logic                       ftq_cm_br_more;
+  logic                       ftq_f0_valid;
+  logic                       ic_f0_ready;
+  logic [        FTQ_IDX_W:0] ftq_f0_ptr;
+  logic [      `DMI_VA_W-1:0] ftq_f0_start;
+  logic                       ftq_f0_redirect;
+  logic                       ftq_flush_all;
+  logic                       ftq_flush_valid;
+  logic [        FTQ_IDX_W:0] ftq_flush_ptr;
+  logic [        FTQ_IDX_W:0] dl_d2_ptr;
+  logic [      `DMI_VA_W-1:0] ftq_d2_start;
+  logic                       ftq_d2_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_d2_offset;
+  logic [     `DMI_CFI_W-1:0] ftq_d2_cfi;
+  logic [      `DMI_VA_W-1:0] ftq_d2_target;
+  logic                       dl_pd_valid;
+  logic [        FTQ_IDX_W:0] dl_pd_ptr;
+  logic [                1:0] dl_pd_br_valid;
+  logic [2*`DMI_HW_IDX_W-1:0] dl_pd_br_offset;
+  logic [   2*`DMI_CFI_W-1:0] dl_pd_br_cfi;
+  logic [    2*`DMI_VA_W-1:0] dl_pd_br_target;
+  logic                       dl_pd_br_more;
+  logic                       dl_pdr_valid;
+  logic                       ftq_pdr_ready;
+  logic [        FTQ_IDX_W:0] dl_pdr_ptr;
+  logic                       dl_pdr_taken;
+  logic [  `DMI_HW_IDX_W-1:0] dl_pdr_offset;
+  logic [     `DMI_CFI_W-1:0] dl_pdr_cfi;
+  logic [      `DMI_VA_W-1:0] dl_pdr_target;
+  logic                       fn_flush;
+
+  dmi_ftq #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W)
+  ) dut (
+      .*
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TEST KNOBS
+  int unsigned seed = 1;
+  int cycles = 20000;
+  int mode_full = 0;  // directed full-queue scenario first
+  int p1_rate = 85;
+  int f0_ready_rate = 70;
+  int cm_ready_rate = 80;
+  int commit_rate = 60;
+  int redirect_rate = 3;
+  int pdr_rate = 8;
+  int p2_rate = 10;
+  int p3_rate = 6;
+  int fence_rate = 1;
+  int stray_rate = 5;
+  int reset_rate = 2;  // per mille
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic int rnd(int limit);
+    return int'($urandom_range(limit - 1, 0));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic logic [63:0] rnd_addr();
+    return {32'h0, $urandom} & 64'hFFFF_FFFF_FFFF_FFFE;
+  endfunction
+
+  // REFERENCE MODEL OF THE QUEUE
+  typedef struct {
+    logic [63:0] start;
+    bit taken;
+    bit [3:0] offset;
+    bit [2:0] cfi;
+    logic [63:0] target;
+    bit sweep;
+    bit redirected;
+    bit [3:0] kind;
+    bit recorded;
+    logic [RECORD_W-1:0] records;
+    int fetch_count;
+    bit delivered;
+  } entry_t;
+
+  entry_t q[$];  // live entries, oldest first
+  int base;  // pointer of q[0]
+  bit reserved;  // a redirect target was fetched into the slot after q
+  int nfetched;  // entries of q (and the reserved slot) handed to F0
+  bit halt;
+  bit cm_valid;
+  entry_t cm_entry;
+  int cm_ptr;
+
+  function automatic int ptr_of(int pos);
+    return (base + pos) % PTRS;
+  endfunction
+
+  function automatic int pos_of(int ptr);
+    return (ptr - base + PTRS) % PTRS;
+  endfunction
+
+  function automatic logic [63:0] next_start(logic [63:0] start, bit taken, bit [3:0] offset,
+                                             logic [63:0] target);
+    return taken ? target : start + ({59'b0, offset, 1'b0} + 64'd2);
+  endfunction
+
+  task automatic model_reset();
+    q.delete();
+    base = 0;
+    reserved = 0;
+    nfetched = 0;
+    halt = 0;
+    cm_valid = 0;
+  endtask
+
+  // Decisions of one cycle
+  bit exp_redirect_ready, exp_pdr_ready, exp_alloc_ready, exp_commit_ready;
+  int exp_alloc_ptr;
+  bit d_backend, d_pdr, d_p3, d_p2, d_restart, d_override, d_truncate, d_p1, d_commit;
+  int d_trunc_pos;
+  bit exp_f0_valid, exp_f0_redirect;
+  int exp_f0_ptr;
+  logic [63:0] exp_f0_start;
+  bit d_f0_bypass, d_f0_advance, d_squashed;
+  bit d_record;
+  int d_record_pos;
+  logic [63:0] d_target;
+
+  task automatic model_eval();
+    int size;
+    int redirect_pos, pdr_pos, p3_pos, p2_pos, best_pos;
+    bit pdr_req, p3_req, p2_req, open;
+    size = q.size();
+    exp_alloc_ready = size < FTQ_ENTRIES;
+    exp_alloc_ptr = ptr_of(size);
+    exp_redirect_ready =
+        !(size == FTQ_ENTRIES && int'(s_redirect_idx) == ptr_of(size - 1) % FTQ_ENTRIES);
+    exp_pdr_ready = !(size == FTQ_ENTRIES && int'(dl_pdr_ptr) == ptr_of(size - 1));
+    exp_commit_ready = !cm_valid || bp_cm_ready;
+
+    redirect_pos = (int'(s_redirect_idx) - base % FTQ_ENTRIES + FTQ_ENTRIES) % FTQ_ENTRIES;
+    pdr_pos = pos_of(int'(dl_pdr_ptr));
+    p3_pos = pos_of(int'(bp_p3_ptr));
+    p2_pos = pos_of(int'(bp_p2_ptr));
+
+    d_backend = s_redirect_valid && exp_redirect_ready && redirect_pos < size;
+    pdr_req = dl_pdr_valid && exp_pdr_ready && pdr_pos < size;
+    p3_req = bp_p3_valid && p3_pos < size;
+    p2_req = bp_p2_valid && p2_pos < size;
+
+    // oldest wins, ties go to predecode, then P3
+    d_pdr = 0;
+    d_p3 = 0;
+    d_p2 = 0;
+    best_pos = PTRS;
+    if (!d_backend) begin
+      if (pdr_req) begin
+        d_pdr = 1;
+        best_pos = pdr_pos;
+      end
+      if (p3_req && p3_pos < best_pos) begin
+        d_pdr = 0;
+        d_p3 = 1;
+        best_pos = p3_pos;
+      end
+      if (p2_req && p2_pos < best_pos) begin
+        d_pdr = 0;
+        d_p3 = 0;
+        d_p2 = 1;
+        best_pos = p2_pos;
+      end
+    end
+    d_restart = d_backend || d_pdr;
+    d_override = d_p3 || d_p2;
+    d_truncate = d_restart || d_override;
+    d_trunc_pos = d_backend ? redirect_pos : best_pos;
+    d_target = d_backend ? s_redirect_target : dl_pdr_target;
+    d_p1 = bp_p1_valid && exp_alloc_ready && !d_truncate;
+    d_commit = s_commit_valid && exp_commit_ready && size > 0;
+    d_record_pos = pos_of(int'(dl_pd_ptr));
+    d_record = dl_pd_valid && d_record_pos < size;
+
+    // fetch request
+    open = !halt && !fn_flush;
+    exp_f0_valid = 0;
+    exp_f0_redirect = 0;
+    exp_f0_ptr = 0;
+    exp_f0_start = 'x;
+    d_f0_bypass = 0;
+    d_squashed = 0;
+    if (d_backend || (d_pdr && open)) begin
+      exp_f0_valid = 1;
+      exp_f0_redirect = 1;
+      exp_f0_ptr = ptr_of(d_trunc_pos + 1);
+      exp_f0_start = d_target;
+    end else if (open && !d_restart) begin
+      d_squashed = d_override && nfetched > d_trunc_pos;
+      if (nfetched < size) begin
+        exp_f0_valid = !d_squashed;
+        exp_f0_start = q[nfetched].start;
+      end else if (d_p1 && nfetched == size && !reserved) begin
+        exp_f0_valid = !d_squashed;
+        d_f0_bypass  = 1;
+        exp_f0_start = bp_p1_start;
+      end
+      exp_f0_ptr = ptr_of(nfetched);
+    end
+    d_f0_advance = exp_f0_valid && !exp_f0_redirect && ic_f0_ready;
+  endtask
+
+  function automatic logic [RECORD_W-1:0] pd_record();
+    return {dl_pd_br_more, dl_pd_br_target, dl_pd_br_cfi, dl_pd_br_offset, dl_pd_br_valid};
+  endfunction
+
+  task automatic model_update();
+    entry_t fresh;
+    // records, then the commit read, which sees them
+    if (d_record) begin
+      q[d_record_pos].recorded = 1;
+      q[d_record_pos].records  = pd_record();
+    end
+    if (d_commit) begin
+      cm_entry = q[0];
+      cm_ptr   = base;
+      if (q[0].fetch_count != 1)
+        fail($sformatf("entry %0d committed after %0d fetches", base, q[0].fetch_count));
+    end
+    cm_valid = d_commit ? 1'b1 : (bp_cm_ready ? 1'b0 : cm_valid);
+
+    if (d_truncate) begin
+      entry_t e;
+      e = q[d_trunc_pos];
+      if (d_backend) begin
+        e.taken = s_redirect_kind inside {[`DMI_KIND_BRANCH_T : `DMI_KIND_RETCALL]};
+        e.offset = s_redirect_offset;
+        e.cfi = (s_redirect_kind <= `DMI_KIND_BRANCH_T) ? `DMI_CFI_BRANCH :
+            (s_redirect_kind <= `DMI_KIND_RETCALL) ? 3'(s_redirect_kind) : `DMI_CFI_NONE;
+        e.target = s_redirect_target;
+        e.redirected = 1;
+        e.kind = s_redirect_kind;
+      end else if (d_pdr) begin
+        e.taken = dl_pdr_taken;
+        e.offset = dl_pdr_offset;
+        e.cfi = dl_pdr_cfi;
+        e.target = dl_pdr_target;
+      end else if (d_p3) begin
+        e.taken = bp_p3_taken;
+        e.offset = bp_p3_offset;
+        e.cfi = bp_p3_cfi;
+        e.target = bp_p3_target;
+      end else begin
+        e.taken = bp_p2_taken;
+        e.offset = bp_p2_offset;
+        e.cfi = bp_p2_cfi;
+        e.target = bp_p2_target;
+      end
+      q[d_trunc_pos] = e;
+      while (q.size() > d_trunc_pos + 1) void'(q.pop_back());
+      if (d_restart) begin
+        reserved = 1;
+        nfetched = d_trunc_pos + 2;
+      end else begin
+        reserved = 0;
+        if (d_f0_advance) begin
+          q[nfetched].fetch_count++;
+          nfetched++;
+        end
+        if (nfetched > d_trunc_pos + 1) nfetched = d_trunc_pos + 1;
+      end
+    end else begin
+      if (d_p1) begin
+        fresh.start = bp_p1_start;
+        fresh.taken = bp_p1_taken;
+        fresh.offset = bp_p1_offset;
+        fresh.cfi = bp_p1_cfi;
+        fresh.target = bp_p1_target;
+        fresh.sweep = bp_p1_sweep;
+        fresh.redirected = 0;
+        fresh.kind = 0;
+        fresh.recorded = 0;
+        fresh.records = '0;
+        fresh.fetch_count = reserved ? 1 : 0;
+        fresh.delivered = 0;
+        q.push_back(fresh);
+        reserved = 0;
+      end
+      if (d_f0_advance) begin
+        q[nfetched].fetch_count++;
+        nfetched++;
+      end
+    end
+
+    if (d_commit) begin
+      void'(q.pop_front());
+      base = (base + 1) % PTRS;
+      if (nfetched == 0) fail("commit of an entry never fetched");
+      else nfetched--;
+    end
+
+    if (d_backend) halt = 0;
+    else if (fn_flush) halt = 1;
+  endtask
+
+  // COMPARISON WITH THE DESIGN
+  logic [63:0] chain_next;
+  bit chain_known;
+
+  task automatic compare();
+    if (s_redirect_ready !== exp_redirect_ready) fail("s_redirect_ready");
+    if (ftq_pdr_ready !== exp_pdr_ready) fail("ftq_pdr_ready");
+    if (ftq_alloc_ready !== exp_alloc_ready) fail("ftq_alloc_ready");
+    if (int'(ftq_alloc_ptr) != exp_alloc_ptr) fail("ftq_alloc_ptr");
+    if (s_commit_ready !== exp_commit_ready) fail("s_commit_ready");
+
+    if (ftq_f0_valid !== exp_f0_valid) begin
+      fail($sformatf("ftq_f0_valid %b expected %b", ftq_f0_valid, exp_f0_valid));
+    end else if (exp_f0_valid) begin
+      if (ftq_f0_redirect !== exp_f0_redirect) fail("ftq_f0_redirect");
+      if (int'(ftq_f0_ptr) != exp_f0_ptr)
+        fail($sformatf("ftq_f0_ptr %0d expected %0d", ftq_f0_ptr, exp_f0_ptr));
+      if (ftq_f0_start !== exp_f0_start) fail("ftq_f0_start");
+    end
+
+    if (ftq_rec_valid !== d_restart) begin
+      fail("ftq_rec_valid");
+    end else if (d_restart) begin
+      if (ftq_rec_src !== (d_backend ? `DMI_SRC_BACKEND : `DMI_SRC_PREDECODE)) fail("ftq_rec_src");
+      if (int'(ftq_rec_ptr) != ptr_of(d_trunc_pos)) fail("ftq_rec_ptr");
+      if (ftq_rec_offset !== (d_backend ? s_redirect_offset : dl_pdr_offset))
+        fail("ftq_rec_offset");
+      if (ftq_rec_target !== d_target) fail("ftq_rec_target");
+      if (ftq_rec_start !== q[d_trunc_pos].start) fail("ftq_rec_start");
+      if (d_backend) begin
+        if (ftq_rec_kind !== s_redirect_kind) fail("ftq_rec_kind");
+      end else begin
+        logic [3:0] kind;
+        if (dl_pdr_taken) kind = (dl_pdr_cfi == `DMI_CFI_CALL) ? `DMI_KIND_CALL : `DMI_KIND_JUMP;
+        else kind = (dl_pdr_cfi == `DMI_CFI_BRANCH) ? `DMI_KIND_BRANCH_NT : `DMI_KIND_REFETCH;
+        if (ftq_rec_kind !== kind) fail("ftq_rec_kind of a correction");
+      end
+    end
+
+    if (ftq_flush_all !== (d_backend || fn_flush)) fail("ftq_flush_all");
+    if (ftq_flush_valid !== (d_pdr || d_override)) begin
+      fail("ftq_flush_valid");
+    end else if (ftq_flush_valid && int'(ftq_flush_ptr) != ptr_of(d_trunc_pos)) begin
+      fail("ftq_flush_ptr");
+    end
+
+    if (ftq_cm_valid !== cm_valid) begin
+      fail("ftq_cm_valid");
+    end else if (cm_valid) begin
+      bit [1:0] keep;
+      logic [RECORD_W-1:0] r;
+      r = cm_entry.records;
+      if (int'(ftq_cm_ptr) != cm_ptr) fail("ftq_cm_ptr");
+      if (ftq_cm_start !== cm_entry.start) fail("ftq_cm_start");
+      if (ftq_cm_taken !== cm_entry.taken) fail("ftq_cm_taken");
+      if (ftq_cm_offset !== cm_entry.offset) fail("ftq_cm_offset");
+      if (ftq_cm_cfi !== cm_entry.cfi) fail("ftq_cm_cfi");
+      if (ftq_cm_target !== cm_entry.target) fail("ftq_cm_target");
+      if (ftq_cm_redirected !== cm_entry.redirected) fail("ftq_cm_redirected");
+      if (cm_entry.redirected && ftq_cm_kind !== cm_entry.kind) fail("ftq_cm_kind");
+      if (ftq_cm_sweep !== cm_entry.sweep) fail("ftq_cm_sweep");
+      for (int slot = 0; slot < 2; slot++) begin
+        keep[slot] = cm_entry.recorded && r[slot] && (r[2+4*slot+:4] <= cm_entry.offset);
+        if (keep[slot]) begin
+          if (ftq_cm_br_offset[4*slot+:4] !== r[2+4*slot+:4]) fail("ftq_cm_br_offset");
+          if (ftq_cm_br_cfi[3*slot+:3] !== r[10+3*slot+:3]) fail("ftq_cm_br_cfi");
+          if (ftq_cm_br_target[64*slot+:64] !== r[16+64*slot+:64]) fail("ftq_cm_br_target");
+        end
+      end
+      if (ftq_cm_br_valid !== keep) fail("ftq_cm_br_valid");
+      if (ftq_cm_br_more !== (cm_entry.recorded && r[RECORD_W-1] && (&keep)))
+        fail("ftq_cm_br_more");
+    end
+  endtask
+
+  // Committed blocks must chain through their final exits
+  task automatic check_chain();
+    logic [63:0] after;
+    if (!(ftq_cm_valid && bp_cm_ready)) return;
+    if (trace_from >= 0 && cycle >= trace_from)
+      $display(
+          "  commit %0d start %h taken %b off %0d tgt %h redir %b kind %0d",
+          ftq_cm_ptr,
+          ftq_cm_start,
+          ftq_cm_taken,
+          ftq_cm_offset,
+          ftq_cm_target,
+          ftq_cm_redirected,
+          ftq_cm_kind
+      );
+    if (chain_known && ftq_cm_start !== chain_next)
+      fail($sformatf("commit %0d starts at %h, expected %h", ftq_cm_ptr, ftq_cm_start, chain_next));
+    if (ftq_cm_redirected && ftq_cm_kind == `DMI_KIND_EXCEPT) after = ftq_cm_target;
+    else after = next_start(ftq_cm_start, ftq_cm_taken, ftq_cm_offset, ftq_cm_target);
+    chain_next  = after;
+    chain_known = 1;
+  endtask
+
+  // PREDICTION STAND-IN
+  bit p1_have;
+  logic [63:0] bpu_next;
+  entry_t p1_block;
+  bit p2_slot_valid, p3_slot_valid;
+  int p2_slot_ptr, p3_slot_ptr;
+
+  task automatic random_exit(logic [63:0] start, output bit taken, output bit [3:0] offset,
+                             output bit [2:0] cfi, output logic [63:0] target);
+    taken = chance(40);
+    if (taken) begin
+      offset = 4'(rnd(16));
+      cfi = 3'(1 + rnd(7));
+      target = rnd_addr();
+    end else begin
+      offset = 4'd15;
+      cfi = `DMI_CFI_NONE;
+      target = start + 64'd32;
+    end
+  endtask
+
+  bit p1_restart;  // the target block is written in the cycle after a redirect
+
+  task automatic bpu_drive();
+    int stray_first;
+    stray_first = q.size();
+    while (stray_first > 0 && !q[stray_first-1].delivered) stray_first--;
+    // reaching back past delivery is safe while the backend holds no redirect
+    if (!redirect_have && !fence_pending && stray_first > 1 && !q[stray_first-1].redirected &&
+        chance(
+            50
+        ))
+      stray_first--;
+    bp_p1_valid = 0;
+    bp_p2_valid = 0;
+    bp_p3_valid = 0;
+    if (!p1_have && (p1_restart || chance(p1_rate))) begin
+      p1_block.start = bpu_next;
+      random_exit(bpu_next, p1_block.taken, p1_block.offset, p1_block.cfi, p1_block.target);
+      p1_block.sweep = chance(10);
+      p1_have = 1;
+    end
+    bp_p1_valid = p1_have;
+    bp_p1_start = p1_block.start;
+    bp_p1_taken = p1_block.taken;
+    bp_p1_offset = p1_block.offset;
+    bp_p1_cfi = p1_block.cfi;
+    bp_p1_target = p1_block.target;
+    bp_p1_sweep = p1_block.sweep;
+    // An override of any written entry not yet delivered, in any age order
+    if (stray_first < q.size() && rnd(100) < stray_rate) begin
+      bp_p2_valid = 1;
+      bp_p2_ptr   = (FTQ_IDX_W + 1)'(ptr_of(stray_first + rnd(q.size() - stray_first)));
+      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
+    end else if (p2_slot_valid && chance(p2_rate)) begin
+      bp_p2_valid = 1;
+      bp_p2_ptr   = (FTQ_IDX_W + 1)'(p2_slot_ptr);
+      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
+    end else begin
+      bp_p2_ptr = (FTQ_IDX_W + 1)'($urandom);
+      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
+    end
+    if (stray_first < q.size() && rnd(100) < stray_rate) begin
+      bp_p3_valid = 1;
+      bp_p3_ptr   = (FTQ_IDX_W + 1)'(ptr_of(stray_first + rnd(q.size() - stray_first)));
+      random_exit(rnd_addr(), bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target);
+    end else if (p3_slot_valid && chance(p3_rate)) begin
+      bp_p3_valid = 1;
+      bp_p3_ptr = (FTQ_IDX_W + 1)'(p3_slot_ptr);
+      bp_p3_taken = 1;
+      bp_p3_offset = 4'(rnd(16));
+      bp_p3_cfi = `DMI_CFI_IJUMP;
+      bp_p3_target = rnd_addr();
+    end else begin
+      bp_p3_ptr = (FTQ_IDX_W + 1)'($urandom);
+      random_exit(rnd_addr(), bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target);
+    end
+  endtask
+
+  task automatic bpu_update();
+    p1_restart = d_restart;
+    if (d_restart) begin
+      bpu_next = d_target;
+      p1_have = 0;
+      p2_slot_valid = 0;
+      p3_slot_valid = 0;
+    end else if (d_override) begin
+      entry_t e;
+      e = q[d_trunc_pos];
+      if (d_p3) begin
+        bpu_next = next_start(e.start, bp_p3_taken, bp_p3_offset, bp_p3_target);
+        p3_slot_valid = 0;
+      end else begin
+        bpu_next = next_start(e.start, bp_p2_taken, bp_p2_offset, bp_p2_target);
+        p3_slot_valid = 1;
+        p3_slot_ptr = int'(bp_p2_ptr);
+      end
+      p1_have = 0;
+      p2_slot_valid = 0;
+    end else begin
+      p3_slot_valid = p2_slot_valid;
+      p3_slot_ptr   = p2_slot_ptr;
+      p2_slot_valid = d_p1;
+      p2_slot_ptr   = exp_alloc_ptr;
+      if (d_p1) begin
+        bpu_next = next_start(p1_block.start, p1_block.taken, p1_block.offset, p1_block.target);
+        p1_have  = 0;
+      end
+    end
+  endtask
+
+  // FETCH AND DELIVERY STAND-IN
+  typedef struct {
+    int ptr;
+    int ready_cycle;
+  } block_t;
+  block_t pipe[$];
+  bit d2_have;
+  block_t d2_block;
+  bit d2_pdr;
+  bit pdr_taken_pick;
+  bit [3:0] pdr_offset_pick;
+  bit [2:0] pdr_cfi_pick;
+  logic [63:0] pdr_target_pick;
+
+  function automatic bit older_than(int ptr, int ref_ptr);
+    int distance;
+    distance = (ptr - ref_ptr + PTRS) % PTRS;
+    return distance != 0 && distance <= FTQ_ENTRIES;
+  endfunction
+
+  task automatic deliver_drive();
+    ic_f0_ready = chance(f0_ready_rate);
+    dl_pdr_valid = 0;
+    dl_pd_valid = 0;
+    dl_d2_ptr = (FTQ_IDX_W + 1)'($urandom);
+    dl_pdr_ptr = (FTQ_IDX_W + 1)'($urandom);
+    dl_pd_ptr = (FTQ_IDX_W + 1)'($urandom);
+    dl_pd_br_valid = 2'($urandom);
+    dl_pd_br_offset = 8'($urandom);
+    dl_pd_br_cfi = 6'($urandom);
+    dl_pd_br_target = {rnd_addr(), rnd_addr()};
+    dl_pd_br_more = 1'($urandom);
+    dl_pdr_taken = 0;
+    dl_pdr_offset = 0;
+    dl_pdr_cfi = 0;
+    dl_pdr_target = rnd_addr();
+    if (!d2_have) return;
+    dl_d2_ptr  = (FTQ_IDX_W + 1)'(d2_block.ptr);
+    dl_pd_ptr  = dl_d2_ptr;
+    dl_pdr_ptr = dl_d2_ptr;
+    if (d2_pdr) begin
+      dl_pdr_valid = 1;
+      dl_pdr_taken = pdr_taken_pick;
+      dl_pdr_offset = pdr_offset_pick;
+      dl_pdr_cfi = pdr_cfi_pick;
+      dl_pdr_target = pdr_target_pick;
+    end
+  endtask
+
+  // The block completes D2 in the cycle its records are written
+  task automatic deliver_records();
+    dl_pd_valid = d2_have && (!d2_pdr || ftq_pdr_ready);
+  endtask
+
+  task automatic check_d2();
+    int pos;
+    if (!d2_have) return;
+    pos = pos_of(d2_block.ptr);
+    if (pos >= q.size()) begin
+      fail($sformatf("block %0d in D2 is not live", d2_block.ptr));
+      return;
+    end
+    if (ftq_d2_start !== q[pos].start) fail("ftq_d2_start");
+    if (ftq_d2_taken !== q[pos].taken) fail("ftq_d2_taken");
+    if (ftq_d2_offset !== q[pos].offset) fail("ftq_d2_offset");
+    if (ftq_d2_cfi !== q[pos].cfi) fail("ftq_d2_cfi");
+    if (ftq_d2_target !== q[pos].target) fail("ftq_d2_target");
+  endtask
+
+  // Outputs seen before the clock edge
+  bit seen_flush_all, seen_flush_valid, seen_f0_valid, seen_f0_redirect, seen_pd_valid;
+  bit seen_f0_ready;
+  logic [FTQ_IDX_W:0] seen_flush_ptr, seen_f0_ptr;
+
+  task automatic sample_outputs();
+    seen_flush_all = ftq_flush_all;
+    seen_flush_valid = ftq_flush_valid;
+    seen_flush_ptr = ftq_flush_ptr;
+    seen_f0_valid = ftq_f0_valid;
+    seen_f0_redirect = ftq_f0_redirect;
+    seen_f0_ptr = ftq_f0_ptr;
+    seen_f0_ready = ic_f0_ready;
+    seen_pd_valid = dl_pd_valid;
+  endtask
+
+  task automatic deliver_update();
+    bit completed;
+    completed = d2_have && seen_pd_valid;
+    // a flush drops blocks in flight, but not the request of the same cycle
+    if (seen_flush_all) begin
+      pipe.delete();
+      d2_have   = 0;
+      completed = 0;
+    end else if (seen_flush_valid) begin
+      block_t kept[$];
+      foreach (pipe[index])
+      if (!older_than(pipe[index].ptr, int'(seen_flush_ptr))) kept.push_back(pipe[index]);
+      pipe = kept;
+      if (d2_have && older_than(d2_block.ptr, int'(seen_flush_ptr))) begin
+        d2_have   = 0;
+        completed = 0;
+      end
+    end
+    if (completed) begin
+      int pos;
+      pos = pos_of(d2_block.ptr);
+      if (pos < q.size()) q[pos].delivered = 1;
+      d2_have = 0;
+    end
+    if (seen_f0_valid && (seen_f0_redirect || seen_f0_ready)) begin
+      block_t b;
+      b.ptr = int'(seen_f0_ptr);
+      b.ready_cycle = cycle + 3 + rnd(4);
+      pipe.push_back(b);
+    end
+  endtask
+
+  // Runs after the model update, so the new D2 block sees the updated queue
+  task automatic deliver_advance();
+    if (d2_have || pipe.size() == 0 || pipe[0].ready_cycle > cycle) return;
+    d2_block = pipe.pop_front();
+    d2_have  = 1;
+    d2_pdr   = chance(pdr_rate);
+    if (d2_pdr) begin
+      int pos;
+      pos = pos_of(d2_block.ptr);
+      pdr_offset_pick = 4'(rnd(16));
+      if (chance(50)) begin
+        pdr_taken_pick = 1;
+        pdr_cfi_pick = chance(50) ? `DMI_CFI_CALL : `DMI_CFI_JUMP;
+        pdr_target_pick = rnd_addr();
+      end else begin
+        pdr_taken_pick = 0;
+        pdr_cfi_pick   = chance(50) ? `DMI_CFI_BRANCH : `DMI_CFI_NONE;
+        if (pos < q.size())
+          pdr_target_pick = q[pos].start + ({59'b0, pdr_offset_pick, 1'b0} + 64'd2);
+        else pdr_target_pick = rnd_addr();
+      end
+    end
+  endtask
+
+  // BACKEND STAND-IN
+  bit redirect_have;
+  int redirect_ptr;
+  int redirect_delay;
+  bit commit_enable;
+  bit fence_pending;
+
+  task automatic backend_pick_redirect(bit refetch);
+    int candidates[$];
+    int pos;
+    for (int index = 0; index < q.size(); index++)
+      if (q[index].delivered) candidates.push_back(index);
+    if (candidates.size() == 0) return;
+    pos = chance(30) ? candidates[candidates.size()-1] : candidates[rnd(candidates.size())];
+    redirect_have = 1;
+    redirect_ptr = ptr_of(pos);
+    s_redirect_idx = FTQ_IDX_W'(redirect_ptr % FTQ_ENTRIES);
+    s_redirect_offset = 4'(rnd(16));
+    s_redirect_kind = refetch ? `DMI_KIND_REFETCH : 4'(rnd(10));
+    if (s_redirect_kind inside {`DMI_KIND_BRANCH_NT, `DMI_KIND_REFETCH})
+      s_redirect_target = q[pos].start + ({59'b0, s_redirect_offset, 1'b0} + 64'd2);
+    else s_redirect_target = rnd_addr();
+  endtask
+
+  int commit_stall;  // cycles left in a commit stall, which fills the queue
+
+  task automatic backend_drive();
+    fn_flush = 0;
+    if (commit_stall > 0) begin
+      commit_stall--;
+      if (commit_stall == 0) commit_enable = 1;
+    end else if (mode_full == 0 && rnd(1000) < 3) begin
+      commit_stall  = 50 + rnd(350);
+      commit_enable = 0;
+    end
+    if (redirect_delay > 0) redirect_delay--;
+    if (!redirect_have && fence_pending && redirect_delay == 0) begin
+      backend_pick_redirect(1);
+      if (redirect_have) fence_pending = 0;
+    end
+    if (!redirect_have && !fence_pending && chance(redirect_rate)) backend_pick_redirect(0);
+    if (!redirect_have && !fence_pending && rnd(100) < fence_rate) begin
+      bit any;
+      any = 0;
+      foreach (q[index]) any |= q[index].delivered;
+      if (any) begin
+        fn_flush = 1;
+        fence_pending = 1;
+        redirect_delay = 1 + rnd(6);
+      end
+    end
+    s_redirect_valid = redirect_have;
+    if (!redirect_have) begin
+      s_redirect_idx = FTQ_IDX_W'($urandom);
+      s_redirect_offset = 4'($urandom);
+      s_redirect_kind = 4'(rnd(10));
+      s_redirect_target = rnd_addr();
+    end
+
+    s_commit_valid = 0;
+    s_commit_idx   = FTQ_IDX_W'(base % FTQ_ENTRIES);
+    if (commit_enable && q.size() > 0 && q[0].delivered && chance(
+            commit_rate
+        ) && !(redirect_have && redirect_ptr == base) && !fence_pending && !(
+            p3_slot_valid && p3_slot_ptr == base) && !(p2_slot_valid && p2_slot_ptr == base)) begin
+      s_commit_valid = 1;
+    end
+    bp_cm_ready = chance(cm_ready_rate);
+  endtask
+
+  task automatic backend_update();
+    if (d_backend) redirect_have = 0;
+  endtask
+
+  // RESET
+  task automatic reset_all();
+    model_reset();
+    p1_have = 0;
+    p1_restart = 1;  // an access in the first cycle after reset
+    bpu_next = BOOT_ADDR;
+    p2_slot_valid = 0;
+    p3_slot_valid = 0;
+    pipe.delete();
+    d2_have = 0;
+    redirect_have = 0;
+    redirect_delay = 0;
+    commit_stall = 0;
+    fence_pending = 0;
+    chain_next = BOOT_ADDR;
+    chain_known = 1;
+  endtask
+
+  task automatic check_reset_outputs();
+    if (s_redirect_ready || s_commit_ready || ftq_alloc_ready || ftq_pdr_ready)
+      fail("a ready is high during reset");
+    if (ftq_f0_valid || ftq_rec_valid || ftq_cm_valid) fail("a valid is high during reset");
+  endtask
+
+  // DIRECTED FULL-QUEUE CHECKS
+  int full_stage;
+  int full_wait;
+  int full_youngest;
+
+  task automatic full_drive();
+    if (full_stage == 0) begin
+      commit_enable = 0;
+      // stalled P1 while the queue is full and fetched; F0 must idle
+      if (q.size() == FTQ_ENTRIES && nfetched == FTQ_ENTRIES && !d2_have && pipe.size() == 0) begin
+        full_stage = 1;
+        full_youngest = ptr_of(FTQ_ENTRIES - 1);
+        redirect_have = 1;
+        redirect_ptr = full_youngest;
+        s_redirect_idx = FTQ_IDX_W'(full_youngest % FTQ_ENTRIES);
+        s_redirect_offset = 4'd3;
+        s_redirect_kind = `DMI_KIND_JUMP;
+        s_redirect_target = 64'h0000_0000_9000_0000;
+        s_redirect_valid = 1;
+        full_wait = 0;
+      end
+    end
+  endtask
+
+  task automatic full_check();
+    if (full_stage == 0 && q.size() == FTQ_ENTRIES && nfetched == FTQ_ENTRIES && ftq_f0_valid)
+      fail("F0 requested with a full, fully fetched queue");
+    if (full_stage == 1) begin
+      if (ftq_f0_valid) fail("F0 requested while the redirect waits on a full queue");
+      if (s_redirect_ready) fail("redirect on the youngest entry of a full queue accepted");
+      full_wait++;
+      if (full_wait == 8) begin
+        commit_enable = 1;
+        full_stage = 2;
+      end
+    end else if (full_stage == 2 && d_backend) begin
+      if (int'(ftq_f0_ptr) != (full_youngest + 1) % PTRS || !ftq_f0_redirect)
+        fail("target of the youngest entry not sent to F0 with the next pointer");
+      full_stage = 3;
+      $display("full-queue redirect accepted at cycle %0d after %0d cycles of backpressure", cycle,
+               full_wait);
+    end
+  endtask
+
+  // MAIN LOOP
+  int reset_hold;
+  int count_backend, count_pdr, count_p3, count_p2, count_commit, count_bypass, count_squash;
+  int count_both;
+  int count_full, count_redirect_wait, count_pdr_wait, count_reset, count_fence, count_age;
+
+  task automatic count_events();
+    count_backend += int'(d_backend);
+    count_pdr += int'(d_pdr);
+    count_p3 += int'(d_p3);
+    count_p2 += int'(d_p2);
+    count_commit += int'(d_commit);
+    count_bypass += int'(d_f0_bypass && exp_f0_valid);
+    count_squash += int'(d_squashed);
+    count_full += int'(q.size() == FTQ_ENTRIES);
+    count_redirect_wait += int'(s_redirect_valid && !s_redirect_ready);
+    count_pdr_wait += int'(dl_pdr_valid && !ftq_pdr_ready);
+    count_fence += int'(fn_flush);
+    count_both += int'(bp_p2_valid && bp_p3_valid);
+    count_age += int'(d_p2 && bp_p3_valid && pos_of(int'(bp_p3_ptr)) < q.size());
+    count_age += int'((d_p2 || d_p3) && dl_pdr_valid && exp_pdr_ready && pos_of(
+        int'(dl_pdr_ptr)
+    ) < q.size());
+  endtask
+  int trace_from = -1;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("full=%d", mode_full));
+    void'($value$plusargs("trace=%d", trace_from));
+    void'($urandom(seed));
+    if (mode_full != 0) begin
+      redirect_rate = 0;
+      pdr_rate = 0;
+      p2_rate = 0;
+      p3_rate = 0;
+      fence_rate = 0;
+      stray_rate = 0;
+      reset_rate = 0;
+      p1_rate = 100;
+      f0_ready_rate = 100;
+      full_stage = 0;
+    end else begin
+      full_stage = 3;
+    end
+
+    reset_all();
+    commit_enable = 1;
+    rst = 1;
+    reset_hold = 3;
+    bpu_drive();
+    deliver_drive();
+    backend_drive();
+
+    for (cycle = 0; cycle < cycles; cycle++) begin
+      if (rst) begin
+        #1;
+        if (cycle > 0) check_reset_outputs();
+        @(posedge clk);
+        #1;
+        reset_hold--;
+        if (reset_hold == 0) rst = 0;
+        reset_all();
+        bpu_drive();
+        deliver_drive();
+        backend_drive();
+        continue;
+      end
+
+      #1;
+      deliver_records();
+      #1;
+      model_eval();
+      compare();
+      check_d2();
+      check_chain();
+      full_check();
+      count_events();
+      if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_from + 40) begin
+        foreach (pipe[i]) $display("   pipe %0d ready %0d", pipe[i].ptr, pipe[i].ready_cycle);
+        $display(
+            "%0d: rst=%b base=%0d size=%0d nf=%0d res=%b | p1 %b@%0d f0 %b%b p%0d rdy%b | bk %b pdr %b p3 %b p2 %b pos %0d | cm %b | d2 %b %0d pd %b | fl %b %b %0d",
+            cycle, rst, base, q.size(), nfetched, reserved, d_p1, exp_alloc_ptr, ftq_f0_valid,
+            ftq_f0_redirect, ftq_f0_ptr, ic_f0_ready, d_backend, d_pdr, d_p3, d_p2, d_trunc_pos,
+            d_commit, d2_have, d2_block.ptr, dl_pd_valid, ftq_flush_all, ftq_flush_valid,
+            ftq_flush_ptr);
+      end
+
+      sample_outputs();
+      @(posedge clk);
+      #1;
+      deliver_update();
+      bpu_update();
+      backend_update();
+      model_update();
+      deliver_advance();
+
+      if (rnd(1000) < reset_rate) begin
+        rst = 1;
+        count_reset++;
+        reset_hold = 1 + rnd(3);
+      end
+      bpu_drive();
+      deliver_drive();
+      backend_drive();
+      if (mode_full != 0) full_drive();
+    end
+
+    $display("events: backend %0d, predecode %0d, P3 %0d, P2 %0d, commits %0d, bypass %0d",
+             count_backend, count_pdr, count_p3, count_p2, count_commit, count_bypass);
+    $display("        squashed F0 %0d, full cycles %0d, redirect waits %0d, predecode waits %0d",
+             count_squash, count_full, count_redirect_wait, count_pdr_wait);
+    $display("        fences %0d, resets %0d, P2 and P3 together %0d, older override won %0d",
+             count_fence, count_reset, count_both, count_age);
+    if (mode_full != 0 && full_stage != 3) fail("full-queue scenario did not complete");
+    if (errors == 0) begin
+      if (mode_full != 0)
+        $display(
+            "PASS ftq seed %0d, %0d cycles, %0d entries, full-queue redirect",
+            seed,
+            cycles,
+            FTQ_ENTRIES
+        );
+      else $display("PASS ftq seed %0d, %0d cycles, %0d entries", seed, cycles, FTQ_ENTRIES);
+    end else begin
+      $display("FAIL ftq seed %0d: %0d errors", seed, errors);
+    end
+    $finish;
+  end
+
+  final if (errors != 0) $fatal(1, "FAIL ftq");
+
+endmodule
