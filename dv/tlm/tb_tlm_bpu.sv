@@ -1,0 +1,482 @@
+// Standalone run of the prediction unit beside its reference model.
+`include "dmi_defs.vh"
+
+module tb_tlm_bpu;
+  import dmi_tlm_pkg::*;
+
+  localparam int FtqEntries = 64;
+  localparam int FtqIdxW = 6;
+  localparam logic [`DMI_VA_W-1:0] CodeBase = 64'h0000_0000_8000_0000;
+  localparam int CodeHalfwords = 2048;
+  localparam int TrueStackMax = 200;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [`DMI_VA_W-1:0]     csr_boot_addr;
+  logic                     ftq_alloc_ready;
+  logic [FtqIdxW:0]         ftq_alloc_ptr;
+  wire                      bp_p1_valid;
+  wire  [`DMI_VA_W-1:0]     bp_p1_start;
+  wire                      bp_p1_taken;
+  wire  [`DMI_HW_IDX_W-1:0] bp_p1_offset;
+  wire  [`DMI_CFI_W-1:0]    bp_p1_cfi;
+  wire  [`DMI_VA_W-1:0]     bp_p1_target;
+  wire                      bp_p1_sweep;
+  wire                      bp_p2_valid;
+  wire  [FtqIdxW:0]         bp_p2_ptr;
+  wire                      bp_p2_taken;
+  wire  [`DMI_HW_IDX_W-1:0] bp_p2_offset;
+  wire  [`DMI_CFI_W-1:0]    bp_p2_cfi;
+  wire  [`DMI_VA_W-1:0]     bp_p2_target;
+  wire                      bp_p3_valid;
+  wire  [FtqIdxW:0]         bp_p3_ptr;
+  wire                      bp_p3_taken;
+  wire  [`DMI_HW_IDX_W-1:0] bp_p3_offset;
+  wire  [`DMI_CFI_W-1:0]    bp_p3_cfi;
+  wire  [`DMI_VA_W-1:0]     bp_p3_target;
+  logic                     ftq_rec_valid;
+  logic [`DMI_SRC_W-1:0]    ftq_rec_src;
+  logic [FtqIdxW:0]         ftq_rec_ptr;
+  logic [`DMI_HW_IDX_W-1:0] ftq_rec_offset;
+  logic [`DMI_KIND_W-1:0]   ftq_rec_kind;
+  logic [`DMI_VA_W-1:0]     ftq_rec_target;
+  logic [`DMI_VA_W-1:0]     ftq_rec_start;
+  logic                     ftq_cm_valid;
+  wire                      bp_cm_ready;
+  logic [FtqIdxW:0]         ftq_cm_ptr;
+  logic [`DMI_VA_W-1:0]     ftq_cm_start;
+  logic                     ftq_cm_taken;
+  logic [`DMI_HW_IDX_W-1:0] ftq_cm_offset;
+  logic [`DMI_CFI_W-1:0]    ftq_cm_cfi;
+  logic [`DMI_VA_W-1:0]     ftq_cm_target;
+  logic                     ftq_cm_redirected;
+  logic [`DMI_KIND_W-1:0]   ftq_cm_kind;
+  logic                     ftq_cm_sweep;
+  logic [1:0]               ftq_cm_br_valid;
+  logic [2*`DMI_HW_IDX_W-1:0] ftq_cm_br_offset;
+  logic [2*`DMI_CFI_W-1:0]  ftq_cm_br_cfi;
+  logic [2*`DMI_VA_W-1:0]   ftq_cm_br_target;
+  logic                     ftq_cm_br_more;
+  wire                      bp_ras_drop;
+
+  dmi_bpu #(
+      .FTQ_ENTRIES(FtqEntries),
+      .FTQ_IDX_W  (FtqIdxW)
+  ) u_bpu (
+      .clk              (clk),
+      .rst              (rst),
+      .csr_boot_addr    (csr_boot_addr),
+      .ftq_alloc_ready  (ftq_alloc_ready),
+      .ftq_alloc_ptr    (ftq_alloc_ptr),
+      .bp_p1_valid      (bp_p1_valid),
+      .bp_p1_start      (bp_p1_start),
+      .bp_p1_taken      (bp_p1_taken),
+      .bp_p1_offset     (bp_p1_offset),
+      .bp_p1_cfi        (bp_p1_cfi),
+      .bp_p1_target     (bp_p1_target),
+      .bp_p1_sweep      (bp_p1_sweep),
+      .bp_p2_valid      (bp_p2_valid),
+      .bp_p2_ptr        (bp_p2_ptr),
+      .bp_p2_taken      (bp_p2_taken),
+      .bp_p2_offset     (bp_p2_offset),
+      .bp_p2_cfi        (bp_p2_cfi),
+      .bp_p2_target     (bp_p2_target),
+      .bp_p3_valid      (bp_p3_valid),
+      .bp_p3_ptr        (bp_p3_ptr),
+      .bp_p3_taken      (bp_p3_taken),
+      .bp_p3_offset     (bp_p3_offset),
+      .bp_p3_cfi        (bp_p3_cfi),
+      .bp_p3_target     (bp_p3_target),
+      .ftq_rec_valid    (ftq_rec_valid),
+      .ftq_rec_src      (ftq_rec_src),
+      .ftq_rec_ptr      (ftq_rec_ptr),
+      .ftq_rec_offset   (ftq_rec_offset),
+      .ftq_rec_kind     (ftq_rec_kind),
+      .ftq_rec_target   (ftq_rec_target),
+      .ftq_rec_start    (ftq_rec_start),
+      .ftq_cm_valid     (ftq_cm_valid),
+      .bp_cm_ready      (bp_cm_ready),
+      .ftq_cm_ptr       (ftq_cm_ptr),
+      .ftq_cm_start     (ftq_cm_start),
+      .ftq_cm_taken     (ftq_cm_taken),
+      .ftq_cm_offset    (ftq_cm_offset),
+      .ftq_cm_cfi       (ftq_cm_cfi),
+      .ftq_cm_target    (ftq_cm_target),
+      .ftq_cm_redirected(ftq_cm_redirected),
+      .ftq_cm_kind      (ftq_cm_kind),
+      .ftq_cm_sweep     (ftq_cm_sweep),
+      .ftq_cm_br_valid  (ftq_cm_br_valid),
+      .ftq_cm_br_offset (ftq_cm_br_offset),
+      .ftq_cm_br_cfi    (ftq_cm_br_cfi),
+      .ftq_cm_br_target (ftq_cm_br_target),
+      .ftq_cm_br_more   (ftq_cm_br_more),
+      .bp_ras_drop      (bp_ras_drop)
+  );
+
+  // SYNTHETIC PROGRAM
+  // Every instruction is one halfword, so an offset names exactly one instruction.
+  logic [`DMI_CFI_W-1:0] code_cfi     [CodeHalfwords];
+  logic [`DMI_VA_W-1:0]  code_target  [CodeHalfwords];
+  logic [`DMI_VA_W-1:0]  code_target_b[CodeHalfwords];
+  int                    code_bias    [CodeHalfwords];
+
+  function automatic logic [`DMI_VA_W-1:0] random_code_addr();
+    return CodeBase + 64'(2 * ($urandom % CodeHalfwords));
+  endfunction
+
+  task automatic build_program(input int call_weight);
+    int roll;
+    for (int h = 0; h < CodeHalfwords; h++) begin
+      roll = $urandom % 1000;
+      code_target[h]   = random_code_addr();
+      code_target_b[h] = random_code_addr();
+      code_bias[h]     = ($urandom % 2) ? 950 : ((($urandom % 2) != 0) ? 50 : 500);
+      if (roll < 60) code_cfi[h] = `DMI_CFI_BRANCH;
+      else if (roll < 75) code_cfi[h] = `DMI_CFI_JUMP;
+      else if (roll < 75 + call_weight) code_cfi[h] = `DMI_CFI_CALL;
+      else if (roll < 75 + 2 * call_weight) code_cfi[h] = `DMI_CFI_RET;
+      else if (roll < 83 + 2 * call_weight) code_cfi[h] = `DMI_CFI_IJUMP;
+      else if (roll < 88 + 2 * call_weight) code_cfi[h] = `DMI_CFI_ICALL;
+      else if (roll < 90 + 2 * call_weight) code_cfi[h] = `DMI_CFI_RETCALL;
+      else code_cfi[h] = `DMI_CFI_NONE;
+    end
+  endtask
+
+  function automatic int code_index(input logic [`DMI_VA_W-1:0] addr);
+    logic [`DMI_VA_W-1:0] rel;
+    rel = addr - CodeBase;
+    if (addr < CodeBase || rel >= 64'(2 * CodeHalfwords)) return -1;
+    return int'(rel >> 1);
+  endfunction
+
+  function automatic logic [`DMI_CFI_W-1:0] cfi_at(input logic [`DMI_VA_W-1:0] addr);
+    int h;
+    h = code_index(addr);
+    return h < 0 ? `DMI_CFI_NONE : code_cfi[h];
+  endfunction
+
+  function automatic logic [`DMI_KIND_W-1:0] cfi_kind(input logic [`DMI_CFI_W-1:0] cfi,
+                                                      input bit taken);
+    case (cfi)
+      `DMI_CFI_BRANCH: return taken ? `DMI_KIND_BRANCH_T : `DMI_KIND_BRANCH_NT;
+      `DMI_CFI_JUMP: return `DMI_KIND_JUMP;
+      `DMI_CFI_CALL: return `DMI_KIND_CALL;
+      `DMI_CFI_IJUMP: return `DMI_KIND_IJUMP;
+      `DMI_CFI_ICALL: return `DMI_KIND_ICALL;
+      `DMI_CFI_RET: return `DMI_KIND_RET;
+      `DMI_CFI_RETCALL: return `DMI_KIND_RETCALL;
+      default: return `DMI_KIND_REFETCH;
+    endcase
+  endfunction
+
+  // FTQ AND BACKEND STATE
+  logic [`DMI_VA_W-1:0] ent_start     [FtqEntries];
+  exit_t                ent_exit      [FtqEntries];
+  logic                 ent_sweep     [FtqEntries];
+  logic                 ent_redirected[FtqEntries];
+  logic [`DMI_KIND_W-1:0] ent_kind    [FtqEntries];
+  int                   ent_ready_at  [FtqEntries];
+
+  int predict_ptr;
+  int commit_ptr;
+  int resolve_ptr;
+  int cycle;
+  logic [`DMI_VA_W-1:0] true_pc;
+  logic [`DMI_VA_W-1:0] true_stack[$];
+
+  int cycles = 20000;
+  int seed = 1;
+  int resets = 2;
+  int commit_pct = 80;
+  int extra_redirect_permille = 15;
+  int call_weight = 4;
+  int reset_at[$];
+  int reset_left;
+  int redirects;
+  int commits;
+
+  function automatic int slot(input int ptr);
+    return ptr % FtqEntries;
+  endfunction
+
+  function automatic int occupancy();
+    return (predict_ptr - commit_ptr + 2 * FtqEntries) % (2 * FtqEntries);
+  endfunction
+
+  function automatic void true_effect(input logic [`DMI_KIND_W-1:0] kind,
+                                      input logic [`DMI_VA_W-1:0] after);
+    if (kind == `DMI_KIND_RET || kind == `DMI_KIND_RETCALL) begin
+      if (true_stack.size() > 0) void'(true_stack.pop_back());
+    end
+    if (kind == `DMI_KIND_CALL || kind == `DMI_KIND_ICALL || kind == `DMI_KIND_RETCALL) begin
+      true_stack.push_back(after);
+      if (true_stack.size() > TrueStackMax) void'(true_stack.pop_front());
+    end
+  endfunction
+
+  function automatic logic [`DMI_VA_W-1:0] true_return();
+    return true_stack.size() > 0 ? true_stack[$] : random_code_addr();
+  endfunction
+
+  // Resolves one instruction of the correct path: taken, target and kind.
+  function automatic void resolve_at(input logic [`DMI_VA_W-1:0] addr, output bit taken,
+                                     output logic [`DMI_VA_W-1:0] target,
+                                     output logic [`DMI_KIND_W-1:0] kind);
+    int h;
+    h      = code_index(addr);
+    taken  = 1'b0;
+    target = addr + 2;
+    kind   = `DMI_KIND_REFETCH;
+    if (h < 0) return;
+    case (code_cfi[h])
+      `DMI_CFI_BRANCH: begin
+        taken  = int'($urandom % 1000) < code_bias[h];
+        target = taken ? code_target[h] : addr + 2;
+      end
+      `DMI_CFI_JUMP, `DMI_CFI_CALL: begin
+        taken  = 1'b1;
+        target = code_target[h];
+      end
+      `DMI_CFI_IJUMP, `DMI_CFI_ICALL: begin
+        taken  = 1'b1;
+        target = ($urandom % 4 == 0) ? code_target_b[h] : code_target[h];
+      end
+      `DMI_CFI_RET, `DMI_CFI_RETCALL: begin
+        taken  = 1'b1;
+        target = true_return();
+      end
+      default: ;
+    endcase
+    kind = cfi_kind(code_cfi[h], taken);
+  endfunction
+
+  // INPUTS OF THE NEXT CYCLE
+  task automatic drive_idle();
+    ftq_rec_valid <= 1'b0;
+    ftq_cm_valid  <= 1'b0;
+  endtask
+
+  task automatic issue_redirect(input int ptr, input int offset, input logic [`DMI_KIND_W-1:0] kind,
+                                input logic [`DMI_VA_W-1:0] target);
+    exit_t resolved;
+    logic [`DMI_VA_W-1:0] after;
+    after = after_offset(ent_start[slot(ptr)], 4'(offset));
+    resolved.offset = 4'(offset);
+    resolved.target = target;
+    case (kind)
+      `DMI_KIND_BRANCH_NT: begin
+        resolved.taken = 1'b0;
+        resolved.cfi   = `DMI_CFI_BRANCH;
+      end
+      `DMI_KIND_EXCEPT, `DMI_KIND_REFETCH: begin
+        resolved.taken = 1'b0;
+        resolved.cfi   = `DMI_CFI_NONE;
+      end
+      default: begin
+        resolved.taken = 1'b1;
+        resolved.cfi   = cfi_at(after - 2);
+      end
+    endcase
+    if (kind == `DMI_KIND_EXCEPT) resolved.taken = 1'b1;
+    ent_exit[slot(ptr)]       = resolved;
+    ent_redirected[slot(ptr)] = 1'b1;
+    ent_kind[slot(ptr)]       = kind;
+    ftq_rec_valid  <= 1'b1;
+    ftq_rec_src    <= `DMI_SRC_BACKEND;
+    ftq_rec_ptr    <= (FtqIdxW + 1)'(ptr);
+    ftq_rec_offset <= 4'(offset);
+    ftq_rec_kind   <= kind;
+    ftq_rec_target <= target;
+    ftq_rec_start  <= ent_start[slot(ptr)];
+    if (kind != `DMI_KIND_EXCEPT) true_effect(kind, after);
+    true_pc     = target;
+    predict_ptr = ptr_add(ptr, 1, FtqEntries);
+    resolve_ptr = predict_ptr;
+    redirects++;
+  endtask
+
+  // Compares the block at the resolve pointer with the program and redirects at the first
+  // wrong instruction.
+  task automatic resolve_block(output bit redirected);
+    exit_t                  exit;
+    logic [`DMI_VA_W-1:0]   addr;
+    logic [`DMI_VA_W-1:0]   target;
+    logic [`DMI_KIND_W-1:0] kind;
+    bit                     taken;
+    int                     ptr;
+    ptr        = resolve_ptr;
+    exit       = ent_exit[slot(ptr)];
+    redirected = 1'b0;
+    if (ent_start[slot(ptr)] !== true_pc) begin
+      $display("FAIL tb_tlm_bpu: harness lost the correct path at entry %0d", ptr);
+      $finish;
+    end
+    for (int i = 0; i <= int'(exit.offset); i++) begin
+      addr = ent_start[slot(ptr)] + 64'(2 * i);
+      resolve_at(addr, taken, target, kind);
+      if (int'($urandom % 1000) < extra_redirect_permille && !taken) begin
+        issue_redirect(ptr, i, ($urandom % 4 == 0) ? `DMI_KIND_EXCEPT : `DMI_KIND_REFETCH,
+                       ($urandom % 4 == 0) ? random_code_addr() : addr + 2);
+        redirected = 1'b1;
+        return;
+      end
+      if (i < int'(exit.offset)) begin
+        if (taken) begin
+          issue_redirect(ptr, i, kind, target);
+          redirected = 1'b1;
+          return;
+        end
+      end else if (taken != exit.taken || (taken && (target != exit.target || cfi_at(addr) != exit.cfi))) begin
+        issue_redirect(ptr, i, taken ? kind :
+                       (cfi_at(addr) == `DMI_CFI_BRANCH ? `DMI_KIND_BRANCH_NT : `DMI_KIND_REFETCH),
+                       target);
+        redirected = 1'b1;
+        return;
+      end else if (taken) begin
+        true_effect(kind, addr + 2);
+      end
+    end
+    true_pc     = next_start(ent_start[slot(ptr)], exit);
+    resolve_ptr = ptr_add(ptr, 1, FtqEntries);
+  endtask
+
+  task automatic offer_commit();
+    int ptr;
+    int found;
+    logic [`DMI_VA_W-1:0] addr;
+    logic [`DMI_CFI_W-1:0] cfi;
+    ptr = commit_ptr;
+    ftq_cm_valid      <= 1'b1;
+    ftq_cm_ptr        <= (FtqIdxW + 1)'(ptr);
+    ftq_cm_start      <= ent_start[slot(ptr)];
+    ftq_cm_taken      <= ent_exit[slot(ptr)].taken;
+    ftq_cm_offset     <= ent_exit[slot(ptr)].offset;
+    ftq_cm_cfi        <= ent_exit[slot(ptr)].cfi;
+    ftq_cm_target     <= ent_exit[slot(ptr)].target;
+    ftq_cm_redirected <= ent_redirected[slot(ptr)];
+    ftq_cm_kind       <= ent_kind[slot(ptr)];
+    ftq_cm_sweep      <= ent_sweep[slot(ptr)];
+    found = 0;
+    ftq_cm_br_valid  <= '0;
+    ftq_cm_br_offset <= '0;
+    ftq_cm_br_cfi    <= '0;
+    ftq_cm_br_target <= '0;
+    ftq_cm_br_more   <= 1'b0;
+    for (int i = 0; i <= int'(ent_exit[slot(ptr)].offset); i++) begin
+      addr = ent_start[slot(ptr)] + 64'(2 * i);
+      cfi  = cfi_at(addr);
+      if (cfi != `DMI_CFI_NONE) begin
+        if (found < 2) begin
+          ftq_cm_br_valid[found] <= 1'b1;
+          ftq_cm_br_offset[found*`DMI_HW_IDX_W+:`DMI_HW_IDX_W] <= 4'(i);
+          ftq_cm_br_cfi[found*`DMI_CFI_W+:`DMI_CFI_W] <= cfi;
+          if (cfi inside {`DMI_CFI_BRANCH, `DMI_CFI_JUMP, `DMI_CFI_CALL})
+            ftq_cm_br_target[found*`DMI_VA_W+:`DMI_VA_W] <= code_target[code_index(addr)];
+        end else begin
+          ftq_cm_br_more <= 1'b1;
+        end
+        found++;
+      end
+    end
+  endtask
+
+  task automatic reset_state();
+    predict_ptr = 0;
+    commit_ptr  = 0;
+    resolve_ptr = 0;
+    true_pc     = CodeBase;
+    true_stack.delete();
+    ftq_rec_valid   <= 1'b0;
+    ftq_cm_valid    <= 1'b0;
+    ftq_alloc_ready <= 1'b1;
+    ftq_alloc_ptr   <= '0;
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    bit redirected;
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("calls=%d", call_weight));
+    void'($value$plusargs("commit_pct=%d", commit_pct));
+    void'($urandom(seed));
+    build_program(call_weight);
+    for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
+    csr_boot_addr = CodeBase;
+    ftq_rec_src   = `DMI_SRC_BACKEND;
+    reset_state();
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    cycle = 0;
+
+    while (cycle < cycles) begin
+      @(posedge clk);
+      cycle++;
+      if (rst) begin
+        if (reset_left > 0) reset_left--;
+        else rst <= 1'b0;
+        continue;
+      end
+
+      // HANDSHAKES OF THE CYCLE THAT ENDED
+      if (ftq_cm_valid && bp_cm_ready) begin
+        commit_ptr = ptr_add(commit_ptr, 1, FtqEntries);
+        commits++;
+      end
+      if (!ftq_rec_valid) begin
+        if (bp_p3_valid || bp_p2_valid) begin
+          if (bp_p3_valid) ent_exit[slot(bp_p3_ptr)] = '{bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target};
+          else ent_exit[slot(bp_p2_ptr)] = '{bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target};
+          predict_ptr = ptr_add(bp_p3_valid ? int'(bp_p3_ptr) : int'(bp_p2_ptr), 1, FtqEntries);
+          if (ptr_younger(resolve_ptr, predict_ptr, FtqEntries)) resolve_ptr = predict_ptr;
+        end else if (bp_p1_valid && ftq_alloc_ready) begin
+          ent_start[slot(predict_ptr)]      = bp_p1_start;
+          ent_exit[slot(predict_ptr)]       = '{bp_p1_taken, bp_p1_offset, bp_p1_cfi, bp_p1_target};
+          ent_sweep[slot(predict_ptr)]      = bp_p1_sweep;
+          ent_redirected[slot(predict_ptr)] = 1'b0;
+          ent_kind[slot(predict_ptr)]       = `DMI_KIND_REFETCH;
+          ent_ready_at[slot(predict_ptr)]   = cycle + 3 + int'($urandom % 10);
+          predict_ptr = ptr_add(predict_ptr, 1, FtqEntries);
+        end
+      end
+      drive_idle();
+
+      // RESET IN MID-TRAFFIC
+      if (reset_at.size() > 0 && cycle == reset_at[0]) begin
+        void'(reset_at.pop_front());
+        rst <= 1'b1;
+        reset_left = int'($urandom % 3);
+        reset_state();
+        continue;
+      end
+
+      // BACKEND: resolve, redirect and commit
+      redirected = 1'b0;
+      if (ftq_cm_valid && !bp_cm_ready) begin
+        ftq_cm_valid <= 1'b1;
+      end else if (commit_ptr != resolve_ptr && int'($urandom % 100) < commit_pct) begin
+        offer_commit();
+      end
+      if (resolve_ptr != predict_ptr && cycle >= ent_ready_at[slot(resolve_ptr)])
+        resolve_block(redirected);
+
+      ftq_alloc_ready <= occupancy() < FtqEntries;
+      ftq_alloc_ptr   <= (FtqIdxW + 1)'(predict_ptr);
+    end
+
+    $display("tb_tlm_bpu: %0d cycles, %0d redirects, %0d commits", cycles, redirects, commits);
+    if (u_bpu.u_tlm_bpu.mismatches == 0 && u_bpu.u_tlm_bpu.blocks_compared > 0
+        && u_bpu.u_tlm_bpu.returns_compared > 0)
+      $display("PASS tlm_bpu: %0d blocks compared, 0 mismatches", u_bpu.u_tlm_bpu.blocks_compared);
+    else
+      $display("FAIL tlm_bpu: %0d blocks compared, %0d return targets, %0d mismatches",
+               u_bpu.u_tlm_bpu.blocks_compared, u_bpu.u_tlm_bpu.returns_compared,
+               u_bpu.u_tlm_bpu.mismatches);
+    $finish;
+  end
+
+endmodule

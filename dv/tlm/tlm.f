@@ -1,0 +1,6 @@
++incdir+rtl/include
+dv/tlm/dmi_tlm_pkg.sv
+dv/tlm/dmi_bpu_model.sv
+dv/tlm/dmi_bpu_bind.sv
+dv/tlm/dmi_icache_model.sv
+dv/tlm/dmi_icache_bind.sv

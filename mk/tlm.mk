@@ -1,0 +1,50 @@
+# Reference models of the predictor tables and L1I contents, run beside each unit alone
+
+TLM_BUILD := $(BUILD_DIR)/tlm
+TLM_FILES := $(shell sed -n 's|^\(dv/.*\)|\1|p' dv/tlm/tlm.f)
+TLM_VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Irtl/include \
+  -Wno-fatal -Wno-lint -Wno-style
+TLM_BPU_RTL := $(shell cat rtl/common/common.f rtl/bpu/bpu.f)
+TLM_ICACHE_RTL := $(shell cat rtl/common/common.f rtl/icache/icache.f) \
+  rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
+TLM_SEED ?= 1
+
+TLM_TESTS := bpu_random bpu_ras icache_data icache_replace
+TESTS += $(addprefix tlm_,$(TLM_TESTS))
+
+$(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TLM_VFLAGS) --top-module tb_tlm_bpu --Mdir $(@D) -o Vtb_tlm_bpu \
+	  $(TLM_BPU_RTL) -f dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; echo "FAIL tlm build: see $(@D)/build.log"; exit 1; }
+
+$(TLM_BUILD)/icache/Vtb_tlm_icache: $(TLM_ICACHE_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TLM_VFLAGS) --top-module tb_tlm_icache --Mdir $(@D) -o Vtb_tlm_icache \
+	  $(TLM_ICACHE_RTL) -f dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; echo "FAIL tlm build: see $(@D)/build.log"; exit 1; }
+
+# run_tlm(test name, simulator, arguments)
+# A mismatch stops the simulator, so a non-zero exit without a FAIL line is reported as one.
+define run_tlm
+	@echo "$(2) $(3)"
+	@$(2) $(3) > $(TLM_BUILD)/$(1).log 2>&1; status=$$?; \
+	  grep -v '^-' $(TLM_BUILD)/$(1).log | tail -n 12; \
+	  if [ $$status -ne 0 ] && ! grep -q '^FAIL' $(TLM_BUILD)/$(1).log; then \
+	    echo "FAIL $(1): simulator exited with status $$status, log $(TLM_BUILD)/$(1).log"; fi; \
+	  exit $$status
+endef
+
+.PHONY: $(addprefix test-tlm_,$(TLM_TESTS))
+
+test-tlm_bpu_random: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_random,$<,+seed=$(TLM_SEED) +calls=4 +resets=2 +cycles=30000)
+
+test-tlm_bpu_ras: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_ras,$<,+seed=$(TLM_SEED) +calls=30 +resets=1 +cycles=30000)
+
+test-tlm_icache_data: $(TLM_BUILD)/icache/Vtb_tlm_icache
+	$(call run_tlm,tlm_icache_data,$<,+seed=$(TLM_SEED) +conflict=6 +resets=1 +cycles=20000 +tlm_icache_replacement=0)
+
+test-tlm_icache_replace: $(TLM_BUILD)/icache/Vtb_tlm_icache
+	$(call run_tlm,tlm_icache_replace,$<,+seed=3 +conflict=6 +resets=1 +cycles=20000)
