@@ -27,49 +27,180 @@ that queues the table updates.
    * - ``dmi_bpu_hash``
      - table indices and tags of a block start
 
+Every exit below has the four fields of the microarchitecture note (taken,
+offset, cfi, target). The next start of an exit is its target when it is
+taken and ``start + 2 * (offset + 1)`` otherwise, so a full block (offset 15)
+is followed by ``start + 32``. ``bp_p1_target``, ``bp_p2_target`` and
+``bp_p3_target`` carry that next start, also for a fall-through exit.
+
 Pipeline
 --------
 
-P1 looks the PC register up in the micro BTB. A hit whose counter is 2 or 3
-predicts a taken exit with the entry's offset, type and target. Anything else
-predicts a fall-through at offset 15. The block is written when
-``bp_p1_valid`` and ``ftq_alloc_ready`` are both high, and the PC register
-then loads the next start. Otherwise it holds. In every cycle after the sweep
-in which ``ftq_alloc_ready`` is high, P1 also launches the BTB set and the
-bimodal row of its start into the macros, whether or not the block is written.
-P1 computes the upper start bits (63:21) plus one, unchanged and minus one,
-and compares each with the upper bits of its own predicted next start.
+P1
+~~
 
-P2 compares the tags of the four ways of the set and takes the lowest hitting
-way. A slot is taken when it is valid, its target is known (or it is a return)
-and it is either unconditional or a conditional branch whose counter is 2 or
-3. The exit is the first taken slot. With no taken slot the exit is slot 1 not
-taken when the entry is cut, and offset 15 otherwise. A return takes its
-target from the return stack. Without a BTB hit P2 keeps the P1 exit, except
-that a predicted return takes the return stack's top as its target. A slot
-target is rebuilt from its low bits and the precomputed upper candidate, and
-its equality with the P1 target is formed from the precomputed compare and a
-20-bit compare. Every candidate exit (either slot taken, the cut, the full
-block, the P1 exit) is compared with the P1 exit before the direction select,
-so the override decision is a mux of precomputed bits.
+P1 looks the PC register up in the micro BTB. Its exit is taken when the
+sweep is over, the lookup hits and the entry's counter is 2 or 3. A taken exit
+takes the entry's offset, type and target. Any other lookup gives offset 15,
+type ``NONE`` and next start ``start + 32``.
 
-P2 overrides (``bp_p2_valid``) when its exit differs from the P1 exit in the
-taken bit, the offset or the type, or, for a taken exit, in the target. P1 is
-then squashed (``bp_p1_valid`` is low in that cycle) and loads the P2 next
-start, so a main-BTB taken hit that the micro BTB missed costs one bubble.
-Comparing the type and offset as well as the next start keeps the FTQ entry
-equal to the P2 exit for every block, which the return stack relies on.
+``bp_p1_valid`` is high in every cycle outside reset in which P2 does not
+override. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
+block is written when ``bp_p1_valid`` and ``ftq_alloc_ready`` are both high,
+and it moves to P2 unless ``ftq_rec_valid`` is high in the same cycle.
 
-P2 also pushes or pops the return stack from its own exit (``CALL`` and
-``ICALL`` push, ``RET`` pops, ``RETCALL`` pops then pushes) and writes the
-block's recovery checkpoint with the stack state entering that push or pop.
-P3 registers the P2 exit and writes the training metadata. Its override port
-never fires until ITTAGE lands. There is no global history register yet, so
-the P2 override does not compare history bits. TAGE and the history will add
-that compare beside the exit compare.
+The PC register loads, in priority order:
 
-``bp_p1_target``, ``bp_p2_target`` and ``bp_p3_target`` carry the next start
-also for a fall-through exit.
+#. ``csr_boot_addr`` during reset
+#. ``ftq_rec_target`` when ``ftq_rec_valid`` is high
+#. the P2 next start when P2 overrides
+#. the P1 next start when the block is written
+
+Otherwise it holds.
+
+P1 also launches the main BTB set and the bimodal row of the PC register into
+the macros in every cycle after the sweep in which ``ftq_alloc_ready`` is high
+and reset is low. The launch does not wait for ``bp_p1_valid``, so an override
+or redirect cycle still reads, and still occupies a bank. The read data
+reaches P2 in the next cycle. For the P2 compare, P1 also computes the upper
+start bits (63:21) plus one, unchanged and minus one, and compares each with
+the upper bits of its own next start.
+
+P2
+~~
+
+P2 holds a block when P1 wrote one in the previous cycle without a redirect in
+that cycle. It sees the four ways of the set, the bimodal row and the return
+stack's predicted address as they stand at the start of the cycle.
+
+Way ``w`` matches when its valid bit (entry bit 0) is set and entry bits 20:1
+equal the block's BTB tag. The BTB hits when some way matches and the block
+was not predicted during the sweep. The hit way is the lowest matching way.
+
+A slot of the hit entry is taken when all of these hold:
+
+* its valid bit is set
+* it is a conditional branch whose bimodal counter has bit 1 set, or its type
+  is anything other than ``BRANCH`` and ``NONE``
+* its target code is not 3, or it is ``RET`` or ``RETCALL``
+
+A ``RET`` or ``RETCALL`` slot takes its target from the return stack. Any
+other slot rebuilds it as the upper candidate that its code selects, followed
+by its 20 low target bits and a zero bit 0.
+
+The P2 exit is the first row of this table that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - taken
+     - offset and type
+     - target (next start)
+   * - no hit, P1 exit is a taken ``RET`` or ``RETCALL``
+     - 1
+     - P1's
+     - return stack address
+   * - no hit
+     - P1's
+     - P1's
+     - P1's
+   * - hit, slot 0 taken
+     - 1
+     - slot 0's
+     - slot 0 target
+   * - hit, slot 1 taken
+     - 1
+     - slot 1's
+     - slot 1 target
+   * - hit, cut bit set, slot 1 valid
+     - 0
+     - slot 1's
+     - ``start + 2 * (offset + 1)``
+   * - hit
+     - 0
+     - 15, ``NONE``
+     - ``start + 32``
+
+Note that the cut case reports slot 1's type although the exit is not taken.
+
+P2 overrides (``bp_p2_valid``) when it holds a block, reset is low, and its
+exit differs from the P1 exit in taken, offset or type, or both are taken and
+their targets differ. Targets always have bit 0 clear when taken, so the
+target compare covers bits 63:1. In the override cycle ``bp_p1_valid`` is low,
+the P1 block is not written, and the PC register loads the P2 next start, so
+P2 is empty in the next cycle. A main-BTB taken hit that the micro BTB missed
+therefore costs one bubble. Comparing the type and offset as well as the next
+start keeps the FTQ entry equal to the P2 exit for every block, which the
+return stack relies on. ``bp_p2_valid`` is not gated by ``ftq_rec_valid``,
+because the FTQ arbitrates the two. The redirect still wins for the PC
+register.
+
+P2 is the critical stage. A slot target's equality with the P1 target is
+formed from the compare precomputed in P1 for its upper candidate and a
+20-bit compare of the low bits. Every candidate exit is compared with the P1
+exit before the direction select, so the override decision is a mux of
+precomputed bits.
+
+A P2 block is live when it is held and ``ftq_rec_valid`` and reset are low. A
+live block pushes or pops the return stack from its P2 exit, whether or not it
+overrides, and writes its recovery checkpoint with the stack state entering
+that push or pop. Only a taken exit acts: ``CALL`` and ``ICALL`` push,
+``RET`` pops, and ``RETCALL`` pops then pushes. The pushed address is
+``start + 2 * (offset + 1)``.
+
+P3
+~~
+
+The P3 registers load the pointer and the P2 exit (with its next start) in
+every cycle in which P2 holds a block, including a block dropped by a redirect
+in that cycle. They hold otherwise and are not reset, so the P3 outputs show
+the last block that was in P2. A block is in P3 in the cycle after it was live
+in P2, and it writes its metadata row then. ``bp_p3_valid`` stays low until
+ITTAGE lands. There is no global history register yet, so the P2 override
+does not compare history bits. TAGE and the history will add that compare
+beside the exit compare.
+
+Reset and init sweep
+--------------------
+
+During reset ``bp_p1_valid``, ``bp_p2_valid``, ``bp_cm_ready`` and
+``bp_ras_drop`` are low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - after reset
+   * - PC register
+     - ``csr_boot_addr``
+   * - P2, P3, recovery and commit stages
+     - empty
+   * - micro BTB
+     - every valid bit clear, round-robin pointer 0
+   * - main BTB victim pointer
+     - 0
+   * - BTB and bimodal queues
+     - empty
+   * - return stack
+     - top 0 and not live, write pointer 0, bottom pointer 0, position 0, every link-live bit clear
+   * - committed stack
+     - every entry zero, position 0
+   * - sweep counter
+     - 0
+
+The micro BTB fields, the node addresses and links, the regfiles and the P2
+and P3 data registers are not reset. The table macros hold unknown data until
+the sweep has written them.
+
+The sweep runs in the first 512 cycles after reset is released (cycle ``n``
+from 0 to 511, where cycle 0 is the first cycle with reset low). In cycle
+``n`` every BTB macro writes zero to row ``n`` when ``n`` is below 256, and
+every bimodal macro writes zero to row ``n``. A zero BTB entry is invalid and
+a zero bimodal row holds counter 0 in both slots. During the sweep
+``bp_p1_sweep`` is high, P1 predicts fall-through and launches no lookup. A
+sweep block never hits in P2, never overrides and never touches the return
+stack. The first lookup is launched in cycle 512.
 
 Tables
 ------
@@ -81,21 +212,36 @@ Indices and tags are formed from the block start ``s``:
 
    * - table
      - index
+     - bank
      - tag
    * - micro BTB
      - fully associative
+     -
      - ``s[16:1] ^ s[32:17]``
-   * - main BTB set (bank is set bits 1:0)
+   * - main BTB set (10 bits)
      - ``s[14:5] ^ s[24:15]``
-     - ``{s[4:1], s[30:15] ^ s[46:31]}``
-   * - bimodal row (bank is row bits 2:0)
-     - ``s[16:5] ^ s[28:17] ^ s[4:1]``
+     - set bits 1:0, macro row is set bits 9:2
+     - ``{s[4:1], s[30:15] ^ s[46:31]}`` (20 bits)
+   * - bimodal row (12 bits)
+     - ``s[16:5] ^ s[28:17] ^ {8'b0, s[4:1]}``
+     - row bits 2:0, macro row is row bits 11:3
      -
 
+Bits of ``s`` above 46 are not hashed.
+
+Micro BTB
+~~~~~~~~~
+
 A micro BTB entry holds a valid bit, the 16-bit tag, a two-bit counter, the
-exit offset and type, and the target (bits 63:1). The main BTB has 1,024 sets
-of 4 ways in 4 banks, one 256x128 macro per bank and way, so a row holds one
-entry:
+exit offset and type, and target bits 63:1. Training never leaves two valid
+entries with one tag, so a lookup hits at most one entry. The counter
+predicts taken when its bit 1 is set.
+
+Main BTB
+~~~~~~~~
+
+The main BTB has 1,024 sets of 4 ways in 4 banks, one 256x128 macro per bank
+and way, so a row holds one entry:
 
 .. list-table:: Main BTB entry
    :header-rows: 1
@@ -104,8 +250,10 @@ entry:
      - field
    * - 0
      - valid
-   * - 20:1
-     - tag
+   * - 16:1
+     - tag bits 15:0, ``s[30:15] ^ s[46:31]``
+   * - 20:17
+     - tag bits 19:16, ``s[4:1]``
    * - 21
      - cut, the block ends after slot 1 when neither slot is taken
    * - 51:22
@@ -115,69 +263,181 @@ entry:
    * - 127:82
      - zero
 
-A slot holds valid (bit 0), offset (4:1), type (7:5), target code (9:8) and
-target bits 20:1 (29:10). The code gives the target's bits 63:21 as the
-start's (0), plus one (1), minus one (2), or marks the target unknown (3).
-Direct targets are always within reach. An indirect jump or call keeps the
-target it resolved to when it was the exit and the code allows it.
-
-The bimodal table holds 8K counters as 4K rows of two, one per BTB slot, in 8
-banks of 512x8 macros. Bits 3:0 of a row hold slot 0 and slot 1, and bits 7:4
-are zero.
-
-Every FTQ entry has a metadata row and a checkpoint row, each in a
-``dmi_ram_1r1w`` regfile of ``FTQ_ENTRIES`` rows:
-
-.. list-table::
+.. list-table:: Slot, bits relative to the slot's bit 0
    :header-rows: 1
 
-   * - regfile
-     - written
-     - contents
-   * - metadata (145 bits)
-     - P3
-     - hit way's entry (zero on a miss), hit, hit way, valid bit of each way, the bimodal row, the return stack write pointer entering the block
-   * - checkpoint (18 bits)
-     - P2
-     - return stack top, top-live bit, write pointer, stack position
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 4:1
+     - offset of the instruction's last halfword
+   * - 7:5
+     - type (``DMI_CFI_*`` encoding)
+   * - 9:8
+     - target code
+   * - 29:10
+     - target bits 20:1, zero when the code is 3
+
+.. list-table:: Target code
+   :header-rows: 1
+
+   * - code
+     - target bits 63:21
+   * - 0
+     - ``s[63:21]``
+   * - 1
+     - ``s[63:21] + 1``
+   * - 2
+     - ``s[63:21] - 1``
+   * - 3
+     - target unknown or out of reach, the slot is never taken unless it is a return
+
+The upper candidates wrap modulo ``2**43``.
+
+Bimodal table
+~~~~~~~~~~~~~
+
+The bimodal table holds 8K counters as 4K rows of two, in 8 banks of 512x8
+macros:
+
+.. list-table:: Bimodal row
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 1:0
+     - counter of slot 0
+   * - 3:2
+     - counter of slot 1
+   * - 7:4
+     - zero
+
+A counter is an unsigned value from 0 to 3 that saturates at both ends. It
+predicts taken when bit 1 is set (2 and 3), and 0 is strongly not taken.
 
 Return stack
 ------------
 
-Nodes are allocated in order at the write pointer and hold a return address, a
-link to the previous top and a link-live bit. A node is live between the
-bottom pointer and the write pointer. Pointers carry a wrap bit, and a top
-that falls behind the bottom pointer is marked not live at once, so the wrap
-bit is enough. The speculative state is the top, the top-live bit, the write
-pointer and a 5-bit stack position.
+.. list-table::
+   :header-rows: 1
 
-* A pop moves the top to its node's link when the top is live, and always
-  decrements the position.
-* A push writes a node at the write pointer and increments the position. When
-  32 nodes are live the push is dropped, ``bp_ras_drop`` pulses and the top
-  becomes not live.
-* The predicted return address is the top node's address when the top is
-  live, and otherwise the committed stack's entry at the stack position.
+   * - state
+     - width
+     - meaning
+   * - top
+     - 6
+     - node pointer with wrap bit
+   * - top live
+     - 1
+     - the top node holds the predicted return
+   * - write pointer
+     - 6
+     - next node to allocate, with wrap bit
+   * - bottom pointer
+     - 6
+     - oldest live node, with wrap bit
+   * - position
+     - 5
+     - speculative stack depth modulo 32
+   * - node ``i``
+     - 70
+     - return address bits 63:1, link (pointer of the previous top), link live
+   * - committed entry ``i``
+     - 63
+     - return address bits 63:1
+   * - committed position
+     - 5
+     - committed stack depth modulo 32
 
-The committed stack has 32 entries and its own position. A committed block
-whose final exit is a taken call pushes its return address there, and a
-return pops it. At the commit of a block the bottom pointer moves to the
-write pointer recorded in that block's metadata, which frees every node pushed
-by older blocks. A node is therefore freed one commit after the block that
-pushed it, while the committed stack already holds its address. The committed
-stack is reset to zero, so a return from an empty stack predicts address zero.
+A pointer ``p`` is in the window of bottom ``b`` and write pointer ``w`` when
+``(p - b) mod 64 < (w - b) mod 64``. A pointer names node ``p[4:0]``. The predicted return address is the top
+node's address when top live is set, and otherwise the committed entry at the
+speculative position (not the committed position).
+
+Push and pop
+~~~~~~~~~~~~
+
+A push or pop comes from a live P2 block or from a recovery, never both in
+one cycle. The new state is formed in four steps:
+
+#. Base. In the cycle after ``ftq_rec_valid`` the top, write pointer and position come from
+   the checkpoint, and the base is live when the checkpoint's top-live bit is
+   set and its top is in the window of the current bottom pointer and the
+   checkpoint's write pointer. Otherwise the base is the current state.
+#. Pop. When the base is live, the top moves to the base node's link and
+   takes the node's link-live bit as its liveness. When it is not live, the
+   top stays and becomes not live. The position always decrements.
+#. Push. The stack is full when ``(base write pointer - bottom pointer) mod 64``
+   is 32, using the bottom pointer before any commit in this cycle. When it is
+   not full, the node at the write pointer takes the address, the top after
+   the pop as its link and the liveness after the pop as its link-live bit.
+   The top becomes that node and is live, and the write pointer increments.
+   When it is full, the push is dropped: ``bp_ras_drop`` is high in that
+   cycle, no node is written, the write pointer holds, and the top is the top
+   after the pop, marked not live. The position increments in both cases.
+#. Register. Top live is stored as the liveness from step 3 and the new top
+   being in the window of the new bottom pointer (after this cycle's commit)
+   and the new write pointer.
+
+Step 4 runs in every cycle, with or without a push or pop, and it is the only
+place where a popped link is checked against the bottom pointer. A top that
+falls behind the bottom pointer is therefore marked not live at the same clock
+edge, and the wrap bit is enough because a window never exceeds 32 nodes.
+
+Committed stack and freeing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both are updated at the end of the cycle after a commit is accepted, once the
+metadata row has been read, so their effect is seen from two cycles after the
+acceptance.
+
+* Every accepted commit, including a sweep or ``EXCEPT`` block, sets the
+  bottom pointer to the write pointer recorded in the block's metadata, which
+  frees every node pushed by older blocks. A node is therefore freed one
+  commit after the block that pushed it, while the committed stack already
+  holds its address.
+* A committed block whose final exit is taken and whose last backend
+  redirect was not ``EXCEPT`` updates the committed stack, also when it is a
+  sweep block. ``RET`` and ``RETCALL`` decrement the committed position.
+  ``CALL``, ``ICALL`` and ``RETCALL`` then increment it and write
+  ``start + 2 * (offset + 1)`` at the new position, so a ``RETCALL``
+  overwrites the entry at the old position.
+
+The committed stack is reset to zero, so a return from an empty stack
+predicts address zero.
 
 Recovery
 --------
 
-On ``ftq_rec_valid`` the PC register loads ``ftq_rec_target`` and the
-checkpoint of ``ftq_rec_ptr`` is read. In the next cycle the return stack is
-restored from it and the instruction's own effect is applied (``CALL`` and
-``ICALL`` push ``ftq_rec_start + 2 * (offset + 1)``, ``RET`` pops,
-``RETCALL`` pops then pushes). Blocks in P2 and P3 are dropped, and the P2
-block's push or pop in the redirect cycle is ignored. A redirect wins over an
-override in the same cycle, and ``bp_p2_valid`` can still be high then
-because the FTQ arbitrates.
+In the cycle ``ftq_rec_valid`` is high, the PC register loads
+``ftq_rec_target`` and the checkpoint of ``ftq_rec_ptr`` is read. The block
+in P2 is dropped, and its push or pop and its checkpoint write are skipped.
+The P1 block does not enter P2.
+
+In the next cycle the return stack is restored from the checkpoint and the
+instruction's own effect is applied through the steps above, with
+``start + 2 * (offset + 1)`` from ``ftq_rec_start`` and ``ftq_rec_offset`` as
+the pushed address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ftq_rec_kind``
+     - effect
+   * - ``CALL``, ``ICALL``
+     - push
+   * - ``RET``
+     - pop
+   * - ``RETCALL``
+     - pop then push
+   * - every other kind
+     - restore only
+
+A push in the recovery can be dropped and pulses ``bp_ras_drop`` in that
+cycle like any other. P2 is empty in that cycle, and the target block is in
+P1. Every source (``ftq_rec_src``) repairs the same way, and each of two
+redirects in consecutive cycles restores in the cycle after it.
 
 A redirect must not name the block in P2 or P3, and a commit must not name
 the block in P3, because the checkpoint and metadata rows are being written.
@@ -187,39 +447,173 @@ checked by assertions.
 Training
 --------
 
-A commit is accepted when ``ftq_cm_valid`` and ``bp_cm_ready`` are high. The
-metadata row is read in that cycle, and the updates are formed in the next
-one. An entry flagged by the sweep, or whose last backend redirect was
-``EXCEPT``, trains no table, although it still updates the committed stack
-(except for ``EXCEPT``) and frees nodes.
+A commit is accepted in cycle ``c`` when ``ftq_cm_valid`` and
+``bp_cm_ready`` are high, and its metadata row is read then. The updates are
+formed in cycle ``c + 1`` from the commit fields registered in ``c`` and the
+metadata. An entry flagged by the sweep, or whose last backend redirect was
+``EXCEPT`` (``ftq_cm_redirected`` set and ``ftq_cm_kind`` equal to
+``EXCEPT``), trains no table.
 
-* Micro BTB. A taken exit that matches the entry's offset, type and target
-  increments the counter. A different taken exit rewrites the entry with
-  counter 2. A miss with a taken exit allocates the next entry in round-robin
-  order with counter 2. A fall-through exit that hits decrements the counter.
-  The update is written in the cycle it is formed.
-* Main BTB. The new entry is built from the predecode records. Slot 0 and
-  slot 1 are the block's first two control-flow instructions up to its exit,
-  and the entry is cut when there is a third (``ftq_cm_br_more``), so the next
-  block starts after slot 1. A block with no records clears a hitting entry.
-  The entry is written to the hit way, else to the first invalid way of the
-  set as read at P2, else to a round-robin way. An entry equal to the one read
-  at P2 is not written.
-* Bimodal. The counter of each conditional branch slot moves towards taken
-  when the branch is the taken exit and towards not taken otherwise. The row
-  is written only when it changes.
+.. list-table::
+   :header-rows: 1
 
-BTB and bimodal updates go into queues of 4. The head of a queue is written in
-a cycle in which the P1 lookup does not use its bank, so a lookup never
-waits. ``bp_cm_ready`` is high while each queue's count plus the update being
-formed is below 4.
+   * - cycle
+     - event
+   * - ``c``
+     - commit accepted, metadata read launched
+   * - ``c + 1``
+     - updates formed. At the end of the cycle the micro BTB is written, the BTB and bimodal updates enter their queues, and the bottom pointer and committed stack move
+   * - ``c + 2``
+     - the micro BTB update is seen by the P1 lookup, and a queue head can be written
+   * - ``t + 1``
+     - a macro row written in cycle ``t`` is seen by a lookup launched in ``t + 1`` or later
 
-Init sweep
-----------
+Micro BTB
+~~~~~~~~~
 
-After reset a counter writes zero to one row of every macro per cycle for 512
-cycles (BTB rows 0 to 255, bimodal rows 0 to 511). During the sweep P1
-predicts fall-through without lookups and sets ``bp_p1_sweep``.
+The update searches the micro BTB afresh in ``c + 1`` for the tag of
+``ftq_cm_start``. It does not reuse the P1 result. The final exit decides the
+action:
+
+.. list-table::
+   :header-rows: 1
+
+   * - search
+     - final exit
+     - action
+   * - hit
+     - taken, same offset, type and target bits 63:1
+     - counter incremented, saturating at 3
+   * - hit
+     - taken, with a different offset, type or target
+     - offset, type and target rewritten, counter 2
+   * - hit
+     - not taken
+     - counter decremented, saturating at 0, the entry stays valid
+   * - miss
+     - taken
+     - entry at the round-robin pointer written with counter 2 and made valid, pointer incremented
+   * - miss
+     - not taken
+     - nothing
+
+The round-robin pointer is 6 bits and moves only on an allocation, which
+overwrites its entry whether or not it is valid. Entries are invalidated only
+by reset.
+
+Main BTB
+~~~~~~~~
+
+The new entry is built from the predecode records. A block with no valid
+record gives an all-zero entry. Otherwise the entry has valid set, the tag of
+``ftq_cm_start``, the cut bit equal to ``ftq_cm_br_more``, and slot ``k``
+built from record ``k`` when ``ftq_cm_br_valid[k]`` is set (an all-zero slot
+otherwise). A record is the exit when ``ftq_cm_taken`` is set and
+``ftq_cm_offset`` equals the record's offset. The slot takes the record's
+offset and type, and its target is chosen by type:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record type
+     - target
+   * - ``IJUMP``, ``ICALL``
+     - ``ftq_cm_target`` when the record is the exit, otherwise none
+   * - ``RET``, ``RETCALL``
+     - none
+   * - every other type
+     - the record's target
+
+A slot with no target gets code 3 and zero low bits. A slot with a target
+gets the first matching code of 0, 1 and 2 for its bits 63:21, and its bits
+20:1 as the low bits. When none matches it gets code 3 and zero low bits. An
+``IJUMP`` or ``ICALL`` record that is not the exit copies the code and low
+bits of the old entry's slot ``k`` when the block hit at P2 and that slot is
+valid with the same offset and type.
+
+The update is queued when the block hit at P2 or the new entry is valid,
+except when it hit and the new entry equals, in all 128 bits, the entry read
+at P2. A block with no records therefore clears a hitting entry. The way is
+chosen in ``c + 1``:
+
+#. the hit way when the block hit at P2
+#. otherwise the lowest way whose valid bit was clear at P2
+#. otherwise the victim pointer
+
+The victim pointer is one 2-bit counter for the whole table. It is reset to 0
+and increments modulo 4 each time it is used. The queued write carries the
+set, the way and the whole entry.
+
+Note that every decision uses the snapshot taken at P2. When a block commits
+again before its earlier update has been written, both updates see the same
+old entry, and after a miss in a full set they can install the same tag in
+two ways. A lookup then takes the lowest way.
+
+Bimodal
+~~~~~~~
+
+Counter ``k`` of the new row starts from counter ``k`` of the row read at P2.
+For each valid record ``k`` of type ``BRANCH``, the counter increments
+(saturating at 3) when the record is the exit and decrements (saturating at
+0) otherwise. The other counter keeps its snapshot value. The update is
+queued when some valid record is a ``BRANCH`` and the four counter bits
+changed, and the written row is those bits with bits 7:4 zero.
+
+Queues and banks
+~~~~~~~~~~~~~~~~
+
+The BTB and the bimodal table each have a queue of 4 updates, written in
+commit order. The two queues run independently of each other and of the
+micro BTB. ``bp_cm_ready`` is high outside reset when each queue's count plus
+one for an update being formed in this cycle is below 4.
+
+The head of a queue is written in cycle ``t`` when the queue held it at the
+start of ``t`` and the P1 lookup launched in ``t`` does not use its bank. An
+update is never written in the cycle it is queued, and a queue can take one
+update and write another in one cycle. During the sweep no lookup is launched,
+so a head is always written. A head written in a cycle in which its table's
+macros are swept is lost, because the sweep owns the macro port. This applies
+to the BTB for ``n`` below 256 and to the bimodal table for every sweep cycle.
+
+Regfiles
+--------
+
+Every FTQ entry has a checkpoint row and a metadata row, each in a
+``dmi_ram_1r1w`` regfile of ``FTQ_ENTRIES`` rows. Both are written for every
+live P2 block, the checkpoint in its P2 cycle and the metadata in its P3
+cycle. Both describe the state entering the block.
+
+.. list-table:: Checkpoint (18 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 5:0
+     - return stack top
+   * - 6
+     - top live
+   * - 12:7
+     - write pointer
+   * - 17:13
+     - position
+
+.. list-table:: Metadata (145 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 127:0
+     - hit way's entry, zero without a hit
+   * - 128
+     - BTB hit
+   * - 130:129
+     - hit way, 0 without a match
+   * - 134:131
+     - valid bit of each way as read at P2
+   * - 138:135
+     - bimodal row bits 3:0 as read at P2
+   * - 144:139
+     - return stack write pointer entering the block
 
 Verification
 ------------
@@ -257,7 +651,8 @@ return stack properties.
 The last run of these tests passed with the default seed. With seeds 2 to 13
 (100,000 cycles random, 20,000 cycles return stack) every run agreed with the
 model, and every run passed except random seed 9, whose program calls without
-ever returning, so the run reaches no predicted return and reports a failure. ``BPU_SEED`` and ``BPU_RANDOM_CYCLES`` select longer runs.
+ever returning, so the run reaches no predicted return and reports a failure.
+``BPU_SEED`` and ``BPU_RANDOM_CYCLES`` select longer runs.
 
 The formal check ``bpu_queue`` proves by k-induction (depth 6) at an 8-entry
 FTQ that each update queue's count plus the update being formed never exceeds

@@ -92,8 +92,9 @@ Prediction to FTQ
   fire in one cycle P3 wins, because its block is older. The BPU fires an
   override only for a block that P1 has written.
 * Backend and predecode redirects win over overrides in the same cycle. The
-  BPU sees them on ``ftq_rec_valid`` in the same cycle and ignores its own
-  override then.
+  BPU sees them on ``ftq_rec_valid`` in the same cycle and drops the internal
+  effects of its own override. ``bp_p2_valid`` can still be high in that
+  cycle, and the FTQ's arbitration ignores it.
 
 Recovery and training
 ~~~~~~~~~~~~~~~~~~~~~
