@@ -1,5 +1,3 @@
--- Miss-handling messages of the L1I: MSHRs, AXI bursts, refill, fence.i, redirect and the prefetch buffer move.
-
 -- SIZE
 const
   WAYS: 2;
@@ -12,7 +10,7 @@ const
   MOVE_RECORD: true;                       -- false reproduces the unprotected move
 
 type
-  LineT: enum { LINE_A, LINE_B };          -- two lines of one set
+  LineT: scalarset(3);                     -- lines of one set
   WayT: 0..WAYS-1;
   SlotT: 0..SLOTS-1;
   MshrT: 0..MSHRS-1;
@@ -22,15 +20,11 @@ type
   BeatCount: 0..2;
   CountT: 0..MSHRS+1;
 
-  DataT: record
-    line: LineT;
-    current: boolean;                      -- cleared by every fence.i
-  end;
-
+  -- A half is good when it holds the data of the entry's tag as it is after the last fence.i.
   EntryT: record
     valid: boolean;
     tag: LineT;
-    half: array[HalfT] of DataT;
+    good: array[HalfT] of boolean;
   end;
 
   RecState: enum { R_FREE, R_WAIT_AR, R_WAIT_R, R_DONE };
@@ -54,13 +48,12 @@ type
     id: MshrT;
     index: HalfT;
     failed: boolean;
-    data: DataT;
+    current: boolean;
   end;
 
   BurstT: record
     busy: boolean;
-    line: LineT;
-    current: boolean;
+    current: boolean;                      -- data as of the AR
     sent: HalfT;
   end;
 
@@ -105,7 +98,8 @@ end;
 
 function slot_held(s: SlotT): boolean;
 begin
-  return exists r: RecT do checked(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
+  -- the move holds its buffer line whether or not it takes part in the checks
+  return exists r: RecT do live(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
 end;
 
 function unheld_ways(): 0..WAYS;
@@ -174,11 +168,6 @@ begin
     if checked(r) & rec[r].stale & rec[r].line = x then return r; endif;
   endfor;
   return MOVE + 1;
-end;
-
-function good(d: DataT; x: LineT): boolean;
-begin
-  return d.line = x & d.current;
 end;
 
 procedure clear_record(r: RecT);
@@ -254,19 +243,54 @@ begin
   endif;
 end;
 
+-- An invalid entry that no fill is writing holds nothing that can be read again.
+function mid_fill_way(w: WayT): boolean;
+begin
+  return exists r: RecT do
+    live(r) & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1 & !rec[r].stale
+  endexists;
+end;
+
+function mid_fill_slot(s: SlotT): boolean;
+begin
+  return exists r: RecT do
+    live(r) & r != MOVE & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1 & !rec[r].stale
+  endexists;
+end;
+
+procedure canonical();
+begin
+  for w: WayT do
+    if !cache[w].valid & !mid_fill_way(w) then
+      undefine cache[w].tag;
+      cache[w].good[0] := false;
+      cache[w].good[1] := false;
+    endif;
+  endfor;
+  for s: SlotT do
+    if !buffer[s].valid & !mid_fill_slot(s) & !(live(MOVE) & rec[MOVE].slot = s) then
+      undefine buffer[s].tag;
+      buffer[s].good[0] := false;
+      buffer[s].good[1] := false;
+    endif;
+  endfor;
+end;
+
 -- STARTSTATE
 startstate
 begin
   for w: WayT do
     cache[w].valid := false;
     undefine cache[w].tag;
-    undefine cache[w].half;
+    cache[w].good[0] := false;
+    cache[w].good[1] := false;
   endfor;
   plru := 0;
   for s: SlotT do
     buffer[s].valid := false;
     undefine buffer[s].tag;
-    undefine buffer[s].half;
+    buffer[s].good[0] := false;
+    buffer[s].good[1] := false;
   endfor;
   for r: RecT do
     clear_record(r);
@@ -275,10 +299,9 @@ begin
   undefine beat.id;
   undefine beat.index;
   undefine beat.failed;
-  undefine beat.data;
+  undefine beat.current;
   for m: MshrT do
     l2[m].busy := false;
-    undefine l2[m].line;
     undefine l2[m].current;
     undefine l2[m].sent;
   endfor;
@@ -316,7 +339,7 @@ begin
   -- hit
   for w: WayT do
     if cache[w].valid & cache[w].tag = x then
-      assert good(cache[w].half[0], x) & good(cache[w].half[1], x) "bad data delivered from L1I";
+      assert cache[w].good[0] & cache[w].good[1] "bad data delivered from L1I";
       plru := 1 - w;
       fetch_idle();
       return;
@@ -328,7 +351,7 @@ begin
     for t: SlotT do
       if buffer[t].valid & buffer[t].tag = x then s := t; endif;
     endfor;
-    assert good(buffer[s].half[0], x) & good(buffer[s].half[1], x) "bad data delivered from buffer";
+    assert buffer[s].good[0] & buffer[s].good[1] "bad data delivered from buffer";
     if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(x)) then
       rec[MOVE].way := pick_victim();
       plru := 1 - rec[MOVE].way;
@@ -409,7 +432,6 @@ ruleset m: MshrT do
   begin
     assert !l2[m].busy "AR on an ID with a burst outstanding";
     l2[m].busy := true;
-    l2[m].line := rec[m].line;
     l2[m].current := true;
     l2[m].sent := 0;
     rec[m].state := R_WAIT_R;
@@ -427,12 +449,10 @@ ruleset m: MshrT; err: boolean do
     beat.id := m;
     beat.index := l2[m].sent;
     beat.failed := err;
-    beat.data.line := l2[m].line;
-    beat.data.current := l2[m].current;
+    beat.current := l2[m].current;
     rec[m].received := rec[m].received + 1;
     if l2[m].sent = 1 then
       l2[m].busy := false;
-      undefine l2[m].line;
       undefine l2[m].current;
       undefine l2[m].sent;
     else
@@ -462,10 +482,9 @@ begin
         if h = 0 then
           e.valid := false;
           e.tag := rec[m].line;
+          e.good[1] := false;
         endif;
-        if !beat.failed then
-          e.half[h] := beat.data;
-        endif;
+        e.good[h] := !beat.failed & beat.current;
         if h = 1 & !rec[m].failed then
           e.valid := true;
         endif;
@@ -475,10 +494,9 @@ begin
         if h = 0 then
           e.valid := false;                -- victim dies on the first beat
           e.tag := rec[m].line;
+          e.good[1] := false;
         endif;
-        if !beat.failed then
-          e.half[h] := beat.data;
-        endif;
+        e.good[h] := !beat.failed & beat.current;
         if h = 1 & !rec[m].failed then
           e.valid := true;
         endif;
@@ -491,10 +509,11 @@ begin
   undefine beat.id;
   undefine beat.index;
   undefine beat.failed;
-  undefine beat.data;
+  undefine beat.current;
   if rec[m].written = 2 then
     complete(m);
   endif;
+  canonical();
 end;
 
 -- MOVE WRITE
@@ -510,8 +529,9 @@ begin
         if h = 0 then
           e.valid := false;
           e.tag := rec[MOVE].line;
+          e.good[1] := false;
         endif;
-        e.half[h] := b.half[h];
+        e.good[h] := b.good[h] & b.tag = rec[MOVE].line;
         if h = 1 then
           e.valid := true;
           b.valid := false;
@@ -523,6 +543,7 @@ begin
   if rec[MOVE].written = 2 then
     complete(MOVE);
   endif;
+  canonical();
 end;
 
 -- RELEASE
@@ -536,6 +557,7 @@ ruleset r: RecT do
       fetch.state := F_LOOKUP;
       undefine fetch.owner;
     endif;
+    canonical();
   end;
 end;
 
@@ -548,23 +570,22 @@ begin
   fetch_idle();
   for w: WayT do
     cache[w].valid := false;
-    for h: HalfT do
-      if !isundefined(cache[w].half[h].current) then cache[w].half[h].current := false; endif;
-    endfor;
+    cache[w].good[0] := false;
+    cache[w].good[1] := false;
   endfor;
   for s: SlotT do
     buffer[s].valid := false;
-    for h: HalfT do
-      if !isundefined(buffer[s].half[h].current) then buffer[s].half[h].current := false; endif;
-    endfor;
+    buffer[s].good[0] := false;
+    buffer[s].good[1] := false;
   endfor;
   for r: RecT do
     if checked(r) then rec[r].stale := true; endif;
   endfor;
-  if beat.full then beat.data.current := false; endif;
+  if beat.full then beat.current := false; endif;
   for m: MshrT do
     if l2[m].busy then l2[m].current := false; endif;
   endfor;
+  canonical();
 end;
 
 rule "quiesce"
@@ -603,12 +624,12 @@ invariant "prefetch cap"
 -- DATA
 invariant "valid line is whole and current"
   forall w: WayT do
-    cache[w].valid -> (good(cache[w].half[0], cache[w].tag) & good(cache[w].half[1], cache[w].tag))
+    cache[w].valid -> (cache[w].good[0] & cache[w].good[1])
   endforall;
 
 invariant "valid buffer line is whole and current"
   forall s: SlotT do
-    buffer[s].valid -> (good(buffer[s].half[0], buffer[s].tag) & good(buffer[s].half[1], buffer[s].tag))
+    buffer[s].valid -> (buffer[s].good[0] & buffer[s].good[1])
   endforall;
 
 -- ORDER

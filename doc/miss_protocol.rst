@@ -1,0 +1,321 @@
+Miss-handling protocol models
+=============================
+
+The miss unit's protocol is checked with two Murphi models run by rumur.
+Both describe one L1I set at the smallest size at which requests collide.
+What the models needed in order to pass is written below as rules that the
+miss unit RTL must follow, and every counterexample is listed as a directed
+test for the miss unit's testbench.
+
+Models
+------
+
+``dv/model/miss_msg.m`` holds the messages. Every step (a demand lookup, a
+probe, an AR, an R beat, a beat write, a move write, a release, a fence.i, a
+redirect) is atomic, and the steps interleave freely. A lookup reads the tags
+and the MSHRs and allocates in the same step. A beat that its MSHR does not
+expect, an AR on an ID with a burst outstanding, or a parked block waiting on
+something that will not wake it is an error.
+
+``dv/model/miss_pipe.m`` is the same protocol clocked. One rule firing is one
+cycle, and its parameters are the inputs of that cycle (block or redirect
+into F0, fence.i, a probe line into Q0, an R beat and its ID). It holds:
+
+- the fetch pipeline, with the tag, data and valid read at F0, F1, and the
+  compare, prefetch buffer lookup, MSHR check and allocation at F2;
+- the probe pipeline, with the tag copy read at Q0 and the check and
+  allocation at Q1;
+- the AR issue (one a cycle, demand first), the L2 returning beats of either
+  ID in any order, the one-entry beat buffer with RREADY low while it is full,
+  and the shared write port of the data and tag macros;
+- the MSHRs and the move record, held visible for ``VISIBLE_CYCLES`` cycles
+  after their last write.
+
+F2 and Q1 decide on the state at the start of the cycle, and allocations,
+writes and fence.i take effect at its end.
+
+Each data half carries a flag that is true while it holds the current data
+of its entry's tag. A fence.i clears the flag everywhere (L1I, prefetch
+buffer, beat buffer and bursts in the L2), which stands for the code store
+that precedes it. An R beat carries the flag as it was when the AR was
+accepted.
+
+Size
+----
+
+=============================  ==================  ==================
+Item                           miss_msg            miss_pipe
+=============================  ==================  ==================
+Lines (all in one set)         3                   2
+Ways                           2                   2
+MSHRs                          2                   2
+Demand reserve, prefetch cap   1, 1                1, 1
+Prefetch buffer lines          1                   1
+Move records                   1                   1
+Beat buffer entries            1                   1
+Fetch and probe pipelines      1 and 1             1 and 1
+=============================  ==================  ==================
+
+Three lines are needed in ``miss_msg`` so that a demand can find every MSHR
+or every way held by other lines. With two lines every lookup matches a live
+record.
+
+Properties
+----------
+
+=================  ==========================================================
+Kind               Checked
+=================  ==========================================================
+ownership          at most one record (MSHR or move) per line, stale ones
+                   included; one fill per way and per prefetch buffer line;
+                   no line valid in two ways; at most the cap of prefetch
+                   MSHRs
+data               a valid L1I or buffer line holds both halves of its own
+                   line, current; every delivered block is checked the same
+                   way
+order              beats written in order and only after they arrive; a
+                   burst only for an MSHR waiting for it; an MSHR frees only
+                   after its whole burst
+progress           from every state, once redirects, fences, new blocks and
+                   probes stop, a state is reachable where fetch is idle,
+                   every MSHR is free and no burst is outstanding
+=================  ==========================================================
+
+Progress is a rumur liveness property, so it states that a drained state can
+be reached, not that every schedule reaches it (no fairness is assumed).
+
+Configurations and results
+--------------------------
+
+``make model`` runs every configuration below. A configuration marked with
+an expected failure must fail on exactly that invariant, which shows that the
+model sees the hazard. Results are from ``make model`` with two checker
+threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model and configuration
+     - Expected
+     - States
+     - Time
+   * - miss_msg, variant B
+     - pass
+     - 327,744
+     - 25 s
+   * - miss_msg, variant F
+     - pass
+     - 92,104
+     - 6 s
+   * - miss_msg, move without record
+     - fails "valid line is whole and current"
+     - varies
+     - 1 s
+   * - miss_pipe, variant B
+     - pass
+     - 367,836
+     - 66 s
+   * - miss_pipe, variant F
+     - pass
+     - 158,180
+     - 26 s
+   * - miss_pipe, move without record
+     - fails "valid line is whole and current"
+     - varies
+     - 1 s
+   * - miss_pipe, probe allocating beside a move start
+     - fails "one fill per buffer slot"
+     - varies
+     - 1 s
+
+The whole of ``make model`` took under three minutes. The state counts of a
+failing configuration vary from run to run, because the two threads stop at
+the first error either finds. Most of the time of a passing run goes to the
+liveness check after the search.
+
+Left out
+--------
+
+- One set only, so aliases of a physical line in two sets, and blocks that
+  touch two lines, are not modelled.
+- Both beats of a burst go to their halves in order, so the critical half
+  first is treated as half 0. The halves are symmetric in the model.
+- PMP and PMA faults (an MSHR freed without an AR), uncached fetch and the
+  hint port are left out.
+- AR backpressure (ARREADY) is not modelled, so the rule that a waiting AR is
+  never withdrawn is not checked. AR order is checked only as demand first.
+- ``miss_pipe`` has no error responses (``miss_msg`` has them on every beat),
+  keeps at most one block in the fetch pipeline and one line in the probe
+  pipeline, and squashes the probe pipeline on a redirect. Younger blocks
+  behind a block in F2 change no protocol state, and leaving them out kept
+  the run under two minutes.
+- ``miss_pipe`` has two lines, so the wait for a free MSHR or way is checked
+  only in ``miss_msg``.
+- PLRU is one bit, updated at allocation and at every hit.
+
+Rules for the miss unit
+-----------------------
+
+These were decided to make the models pass. The miss unit RTL must follow
+them.
+
+Records and victims
+
+1. The move of a line from the prefetch buffer into the L1I is done by a
+   record like an MSHR, holding the line, the victim way, the buffer line it
+   reads and a stale bit. It takes part in the fence.i, duplicate-line and
+   victim checks exactly like an MSHR, from its start until its visibility
+   window ends.
+2. A move holds the prefetch buffer line it reads until it frees. No prefetch
+   refill is allocated to that line meanwhile, and fence.i does not release
+   it.
+3. A move starts only when the move record is free, some way of the set is
+   unheld, its buffer line is held by nothing else, and no MSHR or move holds
+   the line. Otherwise the block is still delivered from the buffer and the
+   line stays there for a later use.
+4. Every record (MSHR or move, stale or not) holds its victim way or buffer
+   line from allocation until it frees, and the victim is chosen among ways
+   that no record holds.
+5. At most one allocation (MSHR or move) is made per cycle. A probe at Q1
+   drops its line in any cycle in which F2 allocates an MSHR or starts a
+   move.
+6. F2 and Q1 check the records as they were at the start of the cycle. A
+   record allocated at the end of cycle c is seen by checks from cycle c+1.
+
+Lookups
+
+7. The valid bits used by F2 are sampled in the same cycle as the F0 tag and
+   data read, so tag, data and valid always come from one instant.
+8. F2 decides in this order. An L1I hit delivers. A prefetch buffer hit
+   delivers (and may start a move). A live MSHR for the line that has not
+   finished writing takes a merge (a prefetch MSHR becomes demand and counts
+   as late) and the block parks on it. A record that has finished writing, or
+   a live move, makes the block replay from F0. A stale record for the line
+   parks the block until that record frees, and the block then replays. With
+   no free MSHR or no unheld way the block replays. Otherwise an MSHR is
+   allocated and the block parks.
+9. Q1 drops its line on a tag copy hit, a prefetch buffer hit, any record
+   for the line (live, finished or stale, MSHR or move), the cap, no free
+   MSHR, fewer than two unheld ways (variant F) or no unheld buffer line
+   (variant B).
+
+Refill
+
+10. The victim's valid bit clears when the first beat is written, whatever
+    its response. A beat with an error response writes no data. The valid
+    bit sets with the second write only when neither beat had an error and
+    the record is not stale.
+11. A stale record writes nothing, but it drains its beats, keeps its way,
+    its ID and its place in the MSHR and cap counts, and frees only after its
+    last beat. An MSHR, and so its AXI ID, is reused only after its whole
+    burst has arrived.
+12. A fence.i in the same cycle as a second write wins, so the line is left
+    invalid.
+13. The write port takes, in order: a redirect's F0 read, the beat buffer
+    head, the next move write, then an ordinary F0 read or a Q0 tag copy
+    read. The probe read waits in every cycle that writes.
+
+Wake-up and redirects
+
+14. A parked block wakes when the last beat of its MSHR is written or
+    drained and replays from F0. If that MSHR saw an error response and is
+    not stale, the block is delivered with an access fault instead, without
+    a replay.
+15. A redirect or fence.i abandons a parked block. Its MSHR joins the
+    prefetch class only while the live prefetch MSHRs are below the cap, and
+    otherwise stays demand and drains.
+
+Findings
+--------
+
+``miss_msg`` found rule 2 while it was being written: a move read its buffer
+line at each write, and a prefetch refill reused that line between the two
+writes, so the L1I way got half of another line. Without the move record it
+finds the fence.i case of the second review (a fence.i between the two move
+writes leaves an old line valid), and with the record it passes.
+
+``miss_pipe`` found rule 5 for the move (a probe and a move start in the same
+cycle took the same buffer line). Without the move record it reaches the
+fence.i case in 13 cycles: the move starts at F2, its first write and the
+fence.i share a cycle, and the second write sets the valid bit in the next.
+A redirect read or a beat write that delays the second write gives the same
+result.
+
+The following were run by hand, each by changing one line of a model, to
+see that the models detect the hazards named in the architecture. They are
+not part of ``make model``.
+
+=============================================  ===================================
+Change                                         Result
+=============================================  ===================================
+miss_msg, victim taken from PLRU alone         fails "one fill per way"
+miss_msg, lookup ignores stale records         fails "one record per line"
+miss_msg, release does not wake a waiting      fails "parked block waits on a
+block                                          live record"
+miss_msg, release does not wake a block        liveness "drained" violated
+waiting for a free MSHR or way
+miss_pipe, probe allocates beside a demand     fails "one record per line"
+allocation
+miss_pipe, probe ignores finished records      passes, because the probe read
+                                               waits on every write (rule 13)
+miss_pipe, ``VISIBLE_CYCLES`` of 1             passes (277,796 states)
+=============================================  ===================================
+
+With tag, data and valid sampled together at F0 (rule 7) and an ordinary
+read never sharing a cycle with a write (rule 13), a block whose F0 read
+missed a line reaches F2 at most one cycle after that line's last write, so
+one cycle of visibility is enough in the model. The RTL keeps the two cycles
+of the architecture, which also cover a valid bit registered one cycle
+later.
+
+Directed tests
+--------------
+
+Each counterexample becomes a test of the miss unit's testbench. The L2
+model is set to return beats in the order given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - move_buffer_line_held
+     - Variant B. Prefetch line B into the buffer line that PLRU will pick
+       next. Demand B hits the buffer and starts a move. Hold the move with
+       redirect reads, prefetch line A and return its first beat before the
+       move's first write.
+     - A is not allocated to B's buffer line. The L1I way holds B in both
+       halves when it becomes valid.
+   * - move_fence_between_writes
+     - Variant B. Demand X hits the buffer and starts a move. Issue fence.i
+       in the cycle of the first move write, and in a second run one cycle
+       later with the second write held off by a redirect read. Then store
+       new code to X and fetch X.
+     - No way holding X is valid after the fence. The fetch misses, and the
+       block carries the new code from the L2.
+   * - probe_beside_move
+     - Variant B. F2 hits in the buffer and starts a move in the same cycle
+       that Q1 would allocate a prefetch MSHR to the same buffer line.
+     - The probe allocates nothing that cycle. The move completes with the
+       line intact.
+   * - probe_beside_demand
+     - F2 misses on line A and Q1 misses on A in the same cycle.
+     - One MSHR and one AR for A. The probe is dropped.
+   * - victim_held
+     - Variant F. Misses to three lines of one set with two held ways and
+       interleaved bursts.
+     - No two live MSHRs hold one way. Each way becomes valid with its own
+       line.
+   * - stale_then_demand
+     - Prefetch X in flight, fence.i, demand X before the prefetch burst
+       ends.
+     - The demand waits until the stale MSHR frees, then allocates a second
+       AR for X. X becomes valid with the new code only.
+   * - wake_on_free
+     - Demand X finds a stale MSHR for X and waits.
+     - The block replays when that MSHR frees, and is delivered.
+   * - wake_on_resources
+     - Both MSHRs live for other lines of the set (one of them an abandoned
+       demand), then demand a third line.
+     - The block replays when an MSHR frees, allocates, and is delivered.

@@ -1,0 +1,812 @@
+-- SIZE
+const
+  WAYS: 2;
+  MSHRS: 2;
+  DEMAND_RESERVE: 1;
+  PREFETCH_CAP: MSHRS - DEMAND_RESERVE;
+  SLOTS: 1;                                -- prefetch buffer lines
+  MOVE: MSHRS;                             -- record index of the move
+  VISIBLE_CYCLES: 2;                       -- record checked this long after its last write
+  VARIANT_B: true;
+  MOVE_RECORD: true;                       -- false reproduces the unprotected move
+  PROBE_YIELDS_TO_MOVE: true;              -- false lets a probe allocate beside a move start
+
+type
+  LineT: enum { LINE_A, LINE_B };          -- two lines of one set
+  WayT: 0..WAYS-1;
+  SlotT: 0..SLOTS-1;
+  MshrT: 0..MSHRS-1;
+  RecT: 0..MSHRS;
+  MatchT: 0..MSHRS+1;                      -- MSHRS+1 means no match
+  BeatChoice: 0..MSHRS;                    -- MSHRS means no beat
+  HalfT: 0..1;
+  BeatCount: 0..2;
+  CountT: 0..MSHRS+1;
+  HoldT: 1..VISIBLE_CYCLES;
+
+  -- A half is good when it holds the data of the entry's tag as it is after the last fence.i.
+  EntryT: record
+    valid: boolean;
+    tag: LineT;
+    good: array[HalfT] of boolean;
+  end;
+
+  RecState: enum { R_FREE, R_WAIT_AR, R_WAIT_R, R_DONE };
+
+  RecordT: record
+    state: RecState;
+    line: LineT;
+    demand: boolean;
+    to_buffer: boolean;
+    way: WayT;
+    slot: SlotT;
+    stale: boolean;
+    failed: boolean;
+    received: BeatCount;
+    written: BeatCount;
+    hold: HoldT;                           -- cycles left in R_DONE
+  end;
+
+  BeatT: record
+    full: boolean;
+    id: MshrT;
+    index: HalfT;
+    failed: boolean;
+    current: boolean;
+  end;
+
+  BurstT: record
+    busy: boolean;
+    current: boolean;                      -- data as of the AR
+    sent: HalfT;
+  end;
+
+  -- stage register with the tag read result
+  StageT: record
+    valid: boolean;
+    line: LineT;
+    hit: boolean;
+    good: boolean;
+  end;
+
+  ParkState: enum { P_NONE, P_PARKED, P_WAIT_FREE, P_REPLAY };
+
+  ParkT: record
+    state: ParkState;
+    line: LineT;
+    owner: RecT;
+  end;
+
+  FrontT: enum { IN_NONE, IN_BLOCK, IN_REDIRECT, IN_FENCE };
+
+var
+  cache: array[WayT] of EntryT;
+  plru: WayT;
+  buffer: array[SlotT] of EntryT;
+  rec: array[RecT] of RecordT;
+  beat: BeatT;
+  l2: array[MshrT] of BurstT;
+  f0: StageT;
+  f1: StageT;
+  f2: StageT;
+  park: ParkT;
+  q0: StageT;
+  q1: StageT;
+  quiesce: boolean;
+
+-- HELPERS
+function live(r: RecT): boolean;
+begin
+  return rec[r].state != R_FREE;
+end;
+
+function checked(r: RecT): boolean;
+begin
+  return live(r) & (r != MOVE | MOVE_RECORD);
+end;
+
+function way_held(w: WayT): boolean;
+begin
+  return exists r: RecT do checked(r) & !rec[r].to_buffer & rec[r].way = w endexists;
+end;
+
+function slot_held(s: SlotT): boolean;
+begin
+  return exists r: RecT do live(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
+end;
+
+function unheld_ways(): 0..WAYS;
+var count: 0..WAYS;
+begin
+  count := 0;
+  for w: WayT do
+    if !way_held(w) then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function pick_victim(): WayT;
+begin
+  if !way_held(plru) then return plru; endif;
+  for w: WayT do
+    if !way_held(w) then return w; endif;
+  endfor;
+  error "no unheld way";
+end;
+
+function free_slot(): SlotT;
+begin
+  for s: SlotT do
+    if !slot_held(s) then return s; endif;
+  endfor;
+  error "no unheld buffer line";
+end;
+
+-- the probe takes the highest free MSHR and a demand the lowest
+function free_mshr_high(): CountT;
+var found: CountT;
+begin
+  found := MSHRS;
+  for m: MshrT do
+    if !live(m) then found := m; endif;
+  endfor;
+  return found;
+end;
+
+function prefetch_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & !rec[m].demand then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function free_mshr(): CountT;
+begin
+  for m: MshrT do
+    if !live(m) then return m; endif;
+  endfor;
+  return MSHRS;
+end;
+
+function buffer_slot(x: LineT): CountT;
+begin
+  if VARIANT_B then
+    for s: SlotT do
+      if buffer[s].valid & buffer[s].tag = x then return s; endif;
+    endfor;
+  endif;
+  return SLOTS;
+end;
+
+function match_live(x: LineT): MatchT;
+begin
+  for r: RecT do
+    if checked(r) & !rec[r].stale & rec[r].line = x then return r; endif;
+  endfor;
+  return MSHRS + 1;
+end;
+
+function match_stale(x: LineT): MatchT;
+begin
+  for r: RecT do
+    if checked(r) & rec[r].stale & rec[r].line = x then return r; endif;
+  endfor;
+  return MSHRS + 1;
+end;
+
+function match_any(x: LineT): boolean;
+begin
+  return exists r: RecT do checked(r) & rec[r].line = x endexists;
+end;
+
+procedure clear_stage(var s: StageT);
+begin
+  s.valid := false;
+  undefine s.line;
+  undefine s.hit;
+  undefine s.good;
+end;
+
+procedure clear_record(r: RecT);
+begin
+  rec[r].state := R_FREE;
+  undefine rec[r].line;
+  undefine rec[r].demand;
+  undefine rec[r].to_buffer;
+  undefine rec[r].way;
+  undefine rec[r].slot;
+  undefine rec[r].stale;
+  undefine rec[r].failed;
+  undefine rec[r].received;
+  undefine rec[r].written;
+  undefine rec[r].hold;
+end;
+
+procedure clear_park();
+begin
+  park.state := P_NONE;
+  undefine park.line;
+  undefine park.owner;
+end;
+
+procedure allocate(m: MshrT; x: LineT; demand: boolean; to_buffer: boolean);
+var w: WayT;
+begin
+  if to_buffer then
+    rec[m].slot := free_slot();
+  else
+    w := pick_victim();
+    rec[m].way := w;
+    plru := 1 - w;
+  endif;
+  rec[m].state := R_WAIT_AR;
+  rec[m].line := x;
+  rec[m].demand := demand;
+  rec[m].to_buffer := to_buffer;
+  rec[m].stale := false;
+  rec[m].failed := false;
+  rec[m].received := 0;
+  rec[m].written := 0;
+end;
+
+procedure start_move(x: LineT; s: SlotT);
+var w: WayT;
+begin
+  w := pick_victim();
+  plru := 1 - w;
+  rec[MOVE].state := R_WAIT_R;
+  rec[MOVE].line := x;
+  rec[MOVE].to_buffer := false;
+  rec[MOVE].way := w;
+  rec[MOVE].slot := s;
+  rec[MOVE].stale := false;
+  rec[MOVE].failed := false;
+  rec[MOVE].written := 0;
+end;
+
+-- A parked block is abandoned, so its MSHR joins the prefetch class when the cap allows.
+procedure abandon();
+var r: RecT;
+begin
+  if park.state = P_PARKED | park.state = P_WAIT_FREE then
+    r := park.owner;
+    if r != MOVE & live(r) & rec[r].demand & prefetch_count() < PREFETCH_CAP then
+      rec[r].demand := false;
+    endif;
+  endif;
+  clear_park();
+end;
+
+procedure complete(r: RecT);
+begin
+  rec[r].state := R_DONE;
+  rec[r].hold := VISIBLE_CYCLES;
+  if park.state = P_PARKED & park.owner = r then
+    if rec[r].failed & !rec[r].stale then
+      clear_park();                        -- delivered as an access fault
+    else
+      park.state := P_REPLAY;
+      undefine park.owner;
+    endif;
+  endif;
+end;
+
+function mid_fill_way(w: WayT): boolean;
+begin
+  return exists r: RecT do
+    live(r) & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1 & !rec[r].stale
+  endexists;
+end;
+
+function mid_fill_slot(s: SlotT): boolean;
+begin
+  return exists r: RecT do
+    live(r) & r != MOVE & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1 & !rec[r].stale
+  endexists;
+end;
+
+-- An invalid entry that no fill is writing holds nothing that can be read again.
+procedure canonical();
+begin
+  for w: WayT do
+    if !cache[w].valid & !mid_fill_way(w) then
+      undefine cache[w].tag;
+      cache[w].good[0] := false;
+      cache[w].good[1] := false;
+    endif;
+  endfor;
+  for s: SlotT do
+    if !buffer[s].valid & !mid_fill_slot(s) & !(live(MOVE) & rec[MOVE].slot = s) then
+      undefine buffer[s].tag;
+      buffer[s].good[0] := false;
+      buffer[s].good[1] := false;
+    endif;
+  endfor;
+end;
+
+-- STARTSTATE
+startstate
+begin
+  for w: WayT do
+    cache[w].valid := false;
+    undefine cache[w].tag;
+    cache[w].good[0] := false;
+    cache[w].good[1] := false;
+  endfor;
+  plru := 0;
+  for s: SlotT do
+    buffer[s].valid := false;
+    undefine buffer[s].tag;
+    buffer[s].good[0] := false;
+    buffer[s].good[1] := false;
+  endfor;
+  for r: RecT do
+    clear_record(r);
+  endfor;
+  beat.full := false;
+  undefine beat.id;
+  undefine beat.index;
+  undefine beat.failed;
+  undefine beat.current;
+  for m: MshrT do
+    l2[m].busy := false;
+    undefine l2[m].current;
+    undefine l2[m].sent;
+  endfor;
+  clear_stage(f0);
+  clear_stage(f1);
+  clear_stage(f2);
+  clear_park();
+  clear_stage(q0);
+  clear_stage(q1);
+  quiesce := false;
+end;
+
+-- CLOCK CYCLE
+ruleset
+  front: FrontT;
+  x: LineT;
+  probe: boolean;
+  p: LineT;
+  rbeat: BeatChoice
+do
+  rule "cycle"
+    (quiesce -> (front = IN_NONE & !probe))
+    & (front = IN_BLOCK -> (!f0.valid & !f1.valid & !f2.valid & park.state = P_NONE))
+    & ((front = IN_NONE | front = IN_FENCE) -> x = LINE_A)
+    & (probe -> (!q0.valid & !q1.valid))
+    & (!probe -> p = LINE_A)
+    & (rbeat < MSHRS -> (l2[rbeat].busy & !beat.full))
+  ==>
+  var
+    probe_alloc: boolean;
+    probe_mshr: MshrT;
+    probe_slot: SlotT;
+    probe_way: WayT;
+    ar_sent: boolean;
+    ar_id: MshrT;
+    redirect_read: boolean;
+    write_go: boolean;
+    write_move: boolean;
+    demand_alloc: boolean;
+    move_started: boolean;
+    f0_next: StageT;
+    f1_next: StageT;
+    replay_line: LineT;
+    replay: boolean;
+    flush: boolean;
+    r: MatchT;
+    m: CountT;
+    s: CountT;
+    w: WayT;
+    h: HalfT;
+    hit: boolean;
+  begin
+    -- AR, ONE A CYCLE, DEMAND FIRST
+    ar_sent := false;
+    for n: MshrT do
+      if !ar_sent & rec[n].state = R_WAIT_AR & rec[n].demand then
+        ar_sent := true;
+        ar_id := n;
+      endif;
+    endfor;
+    for n: MshrT do
+      if !ar_sent & rec[n].state = R_WAIT_AR then
+        ar_sent := true;
+        ar_id := n;
+      endif;
+    endfor;
+    if ar_sent then
+      assert !l2[ar_id].busy "AR on an ID with a burst outstanding";
+      l2[ar_id].busy := true;
+      l2[ar_id].current := true;
+      l2[ar_id].sent := 0;
+      rec[ar_id].state := R_WAIT_R;
+    endif;
+
+    -- PORT ARBITRATION
+    redirect_read := front = IN_REDIRECT;
+    write_move := false;
+    write_go := false;
+    if !redirect_read then
+      if beat.full then
+        write_go := true;
+      elsif rec[MOVE].state = R_WAIT_R then
+        write_go := true;
+        write_move := true;
+      endif;
+    endif;
+
+    -- F0 READ
+    -- Tag, data and valid bits are sampled together, before this cycle's write.
+    clear_stage(f0_next);
+    clear_stage(f1_next);
+    if f0.valid then
+      if redirect_read | !write_go then
+        f1_next.valid := true;
+        f1_next.line := f0.line;
+        f1_next.hit := false;
+        for v: WayT do
+          if cache[v].valid & cache[v].tag = f0.line then
+            f1_next.hit := true;
+            f1_next.good := cache[v].good[0] & cache[v].good[1];
+            plru := 1 - v;
+          endif;
+        endfor;
+      else
+        f0_next := f0;                     -- ordinary read waits for the write
+      endif;
+    endif;
+
+    -- PROBE Q1 CHECK
+    -- Decided on the state at the start of the cycle, as F2 is.
+    probe_alloc := false;
+    if q1.valid & !q1.hit & buffer_slot(q1.line) = SLOTS & !match_any(q1.line)
+       & prefetch_count() < PREFETCH_CAP & free_mshr() < MSHRS then
+      probe_mshr := free_mshr_high();
+      if VARIANT_B then
+        if exists t: SlotT do !slot_held(t) endexists then
+          probe_alloc := true;
+          probe_slot := free_slot();
+        endif;
+      elsif unheld_ways() >= 2 then
+        probe_alloc := true;
+        probe_way := pick_victim();
+      endif;
+    endif;
+
+    -- F2 COMPARE AND MSHR CHECK
+    demand_alloc := false;
+    move_started := false;
+    replay := false;
+    flush := false;
+    if f2.valid then
+      if f2.hit then
+        assert f2.good "bad data delivered from L1I";
+      else
+        s := buffer_slot(f2.line);
+        r := match_live(f2.line);
+        if s < SLOTS then
+          assert buffer[s].good[0] & buffer[s].good[1] "bad data delivered from buffer";
+          if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(f2.line)) then
+            start_move(f2.line, s);
+            move_started := true;
+          endif;
+        elsif r <= MSHRS then
+          flush := true;
+          if rec[r].state = R_DONE | r = MOVE then
+            replay := true;                -- line is being written, read it again
+            replay_line := f2.line;
+          else
+            if !rec[r].demand then
+              rec[r].demand := true;       -- late prefetch
+            endif;
+            park.state := P_PARKED;
+            park.line := f2.line;
+            park.owner := r;
+          endif;
+        else
+          flush := true;
+          r := match_stale(f2.line);
+          if r <= MSHRS then
+            park.state := P_WAIT_FREE;
+            park.line := f2.line;
+            park.owner := r;
+          else
+            m := free_mshr();
+            if m = MSHRS | unheld_ways() = 0 then
+              replay := true;
+              replay_line := f2.line;
+            else
+              allocate(m, f2.line, true, false);
+              demand_alloc := true;
+              park.state := P_PARKED;
+              park.line := f2.line;
+              park.owner := m;
+            endif;
+          endif;
+        endif;
+      endif;
+    endif;
+
+    -- PROBE Q1 ALLOCATION
+    if probe_alloc & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
+      assert rec[probe_mshr].state = R_FREE "probe allocates a live MSHR";
+      rec[probe_mshr].state := R_WAIT_AR;
+      rec[probe_mshr].line := q1.line;
+      rec[probe_mshr].demand := false;
+      rec[probe_mshr].to_buffer := VARIANT_B;
+      if VARIANT_B then
+        rec[probe_mshr].slot := probe_slot;
+      else
+        rec[probe_mshr].way := probe_way;
+        plru := 1 - probe_way;
+      endif;
+      rec[probe_mshr].stale := false;
+      rec[probe_mshr].failed := false;
+      rec[probe_mshr].received := 0;
+      rec[probe_mshr].written := 0;
+    endif;
+    clear_stage(q1);
+
+    -- PROBE Q0 READ OF THE TAG COPY
+    if q0.valid & !write_go then
+      q1.valid := true;
+      q1.line := q0.line;
+      q1.hit := exists v: WayT do cache[v].valid & cache[v].tag = q0.line endexists;
+      clear_stage(q0);
+    endif;
+
+    -- VISIBILITY WINDOW AND RELEASE
+    for n: RecT do
+      if rec[n].state = R_DONE then
+        if rec[n].hold <= 1 then
+          clear_record(n);
+          if park.state = P_WAIT_FREE & park.owner = n then
+            park.state := P_REPLAY;
+            undefine park.owner;
+          endif;
+        else
+          rec[n].hold := rec[n].hold - 1;
+        endif;
+      endif;
+    endfor;
+
+    -- REFILL WRITE
+    if write_go & write_move then
+      h := rec[MOVE].written;
+      if !rec[MOVE].stale then
+        alias e: cache[rec[MOVE].way] do
+          alias b: buffer[rec[MOVE].slot] do
+            if h = 0 then
+              e.valid := false;
+              e.tag := rec[MOVE].line;
+              e.good[1] := false;
+            endif;
+            e.good[h] := b.good[h] & b.tag = rec[MOVE].line;
+            if h = 1 then
+              e.valid := true;
+              b.valid := false;
+            endif;
+          endalias;
+        endalias;
+      endif;
+      rec[MOVE].written := rec[MOVE].written + 1;
+      if rec[MOVE].written = 2 then
+        complete(MOVE);
+      endif;
+    elsif write_go then
+      m := beat.id;
+      h := beat.index;
+      assert rec[m].state = R_WAIT_R & rec[m].written = h "beat for an MSHR that does not expect it";
+      if beat.failed then
+        rec[m].failed := true;
+      endif;
+      if !rec[m].stale then
+        if rec[m].to_buffer then
+          alias e: buffer[rec[m].slot] do
+            if h = 0 then
+              e.valid := false;
+              e.tag := rec[m].line;
+              e.good[1] := false;
+            endif;
+            e.good[h] := !beat.failed & beat.current;
+            if h = 1 & !rec[m].failed then
+              e.valid := true;
+            endif;
+          endalias;
+        else
+          alias e: cache[rec[m].way] do
+            if h = 0 then
+              e.valid := false;            -- victim dies on the first beat
+              e.tag := rec[m].line;
+              e.good[1] := false;
+            endif;
+            e.good[h] := !beat.failed & beat.current;
+            if h = 1 & !rec[m].failed then
+              e.valid := true;
+            endif;
+          endalias;
+        endif;
+      endif;
+      rec[m].written := rec[m].written + 1;
+      beat.full := false;
+      undefine beat.id;
+      undefine beat.index;
+      undefine beat.failed;
+      undefine beat.current;
+      if rec[m].written = 2 then
+        complete(m);
+      endif;
+    endif;
+
+    -- R BEAT, RREADY IS LOW WHILE THE BUFFER IS FULL
+    if rbeat < MSHRS then
+      assert rec[rbeat].state = R_WAIT_R & rec[rbeat].received = l2[rbeat].sent "unexpected R beat";
+      beat.full := true;
+      beat.id := rbeat;
+      beat.index := l2[rbeat].sent;
+      beat.failed := false;
+      beat.current := l2[rbeat].current;
+      rec[rbeat].received := rec[rbeat].received + 1;
+      if l2[rbeat].sent = 1 then
+        l2[rbeat].busy := false;
+        undefine l2[rbeat].current;
+        undefine l2[rbeat].sent;
+      else
+        l2[rbeat].sent := 1;
+      endif;
+    endif;
+
+    -- PIPELINE ADVANCE
+    if flush then
+      clear_stage(f0_next);
+      clear_stage(f1_next);
+    endif;
+    f2 := f1;
+    if flush then
+      clear_stage(f2);
+    endif;
+    f1 := f1_next;
+    f0 := f0_next;
+    if replay then
+      f0.valid := true;
+      f0.line := replay_line;
+      undefine f0.hit;
+      undefine f0.good;
+    endif;
+    if park.state = P_REPLAY then
+      f0.valid := true;
+      f0.line := park.line;
+      undefine f0.hit;
+      undefine f0.good;
+      clear_park();
+    endif;
+    if front = IN_BLOCK & !f0.valid then
+      f0.valid := true;
+      f0.line := x;
+      undefine f0.hit;
+      undefine f0.good;
+    endif;
+    if probe then
+      q0.valid := true;
+      q0.line := p;
+      undefine q0.hit;
+      undefine q0.good;
+    endif;
+
+    -- REDIRECT
+    if front = IN_REDIRECT then
+      abandon();
+      clear_stage(f1);
+      clear_stage(f2);
+      clear_stage(q0);
+      clear_stage(q1);
+      f0.valid := true;
+      f0.line := x;
+      undefine f0.hit;
+      undefine f0.good;
+    endif;
+
+    -- FENCE.I, AFTER ANY WRITE OF THE SAME CYCLE
+    if front = IN_FENCE then
+      abandon();
+      clear_stage(f0);
+      clear_stage(f1);
+      clear_stage(f2);
+      clear_stage(q0);
+      clear_stage(q1);
+      for v: WayT do
+        cache[v].valid := false;
+        cache[v].good[0] := false;
+        cache[v].good[1] := false;
+      endfor;
+      for t: SlotT do
+        buffer[t].valid := false;
+        buffer[t].good[0] := false;
+        buffer[t].good[1] := false;
+      endfor;
+      for n: RecT do
+        if checked(n) then rec[n].stale := true; endif;
+      endfor;
+      if beat.full then beat.current := false; endif;
+      for n: MshrT do
+        if l2[n].busy then l2[n].current := false; endif;
+      endfor;
+    endif;
+
+    canonical();
+  end;
+end;
+
+rule "quiesce"
+  !quiesce
+==>
+begin
+  quiesce := true;
+end;
+
+-- OWNERSHIP
+invariant "one record per line"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & checked(r1) & checked(r2)) -> rec[r1].line != rec[r2].line
+  endforall endforall;
+
+invariant "one fill per way"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer)
+      -> rec[r1].way != rec[r2].way
+  endforall endforall;
+
+invariant "one fill per buffer slot"
+  forall r1: RecT do forall r2: RecT do
+    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE))
+      -> rec[r1].slot != rec[r2].slot
+  endforall endforall;
+
+invariant "one valid copy per line"
+  forall w1: WayT do forall w2: WayT do
+    (w1 != w2 & cache[w1].valid & cache[w2].valid) -> cache[w1].tag != cache[w2].tag
+  endforall endforall;
+
+invariant "prefetch cap"
+  prefetch_count() <= PREFETCH_CAP;
+
+-- DATA
+invariant "valid line is whole and current"
+  forall w: WayT do
+    cache[w].valid -> (cache[w].good[0] & cache[w].good[1])
+  endforall;
+
+invariant "valid buffer line is whole and current"
+  forall s: SlotT do
+    buffer[s].valid -> (buffer[s].good[0] & buffer[s].good[1])
+  endforall;
+
+-- ORDER
+invariant "beats written in order"
+  forall m: MshrT do
+    live(m) -> (rec[m].written <= rec[m].received
+                & (rec[m].state = R_WAIT_AR -> rec[m].received = 0)
+                & (rec[m].state = R_DONE -> rec[m].written = 2))
+  endforall;
+
+invariant "burst belongs to a waiting MSHR"
+  forall m: MshrT do
+    l2[m].busy -> (rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent)
+  endforall;
+
+invariant "parked block waits on a live record"
+  (park.state = P_PARKED -> (live(park.owner) & rec[park.owner].state != R_DONE & !rec[park.owner].stale))
+  & (park.state = P_WAIT_FREE -> live(park.owner))
+  & park.state != P_REPLAY;
+
+-- PROGRESS
+liveness "drained"
+  quiesce & park.state = P_NONE & !f0.valid & !f1.valid & !f2.valid & !q0.valid & !q1.valid
+  & !beat.full
+  & forall r: RecT do rec[r].state = R_FREE endforall
+  & forall m: MshrT do !l2[m].busy endforall;
