@@ -564,8 +564,10 @@ Queues and banks
 
 The BTB and the bimodal table each have a queue of 4 updates, written in
 commit order. The two queues run independently of each other and of the
-micro BTB. ``bp_cm_ready`` is high outside reset when each queue's count plus
-one for an update being formed in this cycle is below 4.
+micro BTB. ``bp_cm_ready`` is high outside reset when each queue's count, plus
+one when a commit was accepted in the previous cycle, is below 4. The extra
+one counts every such commit, whether or not it queues an update (a sweep or
+``EXCEPT`` block, or an unchanged BTB entry, still counts).
 
 The head of a queue is written in cycle ``t`` when the queue held it at the
 start of ``t`` and the P1 lookup launched in ``t`` does not use its bank. An

@@ -18,18 +18,31 @@ line.
 Prediction unit model
 ---------------------
 
-``dmi_bpu_model`` follows the blocks by FTQ pointer and holds:
+``dmi_bpu_model`` follows the blocks by FTQ pointer and keeps the state of the
+prediction pipeline note:
 
-* the start and final exit of every live entry, and the next start that P1
-  must produce after each write, override and recovery;
+* the PC register, and the start, sweep flag and exit of every live entry;
 * the micro BTB (64 entries, tag, counter, offset, type and target) with its
   round-robin allocation pointer;
-* the return stack exactly as the prediction pipeline note defines it: 32
-  nodes with link and link-live bits, top, top-live bit, write pointer,
-  bottom pointer and stack position, one checkpoint per FTQ entry, and the
-  32-entry committed stack with its own position.
+* the main BTB as 1,024 sets of 4 ways of 128-bit entries in the note's bit
+  layout (tag, cut bit, two slots with offset, type, target code and low
+  target bits), and the shared victim pointer;
+* the bimodal table as 4,096 rows of two counters;
+* the BTB and bimodal queues of 4 updates each, holding set, way and entry or
+  row and value;
+* one metadata row per FTQ entry (hit, hit way, entry, valid bit of each way,
+  counters and the return stack write pointer) and one checkpoint per entry;
+* the return stack: 32 nodes with link and link-live bits, top, top-live bit,
+  write pointer, bottom pointer and stack position, and the 32-entry
+  committed stack with its own position.
 
-It is driven by the same transactions as the unit:
+Table reads are modelled at launch. In every cycle from the end of the sweep
+in which ``ftq_alloc_ready`` is high, the model copies the four ways of the PC
+register's set and its bimodal row before any queue write of that cycle, and
+P2 of the next cycle uses the copy. A queue head is written in the same
+cycle unless the launch uses its bank. The table state is cleared at reset,
+because the sweep zeroes every row before the first lookup, and a head
+written while its table is being swept is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -37,29 +50,50 @@ It is driven by the same transactions as the unit:
    * - transaction
      - model action
    * - reset, then the first cycle out of reset
-     - clear every table, expect the first block at ``csr_boot_addr``
+     - clear every table and queue, expect the first block at ``csr_boot_addr``
+   * - every cycle with ``bp_p1_valid``
+     - compare start, sweep flag and exit with the PC register and the micro BTB
    * - P1 write (``bp_p1_valid`` and ``ftq_alloc_ready``, no recovery or override)
-     - compare pointer, start, sweep flag and exit with the micro BTB prediction
+     - record the entry and move the PC register to its next start
    * - P2 of the block written in the previous cycle
-     - write its checkpoint, compare a return target with the stack, push or pop from its final exit
-   * - ``bp_p2_valid``
-     - must name the block in P2 and differ from its P1 exit
+     - form the P2 exit from the copied ways, counters and the return stack, predict ``bp_p2_valid`` and compare its pointer and exit
+   * - live P2 block
+     - write the checkpoint and metadata, push or pop, and on an override move the PC register
+   * - the cycle after a block was in P2
+     - compare ``bp_p3_ptr`` and the P3 exit with that block's P2 exit
    * - ``ftq_rec_valid``
      - restore the checkpoint in the next cycle and apply the instruction's own effect
    * - commit (``ftq_cm_valid`` and ``bp_cm_ready``)
-     - check the order, then in the next cycle move the bottom pointer, update the committed stack and train the micro BTB
+     - check the order, then in the next cycle move the bottom pointer, update the committed stack, train the micro BTB and queue the BTB and bimodal updates
+   * - every cycle
+     - compare ``bp_cm_ready`` and ``bp_ras_drop``
 
-The model also checks ``bp_ras_drop`` in every cycle, that blocks written in
-the first 512 cycles after reset carry the sweep flag and a fall-through exit,
-that no override fires during a recovery or for a sweep block, that P3 never
-overrides before ITTAGE exists, and that the P1 valid and the commit ready are
-low from the second cycle of a reset.
+Every P2 exit is compared, whether or not it overrides, because the P3
+registers show the exit of each block that was in P2. ``bp_p2_valid`` is
+predicted in every cycle outside reset, including redirect cycles, and
+``bp_p1_valid`` must be its inverse. The model also checks that blocks written
+in the first 512 cycles after reset carry the sweep flag and a fall-through
+exit, that every non-sweep block in P2 had a lookup launched with its write,
+that P3 never overrides before ITTAGE exists, and that the P1 valid and the
+commit ready are low from the second cycle of a reset.
 
-We read three points of the prediction pipeline note one way and would like
-the note to confirm them. A dropped push still increments the stack position.
-The bottom pointer and the committed stack change in the cycle after the
-commit is accepted, when the metadata row has been read. A push in the
-recovery's own effect is dropped and pulses ``bp_ras_drop`` like any other.
+We read four points of the prediction pipeline note one way and would like
+the note to confirm them:
+
+* A dropped push still increments the stack position.
+* The bottom pointer and the committed stack change in the cycle after the
+  commit is accepted, when the metadata row has been read.
+* A push in the recovery's own effect is dropped and pulses ``bp_ras_drop``
+  like any other.
+* The update being formed, which ``bp_cm_ready`` counts against each queue,
+  is every commit accepted in the previous cycle. This includes sweep and
+  ``EXCEPT`` commits and updates that turn out not to be queued.
+
+The victim pointer moves only when a queued BTB update takes it. The P3
+outputs are compared only after a block has been in P2 since the last reset,
+because the note does not say whether the P3 registers load in the first
+reset cycle. The P1 and P2 exit fields are not compared while their valid is
+low.
 
 L1I model
 ---------
@@ -94,9 +128,12 @@ What the models leave out
 -------------------------
 
 * TAGE, ITTAGE and the histories, which are not built yet.
-* The main BTB and the bimodal table. The model checks the P2 exit only for
-  returns, and it does not predict a P2 override that it does not see.
-* ``bp_cm_ready`` and the bank timing of the training queues.
+* The contents of the table macros during the sweep and any read launched
+  before it. The model does not compare the way-valid bits and counters
+  recorded for a sweep block, which trains nothing.
+* A queue head lost to the sweep is modelled but never reached, because the
+  testbench FTQ resets with the unit and every block committed in the sweep
+  is a sweep block.
 * The prefetch engine, the prefetch buffer of variant B, PMP and PMA, and the
   timing of F0 to F2. The cache model sees a fetch only when its packet is
   delivered.
@@ -107,8 +144,20 @@ Self-test
 ``tb_tlm_bpu`` runs ``dmi_bpu`` alone with an FTQ and backend that execute a
 random program of one-halfword instructions. Blocks resolve 3 to 12 cycles
 after they are written, the first wrong instruction is redirected, extra
-``REFETCH`` and ``EXCEPT`` redirects are added, commits stall at random, and
-the run is reset in mid-traffic. ``tb_tlm_icache`` runs ``dmi_icache`` alone
+``REFETCH`` and ``EXCEPT`` redirects are added, commits stall at random or in
+bursts, and the run is reset in mid-traffic. The program can be split over up
+to four regions: one across a 2 MiB boundary, so that targets need codes 1
+and 2, one across address zero, where the upper bits wrap, and one that
+aliases the first in the BTB set and tag (its address differs in bits 25 and
+41, which cancel in the tag, and in bit 50, which is not hashed). Short backward
+branches make loops whose lookups keep hitting the bank of their own
+updates. A refetch redirect right after an indirect jump leaves the jump as a
+record that is not the exit, which is how the rule that keeps an indirect
+target in the BTB is reached. A run passes only when it compared blocks and
+P2 exits and reached BTB hits, overrides, predicted returns, bimodal
+direction changes, bank conflicts and commits stalled by a full queue.
+
+``tb_tlm_icache`` runs ``dmi_icache`` alone
 with a fixed translation that flips page bit 12, a cacheable and an uncached
 PMA region, an AXI model with 4 to 23 cycles of latency, interleaved bursts,
 ``ARREADY`` and ``RREADY``-side stalls and SLVERR responses, random packet
@@ -121,10 +170,56 @@ and resets. It also checks every packet against its own memory image.
    * - test
      - traffic
    * - ``tlm_bpu_random``
-     - 30,000 cycles, few calls, two resets
+     - 30,000 cycles, few calls, some loops, commits stopped for 100 cycles at a time, two resets
    * - ``tlm_bpu_ras``
-     - 30,000 cycles, calls and returns dense enough to fill the 32 nodes
+     - 30,000 cycles, calls and returns dense enough to fill the 32 nodes while commits stop for 200 cycles at a time
+   * - ``tlm_bpu_tables``
+     - 30,000 cycles over four regions with more loops, refetch redirects after indirect jumps, commits stopped for 50 cycles at a time, one reset
    * - ``tlm_icache_data``
      - 20,000 cycles over six regions whose lines share sets, replacement not checked
    * - ``tlm_icache_replace``
      - the same traffic with replacement checked
+
+The prediction tests last passed with seed 1 and these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - blocks
+     - P2 exits
+     - BTB hits
+     - overrides
+     - direction changes
+     - bank conflicts
+     - full-queue stalls
+     - mismatches
+   * - ``tlm_bpu_random``
+     - 25,358
+     - 25,352
+     - 7,498
+     - 2,218
+     - 701
+     - 2,801
+     - 614
+     - 0
+   * - ``tlm_bpu_ras``
+     - 23,037
+     - 23,034
+     - 10,700
+     - 4,585
+     - 387
+     - 1,646
+     - 390
+     - 0
+   * - ``tlm_bpu_tables``
+     - 25,205
+     - 25,201
+     - 8,487
+     - 2,067
+     - 751
+     - 5,844
+     - 1,784
+     - 0
+
+Seeds 2 to 9 of each test also agreed with the unit in every cycle.

@@ -11,6 +11,72 @@ package dmi_tlm_pkg;
     logic [`DMI_VA_W-1:0]     target;
   } exit_t;
 
+  // MAIN BTB AND BIMODAL LAYOUT
+  localparam int BtbSets = 1024;
+  localparam int BtbWays = 4;
+  localparam int BtbBanks = 4;
+  localparam int BtbSweepRows = 256;  // rows of one BTB macro
+  localparam int BimRows = 4096;
+  localparam int BimBanks = 8;
+  localparam int TrainQueueDepth = 4;
+
+  typedef struct packed {
+    logic [19:0]              low;  // target bits 20:1
+    logic [1:0]               code;
+    logic [`DMI_CFI_W-1:0]    cfi;
+    logic [`DMI_HW_IDX_W-1:0] offset;
+    logic                     valid;
+  } btb_slot_t;
+
+  typedef struct packed {
+    logic [45:0] zero;
+    btb_slot_t   slot1;
+    btb_slot_t   slot0;
+    logic        cut;
+    logic [19:0] tag;
+    logic        valid;
+  } btb_entry_t;
+
+  function automatic logic [9:0] btb_set(input logic [`DMI_VA_W-1:0] start);
+    return start[14:5] ^ start[24:15];
+  endfunction
+
+  function automatic logic [19:0] btb_tag(input logic [`DMI_VA_W-1:0] start);
+    return {start[4:1], start[30:15] ^ start[46:31]};
+  endfunction
+
+  function automatic logic [11:0] bim_row(input logic [`DMI_VA_W-1:0] start);
+    return start[16:5] ^ start[28:17] ^ {8'b0, start[4:1]};
+  endfunction
+
+  function automatic btb_slot_t entry_slot(input btb_entry_t entry, input int k);
+    return k == 0 ? entry.slot0 : entry.slot1;
+  endfunction
+
+  // Code 3 has no candidate; callers never use it for a target.
+  function automatic logic [42:0] upper_candidate(input logic [`DMI_VA_W-1:0] start,
+                                                  input logic [1:0] code);
+    case (code)
+      2'd1: return start[63:21] + 43'd1;
+      2'd2: return start[63:21] - 43'd1;
+      default: return start[63:21];
+    endcase
+  endfunction
+
+  function automatic logic [`DMI_VA_W-1:0] slot_target(input logic [`DMI_VA_W-1:0] start,
+                                                       input btb_slot_t slot);
+    return {upper_candidate(start, slot.code), slot.low, 1'b0};
+  endfunction
+
+  function automatic logic [1:0] counter_step(input logic [1:0] counter, input bit up);
+    if (up) return counter == 2'd3 ? counter : counter + 2'd1;
+    return counter == 2'd0 ? counter : counter - 2'd1;
+  endfunction
+
+  function automatic bit is_return(input logic [`DMI_CFI_W-1:0] cfi);
+    return cfi == `DMI_CFI_RET || cfi == `DMI_CFI_RETCALL;
+  endfunction
+
   // RETURN STACK OPERATION OF A BLOCK
   typedef enum logic [1:0] {
     RAS_NONE,

@@ -117,18 +117,38 @@ module tb_tlm_bpu;
   );
 
   // SYNTHETIC PROGRAM
-  // Every instruction is one halfword, so an offset names exactly one instruction.
+  // Every instruction is one halfword, so an offset names exactly one instruction. The program is
+  // split evenly over the first +regions= of these bases.
+  localparam int MaxRegions = 4;
+  localparam logic [`DMI_VA_W-1:0] RegionBase[MaxRegions] = '{
+      CodeBase,
+      64'h0000_0000_803f_fe00,  // across a 2 MiB boundary, targets one above and below
+      64'hffff_ffff_ffff_fe00,  // across address zero, where the upper bits wrap
+      64'h0004_0200_8200_0200  // aliases the first region in the BTB: bits 25 and 41 cancel, 50 is not hashed
+  };
+
   logic [`DMI_CFI_W-1:0] code_cfi     [CodeHalfwords];
   logic [`DMI_VA_W-1:0]  code_target  [CodeHalfwords];
   logic [`DMI_VA_W-1:0]  code_target_b[CodeHalfwords];
   int                    code_bias    [CodeHalfwords];
+  int                    regions = 1;
 
-  function automatic logic [`DMI_VA_W-1:0] random_code_addr();
-    return CodeBase + 64'(2 * ($urandom % CodeHalfwords));
+  function automatic int region_halfwords();
+    return CodeHalfwords / regions;
   endfunction
 
-  task automatic build_program(input int call_weight);
+  function automatic logic [`DMI_VA_W-1:0] code_addr(input int h);
+    return RegionBase[h / region_halfwords()] + 64'(2 * (h % region_halfwords()));
+  endfunction
+
+  function automatic logic [`DMI_VA_W-1:0] random_code_addr();
+    return code_addr($urandom % CodeHalfwords);
+  endfunction
+
+  // A loop branch jumps back by 1 to 24 halfwords without leaving its region.
+  task automatic build_program(input int call_weight, input int loop_permille);
     int roll;
+    int back;
     for (int h = 0; h < CodeHalfwords; h++) begin
       roll = $urandom % 1000;
       code_target[h]   = random_code_addr();
@@ -142,14 +162,27 @@ module tb_tlm_bpu;
       else if (roll < 88 + 2 * call_weight) code_cfi[h] = `DMI_CFI_ICALL;
       else if (roll < 90 + 2 * call_weight) code_cfi[h] = `DMI_CFI_RETCALL;
       else code_cfi[h] = `DMI_CFI_NONE;
+      if (loop_permille > 0 && int'($urandom % 1000) < loop_permille) begin
+        back             = 1 + int'($urandom % 24);
+        back             = back > h % region_halfwords() ? h % region_halfwords() : back;
+        code_cfi[h]      = `DMI_CFI_BRANCH;
+        code_target[h]   = code_addr(h - back);
+        code_bias[h]     = 900;
+      end
+      if (h % region_halfwords() == region_halfwords() - 1 && code_cfi[h] != `DMI_CFI_JUMP) begin
+        code_cfi[h]    = `DMI_CFI_JUMP;
+        code_target[h] = random_code_addr();
+      end
     end
   endtask
 
   function automatic int code_index(input logic [`DMI_VA_W-1:0] addr);
     logic [`DMI_VA_W-1:0] rel;
-    rel = addr - CodeBase;
-    if (addr < CodeBase || rel >= 64'(2 * CodeHalfwords)) return -1;
-    return int'(rel >> 1);
+    for (int r = 0; r < regions; r++) begin
+      rel = addr - RegionBase[r];
+      if (rel < 64'(2 * region_halfwords())) return r * region_halfwords() + int'(rel >> 1);
+    end
+    return -1;
   endfunction
 
   function automatic logic [`DMI_CFI_W-1:0] cfi_at(input logic [`DMI_VA_W-1:0] addr);
@@ -193,6 +226,9 @@ module tb_tlm_bpu;
   int commit_pct = 80;
   int extra_redirect_permille = 15;
   int call_weight = 4;
+  int loop_permille = 0;
+  int ijump_refetch_permille = 0;
+  int burst = 0;  // commits alternate between this many cycles off and on
   int reset_at[$];
   int reset_left;
   int redirects;
@@ -317,6 +353,12 @@ module tb_tlm_bpu;
     for (int i = 0; i <= int'(exit.offset); i++) begin
       addr = ent_start[slot(ptr)] + 64'(2 * i);
       resolve_at(addr, taken, target, kind);
+      // A refetch after an indirect jump leaves it as a record that is not the exit.
+      if (kind == `DMI_KIND_IJUMP && int'($urandom % 1000) < ijump_refetch_permille) begin
+        issue_redirect(ptr, i, `DMI_KIND_REFETCH, target);
+        redirected = 1'b1;
+        return;
+      end
       if (int'($urandom % 1000) < extra_redirect_permille && !taken) begin
         issue_redirect(ptr, i, ($urandom % 4 == 0) ? `DMI_KIND_EXCEPT : `DMI_KIND_REFETCH,
                        ($urandom % 4 == 0) ? random_code_addr() : addr + 2);
@@ -395,6 +437,30 @@ module tb_tlm_bpu;
     ftq_alloc_ptr   <= '0;
   endtask
 
+  // RESULT
+  // Every test must reach each kind of event that the model predicts, or it checked too little.
+  task automatic check_coverage();
+    string missing;
+    missing = "";
+    if (u_bpu.u_tlm_bpu.blocks_compared == 0) missing = {missing, " blocks"};
+    if (u_bpu.u_tlm_bpu.p2_exits_compared == 0) missing = {missing, " P2 exits"};
+    if (u_bpu.u_tlm_bpu.btb_hits == 0) missing = {missing, " BTB hits"};
+    if (u_bpu.u_tlm_bpu.overrides_compared == 0) missing = {missing, " overrides"};
+    if (u_bpu.u_tlm_bpu.returns_compared == 0) missing = {missing, " return targets"};
+    if (u_bpu.u_tlm_bpu.bim_flips == 0) missing = {missing, " direction changes"};
+    if (u_bpu.u_tlm_bpu.bank_conflicts == 0) missing = {missing, " bank conflicts"};
+    if (u_bpu.u_tlm_bpu.commit_stalls == 0) missing = {missing, " full-queue commit stalls"};
+    if (u_bpu.u_tlm_bpu.mismatches == 0 && missing == "") begin
+      $display("PASS tlm_bpu: %0d blocks compared, %0d P2 exits compared, 0 mismatches",
+               u_bpu.u_tlm_bpu.blocks_compared, u_bpu.u_tlm_bpu.p2_exits_compared);
+    end else begin
+      $display("FAIL tlm_bpu: %0d blocks compared, %0d P2 exits compared, %0d mismatches, not reached:%s",
+               u_bpu.u_tlm_bpu.blocks_compared, u_bpu.u_tlm_bpu.p2_exits_compared,
+               u_bpu.u_tlm_bpu.mismatches, missing == "" ? " none" : missing);
+      $fatal(1);
+    end
+  endtask
+
   // MAIN LOOP
   initial begin
     bit redirected;
@@ -403,8 +469,16 @@ module tb_tlm_bpu;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("calls=%d", call_weight));
     void'($value$plusargs("commit_pct=%d", commit_pct));
+    void'($value$plusargs("regions=%d", regions));
+    void'($value$plusargs("loops=%d", loop_permille));
+    void'($value$plusargs("burst=%d", burst));
+    void'($value$plusargs("ijump_refetch=%d", ijump_refetch_permille));
+    if (regions < 1 || regions > MaxRegions) begin
+      $display("FAIL tlm_bpu: +regions=%0d is outside 1 to %0d", regions, MaxRegions);
+      $fatal(1);
+    end
     void'($urandom(seed));
-    build_program(call_weight);
+    build_program(call_weight, loop_permille);
     for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
     csr_boot_addr = CodeBase;
     ftq_rec_src   = `DMI_SRC_BACKEND;
@@ -458,7 +532,8 @@ module tb_tlm_bpu;
       redirected = 1'b0;
       if (ftq_cm_valid && !bp_cm_ready) begin
         ftq_cm_valid <= 1'b1;
-      end else if (commit_ptr != resolve_ptr && int'($urandom % 100) < commit_pct) begin
+      end else if (commit_ptr != resolve_ptr && int'($urandom % 100) < commit_pct
+                   && (burst == 0 || (cycle / burst) % 2 == 1)) begin
         offer_commit();
       end
       if (resolve_ptr != predict_ptr && cycle >= ent_ready_at[slot(resolve_ptr)])
@@ -469,13 +544,7 @@ module tb_tlm_bpu;
     end
 
     $display("tb_tlm_bpu: %0d cycles, %0d redirects, %0d commits", cycles, redirects, commits);
-    if (u_bpu.u_tlm_bpu.mismatches == 0 && u_bpu.u_tlm_bpu.blocks_compared > 0
-        && u_bpu.u_tlm_bpu.returns_compared > 0)
-      $display("PASS tlm_bpu: %0d blocks compared, 0 mismatches", u_bpu.u_tlm_bpu.blocks_compared);
-    else
-      $display("FAIL tlm_bpu: %0d blocks compared, %0d return targets, %0d mismatches",
-               u_bpu.u_tlm_bpu.blocks_compared, u_bpu.u_tlm_bpu.returns_compared,
-               u_bpu.u_tlm_bpu.mismatches);
+    #1 check_coverage();
     $finish;
   end
 
