@@ -1,0 +1,82 @@
+Fence and monitor unit
+======================
+
+``dmi_fence_mon`` turns fences into flush pulses, detects ``satp`` changes,
+and holds the control registers and event counters behind the register port.
+Every output towards the other units is either combinational from the fence
+port or a register, and none of it is on a critical path.
+
+Fences
+------
+
+The fence port is ready in every cycle except during reset. An accepted fence
+drives its pulses in the same cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fence
+     - pulses
+   * - ``fence.i``
+     - ``fn_fencei``, ``fn_flush``
+   * - ``sfence.vma``
+     - ``fn_sfence_valid`` with the operands passed through, ``fn_flush``
+
+``fn_satp_change`` is high in the first cycle in which ``csr_satp`` differs
+from its value in the previous cycle. The previous value is also loaded
+during reset, so leaving reset never looks like a change, and the pulse is
+held low while ``rst`` is high.
+
+Registers
+---------
+
+The map is the one in the interface note. An access is accepted whenever
+``rst`` is low and answered in the next cycle. We decided the points the
+interface leaves open as follows:
+
+* Reads return the value before any update in the cycle of the access, so a
+  counter read in a cycle with an event returns the old count.
+* A counter write in the same cycle as an event loads the written value and
+  the event is lost.
+* A write to a ``LEAD`` field above 32 stores 32. Nothing checks that the
+  minimum is below the maximum. That is left to the prefetch engine.
+* ``CTRL`` bit 1 (hint enable) reads as zero and ignores writes in variant F.
+* Any address other than the ten in the map, including unaligned ones and
+  0x18, answers with an error and zero data. A write to ``STATUS`` also
+  answers with an error and changes nothing.
+
+``STATUS`` shows the variant and ``pf_lead`` as they are in the cycle of the
+read. The seven counters are instances of ``dmi_event_counter``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts a cycle with
+   * - ``DEMAND_MISS``
+     - ``ic_demand_miss``
+   * - ``MISS_STALL``
+     - ``ic_miss_parked`` and ``dl_ibuf_empty`` both high
+   * - ``PF_ISSUED``, ``PF_USED``, ``PF_LATE``, ``PF_UNUSED``
+     - ``pf_issued``, ``pf_used``, ``pf_late``, ``pf_unused``
+   * - ``RAS_DROP``
+     - ``bp_ras_drop``
+
+The register header ``sw/dmi_ifu_regs.h`` gives the offsets, field masks and
+shifts, and the reset values.
+
+Verification
+------------
+
+``fence_regs`` and ``fence_regs_b`` run the same testbench on variant F and
+variant B. A C program built with the host compiler prints every value of
+``sw/dmi_ifu_regs.h``. The testbench compares them with the map typed in from
+the interface note and uses the header's offsets and reset values to read
+every kind of register in the first cycles after reset. It then runs 20,000
+cycles of random register accesses (mapped, unmapped and ``STATUS`` writes,
+values above the lead limit), random events, fences and ``satp`` changes,
+with a reset of one to three cycles in about one cycle in a hundred,
+followed by an access in the first cycle after it. A model written from the
+interface note gives every response and every control output. Directed parts
+check ``MISS_STALL`` on all four input combinations and the wrap of every
+counter from all ones to zero.

@@ -1,0 +1,1 @@
+dv/checkers/dmi_fence_mon_checker.sv

@@ -1,0 +1,1 @@
+dv/checkers/dmi_itlb_checker.sv
