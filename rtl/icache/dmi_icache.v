@@ -2,7 +2,10 @@
 `include "dmi_defs.vh"
 
 module dmi_icache #(
+    /* verilator lint_off UNUSEDPARAM */
+    // variant B adds the prefetch buffer, which is not built yet
     parameter VARIANT = 0,
+    /* verilator lint_on UNUSEDPARAM */
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
     parameter MSHR_COUNT = 16,
@@ -14,7 +17,7 @@ module dmi_icache #(
     // FETCH REQUESTS
     input  wire                 ftq_f0_valid,
     output wire                 ic_f0_ready,
-    input  wire [FTQ_IDX_W:0]   ftq_f0_ptr,
+    input  wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     input  wire [`DMI_VA_W-1:0] ftq_f0_start,
     input  wire                 ftq_f0_redirect,
 
@@ -24,29 +27,29 @@ module dmi_icache #(
     input wire [FTQ_IDX_W:0] ftq_flush_ptr,
 
     // ITLB FETCH LOOKUPS
-    output wire [1:0]               ic_tlb_valid,
-    output wire [2*`DMI_VA_W-1:0]   ic_tlb_vaddr,
-    input  wire [1:0]               tlb_hit,
-    input  wire [2*`DMI_PPN_W-1:0]  tlb_ppn,
+    output wire [               1:0] ic_tlb_valid,
+    output wire [   2*`DMI_VA_W-1:0] ic_tlb_vaddr,
+    input  wire [               1:0] tlb_hit,
+    input  wire [  2*`DMI_PPN_W-1:0] tlb_ppn,
     input  wire [2*`DMI_FAULT_W-1:0] tlb_fault,
-    input  wire                     tlb_walk_done,
+    input  wire                      tlb_walk_done,
 
     // PROTECTION CONFIGURATION
-    input wire [`DMI_PRIV_W-1:0]                        csr_priv,
-    input wire [`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0]     csr_pmpcfg,
-    input wire [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0]    csr_pmpaddr,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0]    csr_pma_base,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0]    csr_pma_limit,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0]    csr_pma_attr,
+    input wire [                     `DMI_PRIV_W-1:0] csr_priv,
+    input wire [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input wire [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input wire [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
 
     // FETCH PACKET TO PREDECODE
-    output wire                        ic_pkt_valid,
-    input  wire                        dl_pkt_ready,
-    output wire [FTQ_IDX_W:0]          ic_pkt_ptr,
-    output wire [`DMI_VA_W-1:0]        ic_pkt_start,
+    output wire                         ic_pkt_valid,
+    input  wire                         dl_pkt_ready,
+    output wire [          FTQ_IDX_W:0] ic_pkt_ptr,
+    output wire [        `DMI_VA_W-1:0] ic_pkt_start,
     output wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
-    output wire [`DMI_FAULT_W-1:0]     ic_pkt_fault_lo,
-    output wire [`DMI_FAULT_W-1:0]     ic_pkt_fault_hi,
+    output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
+    output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
 
     // FENCE
     input wire fn_fencei,
@@ -54,23 +57,702 @@ module dmi_icache #(
     // AXI4 READ
     output wire                       m_axi_arvalid,
     input  wire                       m_axi_arready,
-    output wire [`DMI_AXI_ID_W-1:0]   m_axi_arid,
+    output wire [  `DMI_AXI_ID_W-1:0] m_axi_arid,
     output wire [`DMI_AXI_ADDR_W-1:0] m_axi_araddr,
-    output wire [7:0]                 m_axi_arlen,
-    output wire [2:0]                 m_axi_arsize,
-    output wire [1:0]                 m_axi_arburst,
-    output wire [3:0]                 m_axi_arcache,
-    output wire [2:0]                 m_axi_arprot,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
-    input  wire [`DMI_AXI_ID_W-1:0]   m_axi_rid,
+    input  wire [  `DMI_AXI_ID_W-1:0] m_axi_rid,
     input  wire [`DMI_AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [1:0]                 m_axi_rresp,
+    input  wire [                1:0] m_axi_rresp,
     input  wire                       m_axi_rlast,
 
     // EVENTS
     output wire ic_demand_miss,
     output wire ic_miss_parked
 );
+
+  localparam PTR_W = FTQ_IDX_W + 1;
+  localparam VA_W = `DMI_VA_W;
+  localparam SET_W = `DMI_SET_W;
+  localparam WAY_W = `DMI_WAY_W;
+  localparam WAYS = `DMI_WAYS;
+  localparam TAG_W = `DMI_TAG_W;
+  localparam PPN_W = `DMI_PPN_W;
+  localparam WIN_W = `DMI_BLOCK_DATA_W;
+  localparam HALF_W = `DMI_HALF_LINE_W;
+  localparam FAULT_W = `DMI_FAULT_W;
+  localparam LINE_W = `DMI_PA_W - `DMI_LINE_OFF_W;
+  localparam IDX_W = (MSHR_COUNT > 1) ? $clog2(MSHR_COUNT) : 1;
+  localparam FIFO_DEPTH = 4;
+  localparam FIFO_W = 2;
+  localparam HW_W = 5;  // halfword offset in a line
+
+  // Pointer a is younger than b when a - b, modulo twice the FTQ size, is 1 to FTQ_ENTRIES
+  function younger;
+    input [PTR_W-1:0] a;
+    input [PTR_W-1:0] b;
+    reg [PTR_W-1:0] diff;
+    begin
+      diff = a - b;
+      younger = (diff != {PTR_W{1'b0}}) && ({1'b0, diff} <= FTQ_ENTRIES);
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // way 0 is the encoding of an all-zero vector as well
+  function [WAY_W-1:0] encode_way;
+    input [WAYS-1:0] onehot;
+    begin
+      encode_way = {onehot[3] || onehot[2], onehot[3] || onehot[1]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire             redirect_take = ftq_f0_valid && ftq_f0_redirect && !rst;
+  wire             flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
+
+  // FETCH BUFFER
+  // Blocks stay here from acceptance until F2 hands them to predecode, so a
+  // parked block and the blocks behind it are read again without the FTQ.
+  reg  [PTR_W-1:0] fifo_ptr_reg                                              [0:FIFO_DEPTH-1];
+  reg  [ VA_W-1:0] fifo_start_reg                                            [0:FIFO_DEPTH-1];
+  reg  [ FIFO_W:0] head_reg;
+  reg  [ FIFO_W:0] tail_reg;
+  reg  [ FIFO_W:0] rd_reg;
+  reg  [ FIFO_W:0] head_next;
+  reg  [ FIFO_W:0] tail_next;
+  reg  [ FIFO_W:0] rd_next;
+
+  wire [ FIFO_W:0] count = tail_reg - head_reg;
+  wire [ FIFO_W:0] issued = rd_reg - head_reg;
+  wire             unread = (rd_reg != tail_reg);
+
+  assign ic_f0_ready = !rst && (count != FIFO_DEPTH);
+  wire push = ftq_f0_valid && !ftq_f0_redirect && ic_f0_ready;
+
+  // entries kept by a flush, oldest first
+  reg [FIFO_W:0] keep;
+  reg keep_found;
+  reg [FIFO_W-1:0] keep_slot;
+  integer j;
+
+  always @(*) begin
+    keep = count;
+    keep_found = 1'b0;
+    for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
+      keep_slot = head_reg[FIFO_W-1:0] + j[FIFO_W-1:0];
+      if (!keep_found && (j < count) && (ftq_flush_all || (ftq_flush_valid && younger(
+              fifo_ptr_reg[keep_slot], ftq_flush_ptr
+          )))) begin
+        keep = j[FIFO_W:0];
+        keep_found = 1'b1;
+      end
+    end
+  end
+
+  wire head_dropped = redirect_take || (keep == {(FIFO_W + 1) {1'b0}});
+
+  // PIPELINE REGISTERS
+  reg f1_valid_reg;
+  reg [PTR_W-1:0] f1_ptr_reg;
+  reg [VA_W-1:0] f1_start_reg;
+  reg [2*WAYS-1:0] f1_lines_valid_reg;  // both sets, sampled with the macro read
+  reg f1_walk_seen_reg;
+  reg f1_dirty_reg;
+
+  reg f2_valid_reg;
+  reg [PTR_W-1:0] f2_ptr_reg;
+  reg [VA_W-1:0] f2_start_reg;
+  reg [2*WAYS-1:0] f2_lines_valid_reg;
+  reg f2_walk_seen_reg;
+  reg f2_dirty_reg;
+  reg [1:0] f2_tlb_hit_reg;
+  reg [2*PPN_W-1:0] f2_tlb_ppn_reg;
+  reg [2*FAULT_W-1:0] f2_tlb_fault_reg;
+  reg [WAYS*TAG_W-1:0] f2_even_tags_reg;
+  reg [WAYS*TAG_W-1:0] f2_odd_tags_reg;
+  reg [WAYS*WIN_W-1:0] f2_window_reg;
+
+  // PARK STATE
+  reg park_active_reg;
+  reg park_walk_reg;
+  reg park_walk_seen_reg;
+  reg park_any_reg;
+  reg park_seen_free_reg;
+  reg [MSHR_COUNT-1:0] park_own_reg;
+  reg [MSHR_COUNT-1:0] park_free_reg;
+  reg [1:0] park_owner_valid_reg;
+  reg [2*IDX_W-1:0] park_owner_idx_reg;
+  reg [FAULT_W-1:0] sticky_lo_reg;  // fault found for the head block's lines
+  reg [FAULT_W-1:0] sticky_hi_reg;
+  reg [1:0] prot_deny_reg;
+  reg [1:0] prot_uncached_reg;
+  reg [1:0] prot_alloc_reg;
+  reg demand_miss_reg;
+
+  // MISS UNIT STATUS
+  wire [MSHR_COUNT-1:0] mshr_live;
+  wire [MSHR_COUNT-1:0] mshr_busy;
+  wire [MSHR_COUNT-1:0] mshr_prefetch;
+  wire [MSHR_COUNT-1:0] mshr_stale;
+  wire [MSHR_COUNT-1:0] done_error;
+  wire any_freed;
+  wire [1:0] lk_match;
+  wire [1:0] lk_wait_free;
+  wire [1:0] lk_alloc;
+  wire [1:0] lk_merge;
+  wire [2*IDX_W-1:0] lk_idx;
+  wire fill_busy;
+  wire fill_data_we;
+  wire fill_tag_we;
+  wire [SET_W-1:0] fill_set;
+  wire [WAY_W-1:0] fill_way;
+  wire fill_half;
+  wire [HALF_W-1:0] fill_data;
+  wire [TAG_W-1:0] fill_tag;
+  wire fill_valid_clr;
+  wire fill_valid_set;
+  wire [IDX_W-1:0] fill_id;
+  wire [1:0] uc_valid;
+  wire [2*LINE_W-1:0] uc_line;
+  wire [4*HALF_W-1:0] uc_data;
+
+  // F2 LOOKUP
+  wire [SET_W-1:0] f2_set_lo = f2_start_reg[13:6];
+  wire [SET_W-1:0] f2_set_hi = f2_set_lo + 1'b1;
+  wire [HW_W-1:0] f2_offset = f2_start_reg[5:1];
+  wire f2_cross_line = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0);
+  wire f2_cross_page = f2_cross_line && (&f2_start_reg[11:6]);
+  wire [PPN_W-1:0] ppn_lo = f2_tlb_ppn_reg[0+:PPN_W];
+  wire [PPN_W-1:0] ppn_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : ppn_lo;
+  wire [LINE_W-1:0] line_lo = {ppn_lo, f2_start_reg[11:6]};
+  wire [LINE_W-1:0] line_hi = {ppn_hi, f2_start_reg[11:6] + 6'd1};
+  wire [WAYS*TAG_W-1:0] tags_lo = f2_set_lo[0] ? f2_odd_tags_reg : f2_even_tags_reg;
+  wire [WAYS*TAG_W-1:0] tags_hi = f2_set_lo[0] ? f2_even_tags_reg : f2_odd_tags_reg;
+
+  reg [WAYS-1:0] hit_lo;
+  reg [WAYS-1:0] hit_hi;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      hit_lo[w] = f2_lines_valid_reg[w] && (tags_lo[w*TAG_W+:TAG_W] == ppn_lo);
+      hit_hi[w] = f2_lines_valid_reg[WAYS+w] && (tags_hi[w*TAG_W+:TAG_W] == ppn_hi);
+    end
+  end
+
+  wire [WAY_W-1:0] way_lo = encode_way(hit_lo);
+  wire [WAY_W-1:0] way_hi = encode_way(hit_hi);
+  wire cache_lo = |hit_lo;
+  wire cache_hi = |hit_hi;
+  wire [1:0] uc_match_lo = {
+    uc_valid[1] && (uc_line[LINE_W+:LINE_W] == line_lo),
+    uc_valid[0] && (uc_line[0+:LINE_W] == line_lo)
+  };
+  wire [1:0] uc_match_hi = {
+    uc_valid[1] && (uc_line[LINE_W+:LINE_W] == line_hi),
+    uc_valid[0] && (uc_line[0+:LINE_W] == line_hi)
+  };
+  wire uc_lo = !cache_lo && (|uc_match_lo);
+  wire uc_hi = !cache_hi && (|uc_match_hi);
+
+  // TRANSLATION AND FAULTS PER LINE
+  wire [FAULT_W-1:0] tlb_fault_lo = f2_tlb_fault_reg[0+:FAULT_W];
+  wire [FAULT_W-1:0] tlb_fault_hi = f2_cross_page ? f2_tlb_fault_reg[FAULT_W+:FAULT_W] : `DMI_FAULT_NONE;
+  wire tlb_hit_lo = f2_tlb_hit_reg[0];
+  wire tlb_hit_hi = f2_cross_page ? f2_tlb_hit_reg[1] : tlb_hit_lo;
+
+  wire lo_fault = (sticky_lo_reg != `DMI_FAULT_NONE) || (tlb_fault_lo != `DMI_FAULT_NONE);
+  wire lo_tlb_miss = !lo_fault && !tlb_hit_lo;
+  wire lo_ok = lo_fault || (tlb_hit_lo && (cache_lo || uc_lo));
+  wire hi_needed = f2_cross_line && !lo_fault;
+  wire hi_fault = (sticky_hi_reg != `DMI_FAULT_NONE) || (tlb_fault_hi != `DMI_FAULT_NONE);
+  wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
+  wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || uc_hi));
+  wire [1:0] lk_need = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
+
+  wire pmp_allow_lo;
+  wire pmp_allow_hi;
+  wire pma_exec_lo;
+  wire pma_exec_hi;
+  wire pma_cache_lo;
+  wire pma_cache_hi;
+  wire deny_lo = !pmp_allow_lo || !pma_exec_lo;
+  wire deny_hi = !pmp_allow_hi || !pma_exec_hi;
+
+  dmi_pmp_check u_pmp_lo (
+      .paddr      ({line_lo, 6'd0}),
+      .priv       (csr_priv),
+      .csr_pmpcfg (csr_pmpcfg),
+      .csr_pmpaddr(csr_pmpaddr),
+      .allow      (pmp_allow_lo)
+  );
+
+  dmi_pmp_check u_pmp_hi (
+      .paddr      ({line_hi, 6'd0}),
+      .priv       (csr_priv),
+      .csr_pmpcfg (csr_pmpcfg),
+      .csr_pmpaddr(csr_pmpaddr),
+      .allow      (pmp_allow_hi)
+  );
+
+  dmi_pma_check u_pma_lo (
+      .paddr        ({line_lo, 6'd0}),
+      .csr_pma_base (csr_pma_base),
+      .csr_pma_limit(csr_pma_limit),
+      .csr_pma_attr (csr_pma_attr),
+      .executable   (pma_exec_lo),
+      .cacheable    (pma_cache_lo)
+  );
+
+  dmi_pma_check u_pma_hi (
+      .paddr        ({line_hi, 6'd0}),
+      .csr_pma_base (csr_pma_base),
+      .csr_pma_limit(csr_pma_limit),
+      .csr_pma_attr (csr_pma_attr),
+      .executable   (pma_exec_hi),
+      .cacheable    (pma_cache_hi)
+  );
+
+  // F2 OUTCOME
+  wire f2_flushed = ftq_flush_all || fn_fencei || redirect_take || (ftq_flush_valid && younger(
+      f2_ptr_reg, ftq_flush_ptr
+  ));
+  wire f2_live = f2_valid_reg && !f2_flushed;
+  wire f2_ready = lo_ok && hi_ok;
+  wire pkt_valid = f2_live && f2_ready && !rst;
+  wire pkt_fire = pkt_valid && dl_pkt_ready;
+  wire f2_park = f2_live && !f2_ready;
+  wire tlb_miss_any = lo_tlb_miss || hi_tlb_miss;
+  wire lk_fire = f2_park && !tlb_miss_any && !f2_dirty_reg;
+
+  wire [1:0] lk_own = lk_need & (lk_alloc | (lk_match & ~lk_wait_free));
+  wire [1:0] lk_wait = lk_need & lk_match & lk_wait_free;
+  wire [1:0] lk_no_room = lk_need & ~lk_match & ~lk_alloc;
+
+  reg [MSHR_COUNT-1:0] own_mask;
+  reg [MSHR_COUNT-1:0] wait_mask;
+  integer m;
+
+  always @(*) begin
+    for (m = 0; m < MSHR_COUNT; m = m + 1) begin
+      own_mask[m] = (lk_own[0] && (lk_idx[0+:IDX_W] == m[IDX_W-1:0])) ||
+          (lk_own[1] && (lk_idx[IDX_W+:IDX_W] == m[IDX_W-1:0]));
+      wait_mask[m] = (lk_wait[0] && (lk_idx[0+:IDX_W] == m[IDX_W-1:0])) ||
+          (lk_wait[1] && (lk_idx[IDX_W+:IDX_W] == m[IDX_W-1:0]));
+    end
+  end
+
+  // PACKET
+  reg [2*HALF_W-1:0] uc_view;
+  reg [2*WIN_W-1:0] uc_window;
+  reg [WIN_W-1:0] window_lo;
+  reg [WIN_W-1:0] window_hi;
+  reg [WIN_W-1:0] pkt_data;
+  reg [HW_W:0] position;
+  integer k;
+  integer h;
+
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      uc_view = uc_data[k*2*HALF_W+:2*HALF_W];
+      for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
+        position = {1'b0, f2_offset} + h[HW_W:0];
+        uc_window[k*WIN_W+h*16+:16] = uc_view[position[HW_W-1:0]*16+:16];
+      end
+    end
+    window_lo = uc_lo ? uc_window[(uc_match_lo[0] ? 0 : 1)*WIN_W+:WIN_W] :
+        f2_window_reg[way_lo*WIN_W+:WIN_W];
+    window_hi = uc_hi ? uc_window[(uc_match_hi[0] ? 0 : 1)*WIN_W+:WIN_W] :
+        f2_window_reg[way_hi*WIN_W+:WIN_W];
+    for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
+      position = {1'b0, f2_offset} + h[HW_W:0];
+      if (f2_cross_line && position[HW_W]) begin
+        pkt_data[h*16+:16] = window_hi[h*16+:16];
+      end else begin
+        pkt_data[h*16+:16] = window_lo[h*16+:16];
+      end
+    end
+  end
+
+  assign ic_pkt_valid = pkt_valid;
+  assign ic_pkt_ptr = f2_ptr_reg;
+  assign ic_pkt_start = f2_start_reg;
+  assign ic_pkt_data = pkt_data;
+  assign ic_pkt_fault_lo = (sticky_lo_reg != `DMI_FAULT_NONE) ? sticky_lo_reg :
+      (tlb_fault_lo != `DMI_FAULT_NONE) ? tlb_fault_lo :
+      deny_lo ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
+  assign ic_pkt_fault_hi = !hi_needed ? `DMI_FAULT_NONE :
+      (sticky_hi_reg != `DMI_FAULT_NONE) ? sticky_hi_reg :
+      (tlb_fault_hi != `DMI_FAULT_NONE) ? tlb_fault_hi :
+      deny_hi ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
+
+  wire [1:0] touch_valid = {
+    pkt_fire && hi_needed && !hi_fault && cache_hi, pkt_fire && !lo_fault && cache_lo
+  };
+  wire [1:0] uc_consume = {
+    pkt_fire && ((uc_lo && uc_match_lo[1] && !uc_match_lo[0]) ||
+                                        (hi_needed && uc_hi && uc_match_hi[1] && !uc_match_hi[0])),
+    pkt_fire && ((uc_lo && uc_match_lo[0]) || (hi_needed && uc_hi && uc_match_hi[0]))
+  };
+
+  // F0 READ
+  wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
+  wire normal_read = !rst && !redirect_take && !flush_any && !park_active_reg && f1_room &&
+      (unread || push) && !fill_busy;
+  wire read_en = redirect_take || normal_read;
+  wire from_port = redirect_take || !unread;
+  wire [VA_W-1:0] read_start = from_port ? ftq_f0_start : fifo_start_reg[rd_reg[FIFO_W-1:0]];
+  wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : fifo_ptr_reg[rd_reg[FIFO_W-1:0]];
+  wire [SET_W-1:0] read_set = read_start[13:6];
+  wire [SET_W-1:0] read_set_next = read_set + 1'b1;
+  wire [WAYS-1:0] read_valid_a;
+  wire [WAYS-1:0] read_valid_b;
+
+  // F1 TRANSLATION
+  wire f1_cross_page = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0) && (&f1_start_reg[11:6]);
+  wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
+
+  assign ic_tlb_valid = {f1_valid_reg && f1_cross_page && !rst, f1_valid_reg && !rst};
+  assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
+
+  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || (ftq_flush_valid && younger(
+      f1_ptr_reg, ftq_flush_ptr
+  ));
+  wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;
+  wire f1_adv = f1_valid_reg && !f1_flushed && !f2_park && f2_free;
+
+  // a line becoming valid in a set that a block in flight has sampled
+  wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
+  wire f1_cross_line = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0);
+  wire f1_snoop = fill_valid_set && ((fill_set == f1_set) ||
+                                     (f1_cross_line && (fill_set == f1_set + 1'b1)));
+  wire f2_snoop = fill_valid_set && ((fill_set == f2_set_lo) ||
+                                     (f2_cross_line && (fill_set == f2_set_hi)));
+
+  wire [WAYS*WIN_W-1:0] way_window;
+  wire [WAYS*TAG_W-1:0] even_tags;
+  wire [WAYS*TAG_W-1:0] odd_tags;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f1_walk_seen_reg <= 1'b0;
+      f1_dirty_reg <= 1'b0;
+    end else if (redirect_take || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
+      f1_valid_reg <= read_en && !(f2_park && !redirect_take);
+      f1_walk_seen_reg <= 1'b0;
+      f1_dirty_reg <= 1'b0;
+    end else begin
+      f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
+      f1_dirty_reg <= f1_dirty_reg || f1_snoop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      f1_ptr_reg <= read_ptr;
+      f1_start_reg <= read_start;
+      f1_lines_valid_reg <= {read_valid_b, read_valid_a};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f2_valid_reg <= 1'b0;
+      f2_walk_seen_reg <= 1'b0;
+      f2_dirty_reg <= 1'b0;
+    end else if (f1_adv) begin
+      f2_valid_reg <= 1'b1;
+      f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f1_dirty_reg || f1_snoop;
+    end else begin
+      if (pkt_fire || f2_flushed || f2_park) begin
+        f2_valid_reg <= 1'b0;
+      end
+      f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f2_dirty_reg || f2_snoop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_adv) begin
+      f2_ptr_reg <= f1_ptr_reg;
+      f2_start_reg <= f1_start_reg;
+      f2_lines_valid_reg <= f1_lines_valid_reg;
+      f2_tlb_hit_reg <= tlb_hit;
+      f2_tlb_ppn_reg <= tlb_ppn;
+      f2_tlb_fault_reg <= tlb_fault;
+      f2_even_tags_reg <= even_tags;
+      f2_odd_tags_reg <= odd_tags;
+      f2_window_reg <= way_window;
+    end
+  end
+
+  // FETCH BUFFER UPDATE
+  wire [FIFO_W:0] rd_kept = (issued < keep) ? head_reg + issued : head_reg + keep;
+
+  always @(*) begin
+    head_next = head_reg;
+    tail_next = tail_reg;
+    rd_next   = rd_reg;
+    if (redirect_take) begin
+      head_next = tail_reg;
+      tail_next = tail_reg + 1'b1;
+      rd_next   = tail_reg + 1'b1;
+    end else begin
+      tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
+      head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
+      if (f2_park || fn_fencei) begin
+        rd_next = head_reg;
+      end else begin
+        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read};
+      end
+    end
+  end
+
+  wire [FIFO_W-1:0] write_slot = redirect_take ? tail_reg[FIFO_W-1:0] :
+      head_reg[FIFO_W-1:0] + keep[FIFO_W-1:0];
+
+  always @(posedge clk) begin
+    if (redirect_take || push) begin
+      fifo_ptr_reg[write_slot]   <= ftq_f0_ptr;
+      fifo_start_reg[write_slot] <= ftq_f0_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= {(FIFO_W + 1) {1'b0}};
+      tail_reg <= {(FIFO_W + 1) {1'b0}};
+      rd_reg   <= {(FIFO_W + 1) {1'b0}};
+    end else begin
+      head_reg <= head_next;
+      tail_reg <= tail_next;
+      rd_reg   <= rd_next;
+    end
+  end
+
+  // PARK AND REPLAY
+  wire abandon = park_active_reg && (head_dropped || fn_fencei);
+  wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
+      (park_free_reg == {MSHR_COUNT{1'b0}}) && (!park_any_reg || park_seen_free_reg) &&
+      (!park_walk_reg || park_walk_seen_reg);
+  wire head_leaves = pkt_fire || head_dropped || fn_fencei;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      park_active_reg <= 1'b0;
+      park_walk_reg <= 1'b0;
+      park_walk_seen_reg <= 1'b0;
+      park_any_reg <= 1'b0;
+      park_seen_free_reg <= 1'b0;
+      park_own_reg <= {MSHR_COUNT{1'b0}};
+      park_free_reg <= {MSHR_COUNT{1'b0}};
+      park_owner_valid_reg <= 2'b00;
+      park_owner_idx_reg <= {2 * IDX_W{1'b0}};
+    end else if (abandon || redirect_take || fn_fencei) begin
+      park_active_reg <= 1'b0;
+      park_own_reg <= {MSHR_COUNT{1'b0}};
+      park_free_reg <= {MSHR_COUNT{1'b0}};
+      park_owner_valid_reg <= 2'b00;
+    end else if (f2_park) begin
+      park_active_reg <= 1'b1;
+      park_walk_reg <= tlb_miss_any;
+      park_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
+      park_any_reg <= lk_fire && (|lk_no_room);
+      park_seen_free_reg <= 1'b0;
+      park_own_reg <= lk_fire ? own_mask : {MSHR_COUNT{1'b0}};
+      park_free_reg <= lk_fire ? wait_mask : {MSHR_COUNT{1'b0}};
+      park_owner_valid_reg <= lk_fire ? lk_own : 2'b00;
+      park_owner_idx_reg <= lk_idx;
+    end else if (park_active_reg && park_wake) begin
+      park_active_reg <= 1'b0;
+      park_owner_valid_reg <= 2'b00;
+    end else begin
+      park_own_reg <= park_own_reg & mshr_busy;
+      park_free_reg <= park_free_reg & mshr_live;
+      park_seen_free_reg <= park_seen_free_reg || any_freed;
+      park_walk_seen_reg <= park_walk_seen_reg || tlb_walk_done;
+    end
+  end
+
+  // STICKY FAULTS OF THE HEAD BLOCK
+  wire error_lo = park_active_reg && park_owner_valid_reg[0] &&
+      done_error[park_owner_idx_reg[0+:IDX_W]];
+  wire error_hi = park_active_reg && park_owner_valid_reg[1] &&
+      done_error[park_owner_idx_reg[IDX_W+:IDX_W]];
+
+  always @(posedge clk) begin
+    if (rst || head_leaves) begin
+      sticky_lo_reg <= `DMI_FAULT_NONE;
+      sticky_hi_reg <= `DMI_FAULT_NONE;
+    end else begin
+      if ((prot_alloc_reg[0] && prot_deny_reg[0]) || error_lo) begin
+        sticky_lo_reg <= `DMI_FAULT_ACCESS;
+      end
+      if ((prot_alloc_reg[1] && prot_deny_reg[1]) || error_hi) begin
+        sticky_hi_reg <= `DMI_FAULT_ACCESS;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prot_deny_reg <= 2'b00;
+      prot_uncached_reg <= 2'b00;
+      prot_alloc_reg <= 2'b00;
+      demand_miss_reg <= 1'b0;
+    end else begin
+      prot_deny_reg <= {deny_hi, deny_lo};
+      prot_uncached_reg <= {pma_exec_hi && !pma_cache_hi, pma_exec_lo && !pma_cache_lo};
+      prot_alloc_reg <= lk_fire ? lk_alloc : 2'b00;
+      demand_miss_reg <= lk_fire && (|lk_own);
+    end
+  end
+
+  assign ic_demand_miss = demand_miss_reg;
+  assign ic_miss_parked = park_active_reg;
+
+  // ARRAYS
+  dmi_ic_valid u_valid (
+      .clk       (clk),
+      .rst       (rst),
+      .fencei    (fn_fencei),
+      .rd_set_a  (read_set),
+      .rd_set_b  (read_set_next),
+      .rd_valid_a(read_valid_a),
+      .rd_valid_b(read_valid_b),
+      .clr_en    (fill_valid_clr),
+      .clr_set   (fill_set),
+      .clr_way   (fill_way),
+      .set_en    (fill_valid_set),
+      .set_set   (fill_set),
+      .set_way   (fill_way)
+  );
+
+  dmi_ic_data u_data (
+      .clk         (clk),
+      .rd_en       (read_en),
+      .rd_lower_set(read_set + {{(SET_W - 1) {1'b0}}, read_start[5]}),
+      .rd_upper_set(read_set),
+      .rd_offset   (f1_start_reg[5:1]),
+      .way_window  (way_window),
+      .wr_en       (fill_data_we),
+      .wr_way      (fill_way),
+      .wr_half     (fill_half),
+      .wr_set      (fill_set),
+      .wr_data     (fill_data)
+  );
+
+  // The probe port belongs to the prefetch engine, which is not built yet
+  wire [WAYS*TAG_W-1:0] unused_probe_even;
+  wire [WAYS*TAG_W-1:0] unused_probe_odd;
+
+  dmi_ic_tags u_tags (
+      .clk            (clk),
+      .rd_en          (read_en),
+      .rd_even_row    (read_set_next[SET_W-1:1]),
+      .rd_odd_row     (read_set[SET_W-1:1]),
+      .rd_even_tags   (even_tags),
+      .rd_odd_tags    (odd_tags),
+      .probe_en       (1'b0),
+      .probe_even_row ({(SET_W - 1) {1'b0}}),
+      .probe_odd_row  ({(SET_W - 1) {1'b0}}),
+      .probe_even_tags(unused_probe_even),
+      .probe_odd_tags (unused_probe_odd),
+      .wr_en          (fill_tag_we),
+      .wr_way         (fill_way),
+      .wr_set         (fill_set),
+      .wr_tag         (fill_tag)
+  );
+
+  // MISS UNIT
+  // Prefetch requests stay idle until the prefetch engine lands
+  wire pf_req_valid = 1'b0;
+  wire [LINE_W-1:0] pf_req_line = {LINE_W{1'b0}};
+  wire [SET_W-1:0] pf_req_set = {SET_W{1'b0}};
+  wire pf_req_crit = 1'b0;
+  wire unused_pf_accept;
+
+  dmi_miss #(
+      .MSHR_COUNT (MSHR_COUNT),
+      .PF_MSHR_CAP(PF_MSHR_CAP),
+      .IDX_W      (IDX_W),
+      .LINE_W     (LINE_W)
+  ) u_miss (
+      .clk           (clk),
+      .rst           (rst),
+      .fencei        (fn_fencei),
+      .lk_fire       (lk_fire),
+      .lk_need       (lk_need),
+      .lk_line       ({line_hi, line_lo}),
+      .lk_set        ({f2_set_hi, f2_set_lo}),
+      .lk_crit       ({1'b0, f2_start_reg[5]}),
+      .lk_match      (lk_match),
+      .lk_wait_free  (lk_wait_free),
+      .lk_alloc      (lk_alloc),
+      .lk_merge      (lk_merge),
+      .lk_idx        (lk_idx),
+      .prot_deny     (prot_deny_reg),
+      .prot_uncached (prot_uncached_reg),
+      .touch_valid   (touch_valid),
+      .touch_set     ({f2_set_hi, f2_set_lo}),
+      .touch_way     ({way_hi, way_lo}),
+      .pf_valid      (pf_req_valid),
+      .pf_line       (pf_req_line),
+      .pf_set        (pf_req_set),
+      .pf_crit       (pf_req_crit),
+      .pf_accept     (unused_pf_accept),
+      .abandon_valid (abandon),
+      .abandon_mask  (park_own_reg),
+      .mshr_live     (mshr_live),
+      .mshr_busy     (mshr_busy),
+      .mshr_prefetch (mshr_prefetch),
+      .mshr_stale    (mshr_stale),
+      .done_error    (done_error),
+      .any_freed     (any_freed),
+      .write_block   (redirect_take),
+      .fill_busy     (fill_busy),
+      .fill_data_we  (fill_data_we),
+      .fill_tag_we   (fill_tag_we),
+      .fill_set      (fill_set),
+      .fill_way      (fill_way),
+      .fill_half     (fill_half),
+      .fill_data     (fill_data),
+      .fill_tag      (fill_tag),
+      .fill_valid_clr(fill_valid_clr),
+      .fill_valid_set(fill_valid_set),
+      .fill_id       (fill_id),
+      .uc_clear      (ftq_flush_all || (park_active_reg && head_dropped)),
+      .uc_consume    (uc_consume),
+      .uc_valid      (uc_valid),
+      .uc_line       (uc_line),
+      .uc_data       (uc_data),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast)
+  );
+
+  // Class, merge and fill status wait for the prefetch engine and counters
+  wire unused_status = |{mshr_prefetch, mshr_stale, lk_merge, fill_id};
+  wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule

@@ -1,0 +1,291 @@
+L1 instruction cache and miss unit
+==================================
+
+The L1I (``dmi_icache``) holds 64 KiB in 4 ways of 256 sets with 64-byte
+lines. It is indexed by virtual address bits 13:6 and tagged with the
+physical page number. Each way keeps its line as two 32-byte halves in two
+data macros (``dmi_ic_data``), so a fetch window that crosses a line reads the
+upper half of set s and the lower half of set s+1 in one cycle. Tags sit in
+even and odd macros (``dmi_ic_tags``) so that both sets of a crossing window
+are read together, and a second copy of the tags, written by every fill, is
+kept for the prefetch engine's probes. Valid bits (``dmi_ic_valid``) and the
+tree PLRU bits (``dmi_ic_plru``) are flops. The miss unit (``dmi_miss``) holds
+the MSHRs, picks victims, drives the AXI4 read port and writes refills through
+a beat buffer (``dmi_ic_beat_buf``).
+
+Fetch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - F0
+     - pick the block (redirect, fetch buffer or the FTQ request straight from
+       the port), launch the tag and data reads, sample the valid bits of both
+       sets
+   * - F1
+     - macro outputs, ITLB lookup of one or two pages, rotation of each way's
+       64-byte view by the window offset
+   * - F2
+     - tag compare on the physical pages, way and line select, PMP and PMA
+       checks, packet to predecode, or park and MSHR allocation on a miss
+
+A redirect accepted in cycle 0 reads the macros in cycle 0, is in F1 in
+cycle 1 and drives its packet from F2 in cycle 2. Its read goes ahead of any
+refill write, which waits in the beat buffer. An ordinary read waits for every
+refill write.
+
+F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
+rather than the raw macro outputs (2,048 bits). The line select in F2 then only
+picks, per halfword, the hit way of the first or the second line.
+
+Fetch buffer and replay
+-----------------------
+
+Blocks accepted from the FTQ wait in a 4-entry fetch buffer until F2 hands
+them to predecode. ``ic_f0_ready`` is high while the buffer has room, so it
+does not depend on anything in F1 or F2. F0 reads the entry at the read
+pointer, or the request on the port when no entry is waiting.
+
+When the block in F2 cannot be delivered, it parks: the read pointer returns
+to it, the block in F1 and the read launched in that cycle are dropped, and
+all of them are read again from the buffer once the park ends. Only the block
+at the head of the buffer can therefore allocate MSHRs, and fetch is blocking
+without any request to the FTQ being repeated.
+
+.. list-table:: Park conditions
+   :header-rows: 1
+
+   * - F2 finds
+     - the block waits for
+   * - an ITLB miss on a line it needs
+     - ``tlb_walk_done`` (or one seen while the block was in F1 or F2)
+   * - a miss, and an MSHR for the line still receiving data
+     - that MSHR's last write (a prefetch MSHR becomes demand)
+   * - a miss, and an MSHR for the line that is stale or finished writing
+     - that MSHR to free
+   * - a miss, no MSHR for the line
+     - the MSHR it allocates
+   * - a miss, and no free MSHR or no unheld way in the set
+     - any MSHR to free
+   * - a miss after a line of one of its sets became valid while it was held
+       in F1 or F2
+     - nothing, it replays at once
+
+The last row closes a hole in the two-cycle visibility rule: a block held by
+predecode backpressure can reach F2 long after its read, when the MSHR of a
+line that was filling has already freed. Any valid bit set in one of its sets
+after the read marks the block, and a marked block replays instead of
+allocating.
+
+A replay is a fresh lookup, so a replay that misses again allocates again. A
+flush that drops the parked block abandons it, and its MSHRs become prefetch
+MSHRs while the cap allows. ``fence.i`` ends every park, drops F1 and F2 and
+rewinds the read pointer to the head, so every block still in the buffer is
+looked up again against the cleared valid bits.
+
+Faults
+------
+
+Faults are kept per line. A line is faulting when the ITLB reports a fault,
+when PMP or PMA deny execution, or when its demand fill returned SLVERR or
+DECERR. A faulting line is never fetched. When the first line faults, the
+second is not fetched either and ``ic_pkt_fault_hi`` is ``NONE``, because
+delivery ends the block at its start.
+
+PMP and PMA are checked in F2 on both physical lines. A hit carries the
+result on its fault field in the same cycle. A miss allocates from the tag
+miss and MSHR match alone, and the registered check reaches the MSHR in the
+next cycle: a denied line frees its MSHR with no AR and sets a fault for that
+line of the head block, and the block replays and delivers the fault. An
+error response on a demand fill sets the same fault when the MSHR's last beat
+is written, and the replay delivers it. These faults live with the head block
+and are cleared when it leaves the buffer.
+
+Uncached fetch
+--------------
+
+A line that PMA marks executable and not cacheable is found out one cycle
+after its MSHR was allocated. The MSHR then releases its way, issues its AR
+with ARCACHE 0010, and writes its beats into one of two uncached line buffers
+instead of the macros. F2 treats a matching buffer as a hit source. The buffer
+is emptied by the packet that uses it, by ``ftq_flush_all``, by ``fence.i``
+and when the parked block is dropped, so every fetch of an uncached line
+reads memory again.
+
+MSHRs
+-----
+
+.. list-table:: MSHR fields
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - state
+     - free, check (protection result due), AR, data, done (visible for two
+       cycles after the last write)
+   * - line
+     - physical line address (bits 55:6), the only match key
+   * - set, way
+     - where the fill goes, fixed at allocation
+   * - critical half
+     - half of the window start, sent first
+   * - demand
+     - class; cleared when an abandoned block's MSHR joins the prefetch class
+   * - stale
+     - set by ``fence.i``; a stale MSHR drains its beats and writes nothing
+   * - uncached, slot
+     - uncached fetch and its line buffer
+   * - error, first beat
+     - refill progress
+
+Allocation takes the lowest free MSHR, and the second line of a block takes
+the highest. The victim is the PLRU choice among ways that no live MSHR of the
+set holds, and the PLRU is updated at allocation and at every delivered hit.
+A prefetch needs two unheld ways, a free MSHR and a live prefetch count below
+``PF_MSHR_CAP``, and waits in any cycle with a demand lookup or hit. Matching
+and victim choice compare all MSHRs in parallel.
+
+The AR is chosen combinationally from the MSHRs in the AR state, or in the
+check state whose registered protection result passes, demand first and then
+lowest index. An AR that waited for ARREADY is held until accepted. A demand
+allocation in F2 in cycle t is therefore on the channel in cycle t+1, and the
+second line of the same block in cycle t+2.
+
+R beats enter a 4-entry beat buffer, and RREADY is low while it is full. The
+head beat is written when no redirect read claims the macros. The first beat
+writes the tag (both copies), clears the victim's valid bit and writes its
+half. The second writes the other half and sets the valid bit if neither beat
+had an error, the MSHR is not stale and no ``fence.i`` arrives in that cycle.
+A beat with an error response writes no data.
+
+Decisions left open by the interface
+------------------------------------
+
+- A redirect restarts the fetch buffer with the target as its only entry. The
+  flush rules guarantee that every block in F0 to F2 is younger than the
+  redirected one, and the checker asserts that a redirect comes with a flush.
+- A packet is withdrawn in the cycle a flush drops it.
+- An uncached line is fetched once per packet, so a block read twice from an
+  uncached page issues two ARs.
+- ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
+  allocated or merged.
+- A merge into a prefetch MSHR only changes its class. Counting late and used
+  prefetches is left to the prefetch engine.
+
+Tests
+-----
+
+``make test-icache_unit`` builds ``dv/unit/icache/tb_icache.sv`` with the bound
+checkers and runs it (``ICACHE_SEED``, default 1, and ``ICACHE_CYCLES`` of
+random traffic, default 20,000). The testbench has an ITLB stand-in that walks
+one page at a time, testbench PMP and PMA modules with one denied and one
+uncached page, and an AXI L2 model with 14 to 40 cycles of latency, random
+ARREADY and RVALID stalls, interleaved bursts, and SLVERR or DECERR on a
+random beat with inverted data. Every packet is checked against a memory
+model with a generation per line, which a ``fence.i`` bumps for the rewritten
+lines, and against the fault expected for each line from the address map. An
+access fault on a mapped line is accepted only once per error burst the L2
+sent for that line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - redirect_beats
+     - a redirect to a hitting block in the same cycle as the first R beat, at
+       eight window offsets on a line and on a page crossing; the packet must
+       be in F2 in cycle 2 (design review row 1)
+   * - one_set
+     - two prefetches and four demand misses to one set, abandoned by
+       redirects, with interleaved bursts; a demand waits for a free way
+       (review row 2, protocol tests victim_held and wake_on_resources)
+   * - fence_in_flight
+     - a demand and a prefetch in flight to lines that a ``fence.i`` rewrites;
+       both lines must come back new with exactly one more AR each (review row
+       6, protocol tests stale_then_demand and wake_on_free)
+   * - protection
+     - a PMP-denied line that misses (no AR, access fault), page crossings
+       into uncached, denied, faulting and unmapped pages, three fetches of
+       one uncached block (review row 9)
+   * - merge, probe_beside_demand
+     - a demand merging into a prefetch, and a prefetch of the line F2
+       allocates in the same cycle; one AR each
+   * - demand_first
+     - prefetch ARs queued behind a held ARREADY, then a demand miss
+   * - victim_after_hits
+     - hits turn the PLRU back to the way of an abandoned miss, then a fifth
+       line misses in the set
+   * - stalled_lookup
+     - a lookup held in F1 by predecode backpressure while its line fills
+   * - redirect_storm
+     - the prefetch cap filled, then 24 back-to-back redirects to missing
+       lines, with random and with constant ARREADY (review row 10)
+   * - reset
+     - reset with a burst on the R channel, and a fetch request in the first
+       cycle after reset
+   * - random
+     - redirects, predecode redirects, overrides, ``fence.i`` with rewritten
+       lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
+       predecode backpressure; ARREADY held high in the last quarter
+
+Target 4 is measured from the F2 allocation of a demand MSHR to ARVALID with
+its address. Cycles in which another AR waits for ARREADY, or an older demand
+AR is accepted first, are counted separately and subtracted, and the test
+fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
+before its AR leaves the demand class and is no longer timed. Results for
+seed 1 with the default length (seeds 1 to 8 at 20,000 cycles and seeds 11
+and 12 at 300,000 cycles also pass with a worst of 2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - result
+   * - demand ARs, random ARREADY
+     - 644 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before)
+   * - demand ARs, ARREADY held high
+     - 154 ARs, worst 2 cycles (the second line of a block), 1 for a single
+       line
+   * - redirects checked for cycle 2, with an R beat in cycle 0
+     - 16 of 16
+
+The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
+``dv/checkers/dmi_miss_checker.sv``) assert the packet handshake, the redirect
+reaching F2 in cycle 2, no fetch read beside a refill write, the fetch buffer
+order, nothing in flight behind a parked block, one hit way per line, one MSHR
+per line, one fill per way, the prefetch cap, AR stability and the lock, one
+AR per ID until its burst ends, an MSHR kept until its last beat, RREADY low
+with a full beat buffer, and no valid bit set by a stale MSHR.
+
+Proofs
+------
+
+``make formal-mshr`` proves ``dmi_miss`` at 2 MSHRs and a prefetch cap of 1
+with ``abc pdr`` (unbounded, about 90 s). The harness
+(``dv/formal/mshr/mshr_formal.sv``) drives every input freely, with an L2 that
+answers only outstanding ARs and lines drawn from four values in two sets. It
+proves:
+
+- at most one MSHR per line;
+- no second AR on an ID before its burst ends, and no MSHR freed or reused
+  while its burst is outstanding;
+- no valid bit set by an MSHR that a ``fence.i`` saw while it was live.
+
+Each is also a concurrent assertion in the bound checker. Two one-line
+mutants (allocation ignoring the line match, beats of stale MSHRs written)
+were run by hand and each fails its property.
+
+Not built
+---------
+
+- The prefetch engine and its probe port. The miss unit has the prefetch
+  allocation port, with the class bits and the cap, tied idle at the top
+  (``pf_req_*``). The unit test forces it. The tag copy is written by every
+  fill and its read port is idle.
+- Variant B (prefetch buffer and moves).
+- Late and used prefetch marks for the counters.

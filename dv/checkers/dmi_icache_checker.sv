@@ -1,0 +1,93 @@
+`include "dmi_defs.vh"
+
+module dmi_icache_checker #(
+    parameter FTQ_IDX_W = 6
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         ftq_f0_valid,
+    input logic                         ftq_f0_redirect,
+    input logic [          FTQ_IDX_W:0] ftq_f0_ptr,
+    input logic                         ftq_flush_all,
+    input logic                         ftq_flush_valid,
+    input logic                         fn_fencei,
+    input logic                         ic_f0_ready,
+    input logic [                  1:0] ic_tlb_valid,
+    input logic                         ic_pkt_valid,
+    input logic                         dl_pkt_ready,
+    input logic [          FTQ_IDX_W:0] ic_pkt_ptr,
+    input logic [        `DMI_VA_W-1:0] ic_pkt_start,
+    input logic [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
+    input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
+    input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    input logic                         redirect_take,
+    input logic                         read_en,
+    input logic                         fill_busy,
+    input logic                         f1_valid_reg,
+    input logic                         f2_valid_reg,
+    input logic [          FTQ_IDX_W:0] f2_ptr_reg,
+    input logic                         park_active_reg,
+    input logic [        `DMI_WAYS-1:0] hit_lo,
+    input logic [        `DMI_WAYS-1:0] hit_hi,
+    input logic [                  2:0] count,
+    input logic [                  2:0] issued
+);
+
+  wire flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
+
+  // RESET
+  assert property (@(posedge clk) rst |-> !ic_pkt_valid && !ic_f0_ready && (ic_tlb_valid == 2'b00))
+  else $error("output valid or ready during reset");
+
+  // ENVIRONMENT: a redirect flushes everything older in F0 to F2
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_f0_valid && ftq_f0_redirect |-> ftq_flush_all || ftq_flush_valid)
+  else $error("redirect without a flush");
+
+  // PACKET HANDSHAKE
+  assert property (@(posedge clk) disable iff (rst)
+                   ic_pkt_valid && !dl_pkt_ready && !flush_any |=>
+                   $stable(
+      ic_pkt_ptr
+  ) && $stable(
+      ic_pkt_start
+  ) && $stable(
+      ic_pkt_data
+  ) && $stable(
+      ic_pkt_fault_lo
+  ) && $stable(
+      ic_pkt_fault_hi
+  ) && (ic_pkt_valid || ftq_flush_all || ftq_flush_valid || fn_fencei || redirect_take))
+  else $error("packet changed while waiting for predecode");
+
+  // REDIRECT CHAIN: the target is in F2 two cycles after the redirect
+  assert property (@(posedge clk) disable iff (rst)
+                   redirect_take ##1 (!flush_any && !rst && !redirect_take) |=>
+                   f2_valid_reg && (f2_ptr_reg == $past(
+      ftq_f0_ptr, 2
+  )))
+  else $error("redirect target not in F2 in cycle 2");
+
+  // MACRO PORT: a fetch read never meets a refill write
+  assert property (@(posedge clk) disable iff (rst) !(read_en && fill_busy))
+  else $error("fetch read and refill write in one cycle");
+
+  // FETCH BUFFER
+  assert property (@(posedge clk) disable iff (rst) (count <= 3'd4) && (issued <= count))
+  else $error("fetch buffer pointers out of order");
+
+  // BLOCKING MISS: nothing is read behind a parked block
+  assert property (@(posedge clk) disable iff (rst) park_active_reg |-> !f1_valid_reg && !f2_valid_reg)
+  else $error("block in flight behind a parked block");
+
+  // ONE COPY OF A LINE PER SET
+  assert property (@(posedge clk) disable iff (rst) f2_valid_reg |-> $onehot0(
+      hit_lo
+  ) && $onehot0(
+      hit_hi
+  ))
+  else $error("two ways hit on one line");
+
+endmodule
+
+bind dmi_icache dmi_icache_checker #(.FTQ_IDX_W(FTQ_IDX_W)) u_icache_checker (.*);

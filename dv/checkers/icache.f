@@ -1,0 +1,2 @@
+dv/checkers/dmi_icache_checker.sv
+dv/checkers/dmi_miss_checker.sv

@@ -1,0 +1,217 @@
+`include "dmi_defs.vh"
+
+module mshr_formal (
+    input logic         clk,
+    input logic         rst,
+    input logic         fencei,
+    input logic         lk_fire,
+    input logic [  1:0] lk_need,
+    input logic [ 99:0] lk_line,
+    input logic [ 15:0] lk_set,
+    input logic [  1:0] lk_crit,
+    input logic [  1:0] prot_deny,
+    input logic [  1:0] prot_uncached,
+    input logic [  1:0] touch_valid,
+    input logic [ 15:0] touch_set,
+    input logic [  3:0] touch_way,
+    input logic         pf_valid,
+    input logic [ 49:0] pf_line,
+    input logic [  7:0] pf_set,
+    input logic         pf_crit,
+    input logic         abandon_valid,
+    input logic [  1:0] abandon_mask,
+    input logic         write_block,
+    input logic         uc_clear,
+    input logic [  1:0] uc_consume,
+    input logic         m_axi_arready,
+    input logic         m_axi_rvalid,
+    input logic [  3:0] m_axi_rid,
+    input logic [255:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast
+);
+
+  localparam MSHR_COUNT = 2;
+  localparam LINE_W = 50;
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_DATA = 3'd3;
+
+  wire [1:0] lk_match;
+  wire [1:0] lk_wait_free;
+  wire [1:0] lk_alloc;
+  wire [1:0] lk_merge;
+  wire [1:0] lk_idx;
+  wire pf_accept;
+  wire [1:0] mshr_live;
+  wire [1:0] mshr_busy;
+  wire [1:0] mshr_prefetch;
+  wire [1:0] mshr_stale;
+  wire [1:0] done_error;
+  wire any_freed;
+  wire fill_busy;
+  wire fill_data_we;
+  wire fill_tag_we;
+  wire [7:0] fill_set;
+  wire [1:0] fill_way;
+  wire fill_half;
+  wire [255:0] fill_data;
+  wire [43:0] fill_tag;
+  wire fill_valid_clr;
+  wire fill_valid_set;
+  wire [0:0] fill_id;
+  wire [1:0] uc_valid;
+  wire [99:0] uc_line;
+  wire [1023:0] uc_data;
+  wire m_axi_arvalid;
+  wire [3:0] m_axi_arid;
+  wire [55:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire m_axi_rready;
+
+  dmi_miss #(
+      .MSHR_COUNT  (MSHR_COUNT),
+      .PF_MSHR_CAP (1),
+      .IDX_W       (1),
+      .LINE_W      (LINE_W),
+      .BEAT_DEPTH  (2),
+      .BEAT_DEPTH_W(1)
+  ) u_miss (
+      .clk           (clk),
+      .rst           (rst),
+      .fencei        (fencei),
+      .lk_fire       (lk_fire),
+      .lk_need       (lk_need),
+      .lk_line       (lk_line),
+      .lk_set        (lk_set),
+      .lk_crit       (lk_crit),
+      .lk_match      (lk_match),
+      .lk_wait_free  (lk_wait_free),
+      .lk_alloc      (lk_alloc),
+      .lk_merge      (lk_merge),
+      .lk_idx        (lk_idx),
+      .prot_deny     (prot_deny),
+      .prot_uncached (prot_uncached),
+      .touch_valid   (touch_valid),
+      .touch_set     (touch_set),
+      .touch_way     (touch_way),
+      .pf_valid      (pf_valid),
+      .pf_line       (pf_line),
+      .pf_set        (pf_set),
+      .pf_crit       (pf_crit),
+      .pf_accept     (pf_accept),
+      .abandon_valid (abandon_valid),
+      .abandon_mask  (abandon_mask),
+      .mshr_live     (mshr_live),
+      .mshr_busy     (mshr_busy),
+      .mshr_prefetch (mshr_prefetch),
+      .mshr_stale    (mshr_stale),
+      .done_error    (done_error),
+      .any_freed     (any_freed),
+      .write_block   (write_block),
+      .fill_busy     (fill_busy),
+      .fill_data_we  (fill_data_we),
+      .fill_tag_we   (fill_tag_we),
+      .fill_set      (fill_set),
+      .fill_way      (fill_way),
+      .fill_half     (fill_half),
+      .fill_data     (fill_data),
+      .fill_tag      (fill_tag),
+      .fill_valid_clr(fill_valid_clr),
+      .fill_valid_set(fill_valid_set),
+      .fill_id       (fill_id),
+      .uc_clear      (uc_clear),
+      .uc_consume    (uc_consume),
+      .uc_valid      (uc_valid),
+      .uc_line       (uc_line),
+      .uc_data       (uc_data),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast)
+  );
+
+  // START IN RESET
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (rst);
+
+  // L2 MODEL STATE
+  reg [1:0] outstanding;
+  reg [1:0] first_seen;
+  reg [1:0] fenced;  // fence.i seen since the MSHR was allocated
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire [1:0] live = u_miss.live;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 2'b00;
+      first_seen <= 2'b00;
+      fenced <= 2'b00;
+    end else begin
+      if (r_fire) begin
+        first_seen[m_axi_rid[0]] <= !first_seen[m_axi_rid[0]];
+        if (first_seen[m_axi_rid[0]]) outstanding[m_axi_rid[0]] <= 1'b0;
+      end
+      if (ar_fire) outstanding[m_axi_arid[0]] <= 1'b1;
+      fenced <= (fenced | (fencei ? live : 2'b00)) & live;
+    end
+  end
+
+  // ENVIRONMENT
+  // Beats only for an outstanding AR, in order, RLAST on the second. The two
+  // lines of one lookup are consecutive lines and never equal.
+  always @(*) begin
+    if (!rst) begin
+      assume (!m_axi_rvalid || (m_axi_rid[3:1] == 3'd0 && outstanding[m_axi_rid[0]] &&
+                                m_axi_rlast == first_seen[m_axi_rid[0]]));
+      assume (!(lk_need[0] && lk_need[1]) || (lk_line[49:0] != lk_line[99:50]));
+    end
+    // Data, sets and the upper line bits play no part in the properties, so
+    // they are held constant to keep the state space small. Four lines in two
+    // sets are enough for every collision.
+    assume (m_axi_rdata == 256'd0);
+    assume (lk_line[49:2] == 48'd0 && lk_line[99:52] == 48'd0 && pf_line[49:2] == 48'd0);
+    assume (lk_set == {8'd1, 8'd0} && pf_set[7:1] == 7'd0);
+    assume (touch_valid == 2'b00);
+  end
+
+  // ONE MSHR PER LINE
+  always @(posedge clk) begin
+    if (!rst) begin
+      assert (!(live[0] && live[1] && u_miss.line_reg[49:0] == u_miss.line_reg[99:50]));
+    end
+  end
+
+  // ONE RESPONSE PER REQUEST
+  always @(posedge clk) begin
+    if (!rst) begin
+      assert (!ar_fire || (m_axi_arid[3:1] == 3'd0 && !outstanding[m_axi_arid[0]]));
+      assert (!outstanding[0] || u_miss.state_reg[2:0] == ST_DATA);
+      assert (!outstanding[1] || u_miss.state_reg[5:3] == ST_DATA);
+    end
+  end
+
+  // NO STALE LINE MADE VALID AFTER FENCE.I
+  always @(posedge clk) begin
+    if (!rst) begin
+      assert (!(fill_valid_set && (fencei || fenced[fill_id])));
+    end
+  end
+
+endmodule

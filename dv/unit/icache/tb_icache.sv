@@ -1,0 +1,1173 @@
+`include "dmi_defs.vh"
+
+module tb_icache;
+
+  localparam int FTQ_ENTRIES = 64;
+  localparam int FTQ_IDX_W = 6;
+  localparam int PTR_W = FTQ_IDX_W + 1;
+  localparam int MSHR_COUNT = 16;
+  localparam int PF_MSHR_CAP = 12;
+  localparam int IDX_W = 4;
+
+  // ADDRESS MAP
+  // Pages 0 to 15 are ordinary code, then one uncached, one PMP-denied and
+  // one faulting page, a page aliasing page 2 in another set, and four more
+  // ordinary pages that only directed tests use.
+  localparam logic [51:0] VPAGE_BASE = 52'h10000;
+  localparam int PAGES = 24;
+  localparam int UNCACHED_PAGE = 16;
+  localparam int DENY_PAGE = 17;
+  localparam int FAULT_PAGE = 18;
+  localparam int ALIAS_PAGE = 19;
+  localparam logic [43:0] DENY_PPN = 44'h50000;
+  localparam logic [43:0] UNCACHED_PPN = 44'h60000;
+  localparam logic [43:0] PREFETCH_PPN = 44'h70000;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst = 1'b1;
+  longint cycle = 0;
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic ftq_f0_valid = 1'b0;
+  wire ic_f0_ready;
+  logic [PTR_W-1:0] ftq_f0_ptr = '0;
+  logic [63:0] ftq_f0_start = '0;
+  logic ftq_f0_redirect = 1'b0;
+  logic ftq_flush_all = 1'b0;
+  logic ftq_flush_valid = 1'b0;
+  logic [PTR_W-1:0] ftq_flush_ptr = '0;
+  wire [1:0] ic_tlb_valid;
+  wire [127:0] ic_tlb_vaddr;
+  logic [1:0] tlb_hit;
+  logic [87:0] tlb_ppn;
+  logic [3:0] tlb_fault;
+  logic tlb_walk_done = 1'b0;
+  wire ic_pkt_valid;
+  logic dl_pkt_ready = 1'b1;
+  wire [PTR_W-1:0] ic_pkt_ptr;
+  wire [63:0] ic_pkt_start;
+  wire [255:0] ic_pkt_data;
+  wire [1:0] ic_pkt_fault_lo;
+  wire [1:0] ic_pkt_fault_hi;
+  logic fn_fencei = 1'b0;
+  wire m_axi_arvalid;
+  logic m_axi_arready = 1'b0;
+  wire [3:0] m_axi_arid;
+  wire [55:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  logic m_axi_rvalid = 1'b0;
+  wire m_axi_rready;
+  logic [3:0] m_axi_rid = '0;
+  logic [255:0] m_axi_rdata = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = 1'b0;
+  wire ic_demand_miss;
+  wire ic_miss_parked;
+
+  dmi_icache #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .MSHR_COUNT (MSHR_COUNT),
+      .PF_MSHR_CAP(PF_MSHR_CAP)
+  ) dut (
+      .clk            (clk),
+      .rst            (rst),
+      .ftq_f0_valid   (ftq_f0_valid),
+      .ic_f0_ready    (ic_f0_ready),
+      .ftq_f0_ptr     (ftq_f0_ptr),
+      .ftq_f0_start   (ftq_f0_start),
+      .ftq_f0_redirect(ftq_f0_redirect),
+      .ftq_flush_all  (ftq_flush_all),
+      .ftq_flush_valid(ftq_flush_valid),
+      .ftq_flush_ptr  (ftq_flush_ptr),
+      .ic_tlb_valid   (ic_tlb_valid),
+      .ic_tlb_vaddr   (ic_tlb_vaddr),
+      .tlb_hit        (tlb_hit),
+      .tlb_ppn        (tlb_ppn),
+      .tlb_fault      (tlb_fault),
+      .tlb_walk_done  (tlb_walk_done),
+      .csr_priv       (`DMI_PRIV_S),
+      .csr_pmpcfg     ('0),
+      .csr_pmpaddr    ('0),
+      .csr_pma_base   ('0),
+      .csr_pma_limit  ('0),
+      .csr_pma_attr   ('0),
+      .ic_pkt_valid   (ic_pkt_valid),
+      .dl_pkt_ready   (dl_pkt_ready),
+      .ic_pkt_ptr     (ic_pkt_ptr),
+      .ic_pkt_start   (ic_pkt_start),
+      .ic_pkt_data    (ic_pkt_data),
+      .ic_pkt_fault_lo(ic_pkt_fault_lo),
+      .ic_pkt_fault_hi(ic_pkt_fault_hi),
+      .fn_fencei      (fn_fencei),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .ic_demand_miss (ic_demand_miss),
+      .ic_miss_parked (ic_miss_parked)
+  );
+
+  // TEST-ONLY PREFETCH STIMULUS
+  // The prefetch engine is not built, so its request wires are forced.
+  logic pf_valid = 1'b0;
+  logic [49:0] pf_line = '0;
+  logic [7:0] pf_set = '0;
+  initial begin
+    force dut.pf_req_valid = pf_valid;
+    force dut.pf_req_line = pf_line;
+    force dut.pf_req_set = pf_set;
+  end
+
+  // ERRORS
+  int errors = 0;
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endtask
+
+  // MEMORY MODEL
+  // Every line has a generation that a code change bumps.
+  int unsigned line_gen[logic [49:0]];
+
+  function automatic logic [15:0] mem_hw(input logic [55:0] pa);
+    logic [31:0] x;
+    int unsigned gen;
+    gen = line_gen.exists(pa[55:6]) ? line_gen[pa[55:6]] : 0;
+    x   = pa[31:1] * 32'h9E3779B1 ^ {8'd0, pa[55:32]} * 32'h85EBCA77 ^ gen * 32'hC2B2AE3D;
+    x   = x ^ (x >> 15);
+    x   = x * 32'h2C1B3C6D;
+    return x[31:16];
+  endfunction
+
+  function automatic logic [255:0] mem_half(input logic [55:0] pa);
+    logic [255:0] data;
+    for (int h = 0; h < 16; h++) data[h*16+:16] = mem_hw({pa[55:5], 5'd0} + 56'(2 * h));
+    return data;
+  endfunction
+
+  function automatic int page_of(input logic [63:0] va);
+    if (va[63:12] >= VPAGE_BASE && va[63:12] < VPAGE_BASE + PAGES)
+      return int'(va[63:12] - VPAGE_BASE);
+    return -1;
+  endfunction
+
+  function automatic logic [43:0] ppn_of(input int page);
+    if (page == UNCACHED_PAGE) return UNCACHED_PPN;
+    if (page == DENY_PAGE) return DENY_PPN;
+    if (page == ALIAS_PAGE) return ppn_of(2);
+    if (page > ALIAS_PAGE) return 44'h40100 + 44'(page);
+    return 44'h40000 + 44'(((page * 7) % 16) * 3 + 1);
+  endfunction
+
+  function automatic logic [55:0] pa_of(input logic [63:0] va);
+    return {ppn_of(page_of(va)), va[11:0]};
+  endfunction
+
+  function automatic logic [1:0] line_fault(input logic [63:0] va);
+    int page = page_of(va);
+    if (page < 0 || page == FAULT_PAGE) return `DMI_FAULT_PAGE;
+    if (page == DENY_PAGE) return `DMI_FAULT_ACCESS;
+    return `DMI_FAULT_NONE;
+  endfunction
+
+  function automatic logic [63:0] va_at(input int page, input int line, input int offset);
+    return {VPAGE_BASE + 52'(page), 12'(line * 64 + offset)};
+  endfunction
+
+  // ITLB STAND-IN
+  // Pages start untranslated. A miss starts one walk at a time, and the walk
+  // pulses tlb_walk_done when it installs the page.
+  bit present[PAGES];
+  int walk_page = -1;
+  int walk_timer = 0;
+  bit tlb_random_evict = 1'b0;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      int page;
+      page = page_of(ic_tlb_vaddr[k*64+:64]);
+      tlb_hit[k] = 1'b0;
+      tlb_ppn[k*44+:44] = '0;
+      tlb_fault[k*2+:2] = `DMI_FAULT_NONE;
+      if (ic_tlb_valid[k]) begin
+        if (page < 0 || page == FAULT_PAGE) tlb_fault[k*2+:2] = `DMI_FAULT_PAGE;
+        else if (present[page]) begin
+          tlb_hit[k] = 1'b1;
+          tlb_ppn[k*44+:44] = ppn_of(page);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    tlb_walk_done <= 1'b0;
+    if (rst) begin
+      walk_page <= -1;
+    end else if (walk_page >= 0) begin
+      if (walk_timer <= 1) begin
+        present[walk_page] <= 1'b1;
+        tlb_walk_done <= 1'b1;
+        walk_page <= -1;
+      end else begin
+        walk_timer <= walk_timer - 1;
+      end
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        int page;
+        page = page_of(ic_tlb_vaddr[k*64+:64]);
+        if (ic_tlb_valid[k] && page >= 0 && page != FAULT_PAGE && !present[page] && walk_page < 0) begin
+          walk_page  <= page;
+          walk_timer <= 3 + int'($urandom_range(12));
+        end
+      end
+    end
+    if (tlb_random_evict && $urandom_range(999) < 3) present[$urandom_range(PAGES-1)] <= 1'b0;
+  end
+
+  // AXI L2 MODEL
+  typedef struct {
+    int id;
+    logic [55:0] addr;
+    logic [255:0] data[2];
+    logic [1:0] resp[2];
+    longint ready_at;
+    int sent;
+  } burst_t;
+
+  burst_t bursts[$];
+  int l2_latency_min = 14;
+  int l2_latency_max = 40;
+  int arready_pct = 80;
+  int rvalid_pct = 80;
+  int error_pct = 0;
+  bit l2_hold = 1'b0;
+  int presenting = -1;  // index into bursts of the beat on the R channel
+  int unsigned error_marks[logic [49:0]];
+  int unsigned ar_count[logic [49:0]];
+  int ar_total = 0;
+  int beats_total = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bursts.delete();
+      presenting = -1;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_arready <= 1'b0;
+    end else begin
+      // AR
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst_t b;
+        logic [3:0] cache_expected;
+        if (m_axi_arlen != 8'd1 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b10 ||
+            m_axi_arprot != 3'b100 || m_axi_araddr[4:0] != 5'd0)
+          fail($sformatf(
+               "bad AR fields len %0d size %0d burst %0d prot %0d addr %h",
+               m_axi_arlen,
+               m_axi_arsize,
+               m_axi_arburst,
+               m_axi_arprot,
+               m_axi_araddr
+               ));
+        cache_expected = (m_axi_araddr[55:12] == UNCACHED_PPN) ? 4'b0010 : 4'b1111;
+        if (m_axi_araddr[55:12] != PREFETCH_PPN && m_axi_arcache != cache_expected)
+          fail($sformatf("ARCACHE %b for %h", m_axi_arcache, m_axi_araddr));
+        if (m_axi_araddr[55:12] == DENY_PPN)
+          fail($sformatf("AR to a PMP-denied line %h", m_axi_araddr));
+        foreach (bursts[i]) begin
+          if (bursts[i].id == int'(m_axi_arid)) fail($sformatf("second AR on ID %0d", m_axi_arid));
+          if (bursts[i].addr[55:6] == m_axi_araddr[55:6])
+            fail($sformatf("second AR for line %h", m_axi_araddr));
+        end
+        b.id = int'(m_axi_arid);
+        b.addr = m_axi_araddr;
+        b.data[0] = mem_half(m_axi_araddr);
+        b.data[1] = mem_half(m_axi_araddr ^ 56'h20);
+        b.resp[0] = `DMI_AXI_RESP_OKAY;
+        b.resp[1] = `DMI_AXI_RESP_OKAY;
+        if ($urandom_range(99) < error_pct) begin
+          int beat;
+          beat = $urandom_range(1);
+          b.resp[beat] = $urandom_range(1) ? `DMI_AXI_RESP_SLVERR : `DMI_AXI_RESP_DECERR;
+          b.data[beat] = ~b.data[beat];
+        end
+        b.ready_at = cycle +
+            longint'($urandom_range(l2_latency_max - l2_latency_min) + l2_latency_min);
+        b.sent = 0;
+        bursts.push_back(b);
+        ar_total++;
+        ar_count[m_axi_araddr[55:6]] = (ar_count.exists(m_axi_araddr[55:6]) ?
+                                        ar_count[m_axi_araddr[55:6]] : 0) + 1;
+      end
+      m_axi_arready <= ($urandom_range(99) < arready_pct);
+
+      // R
+      if (m_axi_rvalid && m_axi_rready) begin
+        beats_total++;
+        bursts[presenting].sent++;
+        if (bursts[presenting].sent == 2) begin
+          if (bursts[presenting].resp[0][1] || bursts[presenting].resp[1][1]) begin
+            logic [49:0] line;
+            line = bursts[presenting].addr[55:6];
+            error_marks[line] = (error_marks.exists(line) ? error_marks[line] : 0) + 1;
+          end
+          bursts.delete(presenting);
+        end
+        presenting = -1;
+      end
+      if (presenting < 0) begin
+        int ready[$];
+        ready.delete();
+        foreach (bursts[i]) if (bursts[i].ready_at <= cycle) ready.push_back(i);
+        if (!l2_hold && ready.size() != 0 && $urandom_range(99) < rvalid_pct) begin
+          presenting = ready[$urandom_range(ready.size()-1)];
+        end
+      end
+      if (presenting >= 0) begin
+        burst_t b;
+        b = bursts[presenting];
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= 4'(b.id);
+        m_axi_rdata <= b.data[b.sent];
+        m_axi_rresp <= b.resp[b.sent];
+        m_axi_rlast <= (b.sent == 1);
+      end else begin
+        m_axi_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // FTQ DRIVER
+  typedef enum int {
+    CMD_REQ,
+    CMD_REDIRECT,
+    CMD_PD_REDIRECT,
+    CMD_OVERRIDE,
+    CMD_FENCE,
+    CMD_IDLE
+  } cmd_kind_t;
+  typedef struct {
+    cmd_kind_t kind;
+    logic [63:0] start;
+    bit check_latency;
+  } cmd_t;
+
+  cmd_t cmds[$];
+  bit random_mode = 1'b0;
+  int redirect_pct = 3;
+  int pd_redirect_pct = 2;
+  int override_pct = 2;
+  int fence_pct = 0;
+  int ready_pct = 85;
+  logic [PTR_W-1:0] next_ptr = '0;
+  logic [PTR_W-1:0] last_delivered_ptr = '0;
+  bit delivered_any = 1'b0;
+  logic [63:0] seq_start = '0;
+  bit fenced = 1'b0;
+  bit latency_flag = 1'b0;
+
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    logic [63:0] start;
+  } block_t;
+  block_t expected[$];
+
+  function automatic bit younger(input logic [PTR_W-1:0] a, input logic [PTR_W-1:0] b);
+    logic [PTR_W-1:0] diff = a - b;
+    return diff != 0 && int'(diff) <= FTQ_ENTRIES;
+  endfunction
+
+  function automatic logic [63:0] random_target();
+    int roll = $urandom_range(99);
+    int page;
+    if (roll < 80) page = $urandom_range(15);
+    else if (roll < 84) page = UNCACHED_PAGE;
+    else if (roll < 87) page = DENY_PAGE;
+    else if (roll < 89) page = FAULT_PAGE;
+    else page = ALIAS_PAGE;
+    return va_at(page, $urandom_range(63), 2 * $urandom_range(31));
+  endfunction
+
+  always @(posedge clk) begin
+    bit   accepted;
+    cmd_t cmd;
+    accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
+    ftq_flush_all <= 1'b0;
+    ftq_flush_valid <= 1'b0;
+    fn_fencei <= 1'b0;
+    if (rst) begin
+      ftq_f0_valid <= 1'b0;
+      ftq_f0_redirect <= 1'b0;
+      fenced = 1'b0;
+    end else if (!ftq_f0_valid || accepted) begin
+      if (accepted) seq_start = ftq_f0_start + 64'd32;
+      ftq_f0_valid <= 1'b0;
+      ftq_f0_redirect <= 1'b0;
+      latency_flag <= 1'b0;
+      cmd.kind = CMD_IDLE;
+      cmd.check_latency = 1'b0;
+      if (cmds.size() != 0) begin
+        cmd = cmds.pop_front();
+      end else if (random_mode) begin
+        int roll;
+        roll = $urandom_range(999);
+        cmd.start = random_target();
+        if (fenced || roll < redirect_pct * 10) cmd.kind = CMD_REDIRECT;
+        else if (roll < (redirect_pct + pd_redirect_pct) * 10) cmd.kind = CMD_PD_REDIRECT;
+        else if (roll < (redirect_pct + pd_redirect_pct + override_pct) * 10)
+          cmd.kind = CMD_OVERRIDE;
+        else if (roll < (redirect_pct + pd_redirect_pct + override_pct) * 10 + fence_pct)
+          cmd.kind = CMD_FENCE;
+        else if ($urandom_range(99) < 70) begin
+          cmd.kind  = CMD_REQ;
+          cmd.start = seq_start;
+        end
+      end
+      if (fenced && cmd.kind != CMD_REDIRECT && cmd.kind != CMD_IDLE && cmd.kind != CMD_FENCE)
+        cmd.kind = CMD_REDIRECT;
+      if (cmd.kind == CMD_PD_REDIRECT && !delivered_any) cmd.kind = CMD_REDIRECT;
+      case (cmd.kind)
+        CMD_REQ: begin
+          ftq_f0_valid <= 1'b1;
+          ftq_f0_ptr   <= next_ptr;
+          ftq_f0_start <= cmd.start;
+          next_ptr = next_ptr + 1'b1;
+        end
+        CMD_REDIRECT: begin
+          ftq_f0_valid <= 1'b1;
+          ftq_f0_redirect <= 1'b1;
+          ftq_f0_ptr <= next_ptr;
+          ftq_f0_start <= cmd.start;
+          ftq_flush_all <= 1'b1;
+          latency_flag <= cmd.check_latency;
+          next_ptr = next_ptr + 1'b1;
+          fenced   = 1'b0;
+        end
+        CMD_PD_REDIRECT: begin
+          ftq_f0_valid <= 1'b1;
+          ftq_f0_redirect <= 1'b1;
+          ftq_f0_ptr <= last_delivered_ptr + 1'b1;
+          ftq_f0_start <= cmd.start;
+          ftq_flush_valid <= 1'b1;
+          ftq_flush_ptr <= last_delivered_ptr;
+          latency_flag <= cmd.check_latency;
+          next_ptr = last_delivered_ptr + 2'd2;
+        end
+        CMD_OVERRIDE: begin
+          // drop blocks younger than one in flight and continue after it
+          logic [PTR_W-1:0] keep_ptr;
+          keep_ptr = expected.size() != 0 ? expected[$urandom_range(expected.size()-1)].ptr :
+              last_delivered_ptr;
+          if (expected.size() == 0 && !delivered_any) keep_ptr = next_ptr - 1'b1;
+          ftq_flush_valid <= 1'b1;
+          ftq_flush_ptr <= keep_ptr;
+          ftq_f0_valid <= 1'b1;
+          ftq_f0_ptr <= keep_ptr + 1'b1;
+          ftq_f0_start <= cmd.start;
+          next_ptr = keep_ptr + 2'd2;
+        end
+        CMD_FENCE: begin
+          fn_fencei <= 1'b1;
+          ftq_flush_all <= 1'b1;
+          fenced = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  bit force_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (random_mode) dl_pkt_ready <= ($urandom_range(99) < ready_pct);
+    else dl_pkt_ready <= force_ready;
+  end
+
+  // SCOREBOARD
+  logic [49:0] fence_lines[$];  // lines rewritten by the next fence.i
+  int packets = 0;
+  int fault_packets = 0;
+  int error_faults = 0;
+  int uncached_packets = 0;
+  int redirects_checked = 0;
+  int redirects_on_time = 0;
+  int beats_at_redirect = 0;
+  longint latency_cycle = -1;
+  logic [PTR_W-1:0] latency_ptr;
+
+  task automatic check_line(input logic [63:0] start, input bit high, input logic [1:0] fault);
+    logic [63:0] line_va;
+    logic [ 1:0] want;
+    logic [55:0] pa;
+    line_va = high ? {start[63:6] + 58'd1, 6'd0} : {start[63:6], 6'd0};
+    want = line_fault(line_va);
+    pa = pa_of(line_va);
+    if (want != `DMI_FAULT_NONE) begin
+      if (fault != want)
+        fail($sformatf("block %h line %0d fault %0d, expected %0d", start, high, fault, want));
+      return;
+    end
+    if (fault == `DMI_FAULT_ACCESS && error_marks.exists(
+            pa[55:6]
+        ) && error_marks[pa[55:6]] != 0) begin
+      error_marks[pa[55:6]]--;
+      error_faults++;
+      return;
+    end
+    if (fault != `DMI_FAULT_NONE) begin
+      fail($sformatf("block %h line %0d unexpected fault %0d", start, high, fault));
+      return;
+    end
+    if (page_of(line_va) == UNCACHED_PAGE) uncached_packets++;
+    for (int h = 0; h < 16; h++) begin
+      logic [63:0] va = start + 64'(2 * h);
+      if ((va[63:6] != start[63:6]) == high) begin
+        logic [15:0] want_hw = mem_hw(pa_of(va));
+        if (ic_pkt_data[h*16+:16] !== want_hw)
+          fail($sformatf(
+               "block %h halfword %0d is %h, expected %h", start, h, ic_pkt_data[h*16+:16], want_hw
+               ));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      if (ic_pkt_valid || m_axi_arvalid || m_axi_rready || ic_f0_ready || (|ic_tlb_valid))
+        fail("a valid or ready output is high during reset");
+      expected.delete();
+      delivered_any = 1'b0;
+      latency_cycle = -1;
+    end else begin
+      // packet
+      if (ic_pkt_valid && dl_pkt_ready) begin
+        block_t block;
+        packets++;
+        if (expected.size() == 0) begin
+          fail($sformatf("packet %h with no block expected", ic_pkt_start));
+        end else begin
+          block = expected.pop_front();
+          if (block.ptr != ic_pkt_ptr || block.start != ic_pkt_start)
+            fail($sformatf(
+                 "packet ptr %0d start %h, expected ptr %0d start %h",
+                 ic_pkt_ptr,
+                 ic_pkt_start,
+                 block.ptr,
+                 block.start
+                 ));
+          else begin
+            bit crossing;
+            crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
+            if (ic_pkt_fault_lo != 0) fault_packets++;
+            check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
+            if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
+              check_line(ic_pkt_start, 1'b1, ic_pkt_fault_hi);
+          end
+        end
+        last_delivered_ptr = ic_pkt_ptr;
+        delivered_any = 1'b1;
+      end
+
+      // redirect to packet in cycle 2
+      if (latency_cycle >= 0 && cycle == latency_cycle + 2) begin
+        redirects_checked++;
+        if (ic_pkt_valid && ic_pkt_ptr == latency_ptr) redirects_on_time++;
+        else fail($sformatf("redirect of cycle %0d has no packet in F2 in cycle 2", latency_cycle));
+        latency_cycle = -1;
+      end
+
+      // flushes
+      if (ftq_flush_all) begin
+        expected.delete();
+      end else if (ftq_flush_valid) begin
+        while (expected.size() != 0 &&
+               younger(expected[$].ptr, ftq_flush_ptr)) void'(expected.pop_back());
+      end
+      if (fn_fencei) begin
+        // the fenced code is rewritten now, so every later packet must hold the new data
+        foreach (fence_lines[i])
+        line_gen[fence_lines[i]] = (line_gen.exists(fence_lines[i]) ? line_gen[fence_lines[i]] :
+                                    0) + 1;
+        fence_lines.delete();
+      end
+
+      // accepted request
+      if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect)) begin
+        block_t block;
+        block.ptr   = ftq_f0_ptr;
+        block.start = ftq_f0_start;
+        expected.push_back(block);
+        if (ftq_f0_redirect && latency_flag) begin
+          latency_cycle = cycle;
+          latency_ptr   = ftq_f0_ptr;
+          if (m_axi_rvalid && m_axi_rready) beats_at_redirect++;
+        end
+      end
+    end
+  end
+
+  // TARGET 4: DEMAND MISS TO ARVALID
+  typedef struct {
+    bit active;
+    longint alloc_cycle;
+    logic [49:0] line;
+    int blocked;
+  } pending_t;
+  pending_t pending[MSHR_COUNT];
+  int demand_ars = 0;
+  int abandoned_ars = 0;
+  int max_latency = 0;
+  int max_adjusted = 0;
+  int blocked_cycles = 0;
+  int late_ars = 0;
+  bit arready_high_phase = 1'b0;
+  int high_ars = 0;
+  int max_latency_high = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (pending[i]) pending[i].active = 1'b0;
+    end else begin
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        if (pending[i].active) begin
+          if (m_axi_arvalid && int'(m_axi_arid) == i && m_axi_araddr[55:6] == pending[i].line) begin
+            int latency;
+            int adjusted;
+            latency  = int'(cycle - pending[i].alloc_cycle);
+            adjusted = latency - pending[i].blocked;
+            demand_ars++;
+            if (latency > max_latency) max_latency = latency;
+            if (adjusted > max_adjusted) max_adjusted = adjusted;
+            blocked_cycles += pending[i].blocked;
+            if (arready_high_phase) begin
+              high_ars++;
+              if (latency > max_latency_high) max_latency_high = latency;
+            end
+            if (adjusted > 2) begin
+              late_ars++;
+              fail($sformatf("demand AR on ID %0d came %0d cycles after detection", i, adjusted));
+            end
+            pending[i].active = 1'b0;
+          end else if (!dut.u_miss.demand_reg[i]) begin
+            // abandoned by a redirect, so the MSHR is a prefetch now
+            abandoned_ars++;
+            pending[i].active = 1'b0;
+          end else if (m_axi_arvalid && int'(m_axi_arid) != i &&
+                       (!m_axi_arready || dut.u_miss.demand_reg[m_axi_arid])) begin
+            // an earlier AR holds the channel, or an older demand AR goes first
+            pending[i].blocked++;
+          end
+        end
+      end
+      if (dut.lk_fire) begin
+        for (int k = 0; k < 2; k++) begin
+          if (dut.lk_alloc[k]) begin
+            logic [49:0] line;
+            int idx;
+            line = k ? dut.line_hi : dut.line_lo;
+            idx  = int'(dut.lk_idx[k*IDX_W+:IDX_W]);
+            if (line[49:6] != DENY_PPN) begin
+              pending[idx].active = 1'b1;
+              pending[idx].alloc_cycle = cycle;
+              pending[idx].line = line;
+              pending[idx].blocked = 0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // TRACE
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && !rst) begin
+      if (m_axi_arvalid && m_axi_arready)
+        $display("%0d AR id %0d addr %h cache %b", cycle, m_axi_arid, m_axi_araddr, m_axi_arcache);
+      if (m_axi_rvalid && m_axi_rready)
+        $display("%0d R id %0d last %0d resp %0d", cycle, m_axi_rid, m_axi_rlast, m_axi_rresp);
+      if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
+        $display(
+            "%0d F0 ptr %0d start %h redirect %0d", cycle, ftq_f0_ptr, ftq_f0_start, ftq_f0_redirect
+        );
+      if (ic_pkt_valid && dl_pkt_ready)
+        $display(
+            "%0d PKT ptr %0d start %h faults %0d %0d",
+            cycle,
+            ic_pkt_ptr,
+            ic_pkt_start,
+            ic_pkt_fault_lo,
+            ic_pkt_fault_hi
+        );
+      if (ftq_flush_all || ftq_flush_valid || fn_fencei)
+        $display(
+            "%0d FLUSH all %0d valid %0d ptr %0d fence %0d",
+            cycle,
+            ftq_flush_all,
+            ftq_flush_valid,
+            ftq_flush_ptr,
+            fn_fencei
+        );
+    end
+  end
+
+  // a demand parked because every way of its set was held
+  bit waited_for_way = 1'b0;
+  always @(posedge clk) if (!rst && dut.park_active_reg && dut.park_any_reg) waited_for_way <= 1'b1;
+
+  // HELPERS
+  task automatic step(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic push_cmd(input cmd_kind_t kind, input logic [63:0] start, input bit check = 1'b0);
+    cmd_t cmd;
+    cmd.kind = kind;
+    cmd.start = start;
+    cmd.check_latency = check;
+    cmds.push_back(cmd);
+  endtask
+
+  task automatic run_block(input logic [63:0] start, input int blocks);
+    push_cmd(CMD_REDIRECT, start);
+    for (int i = 1; i < blocks; i++) push_cmd(CMD_REQ, start + 64'(32 * i));
+  endtask
+
+  task automatic wait_idle(input string phase, input int limit = 20000);
+    int waited = 0;
+    while (waited < limit && (cmds.size() != 0 || ftq_f0_valid || expected.size() != 0 ||
+                              dut.mshr_live != 0 || bursts.size() != 0 || pf_valid)) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= limit)
+      fail($sformatf(
+           "%s: no progress, %0d blocks and %0d bursts left", phase, expected.size(), bursts.size()
+           ));
+    step(4);
+  endtask
+
+  task automatic prefetch(input logic [49:0] line, input logic [7:0] set);
+    int waited = 0;
+    @(negedge clk);
+    pf_line  = line;
+    pf_set   = set;
+    pf_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!dut.unused_pf_accept && waited < 2000);
+    if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
+    @(negedge clk);
+    pf_valid = 1'b0;
+    if (waited >= 2000) fail("prefetch request never accepted");
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    rst <= 1'b1;
+    step(cycles);
+    rst <= 1'b0;
+  endtask
+
+  function automatic logic [7:0] set_of(input logic [63:0] va);
+    return va[13:6];
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_basic();
+    run_block(va_at(0, 0, 0), 8);
+    wait_idle("basic cold");
+    run_block(va_at(0, 0, 0), 8);
+    run_block(va_at(0, 1, 62), 2);
+    wait_idle("basic warm");
+  endtask
+
+  // Review row 1: redirect to a hitting block while R beats arrive
+  task automatic test_redirect_beats();
+    int offsets[8] = '{0, 2, 30, 32, 34, 58, 60, 62};
+    force_ready = 1'b1;
+    rvalid_pct  = 100;
+    // warm the two lines of the target and the page-crossing pair
+    run_block(va_at(3, 5, 0), 4);
+    wait_idle("row 1 warm");
+    run_block(va_at(3, 63, 0), 4);
+    wait_idle("row 1 warm");
+    foreach (offsets[i]) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        logic [63:0] target = pair ? va_at(3, 63, offsets[i]) : va_at(3, 5, offsets[i]);
+        int waited = 0;
+        l2_hold = 1'b1;
+        push_cmd(CMD_REDIRECT, va_at(5, 10 + 4 * i + 2 * pair, 10));
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500);
+        if (waited >= 500) fail("row 1: the cold miss sent no AR");
+        // beats and the redirect reach the block in the same cycle
+        l2_hold = 1'b0;
+        push_cmd((i % 2) ? CMD_PD_REDIRECT : CMD_REDIRECT, target, 1'b1);
+        step(6);
+        wait_idle("row 1");
+      end
+    end
+    rvalid_pct = 80;
+    if (beats_at_redirect == 0) fail("no R beat coincided with a checked redirect");
+  endtask
+
+  // Review row 2: five or more misses to one set, bursts interleaved
+  task automatic test_one_set();
+    logic [63:0] lines[4];
+    l2_latency_min = 30;
+    l2_latency_max = 40;
+    for (int i = 0; i < 4; i++) lines[i] = va_at(4 * i + 1, 9, 6);
+    // two prefetches and then demand misses abandoned by redirects, all in one set
+    prefetch({PREFETCH_PPN, 6'd1}, set_of(lines[0]));
+    prefetch({PREFETCH_PPN, 6'd2}, set_of(lines[0]));
+    for (int i = 0; i < 4; i++) present[4*i+1] = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      int waited = 0;
+      push_cmd(CMD_REDIRECT, lines[i]);
+      step(2);
+      while (!ic_miss_parked && waited < 100) begin
+        step(1);
+        waited++;
+      end
+      step(1);
+    end
+    push_cmd(CMD_REDIRECT, va_at(1, 9, 0));
+    wait_idle("row 2 misses");
+    if (!waited_for_way) fail("row 2: no demand waited for a free way");
+    l2_latency_min = 14;
+    for (int i = 0; i < 4; i++) run_block(lines[i] - 64'd6, 2);
+    wait_idle("row 2 check");
+  endtask
+
+  // Review row 6: fence.i with misses in flight to the fenced lines
+  task automatic test_fence_in_flight();
+    logic [63:0] code = va_at(6, 10, 0);
+    int ars_x;
+    int ars_y;
+    l2_latency_min = 25;
+    l2_latency_max = 40;
+    run_block(code, 1);
+    step(3);
+    prefetch(pa_of(code + 64'd64) >> 6, set_of(code + 64'd64));
+    step(4);
+    fence_lines.push_back(pa_of(code) >> 6);
+    fence_lines.push_back(pa_of(code + 64'd64) >> 6);
+    ars_x = ar_count.exists(pa_of(code) >> 6) ? ar_count[pa_of(code)>>6] : 0;
+    ars_y = ar_count.exists(pa_of(code + 64'd64) >> 6) ? ar_count[pa_of(code+64'd64)>>6] : 0;
+    push_cmd(CMD_FENCE, '0);
+    step(3);
+    // wake_on_free and stale_then_demand: both lines wait for their stale MSHR
+    run_block(code, 4);
+    wait_idle("row 6 fenced fetch");
+    if (ar_count[pa_of(code)>>6] != ars_x + 1 || ar_count[pa_of(code+64'd64)>>6] != ars_y + 1)
+      fail("a line fenced in flight was not fetched again exactly once");
+    run_block(code, 4);
+    wait_idle("row 6 refetch");
+    l2_latency_min = 14;
+  endtask
+
+  // Review row 9 and protection corners: denied, faulting and uncached lines
+  task automatic test_protection();
+    int ar_before;
+    run_block(va_at(DENY_PAGE, 4, 0), 2);
+    wait_idle("row 9 denied");
+    run_block(va_at(DENY_PAGE - 1, 63, 40), 1);  // uncached then denied
+    run_block(va_at(UNCACHED_PAGE - 1, 63, 40), 1);  // cached then uncached
+    run_block(va_at(FAULT_PAGE - 1, 63, 40), 1);  // denied then faulting
+    run_block(va_at(FAULT_PAGE, 63, 40), 1);
+    run_block(va_at(ALIAS_PAGE, 63, 40), 1);  // alias then ordinary
+    run_block(va_at(PAGES - 1, 63, 40), 1);  // ordinary then unmapped
+    wait_idle("page crossings");
+    ar_before = ar_count.exists(pa_of(va_at(UNCACHED_PAGE, 7, 0)) >> 6) ?
+        ar_count[pa_of(va_at(UNCACHED_PAGE, 7, 0))>>6] : 0;
+    for (int i = 0; i < 3; i++) begin
+      run_block(va_at(UNCACHED_PAGE, 7, 4), 1);
+      wait_idle("uncached");
+    end
+    if (ar_count[pa_of(va_at(UNCACHED_PAGE, 7, 0))>>6] != ar_before + 3)
+      fail("an uncached line was fetched from the cache instead of memory");
+  endtask
+
+  // Review row 10: back-to-back redirects during misses with every prefetch MSHR busy
+  task automatic test_redirect_storm(input bit high);
+    l2_latency_min = 30;
+    l2_latency_max = 40;
+    if (high) begin
+      arready_pct = 100;
+      arready_high_phase = 1'b1;
+    end
+    for (int i = 0; i < PF_MSHR_CAP; i++) prefetch({PREFETCH_PPN + 44'(1 + high), 6'(i)}, 8'(i));
+    for (int i = 0; i < 24; i++) begin
+      push_cmd((i % 3 == 2) ? CMD_PD_REDIRECT : CMD_REDIRECT, va_at(
+               8 + i % 8, 30 + i + 2 * high, 2 * i));
+      step(1 + i % 3);
+    end
+    wait_idle("row 10 storm");
+    arready_pct = 80;
+    arready_high_phase = 1'b0;
+    l2_latency_min = 14;
+    for (int i = 0; i < 24; i++) run_block(va_at(8 + i % 8, 30 + i + 2 * high, 2 * i), 1);
+    wait_idle("row 10 check");
+  endtask
+
+  // A demand that finds a prefetch in flight merges into it
+  task automatic test_merge();
+    logic [63:0] code = va_at(7, 40, 0);
+    int ar_before;
+    l2_latency_min = 30;
+    prefetch(pa_of(code) >> 6, set_of(code));
+    ar_before = ar_count.exists(pa_of(code) >> 6) ? ar_count[pa_of(code)>>6] : 0;
+    step(2);
+    run_block(code, 2);
+    wait_idle("merge");
+    if (ar_count[pa_of(code)>>6] != ar_before + 1)
+      fail("a demand for a prefetched line sent a second AR");
+    l2_latency_min = 14;
+  endtask
+
+  // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
+  task automatic test_probe_beside_demand();
+    logic [63:0] code = va_at(10, 50, 8);
+    logic [49:0] line = pa_of(code) >> 6;
+    int ars;
+    int waited = 0;
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    run_block(code, 1);
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(dut.lk_fire && dut.lk_need[0] && dut.line_lo == line) && waited < 500);
+    if (waited >= 500) fail("probe_beside_demand: the demand never missed");
+    pf_line  = line;
+    pf_set   = set_of(code);
+    pf_valid = 1'b1;
+    @(posedge clk);
+    if (dut.unused_pf_accept)
+      fail("probe_beside_demand: prefetch allocated beside a demand allocation");
+    @(negedge clk);
+    pf_valid = 1'b0;
+    wait_idle("probe_beside_demand");
+    if (ar_count[line] != ars + 1) fail("probe_beside_demand: the line got more than one AR");
+  endtask
+
+  // A demand AR goes ahead of prefetch ARs that are not yet on the channel
+  task automatic test_demand_first();
+    int waited = 0;
+    arready_pct = 0;
+    l2_latency_min = 30;
+    step(2);
+    for (int i = 0; i < 4; i++) prefetch({PREFETCH_PPN + 44'd5, 6'(i)}, 8'(100 + i));
+    present[11] = 1'b1;
+    push_cmd(CMD_REDIRECT, va_at(11, 33, 4));
+    while (!(dut.lk_fire && dut.lk_alloc != 2'b00) && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 200) fail("demand first: the demand never allocated");
+    step(5);
+    arready_pct = 100;
+    wait_idle("demand first");
+    arready_pct = 80;
+    l2_latency_min = 14;
+  endtask
+
+  // A victim is never a way that a live MSHR of the set holds, even after
+  // hits have turned the PLRU back towards it
+  task automatic test_victim_after_hits();
+    logic [63:0] resident[3];
+    logic [63:0] abandoned = va_at(2, 20, 0);
+    logic [63:0] demand = va_at(22, 20, 0);
+    int waited = 0;
+    for (int i = 0; i < 3; i++) resident[i] = va_at(4 * i + 6, 20, 0);
+    foreach (present[i]) present[i] = (i != FAULT_PAGE);
+    l2_latency_min = 35;
+    // three lines fill three ways, so PLRU points at the fourth
+    for (int i = 0; i < 3; i++) begin
+      run_block(resident[i], 1);
+      wait_idle("victim warm");
+    end
+    // a demand miss takes the fourth way and is abandoned in flight
+    push_cmd(CMD_REDIRECT, abandoned);
+    while (!(dut.lk_fire && dut.lk_alloc != 2'b00) && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    // hits on the other three ways turn PLRU back to the held way
+    for (int i = 0; i < 3; i++) push_cmd(i == 0 ? CMD_REDIRECT : CMD_REQ, resident[i]);
+    push_cmd(CMD_REQ, demand);
+    wait_idle("victim after hits");
+    for (int i = 0; i < 3; i++) run_block(resident[i], 1);
+    run_block(abandoned, 1);
+    run_block(demand, 1);
+    wait_idle("victim check");
+    l2_latency_min = 14;
+  endtask
+
+  // A lookup held in F1 by backpressure while its line fills must not
+  // allocate a second MSHR for that line
+  task automatic test_stalled_lookup();
+    logic [63:0] warm = va_at(12, 40, 0);
+    logic [63:0] code = va_at(12, 41, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int ars;
+    int waited = 0;
+    present[12] = 1'b1;
+    run_block(warm, 1);
+    wait_idle("stall warm");
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    rvalid_pct = 100;
+    l2_hold = 1'b1;
+    prefetch(line, set_of(code));
+    while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    force_ready = 1'b0;
+    push_cmd(CMD_REDIRECT, warm);
+    push_cmd(CMD_REQ, code);
+    step(4);
+    l2_hold = 1'b0;
+    step(12);
+    force_ready = 1'b1;
+    wait_idle("stalled lookup");
+    if (ar_count[line] != ars + 1) fail("a lookup held across a fill allocated a second MSHR");
+    rvalid_pct = 80;
+  endtask
+
+  // Reset with bursts in flight and an access in the first cycle after reset
+  task automatic test_reset();
+    random_mode = 1'b1;
+    do step(1); while (!(bursts.size() != 0 && m_axi_rvalid));
+    random_mode = 1'b0;
+    cmds.delete();
+    pf_valid <= 1'b0;
+    rst <= 1'b1;
+    step(3);
+    // the request is on the port in the first cycle after reset
+    @(negedge clk);
+    rst = 1'b0;
+    ftq_f0_valid = 1'b1;
+    ftq_f0_redirect = 1'b0;
+    ftq_f0_ptr = next_ptr;
+    ftq_f0_start = va_at(2, 3, 6);
+    next_ptr = next_ptr + 1'b1;
+    @(posedge clk);
+    if (!ic_f0_ready) fail("fetch not ready in the first cycle after reset");
+    push_cmd(CMD_REQ, va_at(2, 3, 38));
+    wait_idle("after reset");
+  endtask
+
+  int prefetch_serial = 0;
+
+  task automatic test_random(input int cycles, input int errors_in);
+    error_pct = errors_in;
+    fence_pct = 2;
+    tlb_random_evict = 1'b1;
+    random_mode = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      step(1);
+      // the last quarter runs with ARREADY held high
+      if (i == cycles - cycles / 4) begin
+        arready_pct = 100;
+        arready_high_phase = 1'b1;
+      end
+      if ($urandom_range(999) < 5 && !pf_valid) begin
+        // A forced prefetch must skip resident lines as the engine's probe
+        // would, so it targets lines that demand never fetches.
+        pf_line <= {PREFETCH_PPN + 44'd8, 6'd0} + 50'(prefetch_serial);
+        prefetch_serial++;
+        pf_set   <= 8'($urandom_range(255));
+        pf_valid <= 1'b1;
+      end
+      if (pf_valid && dut.unused_pf_accept) pf_valid <= 1'b0;
+      if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
+        logic [63:0] va = random_target();
+        if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);
+      end
+    end
+    random_mode = 1'b0;
+    arready_pct = 80;
+    arready_high_phase = 1'b0;
+    pf_valid <= 1'b0;
+    force_ready = 1'b1;
+    tlb_random_evict = 1'b0;
+    fence_pct = 0;
+    error_pct = 0;
+    wait_idle("random drain");
+  endtask
+
+  // MAIN
+  int seed = 1;
+  int random_cycles = 20000;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 20000;
+    void'($urandom(seed));
+    reset_dut(4);
+    step(2);
+    test_basic();
+    test_redirect_beats();
+    test_one_set();
+    test_fence_in_flight();
+    test_protection();
+    test_merge();
+    test_probe_beside_demand();
+    test_demand_first();
+    test_victim_after_hits();
+    test_stalled_lookup();
+    test_redirect_storm(1'b0);
+    test_redirect_storm(1'b1);
+    test_reset();
+    test_random(random_cycles, 3);
+    $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
+             packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
+    $display("redirects checked for cycle 2: %0d, on time %0d, with an R beat in cycle 0: %0d",
+             redirects_checked, redirects_on_time, beats_at_redirect);
+    $display(
+        "target 4: %0d demand ARs, worst %0d cycles (%0d after removing %0d cycles behind a waiting AR)",
+        demand_ars, max_latency, max_adjusted, blocked_cycles);
+    $display("target 4 with ARREADY held high: %0d demand ARs, worst %0d cycles", high_ars,
+             max_latency_high);
+    $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
+             abandoned_ars);
+    if (packets < 500) fail("too few packets checked");
+    if (high_ars == 0) fail("no demand AR measured with ARREADY held high");
+    if (errors == 0) $display("PASS icache_unit seed %0d", seed);
+    else $display("FAIL icache_unit seed %0d: %0d errors", seed, errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  initial begin
+    int limit;
+    if (!$value$plusargs("timeout=%d", limit)) limit = 2000000;
+    repeat (limit) @(posedge clk);
+    $display("FAIL icache_unit: time-out");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+# L1I, fetch pipeline and miss unit: unit test and MSHR proofs
+
+ICACHE_BUILD := $(BUILD_DIR)/icache
+ICACHE_SEED ?= 1
+ICACHE_CYCLES ?= 20000
+ICACHE_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f)
+ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
+ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
+
+TESTS += icache_unit
+FORMAL += mshr
+
+.PHONY: test-icache_unit formal-mshr
+
+$(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Irtl/include \
+	  --top-module tb_icache -Mdir $(@D) -o Vtb_icache \
+	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS)
+
+test-icache_unit: $(ICACHE_BUILD)/unit/Vtb_icache
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES)
+
+formal-mshr:
+	@mkdir -p $(ICACHE_BUILD)/formal
+	rm -rf $(ICACHE_BUILD)/formal/mshr
+	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr mshr.sby \
+	  && echo "PASS formal-mshr" || { echo "FAIL formal-mshr"; exit 1; }

@@ -1,0 +1,57 @@
+// Small FIFO of AXI R beats waiting for a refill write cycle.
+module dmi_ic_beat_buf #(
+    parameter DEPTH   = 4,
+    parameter DEPTH_W = 2,
+    parameter WIDTH   = 262
+) (
+    input wire clk,
+    input wire rst,
+
+    input  wire             push,
+    input  wire [WIDTH-1:0] push_data,
+    output wire             full,
+
+    input  wire             pop,
+    output wire             head_valid,
+    output wire [WIDTH-1:0] head_data
+);
+
+  reg  [  WIDTH-1:0] entry_reg                  [0:DEPTH-1];
+  reg  [DEPTH_W-1:0] rd_idx_reg;
+  reg  [DEPTH_W-1:0] wr_idx_reg;
+  reg  [  DEPTH_W:0] count_reg;
+
+  wire               do_push = push && !full;
+  wire               do_pop = pop && head_valid;
+
+  assign full       = (count_reg == DEPTH);
+  assign head_valid = (count_reg != 0);
+  assign head_data  = entry_reg[rd_idx_reg];
+
+  always @(posedge clk) begin
+    if (do_push) begin
+      entry_reg[wr_idx_reg] <= push_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_idx_reg <= {DEPTH_W{1'b0}};
+      wr_idx_reg <= {DEPTH_W{1'b0}};
+      count_reg  <= {(DEPTH_W + 1) {1'b0}};
+    end else begin
+      if (do_push) begin
+        wr_idx_reg <= wr_idx_reg + 1'b1;
+      end
+      if (do_pop) begin
+        rd_idx_reg <= rd_idx_reg + 1'b1;
+      end
+      if (do_push && !do_pop) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (do_pop && !do_push) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+endmodule
