@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-BUILD_DIR ?= build
+export BUILD_DIR ?= build
 JOBS ?= 2
 PYTHON ?= python3
 VERILATOR ?= verilator

@@ -38,7 +38,7 @@ def main():
     args = parser.parse_args()
 
     known = load_known()
-    log_dir = ROOT / "build" / "logs" / args.kind
+    log_dir = ROOT / os.environ.get("BUILD_DIR", "build") / "logs" / args.kind
     log_dir.mkdir(parents=True, exist_ok=True)
     passed, failed, known_failed = [], [], []
 
