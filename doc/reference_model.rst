@@ -99,30 +99,70 @@ L1I model
 ---------
 
 ``dmi_icache_model`` holds the tags, valid bits, data and tree PLRU of the 256
-sets of 4 ways, one record per AXI ID for the misses in flight, the
-translations seen on the ITLB lookup port, and the data of the latest good
-fill of every line since the last ``fence.i``.
+sets of 4 ways, a record for every miss from its allocation to the end of its
+burst, a copy of the fetch buffer, the translations seen on the ITLB lookup
+port, and the data of the latest good fill of every line since the last
+``fence.i``. It follows the replacement rules of the L1I note:
 
-* An AR allocates the record of its ID. Its fields must be a two-beat WRAP
-  line request, its ID free and its line without another AR in flight. A
-  cacheable AR picks its victim way with the PLRU, skipping ways that another
-  miss holds, and touches the PLRU.
-* R beats are collected in critical-half order. The first beat of a live fill
-  clears the victim's valid bit, and the last one installs the line unless the
-  miss went stale or a beat returned an error. Uncached data is kept for the
-  block that waits for it.
-* ``fn_fencei`` clears every valid bit and makes every miss in flight stale.
-* Every delivered packet is split into the one or two lines of its window.
-  Lines with a fault are skipped. Every other byte must equal the model's copy,
-  and a line that the model does not hold is a mismatch.
+* The PLRU of a set has three bits. Bit 0 chooses the pair (0 for ways 0 and
+  1), bit 1 the way of the low pair and bit 2 the way of the high pair, and a
+  value of 0 points at the lower way. Every bit resets to 0. A touch points
+  the bits on the way's path away from it.
+* The victim follows the tree among the ways that no record holds. The walk
+  takes the other side at a node whose chosen side has no unheld way, and the
+  other way of a pair when the chosen one is held. An invalid way is not
+  preferred.
+* The PLRU is touched by the victim at allocation and by the hit way of every
+  line of a packet at its handshake. A block that is flushed or stalled
+  touches nothing until it is delivered.
+* The set of a fill is bits 13:6 of the virtual address of the block that
+  allocated it.
 
-The set of a fill comes from the virtual address, which the AR does not carry.
-The model takes it from the latest lookup that translated to the line's page,
-so two virtual pages that map to one physical page at the same time can
-confuse it. Replacement can be left out at run time with
-``+tlm_icache_replacement=0``. Bytes are then compared with the latest fill of
-the line, whichever way holds it, and the hit or miss of each fetch is not
-checked.
+Allocations are seen through ``ic_demand_miss``. The model keeps its own copy
+of the fetch buffer from the F0 requests, flushes and packets, so in the cycle
+after a pulse it knows the block that was at the head in F2. Each line of that
+block that misses in the model, has no record, is not in an uncached buffer
+and finds a free MSHR and an unheld way is allocated there. A line that has a
+record counts as a merge. A pulse that neither allocates nor merges is a
+mismatch, and so is an AR whose line was not allocated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transaction
+     - model action
+   * - ``ic_demand_miss``
+     - allocate the missing lines of the head block, choose and touch the victims
+   * - AR
+     - check the fields, a free ID, one AR per line, ``ARCACHE`` against the PMA and that the line misses, then bind the ID to the record
+   * - first R beat of a cacheable fill
+     - clear the victim's valid bit and keep the old line for blocks read before the write
+   * - last R beat
+     - install the line unless the record went stale or a beat had an error, and hold the way three more cycles
+   * - packet handshake
+     - compare every byte of each line that has no fault and touch its way
+   * - ``fence.i``
+     - clear every valid bit and make every record stale
+   * - ``ftq_flush_all``, or a flush that drops the head block
+     - discard uncached data still on its way
+
+The port timing is not exact enough to place every event, so the model
+brackets three of them:
+
+* The first beat is taken as written in the cycle after it arrives, or later
+  when a redirect read or an older beat takes that cycle. A packet whose block
+  was read before that write may still deliver the old line.
+* Each block carries the earliest cycle of its latest F0 read, which is its
+  acceptance or the end of a park. A line evicted after that cycle may have hit
+  in F2, so it is allocated only when no other line explains the pulse. Such
+  lines are counted as uncertain.
+* A finished miss holds its way until three cycles after its last beat. A
+  victim that would change with a hold two cycles longer is also counted as
+  uncertain.
+
+Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
+Bytes are then compared with the latest fill of the line, whichever way holds
+it, and allocations and misses are not checked.
 
 What the models leave out
 -------------------------
@@ -134,9 +174,14 @@ What the models leave out
 * A queue head lost to the sweep is modelled but never reached, because the
   testbench FTQ resets with the unit and every block committed in the sweep
   is a sweep block.
-* The prefetch engine, the prefetch buffer of variant B, PMP and PMA, and the
-  timing of F0 to F2. The cache model sees a fetch only when its packet is
-  delivered.
+* The prefetch engine, the prefetch buffer of variant B and PMP. PMA is read
+  only to tell a cacheable line from an uncached or denied one, and the first
+  matching region wins.
+* The replay mark of a block whose set took a fill while it was held in F1 or
+  F2. The model allocates as if no block were marked.
+* The MSHR index. The AR must use a free ID, but the lowest-first and
+  highest-second choice is not checked, because the cycle in which a finished
+  MSHR frees is not seen at the ports.
 
 Self-test
 ---------
@@ -162,7 +207,10 @@ with a fixed translation that flips page bit 12, a cacheable and an uncached
 PMA region, an AXI model with 4 to 23 cycles of latency, interleaved bursts,
 ``ARREADY`` and ``RREADY``-side stalls and SLVERR responses, random packet
 backpressure, backend redirects, predecode corrections, overrides, ``fence.i``
-and resets. It also checks every packet against its own memory image.
+and resets. It also checks every packet against its own memory image. A run
+passes only when it compared more than 100 packets and at least one AR, and,
+with replacement checked, at least one hit and one allocation matched to its
+AR.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +226,7 @@ and resets. It also checks every packet against its own memory image.
    * - ``tlm_icache_data``
      - 20,000 cycles over six regions whose lines share sets, replacement not checked
    * - ``tlm_icache_replace``
-     - the same traffic with replacement checked
+     - the same traffic on seed 3 with replacement checked
 
 The prediction tests last passed with seed 1 and these counts:
 
@@ -223,3 +271,47 @@ The prediction tests last passed with seed 1 and these counts:
      - 0
 
 Seeds 2 to 9 of each test also agreed with the unit in every cycle.
+
+The cache tests last passed with these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - packets
+     - lines
+     - hits
+     - ARs
+     - allocations matched
+     - merges
+     - uncertain lines
+     - mismatches
+   * - ``tlm_icache_data``
+     - 1
+     - 1,945
+     - 2,510
+     - 2,482
+     - 1,065
+     - 1,065
+     - not checked
+     - not checked
+     - 0
+   * - ``tlm_icache_replace``
+     - 3
+     - 1,962
+     - 2,553
+     - 2,521
+     - 1,038
+     - 1,038
+     - 18
+     - 1
+     - 0
+
+With replacement checked, seeds 1 to 24 at 20,000 cycles were also run, and
+21 of them agreed. On seed 12 a two-line block reached F2 in the cycle that a
+fill of its first set delivered its last beat. The unit allocated only the
+second line, which neither the replay mark nor a plain allocation of both
+lines explains, and the run later fails on the first line. Seeds 22 and 23
+(an AR with no allocation, and a hit on a line the model evicted) have not
+been analysed.

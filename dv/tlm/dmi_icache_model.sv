@@ -9,11 +9,24 @@ module dmi_icache_model #(
     input logic clk,
     input logic rst,
 
+    input logic                 ftq_f0_valid,
+    input logic                 ic_f0_ready,
+    input logic [FTQ_IDX_W:0]   ftq_f0_ptr,
+    input logic [`DMI_VA_W-1:0] ftq_f0_start,
+    input logic                 ftq_f0_redirect,
+    input logic                 ftq_flush_all,
+    input logic                 ftq_flush_valid,
+    input logic [FTQ_IDX_W:0]   ftq_flush_ptr,
+
     input logic [1:0]                ic_tlb_valid,
     input logic [2*`DMI_VA_W-1:0]    ic_tlb_vaddr,
     input logic [1:0]                tlb_hit,
     input logic [2*`DMI_PPN_W-1:0]   tlb_ppn,
     input logic [2*`DMI_FAULT_W-1:0] tlb_fault,
+
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
 
     input logic                         ic_pkt_valid,
     input logic                         dl_pkt_ready,
@@ -39,14 +52,50 @@ module dmi_icache_model #(
     input logic [`DMI_AXI_ID_W-1:0]   m_axi_rid,
     input logic [`DMI_AXI_DATA_W-1:0] m_axi_rdata,
     input logic [1:0]                 m_axi_rresp,
-    input logic                       m_axi_rlast
+    input logic                       m_axi_rlast,
+
+    input logic ic_demand_miss,
+    input logic ic_miss_parked
 );
+
+  import dmi_tlm_pkg::ptr_younger;
 
   localparam int Ways = `DMI_WAYS;
   localparam int LineBits = 8 * `DMI_LINE_BYTES;
   localparam int LineNumW = `DMI_AXI_ADDR_W - `DMI_LINE_OFF_W;
+  localparam int FtqEntries = 1 << FTQ_IDX_W;
+
+  // The beat buffer writes a last beat in the cycle after RREADY at the earliest, and the MSHR
+  // stays visible for two cycles after that write, so its way is taken as held through the
+  // third cycle after the last R handshake.
+  localparam int FillHoldCycles = 3;
 
   typedef logic [LineNumW-1:0] line_t;
+
+  typedef struct {
+    line_t                       line;
+    int                          set;
+    int                          way;        // -1 once the way is released
+    int                          id;         // -1 until the AR is accepted
+    bit                          cacheable;
+    bit                          denied;
+    bit                          stale;
+    bit                          error;
+    bit                          critical;
+    bit                          done;       // burst ended, kept until hold_until
+    bit                          dropped;    // uncached data no longer wanted by its block
+    int                          beats;
+    int                          alloc_cycle;
+    int                          hold_until;
+    logic [`DMI_HALF_LINE_W-1:0] half0;
+    logic [`DMI_HALF_LINE_W-1:0] half1;
+  } miss_t;
+
+  typedef struct {
+    int                   ptr;
+    logic [`DMI_VA_W-1:0] start;
+    int                   read_bound;  // earliest cycle of its latest F0 read
+  } block_t;
 
   // CACHE CONTENTS
   logic [`DMI_TAG_W-1:0] tag_array  [SETS][Ways];
@@ -54,17 +103,29 @@ module dmi_icache_model #(
   logic [LineBits-1:0]   data_array [SETS][Ways];
   logic [2:0]            plru       [SETS];
 
-  // MISSES IN FLIGHT
-  logic                         mshr_busy     [MSHR_COUNT];
-  logic                         mshr_stale    [MSHR_COUNT];
-  logic                         mshr_cacheable[MSHR_COUNT];
-  logic                         mshr_error    [MSHR_COUNT];
-  logic                         mshr_critical [MSHR_COUNT];
-  line_t                        mshr_line     [MSHR_COUNT];
-  int                           mshr_set      [MSHR_COUNT];
-  int                           mshr_way      [MSHR_COUNT];
-  int                           mshr_beats    [MSHR_COUNT];
-  logic [`DMI_HALF_LINE_W-1:0]  mshr_half     [MSHR_COUNT][2];
+  // LINES EVICTED BY A FIRST BEAT
+  logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
+  logic [LineBits-1:0]   ghost_data [SETS][Ways];
+  int                    ghost_cycle[SETS][Ways];
+  bit                    ghost_pending[SETS][Ways];
+
+  // BEAT BUFFER
+  // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
+  // without a redirect read. Only the write cycle of an evicting first beat is kept.
+  typedef struct {
+    int arrival;
+    int set;
+    int way;
+  } beat_t;
+  beat_t beat_queue[$];
+
+  // MISSES AND FETCH BUFFER
+  miss_t  misses[$];
+  block_t blocks[$];
+  block_t alloc_head;
+  bit     alloc_head_valid;
+  bit     parked_before;
+  line_t  head_fault_lines[$];
 
   // TRANSLATIONS SEEN AT THE LOOKUP PORT
   logic [`DMI_PPN_W-1:0] page_map    [logic [`DMI_VPN_W-1:0]];
@@ -77,9 +138,18 @@ module dmi_icache_model #(
   // RESULTS
   int packets_compared;
   int lines_compared;
+  int hits_checked;
+  int hits_before_eviction;
   int requests_compared;
+  int allocations;
+  int allocations_matched;
+  int merges;
+  int pulses;
+  int uncertain_lines;
+  int uncertain_victims;
+  int invalid_passed;  // valid victims chosen while an unheld way of the set was invalid
   int fills_seen;
-  int way_free_lines;  // lines compared against the latest fill because replacement is not checked
+  int way_free_lines;
   int mismatches;
   int cycle;
   int trace_set = -1;
@@ -95,10 +165,19 @@ module dmi_icache_model #(
     $error("tlm_icache mismatch at cycle %0d: %s: expected %s, seen %s", cycle, what, expected, seen);
   endfunction
 
+  function automatic logic [`DMI_TAG_W-1:0] line_tag(input line_t line);
+    return `DMI_TAG_W'(line >> (`DMI_PAGE_OFF_W - `DMI_LINE_OFF_W));
+  endfunction
+
+  function automatic string line_str(input line_t line);
+    return $sformatf("%h", {line, `DMI_LINE_OFF_W'(0)});
+  endfunction
+
   // TREE PLRU
-  // Bit 0 points to the older pair, bit 1 to the older way of ways 0 and 1, bit 2 of ways 2 and 3.
-  function automatic void plru_touch(input int set, input int way);
-    if (set == trace_set) $display("tlm_icache %0d: set %0d touch way %0d", cycle, set, way);
+  // Bit 0 picks the pair (0 for ways 0 and 1), bit 1 the way of the low pair, bit 2 of the high
+  // pair. A touch points every bit on the way's path away from it.
+  function automatic void plru_touch(input int set, input int way, input string why);
+    if (set == trace_set) $display("tlm_icache %0d: set %0d %s touches way %0d", cycle, set, why, way);
     if (way < 2) begin
       plru[set][0] = 1'b1;
       plru[set][1] = (way == 0);
@@ -108,27 +187,30 @@ module dmi_icache_model #(
     end
   endfunction
 
-  function automatic bit way_held(input int set, input int way);
-    for (int m = 0; m < MSHR_COUNT; m++)
-      if (mshr_busy[m] && mshr_cacheable[m] && mshr_set[m] == set && mshr_way[m] == way) return 1'b1;
+  function automatic bit way_held(input int set, input int way, input int at, input int slack);
+    foreach (misses[m])
+      if (misses[m].set == set && misses[m].way == way
+          && (!misses[m].done || at <= misses[m].hold_until + slack))
+        return 1'b1;
     return 1'b0;
   endfunction
 
-  // Follows the tree, turning aside at any node whose preferred side holds only ways that a
-  // miss in flight already owns.
-  function automatic int plru_victim(input int set);
-    bit left_free;
-    bit right_free;
+  // The walk turns aside at any node whose chosen side has no unheld way.
+  function automatic int plru_victim(input int set, input int at, input int slack);
+    bit held[Ways];
+    bit low_free;
+    bit high_free;
     int way;
-    left_free  = !way_held(set, 0) || !way_held(set, 1);
-    right_free = !way_held(set, 2) || !way_held(set, 3);
-    if (!left_free && !right_free) return -1;
-    if ((plru[set][0] == 1'b0 && left_free) || !right_free) begin
+    for (int w = 0; w < Ways; w++) held[w] = way_held(set, w, at, slack);
+    low_free  = !held[0] || !held[1];
+    high_free = !held[2] || !held[3];
+    if (!low_free && !high_free) return -1;
+    if ((plru[set][0] == 1'b0 && low_free) || !high_free) begin
       way = plru[set][1] ? 1 : 0;
-      if (way_held(set, way)) way = 1 - way;
+      if (held[way]) way = 1 - way;
     end else begin
       way = plru[set][2] ? 3 : 2;
-      if (way_held(set, way)) way = 5 - way;
+      if (held[way]) way = 5 - way;
     end
     return way;
   endfunction
@@ -138,56 +220,220 @@ module dmi_icache_model #(
     return -1;
   endfunction
 
-  function automatic int line_mshr(input line_t line);
-    for (int m = 0; m < MSHR_COUNT; m++) if (mshr_busy[m] && mshr_line[m] == line) return m;
+  function automatic int line_miss(input line_t line, input int at);
+    foreach (misses[m])
+      if (misses[m].line == line && (!misses[m].done || at <= misses[m].hold_until)) return m;
     return -1;
   endfunction
 
-  // The set comes from the virtual address, which the AR does not carry, so it is taken from
-  // the latest lookup that translated to the line's page.
+  function automatic int pending_miss(input line_t line);
+    foreach (misses[m]) if (misses[m].line == line && misses[m].id < 0) return m;
+    return -1;
+  endfunction
+
+  function automatic int requested_miss(input line_t line);
+    foreach (misses[m]) if (misses[m].line == line && misses[m].id >= 0 && !misses[m].done) return m;
+    return -1;
+  endfunction
+
+  function automatic int id_miss(input int id);
+    foreach (misses[m]) if (misses[m].id == id && !misses[m].done) return m;
+    return -1;
+  endfunction
+
+  function automatic int live_mshrs(input int at);
+    int count = 0;
+    foreach (misses[m]) if (!misses[m].done || at <= misses[m].hold_until) count++;
+    return count;
+  endfunction
+
+  // PMA REGIONS
+  // Returns 0 for no executable region, 1 for executable and not cacheable, 2 for cacheable.
+  function automatic int pma_kind(input logic [`DMI_PPN_W-1:0] ppn);
+    logic [`DMI_PMA_PAGE_W-1:0] base;
+    logic [`DMI_PMA_PAGE_W-1:0] limit;
+    logic [`DMI_PMA_ATTR_W-1:0] attr;
+    for (int r = 0; r < `DMI_PMA_REGIONS; r++) begin
+      base  = csr_pma_base[r*`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W];
+      limit = csr_pma_limit[r*`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W];
+      attr  = csr_pma_attr[r*`DMI_PMA_ATTR_W+:`DMI_PMA_ATTR_W];
+      if (attr[`DMI_PMA_VALID] && ppn >= base && ppn < limit) begin
+        if (!attr[`DMI_PMA_EXEC]) return 0;
+        return attr[`DMI_PMA_CACHE] ? 2 : 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The set comes from the virtual address, which the AR does not carry, so a miss that was not
+  // seen at allocation takes it from the latest lookup that translated to the line's page.
   function automatic int line_set(input line_t line);
     logic [`DMI_PPN_W-1:0] ppn;
     logic [`DMI_VA_W-1:0]  vaddr;
-    ppn = `DMI_PPN_W'(line >> (`DMI_PAGE_OFF_W - `DMI_LINE_OFF_W));
+    ppn = line_tag(line);
     if (!reverse_map.exists(ppn)) return -1;
     vaddr = {reverse_map[ppn], `DMI_PAGE_OFF_W'(line << `DMI_LINE_OFF_W)};
     return int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
   endfunction
 
+  function automatic bit translate(input logic [`DMI_VA_W-1:0] vaddr, output line_t line);
+    logic [`DMI_VPN_W-1:0] vpn;
+    vpn = vaddr[`DMI_PAGE_OFF_W+:`DMI_VPN_W];
+    if (!page_map.exists(vpn)) return 1'b0;
+    line = {page_map[vpn], vaddr[`DMI_PAGE_OFF_W-1:`DMI_LINE_OFF_W]};
+    return 1'b1;
+  endfunction
+
+  // A line read before the first beat of its way is written can still be delivered from the
+  // old copy. A ghost whose write is still waiting in the beat buffer has no cycle yet.
+  // A packet may also have been read in the cycle of the write, but a lookup in F2 may not.
+  function automatic int ghost_way(input int set, input logic [`DMI_TAG_W-1:0] tag, input int since,
+                                   input bit same_cycle);
+    for (int w = 0; w < Ways; w++)
+      if (ghost_cycle[set][w] >= 0
+          && (ghost_pending[set][w] || ghost_cycle[set][w] > since
+              || (same_cycle && ghost_cycle[set][w] == since))
+          && ghost_tag[set][w] == tag)
+        return w;
+    return -1;
+  endfunction
+
+  function automatic bit fault_line(input line_t line);
+    foreach (head_fault_lines[i]) if (head_fault_lines[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ALLOCATION
+  function automatic void allocate(input line_t line, input int set, input int at);
+    miss_t miss;
+    int    kind;
+    int    way;
+    int    other;
+    kind  = pma_kind(line_tag(line));
+    way   = plru_victim(set, at, 0);
+    other = plru_victim(set, at, 2);
+    if (other != way) uncertain_victims++;
+    if (way >= 0 && valid_array[set][way])
+      for (int w = 0; w < Ways; w++)
+        if (!valid_array[set][w] && !way_held(set, w, at, 0)) begin
+          invalid_passed++;
+          break;
+        end
+    if (set == trace_set)
+      $display("tlm_icache %0d: set %0d allocation of line %s victim way %0d plru %b", cycle, set,
+               line_str(line), way, plru[set]);
+    plru_touch(set, way, "allocation");
+    allocations++;
+    miss.line        = line;
+    miss.set         = set;
+    miss.way         = way;
+    miss.id          = -1;
+    miss.cacheable   = kind == 2;
+    miss.denied      = kind == 0;
+    miss.stale       = 1'b0;
+    miss.error       = 1'b0;
+    miss.critical    = 1'b0;
+    miss.done        = 1'b0;
+    miss.dropped     = 1'b0;
+    miss.beats       = 0;
+    miss.alloc_cycle = at;
+    miss.hold_until  = 0;
+    misses.push_back(miss);
+  endfunction
+
+  // Lines of the head block that F2 found missing, without a record and with an MSHR and a way
+  // to spare. A line evicted after the block's earliest read may have hit at F0, so it is
+  // allocated only when nothing else explains the pulse.
+  function automatic void demand_pulse(input block_t head, input int at);
+    logic [`DMI_VA_W-1:0] vaddr[2];
+    line_t line[2];
+    int    set[2];
+    int    count;
+    int    explained;
+    bit    maybe[2];
+    bit    fresh[2];
+    string found;
+    pulses++;
+    found = "";
+    if (trace_set >= 0)
+      $display("tlm_icache %0d: ic_demand_miss for block %h ptr %0d read from %0d", cycle, head.start,
+               head.ptr, head.read_bound);
+    count = (int'(head.start[`DMI_LINE_OFF_W-1:0]) > `DMI_LINE_BYTES - `DMI_BLOCK_BYTES) ? 2 : 1;
+    vaddr[0] = {head.start[`DMI_VA_W-1:`DMI_LINE_OFF_W], `DMI_LINE_OFF_W'(0)};
+    vaddr[1] = vaddr[0] + `DMI_VA_W'(`DMI_LINE_BYTES);
+    explained = 0;
+    for (int i = 0; i < 2; i++) begin
+      maybe[i] = 1'b0;
+      fresh[i] = 1'b0;
+    end
+    for (int i = 0; i < count; i++) begin
+      if (!translate(vaddr[i], line[i])) break;
+      set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
+      if (fault_line(line[i])) break;
+      if (line_miss(line[i], at) >= 0) begin
+        merges++;
+        explained++;
+        continue;
+      end
+      if (find_way(set[i], line_tag(line[i])) >= 0) begin
+        found = {found, $sformatf(" line %s hits set %0d way %0d", line_str(line[i]), set[i],
+                                  find_way(set[i], line_tag(line[i])))};
+        continue;
+      end
+      if (uncached_data.exists(line[i])) continue;
+      if (ghost_way(set[i], line_tag(line[i]), head.read_bound, 1'b0) >= 0) maybe[i] = 1'b1;
+      else fresh[i] = 1'b1;
+    end
+    for (int i = 0; i < count; i++) begin
+      if (!(fresh[i] || (maybe[i] && explained == 0))) continue;
+      if (maybe[i]) uncertain_lines++;
+      if (live_mshrs(at) >= MSHR_COUNT || plru_victim(set[i], at, 0) < 0) begin
+        found = {found, $sformatf(" line %s has no free MSHR or way in set %0d", line_str(line[i]), set[i])};
+        continue;
+      end
+      allocate(line[i], set[i], at);
+      explained++;
+    end
+    if (explained == 0 && check_replacement != 0)
+      report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
+             "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
+  endfunction
+
   // PACKET CHECK
   function automatic void check_line(input logic [`DMI_VA_W-1:0] vaddr, input int first_byte,
                                      input int last_byte, input logic [`DMI_FAULT_W-1:0] fault,
-                                     input string which);
-    logic [`DMI_VPN_W-1:0] vpn;
-    logic [`DMI_PPN_W-1:0] ppn;
-    line_t                 line;
-    logic [LineBits-1:0]   expected;
-    int                    set;
-    int                    way;
-    int                    line_byte;
-    vpn = vaddr[`DMI_PAGE_OFF_W+:`DMI_VPN_W];
+                                     input int read_bound, input string which);
+    line_t               line;
+    logic [LineBits-1:0] expected;
+    int                  set;
+    int                  way;
+    int                  line_byte;
     if (fault != `DMI_FAULT_NONE) return;
-    if (!page_map.exists(vpn)) begin
+    if (!translate(vaddr, line)) begin
       report($sformatf("%s line of packet %h", which, ic_pkt_start), "a translated page",
              "no lookup of the page");
       return;
     end
-    ppn  = page_map[vpn];
-    line = {ppn, vaddr[`DMI_PAGE_OFF_W-1:`DMI_LINE_OFF_W]};
-    set  = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
-    way  = find_way(set, ppn);
+    set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
+    way = find_way(set, line_tag(line));
     lines_compared++;
     if (way >= 0) begin
       expected = data_array[set][way];
-      plru_touch(set, way);
+      hits_checked++;
+      plru_touch(set, way, "hit");
     end else if (uncached_data.exists(line)) begin
       expected = uncached_data[line];
+      uncached_data.delete(line);
+    end else if (ghost_way(set, line_tag(line), read_bound, 1'b1) >= 0) begin
+      way = ghost_way(set, line_tag(line), read_bound, 1'b1);
+      expected = ghost_data[set][way];
+      hits_before_eviction++;
+      plru_touch(set, way, "hit before eviction");
     end else if (fill_data.exists(line) && check_replacement == 0) begin
       expected = fill_data[line];
       way_free_lines++;
     end else begin
-      report($sformatf("%s line %h of packet %h ptr %0d", which, line << `DMI_LINE_OFF_W,
-                       ic_pkt_start, ic_pkt_ptr),
+      report($sformatf("%s line %s of packet %h ptr %0d", which, line_str(line), ic_pkt_start, ic_pkt_ptr),
              fill_data.exists(line) ? "a miss (line evicted)" : "a miss (line never filled since fence.i)",
              "a hit");
       return;
@@ -202,28 +448,72 @@ module dmi_icache_model #(
     end
   endfunction
 
+  function automatic void clear_state();
+    for (int s = 0; s < SETS; s++) begin
+      plru[s] = '0;
+      for (int w = 0; w < Ways; w++) begin
+        valid_array[s][w] = 1'b0;
+        ghost_cycle[s][w] = -1;
+        ghost_pending[s][w] = 1'b0;
+      end
+    end
+    beat_queue.delete();
+    misses.delete();
+    blocks.delete();
+    head_fault_lines.delete();
+    alloc_head_valid = 1'b0;
+    parked_before    = 1'b0;
+    fill_data.delete();
+    uncached_data.delete();
+  endfunction
+
   // CYCLE
   always @(posedge clk) begin
     logic [`DMI_VA_W-1:0] vaddr;
     logic [`DMI_VA_W-1:0] hi_addr;
-    line_t line;
-    int id;
-    int lo_bytes;
-    int set;
-    int way;
-    int half;
+    line_t  line;
+    block_t head;
+    bit     head_valid;
+    int     read_bound;
+    int     id;
+    int     lo_bytes;
+    int     set;
+    int     way;
+    int     half;
+    int     m;
 
     if (rst) begin
       cycle = 0;
-      for (int s = 0; s < SETS; s++) begin
-        plru[s] = '0;
-        for (int w = 0; w < Ways; w++) valid_array[s][w] = 1'b0;
-      end
-      for (int m = 0; m < MSHR_COUNT; m++) mshr_busy[m] = 1'b0;
-      fill_data.delete();
-      uncached_data.delete();
+      clear_state();
     end else begin
       cycle++;
+      head_valid = blocks.size() > 0;
+      if (head_valid) head = blocks[0];
+
+      // BEAT WRITES
+      if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle && !(ftq_f0_valid && ftq_f0_redirect)) begin
+        if (beat_queue[0].set >= 0 && ghost_pending[beat_queue[0].set][beat_queue[0].way]) begin
+          ghost_cycle[beat_queue[0].set][beat_queue[0].way]   = cycle;
+          ghost_pending[beat_queue[0].set][beat_queue[0].way] = 1'b0;
+        end
+        void'(beat_queue.pop_front());
+      end
+
+      // ALLOCATIONS OF THE PREVIOUS CYCLE
+      if (ic_demand_miss) begin
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
+        else if (check_replacement != 0)
+          report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
+      end
+      alloc_head       = head;
+      alloc_head_valid = head_valid;
+
+      // RELEASED WAYS
+      for (int i = misses.size() - 1; i >= 0; i--) begin
+        if (!misses[i].cacheable && misses[i].alloc_cycle < cycle) misses[i].way = -1;
+        if (misses[i].denied && misses[i].alloc_cycle < cycle) misses.delete(i);
+        else if (misses[i].done && cycle > misses[i].hold_until + 2) misses.delete(i);
+      end
 
       // TRANSLATIONS
       for (int i = 0; i < 2; i++) begin
@@ -237,50 +527,79 @@ module dmi_icache_model #(
       // DELIVERED PACKETS
       if (ic_pkt_valid && dl_pkt_ready) begin
         packets_compared++;
+        read_bound = 0;
+        m = -1;
+        foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;
+        if (m >= 0) begin
+          read_bound = blocks[m].read_bound;
+          for (int b = 0; b <= m; b++) void'(blocks.pop_front());
+        end
+        head_fault_lines.delete();
         lo_bytes = `DMI_LINE_BYTES - int'(ic_pkt_start[`DMI_LINE_OFF_W-1:0]);
         if (lo_bytes >= `DMI_BLOCK_BYTES) begin
-          check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, "lower");
+          check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, read_bound, "lower");
         end else begin
           hi_addr = {ic_pkt_start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + 1'b1, `DMI_LINE_OFF_W'(0)};
-          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, "lower");
-          check_line(hi_addr, lo_bytes, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_hi, "upper");
+          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, "lower");
+          check_line(hi_addr, lo_bytes, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_hi, read_bound, "upper");
         end
       end
 
       // READ DATA
       if (m_axi_rvalid && m_axi_rready) begin
         id = int'(m_axi_rid);
-        if (!mshr_busy[id]) begin
+        m  = id_miss(id);
+        if (m < 0 || misses[m].id < 0) begin
           report($sformatf("R beat on ID %0d", id), "an outstanding AR", "none");
         end else begin
-          half = mshr_beats[id] == 0 ? int'(mshr_critical[id]) : 1 - int'(mshr_critical[id]);
-          mshr_half[id][half] = m_axi_rdata;
-          if (m_axi_rresp[1]) mshr_error[id] = 1'b1;
-          if (mshr_beats[id] == 0 && mshr_cacheable[id] && !mshr_stale[id] && mshr_way[id] >= 0)
-            valid_array[mshr_set[id]][mshr_way[id]] = 1'b0;
-          mshr_beats[id]++;
-          if (m_axi_rlast != (mshr_beats[id] == 2))
-            report($sformatf("RLAST on ID %0d beat %0d", id, mshr_beats[id]),
-                   $sformatf("%0d", mshr_beats[id] == 2), $sformatf("%0d", m_axi_rlast));
-          if (mshr_beats[id] == 2) begin
+          half = misses[m].beats == 0 ? int'(misses[m].critical) : 1 - int'(misses[m].critical);
+          if (half == 0) misses[m].half0 = m_axi_rdata;
+          else misses[m].half1 = m_axi_rdata;
+          if (m_axi_rresp[1]) misses[m].error = 1'b1;
+          set = misses[m].set;
+          way = misses[m].way;
+          if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
+              && valid_array[set][way]) begin
+            valid_array[set][way]   = 1'b0;
+            ghost_tag[set][way]     = tag_array[set][way];
+            ghost_data[set][way]    = data_array[set][way];
+            ghost_cycle[set][way]   = cycle;
+            ghost_pending[set][way] = 1'b1;
+            beat_queue.push_back('{cycle, set, way});
+            if (set == trace_set)
+              $display("tlm_icache %0d: set %0d way %0d evicted by line %s", cycle, set, way,
+                       line_str(misses[m].line));
+          end
+          else beat_queue.push_back('{cycle, -1, -1});
+          misses[m].beats++;
+          if (m_axi_rlast != (misses[m].beats == 2))
+            report($sformatf("RLAST on ID %0d beat %0d", id, misses[m].beats),
+                   $sformatf("%0d", misses[m].beats == 2), $sformatf("%0d", m_axi_rlast));
+          if (misses[m].beats == 2) begin
             fills_seen++;
-            line = mshr_line[id];
-            if (!mshr_stale[id]) begin
-              if (mshr_error[id]) fill_data.delete(line);
-              if (!mshr_error[id]) begin
-                if (mshr_cacheable[id]) begin
-                  fill_data[line] = {mshr_half[id][1], mshr_half[id][0]};
-                  if (mshr_way[id] >= 0) begin
-                    tag_array[mshr_set[id]][mshr_way[id]]   = `DMI_TAG_W'(line >> (`DMI_PAGE_OFF_W - `DMI_LINE_OFF_W));
-                    data_array[mshr_set[id]][mshr_way[id]]  = {mshr_half[id][1], mshr_half[id][0]};
-                    valid_array[mshr_set[id]][mshr_way[id]] = 1'b1;
-                  end
-                end else begin
-                  uncached_data[line] = {mshr_half[id][1], mshr_half[id][0]};
+            line = misses[m].line;
+            if (!misses[m].stale && misses[m].error) begin
+              fill_data.delete(line);
+              if (head_valid) head_fault_lines.push_back(line);
+            end
+            if (!misses[m].stale && !misses[m].error) begin
+              if (misses[m].cacheable) begin
+                fill_data[line] = {misses[m].half1, misses[m].half0};
+                if (way >= 0) begin
+                  tag_array[set][way]   = line_tag(line);
+                  data_array[set][way]  = {misses[m].half1, misses[m].half0};
+                  valid_array[set][way] = 1'b1;
+                  if (set == trace_set)
+                    $display("tlm_icache %0d: set %0d way %0d filled with line %s", cycle, set, way,
+                             line_str(line));
                 end
+              end else if (!misses[m].dropped) begin
+                uncached_data[line] = {misses[m].half1, misses[m].half0};
               end
             end
-            mshr_busy[id] = 1'b0;
+            misses[m].done       = 1'b1;
+            misses[m].hold_until = cycle + FillHoldCycles;
+            if (!misses[m].cacheable) misses.delete(m);
           end
         end
       end
@@ -290,54 +609,96 @@ module dmi_icache_model #(
         id   = int'(m_axi_arid);
         line = m_axi_araddr[`DMI_AXI_ADDR_W-1:`DMI_LINE_OFF_W];
         requests_compared++;
+        if (trace_set >= 0)
+          $display("tlm_icache %0d: AR ID %0d line %s cache %b", cycle, id, line_str(line), m_axi_arcache);
         if (m_axi_arlen != 8'd1 || m_axi_arsize != `DMI_AXI_SIZE_32B || m_axi_arburst != `DMI_AXI_BURST_WRAP
             || m_axi_arprot != `DMI_AXI_PROT_INST || m_axi_araddr[4:0] != 5'd0
             || !(m_axi_arcache == `DMI_AXI_CACHE_WB || m_axi_arcache == `DMI_AXI_CACHE_NC))
           report($sformatf("AR fields on ID %0d", id), "a two-beat WRAP line request",
                  $sformatf("len %0d size %0d burst %0d prot %0d cache %b addr %h", m_axi_arlen,
                            m_axi_arsize, m_axi_arburst, m_axi_arprot, m_axi_arcache, m_axi_araddr));
-        if (mshr_busy[id])
+        if (id_miss(id) >= 0)
           report($sformatf("AR on ID %0d", id), "a free ID", "an ID with a burst outstanding");
-        if (line_mshr(line) >= 0)
-          report($sformatf("AR for line %h", m_axi_araddr & ~56'h3f), "one AR per line",
-                 $sformatf("a second AR, ID %0d still outstanding", line_mshr(line)));
-        set = line_set(line);
-        way = -1;
-        if (m_axi_arcache == `DMI_AXI_CACHE_WB) begin
-          if (set < 0) begin
-            report($sformatf("AR for line %h", m_axi_araddr & ~56'h3f), "a line of a translated page",
+        m = requested_miss(line);
+        if (m >= 0)
+          report($sformatf("AR for line %s", line_str(line)), "one AR per line",
+                 $sformatf("a second AR, ID %0d still outstanding", misses[m].id));
+        m = pending_miss(line);
+        if (m >= 0) begin
+          allocations_matched++;
+          if (trace_set >= 0)
+            $display("tlm_icache %0d: AR ID %0d matches allocation of cycle %0d set %0d way %0d stale %0d",
+                     cycle, id, misses[m].alloc_cycle, misses[m].set, misses[m].way, misses[m].stale);
+          if (misses[m].cacheable != (m_axi_arcache == `DMI_AXI_CACHE_WB))
+            report($sformatf("ARCACHE for line %s", line_str(line)),
+                   misses[m].cacheable ? "a cacheable fill" : "an uncached fetch",
+                   $sformatf("%b", m_axi_arcache));
+        end else begin
+          set = line_set(line);
+          if (check_replacement != 0)
+            report($sformatf("AR for line %s", line_str(line)), "an allocation at ic_demand_miss",
+                   "an AR with none");
+          else if (m_axi_arcache == `DMI_AXI_CACHE_WB && set < 0)
+            report($sformatf("AR for line %s", line_str(line)), "a line of a translated page",
                    "an untranslated page");
-          end else begin
-            if (find_way(set, `DMI_TAG_W'(line >> (`DMI_PAGE_OFF_W - `DMI_LINE_OFF_W))) >= 0
-                && check_replacement != 0)
-              report($sformatf("AR for line %h set %0d", m_axi_araddr & ~56'h3f, set), "a hit", "a miss");
-            way = plru_victim(set);
-            if (set == trace_set)
-              $display("tlm_icache %0d: set %0d AR ID %0d line %h victim way %0d plru %b", cycle, set, id,
-                       m_axi_araddr & ~56'h3f, way, plru[set]);
-            if (way < 0) report($sformatf("AR for line %h set %0d", m_axi_araddr & ~56'h3f, set),
-                                "a free way", "every way held by a miss");
-            else plru_touch(set, way);
+          if (set >= 0) allocate(line, set, cycle);
+          m = pending_miss(line);
+          if (m < 0) begin
+            miss_t orphan;
+            orphan.line = line;
+            orphan.set  = -1;
+            orphan.way  = -1;
+            misses.push_back(orphan);
+            m = misses.size() - 1;
           end
+          misses[m].cacheable = m_axi_arcache == `DMI_AXI_CACHE_WB;
+          misses[m].denied    = 1'b0;
+          if (!misses[m].cacheable) misses[m].way = -1;
         end
-        mshr_busy[id]      = 1'b1;
-        mshr_stale[id]     = 1'b0;
-        mshr_error[id]     = 1'b0;
-        mshr_cacheable[id] = m_axi_arcache == `DMI_AXI_CACHE_WB;
-        mshr_critical[id]  = m_axi_araddr[5];
-        mshr_line[id]      = line;
-        mshr_set[id]       = set;
-        mshr_way[id]       = way;
-        mshr_beats[id]     = 0;
+        if (m_axi_arcache == `DMI_AXI_CACHE_WB && misses[m].set >= 0
+            && find_way(misses[m].set, line_tag(line)) >= 0 && check_replacement != 0)
+          report($sformatf("AR for line %s set %0d", line_str(line), misses[m].set), "a hit", "a miss");
+        misses[m].id       = id;
+        misses[m].critical = m_axi_araddr[5];
+        misses[m].beats    = 0;
+        misses[m].error    = 1'b0;
+        misses[m].done     = 1'b0;
       end
 
       // FENCE.I
       if (fn_fencei) begin
-        for (int s = 0; s < SETS; s++) for (int w = 0; w < Ways; w++) valid_array[s][w] = 1'b0;
-        for (int m = 0; m < MSHR_COUNT; m++) if (mshr_busy[m]) mshr_stale[m] = 1'b1;
+        if (trace_set >= 0) $display("tlm_icache %0d: fence.i", cycle);
+        for (int s = 0; s < SETS; s++)
+          for (int w = 0; w < Ways; w++) begin
+            valid_array[s][w] = 1'b0;
+            ghost_cycle[s][w] = -1;
+            ghost_pending[s][w] = 1'b0;
+          end
+        foreach (misses[i]) begin
+          misses[i].stale   = 1'b1;
+          misses[i].dropped = 1'b1;
+        end
+        foreach (blocks[i]) blocks[i].read_bound = cycle;
+        head_fault_lines.delete();
         fill_data.delete();
-          uncached_data.delete();
+        uncached_data.delete();
       end
+
+      // FETCH BUFFER
+      if (parked_before && !ic_miss_parked) foreach (blocks[i]) blocks[i].read_bound = cycle;
+      parked_before = ic_miss_parked;
+      if (ftq_flush_all || (ftq_flush_valid && head_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) begin
+        foreach (misses[i]) misses[i].dropped = 1'b1;
+        uncached_data.delete();
+      end
+      if (ftq_flush_all) blocks.delete();
+      if (ftq_flush_valid)
+        for (int i = blocks.size() - 1; i >= 0; i--)
+          if (ptr_younger(blocks[i].ptr, int'(ftq_flush_ptr), FtqEntries)) blocks.delete(i);
+      if (ftq_f0_valid && ftq_f0_redirect) blocks.delete();
+      if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
+        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle});
+      if (blocks.size() == 0 || !head_valid || blocks[0].ptr != head.ptr) head_fault_lines.delete();
     end
   end
 
@@ -348,6 +709,10 @@ module dmi_icache_model #(
     if (check_replacement == 0)
       $display("tlm_icache: replacement not checked, %0d lines compared against their latest fill only",
                way_free_lines);
+    else
+      $display("tlm_icache: replacement checked on %0d hits (%0d read before eviction), %0d allocations (%0d matched to an AR), %0d merges, %0d miss pulses, uncertain: %0d lines, %0d victims, %0d valid victims beside an invalid way",
+               hits_checked, hits_before_eviction, allocations, allocations_matched, merges, pulses,
+               uncertain_lines, uncertain_victims, invalid_passed);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
   end
 

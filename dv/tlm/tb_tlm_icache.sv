@@ -419,10 +419,14 @@ module tb_tlm_icache;
 
     $display("tb_tlm_icache: %0d cycles, %0d packets checked against memory, %0d harness errors",
              cycles, packets, harness_errors);
+    // With replacement checked, a run must also have compared hits and matched allocations.
     if (harness_errors == 0 && u_icache.u_tlm_icache.mismatches == 0
-        && u_icache.u_tlm_icache.packets_compared > 100 && u_icache.u_tlm_icache.requests_compared > 0)
-      $display("PASS tlm_icache: %0d packets compared, 0 mismatches",
-               u_icache.u_tlm_icache.packets_compared);
+        && u_icache.u_tlm_icache.packets_compared > 100 && u_icache.u_tlm_icache.requests_compared > 0
+        && (u_icache.u_tlm_icache.check_replacement == 0
+            || (u_icache.u_tlm_icache.hits_checked > 0 && u_icache.u_tlm_icache.allocations_matched > 0)))
+      $display("PASS tlm_icache: %0d packets compared, %0d hits, %0d allocations matched, 0 mismatches",
+               u_icache.u_tlm_icache.packets_compared, u_icache.u_tlm_icache.hits_checked,
+               u_icache.u_tlm_icache.allocations_matched);
     else
       $display("FAIL tlm_icache: %0d packets compared, %0d model mismatches, %0d harness errors",
                u_icache.u_tlm_icache.packets_compared, u_icache.u_tlm_icache.mismatches,
