@@ -1,1 +1,7 @@
+rtl/deliver/dmi_rvc_expand.v
+rtl/deliver/dmi_predecode.v
+rtl/deliver/dmi_item_list.v
+rtl/deliver/dmi_d1.v
+rtl/deliver/dmi_d2.v
+rtl/deliver/dmi_ibuf.v
 rtl/deliver/dmi_deliver.v

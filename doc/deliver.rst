@@ -1,0 +1,223 @@
+Predecode and delivery
+======================
+
+``dmi_deliver`` takes one 32-byte packet per cycle from F2, finds the
+instruction boundaries, expands RVC, checks the block's predicted exit and
+corrects it early where it can, and feeds decode through a 48-entry
+instruction buffer. It has three stages, all in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - module
+     - work
+   * - D1
+     - ``dmi_d1``
+     - packet register, predecode of every parcel and of the straddler, both boundary chains, fault cut, item lists
+   * - D2
+     - ``dmi_d2``
+     - FTQ exit read, exit check and correction, lane select, predecode records, pending half
+   * - out
+     - ``dmi_ibuf``
+     - instruction buffer and the registered decode port
+
+A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and on
+the decode port in cycle 5 when the buffer is empty, which is the redirect
+chain of the microarchitecture note. Ports are those of the interface and
+microarchitecture notes.
+
+D1
+--
+
+Each of the 16 parcels gets its own ``dmi_predecode``, which sees the parcel
+and the one after it. It expands a compressed parcel (``dmi_rvc_expand``),
+classifies control flow from the raw bits, and adds the sign-extended
+immediate of ``jal``, a branch, ``c.j`` or ``c.beqz``/``c.bnez`` to the
+parcel's PC. ``c.jr`` and ``c.jalr`` are classified by the link rule of the
+interface note, with ``c.jalr`` writing ``x1``. A 17th instance decodes the
+straddler, the 32-bit instruction whose first half ended the previous block.
+
+We keep two boundary chains, because whether the previous block left a
+pending half is only known when that block finishes D2:
+
+* path n starts an instruction at parcel 0;
+* path p treats parcel 0 as the end of the straddler and starts at parcel 1.
+
+Each chain is a 16-step ripple (a parcel starts an instruction when the
+previous parcel did not, or was compressed). A 32-bit instruction starting at
+parcel 15 is not an item of the block. It is its tail, and it becomes the
+pending half when the block ends there.
+
+Instructions are held in 17 slots (slot 0 the straddler, slot s+1 the
+instruction starting at parcel s), and each path lists its slots in order
+with the offset each one ends at. D2 can then select lanes with muxes whose
+selects are all registered.
+
+Faults
+~~~~~~
+
+``ic_pkt_fault_lo`` puts the fault lane at the block start, or at the
+straddler (PC ``start - 2``, upper flag set) on path p. ``ic_pkt_fault_hi``
+counts only when the window crosses into the next line, at parcel L. The fault
+lane is then the 32-bit instruction starting at parcel L-1 (upper flag set) or
+the instruction starting at parcel L. Only the lengths of parcels before L
+are used, so undefined data in the faulting line never moves a boundary.
+Items ending at or after L are dropped, and no item follows the fault lane.
+
+D2
+--
+
+D2 reads the block's exit from the FTQ in the same cycle (``dl_d2_ptr``) and
+picks path p when the pending half belongs to the block. The pending half is
+used only when the block's pointer is one past the pending block's and its
+start equals that block's end. This match is computed in D1, against the block
+in D2 or against the pending register, and registered.
+
+Exit check
+~~~~~~~~~~
+
+Only instructions before the fault lane take part. In priority order:
+
+#. The first ``jal``, ``c.j`` (type ``JUMP`` or ``CALL``) ends before the
+   predicted exit, or at a predicted not-taken exit. The new exit is that
+   jump, taken, with its computed target.
+#. The exit lies before the fault lane and holds no instruction end of a
+   control-flow type (predicted taken), or holds no instruction end at all
+   (predicted not taken, offset below 15). The block is extended to its first
+   ``jal`` if there is one, and otherwise to offset 15, not taken.
+#. The exit is a predicted-taken direct instruction whose computed target
+   differs from the predicted one. The exit stays and the target is fixed.
+
+Conditional branches missing from the BTB, and indirect jumps past an
+extended exit, are left to the backend. A correction is registered and
+driven on ``dl_pdr_*`` from the next cycle, with ``dl_pdr_target`` the next
+block's start (``start + 32`` for a fall-through). It is held until
+``ftq_pdr_ready``. The younger block in D1 and the packet arriving in the
+correcting cycle are dropped, and ``dl_pkt_ready`` stays low while the
+correction waits, so no wrong-path block enters D1.
+
+Lanes
+~~~~~
+
+Items ending at or before the final exit are delivered, at most 8 per cycle.
+The first cycle takes items 0 to 7 and a second cycle takes the rest, with the
+exit and path held in registers while D1 waits. The lane that ends at
+a taken exit carries ``pred_taken`` and the exit's target, and every other lane
+has a zero target.
+
+Predecode records
+~~~~~~~~~~~~~~~~~
+
+The first two control-flow instructions up to the final exit, and the more
+flag, are registered in the block's first D2 cycle and written on
+``dl_pd_*`` in the next cycle, once per block. Indirect types carry a zero
+target.
+
+Pending half
+~~~~~~~~~~~~
+
+When a block finishes with its exit at offset 15, a tail and no fault lane,
+its pointer, end and last parcel go into the pending register. A flush that
+drops the block drops the pending half. A flush that keeps it (for example
+the FTQ's flush after the block's own correction) keeps it, and the pointer
+and start match decides whether the next block uses it.
+
+Buffer and decode port
+----------------------
+
+The buffer holds 48 entries as eight banks of six rows. Entry ``p`` is bank
+``p % 8`` and row ``p / 8``, so the eight lanes of a write are a rotation of
+D2's lanes by the tail's bank, and the eight lanes of a read a rotation of the
+banks by the head's bank. Pointers wrap at 48, which keeps the bank of an
+entry unchanged.
+
+When the decode register is free and the buffer is empty, D2's lanes go
+straight into the decode register. Otherwise the register takes up to eight
+entries from the head and D2 writes to the tail. D2 moves only while the
+buffer holds at most 40 entries, a registered test, so a write always fits.
+A bundle is taken from the buffer or from D2, never from both, so a bundle
+can hold fewer than eight lanes while the buffer refills.
+
+Flushes and reset
+-----------------
+
+``ftq_flush_all`` empties D1, D2, the pending register, a waiting correction,
+the buffer and the decode register. ``ftq_flush_valid`` drops D1, the incoming
+packet and D2 when they are younger than ``ftq_flush_ptr``, and the pending
+half and a waiting correction of a younger block. The buffer is not touched,
+because an override always reaches a block before its D2. During ``rst``
+every ready and valid output is low.
+
+Decisions left open by the interface
+------------------------------------
+
+* The fault lane's offset is the offset of the first halfword of the faulting
+  line (0 for a fault on the first line), and it carries no instruction, a zero
+  ``m_dec_raw`` and type ``NONE``.
+* ``m_dec_raw`` is zero for a 32-bit instruction.
+* A ``jalr`` needs funct3 zero and a branch a defined funct3 to be a control
+  flow type.
+* Corrections and predecode records leave D2 through registers, one cycle
+  after the check, to keep the FTQ's write paths off the D2 logic.
+* ``ftq_d2_start`` and ``ftq_d2_cfi`` are not used by the logic. The checker
+  compares the start with the block in D2.
+
+Timing
+------
+
+D1 holds 17 predecode blocks and target adders in parallel with the two
+boundary ripples and the item lists. The parcel offset is added to the
+immediate before the 64-bit add, so one carry chain crosses the address, and
+each item rank is its own population count. D2 is the deeper stage: FTQ exit
+read, slot compares, the correction decision, the lane valid thermometer and
+the buffer write enables or bypass mux into the decode register. Lane data
+selects are registered, so only the valid bits wait for the exit.
+``dl_pkt_ready`` depends on the FTQ exit offset through a 4-bit compare with
+the ninth item's end.
+
+We synthesized D1 and D2 alone with Yosys and ABC on the ASAP7 slow-corner
+libraries and buffered them with OpenROAD ``repair_design``, with no placement
+or wires, an FTQ exit arriving 800 ps into the cycle and 200 ps left for the
+D2 load mux. At 2604 ps the worst D1 output arrived at 2212 ps, D2's worst
+register input at 2381 ps, its lane count at 1795 ps and ``d2_ready`` at
+979 ps. These figures come from that run only, not from the project flow, and
+wires will use up part of the margin.
+
+Verification
+------------
+
+The reference models are written from the RISC-V C extension listings and
+from the rules above, separately from the RTL. The decoder reference decodes
+each parcel to fields and an integer immediate and re-encodes the instruction
+with the base formats. The block model walks each block one instruction at a
+time and never reads a parcel of a faulting line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``deliver_predecode``
+     - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
+   * - ``deliver_flow``
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` stalls, overrides that drop D1 and replay, backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with a packet in the first cycle after reset, decode stalls that fill the buffer, and random initial state; every lane, record and correction is checked, and the run fails if any of these cases is not reached
+   * - ``deliver_latency``
+     - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
+
+Every redirect and reset in ``deliver_flow`` also checks the cycle 5 bound.
+``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
+checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
+check the decode handshake and lane order, the correction handshake, buffer
+occupancy and pointers, the empty flag and the reset outputs.
+
+``formal-deliver_ibuf`` is a bounded proof of the buffer and decode register
+over 9 cycles from reset. The harness numbers every lane it writes and asserts
+that the decode lanes carry consecutive numbers, together with the occupancy,
+pointer and empty properties of the checker. A separate cover run (16 cycles)
+fills the buffer. The 9-cycle bound does not reach a pointer wrap, so wraps
+are checked by simulation only. Induction and deeper bounds did not finish in
+minutes and are not part of the target.
+
+Not built or not run: synthesis in the project flow, and a top-level run with
+the real FTQ and icache.
