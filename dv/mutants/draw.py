@@ -59,8 +59,9 @@ def mutate(text):
 
 def candidates(units):
     rows = []
-    for unit, test in units:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+    for pattern, test in units:
+        unit = pattern.split("/")[0]
+        for path in sorted((ROOT / "rtl").glob(pattern)):
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0].rstrip()
                 if not code.strip() or SKIP.match(code):
@@ -90,7 +91,7 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--unit", action="append", required=True,
-                        help="unit folder under rtl/ and its make test target, as unit:target")
+                        help="files under rtl/ (a glob) and the test that runs them, as glob:test")
     args = parser.parse_args()
 
     units = [tuple(item.split(":", 1)) for item in args.unit]
