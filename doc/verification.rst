@@ -1,0 +1,286 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``dmi_ifu`` (variant F, default sizes) through
+its ports only. Its models and checks are written from the interface note and
+from the redirect chain and fetch-block rules of the microarchitecture note.
+Expected instructions come from commit traces of the test programs, made by a
+reference simulator, or from directed code images that the testbench writes
+into memory itself.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - file
+     - role
+   * - top
+     - ``dv/tb/tb_top.sv``
+     - clock, reset sequence, DUT, port rules during and after reset, register port, watchdog, summary
+   * - shared package
+     - ``dv/tb/tb_pkg.sv``
+     - sparse memory, PMP and PMA configuration, scoreboards, page walk, RVC expansion, control-flow types
+   * - backend
+     - ``dv/tb/tb_backend.sv``
+     - trace replay, lane checks, redirects, commits, fences, CSR state, decode backpressure, target 1, 2 and 4 measurement
+   * - L2
+     - ``dv/tb/tb_l2_axi.sv``
+     - AXI4 read slave with AR checks, random latency and stalls, interleaved bursts, error injection
+   * - L2 TLB
+     - ``dv/tb/tb_l2_tlb.sv``
+     - Sv39 and Sv48 walker with random latency and request checks
+   * - directed programs
+     - ``dv/tb/tb_synth.sv``
+     - code images for the latency, loop, self-modifying code and remap tests
+   * - behavioural IFU
+     - ``dv/tb/tb_ifu_model.sv``
+     - stand-in for the RTL that predicts fall-through, used only to check the testbench
+
+The models run on the clock edge and drive their outputs with nonblocking
+assignments. Every random choice comes from a generator of its own seeded by
+``+seed``, so a run is repeated exactly by its seed. The simulator is built
+with ``--x-initial unique`` and every run starts from random register contents
+(``+verilator+rand+reset+2``) with assertions on.
+
+Backend model
+~~~~~~~~~~~~~
+
+The backend keeps the position of the next instruction to retire in the
+trace. A delivered lane on the correct path must carry exactly that
+instruction. After retiring it, the backend compares the lane's predicted next
+address (``m_dec_pred_target`` when ``m_dec_pred_taken`` is set, the next
+sequential address otherwise) with the next trace record. When they differ, or
+the instruction traps, returns from a trap, is a fence or writes ``satp`` or
+PMP, the backend drops every later lane as wrong path and redirects after a
+random delay of 10 to 30 cycles:
+
+* a misprediction gets the kind of the instruction (from its own decode of the
+  trace bits) and the trace's next pc as target;
+* an exception or a fetch-fault lane gets ``EXCEPT`` with the handler as
+  target, and ``mret`` or ``sret`` gets ``EXCEPT`` with the next pc;
+* ``fence.i`` and ``sfence.vma`` send a fence and then ``REFETCH``, either in
+  the same cycle or one to four cycles later;
+* a ``satp`` write or the last PMP write gets ``REFETCH``, and the new CSR
+  values are driven in the cycle the redirect is presented.
+
+The redirect names the FTQ index and offset of the lane that diverged. CSR
+state starts at M mode with ``satp`` zero and PMP off, and the PMA regions of
+the program's configuration are driven from reset. The PMP values of the
+configuration are driven at the program's last PMP write.
+
+Commits follow the order of correct-path entries. An entry is complete when a
+lane of a younger correct-path entry has been taken or a redirect naming it
+has been accepted. A complete entry is committed with random backpressure.
+While a redirect waits for ``s_redirect_ready`` the backend keeps committing.
+``m_dec_ready`` is random, with occasional stalls of 10 to 60 cycles.
+
+Directed programs use the same backend. Their reference is a small
+interpreter over the memory image that knows straight-line code, ``jal`` and
+always-taken branches, and that reads instruction bits through the current
+translation when they retire, so code and mappings can be changed during the
+run.
+
+L2 and L2 TLB models
+~~~~~~~~~~~~~~~~~~~~
+
+The L2 answers every AR with one 2-beat burst, critical half first, 14 to 40
+cycles after acceptance. Data is read when the AR is accepted, so a miss that
+is in flight at a ``fence.i`` returns the old code. Beats of ready bursts are
+picked at random, which interleaves IDs, and ``RVALID`` and ``ARREADY`` are
+random. An injected error sets ``SLVERR`` or ``DECERR`` on one beat. In the
+latency tests the L2 holds ready beats while a redirect is pending and
+releases them in the cycle the redirect is presented, so beats arrive in
+cycles 0 and 1 of the redirect.
+
+The L2 TLB walks the tables at acceptance with the request's ``satp``, using
+the walk of the RISC-V privileged specification without A and D updates. It
+returns a page fault for an invalid or reserved PTE, a misaligned superpage or
+a walk without a leaf, and an access fault for a PTE outside every PMA region.
+The leaf permission checks are left to the IFU. The response comes 1 to 30
+cycles later. Both models drop every outstanding response on reset.
+
+Checks
+------
+
+Every test runs every check below. The first error stops the run
+(``+max_errors`` raises the limit) and prints the last 24 decode lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - check
+   * - reset
+     - while ``rst`` is high every valid and ready output is low; in the first cycle after reset every ready output is high and a register read is accepted, and ``CTRL`` reads 1
+   * - decode
+     - lanes contiguous; bundle and lanes held until ``m_dec_ready`` unless a redirect or fence is accepted; each lane follows the predicted path of the previous one; FTQ index stays or steps by one, and steps after a predicted-taken exit; offsets grow within an entry and give the same entry start; the first lane after a redirect is the target in entry ``idx + 1``; RVC expansion and control-flow type; no lanes between a fence and its redirect
+   * - decode, correct path
+     - pc, instruction bits (raw and expanded for RVC), control-flow type, fetch fault kind and upper flag against the trace; entries are delivered in order with no entry skipped and no more than ``FTQ_ENTRIES`` uncommitted
+   * - redirect
+     - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise
+   * - fence, register
+     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; ``STATUS`` shows variant F; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
+   * - AXI
+     - ARVALID and AR fields held until ARREADY; ARID not outstanding; one outstanding AR per line; ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
+   * - L2 TLB
+     - request held until ready with stable fields; one request outstanding; ASID equals the ``satp`` ASID; ``satp`` mode Sv39 or Sv48
+   * - hint
+     - ``m_hint_valid`` low in variant F
+   * - progress
+     - a cycle with no decode transfer and no commit for ``+watchdog`` cycles (5,000) fails as a hang; the cycle limit (``+max_cycles``) fails the run
+
+An access fault on a correct-path lane is accepted only when an injected L2
+error hit a line of that instruction. The backend then redirects with
+``EXCEPT`` to the same instruction, as a handler that retries would.
+
+Measurements
+------------
+
+Target 1. For every accepted backend redirect the testbench counts the cycles
+from acceptance (cycle 0) to the first cycle with ``m_dec_valid`` high. The
+redirect qualifies when both lines of the 32 bytes from the target were filled
+with an OKAY burst since the last ``fence.i`` or reset and are not in flight,
+both pages were walked since the last ``sfence.vma``, ``satp`` change or reset
+(or fetch is untranslated), no AR or L2 TLB request for them appears before
+the delivery, and ``m_dec_ready`` stays high. A qualified redirect over 5
+cycles is an error. The summary gives the count, the worst case, a histogram
+and the reasons for every redirect that did not qualify.
+
+Target 2. The directed ring programs are run with decode and commit always
+ready. After a warm-up of taken branches, the testbench takes the retire
+cycles of the next 2,000 taken branches and divides the span by their number.
+The limit is 1.0 cycle per taken branch for a ring of 16 blocks (micro BTB)
+and 2.0 for a ring of 192 blocks (main BTB), with 2 cycles of slack for the
+window edges. A backend redirect inside the window is an error.
+
+Target 4. The ports do not show F2 detection, so we measure it from a backend
+redirect. By the redirect chain, the target block is in F2 in cycle 2, so a
+demand miss on it must show ARVALID with its line by cycle 4. A redirect is
+measured when its target line is neither filled nor in flight and its page
+needs no walk. Cycles in which an earlier AR waits for ARREADY are counted
+separately and subtracted. A case over 4 cycles is an error.
+``top_arready_high`` measures the same with ARREADY always high.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - covers
+   * - ``top_<program>``
+     - each program of the programs note replayed from its trace (first ``TOP_INSTR`` instructions)
+     - every check; corner case of a 32-bit instruction across a faulting page (``pagecross``); review row 9 (``pmpfault``); RAS overflow on recursion (``recursion``)
+   * - ``top_redirect_latency``
+     - directed lines with 16-bit instructions at every halfword offset, 32-bit ones at even and odd offsets, across lines and across the end of a page; a redirect after every instruction; R beats forced into cycles 0 and 1
+     - target 1, review rows 1 and 4; fails unless 300 redirects qualify and every halfword offset and the last halfword of a page are covered
+   * - ``top_redirect_latency_sv39``
+     - the same in S mode with Sv39 4 KiB pages
+     - target 1 with ITLB hits, review row 4
+   * - ``top_redirect_latency_traffic``
+     - callgraph with extra refetch redirects and R beats forced into cycles 0 and 1
+     - target 1 under miss traffic, corner case of a redirect in the same cycle as a refill, review row 1
+   * - ``top_reset_traffic``, ``top_reset_traffic_vm``
+     - four resets of random length, each while bursts (and, with translation, a walk) are in flight; a register read in the first cycle after each
+     - reset rules, review row 7
+   * - ``top_reset_one_cycle``
+     - a first reset of one cycle from random register contents, then three resets in mid-traffic
+     - the shortest reset the interface allows
+   * - ``top_fence_i_inflight``
+     - 128 KiB loop; 30 times the testbench rewrites the lines whose misses are in flight and four others, then issues ``fence.i``
+     - no stale line after ``fence.i``, review row 6
+   * - ``top_sfence_inflight``
+     - the same loop in Sv39; 30 times a page (the one being walked when possible) is mapped to another physical copy of its code, then ``sfence.vma`` of a random form
+     - corner case of ``sfence.vma`` with misses in flight
+   * - ``top_ftq_full``
+     - commit held until 64 entries are delivered, then a redirect on the youngest entry; five times
+     - redirect ready rule, review row 3
+   * - ``top_dec_ready_low``
+     - rvc with ``m_dec_ready`` high 15% of the time and frequent long stalls
+     - decode hold rules, buffer backpressure
+   * - ``top_l2_errors``
+     - callgraph with 3% of bursts failing and spurious L2 TLB responses
+     - failed demand fill gives an access fault and a later fetch succeeds; dropped prefetch errors
+   * - ``top_ubtb_loop``, ``top_mbtb_loop``
+     - rings of 16 and 192 jump blocks
+     - target 2
+   * - ``top_arready_high``
+     - the 128 KiB loop with ARREADY always high and decode always ready, so that mispredicted branches lead to lines that are neither cached nor prefetched
+     - target 4 without ARREADY stalls, review row 8; fails unless 100 cases are measured
+
+Running
+-------
+
+``make test`` runs every top-level test with the others. One test runs with
+``make test-top_<name>``, which builds ``build/top/obj/Vtb_top`` once for all
+of them and writes ``build/top/top_<name>.log``. Make variables:
+
+* ``TOP_INSTR`` is the number of instructions a program test retires (20,000
+  in CI, 0 for the whole trace);
+* ``TOP_SEED`` sets the seed of the testbench and of the random initial state
+  (the first reset lasts 1 to 8 cycles, chosen by the seed, or
+  ``+reset_cycles``);
+* ``TOP_ARGS`` passes plusargs, for example ``+verbose`` to print every lane
+  and redirect, ``+max_errors=20`` or ``+watchdog=20000``;
+* ``TOP_SELF=1`` runs the tests on the behavioural IFU instead of the RTL
+  (``make top-selftest`` builds it).
+
+A long run of one program is ``make test-top_callgraph512 TOP_INSTR=0``.
+
+Status
+------
+
+The testbench was first checked against the behavioural IFU, on which every
+test passes except the two target 2 tests (that model predicts nothing, so
+every taken branch is a backend redirect) and target 4, whose limit was
+relaxed for it. Against the RTL, with seed 1 and ``TOP_INSTR=20000``,
+``make test`` passes 21 of the 23 top-level tests, and the other two are in
+the failure list below. With seed 3 the tests that pass with seed 1 pass as
+well. With seed 2 every test fails, because that seed gives a first reset of
+one cycle (see ``top_reset_one_cycle``). Measured so far:
+
+* target 1: worst 5 cycles over 598 qualified redirects of
+  ``top_redirect_latency`` (every halfword offset and the last halfword of a
+  page covered), 1,987 of ``top_redirect_latency_traffic`` and 436 of
+  ``top_callgraph512``;
+* target 2: 1.000 cycles per taken branch on the 16-block ring and 2.000 on
+  the 192-block ring;
+* target 4: worst 3 cycles from redirect to ARVALID over 241 cases with
+  ARREADY held high, and over 153 cases of ``top_callgraph512`` with random
+  ARREADY.
+
+Not covered yet:
+
+* variant B, the hint port and the prefetch buffer (the build is variant F only);
+* ``sfence.vma`` operands from the programs, because the trace carries no
+  register values, so the backend sends a fence of every address and ASID;
+* register writes and the counter values against a model;
+* uncached fetch beyond the ``pmpfault`` program;
+* long runs (``TOP_INSTR=0``) and other seeds.
+
+Failure list
+------------
+
+Each case gives the stimulus, the expected outcome and what was seen, with
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+     - seen
+   * - ``top_fence_i_inflight``
+     - the loop code is rewritten, then ``fence.i`` and its ``REFETCH`` redirect (target ``0x800107d0``) are accepted in the same cycle; line ``0x800107c0`` was filled 13 cycles before
+     - the redirect's fetch misses and delivers the new code (``c.addi`` ``0x1539``)
+     - the old code (``0x1515``) is delivered 5 cycles after the redirect, before any refill; the same test passes when the redirect follows the fence by 1 to 4 cycles (``+fence_same_cycle_pct=0``)
+   * - ``top_reset_one_cycle`` (and every test with ``TOP_SEED=2``)
+     - random register contents, ``rst`` high for one cycle, ``csr_boot_addr`` ``0x8000_0000``
+     - the first lane after reset is at ``0x8000_0000``
+     - the first lane, 6 cycles after reset, is an access-fault lane at a random pc (``0x7a690d4c55342144``) in entry 0; a reset of 2 cycles or more works

@@ -1,0 +1,1175 @@
+// Backend model that replays a commit trace, checks decode lanes and drives the backend ports.
+module tb_backend
+  import tb_pkg::*;
+#(
+    parameter FTQ_ENTRIES = 64,
+    parameter FTQ_IDX_W = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // REDIRECT, COMMIT AND FENCE
+    output logic                 s_redirect_valid,
+    input  wire                  s_redirect_ready,
+    output logic [FTQ_IDX_W-1:0] s_redirect_idx,
+    output logic [          3:0] s_redirect_offset,
+    output logic [          3:0] s_redirect_kind,
+    output logic [         63:0] s_redirect_target,
+    output logic                 s_commit_valid,
+    input  wire                  s_commit_ready,
+    output logic [FTQ_IDX_W-1:0] s_commit_idx,
+    output logic                 s_fence_valid,
+    input  wire                  s_fence_ready,
+    output logic                 s_fence_kind,
+    output logic [         63:0] s_fence_vaddr,
+    output logic [         15:0] s_fence_asid,
+    output logic                 s_fence_vaddr_valid,
+    output logic                 s_fence_asid_valid,
+
+    // CSR STATE
+    output logic [  1:0] csr_priv,
+    output logic [ 63:0] csr_satp,
+    output logic [127:0] csr_pmpcfg,
+    output logic [863:0] csr_pmpaddr,
+    output logic [351:0] csr_pma_base,
+    output logic [351:0] csr_pma_limit,
+    output logic [ 23:0] csr_pma_attr,
+    output logic [ 63:0] csr_boot_addr,
+
+    // DECODE
+    input  wire                              m_dec_valid,
+    output logic                             m_dec_ready,
+    input  wire  [                      7:0] m_dec_lane_valid,
+    input  wire  [                    255:0] m_dec_inst,
+    input  wire  [                      7:0] m_dec_rvc,
+    input  wire  [                    127:0] m_dec_raw,
+    input  wire  [                    511:0] m_dec_pc,
+    input  wire  [          8*FTQ_IDX_W-1:0] m_dec_ftq_idx,
+    input  wire  [                     31:0] m_dec_offset,
+    input  wire  [                     23:0] m_dec_cfi,
+    input  wire  [                      7:0] m_dec_pred_taken,
+    input  wire  [                    511:0] m_dec_pred_target,
+    input  wire  [                     15:0] m_dec_fault,
+    input  wire  [                      7:0] m_dec_fault_upper,
+
+    output logic redirect_pending,
+    output logic done
+);
+
+  localparam logic [3:0] KIND_BRANCH_NT = 4'd0;
+  localparam logic [3:0] KIND_BRANCH_T = 4'd1;
+  localparam logic [3:0] KIND_JUMP = 4'd2;
+  localparam logic [3:0] KIND_CALL = 4'd3;
+  localparam logic [3:0] KIND_IJUMP = 4'd4;
+  localparam logic [3:0] KIND_ICALL = 4'd5;
+  localparam logic [3:0] KIND_RET = 4'd6;
+  localparam logic [3:0] KIND_RETCALL = 4'd7;
+  localparam logic [3:0] KIND_EXCEPT = 4'd8;
+  localparam logic [3:0] KIND_REFETCH = 4'd9;
+  localparam int HISTORY = 24;
+  localparam int FILL_SETTLE = 8;  // cycles after the last beat until a line counts as filled
+
+  // REFERENCE RECORDS
+  typedef struct {
+    bit exception;
+    logic [1:0] priv;
+    longint unsigned pc;
+    logic [31:0] bits;
+    int length;
+    int cause;
+    longint unsigned tval;
+    longint unsigned handler;
+    bit set_priv;
+    logic [1:0] new_priv;
+    bit set_satp;
+    logic [63:0] new_satp;
+  } record_t;
+
+  typedef struct {
+    longint unsigned pc;
+    logic [31:0] inst;
+    bit rvc;
+    logic [15:0] raw;
+    int idx;
+    int offset;
+    int cfi;
+    bit pred_taken;
+    longint unsigned pred_target;
+    int fault;
+    bit fault_upper;
+  } lane_t;
+
+  typedef struct {
+    int idx;
+    bit complete;
+  } entry_t;
+
+  typedef struct {
+    bit has_fence;
+    bit fence_kind;
+    longint unsigned fence_vaddr;
+    bit fence_vaddr_valid;
+    logic [15:0] fence_asid;
+    bit fence_asid_valid;
+    int idx;
+    int offset;
+    logic [3:0] kind;
+    longint unsigned target;
+    bit set_priv;
+    logic [1:0] new_priv;
+    bit set_satp;
+    logic [63:0] new_satp;
+    bit set_pmp;
+    int delay;
+    int fence_gap;
+    string reason;
+  } action_t;
+
+  record_t records[$];
+  longint unsigned position;  // next record to retire
+  longint pmp_record;  // last PMP CSR write of the trace, where the .cfg values apply
+  bit synthetic;
+  string program_name;
+  longint unsigned synth_pc;
+
+  // SETTINGS
+  longint unsigned seed = 1;
+  longint unsigned max_instr = 0;
+  int unsigned dec_ready_pct = 80;
+  int unsigned dec_stall_permille = 5;
+  int unsigned commit_pct = 70;
+  int unsigned refetch_pct = 0;
+  int unsigned delay_min = 10;
+  int unsigned delay_max = 30;
+  int unsigned ftq_fill_count = 0;
+  int unsigned fence_same_cycle_pct = 50;  // fence and its redirect in one cycle
+  int unsigned smc_count = 0;
+  int unsigned remap_count = 0;
+  longint unsigned boot_addr = 64'h8000_0000;
+  bit verbose = 0;
+  tb_random random;
+
+  // STATE
+  bit finished;
+  bit presenting;  // a redirect is driven at this edge
+  bit waiting;  // a divergence was found, the action is pending
+  action_t action;
+  bit fence_sent;
+  bit fence_idle;  // decode must stay idle until the redirect
+  bit redirect_sent;
+  int countdown;
+  entry_t live[$];
+  bit oldest_known;
+  int oldest_idx;
+  bit sequence_valid;
+  lane_t previous_lane;
+  bit expect_start;
+  longint unsigned expect_pc;
+  bit expect_idx_valid;
+  int expect_idx;
+  bit entry_open;
+  int entry_idx;
+  longint unsigned entry_start;
+  int entry_offset;
+  bit hold_valid;
+  lane_t held_lanes[8];
+  int held_count;
+  int stall_left;
+  bit commit_hold;
+  int fill_episodes;
+  int fill_quiet;
+  int fill_release;
+  bit pmp_applied;
+  lane_t history[$];
+
+  // STATISTICS
+  longint unsigned retired = 0;
+  longint unsigned lanes_seen = 0;
+  longint unsigned wrong_path_lanes = 0;
+  longint unsigned bundles = 0;
+  longint unsigned commits = 0;
+  longint unsigned redirects[10];
+  longint unsigned fences = 0;
+  longint unsigned transient_faults = 0;
+  longint unsigned fill_redirects = 0;
+  longint unsigned ready_low_cycles = 0;
+  longint unsigned smc_done = 0;
+  longint unsigned remap_done = 0;
+  longint unsigned taken_not_cfi = 0;
+
+  // TARGET 1 AND TARGET 4 MEASUREMENT
+  bit latency_open;
+  bit m_dec_ready_window;
+  longint unsigned latency_start;
+  longint unsigned latency_target;
+  string latency_reason;
+  bit t4_open;
+  longint unsigned t4_start;
+  longint unsigned t4_line;
+  longint unsigned t4_target;
+  string t4_examples[$];
+  longint unsigned t4_blocked;
+  longint unsigned latency_count = 0;
+  longint unsigned latency_qualified = 0;
+  int latency_worst = 0;
+  longint unsigned latency_histogram[16];
+  int unqualified[string];
+  string unqualified_examples[$];
+  longint unsigned latency_over = 0;
+  bit offset_seen[int];
+  bit page_end_seen = 0;
+  longint unsigned t4_count = 0;
+  int t4_worst = 0;
+  longint unsigned t4_blocked_total = 0;
+  longint unsigned t4_histogram[16];
+  longint unsigned t4_missing = 0;
+
+  // TARGET 2 MEASUREMENT
+  longint unsigned taken_seen = 0;
+  longint unsigned taken_window_first = 0;
+  longint unsigned taken_window_last = 0;
+  longint unsigned taken_window_count = 0;
+  longint unsigned window_redirects = 0;
+  int unsigned taken_warmup = 0;
+  int unsigned taken_window = 0;
+
+  // REFERENCE SOURCE
+  function automatic int load_trace(string path);
+    int fd;
+    string line;
+    string kind;
+    record_t record;
+    int priv;
+    longint unsigned pc;
+    longint unsigned value;
+    logic [31:0] bits;
+    int cause;
+    longint unsigned tval;
+    longint unsigned handler;
+    string bits_text;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(line, fd)) begin
+      if (line.len() < 3) continue;
+      case (line[0])
+        "I": begin
+          if ($sscanf(line, "%s %d %h %s", kind, priv, pc, bits_text) != 4) begin
+            $fclose(fd);
+            return -records.size() - 2;
+          end
+          void'($sscanf(bits_text, "%h", bits));
+          record = '{default: 0};
+          record.priv = priv[1:0];
+          record.pc = pc;
+          record.bits = bits;
+          record.length = bits_text.len() == 4 ? 2 : 4;
+          records.push_back(record);
+        end
+        "X": begin
+          if ($sscanf(line, "%s %d %h %s %h %h %h", kind, priv, pc, bits_text, cause, tval,
+                      handler) != 7) begin
+            $fclose(fd);
+            return -records.size() - 2;
+          end
+          void'($sscanf(bits_text, "%h", bits));
+          record = '{default: 0};
+          record.exception = 1;
+          record.priv = priv[1:0];
+          record.pc = pc;
+          record.bits = bits;
+          record.length = bits_text.len() == 4 ? 2 : 4;
+          record.cause = cause;
+          record.tval = tval;
+          record.handler = handler;
+          records.push_back(record);
+        end
+        "P": begin
+          if ($sscanf(line, "%s %d", kind, priv) != 2 || records.size() == 0) begin
+            $fclose(fd);
+            return -records.size() - 2;
+          end
+          records[$].set_priv = 1;
+          records[$].new_priv = priv[1:0];
+        end
+        "S": begin
+          if ($sscanf(line, "%s %h", kind, value) != 2 || records.size() == 0) begin
+            $fclose(fd);
+            return -records.size() - 2;
+          end
+          records[$].set_satp = 1;
+          records[$].new_satp = value;
+        end
+        default: begin
+          $fclose(fd);
+          return -records.size() - 2;
+        end
+      endcase
+    end
+    $fclose(fd);
+    return records.size();
+  endfunction
+
+  // Next record of a directed program: straight-line code, jumps and always-taken
+  // branches, read from memory through the current translation.
+  function automatic void synth_append();
+    record_t record;
+    translation_t translation;
+    logic [31:0] bits;
+    logic [12:0] branch_offset;
+    record = '{default: 0};
+    record.pc = synth_pc;
+    record.priv = csr_priv;
+    translation = translate(synth_pc, csr_satp, csr_priv);
+    bits = {mem_read16(translation.paddr + 2), mem_read16(translation.paddr)};
+    record.length = bits[1:0] == 2'b11 ? 4 : 2;
+    record.bits = record.length == 2 ? {16'd0, bits[15:0]} : bits;
+    records.push_back(record);
+    if (record.length == 4 && bits[6:0] == 7'b1101111) synth_pc = synth_pc + jal_offset(bits);
+    else if (record.length == 4 && bits[6:0] == 7'b1100011 && bits[24:12] == 0) begin
+      branch_offset = {bits[31], bits[7], bits[30:25], bits[11:8], 1'b0};
+      synth_pc = synth_pc + longint'(signed'({{51{branch_offset[12]}}, branch_offset}));
+    end else synth_pc = synth_pc + record.length;
+  endfunction
+
+  function automatic bit have_record(longint unsigned index);
+    if (synthetic) while (records.size() <= index) synth_append();
+    return index < records.size();
+  endfunction
+
+  // Bits of a directed program are read again when they retire, because the test may
+  // have rewritten the code or its mapping since the record was made.
+  function automatic void refresh_record(longint unsigned index);
+    translation_t translation;
+    logic [31:0] bits;
+    if (!synthetic) return;
+    translation = translate(records[index].pc, csr_satp, csr_priv);
+    bits = {mem_read16(translation.paddr + 2), mem_read16(translation.paddr)};
+    records[index].bits = records[index].length == 2 ? {16'd0, bits[15:0]} : bits;
+  endfunction
+
+  // HELPERS
+  function automatic lane_t get_lane(int i);
+    lane_t lane;
+    lane.pc = m_dec_pc[64*i+:64];
+    lane.inst = m_dec_inst[32*i+:32];
+    lane.rvc = m_dec_rvc[i];
+    lane.raw = m_dec_raw[16*i+:16];
+    lane.idx = int'(m_dec_ftq_idx[FTQ_IDX_W*i+:FTQ_IDX_W]);
+    lane.offset = int'(m_dec_offset[4*i+:4]);
+    lane.cfi = int'(m_dec_cfi[3*i+:3]);
+    lane.pred_taken = m_dec_pred_taken[i];
+    lane.pred_target = m_dec_pred_target[64*i+:64];
+    lane.fault = int'(m_dec_fault[2*i+:2]);
+    lane.fault_upper = m_dec_fault_upper[i];
+    return lane;
+  endfunction
+
+  function automatic string lane_text(lane_t lane);
+    if (lane.fault != 0)
+      return $sformatf("pc %h fault %0d upper %0d idx %0d off %0d", lane.pc, lane.fault,
+                       lane.fault_upper, lane.idx, lane.offset);
+    return $sformatf("pc %h %s %h idx %0d off %0d cfi %0d taken %0d target %h", lane.pc,
+                     lane.rvc ? "rvc" : "inst", lane.rvc ? {16'd0, lane.raw} : lane.inst,
+                     lane.idx, lane.offset, lane.cfi, lane.pred_taken, lane.pred_target);
+  endfunction
+
+  function automatic bit same_lane(lane_t a, lane_t b);
+    return a.pc == b.pc && a.inst == b.inst && a.rvc == b.rvc && (!a.rvc || a.raw == b.raw)
+        && a.idx == b.idx && a.offset == b.offset && a.cfi == b.cfi
+        && a.pred_taken == b.pred_taken && (!a.pred_taken || a.pred_target == b.pred_target)
+        && a.fault == b.fault && a.fault_upper == b.fault_upper;
+  endfunction
+
+  function automatic int next_idx(int idx);
+    return (idx + 1) % FTQ_ENTRIES;
+  endfunction
+
+  function automatic longint unsigned physical(longint unsigned vaddr);
+    translation_t translation;
+    translation = translate(vaddr, csr_satp, csr_priv);
+    return translation.paddr;
+  endfunction
+
+  function automatic logic [3:0] resolved_kind(record_t record, longint unsigned next_pc);
+    logic [31:0] inst;
+    inst = record.length == 2 ? rvc_expand(record.bits[15:0]) : record.bits;
+    case (cfi_type(inst))
+      CFI_BRANCH: return next_pc != record.pc + record.length ? KIND_BRANCH_T : KIND_BRANCH_NT;
+      CFI_JUMP: return KIND_JUMP;
+      CFI_CALL: return KIND_CALL;
+      CFI_IJUMP: return KIND_IJUMP;
+      CFI_ICALL: return KIND_ICALL;
+      CFI_RET: return KIND_RET;
+      CFI_RETCALL: return KIND_RETCALL;
+      default: return KIND_REFETCH;
+    endcase
+  endfunction
+
+  function automatic void dump_history();
+    $display("recent decode lanes, oldest first:");
+    foreach (history[i]) $display("  %s", lane_text(history[i]));
+    if (have_record(position))
+      $display("next expected record: pc %h bits %h%s", records[position].pc,
+               records[position].bits, records[position].exception ? " (exception)" : "");
+    $display("live entries %0d, waiting %0d, redirect sent %0d, fence sent %0d", live.size(),
+             waiting, redirect_sent, fence_sent);
+  endfunction
+
+  function automatic void lane_error(string message, lane_t lane);
+    tb_error($sformatf("%s: %s", message, lane_text(lane)));
+    if (stop_request) dump_history();
+  endfunction
+
+  // ACTIONS
+  function automatic void schedule(action_t next);
+    waiting = 1;
+    action = next;
+    countdown = next.delay;
+    fence_sent = 0;
+    redirect_sent = 0;
+  endfunction
+
+  function automatic action_t new_action(lane_t lane, logic [3:0] kind, longint unsigned target,
+                                         string reason);
+    action_t next;
+    next = '{default: 0};
+    next.idx = lane.idx;
+    next.offset = lane.offset;
+    next.kind = kind;
+    next.target = target;
+    next.delay = random.range(delay_min, delay_max);
+    next.fence_gap = random.chance(fence_same_cycle_pct) ? 0 : random.range(1, 4);
+    next.reason = reason;
+    return next;
+  endfunction
+
+  // Self-modifying code: rewrite the whole loop, so that any line that survives the
+  // fence.i shows up as old code, including the lines whose misses are in flight.
+  function automatic void rewrite_code();
+    tb_synth_pkg::next_generation();
+    for (longint unsigned line = tb_synth_pkg::LOOP_BASE;
+         line < tb_synth_pkg::LOOP_BASE + tb_synth_pkg::LOOP_BYTES; line += 64)
+      tb_synth_pkg::rewrite_line(line);
+  endfunction
+
+  // CORRECT-PATH ENTRY TRACKING
+  function automatic void note_entry(lane_t lane);
+    if (live.size() != 0 && live[$].idx == lane.idx) return;
+    if (live.size() != 0) begin
+      live[$].complete = 1;
+      if (lane.idx != next_idx(live[$].idx))
+        lane_error($sformatf("FTQ index skips from %0d", live[$].idx), lane);
+    end else if (oldest_known && lane.idx != oldest_idx) begin
+      lane_error($sformatf("FTQ index is not the oldest live entry %0d", oldest_idx), lane);
+    end
+    if (live.size() >= FTQ_ENTRIES)
+      lane_error($sformatf("more than %0d uncommitted entries", FTQ_ENTRIES), lane);
+    live.push_back('{lane.idx, 0});
+    if (!oldest_known) begin
+      oldest_known = 1;
+      oldest_idx = lane.idx;
+    end
+  endfunction
+
+  // PREDICTED-PATH CONSISTENCY
+  task automatic check_sequence(lane_t lane);
+    longint unsigned start;
+    longint unsigned predicted;
+    int length;
+    if (lane.rvc && lane.fault == 0 && lane.inst != rvc_expand(lane.raw))
+      lane_error($sformatf("RVC expansion differs from %h", rvc_expand(lane.raw)), lane);
+    if (lane.fault == 0 && lane.cfi != cfi_type(lane.inst))
+      lane_error($sformatf("control-flow type differs from %0d", cfi_type(lane.inst)), lane);
+    if (expect_start) begin
+      if (lane.pc != expect_pc)
+        lane_error($sformatf("first lane is not at %h", expect_pc), lane);
+      if (expect_idx_valid && lane.idx != expect_idx)
+        lane_error($sformatf("first lane is not in FTQ entry %0d", expect_idx), lane);
+    end else if (sequence_valid) begin
+      predicted = previous_lane.pred_taken ? previous_lane.pred_target
+                : previous_lane.pc + (previous_lane.rvc ? 2 : 4);
+      if (lane.pc != predicted)
+        lane_error($sformatf("lane does not follow the predicted path at %h", predicted), lane);
+      if (previous_lane.pred_taken && lane.idx != next_idx(previous_lane.idx))
+        lane_error("lane after a predicted-taken exit is not in the next entry", lane);
+      if (lane.idx != previous_lane.idx && lane.idx != next_idx(previous_lane.idx))
+        lane_error($sformatf("FTQ index jumps from %0d", previous_lane.idx), lane);
+    end
+    if (lane.fault != 0) begin
+      entry_open = 0;
+      sequence_valid = 0;
+    end else begin
+      length = lane.rvc ? 2 : 4;
+      start = lane.pc + length - 2 - 2 * lane.offset;
+      if (entry_open && lane.idx == entry_idx && !expect_start) begin
+        if (start != entry_start || lane.offset <= entry_offset)
+          lane_error($sformatf("offset inconsistent with entry start %h", entry_start), lane);
+      end else begin
+        if (expect_start || (sequence_valid && previous_lane.pred_taken)) begin
+          if (start != lane.pc)
+            lane_error("first lane of a target block does not start its entry", lane);
+        end else if (!(start == lane.pc || (length == 4 && lane.offset == 0))) begin
+          lane_error("first lane of an entry has an impossible offset", lane);
+        end
+        if (entry_open && sequence_valid && !previous_lane.pred_taken && !expect_start
+            && start - entry_start > 32)
+          lane_error($sformatf("entry at %h covers more than 32 bytes", entry_start), lane);
+        entry_open = 1;
+        entry_idx = lane.idx;
+        entry_start = start;
+      end
+      entry_offset = lane.offset;
+      sequence_valid = 1;
+    end
+    previous_lane = lane;
+    expect_start = 0;
+  endtask
+
+  // CORRECT-PATH CHECK
+  task automatic retire_lane(lane_t lane);
+    record_t record;
+    logic [31:0] expected;
+    longint unsigned next_pc;
+    longint unsigned predicted;
+    action_t next;
+    bit fetch_fault;
+    bit last;
+    int expected_fault;
+    longint unsigned first_line;
+    longint unsigned second_line;
+    if (!have_record(position)) begin
+      lane_error("lane after the end of the trace", lane);
+      return;
+    end
+    refresh_record(position);
+    record = records[position];
+    if (lane.pc != record.pc) begin
+      lane_error($sformatf("expected pc %h", record.pc), lane);
+      return;
+    end
+    fetch_fault = record.exception && (record.cause == 1 || record.cause == 12);
+
+    // fault lanes
+    if (lane.fault != 0) begin
+      note_entry(lane);
+      if (fetch_fault) begin
+        expected_fault = record.cause == 12 ? 1 : 2;
+        if (lane.fault != expected_fault || lane.fault_upper != (record.tval != record.pc))
+          lane_error($sformatf("expected fault %0d upper %0d", expected_fault,
+                               record.tval != record.pc), lane);
+        position++;
+        next = new_action(lane, KIND_EXCEPT, record.handler, "fetch fault");
+        next.set_priv = record.set_priv;
+        next.new_priv = record.new_priv;
+        schedule(next);
+        return;
+      end
+      first_line = physical(record.pc) >> 6;
+      second_line = physical(record.pc + record.length - 1) >> 6;
+      if (lane.fault == 2 && (line_failed.exists(first_line) || line_failed.exists(second_line)))
+      begin
+        // an injected L2 error: the handler returns to the same instruction
+        transient_faults++;
+        schedule(new_action(lane, KIND_EXCEPT, record.pc, "retry after an L2 error"));
+        return;
+      end
+      lane_error($sformatf("unexpected fault, trace has bits %h", record.bits), lane);
+      return;
+    end
+    if (fetch_fault) begin
+      lane_error($sformatf("expected a fetch fault with cause %0d", record.cause), lane);
+      return;
+    end
+
+    // instruction bits
+    if (record.length == 2) begin
+      expected = rvc_expand(record.bits[15:0]);
+      if (!lane.rvc || lane.raw != record.bits[15:0] || lane.inst != expected)
+        lane_error($sformatf("expected rvc %h expanded to %h", record.bits[15:0], expected), lane);
+    end else begin
+      expected = record.bits;
+      if (lane.rvc || lane.inst != expected)
+        lane_error($sformatf("expected inst %h", expected), lane);
+    end
+    if (lane.cfi != cfi_type(expected))
+      lane_error($sformatf("expected control-flow type %0d", cfi_type(expected)), lane);
+    note_entry(lane);
+    position++;
+    retired++;
+
+    last = !have_record(position) || (max_instr != 0 && retired >= max_instr);
+    if (last) begin
+      done <= 1;
+      finished = 1;
+      return;
+    end
+    next_pc = records[position].pc;
+
+    // target 2 window
+    if (next_pc != record.pc + record.length) begin
+      taken_seen++;
+      if (taken_window != 0 && taken_seen > taken_warmup
+          && taken_window_count < taken_window) begin
+        if (taken_window_count == 0) taken_window_first = cycle;
+        taken_window_last = cycle;
+        taken_window_count++;
+      end
+    end
+
+    // what the backend does after this instruction
+    if (record.exception) begin
+      next = new_action(lane, KIND_EXCEPT, record.handler, "exception");
+    end else if (record.bits == 32'h3020_0073 || record.bits == 32'h1020_0073) begin
+      next = new_action(lane, KIND_EXCEPT, next_pc, "trap return");
+    end else if (record.length == 4 && record.bits[6:0] == 7'b0001111
+                 && record.bits[14:12] == 3'b001) begin
+      next = new_action(lane, KIND_REFETCH, next_pc, "fence.i");
+      next.has_fence = 1;
+      next.fence_kind = 0;
+    end else if (record.length == 4 && (record.bits & 32'hfe00_7fff) == 32'h1200_0073) begin
+      // the trace has no register values, so the model flushes every translation
+      next = new_action(lane, KIND_REFETCH, next_pc, "sfence.vma");
+      next.has_fence = 1;
+      next.fence_kind = 1;
+    end else if (record.set_satp || record.set_priv || longint'(position - 1) == pmp_record) begin
+      next = new_action(lane, KIND_REFETCH, next_pc, "CSR write");
+    end else begin
+      predicted = lane.pred_taken ? lane.pred_target : lane.pc + record.length;
+      if (lane.pred_taken && cfi_type(expected) == CFI_NONE) taken_not_cfi++;
+      if (predicted != next_pc) begin
+        next = new_action(lane, resolved_kind(record, next_pc), next_pc, "misprediction");
+      end else if (smc_done < smc_count && axi_outstanding > 0 && random.chance(2)) begin
+        next = new_action(lane, KIND_REFETCH, next_pc, "self-modifying code");
+        next.has_fence = 1;
+        next.fence_kind = 0;
+        next.delay = 0;
+        rewrite_code();
+        smc_done++;
+      end else if (remap_done < remap_count && random.chance(tlb_busy ? 50 : 1)) begin
+        next = remap_action(lane, next_pc);
+        remap_done++;
+      end else if (refetch_pct != 0 && random.chance(refetch_pct)) begin
+        next = new_action(lane, resolved_kind(record, next_pc), next_pc, "refetch");
+      end else begin
+        return;
+      end
+    end
+    next.set_priv = record.set_priv;
+    next.new_priv = record.new_priv;
+    next.set_satp = record.set_satp;
+    next.new_satp = record.new_satp;
+    next.set_pmp = longint'(position - 1) == pmp_record;
+    schedule(next);
+  endtask
+
+  // Remaps the page being walked, or a random page of the loop, then sfence.vma.
+  function automatic action_t remap_action(lane_t lane, longint unsigned next_pc);
+    action_t next;
+    longint unsigned vpn;
+    longint unsigned first;
+    int flavour;
+    first = tb_synth_pkg::LOOP_BASE >> 12;
+    vpn = tlb_busy ? tlb_walk_vpn : first + random.range(0, 31);
+    if (vpn < first || vpn >= first + 32) vpn = first + random.range(0, 31);
+    tb_synth_pkg::remap_page(vpn);
+    next = new_action(lane, KIND_REFETCH, next_pc, "remap and sfence.vma");
+    next.delay = 0;
+    next.has_fence = 1;
+    next.fence_kind = 1;
+    flavour = random.range(0, 3);
+    next.fence_vaddr = vpn << 12 | random.range(0, 4095);
+    next.fence_vaddr_valid = flavour[0];
+    next.fence_asid = tb_synth_pkg::ASID;
+    next.fence_asid_valid = flavour[1];
+    return next;
+  endfunction
+
+  // BUNDLE
+  task automatic take_bundle();
+    lane_t lane;
+    bit gap;
+    int count;
+    bundles++;
+    gap = 0;
+    count = 0;
+    for (int i = 0; i < 8; i++) begin
+      if (!m_dec_lane_valid[i]) begin
+        gap = 1;
+        continue;
+      end
+      if (gap) tb_error($sformatf("decode lane %0d valid after an invalid lane", i));
+      count++;
+      lane = get_lane(i);
+      lanes_seen++;
+      history.push_back(lane);
+      if (history.size() > HISTORY) void'(history.pop_front());
+      if (verbose) $display("@%0d lane %0d %s%s", cycle, i, lane_text(lane),
+                            waiting ? " (wrong path)" : "");
+      check_sequence(lane);
+      if (waiting) wrong_path_lanes++;
+      else retire_lane(lane);
+      if (stop_request || finished) return;
+    end
+    if (count == 0) tb_error("decode bundle with no valid lane");
+  endtask
+
+  // MEASUREMENT AT A REDIRECT
+  longint unsigned latency_lines[2];
+  longint unsigned latency_vpns[2];
+  bit latency_translated;
+
+  // Whether the target block hits in the L1I and ITLB, from what the ports showed.
+  function automatic string block_misses(longint unsigned target);
+    latency_lines[0] = physical(target) >> 6;
+    latency_lines[1] = physical(target + 31) >> 6;
+    latency_vpns[0] = (target >> 12) & 64'hf_ffff_ffff;
+    latency_vpns[1] = ((target + 31) >> 12) & 64'hf_ffff_ffff;
+    latency_translated = csr_priv != 2'd3 && csr_satp[63:60] != 0;
+    for (int i = 0; i < 2; i++) begin
+      if (line_outstanding.exists(latency_lines[i]) && line_outstanding[latency_lines[i]] > 0)
+        return "line in flight";
+      if (!line_resident.exists(latency_lines[i])) return "line not filled since the last fence";
+      // the fill still has to pass the beat buffer and the macro write
+      if (line_resident[latency_lines[i]] + FILL_SETTLE > latency_start)
+        return "line filled just before the redirect";
+      if (latency_translated && !(page_walked.exists(page_key(0, latency_vpns[i]))
+          || page_walked.exists(page_key(1, latency_vpns[i]))
+          || page_walked.exists(page_key(2, latency_vpns[i]))
+          || page_walked.exists(page_key(3, latency_vpns[i]))))
+        return "page not walked since the last fence";
+    end
+    return "";
+  endfunction
+
+  // A line or page requested after the redirect shows that the block missed after all.
+  function automatic string window_misses();
+    for (int i = 0; i < 2; i++) begin
+      if (line_last_ar.exists(latency_lines[i]) && line_last_ar[latency_lines[i]] >= latency_start)
+        return "line requested again";
+      if (line_first_arvalid.exists(latency_lines[i])
+          && line_first_arvalid[latency_lines[i]] >= latency_start)
+        return "line requested again";
+      if (latency_translated && page_last_request.exists(page_key(0, latency_vpns[i]))
+          && page_last_request[page_key(0, latency_vpns[i])] >= latency_start)
+        return "page walked again";
+    end
+    return "";
+  endfunction
+
+  task automatic open_measurements(longint unsigned target);
+    longint unsigned line;
+    latency_open = 1;
+    latency_start = cycle;
+    latency_target = target;
+    latency_reason = block_misses(target);
+    line = physical(target) >> 6;
+    t4_open = !line_resident.exists(line)
+        && !(line_outstanding.exists(line) && line_outstanding[line] > 0)
+        && (csr_priv == 2'd3 || csr_satp[63:60] == 0
+            || page_walked.exists(page_key(0, (target >> 12) & 64'hf_ffff_ffff)));
+    t4_start = cycle;
+    t4_line = line;
+    t4_target = target;
+    t4_blocked = ar_blocked_cycles;
+  endtask
+
+  task automatic close_latency();
+    int latency;
+    latency = int'(cycle - latency_start);
+    latency_open = 0;
+    latency_count++;
+    if (latency_reason == "") latency_reason = window_misses();
+    if (latency_reason == "" && !m_dec_ready_window)
+      latency_reason = "decode ready low after the redirect";
+    if (latency_reason != "") begin
+      if (!unqualified.exists(latency_reason)) unqualified[latency_reason] = 0;
+      unqualified[latency_reason]++;
+      if (unqualified_examples.size() < 8)
+        unqualified_examples.push_back($sformatf("target %h took %0d cycles (%s)",
+                                                 latency_target, latency, latency_reason));
+      return;
+    end
+    latency_qualified++;
+    offset_seen[int'(latency_target[5:1])] = 1;
+    if (latency_target[11:0] == 12'hffe) page_end_seen = 1;
+    latency_histogram[latency > 15 ? 15 : latency]++;
+    if (latency > latency_worst) latency_worst = latency;
+    if (latency > 5) begin
+      latency_over++;
+      tb_error($sformatf("target 1: redirect to %h hit in the L1I and ITLB and took %0d cycles",
+                         latency_target, latency));
+    end
+  endtask
+
+  task automatic track_t4();
+    int latency;
+    longint unsigned blocked;
+    if (!t4_open) return;
+    if (line_first_arvalid.exists(t4_line) && line_first_arvalid[t4_line] >= t4_start) begin
+      blocked = line_blocked_snapshot[t4_line] - t4_blocked;
+      latency = int'(line_first_arvalid[t4_line] - t4_start - blocked);
+      t4_open = 0;
+      t4_count++;
+      t4_blocked_total += blocked;
+      t4_histogram[latency > 15 ? 15 : latency]++;
+      if (latency > t4_worst) t4_worst = latency;
+      if (latency > 4 && t4_examples.size() < 8)
+        t4_examples.push_back($sformatf("redirect at cycle %0d to %h, ARVALID for line %h after %0d cycles",
+                                        t4_start, t4_target, t4_line << 6, latency));
+    end else if (cycle > t4_start + 200) begin
+      t4_open = 0;
+      t4_missing++;
+    end
+  endtask
+
+  // RESET
+  task automatic reset_state();
+    finished = 0;
+    done <= 0;
+    waiting = 0;
+    fence_sent = 0;
+    fence_idle = 0;
+    redirect_sent = 0;
+    live.delete();
+    oldest_known = 0;
+    sequence_valid = 0;
+    expect_start = 1;
+    expect_pc = boot_addr;
+    expect_idx_valid = 0;
+    entry_open = 0;
+    hold_valid = 0;
+    stall_left = 0;
+    commit_hold = 0;
+    fill_quiet = 0;
+    fill_release = -1;
+    latency_open = 0;
+    t4_open = 0;
+    position = 0;
+    pmp_applied = 0;
+    if (synthetic) begin
+      records.delete();
+      synth_pc = boot_addr;
+    end
+  endtask
+
+  function automatic void apply_pmp();
+    for (int i = 0; i < 16; i++) begin
+      csr_pmpcfg[8*i+:8] <= pmp_cfg[i];
+      csr_pmpaddr[54*i+:54] <= pmp_addr[i];
+    end
+  endfunction
+
+  function automatic void drive_reset_csrs();
+    csr_priv <= synthetic ? tb_synth_pkg::start_priv : 2'd3;
+    csr_satp <= synthetic ? tb_synth_pkg::start_satp : 64'd0;
+    csr_pmpcfg <= 0;
+    csr_pmpaddr <= 0;
+    if (synthetic && tb_synth_pkg::translated) apply_pmp();
+    for (int i = 0; i < 8; i++) begin
+      csr_pma_base[44*i+:44] <= pma_base[i];
+      csr_pma_limit[44*i+:44] <= pma_limit[i];
+      csr_pma_attr[3*i+:3] <= pma_attr[i];
+    end
+    csr_boot_addr <= boot_addr;
+  endfunction
+
+  // SETUP
+  initial begin
+    string path;
+    int count;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_instr=%d", max_instr));
+    void'($value$plusargs("dec_ready_pct=%d", dec_ready_pct));
+    void'($value$plusargs("dec_stall_permille=%d", dec_stall_permille));
+    void'($value$plusargs("commit_pct=%d", commit_pct));
+    void'($value$plusargs("refetch_pct=%d", refetch_pct));
+    void'($value$plusargs("delay_min=%d", delay_min));
+    void'($value$plusargs("delay_max=%d", delay_max));
+    void'($value$plusargs("ftq_fill=%d", ftq_fill_count));
+    void'($value$plusargs("fence_same_cycle_pct=%d", fence_same_cycle_pct));
+    void'($value$plusargs("smc=%d", smc_count));
+    void'($value$plusargs("remap=%d", remap_count));
+    void'($value$plusargs("taken_warmup=%d", taken_warmup));
+    void'($value$plusargs("taken_window=%d", taken_window));
+    if ($test$plusargs("verbose")) verbose = 1;
+    random = new(seed, 3);
+    done = 0;
+    finished = 0;
+    pmp_record = -1;
+    synthetic = 0;
+    if ($value$plusargs("synth=%s", program_name)) begin
+      synthetic = 1;
+      if (tb_synth_pkg::build(program_name, random) != 0)
+        tb_error($sformatf("unknown directed program %s", program_name));
+    end else if ($value$plusargs("program=%s", path)) begin
+      program_name = path;
+      count = mem_load_hex({path, ".hex"});
+      if (count <= 0) tb_error($sformatf("cannot read the image %s.hex", path));
+      if (config_load({path, ".cfg"}) < 1) tb_error($sformatf("cannot read %s.cfg", path));
+      count = load_trace({path, ".trace"});
+      if (count <= 0) tb_error($sformatf("cannot read the trace %s.trace (line %0d)", path, -count - 1));
+      else if (records[0].pc != boot_addr) tb_error("the trace does not start at the boot address");
+      pmp_record = -1;
+      foreach (records[i])
+        if (records[i].bits[6:0] == 7'b1110011 && records[i].bits[13:12] != 2'b00
+            && records[i].bits[31:20] >= 12'h3a0 && records[i].bits[31:20] <= 12'h3ef)
+          pmp_record = i;
+    end else begin
+      tb_error("neither +program nor +synth is given");
+    end
+    for (int i = 0; i < 10; i++) redirects[i] = 0;
+    for (int i = 0; i < 16; i++) begin
+      latency_histogram[i] = 0;
+      t4_histogram[i] = 0;
+    end
+    reset_state();
+    s_redirect_valid = 0;
+    s_redirect_idx = 0;
+    s_redirect_offset = 0;
+    s_redirect_kind = 0;
+    s_redirect_target = 0;
+    s_commit_valid = 0;
+    s_commit_idx = 0;
+    s_fence_valid = 0;
+    s_fence_kind = 0;
+    s_fence_vaddr = 0;
+    s_fence_asid = 0;
+    s_fence_vaddr_valid = 0;
+    s_fence_asid_valid = 0;
+    m_dec_ready = 0;
+    redirect_pending = 0;
+  end
+
+  // CYCLE
+  always @(posedge clk) begin
+    bit redirect_accepted;
+    bit fence_accepted;
+    bit commit_accepted;
+    lane_t lane;
+    if (rst) begin
+      reset_state();
+      s_redirect_valid <= 0;
+      s_commit_valid <= 0;
+      s_fence_valid <= 0;
+      m_dec_ready <= random.chance(dec_ready_pct);
+      redirect_pending <= 0;
+      drive_reset_csrs();
+    end else if (finished || stop_request) begin
+      // the run is over, so nothing more is offered to the IFU
+      s_redirect_valid <= 0;
+      s_commit_valid <= 0;
+      s_fence_valid <= 0;
+      redirect_pending <= 0;
+    end else begin
+      presenting = 0;
+      redirect_accepted = s_redirect_valid && s_redirect_ready;
+      fence_accepted = s_fence_valid && s_fence_ready;
+      commit_accepted = s_commit_valid && s_commit_ready;
+
+      // ready rules
+      if (!s_fence_ready) tb_error("s_fence_ready low outside reset");
+      if (s_redirect_valid && oldest_known) begin
+        if (s_redirect_ready != (live.size() == 0 || int'(s_redirect_idx) != (oldest_idx + FTQ_ENTRIES - 1) % FTQ_ENTRIES))
+          tb_error($sformatf("s_redirect_ready %0d for entry %0d with oldest entry %0d",
+                             s_redirect_ready, s_redirect_idx, oldest_idx));
+      end else if (!s_redirect_valid && !s_redirect_ready && live.size() != 0) begin
+        tb_error("s_redirect_ready low with no redirect naming the youngest entry");
+      end
+
+      // decode held until taken
+      if (hold_valid) begin
+        if (!m_dec_valid) tb_error("m_dec_valid dropped before m_dec_ready");
+        else
+          for (int i = 0; i < 8; i++) begin
+            if (i >= held_count) begin
+              if (m_dec_lane_valid[i]) tb_error("decode lanes changed before m_dec_ready");
+            end else if (!m_dec_lane_valid[i] || !same_lane(get_lane(i), held_lanes[i])) begin
+              tb_error($sformatf("decode lane %0d changed before m_dec_ready: %s", i,
+                                 lane_text(held_lanes[i])));
+            end
+          end
+      end
+      hold_valid = m_dec_valid && !m_dec_ready && !redirect_accepted && !fence_accepted;
+      held_count = 0;
+      for (int i = 0; i < 8; i++)
+        if (m_dec_lane_valid[i]) begin
+          held_lanes[i] = get_lane(i);
+          held_count = i + 1;
+        end
+      if (fence_idle && m_dec_valid) tb_error("decode port active after a fence, before its redirect");
+
+      // commit
+      if (commit_accepted) begin
+        if (live.size() == 0 || live[0].idx != int'(s_commit_idx))
+          tb_error($sformatf("commit of entry %0d accepted, not the oldest", s_commit_idx));
+        else void'(live.pop_front());
+        oldest_idx = next_idx(int'(s_commit_idx));
+        commits++;
+        last_progress = cycle;
+        if (verbose) $display("@%0d commit entry %0d", cycle, s_commit_idx);
+      end
+
+      // target 1 closes on the first bundle after the redirect
+      if (latency_open && m_dec_valid) close_latency();
+      if (latency_open && !m_dec_ready) m_dec_ready_window = 0;
+      track_t4();
+
+      // bundle, dropped when a redirect is accepted in the same cycle
+      if (m_dec_valid && m_dec_ready) last_progress = cycle;
+      if (m_dec_valid && m_dec_ready && !redirect_accepted && !fence_idle) take_bundle();
+
+      // fence
+      if (fence_accepted) begin
+        s_fence_valid <= 0;
+        fences++;
+        if (verbose) $display("@%0d fence %0d accepted%s", cycle, s_fence_kind,
+                              redirect_accepted ? " with its redirect" : "");
+        if (s_fence_kind == 0) scoreboard_fence_i();
+        else scoreboard_sfence();
+        fence_idle = !redirect_accepted;
+        sequence_valid = 0;
+      end
+
+      // redirect
+      if (redirect_accepted) begin
+        s_redirect_valid <= 0;
+        redirect_pending <= 0;
+        redirects[s_redirect_kind > 9 ? 9 : s_redirect_kind]++;
+        if (taken_window_count > 0 && taken_window_count < taken_window) window_redirects++;
+        if (live.size() != 0) live[$].complete = 1;
+        waiting = 0;
+        fence_idle = 0;
+        expect_start = 1;
+        expect_pc = s_redirect_target;
+        expect_idx_valid = 1;
+        expect_idx = next_idx(int'(s_redirect_idx));
+        entry_open = 0;
+        sequence_valid = 0;
+        if (action.set_satp) scoreboard_sfence();
+        open_measurements(s_redirect_target);
+        m_dec_ready_window = 1;
+      end
+
+      // pending action
+      if (waiting && !redirect_accepted) begin
+        if (countdown > 0) begin
+          countdown--;
+          redirect_pending <= 1;
+        end else if (action.has_fence && !fence_sent) begin
+          s_fence_valid <= 1;
+          s_fence_kind <= action.fence_kind;
+          s_fence_vaddr <= action.fence_vaddr;
+          s_fence_vaddr_valid <= action.fence_vaddr_valid;
+          s_fence_asid <= action.fence_asid;
+          s_fence_asid_valid <= action.fence_asid_valid;
+          fence_sent = 1;
+          countdown = action.fence_gap;
+          if (countdown == 0) begin
+            redirect_sent = 1;
+            present_redirect();
+          end
+        end else if (!redirect_sent) begin
+          redirect_sent = 1;
+          present_redirect();
+        end
+      end
+
+      // FTQ fill: stop committing, then redirect on the youngest entry
+      fill_control();
+
+      // commit presentation
+      if (!(s_commit_valid && !commit_accepted)) begin
+        if (live.size() != 0 && live[0].complete && !commit_hold && random.chance(commit_pct)) begin
+          s_commit_valid <= 1;
+          s_commit_idx <= FTQ_IDX_W'(live[0].idx);
+        end else begin
+          s_commit_valid <= 0;
+        end
+      end
+
+      // idle redirect index names the oldest entry, which never holds redirect ready low
+      if ((!s_redirect_valid || redirect_accepted) && !presenting)
+        s_redirect_idx <= FTQ_IDX_W'(oldest_idx);
+
+      // decode ready
+      if (stall_left > 0) begin
+        stall_left--;
+        m_dec_ready <= 0;
+      end else if (dec_stall_permille != 0 && random.range(0, 999) < dec_stall_permille) begin
+        stall_left = random.range(10, 60);
+        m_dec_ready <= 0;
+      end else begin
+        m_dec_ready <= random.chance(dec_ready_pct);
+      end
+    end
+  end
+
+  task automatic present_redirect();
+    presenting = 1;
+    s_redirect_valid <= 1;
+    s_redirect_idx <= FTQ_IDX_W'(action.idx);
+    s_redirect_offset <= 4'(action.offset);
+    s_redirect_kind <= action.kind;
+    s_redirect_target <= action.target;
+    redirect_pending <= 1;
+    if (action.set_pmp || (action.set_priv && action.new_priv != 2'd3 && pmp_record < 0
+                           && !pmp_applied)) begin
+      apply_pmp();
+      pmp_applied = 1;
+    end
+    if (action.set_priv) csr_priv <= action.new_priv;
+    if (action.set_satp) csr_satp <= action.new_satp;
+    if (verbose)
+      $display("@%0d redirect entry %0d offset %0d kind %0d target %h (%s)", cycle, action.idx,
+               action.offset, action.kind, action.target, action.reason);
+  endtask
+
+  task automatic fill_control();
+    lane_t lane;
+    action_t next;
+    if (s_redirect_valid && !s_redirect_ready) ready_low_cycles++;
+    if (fill_release >= 0) begin
+      if (redirect_sent && fill_release > 0) fill_release--;
+      if (fill_release == 0 || !waiting) begin
+        fill_release = -1;
+        commit_hold = 0;
+        fill_episodes++;
+      end
+      return;
+    end
+    if (fill_episodes >= ftq_fill_count) begin
+      commit_hold = 0;
+      return;
+    end
+    if (!commit_hold) begin
+      if (retired > 200 && !waiting && random.chance(1)) begin
+        commit_hold = 1;
+        fill_quiet = 0;
+      end
+      return;
+    end
+    if (waiting) begin
+      // a misprediction on the youngest entry of a full FTQ waits for a commit
+      if (redirect_sent && s_redirect_valid && !s_redirect_ready) begin
+        fill_release = random.range(5, 30);
+        fill_redirects++;
+      end
+      return;
+    end
+    if (live.size() == FTQ_ENTRIES && have_record(position)) begin
+      lane = history[$];
+      next = new_action(lane, KIND_REFETCH, records[position].pc, "FTQ full");
+      next.delay = 0;
+      schedule(next);
+      fill_release = random.range(5, 30);
+      fill_redirects++;
+      return;
+    end
+    if (m_dec_valid) fill_quiet = 0;
+    else fill_quiet++;
+    if (fill_quiet > 500)
+      tb_error($sformatf("commit held: decode idle with only %0d of %0d entries delivered",
+                         live.size(), FTQ_ENTRIES));
+  endtask
+
+endmodule

@@ -1,0 +1,253 @@
+// Directed code images that the testbench writes into memory for its own tests.
+package tb_synth_pkg;
+  import tb_pkg::*;
+
+  localparam longint unsigned BOOT = 64'h8000_0000;
+  localparam longint unsigned TABLE_ROOT = 64'h8030_0000;
+  localparam longint unsigned TABLE_MID = 64'h8030_1000;
+  localparam longint unsigned TABLE_LEAF = 64'h8030_2000;
+  localparam longint unsigned COPY_OFFSET = 64'h0100_0000;  // second physical copy of the code
+  localparam longint unsigned LOOP_BASE = 64'h8001_0000;
+  localparam longint unsigned LOOP_BYTES = 64'h2_0000;
+  localparam longint unsigned WINDOW_BYTES = 4096;
+  localparam logic [15:0] ASID = 16'd1;
+
+  // Settings of the built program, read by the backend model.
+  logic [1:0] start_priv;
+  logic [63:0] start_satp;
+  bit translated;
+  int filler_kind[longint unsigned];  // length of every rewritable instruction by address
+  int rewrite_generation = 0;
+  bit page_in_copy[longint unsigned];  // virtual page now mapped to the second copy
+
+  // ENCODINGS
+  function automatic logic [31:0] encode_addi(int generation);
+    logic [11:0] imm;
+    imm = 12'(generation * 7 + 1);
+    return {imm, 5'd11, 3'b000, 5'd11, 7'b0010011};
+  endfunction
+
+  function automatic logic [15:0] encode_c_addi(int generation);
+    logic [5:0] imm;
+    imm = 6'(generation * 5 + 1);
+    if (imm == 0) imm = 6'd1;
+    return {3'b000, imm[5], 5'd10, imm[4:0], 2'b01};
+  endfunction
+
+  function automatic logic [31:0] encode_beq_zero(longint signed offset);
+    logic [12:0] imm;
+    imm = offset[12:0];
+    return {imm[12], imm[10:5], 5'd0, 5'd0, 3'b000, imm[4:1], imm[11], 7'b1100011};
+  endfunction
+
+  function automatic void emit_filler(longint unsigned addr, int length, int generation);
+    if (length == 2) mem_write16(addr, encode_c_addi(generation));
+    else mem_write32(addr, encode_addi(generation));
+    filler_kind[addr] = length;
+  endfunction
+
+  function automatic void emit_jump(longint unsigned from, longint unsigned to);
+    mem_write32(from, encode_jal(5'd0, longint'(to) - longint'(from)));
+  endfunction
+
+  // CONFIGURATION
+  function automatic void setup_bare();
+    config_clear();
+    pma_base[0] = 44'h80000;
+    pma_limit[0] = 44'h88000;
+    pma_attr[0] = 3'b111;
+    start_priv = 2'd3;
+    start_satp = 0;
+    translated = 0;
+  endfunction
+
+  // Identity map of the first 2 MiB above BOOT with 4 KiB pages, run in S mode.
+  function automatic void setup_sv39();
+    logic [63:0] leaf;
+    setup_bare();
+    pmp_cfg[0] = 8'h1f;
+    pmp_addr[0] = {54{1'b1}};
+    mem_write64(TABLE_ROOT + 8 * 2, {10'd0, 44'(TABLE_MID >> 12), 10'h001});
+    mem_write64(TABLE_MID, {10'd0, 44'(TABLE_LEAF >> 12), 10'h001});
+    for (int page = 0; page < 512; page++) begin
+      leaf = {10'd0, 44'((BOOT >> 12) + page), 10'h0cf};
+      mem_write64(TABLE_LEAF + 8 * page, leaf);
+    end
+    page_in_copy.delete();
+    start_priv = 2'd1;
+    start_satp = {4'd8, ASID, 44'(TABLE_ROOT >> 12)};
+    translated = 1;
+  endfunction
+
+  // Maps one virtual page of the loop to the other physical copy.
+  function automatic void remap_page(longint unsigned vpn);
+    longint unsigned index;
+    longint unsigned frame;
+    index = vpn - (BOOT >> 12);
+    if (page_in_copy.exists(vpn)) begin
+      page_in_copy.delete(vpn);
+      frame = vpn;
+    end else begin
+      page_in_copy[vpn] = 1;
+      frame = vpn + (COPY_OFFSET >> 12);
+    end
+    mem_write64(TABLE_LEAF + 8 * index, {10'd0, 44'(frame), 10'h0cf});
+  endfunction
+
+  // PROGRAMS
+  // Lines with a 16-bit instruction at every halfword offset, 32-bit ones at even and
+  // odd offsets and across lines, and a 32-bit instruction across the page end.
+  function automatic void build_latency();
+    longint unsigned page_end;
+    longint unsigned addr;
+    page_end = BOOT + 64'h2000;
+    addr = page_end - 6 * 64;
+    emit_jump(BOOT, addr);
+    for (int i = 0; i < 32; i++) begin
+      emit_filler(addr, 2, i);
+      addr += 2;
+    end
+    for (int i = 0; i < 16; i++) begin
+      emit_filler(addr, 4, i);
+      addr += 4;
+    end
+    emit_filler(addr, 2, 0);
+    addr += 2;
+    while (addr < page_end) begin
+      emit_filler(addr, 4, int'(addr));
+      addr += 4;
+    end
+    for (int i = 0; i < 3; i++) begin
+      emit_filler(addr, 2, i);
+      addr += 2;
+      emit_filler(addr, 4, i);
+      addr += 4;
+    end
+    emit_jump(addr, page_end - 6 * 64);
+  endfunction
+
+  // A ring of short blocks, each ending in a taken jump.
+  function automatic void build_ring(int blocks, longint unsigned base, longint unsigned stride);
+    longint unsigned addr;
+    emit_jump(BOOT, base);
+    for (int i = 0; i < blocks; i++) begin
+      addr = base + stride * i;
+      emit_filler(addr, 4, i);
+      emit_filler(addr + 4, 2, i);
+      emit_jump(addr + 6, base + stride * ((i + 1) % blocks));
+    end
+  endfunction
+
+  // Code twice the size of the L1I. Segments of each 4 KiB window are visited in a
+  // random order through always-taken branches, and windows are chained by jumps.
+  function automatic void build_big_loop(tb_random random);
+    longint unsigned segment_start[$];
+    longint unsigned exit_addr[$];
+    longint unsigned window_first[$];
+    longint unsigned window_last_exit[$];
+    int order[$];
+    longint unsigned addr;
+    longint unsigned window;
+    int length;
+    int swap;
+    int temp;
+    int offset;
+    for (window = LOOP_BASE; window < LOOP_BASE + LOOP_BYTES; window += WINDOW_BYTES) begin
+      segment_start.delete();
+      exit_addr.delete();
+      addr = window;
+      while (addr + 100 < window + WINDOW_BYTES) begin
+        segment_start.push_back(addr);
+        length = 2 * random.range(12, 48);
+        offset = 0;
+        while (offset < length - 4) begin
+          if (length - 4 - offset == 2 || random.chance(40)) begin
+            emit_filler(addr + offset, 2, offset);
+            offset += 2;
+          end else begin
+            emit_filler(addr + offset, 4, offset);
+            offset += 4;
+          end
+        end
+        exit_addr.push_back(addr + offset);
+        addr += offset + 4;
+      end
+      order.delete();
+      for (int i = 0; i < segment_start.size(); i++) order.push_back(i);
+      for (int i = order.size() - 1; i > 0; i--) begin
+        swap = random.range(0, i);
+        temp = order[i];
+        order[i] = order[swap];
+        order[swap] = temp;
+      end
+      for (int i = 0; i + 1 < order.size(); i++)
+        mem_write32(exit_addr[order[i]], encode_beq_zero(
+                    longint'(segment_start[order[i+1]]) - longint'(exit_addr[order[i]])));
+      window_first.push_back(segment_start[order[0]]);
+      window_last_exit.push_back(exit_addr[order[order.size()-1]]);
+    end
+    for (int i = 0; i < window_first.size(); i++)
+      emit_jump(window_last_exit[i], window_first[(i + 1) % window_first.size()]);
+    emit_jump(BOOT, window_first[0]);
+  endfunction
+
+  // Second physical copy of the loop with other immediates and the same control flow.
+  function automatic void build_copy();
+    longint unsigned addr;
+    for (addr = LOOP_BASE; addr < LOOP_BASE + LOOP_BYTES; addr += 8)
+      mem_write64(addr + COPY_OFFSET, mem_read64(addr));
+    foreach (filler_kind[filler]) begin
+      if (filler < LOOP_BASE || filler >= LOOP_BASE + LOOP_BYTES) continue;
+      if (filler_kind[filler] == 2) mem_write16(filler + COPY_OFFSET, encode_c_addi(1000));
+      else mem_write32(filler + COPY_OFFSET, encode_addi(1000));
+    end
+  endfunction
+
+  // Rewrites every filler instruction that starts in a line, as self-modifying code.
+  function automatic void rewrite_line(longint unsigned line_addr);
+    longint unsigned addr;
+    for (int half = 0; half < 32; half++) begin
+      addr = line_addr + 2 * half;
+      if (!filler_kind.exists(addr)) continue;
+      emit_filler(addr, filler_kind[addr], rewrite_generation + half);
+    end
+  endfunction
+
+  function automatic void next_generation();
+    rewrite_generation++;
+  endfunction
+
+  function automatic int build(string name, tb_random random);
+    filler_kind.delete();
+    case (name)
+      "latency": begin
+        setup_bare();
+        build_latency();
+      end
+      "latency_sv39": begin
+        setup_sv39();
+        build_latency();
+      end
+      "ubtb": begin
+        setup_bare();
+        build_ring(16, BOOT + 64'h1000, 128);
+      end
+      "mbtb": begin
+        setup_bare();
+        build_ring(192, BOOT + 64'h4000, 96);
+      end
+      "bigloop": begin
+        setup_bare();
+        build_big_loop(random);
+      end
+      "bigloop_sv39": begin
+        setup_sv39();
+        build_big_loop(random);
+        build_copy();
+      end
+      default: return -1;
+    endcase
+    return 0;
+  endfunction
+
+endpackage

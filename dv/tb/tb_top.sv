@@ -1,0 +1,591 @@
+// Top-level testbench of the Delmar IFU.
+module tb_top;
+  import tb_pkg::*;
+
+  localparam int FTQ_ENTRIES = 64;
+  localparam int FTQ_IDX_W = 6;
+
+  logic clk;
+  logic rst;
+
+  // BACKEND PORTS
+  wire                  s_redirect_valid;
+  wire                  s_redirect_ready;
+  wire [FTQ_IDX_W-1:0]  s_redirect_idx;
+  wire [3:0]            s_redirect_offset;
+  wire [3:0]            s_redirect_kind;
+  wire [63:0]           s_redirect_target;
+  wire                  s_commit_valid;
+  wire                  s_commit_ready;
+  wire [FTQ_IDX_W-1:0]  s_commit_idx;
+  wire                  s_fence_valid;
+  wire                  s_fence_ready;
+  wire                  s_fence_kind;
+  wire [63:0]           s_fence_vaddr;
+  wire [15:0]           s_fence_asid;
+  wire                  s_fence_vaddr_valid;
+  wire                  s_fence_asid_valid;
+  wire [1:0]            csr_priv;
+  wire [63:0]           csr_satp;
+  wire [127:0]          csr_pmpcfg;
+  wire [863:0]          csr_pmpaddr;
+  wire [351:0]          csr_pma_base;
+  wire [351:0]          csr_pma_limit;
+  wire [23:0]           csr_pma_attr;
+  wire [63:0]           csr_boot_addr;
+
+  // DECODE PORT
+  wire                  m_dec_valid;
+  wire                  m_dec_ready;
+  wire [7:0]            m_dec_lane_valid;
+  wire [255:0]          m_dec_inst;
+  wire [7:0]            m_dec_rvc;
+  wire [127:0]          m_dec_raw;
+  wire [511:0]          m_dec_pc;
+  wire [8*FTQ_IDX_W-1:0] m_dec_ftq_idx;
+  wire [31:0]           m_dec_offset;
+  wire [23:0]           m_dec_cfi;
+  wire [7:0]            m_dec_pred_taken;
+  wire [511:0]          m_dec_pred_target;
+  wire [15:0]           m_dec_fault;
+  wire [7:0]            m_dec_fault_upper;
+
+  // AXI4 READ
+  wire                  m_axi_arvalid;
+  wire                  m_axi_arready;
+  wire [3:0]            m_axi_arid;
+  wire [55:0]           m_axi_araddr;
+  wire [7:0]            m_axi_arlen;
+  wire [2:0]            m_axi_arsize;
+  wire [1:0]            m_axi_arburst;
+  wire [3:0]            m_axi_arcache;
+  wire [2:0]            m_axi_arprot;
+  wire                  m_axi_rvalid;
+  wire                  m_axi_rready;
+  wire [3:0]            m_axi_rid;
+  wire [255:0]          m_axi_rdata;
+  wire [1:0]            m_axi_rresp;
+  wire                  m_axi_rlast;
+
+  // L2 TLB
+  wire                  m_tlb_req_valid;
+  wire                  m_tlb_req_ready;
+  wire [35:0]           m_tlb_req_vpn;
+  wire [15:0]           m_tlb_req_asid;
+  wire [63:0]           m_tlb_req_satp;
+  wire                  m_tlb_resp_valid;
+  wire [35:0]           m_tlb_resp_vpn;
+  wire [15:0]           m_tlb_resp_asid;
+  wire [63:0]           m_tlb_resp_pte;
+  wire [1:0]            m_tlb_resp_level;
+  wire [1:0]            m_tlb_resp_fault;
+
+  // HINT AND REGISTERS
+  wire                  m_hint_valid;
+  logic                 m_hint_ready;
+  wire [55:0]           m_hint_addr;
+  logic                 s_reg_req_valid;
+  wire                  s_reg_req_ready;
+  logic                 s_reg_req_write;
+  logic [7:0]           s_reg_req_addr;
+  logic [63:0]          s_reg_req_wdata;
+  wire                  s_reg_resp_valid;
+  wire [63:0]           s_reg_resp_rdata;
+  wire                  s_reg_resp_error;
+
+  wire                  redirect_pending;
+  wire                  backend_done;
+
+  // SETTINGS
+  string test_name = "top";
+  longint unsigned seed = 1;
+  longint unsigned max_cycles = 2_000_000;
+  longint unsigned watchdog = 5000;
+  int unsigned reset_count = 0;
+  int unsigned reset_gap_min = 500;
+  int unsigned reset_gap_max = 4000;
+  int unsigned latency_min_count = 0;
+  bit latency_cover = 0;
+  int unsigned taken_limit_milli = 0;
+  int unsigned t4_limit = 4;
+  int unsigned t4_min_count = 0;
+  tb_random random;
+
+  // DESIGN UNDER TEST
+`ifdef TB_SELFTEST
+  tb_ifu_model #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W(FTQ_IDX_W)
+  ) dut (
+`else
+  dmi_ifu #(
+      .VARIANT(0)
+  ) dut (
+`endif
+      .clk(clk),
+      .rst(rst),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_ready(s_redirect_ready),
+      .s_redirect_idx(s_redirect_idx),
+      .s_redirect_offset(s_redirect_offset),
+      .s_redirect_kind(s_redirect_kind),
+      .s_redirect_target(s_redirect_target),
+      .s_commit_valid(s_commit_valid),
+      .s_commit_ready(s_commit_ready),
+      .s_commit_idx(s_commit_idx),
+      .s_fence_valid(s_fence_valid),
+      .s_fence_ready(s_fence_ready),
+      .s_fence_kind(s_fence_kind),
+      .s_fence_vaddr(s_fence_vaddr),
+      .s_fence_asid(s_fence_asid),
+      .s_fence_vaddr_valid(s_fence_vaddr_valid),
+      .s_fence_asid_valid(s_fence_asid_valid),
+      .csr_priv(csr_priv),
+      .csr_satp(csr_satp),
+      .csr_pmpcfg(csr_pmpcfg),
+      .csr_pmpaddr(csr_pmpaddr),
+      .csr_pma_base(csr_pma_base),
+      .csr_pma_limit(csr_pma_limit),
+      .csr_pma_attr(csr_pma_attr),
+      .csr_boot_addr(csr_boot_addr),
+      .m_dec_valid(m_dec_valid),
+      .m_dec_ready(m_dec_ready),
+      .m_dec_lane_valid(m_dec_lane_valid),
+      .m_dec_inst(m_dec_inst),
+      .m_dec_rvc(m_dec_rvc),
+      .m_dec_raw(m_dec_raw),
+      .m_dec_pc(m_dec_pc),
+      .m_dec_ftq_idx(m_dec_ftq_idx),
+      .m_dec_offset(m_dec_offset),
+      .m_dec_cfi(m_dec_cfi),
+      .m_dec_pred_taken(m_dec_pred_taken),
+      .m_dec_pred_target(m_dec_pred_target),
+      .m_dec_fault(m_dec_fault),
+      .m_dec_fault_upper(m_dec_fault_upper),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_tlb_req_valid(m_tlb_req_valid),
+      .m_tlb_req_ready(m_tlb_req_ready),
+      .m_tlb_req_vpn(m_tlb_req_vpn),
+      .m_tlb_req_asid(m_tlb_req_asid),
+      .m_tlb_req_satp(m_tlb_req_satp),
+      .m_tlb_resp_valid(m_tlb_resp_valid),
+      .m_tlb_resp_vpn(m_tlb_resp_vpn),
+      .m_tlb_resp_asid(m_tlb_resp_asid),
+      .m_tlb_resp_pte(m_tlb_resp_pte),
+      .m_tlb_resp_level(m_tlb_resp_level),
+      .m_tlb_resp_fault(m_tlb_resp_fault),
+      .m_hint_valid(m_hint_valid),
+      .m_hint_ready(m_hint_ready),
+      .m_hint_addr(m_hint_addr),
+      .s_reg_req_valid(s_reg_req_valid),
+      .s_reg_req_ready(s_reg_req_ready),
+      .s_reg_req_write(s_reg_req_write),
+      .s_reg_req_addr(s_reg_req_addr),
+      .s_reg_req_wdata(s_reg_req_wdata),
+      .s_reg_resp_valid(s_reg_resp_valid),
+      .s_reg_resp_rdata(s_reg_resp_rdata),
+      .s_reg_resp_error(s_reg_resp_error)
+  );
+
+  // MODELS
+  tb_backend #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W(FTQ_IDX_W)
+  ) backend (
+      .clk(clk),
+      .rst(rst),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_ready(s_redirect_ready),
+      .s_redirect_idx(s_redirect_idx),
+      .s_redirect_offset(s_redirect_offset),
+      .s_redirect_kind(s_redirect_kind),
+      .s_redirect_target(s_redirect_target),
+      .s_commit_valid(s_commit_valid),
+      .s_commit_ready(s_commit_ready),
+      .s_commit_idx(s_commit_idx),
+      .s_fence_valid(s_fence_valid),
+      .s_fence_ready(s_fence_ready),
+      .s_fence_kind(s_fence_kind),
+      .s_fence_vaddr(s_fence_vaddr),
+      .s_fence_asid(s_fence_asid),
+      .s_fence_vaddr_valid(s_fence_vaddr_valid),
+      .s_fence_asid_valid(s_fence_asid_valid),
+      .csr_priv(csr_priv),
+      .csr_satp(csr_satp),
+      .csr_pmpcfg(csr_pmpcfg),
+      .csr_pmpaddr(csr_pmpaddr),
+      .csr_pma_base(csr_pma_base),
+      .csr_pma_limit(csr_pma_limit),
+      .csr_pma_attr(csr_pma_attr),
+      .csr_boot_addr(csr_boot_addr),
+      .m_dec_valid(m_dec_valid),
+      .m_dec_ready(m_dec_ready),
+      .m_dec_lane_valid(m_dec_lane_valid),
+      .m_dec_inst(m_dec_inst),
+      .m_dec_rvc(m_dec_rvc),
+      .m_dec_raw(m_dec_raw),
+      .m_dec_pc(m_dec_pc),
+      .m_dec_ftq_idx(m_dec_ftq_idx),
+      .m_dec_offset(m_dec_offset),
+      .m_dec_cfi(m_dec_cfi),
+      .m_dec_pred_taken(m_dec_pred_taken),
+      .m_dec_pred_target(m_dec_pred_target),
+      .m_dec_fault(m_dec_fault),
+      .m_dec_fault_upper(m_dec_fault_upper),
+      .redirect_pending(redirect_pending),
+      .done(backend_done)
+  );
+
+  tb_l2_axi l2 (
+      .clk(clk),
+      .rst(rst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .redirect_pending(redirect_pending),
+      .redirect_valid(s_redirect_valid)
+  );
+
+  tb_l2_tlb l2_tlb (
+      .clk(clk),
+      .rst(rst),
+      .m_tlb_req_valid(m_tlb_req_valid),
+      .m_tlb_req_ready(m_tlb_req_ready),
+      .m_tlb_req_vpn(m_tlb_req_vpn),
+      .m_tlb_req_asid(m_tlb_req_asid),
+      .m_tlb_req_satp(m_tlb_req_satp),
+      .m_tlb_resp_valid(m_tlb_resp_valid),
+      .m_tlb_resp_vpn(m_tlb_resp_vpn),
+      .m_tlb_resp_asid(m_tlb_resp_asid),
+      .m_tlb_resp_pte(m_tlb_resp_pte),
+      .m_tlb_resp_level(m_tlb_resp_level),
+      .m_tlb_resp_fault(m_tlb_resp_fault)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // RESET SEQUENCE
+  longint unsigned resets_done = 0;
+  longint unsigned resets_with_bursts = 0;
+  longint unsigned resets_with_walk = 0;
+  bit first_cycle_check;
+  bit register_busy;
+
+  initial begin
+    int gap;
+    int wait_cycles;
+    int reset_cycles;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("resets=%d", reset_count));
+    void'($value$plusargs("reset_gap_min=%d", reset_gap_min));
+    void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
+    void'($value$plusargs("latency_min_count=%d", latency_min_count));
+    void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
+    void'($value$plusargs("t4_limit=%d", t4_limit));
+    void'($value$plusargs("t4_min_count=%d", t4_min_count));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    if ($test$plusargs("latency_cover")) latency_cover = 1;
+    random = new(seed, 4);
+    rst = 1;
+    m_hint_ready = 0;
+    s_reg_req_valid = 0;
+    s_reg_req_write = 0;
+    s_reg_req_addr = 0;
+    s_reg_req_wdata = 0;
+    first_cycle_check = 0;
+    register_busy = 0;
+    reset_cycles = random.range(1, 8);
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    $display("reset for %0d cycles", reset_cycles);
+    repeat (reset_cycles) @(posedge clk);
+    release_reset();
+    for (int i = 0; i < reset_count; i++) begin
+      gap = random.range(reset_gap_min, reset_gap_max);
+      for (int wait_gap = 0; wait_gap < gap && !backend_done; wait_gap++) @(posedge clk);
+      // wait for bursts and, where translation is on, a walk in flight
+      wait_cycles = 0;
+      while (!backend_done && wait_cycles < 3000 && !(axi_outstanding > 0
+             && (tlb_busy || wait_cycles > 1500 || csr_satp[63:60] == 0))) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      $display("@%0d reset in mid-traffic: %0d bursts outstanding, walk in flight %0d", cycle,
+               axi_outstanding, tlb_busy);
+      if (axi_outstanding > 0) resets_with_bursts++;
+      if (tlb_busy) resets_with_walk++;
+      rst <= 1;
+      repeat (random.range(1, 5)) @(posedge clk);
+      resets_done++;
+      release_reset();
+    end
+  end
+
+  task automatic release_reset();
+    rst <= 0;
+    scoreboard_reset();
+    last_progress = cycle;
+    // a register read in the first cycle after reset
+    s_reg_req_valid <= 1;
+    s_reg_req_write <= 0;
+    s_reg_req_addr <= 8'h00;
+    first_cycle_check = 1;
+    register_busy = 1;
+    @(posedge clk);
+    s_reg_req_valid <= 0;
+    @(posedge clk);
+    register_busy = 0;
+  endtask
+
+  // PORT RULES
+  bit register_expect;
+  logic [7:0] register_expect_addr;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      if (m_dec_valid || m_axi_arvalid || m_tlb_req_valid || m_hint_valid || s_reg_resp_valid)
+        tb_error($sformatf("valid output high during reset (dec %0d ar %0d tlb %0d hint %0d reg %0d)",
+                           m_dec_valid, m_axi_arvalid, m_tlb_req_valid, m_hint_valid,
+                           s_reg_resp_valid));
+      if (s_redirect_ready || s_commit_ready || s_fence_ready || s_reg_req_ready || m_axi_rready)
+        tb_error($sformatf("ready output high during reset (redirect %0d commit %0d fence %0d reg %0d rready %0d)",
+                           s_redirect_ready, s_commit_ready, s_fence_ready, s_reg_req_ready,
+                           m_axi_rready));
+      register_expect <= 0;
+    end else begin
+      if (first_cycle_check) begin
+        first_cycle_check <= 0;
+        if (!s_redirect_ready || !s_commit_ready || !s_fence_ready || !s_reg_req_ready
+            || !m_axi_rready)
+          tb_error($sformatf("a port is not ready in the first cycle after reset (redirect %0d commit %0d fence %0d reg %0d rready %0d)",
+                             s_redirect_ready, s_commit_ready, s_fence_ready, s_reg_req_ready,
+                             m_axi_rready));
+      end
+      if (m_hint_valid) tb_error("m_hint_valid high in variant F");
+      if (!s_reg_req_ready) tb_error("s_reg_req_ready low outside reset");
+      if (s_reg_resp_valid != register_expect)
+        tb_error($sformatf("s_reg_resp_valid %0d, expected %0d", s_reg_resp_valid,
+                           register_expect));
+      if (register_expect && register_expect_addr == 8'h00
+          && (s_reg_resp_rdata != 64'h1 || s_reg_resp_error))
+        tb_error($sformatf("CTRL read %h error %0d after reset, expected 1", s_reg_resp_rdata,
+                           s_reg_resp_error));
+      register_expect <= s_reg_req_valid && s_reg_req_ready;
+      register_expect_addr <= s_reg_req_addr;
+    end
+  end
+
+  // WATCHDOG AND END OF TEST
+  always @(posedge clk) begin
+    if (!rst && cycle > last_progress + watchdog) begin
+      tb_error($sformatf("hang: no decode transfer or commit for %0d cycles", watchdog));
+      $display("bursts outstanding %0d, walk in flight %0d, ARVALID %0d, m_dec_valid %0d",
+               axi_outstanding, tlb_busy, m_axi_arvalid, m_dec_valid);
+      backend.dump_history();
+    end
+    if (cycle >= max_cycles && !backend_done)
+      tb_error($sformatf("cycle limit %0d reached after %0d instructions", max_cycles,
+                         backend.retired));
+    if (stop_request) finish_test();
+    if (backend_done && !register_busy && resets_done == reset_count) finish_test();
+  end
+
+  // REGISTER READOUT
+  function automatic string register_name(logic [7:0] addr);
+    case (addr)
+      8'h00: return "CTRL";
+      8'h08: return "LEAD";
+      8'h10: return "STATUS";
+      8'h20: return "DEMAND_MISS";
+      8'h28: return "MISS_STALL";
+      8'h30: return "PF_ISSUED";
+      8'h38: return "PF_USED";
+      8'h40: return "PF_LATE";
+      8'h48: return "PF_UNUSED";
+      8'h50: return "RAS_DROP";
+      default: return "unmapped";
+    endcase
+  endfunction
+
+  task automatic read_registers();
+    logic [7:0] addresses[11];
+    logic [63:0] values[11];
+    addresses = '{8'h00, 8'h08, 8'h10, 8'h20, 8'h28, 8'h30, 8'h38, 8'h40, 8'h48, 8'h50, 8'h18};
+    register_busy = 1;
+    foreach (addresses[i]) begin
+      s_reg_req_valid <= 1;
+      s_reg_req_write <= 0;
+      s_reg_req_addr <= addresses[i];
+      @(posedge clk);
+      s_reg_req_valid <= 0;
+      @(posedge clk);
+      values[i] = s_reg_resp_rdata;
+      if (s_reg_resp_error != (addresses[i] == 8'h18))
+        tb_error($sformatf("register %s read error %0d", register_name(addresses[i]),
+                           s_reg_resp_error));
+      if (i < 10) $display("register %-12s %h", register_name(addresses[i]), values[i]);
+    end
+    if (values[2][0] != 0) tb_error("STATUS reports variant B in variant F");
+    if (values[6] + values[8] > values[5])
+      tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
+  endtask
+
+  bit finishing = 0;
+
+  task automatic finish_test();
+    if (finishing) return;
+    finishing = 1;
+    if (!stop_request) read_registers();
+    report();
+    if (error_count == 0) begin
+      $display("PASS %s: %0d instructions in %0d cycles, seed %0d", test_name, backend.retired,
+               cycle, seed);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors, first at: %s", test_name, error_count, first_error);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // SUMMARY
+  task automatic report();
+    string line;
+    real per_taken;
+    bit complete;
+    // a run stopped by an error has not reached its counts, so only its first error counts
+    complete = !stop_request;
+    $display("summary of %s (seed %0d)", test_name, seed);
+    $display("  retired %0d, lanes %0d (wrong path %0d), bundles %0d, commits %0d, fences %0d",
+             backend.retired, backend.lanes_seen, backend.wrong_path_lanes, backend.bundles,
+             backend.commits, backend.fences);
+    line = "  redirects by kind:";
+    for (int i = 0; i < 10; i++) line = {line, $sformatf(" %0d", backend.redirects[i])};
+    $display("%s", line);
+    $display("  ARs %0d (most outstanding %0d, injected errors %0d), walks %0d (faults %0d)",
+             l2.ar_count, l2.max_outstanding, l2.error_count_injected, l2_tlb.request_count,
+             l2_tlb.fault_count);
+    $display("  resets in mid-traffic %0d, FTQ-full redirects %0d (ready low %0d cycles), code rewrites %0d, remaps %0d, L2 error retries %0d",
+             resets_done, backend.fill_redirects, backend.ready_low_cycles, backend.smc_done,
+             backend.remap_done, backend.transient_faults);
+    $display("  predicted-taken lanes that are no control-flow instruction: %0d",
+             backend.taken_not_cfi);
+    if (complete && (backend.fill_redirects < backend.ftq_fill_count || (backend.ftq_fill_count != 0
+        && backend.ready_low_cycles == 0)))
+      tb_error($sformatf("FTQ-full test: %0d of %0d episodes, redirect ready low for %0d cycles",
+                         backend.fill_redirects, backend.ftq_fill_count,
+                         backend.ready_low_cycles));
+    if (complete && backend.smc_done < backend.smc_count)
+      tb_error($sformatf("fence.i test: %0d of %0d code rewrites with misses in flight",
+                         backend.smc_done, backend.smc_count));
+    if (complete && backend.remap_done < backend.remap_count)
+      tb_error($sformatf("sfence.vma test: %0d of %0d remaps", backend.remap_done,
+                         backend.remap_count));
+    if (reset_count != 0)
+      $display("  resets with bursts in flight %0d, with a walk in flight %0d",
+               resets_with_bursts, resets_with_walk);
+    if (complete && (resets_done < reset_count || (reset_count != 0 && resets_with_bursts == 0)))
+      tb_error($sformatf("reset test: %0d of %0d resets, %0d with bursts in flight", resets_done,
+                         reset_count, resets_with_bursts));
+
+    // target 1
+    $display("  target 1: %0d redirects measured, %0d qualified, worst %0d cycles (bound 5), over bound %0d",
+             backend.latency_count, backend.latency_qualified, backend.latency_worst,
+             backend.latency_over);
+    line = "  target 1 histogram (cycles:count):";
+    for (int i = 0; i < 16; i++)
+      if (backend.latency_histogram[i] != 0)
+        line = {line, $sformatf(" %0d:%0d", i, backend.latency_histogram[i])};
+    $display("%s", line);
+    foreach (backend.unqualified[reason])
+      $display("  target 1 not qualified, %s: %0d", reason, backend.unqualified[reason]);
+    foreach (backend.unqualified_examples[i])
+      $display("    %s", backend.unqualified_examples[i]);
+    if (complete && backend.latency_qualified < latency_min_count)
+      tb_error($sformatf("target 1: only %0d qualified redirects, the test needs %0d",
+                         backend.latency_qualified, latency_min_count));
+    if (complete && latency_cover) check_offset_cover();
+
+    // target 4
+    $display("  target 4: %0d redirects to missing lines, redirect to ARVALID worst %0d cycles (bound %0d), cycles behind a waiting AR %0d, no AR seen %0d",
+             backend.t4_count, backend.t4_worst, t4_limit, backend.t4_blocked_total,
+             backend.t4_missing);
+    line = "  target 4 histogram (cycles:count):";
+    for (int i = 0; i < 16; i++)
+      if (backend.t4_histogram[i] != 0)
+        line = {line, $sformatf(" %0d:%0d", i, backend.t4_histogram[i])};
+    $display("%s", line);
+    foreach (backend.t4_examples[i]) $display("    %s", backend.t4_examples[i]);
+    if (complete && backend.t4_count < t4_min_count)
+      tb_error($sformatf("target 4: only %0d redirects to missing lines, the test needs %0d",
+                         backend.t4_count, t4_min_count));
+    if (backend.t4_count != 0 && backend.t4_worst > t4_limit)
+      tb_error($sformatf("target 4: a demand miss after a redirect reached ARVALID in %0d cycles",
+                         backend.t4_worst));
+
+    // target 2
+    if (complete && backend.taken_window != 0) begin
+      if (backend.taken_window_count < backend.taken_window) begin
+        tb_error($sformatf("target 2: only %0d of %0d taken branches measured",
+                           backend.taken_window_count, backend.taken_window));
+      end else begin
+        per_taken = real'(backend.taken_window_last - backend.taken_window_first)
+                  / real'(backend.taken_window_count - 1);
+        $display("  target 2: %0d taken branches in %0d cycles, %0.3f cycles per taken branch, %0d redirects in the window",
+                 backend.taken_window_count, backend.taken_window_last - backend.taken_window_first,
+                 per_taken, backend.window_redirects);
+        if (backend.window_redirects != 0)
+          tb_error("target 2: backend redirects inside the measurement window");
+        if (taken_limit_milli != 0 && (backend.taken_window_last - backend.taken_window_first)
+            * 1000 > longint'(taken_limit_milli) * (backend.taken_window_count - 1) + 2000)
+          tb_error($sformatf("target 2: %0.3f cycles per taken branch, limit %0.3f", per_taken,
+                             real'(taken_limit_milli) / 1000.0));
+      end
+    end
+  endtask
+
+  task automatic check_offset_cover();
+    int missing;
+    missing = 0;
+    for (int offset = 0; offset < 32; offset++)
+      if (!backend.offset_seen.exists(offset)) missing++;
+    $display("  target 1 qualified targets cover %0d of 32 halfword offsets of a line, last halfword of a page %0d",
+             32 - missing, backend.page_end_seen);
+    if (missing != 0 || !backend.page_end_seen)
+      tb_error("target 1: the qualified redirects do not cover every halfword offset of a line and the last halfword of a page");
+  endtask
+
+endmodule
