@@ -163,6 +163,10 @@ port carries only instructions of the new path.
      - 9
      - refetch after the named instruction (after a fence, a CSR write or a privilege change); no effect
 
+An instruction that is not a control-flow instruction but was delivered as a
+predicted-taken exit, or after which the next delivered instruction is not
+the next one in program order, is named with ``REFETCH``.
+
 Link registers are ``x1`` and ``x5``, as in the RISC-V unprivileged
 specification, section "Unconditional Jumps". The address after an instruction
 is ``start + 2 * (offset + 1)`` of its entry, so the IFU does not need the
@@ -390,7 +394,9 @@ page, and ``m_dec_fault_upper`` is set when that instruction starts before the
 faulting line. Every instruction of the block that lies wholly before the
 faulting line is delivered normally first. When the block exits before the
 faulting line, no fault is delivered. When the first line of a block faults,
-the fault lane is at the block start. The fault lane carries no instruction,
+the fault lane is at the block start. The fault lane's offset is that of the
+first halfword of the faulting line in its block (0 when the first line
+faults), and a redirect names the fault lane by that offset. The fault lane carries no instruction,
 and the backend is expected to redirect with ``EXCEPT``.
 
 .. list-table:: Control-flow types

@@ -17,6 +17,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 BUILD_ERROR_MARKS = ("%Error", "error:", "Error-", "syntax error")
+RAN_MARKS = ("Assertion failed", "Verilog $stop", "Verilog $fatal", "Verilog $finish",
+             "S i m u l a t i o n")
 
 
 def copy_tree(dest):
@@ -83,8 +85,9 @@ def main():
             verdict, key = "time-out, no kill", "survived"
         elif passed:
             verdict, key = "survived", "survived"
-        elif any(mark in text for mark in BUILD_ERROR_MARKS) and "PASS" not in text \
-                and "FAIL" not in text:
+        elif any(mark in text for mark in BUILD_ERROR_MARKS) \
+                and not any(mark in text for mark in RAN_MARKS) \
+                and not any(line.lstrip().startswith("FAIL") for line in text.splitlines()):
             verdict, key = "build error, no kill", "broken"
         else:
             verdict, key = "killed", "killed"
