@@ -1,0 +1,184 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys at the small sizes of the statement of work: an
+8-entry FTQ and 2 MSHRs with a prefetch cap of 1. Each proof is a harness
+under ``dv/formal/`` around one unit, with free inputs, reset allowed in any
+cycle after the first, and the port contracts of the unit written as
+``assume``. Properties are immediate assertions or single-expression clocked
+assertions, which is what Yosys takes through ``read_slang``. The same
+properties are written as concurrent SVA in bound checkers for Verilator.
+
+``make formal`` runs every proof listed in ``FORMAL``, and ``make formal-<name>``
+runs one. A target prints ``PASS`` or ``FAIL`` and exits non-zero on failure.
+An undecided or timed-out run fails.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and size
+     - proves
+     - engine
+     - result kind
+   * - ``formal-ftq``
+     - ``dmi_ftq``, 8 entries
+     - commit <= fetch <= predict and occupancy at most 8; every entry leaves once, by commit or by a drop, across redirects, overrides and corrections; every F0 request names a live entry not yet handed over, or the entry after a redirected one; ready rules and fence halt
+     - smtbmc, yices
+     - k-induction at depth 12, covers to depth 24
+   * - ``formal-mshr``
+     - ``dmi_miss``, 2 MSHRs, prefetch cap 1
+     - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
+     - abc pdr
+     - unbounded
+   * - ``formal-itlb_walk``
+     - ``dmi_itlb``, 4 entries
+     - no request during reset; the L2 TLB request held and stable until ready; one request outstanding; ``tlb_walk_done`` one cycle after each matching response
+     - abc pdr
+     - unbounded
+   * - ``formal-bpu_queue``
+     - ``dmi_bpu_train``, 8-entry FTQ
+     - each update queue holds at most 4 updates with the one being formed, ``bp_cm_ready`` is low with a full BTB queue, and the queue pointers agree with the counts
+     - smtbmc, yices
+     - k-induction at depth 6
+   * - ``formal-deliver_ibuf``
+     - ``dmi_ibuf``, 48 entries
+     - lanes leave in order with nothing lost or duplicated, valid lanes form a prefix, the pointers agree with the count, and ``empty`` is exact
+     - smtbmc, yices
+     - k-induction at depth 4, cover of a full buffer to depth 16
+   * - ``formal-latency_ftq``
+     - ``dmi_ftq``, 8 entries
+     - step 1 of the redirect chain below
+     - abc pdr
+     - unbounded, covers to depth 24
+   * - ``formal-latency_icache``
+     - ``dmi_icache``, 8-entry FTQ, 2 MSHRs, prefetch cap 1, arrays abstracted
+     - step 2 of the redirect chain below
+     - smtbmc, yices
+     - k-induction at depth 6, covers to depth 20
+   * - ``formal-latency_deliver``
+     - ``dmi_deliver``, 8-entry FTQ
+     - step 3 of the redirect chain below
+     - smtbmc, yices (covers with bitwuzla)
+     - k-induction at depth 6, covers to depth 8
+
+A k-induction pass is a complete proof. The depth is the length of the
+base case and of the induction step.
+
+Two proofs that the statement of work lists are not written yet: no prefetch
+to a faulting or non-cacheable page (the prefetch engine is not built), and no
+stale line delivered after ``fence.i``. The MSHR proof covers only the refill
+side of the second one.
+
+Redirect-to-delivery bound
+--------------------------
+
+Target 1 asks that a redirect to a block that hits in the L1I and the ITLB
+delivers its first instruction to decode within 5 cycles. The whole IFU with
+64 KiB of arrays is out of reach of a model checker, so we prove the chain of
+the microarchitecture note (section "Redirect chain") one unit at a time. Each
+proof assumes at its input ports what the previous proof asserts at its output
+ports, and the ports are wired one to one in ``dmi_ifu``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - unit
+     - assumes
+     - asserts
+   * - 1
+     - FTQ
+     - a backend redirect accepted in cycle t, naming an entry k that is live and was handed to fetch (the backend contract of the interface note)
+     - in cycle t: ``ftq_f0_valid`` and ``ftq_f0_redirect``, ``ftq_f0_start`` equal to the target, ``ftq_f0_ptr`` equal to the full pointer of k plus one, and ``ftq_flush_all``
+   * - 2
+     - L1I
+     - a redirect request in cycle t whose window hits: each line of the window has a valid way in cycle t, and that way's tag equals the page the ITLB returns with a hit and no fault in t+1; no reset, ``fence.i``, ``ftq_flush_all``, new redirect or partial flush that drops the block in t+1 and t+2
+     - no packet in t+1; in t+2 ``ic_pkt_valid`` with the request's pointer and start; no refill write to the data or tag macros in any redirect cycle
+   * - 3
+     - delivery
+     - ``ftq_flush_all`` in t, no packet in t+1, a packet in t+2, no reset, ``ftq_flush_all`` or partial flush that drops the block in t+1 to t+4; any exit from the FTQ read port, any data and faults, ``m_dec_ready`` free
+     - ``dl_pkt_ready`` in t+2; ``m_dec_valid`` low in t+1 to t+4; in t+5 ``m_dec_valid`` with lane 0 valid, its PC equal to the packet start and its FTQ index equal to the packet's
+
+Chained, the three proofs give a bundle in cycle t+5 whose lane 0 is the
+redirect target in entry k+1, with nothing on the decode port in between. The
+L1I step holds whether or not ``dl_pkt_ready`` is high, and the delivery step
+shows the packet is taken. After a redirect the decode register is empty, so
+the first bundle does not wait for ``m_dec_ready``. Because a redirect clears
+the pending half, the first lane is always the target itself and never a
+straddling instruction.
+
+The L1I step takes its hit condition from the valid bits read in cycle t and
+allows a ``fence.i`` in that same cycle. The bits it reads are then the ones
+from before the clear. That is a question for the no-stale-line proof, not
+for the bound.
+
+The remaining assumptions are not proved by a harness:
+
+* No later redirect, fence or reset before delivery. Each of these either
+  starts a chain of its own or ends the old one, and the target 1 measurement
+  of the testbench excludes them in the same way.
+* No partial flush that drops the target's block in t+1 to t+4. Partial flushes
+  come from P2 and P3 overrides and predecode corrections. ``ftq_rec_valid`` in
+  cycle t empties P2 and P3 in ``dmi_bpu``, so the first override is for block
+  k+1 itself (P2 in t+2) and truncates only younger entries. ``ftq_flush_all``
+  empties D1 and D2, so no correction can name an older block.
+
+The L1I harness does not carry the arrays. ``dmi_ic_valid``, ``dmi_ic_tags``
+and ``dmi_ic_data`` are replaced by free-value models
+(``latency_ic_arrays.sv``) whose read data is a new free value in every cycle
+and whose writes are ignored. Only the read launched by the tracked redirect
+is constrained, so the models cover every content the real arrays can hold.
+The abstraction hides one hazard of the real macros, which skip a read in a
+cycle that writes them, so the proof asserts that no refill write reaches the
+data or tag macros in a redirect cycle. The valid flops are read before their
+update, so a valid-bit write in that cycle cannot change the read. The miss
+unit, beat buffer, PLRU and the PMP and PMA checks are the real RTL, and the
+AXI inputs are free, so the bound holds whatever the miss unit is doing. The
+covers show a hit delivered while both MSHRs are busy and a beat for one of
+them is accepted and written around the redirect.
+
+Each harness tracks one redirect chosen by a free input, so untracked
+redirects, including back-to-back ones, stay free around it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - prove
+     - covers
+     - wall time, prove and covers
+   * - ``formal-latency_ftq``
+     - pass, unbounded (abc pdr)
+     - 4 of 4 reached (redirect, pointer wrap, with a fence, with P2, P3 and a predecode correction in the same cycle)
+     - 48 s
+   * - ``formal-latency_icache``
+     - pass, k-induction at depth 6
+     - 5 of 5 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1)
+     - 34 s
+   * - ``formal-latency_deliver``
+     - pass, k-induction at depth 6
+     - 3 of 3 reached (delivery, eight lanes in the first bundle, decode stalled after delivery)
+     - 203 s
+
+Times were taken on a shared machine with other jobs running.
+
+Simulation of the SVA
+~~~~~~~~~~~~~~~~~~~~~
+
+The bound checkers ``dmi_ftq_latency_checker``, ``dmi_icache_latency_checker``
+and ``dmi_deliver_latency_checker`` hold the same properties as concurrent
+assertions, with the hit condition of step 2 computed from the real arrays in
+F1. ``make latency-sim`` builds the top-level testbench with them and runs the
+redirect latency tests (``top_redirect_latency`` and
+``top_redirect_latency_sv39``, seed 1). Both pass with no assertion failure,
+and the testbench measures 598 qualified redirects at exactly 5 cycles in the
+first. A build with the delivery bound moved to t+4 and the L1I bound to t+1
+fails both assertions from the first redirect on, so their antecedents do
+match in these tests. The checkers are not in the CI top-level build.

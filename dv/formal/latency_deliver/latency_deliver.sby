@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 900
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 8
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -I. dmi_defs.vh dmi_rvc_expand.v dmi_predecode.v dmi_item_list.v dmi_d1.v dmi_d2.v dmi_ibuf.v dmi_deliver.v latency_deliver_formal.sv --top latency_deliver_formal
+prep -top latency_deliver_formal
+setundef -undriven -anyseq
+
+[files]
+../../../rtl/include/dmi_defs.vh
+../../../rtl/deliver/dmi_rvc_expand.v
+../../../rtl/deliver/dmi_predecode.v
+../../../rtl/deliver/dmi_item_list.v
+../../../rtl/deliver/dmi_d1.v
+../../../rtl/deliver/dmi_d2.v
+../../../rtl/deliver/dmi_ibuf.v
+../../../rtl/deliver/dmi_deliver.v
+latency_deliver_formal.sv

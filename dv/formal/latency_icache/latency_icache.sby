@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 900
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -I. dmi_defs.vh latency_ic_arrays.sv dmi_pmp_check.v dmi_pma_check.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss.v dmi_icache.v latency_icache_props.sv latency_icache_formal.sv --top latency_icache_formal
+prep -top latency_icache_formal
+setundef -undriven -anyseq
+
+[files]
+../../../rtl/include/dmi_defs.vh
+../../../rtl/itlb/dmi_pmp_check.v
+../../../rtl/itlb/dmi_pma_check.v
+../../../rtl/icache/dmi_ic_plru.v
+../../../rtl/icache/dmi_ic_beat_buf.v
+../../../rtl/icache/dmi_miss.v
+../../../rtl/icache/dmi_icache.v
+latency_ic_arrays.sv
+latency_icache_props.sv
+latency_icache_formal.sv

@@ -1,0 +1,73 @@
+// Proof harness for the L1I step of the redirect chain at two MSHRs.
+`include "dmi_defs.vh"
+
+module latency_icache_formal (
+    input logic clk,
+    input logic rst,
+
+    // FREE INPUTS
+    input logic                                       ftq_f0_valid,
+    input logic [                                3:0] ftq_f0_ptr,
+    input logic [                      `DMI_VA_W-1:0] ftq_f0_start,
+    input logic                                       ftq_f0_redirect,
+    input logic                                       ftq_flush_all,
+    input logic                                       ftq_flush_valid,
+    input logic [                                3:0] ftq_flush_ptr,
+    input logic [                                1:0] tlb_hit,
+    input logic [                   2*`DMI_PPN_W-1:0] tlb_ppn,
+    input logic [                 2*`DMI_FAULT_W-1:0] tlb_fault,
+    input logic                                       tlb_walk_done,
+    input logic [                    `DMI_PRIV_W-1:0] csr_priv,
+    input logic [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
+    input logic                                       dl_pkt_ready,
+    input logic                                       fn_fencei,
+    input logic                                       m_axi_arready,
+    input logic                                       m_axi_rvalid,
+    input logic [                  `DMI_AXI_ID_W-1:0] m_axi_rid,
+    input logic [                `DMI_AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [                                1:0] m_axi_rresp,
+    input logic                                       m_axi_rlast
+);
+
+  // OUTPUTS
+  logic                         ic_f0_ready;
+  logic [                  1:0] ic_tlb_valid;
+  logic [      2*`DMI_VA_W-1:0] ic_tlb_vaddr;
+  logic                         ic_pkt_valid;
+  logic [                  3:0] ic_pkt_ptr;
+  logic [        `DMI_VA_W-1:0] ic_pkt_start;
+  logic [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data;
+  logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo;
+  logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi;
+  logic                         m_axi_arvalid;
+  logic [    `DMI_AXI_ID_W-1:0] m_axi_arid;
+  logic [  `DMI_AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [                  7:0] m_axi_arlen;
+  logic [                  2:0] m_axi_arsize;
+  logic [                  1:0] m_axi_arburst;
+  logic [                  3:0] m_axi_arcache;
+  logic [                  2:0] m_axi_arprot;
+  logic                         m_axi_rready;
+  logic                         ic_demand_miss;
+  logic                         ic_miss_parked;
+
+  dmi_icache #(
+      .VARIANT    (0),
+      .FTQ_ENTRIES(8),
+      .FTQ_IDX_W  (3),
+      .MSHR_COUNT (2),
+      .PF_MSHR_CAP(1)
+  ) u_icache (
+      .*
+  );
+
+  // Start in reset, after which reset may come in any cycle
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+  always_comb if (init_reg) assume (rst);
+
+endmodule
