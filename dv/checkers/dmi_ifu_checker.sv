@@ -1,0 +1,136 @@
+// Port rules and test-plan cover points of the IFU top level.
+`include "dmi_defs.vh"
+
+module dmi_ifu_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic s_redirect_valid,
+    input logic s_redirect_ready,
+    input logic s_commit_valid,
+    input logic s_commit_ready,
+    input logic s_fence_valid,
+    input logic s_fence_ready,
+    input logic [`DMI_FENCE_W-1:0] s_fence_kind,
+
+    input logic m_dec_valid,
+    input logic m_dec_ready,
+    input logic [`DMI_LANES-1:0] m_dec_lane_valid,
+    input logic [`DMI_LANES-1:0] m_dec_rvc,
+    input logic [`DMI_LANES*`DMI_FAULT_W-1:0] m_dec_fault,
+    input logic [`DMI_LANES-1:0] m_dec_fault_upper,
+
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [`DMI_AXI_ID_W-1:0] m_axi_arid,
+    input logic [`DMI_AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [3:0] m_axi_arcache,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [1:0] m_axi_rresp,
+
+    input logic m_tlb_req_valid,
+    input logic m_tlb_req_ready,
+    input logic [`DMI_VPN_W-1:0] m_tlb_req_vpn,
+    input logic m_tlb_resp_valid,
+    input logic [`DMI_FAULT_W-1:0] m_tlb_resp_fault,
+
+    input logic s_reg_req_valid,
+    input logic s_reg_req_ready,
+    input logic s_reg_resp_valid,
+
+    input logic bp_p2_valid,
+    input logic bp_ras_drop,
+    input logic dl_pdr_valid,
+    input logic ftq_pdr_ready,
+    input logic ic_miss_parked
+);
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !s_redirect_ready && !s_commit_ready &&
+                   !s_fence_ready && !s_reg_req_ready && !m_dec_valid && !m_axi_arvalid &&
+                   !m_tlb_req_valid && !s_reg_resp_valid);
+
+  // AXI READ ADDRESS HELD UNTIL TAKEN
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+                   $stable(m_axi_arid) && $stable(m_axi_araddr) && $stable(m_axi_arcache));
+
+  // L2 TLB REQUEST HELD UNTIL TAKEN
+  a_tlb_req_held :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_tlb_req_valid && !m_tlb_req_ready |=> m_tlb_req_valid &&
+                   $stable(m_tlb_req_vpn));
+
+  // DECODE LANES CONTIGUOUS FROM LANE 0
+  a_dec_lanes :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_dec_valid |-> m_dec_lane_valid[0] &&
+                   ((m_dec_lane_valid & (m_dec_lane_valid + 1'b1)) == '0));
+
+  // REGISTER RESPONSE ONE CYCLE AFTER EACH ACCESS
+  a_reg_resp :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_reg_req_valid && s_reg_req_ready |=> s_reg_resp_valid);
+
+  // TEST-PLAN COVER POINTS
+  logic [`DMI_LANES-1:0] lane_fault;
+  always_comb begin
+    for (int lane = 0; lane < `DMI_LANES; lane++) begin
+      lane_fault[lane] = m_dec_lane_valid[lane] &&
+          (m_dec_fault[lane*`DMI_FAULT_W+:`DMI_FAULT_W] != `DMI_FAULT_NONE);
+    end
+  end
+
+  c_redirect_with_beat :
+  cover property (@(posedge clk) disable iff (rst)
+                  s_redirect_valid && s_redirect_ready && m_axi_rvalid);
+  c_redirect_waits :
+  cover property (@(posedge clk) disable iff (rst) s_redirect_valid && !s_redirect_ready);
+  c_commit_with_redirect :
+  cover property (@(posedge clk) disable iff (rst)
+                  s_redirect_valid && s_redirect_ready && s_commit_valid && s_commit_ready);
+  c_fence_i_with_miss :
+  cover property (@(posedge clk) disable iff (rst)
+                  s_fence_valid && s_fence_ready && (s_fence_kind == `DMI_FENCE_I) &&
+                  ic_miss_parked);
+  c_sfence_with_walk :
+  cover property (@(posedge clk) disable iff (rst)
+                  s_fence_valid && s_fence_ready && (s_fence_kind == `DMI_FENCE_SFENCE_VMA) &&
+                  m_tlb_req_valid);
+  c_full_bundle :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_dec_valid && m_dec_ready && (&m_dec_lane_valid));
+  c_rvc_lane :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_dec_valid && m_dec_ready && |(m_dec_rvc & m_dec_lane_valid));
+  c_fault_lane :
+  cover property (@(posedge clk) disable iff (rst) m_dec_valid && m_dec_ready && |lane_fault);
+  c_fault_upper :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_dec_valid && m_dec_ready && |(lane_fault & m_dec_fault_upper));
+  c_decode_stall :
+  cover property (@(posedge clk) disable iff (rst) m_dec_valid && !m_dec_ready);
+  c_axi_error :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+  c_rready_low :
+  cover property (@(posedge clk) disable iff (rst) m_axi_rvalid && !m_axi_rready);
+  c_uncached_ar :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_axi_arvalid && m_axi_arready && (m_axi_arcache == `DMI_AXI_CACHE_NC));
+  c_tlb_fault :
+  cover property (@(posedge clk) disable iff (rst)
+                  m_tlb_resp_valid && (m_tlb_resp_fault != `DMI_FAULT_NONE));
+  c_p2_override :
+  cover property (@(posedge clk) disable iff (rst) bp_p2_valid);
+  c_predecode_correction :
+  cover property (@(posedge clk) disable iff (rst) dl_pdr_valid && ftq_pdr_ready);
+  c_ras_drop :
+  cover property (@(posedge clk) disable iff (rst) bp_ras_drop);
+
+endmodule
+
+bind dmi_ifu dmi_ifu_checker u_ifu_checker (.*);

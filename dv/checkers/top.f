@@ -1,0 +1,1 @@
+dv/checkers/dmi_ifu_checker.sv
