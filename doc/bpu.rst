@@ -55,8 +55,12 @@ The PC register loads, in priority order:
 #. ``ftq_rec_target`` when ``ftq_rec_valid`` is high
 #. the P2 next start when P2 overrides
 #. the P1 next start when the block is written
+#. ``csr_boot_addr`` in the first cycle after reset
 
-Otherwise it holds.
+Otherwise it holds. In the first cycle after reset the block start is
+``csr_boot_addr`` as it stands in that cycle, not the PC register, because the
+boot address may settle only as reset falls. The micro BTB still looks up the
+register, and its result is unused because the sweep is running.
 
 P1 also launches the main BTB set and the bimodal row of the PC register into
 the macros in every cycle after the sweep in which ``ftq_alloc_ready`` is high
@@ -439,16 +443,21 @@ cycle like any other. P2 is empty in that cycle, and the target block is in
 P1. Every source (``ftq_rec_src``) repairs the same way, and each of two
 redirects in consecutive cycles restores in the cycle after it.
 
-A redirect must not name the block in P2 or P3, and a commit must not name
-the block in P3, because the checkpoint and metadata rows are being written.
-Delivery takes five cycles, so neither can happen in the IFU. Both rules are
-checked by assertions.
+A redirect must not name the block in P2 or P3, because its checkpoint and
+metadata rows are being written. Delivery takes five cycles, so this cannot
+happen in the IFU, and an assertion checks it.
 
 Training
 --------
 
 A commit is accepted in cycle ``c`` when ``ftq_cm_valid`` and
-``bp_cm_ready`` are high, and its metadata row is read then. The updates are
+``bp_cm_ready`` are high. Its metadata row is read in the first cycle the
+commit is offered, which is ``c`` itself unless the commit waits, and the read
+data is held until ``c + 1``. The FTQ frees an entry when the backend commits
+it, so while a commit waits on a full update queue the FTQ can fill and give
+the same row to a new block. That block's P3 write comes at least two cycles
+after the first offer, so the held data is still the committed block's. An
+assertion checks that no metadata write meets the read. The updates are
 formed in cycle ``c + 1`` from the commit fields registered in ``c`` and the
 metadata. An entry flagged by the sweep, or whose last backend redirect was
 ``EXCEPT`` (``ftq_cm_redirected`` set and ``ftq_cm_kind`` equal to
@@ -460,7 +469,7 @@ metadata. An entry flagged by the sweep, or whose last backend redirect was
    * - cycle
      - event
    * - ``c``
-     - commit accepted, metadata read launched
+     - commit accepted, metadata read launched unless the commit was already offered
    * - ``c + 1``
      - updates formed. At the end of the cycle the micro BTB is written, the BTB and bimodal updates enter their queues, and the bottom pointer and committed stack move
    * - ``c + 2``

@@ -144,6 +144,12 @@ stage is empty or ``bp_cm_ready`` is high, so commits stream at one per cycle.
 A records write to the row being read is bypassed, because the regfile
 returns unknown data then.
 
+The entry is freed when the backend commit is accepted, not when training
+takes it. While ``bp_cm_ready`` is low the queue can therefore fill behind the
+stage and give the stage's slot to a new block. The stage keeps its own copy
+of every field, and the BPU reads its metadata row when the commit is first
+offered, so neither sees the new block.
+
 A backend redirect can truncate a block after predecode wrote its records.
 Records whose offset lies past the final exit are therefore masked at commit,
 and ``ftq_cm_br_more`` is kept only when both records are. An entry that was

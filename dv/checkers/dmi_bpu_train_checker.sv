@@ -9,6 +9,8 @@ module dmi_bpu_train_checker #(
     input logic                 ftq_cm_valid,
     input logic                 bp_cm_ready,
     input logic [  FTQ_IDX_W:0] ftq_cm_ptr,
+    input logic                 meta_rd_en,
+    input logic                 meta_held_reg,
     input logic                 meta_wr_valid,
     input logic [FTQ_IDX_W-1:0] meta_wr_index,
     input logic [    QUEUE_W:0] btb_count_reg,
@@ -31,10 +33,13 @@ module dmi_bpu_train_checker #(
   wire [QUEUE_W:0] stage = {{QUEUE_W{1'b0}}, stage_valid_reg};
 
   // COMMIT HANDSHAKE
-  // A committed entry has long left P3, so its metadata row is never being written
+  // The metadata row is read when the commit is first offered, long after the
+  // block left P3 and before the FTQ can hand the slot to a new block
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_cm_valid && bp_cm_ready && meta_wr_valid |->
-                   ftq_cm_ptr[FTQ_IDX_W-1:0] != meta_wr_index);
+                   meta_rd_en && meta_wr_valid |-> ftq_cm_ptr[FTQ_IDX_W-1:0] != meta_wr_index);
+  assert property (@(posedge clk) disable iff (rst) ftq_cm_valid && !meta_held_reg |-> meta_rd_en);
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_cm_valid && !bp_cm_ready |=> meta_held_reg && !meta_rd_en);
   assert property (@(posedge clk) disable iff (rst)
                    ftq_cm_valid && bp_cm_ready |=> (btb_count_reg <= QUEUE_DEPTH) &&
                    (bim_count_reg <= QUEUE_DEPTH));
@@ -70,6 +75,8 @@ bind dmi_bpu_train dmi_bpu_train_checker #(
     .ftq_cm_valid   (ftq_cm_valid),
     .bp_cm_ready    (bp_cm_ready),
     .ftq_cm_ptr     (ftq_cm_ptr),
+    .meta_rd_en     (meta_rd_en),
+    .meta_held_reg  (meta_held_reg),
     .meta_wr_valid  (meta_wr_valid),
     .meta_wr_index  (meta_wr_index),
     .btb_count_reg  (btb_count_reg),

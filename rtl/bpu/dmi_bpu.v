@@ -109,8 +109,24 @@ module dmi_bpu #(
     end
   end
 
+  // BOOT CYCLE
+  // The boot address may settle only as reset falls, so the first block after
+  // reset takes it straight from the port. The micro BTB keeps looking up the
+  // register alone, which keeps the select out of its loop, and its result is
+  // unused then because the sweep has just started.
+  reg                  boot_reg;
+  reg  [`DMI_VA_W-1:0] p1_start_reg;
+  wire [`DMI_VA_W-1:0] p1_start = boot_reg ? csr_boot_addr : p1_start_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      boot_reg <= 1'b1;
+    end else begin
+      boot_reg <= 1'b0;
+    end
+  end
+
   // P1 MICRO BTB
-  reg  [    `DMI_VA_W-1:0] p1_start_reg;
   wire                     ubtb_hit;
   wire                     ubtb_taken;
   wire [`DMI_HW_IDX_W-1:0] ubtb_offset;
@@ -142,7 +158,7 @@ module dmi_bpu #(
 
   // P1 EXIT
   wire p1_taken = !sweeping && ubtb_hit && ubtb_taken;
-  wire [`DMI_VA_W-1:0] p1_fall_through = {p1_start_reg[`DMI_VA_W-1:5] + 1'b1, p1_start_reg[4:0]};
+  wire [`DMI_VA_W-1:0] p1_fall_through = {p1_start[`DMI_VA_W-1:5] + 1'b1, p1_start[4:0]};
   wire [`DMI_HW_IDX_W-1:0] p1_offset = p1_taken ? ubtb_offset : LAST_OFFSET;
   wire [`DMI_CFI_W-1:0] p1_cfi = p1_taken ? ubtb_cfi : `DMI_CFI_NONE;
   wire [`DMI_VA_W-1:0] p1_next = p1_taken ? ubtb_target : p1_fall_through;
@@ -154,7 +170,7 @@ module dmi_bpu #(
   wire [`DMI_VA_W-1:0] p3_next;
 
   assign bp_p1_valid = !rst && !p2_fire && !p3_fire;
-  assign bp_p1_start = p1_start_reg;
+  assign bp_p1_start = p1_start;
   assign bp_p1_taken = p1_taken;
   assign bp_p1_offset = p1_offset;
   assign bp_p1_cfi = p1_cfi;
@@ -174,11 +190,13 @@ module dmi_bpu #(
       p1_start_reg <= p2_next;
     end else if (p1_fire) begin
       p1_start_reg <= p1_next;
+    end else if (boot_reg) begin
+      p1_start_reg <= csr_boot_addr;
     end
   end
 
   // P1 CANDIDATE TARGETS
-  wire [    UPPER_W-1:0] upper_same = p1_start_reg[`DMI_VA_W-1:LOW_W+1];
+  wire [    UPPER_W-1:0] upper_same = p1_start[`DMI_VA_W-1:LOW_W+1];
   wire [    UPPER_W-1:0] upper_plus = upper_same + 1'b1;
   wire [    UPPER_W-1:0] upper_minus = upper_same - 1'b1;
   wire [    UPPER_W-1:0] p1_next_upper = p1_next[`DMI_VA_W-1:LOW_W+1];
@@ -190,7 +208,7 @@ module dmi_bpu #(
   wire                   lookup_en = !rst && !sweeping && ftq_alloc_ready;
 
   dmi_bpu_hash u_hash (
-      .start    (p1_start_reg),
+      .start    (p1_start),
       .btb_set  (p1_btb_set),
       .btb_tag  (p1_btb_tag),
       .bim_index(p1_bim_index)
@@ -224,7 +242,7 @@ module dmi_bpu #(
   always @(posedge clk) begin
     if (p1_fire) begin
       p2_ptr_reg <= ftq_alloc_ptr;
-      p2_start_reg <= p1_start_reg;
+      p2_start_reg <= p1_start;
       p2_sweep_reg <= sweeping;
       p2_tag_reg <= p1_btb_tag;
       p2_p1_taken_reg <= p1_taken;
@@ -298,6 +316,8 @@ module dmi_bpu #(
   // P2 TAG MATCH
   reg     [BTB_WAYS-1:0] way_valid;
   reg     [BTB_WAYS-1:0] way_match;
+  reg     [BTB_WAYS-1:0] way_select;  // lowest matching way, one-hot
+  reg     [BTB_WAYS-1:0] lower_match;
   reg     [         1:0] hit_way;
   integer                way;
 
@@ -310,132 +330,184 @@ module dmi_bpu #(
         hit_way = way[1:0];
       end
     end
+    lower_match = {BTB_WAYS{1'b0}};
+    for (way = 0; way < BTB_WAYS; way = way + 1) begin
+      way_select[way] = way_match[way] && !(|lower_match);
+      lower_match[way] = way_match[way];
+    end
   end
 
-  wire                        btb_hit = (|way_match) && !p2_sweep_reg;
-  wire    [  BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
-  wire                        hit_cut = hit_entry[CUT_BIT];
+  wire                       btb_hit = (|way_match) && !p2_sweep_reg;
+  wire [    BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
 
   // P2 RAS VIEW
-  wire    [    `DMI_VA_W-1:0] ras_top;
-  wire                        ras_eq = ras_top == p2_p1_target_reg;
+  wire [      `DMI_VA_W-1:0] ras_top;
+  wire                       ras_eq = ras_top == p2_p1_target_reg;
 
-  // P2 SLOTS
-  reg     [       SLOT_W-1:0] slot_field                                             [0:1];
-  reg     [              1:0] slot_valid;
-  reg     [              1:0] slot_taken;
-  reg     [              1:0] slot_return;
-  reg     [              1:0] slot_eq;
-  reg     [              1:0] slot_differs;
-  reg     [`DMI_HW_IDX_W-1:0] slot_offset                                            [0:1];
-  reg     [   `DMI_CFI_W-1:0] slot_cfi                                               [0:1];
-  reg     [    `DMI_VA_W-1:0] slot_target                                            [0:1];
-  reg     [    `DMI_VA_W-1:0] slot_fall_through                                      [0:1];
-  reg     [      UPPER_W-1:0] slot_upper;
-  reg                         slot_upper_eq;
-  integer                     slot;
+  // P2 EXIT OF EACH WAY
+  // Every way's exit is decoded and compared with the P1 exit straight from
+  // the macro data, in parallel with the tag match. The upper parts of the
+  // candidate targets were compared in P1. The override is then a one-hot
+  // select of precomputed bits, because a compare after the select does not
+  // fit the cycle.
+  wire [       BTB_WAYS-1:0] way_taken;
+  wire [       BTB_WAYS-1:0] way_differs;
+  wire [`DMI_HW_IDX_W-1:0]   way_offset                                   [0:BTB_WAYS-1];
+  wire [   `DMI_CFI_W-1:0]   way_cfi                                      [0:BTB_WAYS-1];
+  wire [    `DMI_VA_W-1:0]   way_target                                   [0:BTB_WAYS-1];
 
-  // Each candidate upper part was compared with the P1 target in P1, so
-  // only the low bits are compared here, ahead of the direction select.
-  always @(*) begin
-    for (slot = 0; slot < 2; slot = slot + 1) begin
-      slot_field[slot] = hit_entry[SLOT0_LSB+slot*SLOT_W+:SLOT_W];
-      slot_valid[slot] = slot_field[slot][0];
-      slot_offset[slot] = slot_field[slot][SLOT_OFFSET_LSB+:`DMI_HW_IDX_W];
-      slot_cfi[slot] = slot_field[slot][SLOT_CFI_LSB+:`DMI_CFI_W];
-      slot_return[slot] = (slot_cfi[slot] == `DMI_CFI_RET) || (slot_cfi[slot] == `DMI_CFI_RETCALL);
-      case (slot_field[slot][SLOT_CODE_LSB+:2])
-        CODE_PLUS: begin
-          slot_upper = p2_upper_plus_reg;
-          slot_upper_eq = p2_eq_plus_reg;
+  genvar exit_way;
+  generate
+    for (exit_way = 0; exit_way < BTB_WAYS; exit_way = exit_way + 1) begin : g_way_exit
+      wire    [  BTB_ENTRY_W-1:0] entry = btb_ways[exit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
+      wire                        cut = entry[CUT_BIT];
+      reg     [       SLOT_W-1:0] slot_field        [0:1];
+      reg     [              1:0] slot_valid;
+      reg     [              1:0] slot_taken;
+      reg     [              1:0] slot_return;
+      reg     [              1:0] slot_eq;
+      reg     [              1:0] slot_differs;
+      reg     [`DMI_HW_IDX_W-1:0] slot_offset       [0:1];
+      reg     [   `DMI_CFI_W-1:0] slot_cfi          [0:1];
+      reg     [    `DMI_VA_W-1:0] slot_target       [0:1];
+      reg     [      UPPER_W-1:0] slot_upper;
+      reg                         slot_upper_eq;
+      reg                         taken;
+      reg                         differs;
+      reg     [`DMI_HW_IDX_W-1:0] offset;
+      reg     [   `DMI_CFI_W-1:0] cfi;
+      reg     [    `DMI_VA_W-1:0] target;
+      integer                     slot;
+
+      // SLOTS
+      always @(*) begin
+        for (slot = 0; slot < 2; slot = slot + 1) begin
+          slot_field[slot] = entry[SLOT0_LSB+slot*SLOT_W+:SLOT_W];
+          slot_valid[slot] = slot_field[slot][0];
+          slot_offset[slot] = slot_field[slot][SLOT_OFFSET_LSB+:`DMI_HW_IDX_W];
+          slot_cfi[slot] = slot_field[slot][SLOT_CFI_LSB+:`DMI_CFI_W];
+          slot_return[slot] = (slot_cfi[slot] == `DMI_CFI_RET) ||
+              (slot_cfi[slot] == `DMI_CFI_RETCALL);
+          case (slot_field[slot][SLOT_CODE_LSB+:2])
+            CODE_PLUS: begin
+              slot_upper = p2_upper_plus_reg;
+              slot_upper_eq = p2_eq_plus_reg;
+            end
+            CODE_MINUS: begin
+              slot_upper = p2_upper_minus_reg;
+              slot_upper_eq = p2_eq_minus_reg;
+            end
+            CODE_SAME: begin
+              slot_upper = p2_upper_same_reg;
+              slot_upper_eq = p2_eq_same_reg;
+            end
+            default: begin
+              slot_upper = p2_upper_same_reg;
+              slot_upper_eq = 1'b0;
+            end
+          endcase
+          slot_target[slot] = slot_return[slot] ? ras_top :
+              {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0};
+          slot_eq[slot] = slot_return[slot] ? ras_eq :
+              (slot_upper_eq &&
+               (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target_reg[LOW_W:1]));
+          slot_taken[slot] = slot_valid[slot] &&
+              ((slot_cfi[slot] == `DMI_CFI_BRANCH) ? bim_row[2*slot+1] :
+               (slot_cfi[slot] != `DMI_CFI_NONE)) &&
+              ((slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot]);
+          slot_differs[slot] = !p2_p1_taken_reg || (slot_offset[slot] != p2_p1_offset_reg) ||
+              (slot_cfi[slot] != p2_p1_cfi_reg) || !slot_eq[slot];
         end
-        CODE_MINUS: begin
-          slot_upper = p2_upper_minus_reg;
-          slot_upper_eq = p2_eq_minus_reg;
-        end
-        CODE_SAME: begin
-          slot_upper = p2_upper_same_reg;
-          slot_upper_eq = p2_eq_same_reg;
-        end
-        default: begin
-          slot_upper = p2_upper_same_reg;
-          slot_upper_eq = 1'b0;
-        end
-      endcase
-      slot_target[slot] = slot_return[slot] ? ras_top :
-          {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0};
-      slot_eq[slot] = slot_return[slot] ? ras_eq :
-          (slot_upper_eq &&
-           (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target_reg[LOW_W:1]));
-      slot_taken[slot] = slot_valid[slot] &&
-          ((slot_cfi[slot] == `DMI_CFI_BRANCH) ? bim_row[2*slot+1] :
-           (slot_cfi[slot] != `DMI_CFI_NONE)) &&
-          ((slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot]);
-      slot_differs[slot] = !p2_p1_taken_reg || (slot_offset[slot] != p2_p1_offset_reg) ||
-          (slot_cfi[slot] != p2_p1_cfi_reg) || !slot_eq[slot];
-      slot_fall_through[slot] = p2_start_reg +
-          {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, slot_offset[slot], 1'b0} + HALFWORD;
-    end
-  end
-
-  // P2 DIRECTION SELECT
-  // Every candidate exit is compared with the P1 exit before the select, so
-  // the override decision is a mux of precomputed bits.
-  reg p2_taken;
-  reg [`DMI_HW_IDX_W-1:0] p2_offset;
-  reg [`DMI_CFI_W-1:0] p2_cfi;
-  reg [`DMI_VA_W-1:0] p2_target;
-  reg [`DMI_VA_W-1:0] p2_fall_through;
-  reg p2_differs;
-
-  wire [`DMI_VA_W-1:0] p1_fall_through_p2 = p2_start_reg +
-      {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, p2_p1_offset_reg, 1'b0} + HALFWORD;
-  wire p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) || (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
-
-  always @(*) begin
-    p2_taken = p2_p1_taken_reg;
-    p2_offset = p2_p1_offset_reg;
-    p2_cfi = p2_p1_cfi_reg;
-    p2_target = p2_p1_target_reg;
-    p2_fall_through = p1_fall_through_p2;
-    p2_differs = 1'b0;
-    if (btb_hit) begin
-      if (slot_taken[0]) begin
-        p2_taken = 1'b1;
-        p2_offset = slot_offset[0];
-        p2_cfi = slot_cfi[0];
-        p2_target = slot_target[0];
-        p2_fall_through = slot_fall_through[0];
-        p2_differs = slot_differs[0];
-      end else if (slot_taken[1]) begin
-        p2_taken = 1'b1;
-        p2_offset = slot_offset[1];
-        p2_cfi = slot_cfi[1];
-        p2_target = slot_target[1];
-        p2_fall_through = slot_fall_through[1];
-        p2_differs = slot_differs[1];
-      end else if (hit_cut && slot_valid[1]) begin
-        p2_taken = 1'b0;
-        p2_offset = slot_offset[1];
-        p2_cfi = slot_cfi[1];
-        p2_target = slot_fall_through[1];
-        p2_fall_through = slot_fall_through[1];
-        p2_differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
-            (slot_cfi[1] != p2_p1_cfi_reg);
-      end else begin
-        p2_taken = 1'b0;
-        p2_offset = LAST_OFFSET;
-        p2_cfi = `DMI_CFI_NONE;
-        p2_target = {p2_start_reg[`DMI_VA_W-1:5] + 1'b1, p2_start_reg[4:0]};
-        p2_fall_through = p2_target;
-        p2_differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
-            (p2_p1_cfi_reg != `DMI_CFI_NONE);
       end
-    end else if (p2_p1_taken_reg && p1_return) begin
-      p2_target  = ras_top;
-      p2_differs = !ras_eq;
+
+      // DIRECTION
+      // A not-taken exit leaves the target at zero, because P2 then goes to
+      // the fall-through formed after the select.
+      always @(*) begin
+        if (slot_taken[0]) begin
+          taken = 1'b1;
+          offset = slot_offset[0];
+          cfi = slot_cfi[0];
+          target = slot_target[0];
+          differs = slot_differs[0];
+        end else if (slot_taken[1]) begin
+          taken = 1'b1;
+          offset = slot_offset[1];
+          cfi = slot_cfi[1];
+          target = slot_target[1];
+          differs = slot_differs[1];
+        end else if (cut && slot_valid[1]) begin
+          taken = 1'b0;
+          offset = slot_offset[1];
+          cfi = slot_cfi[1];
+          target = {`DMI_VA_W{1'b0}};
+          differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
+              (slot_cfi[1] != p2_p1_cfi_reg);
+        end else begin
+          taken = 1'b0;
+          offset = LAST_OFFSET;
+          cfi = `DMI_CFI_NONE;
+          target = {`DMI_VA_W{1'b0}};
+          differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
+              (p2_p1_cfi_reg != `DMI_CFI_NONE);
+        end
+      end
+
+      assign way_taken[exit_way] = taken;
+      assign way_differs[exit_way] = differs;
+      assign way_offset[exit_way] = offset;
+      assign way_cfi[exit_way] = cfi;
+      assign way_target[exit_way] = target;
+    end
+  endgenerate
+
+  // P2 WAY SELECT
+  reg                     p2_taken;
+  reg [`DMI_HW_IDX_W-1:0] p2_offset;
+  reg [   `DMI_CFI_W-1:0] p2_cfi;
+  reg [    `DMI_VA_W-1:0] p2_target;
+  reg                     p2_differs;
+  integer                 select_way;
+
+  wire                    p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) ||
+                                      (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
+
+  always @(*) begin
+    if (btb_hit) begin
+      p2_taken = 1'b0;
+      p2_offset = {`DMI_HW_IDX_W{1'b0}};
+      p2_cfi = {`DMI_CFI_W{1'b0}};
+      p2_target = {`DMI_VA_W{1'b0}};
+      p2_differs = 1'b0;
+      for (select_way = 0; select_way < BTB_WAYS; select_way = select_way + 1) begin
+        p2_taken = p2_taken | (way_select[select_way] & way_taken[select_way]);
+        p2_differs = p2_differs | (way_select[select_way] & way_differs[select_way]);
+        p2_offset = p2_offset | ({`DMI_HW_IDX_W{way_select[select_way]}} & way_offset[select_way]);
+        p2_cfi = p2_cfi | ({`DMI_CFI_W{way_select[select_way]}} & way_cfi[select_way]);
+        p2_target = p2_target | ({`DMI_VA_W{way_select[select_way]}} & way_target[select_way]);
+      end
+    end else begin
+      p2_taken = p2_p1_taken_reg;
+      p2_offset = p2_p1_offset_reg;
+      p2_cfi = p2_p1_cfi_reg;
+      p2_target = p2_p1_target_reg;
+      p2_differs = 1'b0;
+      if (p2_p1_taken_reg && p1_return) begin
+        p2_target  = ras_top;
+        p2_differs = !ras_eq;
+      end
     end
   end
+
+  // P2 FALL-THROUGH
+  // The upper part of the block start and its increment come from the
+  // register, so only a short add of the selected offset follows the select.
+  wire [`DMI_VA_W-7:0] p2_start_upper = p2_start_reg[`DMI_VA_W-1:6];
+  wire [`DMI_VA_W-7:0] p2_start_upper_plus = p2_start_upper + 1'b1;
+  wire [          5:0] p2_end_low = {1'b0, p2_start_reg[5:1]} + {2'b00, p2_offset} + 1'b1;
+  wire [`DMI_VA_W-1:0] p2_fall_through = {
+    p2_end_low[5] ? p2_start_upper_plus : p2_start_upper, p2_end_low[4:0], p2_start_reg[0]
+  };
 
   // P2 OVERRIDE
   // A redirect in the same cycle wins in the FTQ and reloads P1, so the

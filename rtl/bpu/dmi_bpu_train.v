@@ -107,6 +107,21 @@ module dmi_bpu_train #(
   wire accept = ftq_cm_valid && bp_cm_ready;
 
   // METADATA REGFILE
+  // The FTQ frees an entry when the backend commits it, so with a full FTQ
+  // and a stalled commit the row can be reallocated and rewritten at P3
+  // before training takes the commit. The row is therefore read in the first
+  // cycle the commit is offered, and the read data is held until acceptance.
+  reg  meta_held_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      meta_held_reg <= 1'b0;
+    end else begin
+      meta_held_reg <= ftq_cm_valid && !accept;
+    end
+  end
+
+  wire              meta_rd_en = ftq_cm_valid && !meta_held_reg;
   wire [META_W-1:0] meta;
 
   dmi_ram_1r1w #(
@@ -115,7 +130,7 @@ module dmi_bpu_train #(
       .ADDR_W(FTQ_IDX_W)
   ) u_meta (
       .clk    (clk),
-      .rd_en  (accept),
+      .rd_en  (meta_rd_en),
       .rd_addr(ftq_cm_ptr[FTQ_IDX_W-1:0]),
       .rd_data(meta),
       .wr_en  (meta_wr_valid),
