@@ -49,6 +49,14 @@ them to predecode. ``ic_f0_ready`` is high while the buffer has room, so it
 does not depend on anything in F1 or F2. F0 reads the entry at the read
 pointer, or the request on the port when no entry is waiting.
 
+A redirect is read in the cycle it is offered. Any other block is read in the
+first cycle that has no redirect, flush or ``fence.i``, no active park, room in
+F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill write to the
+macros. A block may therefore be read several cycles after it was accepted.
+F2 decides hit or miss on the tags, valid bits and data read at F0. A line
+whose way a first beat retags after that read still hits, and the packet
+carries the old copy, which holds the same line.
+
 When the block in F2 cannot be delivered, it parks: the read pointer returns
 to it, the block in F1 and the read launched in that cycle are dropped, and
 all of them are read again from the buffer once the park ends. Only the block
@@ -76,9 +84,36 @@ without any request to the FTQ being repeated.
 
 The last row closes a hole in the two-cycle visibility rule: a block held by
 predecode backpressure can reach F2 long after its read, when the MSHR of a
-line that was filling has already freed. Any valid bit set in one of its sets
-after the read marks the block, and a marked block replays instead of
-allocating.
+line that was filling has already freed. The replay mark is one bit for the
+whole block. It is set by a valid bit set in the set of the first line, or of
+the second when the block crosses a line, in any cycle from the one after the
+F0 read to the one before the F2 decision. A valid bit set in the F2 cycle
+itself is covered by the MSHR, which is still receiving data in that cycle. A
+marked block allocates nothing, does not pulse ``ic_demand_miss``, parks for
+one cycle and is read again.
+
+Each missing line of a block is decided on its own in the same F2 cycle, by
+the rules below. One line may therefore allocate while the other merges,
+waits or finds no room, and the block parks until all its conditions are met.
+No line allocates while either line waits for an ITLB walk.
+
+.. list-table:: Lookup of one missing line
+   :header-rows: 1
+
+   * - the line finds
+     - outcome
+   * - a live MSHR that is receiving data and not stale
+     - merge (the MSHR becomes demand)
+   * - a stale MSHR, or one that has finished writing
+     - wait for it to free, no allocation
+   * - no MSHR, a free MSHR and an unheld way in its set
+     - allocate
+   * - no MSHR, and no free MSHR or no unheld way
+     - wait for any MSHR to free
+
+The first line takes the lowest-numbered free MSHR. The second line takes the
+highest-numbered free MSHR when the first allocates in the same cycle, and the
+lowest otherwise, so it needs a second free MSHR only in that case.
 
 A replay is a fresh lookup, so a replay that misses again allocates again. A
 flush that drops the parked block abandons it, and its MSHRs become prefetch
@@ -91,9 +126,12 @@ Faults
 
 Faults are kept per line. A line is faulting when the ITLB reports a fault,
 when PMP or PMA deny execution, or when its demand fill returned SLVERR or
-DECERR. A faulting line is never fetched. When the first line faults, the
-second is not fetched either and ``ic_pkt_fault_hi`` is ``NONE``, because
-delivery ends the block at its start.
+DECERR. A faulting line is never fetched. Delivery ends a block at a fault in
+its first line, so ``ic_pkt_fault_hi`` and the bytes of the second line are
+undefined whenever ``ic_pkt_fault_lo`` is not ``NONE``. When the first line
+has an ITLB fault or an error fault, the second line is not looked up and
+``ic_pkt_fault_hi`` is ``NONE``. When the first line hits and PMP or PMA deny
+it, the second is looked up as usual.
 
 PMP and PMA are checked in F2 on both physical lines. A hit carries the
 result on its fault field in the same cycle. A miss allocates from the tag
@@ -101,8 +139,16 @@ miss and MSHR match alone, and the registered check reaches the MSHR in the
 next cycle: a denied line frees its MSHR with no AR and sets a fault for that
 line of the head block, and the block replays and delivers the fault. An
 error response on a demand fill sets the same fault when the MSHR's last beat
-is written, and the replay delivers it. These faults live with the head block
-and are cleared when it leaves the buffer.
+is written, and the replay delivers it. The fault goes only to a head block
+that is parked on that MSHR in the cycle of the last write, having allocated
+or merged in an earlier cycle. Any other block, including one that merges in
+that cycle, replays, misses and allocates again. A stale MSHR reports no
+error. These faults live with the head block and are cleared when it leaves
+the buffer.
+
+PMA regions are compared by 4 KiB page (base <= page < limit). When regions
+overlap, the lowest-numbered valid region that contains the page gives the
+executable and cacheable bits, and a page in no valid region is neither.
 
 Uncached fetch
 --------------
@@ -110,10 +156,12 @@ Uncached fetch
 A line that PMA marks executable and not cacheable is found out one cycle
 after its MSHR was allocated. The MSHR then releases its way, issues its AR
 with ARCACHE 0010, and writes its beats into one of two uncached line buffers
-instead of the macros. F2 treats a matching buffer as a hit source. The buffer
-is emptied by the packet that uses it, by ``ftq_flush_all``, by ``fence.i``
-and when the parked block is dropped, so every fetch of an uncached line
-reads memory again.
+instead of the macros. F2 treats a matching buffer as a hit source. Both
+buffers belong to the head block. They are emptied, and a burst still on its
+way is dropped, when the head block leaves the fetch buffer (its packet,
+whether or not it used them, or a flush or redirect that drops it), on
+``ftq_flush_all`` and on ``fence.i``. Every fetch of an uncached line
+therefore reads memory again.
 
 MSHRs
 -----
@@ -141,25 +189,87 @@ MSHRs
    * - error, first beat
      - refill progress
 
-Allocation takes the lowest free MSHR, and the second line of a block takes
-the highest. The victim is the PLRU choice among ways that no live MSHR of the
-set holds, and the PLRU is updated at allocation and at every delivered hit.
-A prefetch needs two unheld ways, a free MSHR and a live prefetch count below
-``PF_MSHR_CAP``, and waits in any cycle with a demand lookup or hit. Matching
-and victim choice compare all MSHRs in parallel.
+A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
+free MSHR and a live prefetch count below ``PF_MSHR_CAP``, and waits in any
+cycle with a demand lookup or hit. Matching and victim choice compare all
+MSHRs in parallel.
+
+A way is held by every live MSHR of the set (check, AR, data or done state,
+stale or not), except an uncached MSHR after its check cycle. A denied MSHR
+holds its way only in its check cycle.
+
+Replacement
+-----------
+
+Each set has a tree PLRU of three bits, reset to zero.
+
+.. list-table:: PLRU bits
+   :header-rows: 1
+
+   * - bit
+     - 0
+     - 1
+   * - 0
+     - victim in ways 0 and 1
+     - victim in ways 2 and 3
+   * - 1
+     - way 0
+     - way 1
+   * - 2
+     - way 2
+     - way 3
+
+The victim follows the tree among the unheld ways. At the root the walk takes
+the other pair when the chosen pair has no unheld way, and within a pair it
+takes the other way when the chosen one is held. Invalid ways are not
+preferred. A touch points the bits on the way's path away from it: touching
+way 0 or 1 sets bit 0 and sets bit 1 to the other way, and touching way 2 or
+3 clears bit 0 and sets bit 2 to the other way. A touch takes effect at the
+end of its cycle.
+
+.. list-table:: PLRU touches
+   :header-rows: 1
+
+   * - event
+     - touch
+   * - allocation in F2
+     - the victim, in the allocation cycle, before any beat arrives
+   * - packet handshake (``ic_pkt_valid`` and ``dl_pkt_ready``)
+     - the hit way of each line taken from the L1I, also when PMP or PMA
+       deny it
+   * - line from an uncached buffer, line with an ITLB or error fault, the
+       second line after such a fault in the first
+     - none
+   * - block held by ``dl_pkt_ready`` low, parked, replayed or flushed
+     - none until its packet is accepted
+
+The two lines of a block lie in different sets, and F2 either delivers or
+parks, so no set takes two touches in one cycle.
+
+Refill timing
+-------------
 
 The AR is chosen combinationally from the MSHRs in the AR state, or in the
 check state whose registered protection result passes, demand first and then
 lowest index. An AR that waited for ARREADY is held until accepted. A demand
 allocation in F2 in cycle t is therefore on the channel in cycle t+1, and the
-second line of the same block in cycle t+2.
+second line of the same block in cycle t+2. An MSHR made stale by ``fence.i``
+before its AR still issues the AR and drains both beats, unless its check
+finds the line denied.
 
-R beats enter a 4-entry beat buffer, and RREADY is low while it is full. The
-head beat is written when no redirect read claims the macros. The first beat
-writes the tag (both copies), clears the victim's valid bit and writes its
-half. The second writes the other half and sets the valid bit if neither beat
-had an error, the MSHR is not stale and no ``fence.i`` arrives in that cycle.
-A beat with an error response writes no data.
+R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
+Beats are written in arrival order, one per cycle. A beat accepted in cycle r
+is written in cycle r+1 at the earliest. A write to the macros waits in any
+cycle with a redirect read, while a stale or uncached beat never waits. The
+first beat writes the tag (both copies), clears the victim's valid bit and
+writes its half. The second writes the other half and sets the valid bit if
+neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
+that cycle. A beat with an error response writes no data.
+
+An MSHR whose last beat is written in cycle w is in the done state in cycles
+w+1 and w+2, where lookups still match it and its way stays held. It is free,
+with its way and its AXI ID, from cycle w+3, so at the earliest four cycles
+after the R handshake of its last beat.
 
 Decisions left open by the interface
 ------------------------------------
@@ -221,6 +331,10 @@ sent for that line.
        line misses in the set
    * - stalled_lookup
      - a lookup held in F1 by predecode backpressure while its line fills
+   * - uncached_after_fault
+     - a block crossing two uncached lines whose first burst returns SLVERR,
+       followed by a block in the second line; the second line is requested
+       twice
    * - redirect_storm
      - the prefetch cap filled, then 24 back-to-back redirects to missing
        lines, with random and with constant ARREADY (review row 10)
@@ -246,10 +360,10 @@ and 12 at 300,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 644 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 652 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before)
    * - demand ARs, ARREADY held high
-     - 154 ARs, worst 2 cycles (the second line of a block), 1 for a single
+     - 152 ARs, worst 2 cycles (the second line of a block), 1 for a single
        line
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16

@@ -51,8 +51,8 @@ formal-ftq: $(FTQ_FORMAL_SRC)
 	@mkdir -p $(FTQ_BUILD)/formal
 	@rm -rf $(FTQ_BUILD)/formal/prove $(FTQ_BUILD)/formal/cover
 	@status=0; for task in prove cover; do \
-	  (cd $(FTQ_BUILD)/formal && sby -f $(CURDIR)/dv/formal/ftq/ftq.sby -d $$task $$task \
-	    > $$task.log 2>&1) || status=1; \
+	  (cd dv/formal/ftq && sby -f ftq.sby -d $(abspath $(FTQ_BUILD))/formal/$$task $$task \
+	    > $(abspath $(FTQ_BUILD))/formal/$$task.log 2>&1) || status=1; \
 	  grep -E 'summary: .*(returned|failed|reached|unreached)|DONE' $(FTQ_BUILD)/formal/$$task.log; \
 	  grep -q 'DONE (PASS' $(FTQ_BUILD)/formal/$$task.log || status=1; \
 	done; \

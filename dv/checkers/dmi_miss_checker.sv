@@ -29,7 +29,11 @@ module dmi_miss_checker #(
     input logic [        `DMI_AXI_ID_W-1:0] m_axi_rid,
     input logic                             m_axi_rlast,
     input logic                             fill_valid_set,
-    input logic [                IDX_W-1:0] fill_id
+    input logic [                IDX_W-1:0] fill_id,
+    input logic                             uc_clear,
+    input logic [                      1:0] uc_consume,
+    input logic [                      1:0] uc_pending_reg,
+    input logic [                      1:0] uc_valid_reg
 );
 
   localparam [2:0] ST_FREE = 3'd0;
@@ -125,6 +129,13 @@ module dmi_miss_checker #(
   // FENCE.I: a stale MSHR never makes its line valid
   assert property (@(posedge clk) disable iff (rst) fill_valid_set |-> !stale_reg[fill_id] && !fencei)
   else $error("stale fill made a line valid");
+
+  // UNCACHED LINE BUFFERS: a delivered or dropped head block leaves nothing behind
+  for (genvar k = 0; k < 2; k++) begin : g_uc
+    assert property (@(posedge clk) disable iff (rst)
+                     uc_clear || uc_consume[k] || fencei |=> !uc_pending_reg[k] && !uc_valid_reg[k])
+    else $error("uncached line buffer %0d outlived its block", k);
+  end
 
 endmodule
 

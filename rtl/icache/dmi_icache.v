@@ -395,11 +395,9 @@ module dmi_icache #(
   wire [1:0] touch_valid = {
     pkt_fire && hi_needed && !hi_fault && cache_hi, pkt_fire && !lo_fault && cache_lo
   };
-  wire [1:0] uc_consume = {
-    pkt_fire && ((uc_lo && uc_match_lo[1] && !uc_match_lo[0]) ||
-                                        (hi_needed && uc_hi && uc_match_hi[1] && !uc_match_hi[0])),
-    pkt_fire && ((uc_lo && uc_match_lo[0]) || (hi_needed && uc_hi && uc_match_hi[0]))
-  };
+  // Both line buffers belong to the head block, so its packet empties them
+  // even when a fault in the first line leaves the second unused or in flight.
+  wire [1:0] uc_consume = {2{pkt_fire}};
 
   // F0 READ
   wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
@@ -458,7 +456,8 @@ module dmi_icache #(
     if (read_en) begin
       f1_ptr_reg <= read_ptr;
       f1_start_reg <= read_start;
-      f1_lines_valid_reg <= {read_valid_b, read_valid_a};
+      // A read launched with fence.i sees the valid bits before the clear
+      f1_lines_valid_reg <= fn_fencei ? {2 * WAYS{1'b0}} : {read_valid_b, read_valid_a};
     end
   end
 
@@ -729,7 +728,7 @@ module dmi_icache #(
       .fill_valid_clr(fill_valid_clr),
       .fill_valid_set(fill_valid_set),
       .fill_id       (fill_id),
-      .uc_clear      (ftq_flush_all || (park_active_reg && head_dropped)),
+      .uc_clear      (ftq_flush_all || head_dropped),
       .uc_consume    (uc_consume),
       .uc_valid      (uc_valid),
       .uc_line       (uc_line),

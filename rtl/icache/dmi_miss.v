@@ -594,7 +594,7 @@ module dmi_miss #(
       uc_owner_reg <= {2 * IDX_W{1'b0}};
     end else begin
       for (k = 0; k < 2; k = k + 1) begin
-        if (uc_clear || fencei) begin
+        if (uc_clear || uc_consume[k] || fencei) begin
           uc_pending_reg[k] <= 1'b0;
           uc_valid_reg[k]   <= 1'b0;
         end else if (uc_bind[k]) begin
@@ -608,8 +608,6 @@ module dmi_miss #(
             uc_pending_reg[k] <= 1'b0;
             uc_valid_reg[k]   <= !(uc_err_reg[k] || head_err);
           end
-        end else if (uc_consume[k]) begin
-          uc_valid_reg[k] <= 1'b0;
         end
       end
     end

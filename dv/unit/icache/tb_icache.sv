@@ -261,6 +261,8 @@ module tb_icache;
   int error_pct = 0;
   bit l2_hold = 1'b0;
   int presenting = -1;  // index into bursts of the beat on the R channel
+  bit force_error = 1'b0;  // SLVERR on the first beat of every burst for force_error_line
+  logic [49:0] force_error_line;
   int unsigned error_marks[logic [49:0]];
   int unsigned ar_count[logic [49:0]];
   int ar_total = 0;
@@ -308,6 +310,10 @@ module tb_icache;
           beat = $urandom_range(1);
           b.resp[beat] = $urandom_range(1) ? `DMI_AXI_RESP_SLVERR : `DMI_AXI_RESP_DECERR;
           b.data[beat] = ~b.data[beat];
+        end
+        if (force_error && m_axi_araddr[55:6] == force_error_line) begin
+          b.resp[0] = `DMI_AXI_RESP_SLVERR;
+          b.data[0] = ~b.data[0];
         end
         b.ready_at = cycle +
             longint'($urandom_range(l2_latency_max - l2_latency_min) + l2_latency_min);
@@ -911,6 +917,22 @@ module tb_icache;
       fail("an uncached line was fetched from the cache instead of memory");
   endtask
 
+  // A block whose first line faults leaves its second line unused, and a later
+  // block in that uncached line must fetch it again rather than take that copy.
+  task automatic test_uncached_after_fault();
+    logic [49:0] second;
+    int ar_before;
+    second = pa_of(va_at(UNCACHED_PAGE, 10, 0)) >> 6;
+    force_error_line = pa_of(va_at(UNCACHED_PAGE, 9, 0)) >> 6;
+    force_error = 1'b1;
+    ar_before = ar_count.exists(second) ? ar_count[second] : 0;
+    run_block(va_at(UNCACHED_PAGE, 9, 40), 2);
+    wait_idle("uncached first line error");
+    force_error = 1'b0;
+    if (!ar_count.exists(second) || ar_count[second] != ar_before + 2)
+      fail("an uncached line fetched for a faulting block was delivered to the next block");
+  endtask
+
   // Review row 10: back-to-back redirects during misses with every prefetch MSHR busy
   task automatic test_redirect_storm(input bit high);
     l2_latency_min = 30;
@@ -1134,6 +1156,7 @@ module tb_icache;
     test_one_set();
     test_fence_in_flight();
     test_protection();
+    test_uncached_after_fault();
     test_merge();
     test_probe_beside_demand();
     test_demand_first();
