@@ -90,6 +90,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--control", type=int, default=None,
+                        help="how many of the drawn lines come from control logic")
     parser.add_argument("--unit", action="append", required=True,
                         help="files under rtl/ (a glob) and the test that runs them, as glob:test")
     args = parser.parse_args()
@@ -102,7 +104,8 @@ def main():
     taken = {(row["file"], row["line"]) for row in existing}
     pool = [row for row in candidates(units) if (row[1], str(row[2])) not in taken]
     drawn = shuf(pool, args.seed)
-    control = [row for row in drawn if row[3] == "control"][: (args.count + 1) // 2]
+    control_count = (args.count + 1) // 2 if args.control is None else args.control
+    control = [row for row in drawn if row[3] == "control"][:control_count]
     data = [row for row in drawn if row[3] == "data"][: args.count - len(control)]
 
     next_id = len(existing) + 1
