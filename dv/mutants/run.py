@@ -7,7 +7,9 @@ cycle watchdog fires. A build error or a wall-clock time-out is no kill, and
 a row whose line no longer matches is reported so that it leaves the table.
 """
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -40,10 +42,43 @@ def apply(tree, row):
     return True
 
 
+def judge(row, waived, timeout):
+    tree = ROOT / "build" / "mutants" / row["id"]
+    copy_tree(tree)
+    if not apply(tree, row):
+        return "broken", f"line gone: {row['file']}:{row['line']}"
+    log = ROOT / "build" / "mutants" / f"{row['id']}.log"
+    try:
+        with open(log, "w") as out:
+            rc = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
+                                cwd=tree, stdout=out, stderr=subprocess.STDOUT,
+                                timeout=timeout, env={**os.environ, "BUILD_DIR": "build"}).returncode
+    except subprocess.TimeoutExpired:
+        rc = "timeout"
+    text = log.read_text(errors="replace")
+    lines = text.splitlines()
+    passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in lines)
+    if rc == "timeout":
+        verdict, key = "time-out, no kill", "survived"
+    elif passed:
+        verdict, key = "survived", "survived"
+    elif any(mark in text for mark in BUILD_ERROR_MARKS) \
+            and not any(mark in text for mark in RAN_MARKS) \
+            and not any(line.lstrip().startswith("FAIL") for line in lines):
+        verdict, key = "build error, no kill", "broken"
+    else:
+        verdict, key = "killed", "killed"
+    if key == "survived" and row["id"] in waived:
+        verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
+    shutil.rmtree(tree, ignore_errors=True)
+    return key, verdict
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -61,42 +96,15 @@ def main():
         print("FAIL more than two waived mutants")
         return 1
 
+    selected = [row for row in rows if args.only is None or row["id"] in args.only]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: judge(row, waived, args.timeout), selected))
+
     results = {"killed": 0, "survived": 0, "waived": 0, "broken": 0}
-    for row in rows:
-        if args.only is not None and row["id"] not in args.only:
-            continue
-        tree = ROOT / "build" / "mutants" / row["id"]
-        copy_tree(tree)
-        if not apply(tree, row):
-            print(f"FAIL {row['id']} line gone: {row['file']}:{row['line']}")
-            results["broken"] += 1
-            continue
-        log = ROOT / "build" / "mutants" / f"{row['id']}.log"
-        try:
-            with open(log, "w") as out:
-                rc = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
-                                    cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
-        text = log.read_text(errors="replace")
-        passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in text.splitlines())
-        if rc == "timeout":
-            verdict, key = "time-out, no kill", "survived"
-        elif passed:
-            verdict, key = "survived", "survived"
-        elif any(mark in text for mark in BUILD_ERROR_MARKS) \
-                and not any(mark in text for mark in RAN_MARKS) \
-                and not any(line.lstrip().startswith("FAIL") for line in text.splitlines()):
-            verdict, key = "build error, no kill", "broken"
-        else:
-            verdict, key = "killed", "killed"
-        if key == "survived" and row["id"] in waived:
-            verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
+    for row, (key, verdict) in zip(selected, verdicts):
         results[key] += 1
         status = "PASS" if key in ("killed", "waived") else "FAIL"
         print(f"{status} {row['id']} {row['file']}:{row['line']} [{row['test']}] {verdict}")
-        sys.stdout.flush()
 
     print(f"mutants: {results['killed']} killed, {results['survived']} survived, "
           f"{results['waived']} waived, {results['broken']} broken")
