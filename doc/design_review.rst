@@ -4,9 +4,8 @@ Design review
 The plan was reviewed before design by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by
 reading the plan against the requirements. Each row below is a case that
-broke the plan, the fix we made, and the test or run that covers it. A row
-whose cover is marked "not built" names the test that the test plan holds
-for it and that has not been written yet.
+broke the plan, the fix we made, and the test or run that covers it. Where
+part of a fix lies in a unit that is not built yet, the row says so.
 
 First review
 ------------
@@ -22,47 +21,47 @@ First review
    * - A redirect to a hitting block meets an R beat in cycle 0, refill writes take the macros first, and delivery slips to cycle 6 or later.
      - high
      - A redirect's F0 read wins over every macro write. Beats wait in a beat buffer with RREADY backpressure, and the MSHR stays visible until its buffered beats are written.
-     - not built
+     - ``icache_unit`` (redirect with R beats in cycle 0, packet in F2 in cycle 2), ``top_redirect_latency_traffic`` (beats forced into cycles 0 and 1 of each redirect) and ``formal-latency_icache``. Prefetch-buffer moves are not built (variant B).
    * - Two MSHRs for different lines of one set both take way w from an unchanged PLRU, and interleaved beats leave a line tagged E holding half of line A.
      - high
      - The victim is chosen at allocation among ways no live MSHR of the set holds, stored in the MSHR, and the PLRU updates at allocation. A prefetch never takes the last unheld way.
-     - not built
+     - ``icache_unit`` (two prefetches and four demand misses in one set with interleaved bursts, victim after hits) and ``make model`` (both Murphi models).
    * - After a redirect, F0 fetches the target from the port and again from P1, and with a full FTQ fetches a stalled P1 block whose index aliases the oldest entry.
      - high
      - Fetch keeps the index of its next block, and P1 is bypassed to F0 only in the cycle P1 writes the entry with that index. F0 idles when the FTQ is full and fully fetched.
-     - not built
+     - ``formal-ftq`` (nothing lost or duplicated, every F0 handoff once per path), ``ftq_full64``, ``ftq_full8`` and ``top_ftq_full`` (commit stalled until the FTQ fills).
    * - A redirect into the last halfword of a line holding a 32-bit instruction reaches decode in cycle 7, because blocks ended at the line end.
      - high
      - A block covers 32 bytes from its start and may cross one line and one page. Tags are split into even and odd sets, data halves are separate macros, and the ITLB has two fetch lookups.
-     - not built
+     - ``top_redirect_latency`` (every halfword offset of a line and the last halfword of a page, worst 5 cycles) and ``deliver_latency``.
    * - A call in P2 pushes its return address in the same cycle that the next block in P1 writes its checkpoint, and a mispredict in that block restores a stack without the return address.
      - medium
      - The recovery checkpoint is written at P2, with the RAS fields taken from the state entering the block's own push or pop.
-     - not built
+     - ``bpu_ras`` (mispredicts in the first block after calls and returns) and ``tlm_bpu_ras`` (return stack against the reference model).
    * - A prefetch MSHR fetching old code is made stale by fence.i, a demand for the new code merges into it, and the parked block waits for ever.
      - high
      - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete.
-     - not built
+     - ``icache_unit`` (fence.i with misses in flight to the fenced lines), ``formal-mshr`` (no line made valid by an MSHR that saw fence.i), ``top_fence_i_inflight`` and ``make model``.
    * - The IFU alone is reset during a walk, and the old walk's response is installed as the translation of a new request. The same holds for AXI IDs.
      - medium
      - The IFU's reset is also the reset of its AXI and L2 TLB ports. The L2 TLB response echoes VPN and ASID, and a mismatch is dropped.
-     - not built
+     - ``itlb_tlb`` (reset in mid-walk, mismatched and unexpected responses, a lookup in the first cycle after reset), ``icache_unit`` (reset in mid-burst), ``top_reset_traffic`` and ``top_reset_traffic_vm``.
    * - A prefetch AR waits for ARREADY during an L2 stall when a demand miss is detected, and AXI forbids withdrawing it.
      - medium
      - Target 4 is measured from detection to ARVALID with the demand address, cycles lost to an earlier AR waiting on ARREADY are reported apart, and the target is also measured with ARREADY held high.
-     - not built
+     - ``icache_unit`` (target 4 with random ARREADY, cycles behind a waiting AR counted apart, and with ARREADY held high) and ``top_arready_high``.
    * - In F2 the path from the physical address through 16 PMP compares to the allocate decision and the MSHR write enables takes about 2.85 ns against 2.604 ns.
      - medium
      - MSHRs are allocated from the tag miss and MSHR match alone. The PMP and PMA result is registered and gates ARVALID in the next cycle, and a faulting block frees its MSHR without an AR.
-     - not built
+     - ``icache_unit`` (a PMP-denied line that misses frees its MSHR without an AR). The F2 path is timed by ``make synth`` (see the synthesis note).
    * - With 2 MSHRs a prefetch cap of 12 lets prefetches hold every MSHR, and redirects that abandon demand misses can use up the demand reserve.
      - medium
      - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows.
-     - not built
+     - ``icache_unit`` (back-to-back redirects during misses with every prefetch MSHR busy, through test-driven prefetch requests) and ``formal-mshr`` at 2 MSHRs with a cap of 1.
    * - Blocks predicted during the init sweep commit after it ends and train tables from metadata that no lookup produced.
      - medium
      - FTQ entries predicted during the sweep are flagged and train nothing.
-     - not built
+     - ``tlm_bpu_random`` and ``bpu_random`` (redirects during the sweep and reset in mid-traffic, against the reference model).
 
 Second review
 -------------
@@ -78,16 +77,16 @@ Second review
    * - The backend holds all 64 FTQ blocks and redirects on the youngest. The next entry is the oldest uncommitted one, so the target either has no entry or overwrites a live one.
      - high
      - ``s_redirect_ready`` (and the predecode correction's ready) is low while the FTQ is full and the redirect names the youngest entry, until a commit frees the oldest. The backend keeps committing while a redirect waits.
-     - not built
+     - ``ftq_full64``, ``ftq_full8``, ``formal-ftq`` (the waiting redirect is a proved property and a reached cover) and ``top_ftq_full``.
    * - A block starting at page offset 0xFF0 holds four 32-bit instructions and its window crosses into an unmapped page. The fault was reported at the block start on a legal instruction.
      - high
      - Faults are kept per line. Instructions wholly before the faulting line are delivered, the fault goes to the first instruction that needs a byte of that line, and no fault is delivered when the block exits earlier.
-     - not built
+     - ``deliver_flow`` (faults on the second line, including a block that exits before it) and ``top_pagecross`` (a block whose later bytes lie in an unmapped page after a return).
    * - In variant B, a line moving from the prefetch buffer into the L1I takes two writes, fence.i arrives between them, and the second write sets the valid bit of the old line.
      - high
      - Each move is done by an MSHR-like record (line, victim way, stale bit) that takes part in the fence.i, duplicate-line and victim checks until its last write is visible.
-     - not built
+     - ``make model`` (both Murphi models pass with the move record and fail without it). The variant B RTL is not built.
    * - A 32-bit taken branch straddles two blocks, and neither the IFU nor the backend had a rule for which FTQ entry owns it.
      - medium
      - An instruction belongs to the block that holds its last halfword and uses that halfword's offset for decode lanes, redirects, commit, training and history.
-     - not built
+     - ``deliver_flow`` (straddles across blocks, lines and pages) and ``top_rvc`` (32-bit instructions straddling 32-byte and 64-byte boundaries against the QEMU trace).
