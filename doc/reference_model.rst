@@ -122,8 +122,10 @@ Allocations are seen through ``ic_demand_miss``. The model keeps its own copy
 of the fetch buffer from the F0 requests, flushes and packets, so in the cycle
 after a pulse it knows the block that was at the head in F2. Each line of that
 block that misses in the model, has no record, is not in an uncached buffer
-and finds a free MSHR and an unheld way is allocated there. A line that has a
-record counts as a merge. A pulse that neither allocates nor merges is a
+and finds a free MSHR and an unheld way is allocated there. Lines that missed
+at the block's F0 read are allocated first, because a line read before its
+way was retagged hit on the old copy. A line that has a record counts as a
+merge. A pulse that neither allocates nor merges is a
 mismatch, and so is an AR whose line was not allocated.
 
 .. list-table::
@@ -138,27 +140,28 @@ mismatch, and so is an AR whose line was not allocated.
    * - first R beat of a cacheable fill
      - clear the victim's valid bit and keep the old line for blocks read before the write
    * - last R beat
-     - install the line unless the record went stale or a beat had an error, and hold the way three more cycles
+     - install the line unless the record went stale or a beat had an error
    * - packet handshake
-     - compare every byte of each line that has no fault and touch its way
+     - compare every byte of each line that has no fault, skip the second line after a fault in the first, touch the hit ways (a PMP or PMA deny included) and empty the uncached buffers
+   * - last beat written
+     - free the record two cycles later, and give an error fault to the head block only when it is parked and allocated or merged the record in an earlier cycle
    * - ``fence.i``
      - clear every valid bit and make every record stale
-   * - ``ftq_flush_all``, or a flush that drops the head block
+   * - ``ftq_flush_all``, a redirect, or a flush that drops the head block
      - discard uncached data still on its way
 
-The port timing is not exact enough to place every event, so the model
-brackets three of them:
+Beats are written in arrival order, one per cycle from the cycle after
+arrival. A cacheable beat of a live record waits in a redirect cycle, and a
+stale or uncached beat never waits. A record whose last beat is written in
+cycle w matches lookups and holds its way through w+2. A line evicted by a
+first beat written after the block's F0 read is delivered from the old copy.
 
-* The first beat is taken as written in the cycle after it arrives, or later
-  when a redirect read or an older beat takes that cycle. A packet whose block
-  was read before that write may still deliver the old line.
-* Each block carries the earliest cycle of its latest F0 read, which is its
-  acceptance or the end of a park. A line evicted after that cycle may have hit
-  in F2, so it is allocated only when no other line explains the pulse. Such
-  lines are counted as uncertain.
-* A finished miss holds its way until three cycles after its last beat. A
-  victim that would change with a hold two cycles longer is also counted as
-  uncertain.
+The model takes the F0 read cycle of each block from the ITLB lookup that F1
+makes in the next cycle (``ic_tlb_valid[0]`` with the block start) rather than
+predicting it from the read rule of the L1I note, so the read rule itself is
+not checked. A line evicted after that read that no other line explains is
+still allocated and counted as uncertain. The MSHR index and the lowest-first
+and highest-second choice are not checked.
 
 Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
@@ -179,9 +182,6 @@ What the models leave out
   matching region wins.
 * The replay mark of a block whose set took a fill while it was held in F1 or
   F2. The model allocates as if no block were marked.
-* The MSHR index. The AR must use a free ID, but the lowest-first and
-  highest-second choice is not checked, because the cycle in which a finished
-  MSHR frees is not seen at the ports.
 
 Self-test
 ---------
@@ -300,18 +300,15 @@ The cache tests last passed with these counts:
    * - ``tlm_icache_replace``
      - 3
      - 1,962
-     - 2,553
-     - 2,521
+     - 2,552
+     - 2,520
      - 1,038
      - 1,038
      - 18
-     - 1
+     - 0
      - 0
 
-With replacement checked, seeds 1 to 24 at 20,000 cycles were also run, and
-21 of them agreed. On seed 12 a two-line block reached F2 in the cycle that a
-fill of its first set delivered its last beat. The unit allocated only the
-second line, which neither the replay mark nor a plain allocation of both
-lines explains, and the run later fails on the first line. Seeds 22 and 23
-(an AR with no allocation, and a hit on a line the model evicted) have not
-been analysed.
+With replacement checked, seeds 1 to 30 at 20,000 cycles agree with the
+unit. So does seed 5 at 200,000 cycles with ``fence.i`` at 4, 8, 12, 16 and 20
+per mille, errors at 10, 20, 30, 40 and 50 per mille and 0 or 6 conflict
+regions (50 runs).

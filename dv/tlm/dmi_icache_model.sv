@@ -65,10 +65,9 @@ module dmi_icache_model #(
   localparam int LineNumW = `DMI_AXI_ADDR_W - `DMI_LINE_OFF_W;
   localparam int FtqEntries = 1 << FTQ_IDX_W;
 
-  // The beat buffer writes a last beat in the cycle after RREADY at the earliest, and the MSHR
-  // stays visible for two cycles after that write, so its way is taken as held through the
-  // third cycle after the last R handshake.
-  localparam int FillHoldCycles = 3;
+  // An MSHR whose last beat is written in cycle w is done in w+1 and w+2 and free from w+3.
+  localparam int DoneCycles = 2;
+  localparam int WritePending = 32'h3fff_ffff;
 
   typedef logic [LineNumW-1:0] line_t;
 
@@ -84,6 +83,8 @@ module dmi_icache_model #(
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
     bit                          dropped;    // uncached data no longer wanted by its block
+    int                          owner;      // serial of the block that allocated or merged
+    int                          owner_cycle;
     int                          beats;
     int                          alloc_cycle;
     int                          hold_until;
@@ -94,7 +95,8 @@ module dmi_icache_model #(
   typedef struct {
     int                   ptr;
     logic [`DMI_VA_W-1:0] start;
-    int                   read_bound;  // earliest cycle of its latest F0 read
+    int                   read_bound;  // cycle of its latest F0 read
+    int                   serial;
   } block_t;
 
   // CACHE CONTENTS
@@ -113,9 +115,16 @@ module dmi_icache_model #(
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
   // without a redirect read. Only the write cycle of an evicting first beat is kept.
   typedef struct {
-    int arrival;
-    int set;
-    int way;
+    int    arrival;
+    int    set;
+    int    way;
+    bit    macro;   // cacheable and not stale, so it waits for a redirect read
+    bit    last;
+    bit    error;
+    bit    stale;
+    int    owner;
+    int    owner_cycle;
+    line_t line;
   } beat_t;
   beat_t beat_queue[$];
 
@@ -124,7 +133,10 @@ module dmi_icache_model #(
   block_t blocks[$];
   block_t alloc_head;
   bit     alloc_head_valid;
-  bit     parked_before;
+  int     block_serial;
+  bit     f1_before;
+  logic [`DMI_VA_W-1:0] f1_start_before;
+  int     read_pointer;
   line_t  head_fault_lines[$];
 
   // TRANSLATIONS SEEN AT THE LOOKUP PORT
@@ -304,7 +316,7 @@ module dmi_icache_model #(
   endfunction
 
   // ALLOCATION
-  function automatic void allocate(input line_t line, input int set, input int at);
+  function automatic void allocate(input line_t line, input int set, input int at, input int owner);
     miss_t miss;
     int    kind;
     int    way;
@@ -338,6 +350,8 @@ module dmi_icache_model #(
     miss.beats       = 0;
     miss.alloc_cycle = at;
     miss.hold_until  = 0;
+    miss.owner       = owner;
+    miss.owner_cycle = at;
     misses.push_back(miss);
   endfunction
 
@@ -371,6 +385,10 @@ module dmi_icache_model #(
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
       if (line_miss(line[i], at) >= 0) begin
+        if (!misses[line_miss(line[i], at)].done) begin
+          misses[line_miss(line[i], at)].owner       = head.serial;
+          misses[line_miss(line[i], at)].owner_cycle = at;
+        end
         merges++;
         explained++;
         continue;
@@ -384,16 +402,18 @@ module dmi_icache_model #(
       if (ghost_way(set[i], line_tag(line[i]), head.read_bound, 1'b0) >= 0) maybe[i] = 1'b1;
       else fresh[i] = 1'b1;
     end
-    for (int i = 0; i < count; i++) begin
-      if (!(fresh[i] || (maybe[i] && explained == 0))) continue;
-      if (maybe[i]) uncertain_lines++;
-      if (live_mshrs(at) >= MSHR_COUNT || plru_victim(set[i], at, 0) < 0) begin
-        found = {found, $sformatf(" line %s has no free MSHR or way in set %0d", line_str(line[i]), set[i])};
-        continue;
+    // Fresh lines first, because a line read before its eviction hit on the old copy.
+    for (int pass = 0; pass < 2; pass++)
+      for (int i = 0; i < count; i++) begin
+        if (pass == 0 ? !fresh[i] : !(maybe[i] && explained == 0)) continue;
+        if (maybe[i]) uncertain_lines++;
+        if (live_mshrs(at) >= MSHR_COUNT || plru_victim(set[i], at, 0) < 0) begin
+          found = {found, $sformatf(" line %s has no free MSHR or way in set %0d", line_str(line[i]), set[i])};
+          continue;
+        end
+        allocate(line[i], set[i], at, head.serial);
+        explained++;
       end
-      allocate(line[i], set[i], at);
-      explained++;
-    end
     if (explained == 0 && check_replacement != 0)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
@@ -402,13 +422,21 @@ module dmi_icache_model #(
   // PACKET CHECK
   function automatic void check_line(input logic [`DMI_VA_W-1:0] vaddr, input int first_byte,
                                      input int last_byte, input logic [`DMI_FAULT_W-1:0] fault,
-                                     input int read_bound, input string which);
+                                     input int read_bound, input bit error_fault, input string which);
     line_t               line;
     logic [LineBits-1:0] expected;
     int                  set;
     int                  way;
     int                  line_byte;
-    if (fault != `DMI_FAULT_NONE) return;
+    if (fault != `DMI_FAULT_NONE) begin
+      // PMP or PMA deny of a hit still touches its way
+      if (fault == `DMI_FAULT_ACCESS && !error_fault && translate(vaddr, line)) begin
+        set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
+        way = find_way(set, line_tag(line));
+        if (way >= 0 && pma_kind(line_tag(line)) != 1) plru_touch(set, way, "denied hit");
+      end
+      return;
+    end
     if (!translate(vaddr, line)) begin
       report($sformatf("%s line of packet %h", which, ic_pkt_start), "a translated page",
              "no lookup of the page");
@@ -423,7 +451,6 @@ module dmi_icache_model #(
       plru_touch(set, way, "hit");
     end else if (uncached_data.exists(line)) begin
       expected = uncached_data[line];
-      uncached_data.delete(line);
     end else if (ghost_way(set, line_tag(line), read_bound, 1'b1) >= 0) begin
       way = ghost_way(set, line_tag(line), read_bound, 1'b1);
       expected = ghost_data[set][way];
@@ -462,7 +489,8 @@ module dmi_icache_model #(
     blocks.delete();
     head_fault_lines.delete();
     alloc_head_valid = 1'b0;
-    parked_before    = 1'b0;
+    f1_before        = 1'b0;
+    read_pointer     = 0;
     fill_data.delete();
     uncached_data.delete();
   endfunction
@@ -481,6 +509,8 @@ module dmi_icache_model #(
     int     way;
     int     half;
     int     m;
+    bit     error_lo;
+    bit     error_hi;
 
     if (rst) begin
       cycle = 0;
@@ -491,13 +521,40 @@ module dmi_icache_model #(
       if (head_valid) head = blocks[0];
 
       // BEAT WRITES
-      if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle && !(ftq_f0_valid && ftq_f0_redirect)) begin
-        if (beat_queue[0].set >= 0 && ghost_pending[beat_queue[0].set][beat_queue[0].way]) begin
-          ghost_cycle[beat_queue[0].set][beat_queue[0].way]   = cycle;
-          ghost_pending[beat_queue[0].set][beat_queue[0].way] = 1'b0;
+      if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
+          && !(beat_queue[0].macro && ftq_f0_valid && ftq_f0_redirect)) begin
+        beat_t beat;
+        beat = beat_queue.pop_front();
+        if (beat.set >= 0 && ghost_pending[beat.set][beat.way]) begin
+          ghost_cycle[beat.set][beat.way]   = cycle;
+          ghost_pending[beat.set][beat.way] = 1'b0;
         end
-        void'(beat_queue.pop_front());
+        if (beat.last) begin
+          foreach (misses[i])
+            if (misses[i].line == beat.line && misses[i].done && misses[i].hold_until == WritePending)
+              misses[i].hold_until = cycle + DoneCycles;
+          // error fault only for the parked head that allocated or merged earlier
+          if (beat.error && !beat.stale && head_valid && head.serial == beat.owner
+              && beat.owner_cycle < cycle && ic_miss_parked)
+            head_fault_lines.push_back(beat.line);
+        end
       end
+
+      // F1 LOOKUP, READ IN THE CYCLE BEFORE
+      if (ic_tlb_valid[0] && !(f1_before && f1_start_before == ic_tlb_vaddr[`DMI_VA_W-1:0])) begin
+        m = -1;
+        for (int b = read_pointer; b < blocks.size(); b++)
+          if (m < 0 && blocks[b].start == ic_tlb_vaddr[`DMI_VA_W-1:0]) m = b;
+        for (int b = 0; b < blocks.size(); b++)
+          if (m < 0 && blocks[b].start == ic_tlb_vaddr[`DMI_VA_W-1:0]) m = b;
+        if (m >= 0) begin
+          blocks[m].read_bound = cycle - 1;
+          read_pointer = m + 1;
+        end
+      end
+      f1_before       = ic_tlb_valid[0];
+      f1_start_before = ic_tlb_vaddr[`DMI_VA_W-1:0];
+      if (ic_miss_parked) read_pointer = 0;
 
       // ALLOCATIONS OF THE PREVIOUS CYCLE
       if (ic_demand_miss) begin
@@ -533,16 +590,29 @@ module dmi_icache_model #(
         if (m >= 0) begin
           read_bound = blocks[m].read_bound;
           for (int b = 0; b <= m; b++) void'(blocks.pop_front());
+          read_pointer = read_pointer > m ? read_pointer - m - 1 : 0;
         end
-        head_fault_lines.delete();
         lo_bytes = `DMI_LINE_BYTES - int'(ic_pkt_start[`DMI_LINE_OFF_W-1:0]);
+        hi_addr = {ic_pkt_start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + 1'b1, `DMI_LINE_OFF_W'(0)};
+        if (translate(ic_pkt_start, line)) error_lo = fault_line(line);
+        else error_lo = 1'b0;
+        if (translate(hi_addr, line)) error_hi = fault_line(line);
+        else error_hi = 1'b0;
+        head_fault_lines.delete();
         if (lo_bytes >= `DMI_BLOCK_BYTES) begin
-          check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, read_bound, "lower");
+          check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
         end else begin
-          hi_addr = {ic_pkt_start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + 1'b1, `DMI_LINE_OFF_W'(0)};
-          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, "lower");
-          check_line(hi_addr, lo_bytes, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_hi, read_bound, "upper");
+          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
+          // second line undefined after a fault in the first
+          if (ic_pkt_fault_lo == `DMI_FAULT_NONE)
+            check_line(hi_addr, lo_bytes, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_hi, read_bound, error_hi, "upper");
+          else if (ic_pkt_fault_lo == `DMI_FAULT_ACCESS && !error_lo)
+            check_line(hi_addr, lo_bytes, `DMI_BLOCK_BYTES - 1, `DMI_FAULT_ACCESS, read_bound, error_hi, "upper");
         end
+
+        // uncached buffers leave with their block
+        uncached_data.delete();
+        foreach (misses[i]) if (!misses[i].cacheable) misses[i].dropped = 1'b1;
       end
 
       // READ DATA
@@ -558,19 +628,33 @@ module dmi_icache_model #(
           if (m_axi_rresp[1]) misses[m].error = 1'b1;
           set = misses[m].set;
           way = misses[m].way;
-          if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
-              && valid_array[set][way]) begin
-            valid_array[set][way]   = 1'b0;
-            ghost_tag[set][way]     = tag_array[set][way];
-            ghost_data[set][way]    = data_array[set][way];
-            ghost_cycle[set][way]   = cycle;
-            ghost_pending[set][way] = 1'b1;
-            beat_queue.push_back('{cycle, set, way});
-            if (set == trace_set)
-              $display("tlm_icache %0d: set %0d way %0d evicted by line %s", cycle, set, way,
-                       line_str(misses[m].line));
+          begin
+            beat_t beat;
+            beat.arrival     = cycle;
+            beat.set         = -1;
+            beat.way         = -1;
+            beat.macro       = misses[m].cacheable && !misses[m].stale && way >= 0;
+            beat.last        = misses[m].beats == 1;
+            beat.error       = misses[m].error;
+            beat.stale       = misses[m].stale;
+            beat.owner       = misses[m].owner;
+            beat.owner_cycle = misses[m].owner_cycle;
+            beat.line        = misses[m].line;
+            if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
+                && valid_array[set][way]) begin
+              valid_array[set][way]   = 1'b0;
+              ghost_tag[set][way]     = tag_array[set][way];
+              ghost_data[set][way]    = data_array[set][way];
+              ghost_cycle[set][way]   = cycle;
+              ghost_pending[set][way] = 1'b1;
+              beat.set = set;
+              beat.way = way;
+              if (set == trace_set)
+                $display("tlm_icache %0d: set %0d way %0d evicted by line %s", cycle, set, way,
+                         line_str(misses[m].line));
+            end
+            beat_queue.push_back(beat);
           end
-          else beat_queue.push_back('{cycle, -1, -1});
           misses[m].beats++;
           if (m_axi_rlast != (misses[m].beats == 2))
             report($sformatf("RLAST on ID %0d beat %0d", id, misses[m].beats),
@@ -578,10 +662,7 @@ module dmi_icache_model #(
           if (misses[m].beats == 2) begin
             fills_seen++;
             line = misses[m].line;
-            if (!misses[m].stale && misses[m].error) begin
-              fill_data.delete(line);
-              if (head_valid) head_fault_lines.push_back(line);
-            end
+            if (!misses[m].stale && misses[m].error) fill_data.delete(line);
             if (!misses[m].stale && !misses[m].error) begin
               if (misses[m].cacheable) begin
                 fill_data[line] = {misses[m].half1, misses[m].half0};
@@ -598,7 +679,7 @@ module dmi_icache_model #(
               end
             end
             misses[m].done       = 1'b1;
-            misses[m].hold_until = cycle + FillHoldCycles;
+            misses[m].hold_until = WritePending;
             if (!misses[m].cacheable) misses.delete(m);
           end
         end
@@ -641,7 +722,7 @@ module dmi_icache_model #(
           else if (m_axi_arcache == `DMI_AXI_CACHE_WB && set < 0)
             report($sformatf("AR for line %s", line_str(line)), "a line of a translated page",
                    "an untranslated page");
-          if (set >= 0) allocate(line, set, cycle);
+          if (set >= 0) allocate(line, set, cycle, -1);
           m = pending_miss(line);
           if (m < 0) begin
             miss_t orphan;
@@ -678,16 +759,19 @@ module dmi_icache_model #(
           misses[i].stale   = 1'b1;
           misses[i].dropped = 1'b1;
         end
-        foreach (blocks[i]) blocks[i].read_bound = cycle;
+        foreach (beat_queue[i]) begin
+          beat_queue[i].macro = 1'b0;
+          beat_queue[i].stale = 1'b1;
+        end
         head_fault_lines.delete();
         fill_data.delete();
         uncached_data.delete();
       end
 
       // FETCH BUFFER
-      if (parked_before && !ic_miss_parked) foreach (blocks[i]) blocks[i].read_bound = cycle;
-      parked_before = ic_miss_parked;
-      if (ftq_flush_all || (ftq_flush_valid && head_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) begin
+      if (ftq_flush_all || fn_fencei || (ftq_f0_valid && ftq_f0_redirect) || ftq_flush_valid) read_pointer = 0;
+      if (ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
+          || (ftq_flush_valid && head_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) begin
         foreach (misses[i]) misses[i].dropped = 1'b1;
         uncached_data.delete();
       end
@@ -697,8 +781,8 @@ module dmi_icache_model #(
           if (ptr_younger(blocks[i].ptr, int'(ftq_flush_ptr), FtqEntries)) blocks.delete(i);
       if (ftq_f0_valid && ftq_f0_redirect) blocks.delete();
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
-        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle});
-      if (blocks.size() == 0 || !head_valid || blocks[0].ptr != head.ptr) head_fault_lines.delete();
+        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++});
+      if (blocks.size() == 0 || !head_valid || blocks[0].serial != head.serial) head_fault_lines.delete();
     end
   end
 

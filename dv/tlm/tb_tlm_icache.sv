@@ -261,7 +261,9 @@ module tb_tlm_icache;
     end
     lo_bytes = `DMI_LINE_BYTES - int'(ic_pkt_start[5:0]);
     for (int b = 0; b < `DMI_BLOCK_BYTES; b++) begin
-      if ((b < lo_bytes ? ic_pkt_fault_lo : ic_pkt_fault_hi) != `DMI_FAULT_NONE) continue;
+      // second line undefined after a fault in the first
+      if (ic_pkt_fault_lo != `DMI_FAULT_NONE) break;
+      if (b >= lo_bytes && ic_pkt_fault_hi != `DMI_FAULT_NONE) continue;
       byte_seen = ic_pkt_data[8*b+:8];
       if (byte_seen !== mem_byte(ic_pkt_start + 64'(b), version)) begin
         $display("ERROR packet start %h byte %0d: memory %h, delivered %h", ic_pkt_start, b,
