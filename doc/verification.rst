@@ -266,16 +266,17 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are ``cover property`` statements in the
-top-level checker (``dv/checkers/dmi_ifu_checker.sv``, bound into
-``dmi_ifu``) and in the latency checkers of the redirect chain. ``make
-coverage`` counts them over every test.
+The cover points of the test plan are cover properties in the top-level
+checker and in small cover modules bound into the L1I and the ITLB, so that
+the unit tests count toward them too. The coverage run counts them over every
+test.
 
 * ``c_redirect_with_beat``: a redirect accepted while an R beat is offered (design review row 1).
 * ``c_redirect_waits``: a redirect held with ``s_redirect_ready`` low (full FTQ, youngest entry).
 * ``c_commit_with_redirect``: a commit and a redirect accepted in one cycle.
 * ``c_fence_i_with_miss``: ``fence.i`` accepted while a demand miss is parked (design review row 6).
-* ``c_sfence_with_walk``: ``sfence.vma`` accepted while an L2 TLB request is offered.
+* ``c_sfence_with_walk``: ``sfence.vma`` accepted while a walk is in flight.
+* ``c_satp_change_with_walk``: a ``satp`` change while a walk is in flight.
 * ``c_full_bundle``: a decode bundle of eight lanes.
 * ``c_rvc_lane``: a compressed instruction delivered.
 * ``c_fault_lane``: a fault lane delivered.
@@ -283,6 +284,7 @@ coverage`` counts them over every test.
 * ``c_decode_stall``: a bundle held by ``m_dec_ready`` low.
 * ``c_axi_error``: an R beat with SLVERR or DECERR taken.
 * ``c_rready_low``: an R beat held by ``RREADY`` low.
+* ``c_redirect_beat_held``: a redirect read while an R beat is held.
 * ``c_uncached_ar``: an uncached line fetch on the AR channel.
 * ``c_tlb_fault``: an L2 TLB response with a fault.
 * ``c_p2_override``: a P2 override.

@@ -96,10 +96,6 @@ module dmi_ifu_checker (
   cover property (@(posedge clk) disable iff (rst)
                   s_fence_valid && s_fence_ready && (s_fence_kind == `DMI_FENCE_I) &&
                   ic_miss_parked);
-  c_sfence_with_walk :
-  cover property (@(posedge clk) disable iff (rst)
-                  s_fence_valid && s_fence_ready && (s_fence_kind == `DMI_FENCE_SFENCE_VMA) &&
-                  m_tlb_req_valid);
   c_full_bundle :
   cover property (@(posedge clk) disable iff (rst)
                   m_dec_valid && m_dec_ready && (&m_dec_lane_valid));
@@ -116,8 +112,6 @@ module dmi_ifu_checker (
   c_axi_error :
   cover property (@(posedge clk) disable iff (rst)
                   m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
-  c_rready_low :
-  cover property (@(posedge clk) disable iff (rst) m_axi_rvalid && !m_axi_rready);
   c_uncached_ar :
   cover property (@(posedge clk) disable iff (rst)
                   m_axi_arvalid && m_axi_arready && (m_axi_arcache == `DMI_AXI_CACHE_NC));

@@ -1,2 +1,3 @@
 dv/checkers/dmi_icache_checker.sv
 dv/checkers/dmi_miss_checker.sv
+dv/checkers/dmi_icache_cover.sv

@@ -1,1 +1,2 @@
 dv/checkers/dmi_itlb_checker.sv
+dv/checkers/dmi_itlb_cover.sv

@@ -114,6 +114,8 @@ module latency_icache_props #(
   // ITLB answer, as the macros and flops deliver them.
   always_comb begin
     if (start) begin
+      // A fence.i with the redirect clears every line, so the target cannot hit
+      assume (!fn_fencei);
       assume (read_valid_a[pick_way_lo]);
       if (start_cross_line) assume (read_valid_b[pick_way_hi]);
     end
