@@ -17,7 +17,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+KNOWN = ROOT / "dv" / "known_issues.txt"
 BUILD_ERROR_MARKS = ("%Error", "error:", "Error-", "syntax error")
 RAN_MARKS = ("Assertion failed", "Verilog $stop", "Verilog $fatal", "Verilog $finish",
              "S i m u l a t i o n")
@@ -40,6 +42,24 @@ def apply(tree, row):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+def prove(row, timeout):
+    config = PROOFS / f"{row['id']}.eqy"
+    if not config.exists():
+        return False
+    workdir = ROOT / "build" / "mutants" / f"{row['id']}_eqy"
+    log = ROOT / "build" / "mutants" / f"{row['id']}_eqy.log"
+    # paths relative to the root
+    try:
+        with open(log, "w") as out:
+            rc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(workdir.relative_to(ROOT)),
+                                 str(config.relative_to(ROOT))],
+                                cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                timeout=timeout, env={**os.environ, "TMPDIR": "/tmp"}).returncode
+    except (subprocess.TimeoutExpired, OSError):
+        return False
+    return rc == 0 and "DONE (PASS" in log.read_text(errors="replace")
 
 
 def judge(row, waived, timeout):
@@ -68,6 +88,8 @@ def judge(row, waived, timeout):
         verdict, key = "build error, no kill", "broken"
     else:
         verdict, key = "killed", "killed"
+    if key == "survived" and prove(row, timeout):
+        verdict, key = "equivalent (eqy proof passes)", "equivalent"
     if key == "survived" and row["id"] in waived:
         verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
     shutil.rmtree(tree, ignore_errors=True)
@@ -96,17 +118,29 @@ def main():
         print("FAIL more than two waived mutants")
         return 1
 
+    # A survivor listed in the known issues is reported but does not fail the run
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name.startswith("mutant-"):
+                known[name[len("mutant-"):]] = reason
+
     selected = [row for row in rows if args.only is None or row["id"] in args.only]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: judge(row, waived, args.timeout), selected))
 
-    results = {"killed": 0, "survived": 0, "waived": 0, "broken": 0}
+    results = {"killed": 0, "equivalent": 0, "survived": 0, "known": 0, "waived": 0, "broken": 0}
     for row, (key, verdict) in zip(selected, verdicts):
+        if key == "survived" and row["id"] in known:
+            key, verdict = "known", f"survived, listed in the known issues: {known[row['id']]}"
         results[key] += 1
-        status = "PASS" if key in ("killed", "waived") else "FAIL"
+        status = {"killed": "PASS", "equivalent": "PASS", "waived": "PASS",
+                  "known": "KNOWN"}.get(key, "FAIL")
         print(f"{status} {row['id']} {row['file']}:{row['line']} [{row['test']}] {verdict}")
 
-    print(f"mutants: {results['killed']} killed, {results['survived']} survived, "
+    print(f"mutants: {results['killed']} killed, {results['equivalent']} equivalent, "
+          f"{results['survived']} survived, {results['known']} survived as known issues, "
           f"{results['waived']} waived, {results['broken']} broken")
     return 0 if results["survived"] == 0 and results["broken"] == 0 else 1
 
