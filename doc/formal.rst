@@ -96,7 +96,7 @@ ports, and the ports are wired one to one in ``dmi_ifu``.
      - in cycle t: ``ftq_f0_valid`` and ``ftq_f0_redirect``, ``ftq_f0_start`` equal to the target, ``ftq_f0_ptr`` equal to the full pointer of k plus one, and ``ftq_flush_all``
    * - 2
      - L1I
-     - a redirect request in cycle t whose window hits: each line of the window has a valid way in cycle t, and that way's tag equals the page the ITLB returns with a hit and no fault in t+1; no reset, ``fence.i``, ``ftq_flush_all``, new redirect or partial flush that drops the block in t+1 and t+2
+     - a redirect request in cycle t whose window hits: each line of the window has a valid way in cycle t, and that way's tag equals the page the ITLB returns with a hit and no fault in t+1; no ``fence.i`` in t; no reset, ``fence.i``, ``ftq_flush_all``, new redirect or partial flush that drops the block in t+1 and t+2
      - no packet in t+1; in t+2 ``ic_pkt_valid`` with the request's pointer and start; no refill write to the data or tag macros in any redirect cycle
    * - 3
      - delivery
@@ -112,9 +112,9 @@ the pending half, the first lane is always the target itself and never a
 straddling instruction.
 
 The L1I step takes its hit condition from the valid bits read in cycle t and
-allows a ``fence.i`` in that same cycle. The bits it reads are then the ones
-from before the clear. That is a question for the no-stale-line proof, not
-for the bound.
+assumes no ``fence.i`` in that cycle. A ``fence.i`` with the redirect clears
+every line, and the L1I then treats the redirect's lookup as a miss, so the
+target cannot hit and the bound does not apply.
 
 The remaining assumptions are not proved by a harness:
 
