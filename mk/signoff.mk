@@ -19,6 +19,5 @@ elab: $(addprefix elab-variant-,$(VARIANTS))
 $(addprefix elab-variant-,$(VARIANTS)): elab-variant-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/variant$*.log \
-	  -p "read_slang -DSYNTHESIS -f $(RTL_FLIST) --top dmi_ifu -G VARIANT=$*" \
-	  -s syn/elab.ys
+	  -p "read_slang -DSYNTHESIS -f $(RTL_FLIST) --top dmi_ifu -G VARIANT=$*; script syn/elab.ys"
 	@echo "PASS elab variant $*"
