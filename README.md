@@ -97,15 +97,44 @@ the traces come from QEMU's per-instruction execution log (Debian package
 | figure | result | target | measured by |
 |---|---|---|---|
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` |
+| target 1 under refill traffic | worst 5 cycles over 1,987 redirects with R beats in cycles 0 and 1 | 5 cycles | `make test-top_redirect_latency_traffic` |
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
-| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, random ARREADY (cycles behind a waiting AR counted apart) and ARREADY held high | 2 cycles | `make test-icache_unit` |
+| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 3, prefetch stall reduction and accuracy | not measured: the prefetch engine is not built | half the stall cycles, 70% used | none |
+| programs without divergence | all nine programs, whole traces (up to 100,178 instructions) and 20,000-instruction CI runs | no divergence | `make test-top_<program>` (`TOP_INSTR=0` for whole traces) |
+| line and branch coverage of the RTL | 99.7% of lines, 99.3% of branches, 19 of 19 cover points | 90% | `make coverage` |
+| proofs | 8 of 8 pass (FTQ order, MSHR ownership, ITLB walk port, training queue, instruction buffer, redirect chain in three steps) | all proved | `make formal` |
+| mutants | 30 drawn: 24 killed, 1 proved equivalent with eqy, 1 waived, 4 survivors listed below | every mutant killed or proved | `make mutants` |
+| Murphi models of the miss protocol | both pass (about 328,000 and 368,000 states) | pass | `make model` |
+
+Synthesis of the full design (`make synth`) has not yet produced a timing
+result, so no clock figure is claimed. Layout (`make pnr`) and the gate-level
+reset check have not been run.
 
 ## Known issues
 
-- Target 3 is not met: the fetch-directed prefetch engine, variant B and the
-  hint port are not built, and the prefetch counters read zero.
-- TAGE, ITTAGE and the folded histories are not built; P3 never overrides.
-- The proof "no prefetch to a faulting or non-cacheable page" is not written,
-  because the prefetch engine does not exist.
+- Target 3 is not met: the fetch-directed prefetch engine, variant B (the
+  prefetch buffer and the hint port) are not built, and the prefetch counters
+  read zero. The `VARIANT` parameter is accepted but variant B behaves as
+  variant F.
+- TAGE, ITTAGE and the folded histories are not built, so P3 never overrides.
+- Two proofs the statement of work lists are not written: no prefetch to a
+  faulting or non-cacheable page (no prefetch engine), and no stale line
+  delivered after `fence.i`, of which only the refill side is proved.
+- Four mutants survive their tests and are argued, not proved, equivalent
+  (M19, M20, M25, M28 in `dv/known_issues.txt`); one more (M09) is waived as
+  equivalent.
+- A block whose main BTB entry is cut after its second branch costs a P2
+  bubble on every visit, because the micro BTB never holds a not-taken exit.
+- A block that misses in a full BTB set and commits twice before its first
+  update is written can be installed in two ways of the set.
+- An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
+  change or another walk keeps hitting the ITLB fault register.
+- The commit traces carry no register values, so the testbench sends every
+  `sfence.vma` as a flush of all addresses and ASIDs.
+- The L1I reference model observes the F0 read cycle of each block instead of
+  predicting it from the unit note.
+- `dl_pkt_ready` depends on the FTQ exit read through a short compare, and
+  the predecode path is estimated at about 2.2 ns of the 2.6 ns cycle; both
+  wait on the synthesis result.
