@@ -34,3 +34,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # The instruction buffer is written and read eight entries a cycle, so it
 # stays in flops although it holds more than 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 16384
+export DMI_FLOP_ARRAYS = dmi_ibuf
+
+# Macros by type: L1I data, L1I tags with their copy, and the main BTB. The
+# regfile count follows the FTQ and training record widths.
+export DMI_EXPECTED_MACROS = fakeram7_256x256:8 fakeram7_128x64:16 fakeram_256x128:16 \
+                             fakeregfile_64x64:*

@@ -1,0 +1,338 @@
+Synthesis and timing
+====================
+
+We synthesize the full-size IFU (``dmi_ifu`` with its default parameters,
+variant F) for ASAP7 with the OpenROAD flow scripts and time the synthesized
+netlist at the slow (WC) and fast (BC) corners before placement. The clock is
+the 384 MHz core clock, a period of 2604 ps. Layout (``make pnr``) is a
+release step and is not covered here.
+
+Running
+-------
+
+``make synth`` needs ``FLOW_HOME`` to point at the ``flow`` folder of an
+OpenROAD flow installation that has the ASAP7 platform. It runs these steps in
+``build/syn``:
+
+#. Yosys synthesis through the flow's ``synth`` step, always from a clean
+   start, because the flow does not track headers or ``syn/config.mk``.
+#. ``syn/timing.tcl`` in OpenROAD on the synthesized database. It reports the
+   worst setup paths at every corner, counts the failing endpoints, and adds
+   up cell area and macros per unit.
+#. ``syn/summary.py``, which prints the summary and checks the macros and the
+   inferred memories.
+
+The last line starts with ``PASS`` only when setup is met at both corners, the
+macro count of every type is as expected, and no array above 4,096 bits was
+left in flops without a reason. Otherwise it starts with ``FAIL`` and gives the
+worst slack of each corner. A missing or truncated report is a failure.
+``make synth-timing`` repeats steps 2 and 3 on the existing netlist.
+``SYNTH_CORES`` (default 2) sets the flow's thread count.
+
+The outputs are in ``build/syn/reports/asap7/dmi_ifu/base``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``synth_summary.txt``
+     - the printed summary
+   * - ``synth_paths.rpt``
+     - the ten worst setup paths of each corner, cell by cell
+   * - ``synth_stat.txt``
+     - Yosys cell statistics per module
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the same elaboration as the lint and ``elab`` checks
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - the flow maps the logic afterwards with its own timing-driven ABC script at the clock period
+   * - ``SYNTH_HIERARCHICAL``
+     - 1
+     - keeps the units apart, so area and paths can be given per unit
+   * - ``VERILOG_DEFINES``
+     - ``DMI_ASAP7_MACROS``
+     - selects the macro view of the RAM wrappers
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders are built as carry trees instead of chains of full-adder cells
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 16384
+     - the instruction buffer (48 x 194 bits) is written and read eight entries a cycle, so it stays in flops
+   * - ``CORNERS``
+     - ``WC BC``
+     - slow and fast corners, with the macro Liberty files added to both
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
+     - 40, 0.55, 2 2, ``fake.*``
+     - layout only
+
+The RAM wrappers put every array above 4,096 bits into macros. The Liberty
+and LEF views that the flow reads are listed in ``DMI_MACROS`` in
+``syn/config.mk``. A table shape that maps to a macro missing from that list
+stops synthesis at elaboration, and one that maps to a listed macro of an
+unexpected type is reported by the macro check.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` has one clock on ``clk`` with a period of 2604 ps. Every
+input and output has a maximum delay of 40% of the period (1041.6 ps) and a
+minimum delay of 5% (130.2 ps), for a register on the far side of the port.
+There are no timing exceptions.
+
+The reset is synchronous, so every setup check ends on a flop data pin, a
+macro input or an output port, and there are no recovery or removal checks.
+The ``rst`` port is timed like any other input. ABC buffers its fan-out inside
+each unit (29 loads on the port itself), so its paths before placement are not
+distorted by an unbuffered net.
+
+Before placement the clock is ideal and wires carry no parasitics, so the
+slack here is optimistic by the wire delay that placement will add. Hold
+timing is not checked here, because it depends on the clock tree.
+
+Macros
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - use
+     - macro
+     - expected
+   * - L1I data, two 32-byte halves of each of 4 ways
+     - ``fakeram7_256x256``
+     - 8
+   * - L1I tags, even and odd sets of 4 ways
+     - ``fakeram7_128x64``
+     - 8
+   * - L1I tag copy for the prefetch probe
+     - ``fakeram7_128x64``
+     - 8
+   * - main BTB, 4 banks of 4 ways
+     - ``fakeram_256x128``
+     - 16
+   * - FTQ records and training metadata
+     - ``fakeregfile_64x64``
+     - any
+   * - bimodal table, 8 banks of 512 x 8 bits
+     - flops (4,096 bits each)
+     - 0
+
+The expected counts are set in ``DMI_EXPECTED_MACROS`` in ``syn/config.mk``.
+The regfile count follows the record widths, so any count is accepted. Arrays
+that stay in flops above 4,096 bits on purpose are named in
+``DMI_FLOP_ARRAYS``. The check reads the memories that Yosys inferred, so an
+array written as a flat vector is not seen by it.
+
+Results
+-------
+
+The figures below come from one ``make synth`` run on the RTL of the current
+working tree, including the prediction pipeline changes described under
+failing paths. The synthesis step took about 40 minutes and the timing step
+about 2 minutes on two threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - macros
+     - macro area (um2)
+   * - ``u_bpu``
+     - 272,630
+     - 36,640.5
+     - 19
+     - 23,173.9
+   * - ``u_deliver``
+     - 158,422
+     - 19,229.7
+     - 0
+     - 0
+   * - ``u_icache``
+     - 115,439
+     - 13,027.5
+     - 16
+     - 25,233.2
+   * - ``u_ftq``
+     - 93,214
+     - 11,003.2
+     - 3
+     - 702.2
+   * - ``u_itlb``
+     - 41,410
+     - 6,206.4
+     - 0
+     - 0
+   * - ``u_fence_mon``
+     - 4,046
+     - 573.8
+     - 0
+     - 0
+   * - top level
+     - 58
+     - 4.2
+     - 0
+     - 0
+   * - total
+     - 685,219
+     - 86,685.3
+     - 38
+     - 49,109.3
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - found
+     - expected
+   * - ``fakeram7_256x256``
+     - 8 (``u_icache``)
+     - 8
+   * - ``fakeram7_128x64``
+     - 8 (``u_icache``)
+     - 16
+   * - ``fakeram_256x128``
+     - 16 (``u_bpu``)
+     - 16
+   * - ``fakeregfile_64x64``
+     - 6 (3 in ``u_bpu``, 3 in ``u_ftq``)
+     - any
+
+The eight tag copy macros are missing because the probe port of
+``dmi_ic_tags`` is tied off until the prefetch engine is built, so Yosys
+removes the copy. The check fails on this until then. The only array above
+4,096 bits left in flops is the instruction buffer (48 x 194 bits), which is
+named in ``DMI_FLOP_ARRAYS``. The eight bimodal banks (512 x 8 bits) are in
+flops as intended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - WC
+     - -975.2
+     - 19,007
+   * - BC
+     - 336.6
+     - 0
+
+``make synth`` therefore ends with ``FAIL``. No path fails inside a single
+unit. Every failing path crosses from the redirect port or the prediction
+pipeline through the FTQ into the L1I miss unit, the instruction buffer, the
+return stack or the counters. The summary groups the failing endpoints of WC
+by the unit of the worst start and of the end, once for all paths and once
+with the input ports cut:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - endpoints
+     - worst (ps)
+   * - input ports
+     - ``u_icache``
+     - 3,803
+     - -975.2
+   * - input ports
+     - ``u_deliver``
+     - 13,448
+     - -454.6
+   * - input ports
+     - ``u_bpu``
+     - 1,735
+     - -123.6
+   * - input ports
+     - ``u_fence_mon``
+     - 21
+     - -35.1
+   * - ``u_bpu`` (inputs cut)
+     - ``u_icache``
+     - 1,950
+     - -765.8
+   * - ``u_bpu`` (inputs cut)
+     - ``u_deliver``
+     - 12,914
+     - -245.2
+
+Failing paths
+-------------
+
+All slacks are at WC from the run above. The start is always
+``s_redirect_idx`` for the port paths. Each entry names the unit that has to
+change.
+
+#. ``s_redirect_idx`` to ``u_icache/u_miss/demand_reg[15]``, -975.2 ps (FTQ
+   and L1I). The FTQ checks the redirect index against the live range (a
+   subtract and compare with the occupancy) and arbitrates it, which takes
+   about 0.65 ns after the 1.04 ns input delay. The L1I then searches its
+   fetch buffer for the first flushed entry, derives ``head_dropped`` and
+   ``abandon``, and the miss unit converts abandoned demand MSHRs to
+   prefetch ones with a serial count against the prefetch cap over all 16
+   MSHRs. The conversion feeds allocation and the PLRU update, so the same
+   chain also ends on ``u_plru/tree_reg``. Suggested fix in the L1I: register
+   ``abandon`` with its MSHR mask and convert in the next cycle, form the
+   head's flush from a single compare of the head entry, and count the
+   conversions with a prefix count. Suggested fix in the FTQ: keep a live bit
+   per entry so that the liveness check is a 64-to-1 select.
+#. ``u_bpu/u_ras/top_reg[1]`` to ``u_icache/u_miss/demand_reg[15]``,
+   -765.8 ps (L1I, FTQ, prediction pipeline). The P2 override leaves the
+   prediction pipeline at 1,131 ps through the return stack top compare and at
+   925 ps from the BTB macros (-559.6 ps on the same endpoint). The FTQ's
+   override arbitration and flush and the chain of path 1 take the remaining
+   2.2 ns. The L1I fix of path 1 removes most of it.
+#. ``s_redirect_idx`` to ``u_deliver.u_ibuf/entry_reg``, -454.6 ps, and from
+   ``u_bpu`` -245.2 ps (delivery). The FTQ flush reaches D2, which compares
+   block ages with a ripple compare, and the accepted count then moves the
+   buffer's write pointer through an adder that drives every entry's write
+   enable. Suggested fix: write the entries at the tail whenever D2 holds a
+   block and let the flush gate only the tail and count update, and compare
+   the flush index with ages precomputed from registers.
+#. ``s_redirect_idx`` to ``u_bpu/u_ras/top_live_reg``, -123.6 ps (prediction
+   pipeline). ``ftq_rec_valid`` reaches the prediction pipeline at 1,880 ps
+   and gates the P2 push or pop of the return stack, whose pointer window
+   check then sets ``top_live_reg``. Pending fix: form the return stack's
+   next state with and without the P2 update and select it with the late
+   valid at the end.
+#. ``s_redirect_idx`` to ``u_fence_mon`` counter 6, -35.1 ps (fence and
+   monitor). The return stack drop event comes from the same late push and
+   increments a 64-bit counter in the same cycle. Suggested fix: register the
+   counter events before the increment.
+
+The prediction pipeline was changed twice for these paths, with the same
+cycle behaviour. Both changes were checked with the unit tests, the
+transaction-level model tests and the ``bpu_queue`` proof, and the P2
+change was also proved equivalent to the previous P2 logic with Yosys
+(``equiv_simple``, the submodules as black boxes).
+
+* The exit of every BTB way is decoded and compared with the P1 exit in
+  parallel with the tag match, and the matching way then selects
+  precomputed bits. The fall-through after the select is a 5-bit add on the
+  registered block start. On a run before this change the P2 override left
+  the prediction pipeline at 1,180 ps from the BTB macros, and 925 ps after
+  it.
+* The recovery return address is added after the register instead of
+  before, because the block start comes late from the FTQ read that the
+  redirect index selects. Before the change this path failed by 193.7 ps.
+
+Not run
+-------
+
+* Variant B (``VARIANT=1``) was not synthesized.
+* Hold timing, placement, clock tree and routing (``make pnr``).
+* The gate-level simulation of the synthesized netlist.
