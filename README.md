@@ -107,8 +107,8 @@ the traces come from QEMU's per-instruction execution log (Debian package
 | proofs | 8 of 8 pass (FTQ order, MSHR ownership, ITLB walk port, training queue, instruction buffer, redirect chain in three steps) | all proved | `make formal` |
 | mutants | 30 drawn: 24 killed, 1 proved equivalent with eqy, 1 waived, 4 survivors listed below | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol | both pass (about 328,000 and 368,000 states) | pass | `make model` |
-
 | synthesis at 384 MHz (2604 ps), before placement | WC corner fails by 975.2 ps (19,007 failing endpoints); BC corner met (+336.6 ps); 685,219 cells | no negative slack | `make synth` |
+
 
 The worst paths start at the redirect port and run through the FTQ's
 liveness check into the L1I's abandon and MSHR conversion logic, the
