@@ -142,9 +142,10 @@ register.
 
 P2 is the critical stage. A slot target's equality with the P1 target is
 formed from the compare precomputed in P1 for its upper candidate and a
-20-bit compare of the low bits. Every candidate exit is compared with the P1
-exit before the direction select, so the override decision is a mux of
-precomputed bits.
+20-bit compare of the low bits. Every BTB way's exit is decoded and compared
+with the P1 exit in parallel with the tag match, and the matching way then
+selects precomputed bits, so the override decision is a mux and only a 5-bit
+add follows the select.
 
 A P2 block is live when it is held and ``ftq_rec_valid`` and reset are low. A
 live block pushes or pops the return stack from its P2 exit, whether or not it
@@ -422,7 +423,8 @@ The P1 block does not enter P2.
 In the next cycle the return stack is restored from the checkpoint and the
 instruction's own effect is applied through the steps above, with
 ``start + 2 * (offset + 1)`` from ``ftq_rec_start`` and ``ftq_rec_offset`` as
-the pushed address:
+the pushed address. The FTQ fields are registered in the redirect cycle and
+the address is added in the next one, because they arrive late:
 
 .. list-table::
    :header-rows: 1

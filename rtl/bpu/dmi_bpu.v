@@ -332,17 +332,17 @@ module dmi_bpu #(
     end
     lower_match = {BTB_WAYS{1'b0}};
     for (way = 0; way < BTB_WAYS; way = way + 1) begin
-      way_select[way] = way_match[way] && !(|lower_match);
+      way_select[way]  = way_match[way] && !(|lower_match);
       lower_match[way] = way_match[way];
     end
   end
 
-  wire                       btb_hit = (|way_match) && !p2_sweep_reg;
-  wire [    BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
+  wire                     btb_hit = (|way_match) && !p2_sweep_reg;
+  wire [  BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
 
   // P2 RAS VIEW
-  wire [      `DMI_VA_W-1:0] ras_top;
-  wire                       ras_eq = ras_top == p2_p1_target_reg;
+  wire [    `DMI_VA_W-1:0] ras_top;
+  wire                     ras_eq = ras_top == p2_p1_target_reg;
 
   // P2 EXIT OF EACH WAY
   // Every way's exit is decoded and compared with the P1 exit straight from
@@ -350,26 +350,26 @@ module dmi_bpu #(
   // candidate targets were compared in P1. The override is then a one-hot
   // select of precomputed bits, because a compare after the select does not
   // fit the cycle.
-  wire [       BTB_WAYS-1:0] way_taken;
-  wire [       BTB_WAYS-1:0] way_differs;
-  wire [`DMI_HW_IDX_W-1:0]   way_offset                                   [0:BTB_WAYS-1];
-  wire [   `DMI_CFI_W-1:0]   way_cfi                                      [0:BTB_WAYS-1];
-  wire [    `DMI_VA_W-1:0]   way_target                                   [0:BTB_WAYS-1];
+  wire [     BTB_WAYS-1:0] way_taken;
+  wire [     BTB_WAYS-1:0] way_differs;
+  wire [`DMI_HW_IDX_W-1:0] way_offset                                             [0:BTB_WAYS-1];
+  wire [   `DMI_CFI_W-1:0] way_cfi                                                [0:BTB_WAYS-1];
+  wire [    `DMI_VA_W-1:0] way_target                                             [0:BTB_WAYS-1];
 
   genvar exit_way;
   generate
     for (exit_way = 0; exit_way < BTB_WAYS; exit_way = exit_way + 1) begin : g_way_exit
       wire    [  BTB_ENTRY_W-1:0] entry = btb_ways[exit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
       wire                        cut = entry[CUT_BIT];
-      reg     [       SLOT_W-1:0] slot_field        [0:1];
+      reg     [       SLOT_W-1:0] slot_field                                          [0:1];
       reg     [              1:0] slot_valid;
       reg     [              1:0] slot_taken;
       reg     [              1:0] slot_return;
       reg     [              1:0] slot_eq;
       reg     [              1:0] slot_differs;
-      reg     [`DMI_HW_IDX_W-1:0] slot_offset       [0:1];
-      reg     [   `DMI_CFI_W-1:0] slot_cfi          [0:1];
-      reg     [    `DMI_VA_W-1:0] slot_target       [0:1];
+      reg     [`DMI_HW_IDX_W-1:0] slot_offset                                         [0:1];
+      reg     [   `DMI_CFI_W-1:0] slot_cfi                                            [0:1];
+      reg     [    `DMI_VA_W-1:0] slot_target                                         [0:1];
       reg     [      UPPER_W-1:0] slot_upper;
       reg                         slot_upper_eq;
       reg                         taken;
@@ -462,15 +462,14 @@ module dmi_bpu #(
   endgenerate
 
   // P2 WAY SELECT
-  reg                     p2_taken;
+  reg p2_taken;
   reg [`DMI_HW_IDX_W-1:0] p2_offset;
-  reg [   `DMI_CFI_W-1:0] p2_cfi;
-  reg [    `DMI_VA_W-1:0] p2_target;
-  reg                     p2_differs;
-  integer                 select_way;
+  reg [`DMI_CFI_W-1:0] p2_cfi;
+  reg [`DMI_VA_W-1:0] p2_target;
+  reg p2_differs;
+  integer select_way;
 
-  wire                    p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) ||
-                                      (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
+  wire p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) || (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
 
   always @(*) begin
     if (btb_hit) begin
@@ -504,7 +503,7 @@ module dmi_bpu #(
   // register, so only a short add of the selected offset follows the select.
   wire [`DMI_VA_W-7:0] p2_start_upper = p2_start_reg[`DMI_VA_W-1:6];
   wire [`DMI_VA_W-7:0] p2_start_upper_plus = p2_start_upper + 1'b1;
-  wire [          5:0] p2_end_low = {1'b0, p2_start_reg[5:1]} + {2'b00, p2_offset} + 1'b1;
+  wire [5:0] p2_end_low = {1'b0, p2_start_reg[5:1]} + {2'b00, p2_offset} + 1'b1;
   wire [`DMI_VA_W-1:0] p2_fall_through = {
     p2_end_low[5] ? p2_start_upper_plus : p2_start_upper, p2_end_low[4:0], p2_start_reg[0]
   };
@@ -533,7 +532,8 @@ module dmi_bpu #(
   wire [RAS_STATE_W-1:0] ckpt_rdata;
   reg rec_pending_reg;
   reg [`DMI_KIND_W-1:0] rec_kind_reg;
-  reg [`DMI_VA_W-1:0] rec_return_reg;
+  reg [`DMI_VA_W-1:0] rec_start_reg;
+  reg [`DMI_HW_IDX_W-1:0] rec_offset_reg;
 
   dmi_ram_1r1w #(
       .DEPTH (FTQ_ENTRIES),
@@ -559,11 +559,16 @@ module dmi_bpu #(
 
   always @(posedge clk) begin
     if (ftq_rec_valid) begin
-      rec_kind_reg <= ftq_rec_kind;
-      rec_return_reg <= ftq_rec_start +
-          {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, ftq_rec_offset, 1'b0} + HALFWORD;
+      rec_kind_reg   <= ftq_rec_kind;
+      rec_start_reg  <= ftq_rec_start;
+      rec_offset_reg <= ftq_rec_offset;
     end
   end
+
+  // The return address is added after the register because the block start
+  // arrives late from the FTQ read that the redirect index selects.
+  wire [`DMI_VA_W-1:0] rec_return = rec_start_reg +
+      {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, rec_offset_reg, 1'b0} + HALFWORD;
 
   wire rec_pop = (rec_kind_reg == `DMI_KIND_RET) || (rec_kind_reg == `DMI_KIND_RETCALL);
   wire rec_push = (rec_kind_reg == `DMI_KIND_CALL) || (rec_kind_reg == `DMI_KIND_ICALL) ||
@@ -590,7 +595,7 @@ module dmi_bpu #(
       .restore_state(ckpt_rdata),
       .restore_pop  (rec_pop),
       .restore_push (rec_push),
-      .restore_addr (rec_return_reg),
+      .restore_addr (rec_return),
       .cm_valid     (ras_cm_valid),
       .cm_pop       (ras_cm_pop),
       .cm_push      (ras_cm_push),
