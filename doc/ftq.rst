@@ -71,6 +71,15 @@ The wrap bits of ``s_redirect_idx`` and ``s_commit_idx`` are rebuilt from the
 commit pointer, which is correct because no live entry is more than
 ``FTQ_ENTRIES - 1`` past it.
 
+Two masks of ``FTQ_ENTRIES`` bits are decoded from the commit and predict
+pointer registers at the start of every cycle: the live mask (index at or past
+the commit index and below the predict index, taken around the end when the
+wrap bits differ) and the wrap mask (the wrap bit that a live pointer at each
+index carries). A request is then checked with a select instead of an age
+compare. A backend index is live when its live bit is set, and it takes its
+wrap bit from the wrap mask. A full pointer from predecode, P2, P3 or the
+record port is live when its index is live and its wrap bit matches the mask.
+
 Rewrites and arbitration
 ------------------------
 
@@ -160,8 +169,8 @@ Timing
 
 The redirect ready, F0 request and ``ftq_rec_*`` outputs are combinational
 from the ports, as the redirect chain requires. The deepest path runs from
-``s_redirect_idx`` through the wrap rebuild, the live check and the
-arbitration to the pointer registers and ``ftq_f0_valid``. The ``ftq_rec_start``
+``s_redirect_idx`` through the 64-to-1 select of the live mask and the
+arbitration to the pointer registers, the flush outputs and ``ftq_f0_valid``. The ``ftq_rec_start``
 and D2 reads are 64-to-1 multiplexers on the entry flops.
 
 Verification

@@ -164,23 +164,23 @@ module dmi_ftq #(
   wire [PTR_W-1:0] youngest_ptr = predict_ptr_reg - PTR_ONE;
 
   // LIVE RANGE CHECKS
+  // Masks from the pointer registers stand in for an age compare per request
   wire [FTQ_IDX_W-1:0] commit_idx = commit_ptr_reg[FTQ_IDX_W-1:0];
   wire commit_wrap = commit_ptr_reg[FTQ_IDX_W];
-  wire redirect_wrap = (s_redirect_idx >= commit_idx) ? commit_wrap : !commit_wrap;
-  wire [PTR_W-1:0] redirect_ptr = {redirect_wrap, s_redirect_idx};
-  wire commit_idx_wrap = (s_commit_idx >= commit_idx) ? commit_wrap : !commit_wrap;
-  wire [PTR_W-1:0] commit_read_ptr = {commit_idx_wrap, s_commit_idx};
+  wire [FTQ_ENTRIES-1:0] from_commit = {FTQ_ENTRIES{1'b1}} << commit_idx;
+  wire [FTQ_ENTRIES-1:0] below_predict = ~({FTQ_ENTRIES{1'b1}} << predict_ptr_reg[FTQ_IDX_W-1:0]);
+  wire [FTQ_ENTRIES-1:0] live_mask = (commit_wrap == predict_ptr_reg[FTQ_IDX_W]) ?
+      (from_commit & below_predict) : (from_commit | below_predict);
+  wire [FTQ_ENTRIES-1:0] wrap_mask = commit_wrap ? from_commit : ~from_commit;
+  wire [2*FTQ_ENTRIES-1:0] live_ptr_mask = {live_mask & wrap_mask, live_mask & ~wrap_mask};
+  wire [PTR_W-1:0] redirect_ptr = {wrap_mask[s_redirect_idx], s_redirect_idx};
+  wire [PTR_W-1:0] commit_read_ptr = {wrap_mask[s_commit_idx], s_commit_idx};
 
-  wire [PTR_W-1:0] redirect_age = redirect_ptr - commit_ptr_reg;
-  wire [PTR_W-1:0] pdr_age = dl_pdr_ptr - commit_ptr_reg;
-  wire [PTR_W-1:0] p3_age = bp_p3_ptr - commit_ptr_reg;
-  wire [PTR_W-1:0] p2_age = bp_p2_ptr - commit_ptr_reg;
-  wire [PTR_W-1:0] record_age = dl_pd_ptr - commit_ptr_reg;
-  wire redirect_live = redirect_age < occupancy;
-  wire pdr_live = pdr_age < occupancy;
-  wire p3_live = p3_age < occupancy;
-  wire p2_live = p2_age < occupancy;
-  wire record_live = record_age < occupancy;
+  wire redirect_live = live_mask[s_redirect_idx];
+  wire pdr_live = live_ptr_mask[dl_pdr_ptr];
+  wire p3_live = live_ptr_mask[bp_p3_ptr];
+  wire p2_live = live_ptr_mask[bp_p2_ptr];
+  wire record_live = live_ptr_mask[dl_pd_ptr];
 
   // HANDSHAKES
   // The target of a redirect from the youngest entry of a full queue has no
