@@ -121,6 +121,16 @@ MSHRs while the cap allows. ``fence.i`` ends every park, drops F1 and F2 and
 rewinds the read pointer to the head, so every block still in the buffer is
 looked up again against the cleared valid bits.
 
+A flush drops the head block on a redirect or ``ftq_flush_all``, or when one
+compare finds the head entry younger than ``ftq_flush_ptr``. The search over the whole buffer only sets how many blocks
+the flush keeps, and it feeds the tail and read pointers alone. The miss unit
+registers the abandon with the parked block's MSHR mask and converts the
+MSHRs in the next cycle, against the live prefetch count of that cycle. A
+prefix count of the candidates in MSHR order replaces a serial count against
+the cap. The interface states no cycle for the change of class, and it shows
+at the ports only in the order of ARs, because an abandoned MSHR still
+competes as a demand miss in the cycle between abandon and conversion.
+
 Faults
 ------
 
@@ -191,7 +201,8 @@ MSHRs
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``, and waits in any
-cycle with a demand lookup or hit. Matching and victim choice compare all
+cycle with a demand lookup or hit and in the cycle that converts abandoned
+MSHRs. Matching and victim choice compare all
 MSHRs in parallel.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
@@ -350,7 +361,8 @@ Target 4 is measured from the F2 allocation of a demand MSHR to ARVALID with
 its address. Cycles in which another AR waits for ARREADY, or an older demand
 AR is accepted first, are counted separately and subtracted, and the test
 fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
-before its AR leaves the demand class and is no longer timed. Results for
+before its AR leaves the demand class and is no longer timed. Its AR is still
+timed when it goes out in the cycle before the conversion. Results for
 seed 1 with the default length (seeds 1 to 8 at 20,000 cycles and seeds 11
 and 12 at 300,000 cycles also pass with a worst of 2):
 
@@ -360,8 +372,8 @@ and 12 at 300,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 652 ARs, worst 2 cycles after subtracting the cycles behind a waiting
-       AR (worst 7 before)
+     - 654 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before), and 1 miss abandoned before its AR
    * - demand ARs, ARREADY held high
      - 152 ARs, worst 2 cycles (the second line of a block), 1 for a single
        line

@@ -137,25 +137,24 @@ module dmi_icache #(
 
   // entries kept by a flush, oldest first
   reg [FIFO_W:0] keep;
-  reg keep_found;
-  reg [FIFO_W-1:0] keep_slot;
+  reg [FIFO_DEPTH-1:0] flushed;  // by position from the head
+  reg [PTR_W-1:0] entry_ptr;
   integer j;
 
   always @(*) begin
     keep = count;
-    keep_found = 1'b0;
-    for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
-      keep_slot = head_reg[FIFO_W-1:0] + j[FIFO_W-1:0];
-      if (!keep_found && (j < count) && (ftq_flush_all || (ftq_flush_valid && younger(
-              fifo_ptr_reg[keep_slot], ftq_flush_ptr
-          )))) begin
+    for (j = FIFO_DEPTH - 1; j >= 0; j = j - 1) begin
+      entry_ptr  = fifo_ptr_reg[head_reg[FIFO_W-1:0]+j[FIFO_W-1:0]];
+      flushed[j] = ftq_flush_all || (ftq_flush_valid && younger(entry_ptr, ftq_flush_ptr));
+      if ((j < count) && flushed[j]) begin
         keep = j[FIFO_W:0];
-        keep_found = 1'b1;
       end
     end
   end
 
-  wire head_dropped = redirect_take || (keep == {(FIFO_W + 1) {1'b0}});
+  // The head's flush is its own compare, so the buffer search feeds only the
+  // tail and read pointers and stays off the park and the miss unit.
+  wire head_dropped = redirect_take || (count == {(FIFO_W + 1) {1'b0}}) || flushed[0];
 
   // PIPELINE REGISTERS
   reg f1_valid_reg;
@@ -538,6 +537,7 @@ module dmi_icache #(
   end
 
   // PARK AND REPLAY
+  // The miss unit registers the abandon before it converts the MSHRs
   wire abandon = park_active_reg && (head_dropped || fn_fencei);
   wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
       (park_free_reg == {MSHR_COUNT{1'b0}}) && (!park_any_reg || park_seen_free_reg) &&

@@ -99,6 +99,7 @@ module dmi_miss #(
   localparam ST_W = 3;
   localparam BEAT_W = IDX_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
+  localparam [COUNT_W-1:0] PF_CAP = PF_MSHR_CAP;
 
   // MSHR STATES
   localparam [ST_W-1:0] ST_FREE = 3'd0;
@@ -288,12 +289,29 @@ module dmi_miss #(
   };
   assign lk_idx = {alloc_hi ? alloc_hi_idx : match_hi_idx, alloc_lo ? alloc_lo_idx : match_lo_idx};
 
+  // ABANDON REGISTER
+  // The abandon comes late from a redirect, so it is registered and the
+  // MSHRs convert one cycle later against the cap of that cycle. A prefetch
+  // waits in the conversion cycle to keep the cap.
+  reg abandon_reg;
+  reg [MSHR_COUNT-1:0] abandon_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abandon_reg <= 1'b0;
+      abandon_mask_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      abandon_reg <= abandon_valid;
+      abandon_mask_reg <= abandon_mask;
+    end
+  end
+
   // PREFETCH ALLOCATION
   // A prefetch waits for any cycle with a demand lookup or hit so that the
   // PLRU sees one update per port.
-  wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && two_or_more(~held_pf);
+  wire pf_room = free_any && (pf_count < PF_CAP) && two_or_more(~held_pf);
   assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !fencei &&
-      !abandon_valid && !(|match_pf) && pf_room;
+      !abandon_reg && !(|match_pf) && pf_room;
 
   // PLRU
   dmi_ic_plru u_plru (
@@ -314,17 +332,29 @@ module dmi_miss #(
   );
 
   // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
+  wire [MSHR_COUNT-1:0] convert_want = {MSHR_COUNT{abandon_reg}} & abandon_mask_reg & busy & demand_reg;
+  wire [COUNT_W-1:0] convert_room = (pf_count < PF_CAP) ? PF_CAP - pf_count : {COUNT_W{1'b0}};
+
+  // Candidates up to and including each MSHR, as a prefix sum in log2(MSHR_COUNT) steps
+  reg [MSHR_COUNT*COUNT_W-1:0] want_prefix;
+  reg [MSHR_COUNT*COUNT_W-1:0] want_step;
   reg [MSHR_COUNT-1:0] convert;
-  reg [COUNT_W-1:0] convert_count;
+  integer span;
 
   always @(*) begin
-    convert_count = pf_count;
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      convert[i] = abandon_valid && abandon_mask[i] && busy[i] && demand_reg[i] &&
-          (convert_count < PF_MSHR_CAP);
-      if (convert[i]) begin
-        convert_count = convert_count + 1'b1;
+      want_prefix[i*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, convert_want[i]};
+    end
+    for (span = 1; span < MSHR_COUNT; span = span * 2) begin
+      want_step = want_prefix;
+      for (i = span; i < MSHR_COUNT; i = i + 1) begin
+        want_step[i*COUNT_W+:COUNT_W] = want_prefix[i*COUNT_W+:COUNT_W] +
+            want_prefix[(i-span)*COUNT_W+:COUNT_W];
       end
+      want_prefix = want_step;
+    end
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      convert[i] = convert_want[i] && (want_prefix[i*COUNT_W+:COUNT_W] <= convert_room);
     end
   end
 
