@@ -34,10 +34,15 @@ The map is the one in the interface note. An access is accepted whenever
 ``rst`` is low and answered in the next cycle. We decided the points the
 interface leaves open as follows:
 
+* An event pulse is registered and counted in the next cycle, because the
+  return stack drop arrives late in its cycle and a 64-bit increment does not
+  fit behind it.
 * Reads return the value before any update in the cycle of the access, so a
-  counter read in a cycle with an event returns the old count.
-* A counter write in the same cycle as an event loads the written value and
-  the event is lost.
+  counter read in the cycle of an event or in the cycle after it returns the
+  old count.
+* A counter write in the cycle after an event loads the written value and the
+  event is lost. An event in the same cycle as the write is counted on top of
+  the written value.
 * A write to a ``LEAD`` field above 32 stores 32. Nothing checks that the
   minimum is below the maximum. That is left to the prefetch engine.
 * ``CTRL`` bit 1 (hint enable) reads as zero and ignores writes in variant F.

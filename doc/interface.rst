@@ -645,8 +645,10 @@ Register port
      - 0
      - speculative pushes dropped because every return stack node was live
 
-Counters are 64 bits, count up by one per event and wrap. A write sets a
-counter to the written value. The C header ``sw/dmi_ifu_regs.h`` lists the
+Counters are 64 bits, count up by one per event and wrap. An event is counted
+one cycle after the cycle in which its pulse is high, so it first shows in a
+read accepted two cycles after the pulse. A write sets a counter to the
+written value, and an event counted in the cycle of the write is lost. The C header ``sw/dmi_ifu_regs.h`` lists the
 same map.
 
 Where requests meet

@@ -12,13 +12,13 @@ module dmi_event_counter #(
 
   reg [WIDTH-1:0] count_reg;
   reg [WIDTH-1:0] count_next;
-
-  // A software write wins over an event in the same cycle
+  reg event_reg;  // counted one cycle after the event
+  // A software write wins over an event counted in the same cycle
   always @(*) begin
     count_next = count_reg;
     if (load) begin
       count_next = load_value;
-    end else if (event_pulse) begin
+    end else if (event_reg) begin
       count_next = count_reg + 1'b1;
     end
   end
@@ -26,8 +26,10 @@ module dmi_event_counter #(
   always @(posedge clk) begin
     if (rst) begin
       count_reg <= {WIDTH{1'b0}};
+      event_reg <= 1'b0;
     end else begin
       count_reg <= count_next;
+      event_reg <= event_pulse;
     end
   end
 

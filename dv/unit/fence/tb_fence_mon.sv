@@ -180,6 +180,7 @@ module tb_fence_mon #(
   bit model_hint_enable;
   logic [5:0] model_lead[3];
   longint unsigned model_counter[COUNTERS];
+  bit model_event[COUNTERS];  // events of the previous cycle, counted in this one
   logic [63:0] model_satp;
   bit expect_resp;
   logic [63:0] expect_rdata;
@@ -190,6 +191,7 @@ module tb_fence_mon #(
     model_hint_enable = 1'b0;
     model_lead = '{6'd16, 6'd4, 6'd32};
     foreach (model_counter[index]) model_counter[index] = 0;
+    foreach (model_event[index]) model_event[index] = 1'b0;
     expect_resp = 1'b0;
   endtask
 
@@ -252,8 +254,9 @@ module tb_fence_mon #(
     for (int counter = 0; counter < COUNTERS; counter++) begin
       if (s_reg_req_valid && s_reg_req_write && counter == index)
         model_counter[counter] = s_reg_req_wdata;
-      else if (events[counter]) model_counter[counter]++;
+      else if (model_event[counter]) model_counter[counter]++;
     end
+    model_event = events;
     model_satp = csr_satp;
   endtask
 
@@ -411,7 +414,7 @@ module tb_fence_mon #(
       @(posedge clk);
       model_clock();
     end
-    if (model_counter[1] != 10) error("MISS_STALL model count");
+    if (model_counter[1] + 64'(model_event[1]) != 10) error("MISS_STALL model count");
     access (1'b0, counter_addr[1], 64'd0);
   endtask
 
