@@ -136,6 +136,11 @@ When the decode register is free and the buffer is empty, D2's lanes go
 straight into the decode register. Otherwise the register takes up to eight
 entries from the head and D2 writes to the tail. D2 moves only while the
 buffer holds at most 40 entries, a registered test, so a write always fits.
+All eight banks are written at the tail in every cycle in which D2 holds a
+block and the buffer has that room, whether or not the block moves, and only
+the tail and count update take in the valid lanes. Entries past the tail are
+free, so the extra writes are never read, and a flush gates only the pointer
+update.
 A bundle is taken from the buffer or from D2, never from both, so a bundle
 can hold fewer than eight lanes while the buffer refills.
 
@@ -171,7 +176,11 @@ boundary ripples and the item lists. The parcel offset is added to the
 immediate before the 64-bit add, so one carry chain crosses the address, and
 each item rank is its own population count. D2 is the deeper stage: FTQ exit
 read, slot compares, the correction decision, the lane valid thermometer and
-the buffer write enables or bypass mux into the decode register. Lane data
+the bypass mux into the decode register. The buffer write enables come from
+the D2 valid register and the registered room test alone. D2 checks its
+block against ``ftq_flush_ptr`` by selecting from a mask of lower indices
+decoded from its pointer register, so the late flush pointer passes only the
+select and the wrap bit compare. Lane data
 selects are registered, so only the valid bits wait for the exit.
 ``dl_pkt_ready`` depends on the FTQ exit offset through a 4-bit compare with
 the ninth item's end.

@@ -3,6 +3,7 @@ module dmi_ibuf_checker (
     input logic       clk,
     input logic       rst,
     input logic       flush,
+    input logic       in_write,
     input logic [3:0] in_count,
     input logic       space_ok,
     input logic       empty,
@@ -40,6 +41,12 @@ module dmi_ibuf_checker (
   assert property (@(posedge clk) disable iff (rst) in_count <= 8)
   else $error("more than eight lanes offered");
 
+  assert property (@(posedge clk) disable iff (rst) in_write |-> space_ok)
+  else $error("buffer written with no room past its tail");
+
+  assert property (@(posedge clk) disable iff (rst) in_count != 0 |-> in_write)
+  else $error("lanes counted without a write");
+
   assert property (@(posedge clk) disable iff (rst || flush) 1'b1 |=> count == $past(
       count
   ) + $past(
@@ -55,6 +62,7 @@ bind dmi_ibuf dmi_ibuf_checker u_ibuf_checker (
     .clk        (clk),
     .rst        (rst),
     .flush      (flush),
+    .in_write   (in_write),
     .in_count   (in_count),
     .space_ok   (space_ok),
     .empty      (empty),

@@ -78,6 +78,7 @@ module dmi_d2 #(
 
     // LANES TO THE BUFFER
     input  wire                                space_ok,
+    output wire                                lane_write,
     output wire [                         3:0] lane_count,
     output reg  [  `DMI_LANES*`DMI_INST_W-1:0] lane_inst,
     output reg  [              `DMI_LANES-1:0] lane_rvc,
@@ -288,7 +289,12 @@ module dmi_d2 #(
   wire [VA_W-1:0] exit_target = second_reg ? exit_target_reg : check_target;
 
   // STAGE CONTROL
-  wire flushed = ftq_flush_valid && younger(ptr_reg, ftq_flush_ptr);
+  // The block is younger than the flush pointer when the flush index is below
+  // its own index, inverted when the wrap bits differ. The mask of lower indices
+  // comes from the block register, so the late flush pointer only selects.
+  wire [(1<<FTQ_IDX_W)-1:0] below_block = ~({(1 << FTQ_IDX_W) {1'b1}} << ptr_reg[FTQ_IDX_W-1:0]);
+  wire flushed = ftq_flush_valid && (below_block[ftq_flush_ptr[FTQ_IDX_W-1:0]] ^
+      ftq_flush_ptr[FTQ_IDX_W] ^ ptr_reg[FTQ_IDX_W]);
   wire fire = valid_reg && space_ok && !flushed && !ftq_flush_all;
   wire first_fire = fire && !second_reg;
   wire has_ninth = (item_count > 5'd8);
@@ -427,6 +433,7 @@ module dmi_d2 #(
     end
   end
 
+  assign lane_write   = valid_reg && space_ok;
   assign lane_count   = fire ? valid_count : 4'd0;
   assign lane_ftq_idx = {LANES{ptr_reg[FTQ_IDX_W-1:0]}};
 

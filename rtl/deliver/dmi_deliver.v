@@ -164,6 +164,7 @@ module dmi_deliver #(
 
   // D2
   wire                          space_ok;
+  wire                          lane_write;
   wire [                   3:0] lane_count;
   wire [ LANES*`DMI_INST_W-1:0] lane_inst;
   wire [             LANES-1:0] lane_rvc;
@@ -240,6 +241,7 @@ module dmi_deliver #(
       .dl_pdr_cfi      (dl_pdr_cfi),
       .dl_pdr_target   (dl_pdr_target),
       .space_ok        (space_ok),
+      .lane_write      (lane_write),
       .lane_count      (lane_count),
       .lane_inst       (lane_inst),
       .lane_rvc        (lane_rvc),
@@ -261,6 +263,7 @@ module dmi_deliver #(
       .clk              (clk),
       .rst              (rst),
       .flush            (ftq_flush_all),
+      .in_write         (lane_write),
       .in_count         (lane_count),
       .in_inst          (lane_inst),
       .in_rvc           (lane_rvc),

@@ -9,6 +9,7 @@ module dmi_ibuf #(
     input wire flush,
 
     // LANES FROM D2
+    input  wire                                in_write,
     input  wire [                         3:0] in_count,
     input  wire [  `DMI_LANES*`DMI_INST_W-1:0] in_inst,
     input  wire [              `DMI_LANES-1:0] in_rvc,
@@ -77,7 +78,6 @@ module dmi_ibuf #(
       advance = (sum >= DEPTH) ? sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] : sum[PTR_W-1:0];
     end
   endfunction
-
   function automatic [2:0] next_row;
     input [2:0] row;
     begin
@@ -127,9 +127,11 @@ module dmi_ibuf #(
   assign empty = !buffered && !dec_valid_reg;
 
   // WRITE ROTATION
+  // Every bank is written at the tail whenever D2 holds a block. Only the lanes
+  // that the tail and count update take in become entries, so the flush stays
+  // off the write enables of the 48 entries.
   wire [2:0] tail_bank = tail_reg[2:0];
   wire [2:0] tail_row = tail_reg[5:3];
-  reg [BANKS-1:0] write_enable;
   reg [2:0] write_row[0:BANKS-1];
   reg [ENTRY_W-1:0] write_data[0:BANKS-1];
   reg [2:0] write_lane;
@@ -140,15 +142,13 @@ module dmi_ibuf #(
     for (write_bank = 0; write_bank < BANKS; write_bank = write_bank + 1) begin
       write_lane = write_bank[2:0] - tail_bank;
       write_row[write_bank] = (write_bank[2:0] < tail_bank) ? next_row(tail_row) : tail_row;
-      write_enable[write_bank] = ({1'b0, write_lane} < write_count);
       write_data[write_bank] = in_entry[write_lane];
     end
   end
 
   always @(posedge clk) begin
     for (store_bank = 0; store_bank < BANKS; store_bank = store_bank + 1) begin
-      if (write_enable[store_bank])
-        entry_reg[{write_row[store_bank], store_bank[2:0]}] <= write_data[store_bank];
+      if (in_write) entry_reg[{write_row[store_bank], store_bank[2:0]}] <= write_data[store_bank];
     end
   end
 

@@ -5,6 +5,7 @@ module ibuf_formal (
     input logic       clk,
     input logic       rst,
     input logic       flush,
+    input logic       in_write,
     input logic [3:0] in_count,
     input logic       m_dec_ready
 );
@@ -36,6 +37,7 @@ module ibuf_formal (
       .clk              (clk),
       .rst              (rst),
       .flush            (flush),
+      .in_write         (in_write),
       .in_count         (in_count),
       .in_inst          ('0),
       .in_rvc           ('0),
@@ -73,7 +75,8 @@ module ibuf_formal (
   always @(*) begin
     if (!started) assume (rst);
     assume (in_count <= 4'd8);
-    if (!space_ok) assume (in_count == 4'd0);
+    if (!space_ok) assume (!in_write);
+    if (!in_write) assume (in_count == 4'd0);
   end
 
   // SEQUENCE NUMBERS
