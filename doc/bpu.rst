@@ -3,11 +3,12 @@ Prediction pipeline
 
 The prediction pipeline (``dmi_bpu``) predicts one fetch block per cycle and
 writes it into the FTQ. It has three stages. P1 holds the block start in the
-PC register and takes the next start from the micro BTB in the same cycle. P2
-reads the main BTB and the bimodal table, pushes or pops the return stack and
-overrides P1 when it disagrees. P3 writes the training metadata and holds the
-place where ITTAGE will override. Commits come back through a training unit
-that queues the table updates.
+PC register, takes the next start from the micro BTB in the same cycle and
+shifts the micro BTB's branch bits into the global history. P2 reads the main
+BTB, the bimodal table and six tagged tables (TAGE), pushes or pops the
+return stack and overrides P1 when its exit or its history bits disagree. P3
+writes the training metadata and holds the place of the ITTAGE override.
+Commits come back through a training unit that queues the table updates.
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +20,15 @@ that queues the table updates.
    * - ``dmi_ubtb``
      - micro BTB, 64 entries in flops
    * - ``dmi_bpu_table``
-     - a banked table of ``dmi_ram_1rw`` macros, used for the main BTB and the bimodal table
+     - a banked table of ``dmi_ram_1rw`` macros, used for the main BTB, the bimodal table and each tagged table
+   * - ``dmi_bpu_tage``
+     - six tagged tables, their hashes and the P2 direction of both slots
+   * - ``dmi_bpu_hist``
+     - global history buffer, pointer, folded histories, speculative update and repair
+   * - ``dmi_bpu_fold``
+     - one folded history register
+   * - ``dmi_bpu_queue``
+     - one table's update queue
    * - ``dmi_ras``
      - speculative return stack (linked list of 32 nodes) and the committed stack
    * - ``dmi_bpu_train``
@@ -39,10 +48,11 @@ Pipeline
 P1
 ~~
 
-P1 looks the PC register up in the micro BTB. Its exit is taken when the
-sweep is over, the lookup hits and the entry's counter is 2 or 3. A taken exit
-takes the entry's offset, type and target. Any other lookup gives offset 15,
-type ``NONE`` and next start ``start + 32``.
+P1 looks the PC register up in the micro BTB. The entry is used when the
+sweep is over, the lookup hits and the entry's counter is 2 or 3. A used entry
+gives its stored exit (taken bit, offset, type and next start) and its history
+bit count. Any other lookup gives a not-taken exit with offset 15, type
+``NONE``, next start ``start + 32`` and no history bits.
 
 ``bp_p1_valid`` is high in every cycle outside reset in which P2 does not
 override. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
@@ -62,9 +72,11 @@ Otherwise it holds. In the first cycle after reset the block start is
 boot address may settle only as reset falls. The micro BTB still looks up the
 register, and its result is unused because the sweep is running.
 
-P1 also launches the main BTB set and the bimodal row of the PC register into
-the macros in every cycle after the sweep in which ``ftq_alloc_ready`` is high
-and reset is low. The launch does not wait for ``bp_p1_valid``, so an override
+P1 also launches the main BTB set, the bimodal row and both entries of every
+tagged table into the macros in every cycle after the sweep in which
+``ftq_alloc_ready`` is high and reset is low. The tagged tables are indexed
+from the block start and the folded histories that P1 sees (see Global
+history). The launch does not wait for ``bp_p1_valid``, so an override
 or redirect cycle still reads, and still occupies a bank. The read data
 reaches P2 in the next cycle. For the P2 compare, P1 also computes the upper
 start bits (63:21) plus one, unchanged and minus one, and compares each with
@@ -84,8 +96,8 @@ was not predicted during the sweep. The hit way is the lowest matching way.
 A slot of the hit entry is taken when all of these hold:
 
 * its valid bit is set
-* it is a conditional branch whose bimodal counter has bit 1 set, or its type
-  is anything other than ``BRANCH`` and ``NONE``
+* it is a conditional branch whose TAGE direction for its slot is taken, or
+  its type is anything other than ``BRANCH`` and ``NONE``
 * its target code is not 3, or it is ``RET`` or ``RETCALL``
 
 A ``RET`` or ``RETCALL`` slot takes its target from the return stack. Any
@@ -128,9 +140,21 @@ The P2 exit is the first row of this table that applies:
 
 Note that the cut case reports slot 1's type although the exit is not taken.
 
+The history bits of the P2 exit are counted from the hit entry. Every valid
+``BRANCH`` slot at or before the exit gives one bit, so the count ``n2`` is:
+
+* slot 0 taken: 1 when slot 0 is a ``BRANCH``, else 0
+* slot 1 taken, or no slot taken: one for each of slots 0 and 1 that is a
+  valid ``BRANCH``
+* no hit: the P1 count
+
+Every bit is 0 except the last, which is 1 when the exit is a taken
+``BRANCH``. The bits of any exit are therefore fixed by its count, its taken
+bit and its type.
+
 P2 overrides (``bp_p2_valid``) when it holds a block, reset is low, and its
-exit differs from the P1 exit in taken, offset or type, or both are taken and
-their targets differ. Targets always have bit 0 clear when taken, so the
+exit differs from the P1 exit in taken, offset, type or history bit count, or
+both are taken and their targets differ. Targets always have bit 0 clear when taken, so the
 target compare covers bits 63:1. In the override cycle ``bp_p1_valid`` is low,
 the P1 block is not written, and the PC register loads the P2 next start, so
 P2 is empty in the next cycle. A main-BTB taken hit that the micro BTB missed
@@ -142,10 +166,11 @@ register.
 
 P2 is the critical stage. A slot target's equality with the P1 target is
 formed from the compare precomputed in P1 for its upper candidate and a
-20-bit compare of the low bits. Every BTB way's exit is decoded and compared
-with the P1 exit in parallel with the tag match, and the matching way then
-selects precomputed bits, so the override decision is a mux and only a 5-bit
-add follows the select.
+20-bit compare of the low bits. Every BTB way's exit, count and difference
+from P1 are formed for each of the four direction pairs of the two slots in
+parallel with the tag match and the TAGE resolution. The TAGE directions then
+pick a pair and the matching way selects its precomputed bits, so the
+override decision is a mux and only a 5-bit add follows the select.
 
 A P2 block is live when it is held and ``ftq_rec_valid`` and reset are low. A
 live block pushes or pops the return stack from its P2 exit, whether or not it
@@ -161,10 +186,10 @@ The P3 registers load the pointer and the P2 exit (with its next start) in
 every cycle in which P2 holds a block, including a block dropped by a redirect
 in that cycle. They hold otherwise and are not reset, so the P3 outputs show
 the last block that was in P2. A block is in P3 in the cycle after it was live
-in P2, and it writes its metadata row then. ``bp_p3_valid`` stays low until
-ITTAGE lands. There is no global history register yet, so the P2 override
-does not compare history bits. TAGE and the history will add that compare
-beside the exit compare.
+in P2, and it writes its metadata row then. ``bp_p3_valid`` is driven by the
+ITTAGE override. A P3 override keeps the P2 history bits of its block and
+repairs the history from the block's own entering state (see Global
+history).
 
 Reset and init sweep
 --------------------
@@ -185,8 +210,12 @@ During reset ``bp_p1_valid``, ``bp_p2_valid``, ``bp_cm_ready`` and
      - every valid bit clear, round-robin pointer 0
    * - main BTB victim pointer
      - 0
-   * - BTB and bimodal queues
+   * - BTB, bimodal and tagged table queues
      - empty
+   * - history pointer, history buffer, every folded history
+     - zero
+   * - use-alternate counter
+     - 8
    * - return stack
      - top 0 and not live, write pointer 0, bottom pointer 0, position 0, every link-live bit clear
    * - committed stack
@@ -200,9 +229,10 @@ the sweep has written them.
 
 The sweep runs in the first 512 cycles after reset is released (cycle ``n``
 from 0 to 511, where cycle 0 is the first cycle with reset low). In cycle
-``n`` every BTB macro writes zero to row ``n`` when ``n`` is below 256, and
-every bimodal macro writes zero to row ``n``. A zero BTB entry is invalid and
-a zero bimodal row holds counter 0 in both slots. During the sweep
+``n`` every BTB macro and every tagged table macro writes zero to row ``n``
+when ``n`` is below 256, and every bimodal macro writes zero to row ``n``. A
+zero BTB or tagged entry is invalid and a zero bimodal row holds counter 0 in
+both slots. During the sweep
 ``bp_p1_sweep`` is high, P1 predicts fall-through and launches no lookup. A
 sweep block never hits in P2, never overrides and never touches the return
 stack. The first lookup is launched in cycle 512.
@@ -231,16 +261,26 @@ Indices and tags are formed from the block start ``s``:
      - ``s[16:5] ^ s[28:17] ^ {8'b0, s[4:1]}``
      - row bits 2:0, macro row is row bits 11:3
      -
+   * - tagged table ``t``, slot ``k`` (11 bits)
+     - ``{h_t, k}``, ``h_t = s[14:5] ^ s[24:15] ^ {6'b0, s[4:1]} ^ I_t``
+     - ``{h_t[1:0], k}``, macro row is ``h_t[9:2]``
+     - ``s[12:1] ^ s[24:13] ^ T_t ^ {U_t, 1'b0}`` (12 bits)
 
-Bits of ``s`` above 46 are not hashed.
+Bits of ``s`` above 46 are not hashed. ``I_t``, ``T_t`` and ``U_t`` are the
+folded histories of table ``t`` that P1 sees for the block (see Global
+history). Both slots of a block use the same ``h_t`` and tag, so a lookup
+reads two banks of each tagged table, ``2 * h_t[1:0]`` and
+``2 * h_t[1:0] + 1``.
 
 Micro BTB
 ~~~~~~~~~
 
-A micro BTB entry holds a valid bit, the 16-bit tag, a two-bit counter, the
-exit offset and type, and target bits 63:1. Training never leaves two valid
-entries with one tag, so a lookup hits at most one entry. The counter
-predicts taken when its bit 1 is set.
+A micro BTB entry holds a valid bit, the 16-bit tag, a two-bit counter and
+an exit: its taken bit, offset, type, next start bits 63:1 and a two-bit
+history bit count (0 to 2). The next start of a not-taken exit is its
+fall-through, so a lookup needs no adder. Training never leaves two valid
+entries with one tag, so a lookup hits at most one entry. The entry is used
+when its counter has bit 1 set.
 
 Main BTB
 ~~~~~~~~
@@ -320,6 +360,52 @@ macros:
 
 A counter is an unsigned value from 0 to 3 that saturates at both ends. It
 predicts taken when bit 1 is set (2 and 3), and 0 is strongly not taken.
+
+Tagged tables
+~~~~~~~~~~~~~
+
+Six tagged tables (``t`` from 1 to 6) sit over the bimodal table. Each holds
+2,048 entries in 8 banks of one 256x32 macro, so a row holds one entry. Table
+``t`` uses history length ``L_t`` (see Global history), and the entry of
+slot ``k`` of a block is at index ``{h_t, k}``.
+
+.. list-table:: Tagged entry (the macro row, bits 31:18 zero)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 12:1
+     - tag
+   * - 15:13
+     - counter, two's complement from -4 to 3
+   * - 17:16
+     - useful, unsigned from 0 to 3
+
+A counter predicts taken when it is 0 or more (bit 2 clear). It is weak when
+it is 0 or -1.
+
+P2 resolves both slots from the entries read in P1, the tags registered in P1,
+the bimodal row and the use-alternate counter as they stand at the start of
+the cycle. For slot ``k``:
+
+#. Table ``t`` hits when its entry is valid and its tag equals the block's
+   tag of table ``t``.
+#. The provider ``P`` is the highest hitting table, 0 when none hits. The
+   alternate ``A`` is the highest hitting table below ``P``, 0 when there is
+   none.
+#. The base prediction is bit 1 of the slot's bimodal counter. The alternate
+   prediction is table ``A``'s prediction, or the base prediction when ``A`` is
+   0.
+#. The provider is new when ``P`` is above 0, its useful field is 0 and its
+   counter is weak.
+#. The direction is the base prediction when ``P`` is 0, the alternate
+   prediction when the provider is new and the use-alternate counter is 8 or
+   more, and the provider's prediction otherwise.
+
+The use-alternate counter is one 4-bit unsigned register for the whole
+predictor, reset to 8 and saturating at 0 and 15.
 
 Return stack
 ------------
@@ -412,6 +498,141 @@ acceptance.
 The committed stack is reset to zero, so a return from an empty stack
 predicts address zero.
 
+Global history
+--------------
+
+The global history is a circular buffer ``g`` of 1,024 bits with a 10-bit
+pointer ``p``. A block adds one bit per conditional branch up to its exit, so
+zero to two bits. Its bits are all 0 except the last, which is 1 when the exit
+is a taken ``BRANCH``, so a count fixes them. Bits enter in program order: the
+first is written to ``g[p]``, the second to ``g[p + 1]``, and ``p`` advances
+by the count, all modulo 1,024. History bit ``i`` (bit 0 is the newest) is
+``g[(p - 1 - i) mod 1024]``. Bits at and above the pointer are stale and are
+never read before they are written again.
+
+.. list-table:: History lengths
+   :header-rows: 1
+
+   * - table ``t``
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+   * - ``L_t``
+     - 8
+     - 19
+     - 46
+     - 111
+     - 266
+     - 640
+
+The lengths are ``round(8 * 80 ** ((t - 1) / 5))``, geometric from 8 to 640.
+
+Folded histories
+~~~~~~~~~~~~~~~~
+
+A fold of length ``L`` into width ``W`` is a ``W``-bit register ``F`` that
+always equals the XOR of history bits 0 to ``L - 1``, bit ``i`` landing on bit
+``i mod W``:
+
+``F[j] = XOR of g[(p - 1 - i) mod 1024] over 0 <= i < L with i mod W = j``
+
+Adding one bit ``b`` uses the bit ``e = g[(p - L) mod 1024]`` that leaves the
+window, read before the write:
+
+``F' = {F[W-2:0], F[W-1]} ^ b ^ (e << (L mod W))``
+
+where ``b`` lands on bit 0. Two bits are added as two steps in order, and the
+second step's leaving bit is ``g[(p + 1 - L) mod 1024]``. Both leaving bits are
+older than any bit a wrong path can have written, because at most 2 bits per
+FTQ entry run ahead of the oldest checkpoint and 640 + 128 is below 1,024.
+
+.. list-table:: Folds (one ``dmi_bpu_fold`` each)
+   :header-rows: 1
+
+   * - fold
+     - length
+     - width
+     - use
+   * - ``I_t``, ``t`` from 1 to 6
+     - ``L_t``
+     - 10
+     - tagged table index
+   * - ``T_t``
+     - ``L_t``
+     - 12
+     - tagged table tag
+   * - ``U_t``
+     - ``L_t``
+     - 11
+     - tagged table tag
+   * - ``J_k``, ``k`` from 1 to 5
+     - ``L_k``
+     - 9
+     - ITTAGE table ``k`` index and first tag fold
+   * - ``X_k``
+     - ``L_k``
+     - 8
+     - ITTAGE table ``k`` second tag fold
+
+ITTAGE asks for an index fold of width 9 and tag folds of widths 9 and 8 of
+each of its five lengths. The index fold and the first tag fold fold the same
+bits into the same width, so one register ``J_k`` serves both.
+
+The history unit exports the folds that P1 sees for the block in P1 (the same
+timing as the TAGE indices) on two flat buses of ``dmi_bpu_hist``, which
+``dmi_bpu`` carries as ``hist_tage_folds`` and ``hist_ittage_folds``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bus
+     - width
+     - bits of table ``t`` or ``k``
+   * - ``tage_folds``
+     - 198
+     - base ``33 * (t - 1)``: ``I_t`` at 9:0, ``T_t`` at 21:10, ``U_t`` at 32:22
+   * - ``ittage_folds``
+     - 130
+     - base ``26 * (k - 1)``: index fold ``J_k`` at 8:0, tag fold ``J_k`` at 17:9, tag fold ``X_k`` at 25:18
+
+Update
+~~~~~~
+
+The pointer, buffer and folds are one state ``H``. Adding bits to ``H``
+writes them into the buffer at the pointer, steps every fold and advances the
+pointer. In every cycle the first matching row decides the next state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - next ``H``
+   * - reset
+     - zero
+   * - ``ftq_rec_valid`` high
+     - unchanged
+   * - the cycle after ``ftq_rec_valid`` (restore)
+     - the restored state, plus the P1 bits when the P1 block is written
+   * - P3 overrides
+     - the P3 block's entering state plus its P2 bits
+   * - P2 overrides
+     - the P2 block's entering state plus its P2 bits
+   * - the P1 block is written
+     - ``H`` plus the P1 bits
+   * - otherwise
+     - unchanged
+
+The history that P1 sees is ``H``, except in the restore cycle, where it is
+the restored state (see Recovery) through a bypass. P1 reads the two leaving
+bits of every length at the pointer it sees, and the block carries that
+state (pointer, every fold, the twelve leaving bits) into P2 and P3. A P2 or
+P3 correction therefore needs no buffer read, and it overwrites the bits the
+block wrote in P1. In the restore cycle the P1 bits follow the restored bits
+in the buffer and in every fold.
+
 Recovery
 --------
 
@@ -439,6 +660,22 @@ the address is added in the next one, because they arrive late:
      - pop then push
    * - every other kind
      - restore only
+
+In the same cycle the history is restored from the checkpoint's history
+state plus the redirecting instruction's own bits. The bits are formed from
+the checkpoint's slot fields and the registered offset ``o`` and kind:
+
+#. a 0 for slot 0 when the checkpoint marks it conditional and its offset is
+   below ``o``
+#. a 0 for slot 1 under the same rule
+#. a 1 when the kind is ``BRANCH_T``, a 0 when it is ``BRANCH_NT``, nothing
+   for every other kind
+
+When this gives three bits, the first is dropped. The checkpoint's leaving
+bits step the folds, so the restore reads nothing from the buffer. The
+restored state is what P1 sees in that cycle, so the target block's indices
+are hashed from the checkpoint through a bypass while the history registers
+reload. Every source repairs the same way.
 
 A push in the recovery can be dropped and pulses ``bp_ras_drop`` in that
 cycle like any other. P2 is empty in that cycle, and the target block is in
@@ -483,8 +720,13 @@ Micro BTB
 ~~~~~~~~~
 
 The update searches the micro BTB afresh in ``c + 1`` for the tag of
-``ftq_cm_start``. It does not reuse the P1 result. The final exit decides the
-action:
+``ftq_cm_start``. It does not reuse the P1 result. The final exit is
+``ftq_cm_taken``, ``ftq_cm_offset`` and ``ftq_cm_cfi`` with the next start
+``ftq_cm_target`` when taken and ``start + 2 * (offset + 1)`` otherwise. Its
+history bit count is the number of records ``k`` with ``ftq_cm_br_valid[k]``
+set, type ``BRANCH`` and an offset not above ``ftq_cm_offset``. The exit is
+kept when it is taken or its offset is below 15 (a block cut after its second
+branch), and it decides the action:
 
 .. list-table::
    :header-rows: 1
@@ -493,20 +735,23 @@ action:
      - final exit
      - action
    * - hit
-     - taken, same offset, type and target bits 63:1
+     - kept, same taken bit, offset, type, next start bits 63:1 and count
      - counter incremented, saturating at 3
    * - hit
-     - taken, with a different offset, type or target
-     - offset, type and target rewritten, counter 2
+     - kept, with any of those different
+     - exit rewritten, counter 2
    * - hit
-     - not taken
+     - not kept
      - counter decremented, saturating at 0, the entry stays valid
    * - miss
-     - taken
+     - kept
      - entry at the round-robin pointer written with counter 2 and made valid, pointer incremented
    * - miss
-     - not taken
+     - not kept
      - nothing
+
+A steady loop through a cut block therefore runs from the micro BTB, whose
+not-taken exit and count of 2 agree with P2.
 
 The round-robin pointer is 6 bits and moves only on an allocation, which
 overwrites its entry whether or not it is valid. Entries are invalidated only
@@ -531,7 +776,7 @@ offset and type, and its target is chosen by type:
    * - ``IJUMP``, ``ICALL``
      - ``ftq_cm_target`` when the record is the exit, otherwise none
    * - ``RET``, ``RETCALL``
-     - none
+     - none, and the slot always has code 3 and zero low bits
    * - every other type
      - the record's target
 
@@ -544,21 +789,32 @@ valid with the same offset and type.
 
 The update is queued when the block hit at P2 or the new entry is valid,
 except when it hit and the new entry equals, in all 128 bits, the entry read
-at P2. A block with no records therefore clears a hitting entry. The way is
-chosen in ``c + 1``:
+at P2. A block with no records therefore clears a hitting entry.
 
+Every decision uses the snapshot taken at P2, which can be older than
+writes of the same block that are queued or already written. The way is
+therefore chosen in ``c + 1`` as the first of:
+
+#. the way of the newest queued BTB update to the same set whose entry bits
+   20:0 (valid and tag) equal valid and the block's tag
+#. the way of the newest of the last 8 BTB macro writes (the write log) with
+   the same set, valid and tag
 #. the hit way when the block hit at P2
-#. otherwise the lowest way whose valid bit was clear at P2
-#. otherwise the victim pointer
+#. the lowest way whose valid bit was clear at P2
+#. the victim pointer
+
+A block that missed at P2, finds no match in steps 1 and 2, and whose
+snapshot is older than the log is not queued, because its block may have been
+installed since. The snapshot age is the BTB write count (8 bits, reset to 0,
+incremented by every macro write of a queue head) at the cycle the block's
+lookup was launched, recorded in the metadata, subtracted from the count in
+``c + 1``. It is older than the log when the difference is above 8. The write
+log and the count ignore heads lost to the sweep.
 
 The victim pointer is one 2-bit counter for the whole table. It is reset to 0
 and increments modulo 4 each time it is used. The queued write carries the
-set, the way and the whole entry.
-
-Note that every decision uses the snapshot taken at P2. When a block commits
-again before its earlier update has been written, both updates see the same
-old entry, and after a miss in a full set they can install the same tag in
-two ways. A lookup then takes the lowest way.
+set, the way and the whole entry. No set ever holds two valid entries with
+one tag, which the bound checker asserts on every BTB write.
 
 Bimodal
 ~~~~~~~
@@ -570,23 +826,63 @@ For each valid record ``k`` of type ``BRANCH``, the counter increments
 queued when some valid record is a ``BRANCH`` and the four counter bits
 changed, and the written row is those bits with bits 7:4 zero.
 
+Tagged tables
+~~~~~~~~~~~~~
+
+Slot ``k`` of a committed block trains when record ``k`` is valid and of
+type ``BRANCH``. Its outcome ``o`` is 1 when the record is the exit. The
+metadata gives, for the slot, the provider ``P``, the alternate prediction
+and the direction used at P2, and for every table ``t`` the entry ``E_t`` read
+at P2 with the block's ``h_t`` and tag. The prediction of the provider is
+``pred_P``. The new entries start as the snapshots, and the steps run in
+order:
+
+#. Provider. When ``P`` is above 0, its counter moves towards ``o``
+   (incremented when ``o`` is 1, decremented otherwise, saturating at 3 and
+   -4). When ``pred_P`` differs from the alternate prediction, its useful
+   field is incremented (saturating at 3) when ``pred_P`` equals ``o`` and
+   decremented (saturating at 0) otherwise.
+#. Use-alternate counter. When the provider was new at P2 (``P`` above 0,
+   snapshot useful 0 and snapshot counter weak) and ``pred_P`` differs from
+   the alternate prediction, the counter is incremented when the alternate
+   prediction equals ``o`` and decremented otherwise, saturating at 15 and 0.
+#. Allocation. When the direction used at P2 differs from ``o`` and ``P`` is
+   below 6, the lowest table ``t`` above ``P`` whose snapshot useful field is
+   0 takes a new entry: valid, the block's tag of table ``t``, counter 0 when
+   ``o`` is 1 and -1 otherwise, useful 0. When every table above ``P`` has a
+   useful field above 0, each of them instead has its useful field
+   decremented. This is the graceful useful-bit reset, which needs no sweep
+   and no read.
+
+Table ``t`` writes the row of slot ``k`` when the new entry differs from the
+snapshot in any of its 18 bits. Slot 0 is processed before slot 1 for the
+use-alternate counter, which is updated at the end of ``c + 1`` and seen by
+P2 from ``c + 2``. A table's update is queued when it writes either slot, and
+it carries ``h_t``, a write enable per slot and both new entries. The macro
+row written is the new entry with bits 31:18 zero.
+
 Queues and banks
 ~~~~~~~~~~~~~~~~
 
-The BTB and the bimodal table each have a queue of 4 updates, written in
-commit order. The two queues run independently of each other and of the
-micro BTB. ``bp_cm_ready`` is high outside reset when each queue's count, plus
-one when a commit was accepted in the previous cycle, is below 4. The extra
+The BTB, the bimodal table and each tagged table have a queue of 4
+updates, written in commit order. The eight queues run independently of each
+other and of the micro BTB. ``bp_cm_ready`` is high outside reset when each
+queue's count, plus one when a commit was accepted in the previous cycle, is
+below 4. The extra
 one counts every such commit, whether or not it queues an update (a sweep or
 ``EXCEPT`` block, or an unchanged BTB entry, still counts).
 
 The head of a queue is written in cycle ``t`` when the queue held it at the
-start of ``t`` and the P1 lookup launched in ``t`` does not use its bank. An
+start of ``t`` and the P1 lookup launched in ``t`` does not use its bank. A
+tagged table's update uses the bank pair ``h_t[1:0]`` (both slot banks),
+which is the pair its lookup reads, so it waits whenever the lookup of the
+same table reads the same pair, whatever slots it writes. An
 update is never written in the cycle it is queued, and a queue can take one
 update and write another in one cycle. During the sweep no lookup is launched,
 so a head is always written. A head written in a cycle in which its table's
 macros are swept is lost, because the sweep owns the macro port. This applies
-to the BTB for ``n`` below 256 and to the bimodal table for every sweep cycle.
+to the BTB and the tagged tables for ``n`` below 256 and to the bimodal
+table for every sweep cycle.
 
 Regfiles
 --------
@@ -596,7 +892,7 @@ Every FTQ entry has a checkpoint row and a metadata row, each in a
 live P2 block, the checkpoint in its P2 cycle and the metadata in its P3
 cycle. Both describe the state entering the block.
 
-.. list-table:: Checkpoint (18 bits)
+.. list-table:: Checkpoint (333 bits)
    :header-rows: 1
 
    * - bits
@@ -609,8 +905,28 @@ cycle. Both describe the state entering the block.
      - write pointer
    * - 17:13
      - position
+   * - 27:18
+     - history pointer ``p``
+   * - 39:28
+     - leaving bits, table ``t`` at ``28 + 2 * (t - 1)``: ``g[p - L_t]`` then ``g[p + 1 - L_t]``
+   * - 40
+     - slot 0 conditional, set when the block hit at P2 and slot 0 is a valid ``BRANCH``
+   * - 44:41
+     - slot 0 offset, zero without a hit
+   * - 45
+     - slot 1 conditional
+   * - 49:46
+     - slot 1 offset, zero without a hit
+   * - 247:50
+     - TAGE folds, the ``tage_folds`` layout
+   * - 332:248
+     - ITTAGE folds, table ``k`` at ``248 + 17 * (k - 1)``: ``J_k`` at 8:0, ``X_k`` at 16:9
 
-.. list-table:: Metadata (145 bits)
+The history fields are the state that P1 saw for the block, and the return
+stack fields the state entering its P2 push or pop. The regfile is tiled into
+64x64 macros by ``dmi_ram_1r1w``.
+
+.. list-table:: Metadata (511 bits)
    :header-rows: 1
 
    * - bits
@@ -627,6 +943,49 @@ cycle. Both describe the state entering the block.
      - bimodal row bits 3:0 as read at P2
    * - 144:139
      - return stack write pointer entering the block
+   * - 152:145
+     - BTB write count when the lookup was launched
+   * - 500:153
+     - table ``t`` at ``153 + 58 * (t - 1)``: ``h_t`` at 9:0, tag at 21:10, slot 0 entry at 39:22, slot 1 entry at 57:40 (entry bits 17:0 as read)
+   * - 510:501
+     - slot ``k`` at ``501 + 5 * k``: provider at 2:0, alternate prediction at 3, direction at 4
+
+Observation signals
+-------------------
+
+The reference model sees these signals in the ``dmi_bpu`` scope, beside the
+ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``tage_p2_valid``
+     - 1
+     - P2 holds a block (the cycle its TAGE fields below are valid)
+   * - ``tage_p2_provider``
+     - 6
+     - provider of slot ``k`` at ``3 * k``
+   * - ``tage_p2_direction``
+     - 2
+     - direction of slot ``k``
+   * - ``tage_wr_fire``
+     - 6
+     - the head of table ``t``'s queue is written in this cycle (bit ``t - 1``)
+   * - ``tage_wr_index``
+     - 60
+     - ``h_t`` of that head at ``10 * (t - 1)``
+   * - ``tage_wr_slots``
+     - 12
+     - slot write enables at ``2 * (t - 1)``
+   * - ``tage_wr_entries``
+     - 216
+     - slot 0 entry at ``36 * (t - 1)``, slot 1 entry 18 bits above
+   * - ``hist_p1_pointer``
+     - 10
+     - history pointer that P1 sees
 
 Verification
 ------------
@@ -672,6 +1031,7 @@ FTQ that each update queue's count plus the update being formed never exceeds
 4, that ``bp_cm_ready`` is low with a full BTB queue, and that the queue
 pointers agree with the counts. The same properties are in the bound checker.
 
-Not built yet: TAGE, ITTAGE, the global history and folded histories, and the
-history compare in the P2 override. The return stack and the pipeline have no
-formal proof, and timing has not been checked by synthesis.
+The transaction-level model and the unit tests above were written before
+TAGE and the history. Until the model follows this note, the unit and model
+tests disagree wherever TAGE changes a direction. The return stack and the
+pipeline have no formal proof.
