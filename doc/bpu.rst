@@ -762,10 +762,13 @@ Main BTB
 
 The new entry is built from the predecode records. A block with no valid
 record gives an all-zero entry. Otherwise the entry has valid set, the tag of
-``ftq_cm_start``, the cut bit equal to ``ftq_cm_br_more``, and slot ``k``
+``ftq_cm_start``, the cut bit, and slot ``k``
 built from record ``k`` when ``ftq_cm_br_valid[k]`` is set (an all-zero slot
 otherwise). A record is the exit when ``ftq_cm_taken`` is set and
-``ftq_cm_offset`` equals the record's offset. The slot takes the record's
+``ftq_cm_offset`` equals the record's offset. The cut bit is set when
+``ftq_cm_br_more`` is set, or when record 1 is valid and the final exit is
+not taken at record 1's offset below 15. A block cut at its second branch
+ends there and reports no further branch, so the second rule keeps its cut. The slot takes the record's
 offset and type, and its target is chosen by type:
 
 .. list-table::
@@ -860,6 +863,14 @@ use-alternate counter, which is updated at the end of ``c + 1`` and seen by
 P2 from ``c + 2``. A table's update is queued when it writes either slot, and
 it carries ``h_t``, a write enable per slot and both new entries. The macro
 row written is the new entry with bits 31:18 zero.
+
+An update is dropped when it equals, in all 48 bits, the update just before
+it in its table's queue: the newest queued one, or, with an empty queue, the
+last one written from the queue (a head lost to the sweep does not count,
+and nothing counts after reset). Commits of a block that was predicted before
+its previous update landed form that update again from the same stale
+snapshot, and in a tight loop the lookup of the same row would block each
+repeat in every cycle until the FTQ fills.
 
 Queues and banks
 ~~~~~~~~~~~~~~~~
@@ -973,7 +984,7 @@ ports:
      - direction of slot ``k``
    * - ``tage_wr_fire``
      - 6
-     - the head of table ``t``'s queue is written in this cycle (bit ``t - 1``)
+     - the head of table ``t``'s queue leaves it in this cycle (bit ``t - 1``), written or lost to the sweep
    * - ``tage_wr_index``
      - 60
      - ``h_t`` of that head at ``10 * (t - 1)``

@@ -77,7 +77,8 @@ Flow settings
      - 40, 0.55, 2 2, ``fake.*``
      - layout only
 
-The RAM wrappers put every array above 4,096 bits into macros. The Liberty
+The single-port RAM wrapper puts every array of 4,096 bits or more into
+macros, and the two-port wrapper every array above 4,096 bits. The Liberty
 and LEF views that the flow reads are listed in ``DMI_MACROS`` in
 ``syn/config.mk``. A table shape that maps to a macro missing from that list
 stops synthesis at elaboration, and one that maps to a listed macro of an
@@ -122,12 +123,15 @@ Macros
    * - main BTB, 4 banks of 4 ways
      - ``fakeram_256x128``
      - 16
-   * - FTQ records and training metadata
+   * - FTQ records, recovery checkpoints and training metadata
      - ``fakeregfile_64x64``
      - any
    * - bimodal table, 8 banks of 512 x 8 bits
-     - flops (4,096 bits each)
-     - 0
+     - ``fakeram_512x8``
+     - 8
+   * - tagged tables, 6 tables of 8 banks of 256 x 32 bits
+     - ``fakeram7_256x32``
+     - 48
 
 The expected counts are set in ``DMI_EXPECTED_MACROS`` in ``syn/config.mk``.
 The regfile count follows the record widths, so any count is accepted. Arrays
@@ -215,8 +219,9 @@ The eight tag copy macros are missing because the probe port of
 ``dmi_ic_tags`` is tied off until the prefetch engine is built, so Yosys
 removes the copy. The check fails on this until then. The only array above
 4,096 bits left in flops is the instruction buffer (48 x 194 bits), which is
-named in ``DMI_FLOP_ARRAYS``. The eight bimodal banks (512 x 8 bits) are in
-flops as intended.
+named in ``DMI_FLOP_ARRAYS``. This run predates the tagged tables, the
+global history and the move of the bimodal banks into macros, so none of them
+appears in it, and it has not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -306,9 +311,9 @@ change.
 #. ``s_redirect_idx`` to ``u_bpu/u_ras/top_live_reg``, -123.6 ps (prediction
    pipeline). ``ftq_rec_valid`` reaches the prediction pipeline at 1,880 ps
    and gates the P2 push or pop of the return stack, whose pointer window
-   check then sets ``top_live_reg``. Pending fix: form the return stack's
-   next state with and without the P2 update and select it with the late
-   valid at the end.
+   check then sets ``top_live_reg``. The return stack now forms its next
+   state with and without the P2 update and selects it with the late valid
+   at the end. Synthesis has not been repeated since.
 #. ``s_redirect_idx`` to ``u_fence_mon`` counter 6, -35.1 ps (fence and
    monitor). The return stack drop event comes from the same late push and
    increments a 64-bit counter in the same cycle. Suggested fix: register the

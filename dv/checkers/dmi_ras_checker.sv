@@ -12,6 +12,7 @@ module dmi_ras_checker #(
     input logic            restore_valid,
     input logic            do_push,
     input logic            full,
+    input logic            cancel,
     input logic            drop
 );
 
@@ -23,8 +24,8 @@ module dmi_ras_checker #(
   assert property (@(posedge clk) disable iff (rst) top_live_reg |-> top_distance < occupancy);
 
   // PUSH AND DROP
-  assert property (@(posedge clk) disable iff (rst) drop |-> do_push && full);
-  assert property (@(posedge clk) disable iff (rst) do_push && !full |=> wptr_reg == $past(
+  assert property (@(posedge clk) disable iff (rst) drop |-> do_push && full && !cancel);
+  assert property (@(posedge clk) disable iff (rst) do_push && !full && !cancel |=> wptr_reg == $past(
       wptr_reg
   ) + 1'b1 || $past(
       restore_valid
@@ -46,5 +47,6 @@ bind dmi_ras dmi_ras_checker #(
     .restore_valid(restore_valid),
     .do_push      (do_push),
     .full         (full),
+    .cancel       (cancel),
     .drop         (drop)
 );

@@ -40,6 +40,12 @@ package tb_synth_pkg;
     return {imm[12], imm[10:5], 5'd0, 5'd0, 3'b000, imm[4:1], imm[11], 7'b1100011};
   endfunction
 
+  function automatic logic [31:0] encode_bne_zero(longint signed offset);
+    logic [12:0] imm;
+    imm = offset[12:0];
+    return {imm[12], imm[10:5], 5'd0, 5'd0, 3'b001, imm[4:1], imm[11], 7'b1100011};
+  endfunction
+
   function automatic void emit_filler(longint unsigned addr, int length, int generation);
     if (length == 2) mem_write16(addr, encode_c_addi(generation));
     else mem_write32(addr, encode_addi(generation));
@@ -135,6 +141,20 @@ package tb_synth_pkg;
       emit_filler(addr, 4, i);
       emit_filler(addr + 4, 2, i);
       emit_jump(addr + 6, base + stride * ((i + 1) % blocks));
+    end
+  endfunction
+
+  // A ring of elements of three never-taken branches and a jump. The main BTB
+  // cuts each element's first block after its second branch, and the second
+  // block holds the third branch and the jump.
+  function automatic void build_cut_ring(int elements, longint unsigned base,
+                                         longint unsigned stride);
+    longint unsigned addr;
+    emit_jump(BOOT, base);
+    for (int i = 0; i < elements; i++) begin
+      addr = base + stride * i;
+      for (int branch = 0; branch < 3; branch++) mem_write32(addr + 4 * branch, encode_bne_zero(8));
+      emit_jump(addr + 12, base + stride * ((i + 1) % elements));
     end
   endfunction
 
@@ -235,6 +255,10 @@ package tb_synth_pkg;
       "mbtb": begin
         setup_bare();
         build_ring(192, BOOT + 64'h4000, 96);
+      end
+      "cut": begin
+        setup_bare();
+        build_cut_ring(16, BOOT + 64'h1000, 128);
       end
       "bigloop": begin
         setup_bare();

@@ -1,4 +1,4 @@
-// Prediction pipeline P1 to P3 with the micro BTB, main BTB, bimodal base and RAS.
+// Prediction pipeline P1 to P3 with the micro BTB, main BTB, TAGE, global history and RAS.
 `include "dmi_defs.vh"
 
 module dmi_bpu #(
@@ -93,7 +93,13 @@ module dmi_bpu #(
   localparam BIM_ROW_W = 8;
   localparam SWEEP_W = 10;  // 512 cycles and a done state
   localparam RAS_STATE_W = 18;
-  localparam META_W = BTB_ENTRY_W + 17;
+  localparam TABLES = 6;
+  localparam HIST_W = 305;
+  localparam HIST_SPLIT = 22;  // pointer and leaving bits below, folds above
+  localparam SLOTS_W = 10;
+  localparam CKPT_W = RAS_STATE_W + HIST_W + SLOTS_W;
+  localparam TAGE_SNAP_W = TABLES * 58;
+  localparam META_W = BTB_ENTRY_W + 25 + TAGE_SNAP_W + 10;
   localparam LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
   localparam [`DMI_VA_W-1:0] HALFWORD = 2;
 
@@ -128,7 +134,9 @@ module dmi_bpu #(
 
   // P1 MICRO BTB
   wire                     ubtb_hit;
+  wire                     ubtb_use;
   wire                     ubtb_taken;
+  wire [              1:0] ubtb_count;
   wire [`DMI_HW_IDX_W-1:0] ubtb_offset;
   wire [   `DMI_CFI_W-1:0] ubtb_cfi;
   wire [    `DMI_VA_W-1:0] ubtb_target;
@@ -138,13 +146,16 @@ module dmi_bpu #(
   wire [`DMI_HW_IDX_W-1:0] ubtb_upd_offset;
   wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi;
   wire [    `DMI_VA_W-1:0] ubtb_upd_target;
+  wire [              1:0] ubtb_upd_count;
 
   dmi_ubtb u_ubtb (
       .clk          (clk),
       .rst          (rst),
       .lookup_start (p1_start_reg),
       .lookup_hit   (ubtb_hit),
+      .lookup_use   (ubtb_use),
       .lookup_taken (ubtb_taken),
+      .lookup_count (ubtb_count),
       .lookup_offset(ubtb_offset),
       .lookup_cfi   (ubtb_cfi),
       .lookup_target(ubtb_target),
@@ -153,15 +164,21 @@ module dmi_bpu #(
       .upd_taken    (ubtb_upd_taken),
       .upd_offset   (ubtb_upd_offset),
       .upd_cfi      (ubtb_upd_cfi),
-      .upd_target   (ubtb_upd_target)
+      .upd_target   (ubtb_upd_target),
+      .upd_count    (ubtb_upd_count)
   );
 
   // P1 EXIT
-  wire p1_taken = !sweeping && ubtb_hit && ubtb_taken;
+  // A used entry gives its whole exit, including a not-taken one whose next
+  // start is stored, so the loop has no adder.
+  wire p1_use = !sweeping && ubtb_hit && ubtb_use;
+  wire p1_taken = p1_use && ubtb_taken;
   wire [`DMI_VA_W-1:0] p1_fall_through = {p1_start[`DMI_VA_W-1:5] + 1'b1, p1_start[4:0]};
-  wire [`DMI_HW_IDX_W-1:0] p1_offset = p1_taken ? ubtb_offset : LAST_OFFSET;
-  wire [`DMI_CFI_W-1:0] p1_cfi = p1_taken ? ubtb_cfi : `DMI_CFI_NONE;
-  wire [`DMI_VA_W-1:0] p1_next = p1_taken ? ubtb_target : p1_fall_through;
+  wire [`DMI_HW_IDX_W-1:0] p1_offset = p1_use ? ubtb_offset : LAST_OFFSET;
+  wire [`DMI_CFI_W-1:0] p1_cfi = p1_use ? ubtb_cfi : `DMI_CFI_NONE;
+  wire [`DMI_VA_W-1:0] p1_next = p1_use ? ubtb_target : p1_fall_through;
+  wire [1:0] p1_count = p1_use ? ubtb_count : 2'd0;
+  wire p1_last = p1_taken && (ubtb_cfi == `DMI_CFI_BRANCH);
 
   // P1 HANDSHAKE
   wire p2_fire;
@@ -195,6 +212,68 @@ module dmi_bpu #(
     end
   end
 
+  // RECOVERY REGISTERS
+  wire [CKPT_W-1:0] ckpt_rdata;
+  reg rec_pending_reg;
+  reg [`DMI_KIND_W-1:0] rec_kind_reg;
+  reg [`DMI_VA_W-1:0] rec_start_reg;
+  reg [`DMI_HW_IDX_W-1:0] rec_offset_reg;
+
+  // RESTORED BITS
+  // Conditional slots of the checkpoint ahead of the redirecting instruction
+  // give zeros, and the instruction's own direction comes last. A block adds
+  // at most two bits, so a third drops the oldest zero.
+  wire rec_zero0 = ckpt_rdata[RAS_STATE_W+HIST_SPLIT] &&
+                   (ckpt_rdata[RAS_STATE_W+HIST_SPLIT+1+:`DMI_HW_IDX_W] < rec_offset_reg);
+  wire rec_zero1 = ckpt_rdata[RAS_STATE_W+HIST_SPLIT+5] &&
+                   (ckpt_rdata[RAS_STATE_W+HIST_SPLIT+6+:`DMI_HW_IDX_W] < rec_offset_reg);
+  wire rec_branch = (rec_kind_reg == `DMI_KIND_BRANCH_T) || (rec_kind_reg == `DMI_KIND_BRANCH_NT);
+  wire [1:0] rec_bits = {1'b0, rec_zero0} + {1'b0, rec_zero1} + {1'b0, rec_branch};
+  wire [1:0] rec_count = (rec_zero0 && rec_zero1 && rec_branch) ? 2'd2 : rec_bits;
+  wire rec_last = rec_kind_reg == `DMI_KIND_BRANCH_T;
+  wire [HIST_W-1:0] rec_state = {
+    ckpt_rdata[CKPT_W-1:RAS_STATE_W+HIST_SPLIT+SLOTS_W], ckpt_rdata[RAS_STATE_W+:HIST_SPLIT]
+  };
+
+  // GLOBAL HISTORY
+  wire [HIST_W-1:0] p1_hist;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] hist_p1_pointer;  // read by the reference model and checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [197:0] hist_tage_folds;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [129:0] hist_ittage_folds;  // read by ITTAGE
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [HIST_W-1:0] p2_hist_reg;
+  reg [HIST_W-1:0] p3_hist_reg;
+  wire [1:0] p2_count;
+  wire p2_last;
+  reg [1:0] p3_count_reg;
+  reg p3_last_reg;
+
+  dmi_bpu_hist #(
+      .STATE_W(HIST_W)
+  ) u_hist (
+      .clk          (clk),
+      .rst          (rst),
+      .hold         (ftq_rec_valid),
+      .restore      (rec_pending_reg),
+      .correct      (p2_fire || p3_fire),
+      .advance      (p1_fire),
+      .restore_state(rec_state),
+      .restore_count(rec_count),
+      .restore_last (rec_last),
+      .correct_state(p3_fire ? p3_hist_reg : p2_hist_reg),
+      .correct_count(p3_fire ? p3_count_reg : p2_count),
+      .correct_last (p3_fire ? p3_last_reg : p2_last),
+      .p1_count     (p1_count),
+      .p1_last      (p1_last),
+      .p1_state     (p1_hist),
+      .p1_pointer   (hist_p1_pointer),
+      .tage_folds   (hist_tage_folds),
+      .ittage_folds (hist_ittage_folds)
+  );
+
   // P1 CANDIDATE TARGETS
   wire [    UPPER_W-1:0] upper_same = p1_start[`DMI_VA_W-1:LOW_W+1];
   wire [    UPPER_W-1:0] upper_plus = upper_same + 1'b1;
@@ -215,21 +294,24 @@ module dmi_bpu #(
   );
 
   // P2 REGISTERS
-  reg                     p2_valid_reg;
-  reg [      FTQ_IDX_W:0] p2_ptr_reg;
-  reg [    `DMI_VA_W-1:0] p2_start_reg;
-  reg                     p2_sweep_reg;
-  reg [        TAG_W-1:0] p2_tag_reg;
-  reg                     p2_p1_taken_reg;
-  reg [`DMI_HW_IDX_W-1:0] p2_p1_offset_reg;
-  reg [   `DMI_CFI_W-1:0] p2_p1_cfi_reg;
-  reg [    `DMI_VA_W-1:0] p2_p1_target_reg;
-  reg [      UPPER_W-1:0] p2_upper_same_reg;
-  reg [      UPPER_W-1:0] p2_upper_plus_reg;
-  reg [      UPPER_W-1:0] p2_upper_minus_reg;
-  reg                     p2_eq_same_reg;
-  reg                     p2_eq_plus_reg;
-  reg                     p2_eq_minus_reg;
+  reg                      p2_valid_reg;
+  reg  [      FTQ_IDX_W:0] p2_ptr_reg;
+  reg  [    `DMI_VA_W-1:0] p2_start_reg;
+  reg                      p2_sweep_reg;
+  reg  [        TAG_W-1:0] p2_tag_reg;
+  reg                      p2_p1_taken_reg;
+  reg  [`DMI_HW_IDX_W-1:0] p2_p1_offset_reg;
+  reg  [   `DMI_CFI_W-1:0] p2_p1_cfi_reg;
+  reg  [    `DMI_VA_W-1:0] p2_p1_target_reg;
+  reg  [      UPPER_W-1:0] p2_upper_same_reg;
+  reg  [      UPPER_W-1:0] p2_upper_plus_reg;
+  reg  [      UPPER_W-1:0] p2_upper_minus_reg;
+  reg                      p2_eq_same_reg;
+  reg                      p2_eq_plus_reg;
+  reg                      p2_eq_minus_reg;
+  reg  [              1:0] p2_p1_count_reg;
+  reg  [              7:0] p2_btb_count_reg;
+  wire [              7:0] btb_write_count;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -255,6 +337,9 @@ module dmi_bpu #(
       p2_eq_same_reg <= p1_next_upper == upper_same;
       p2_eq_plus_reg <= p1_next_upper == upper_plus;
       p2_eq_minus_reg <= p1_next_upper == upper_minus;
+      p2_p1_count_reg <= p1_count;
+      p2_btb_count_reg <= btb_write_count;
+      p2_hist_reg <= p1_hist;
     end
   end
 
@@ -265,17 +350,19 @@ module dmi_bpu #(
   wire [           BTB_SET_W-1:0] btb_wr_set;
   wire [                     1:0] btb_wr_way;
   wire [         BTB_ENTRY_W-1:0] btb_wr_entry;
-  wire [           BIM_ROW_W-1:0] bim_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           BIM_ROW_W-1:0] bim_row;  // bits 7:4 are always zero
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                            bim_wr_valid;
   wire                            bim_wr_ready;
   wire [         BIM_INDEX_W-1:0] bim_wr_index;
   wire [           BIM_ROW_W-1:0] bim_wr_row;
+  wire                            table_sweep = sweeping && !sweep_count_reg[SWEEP_W-2];
 
   dmi_bpu_table #(
       .SET_W  (BTB_SET_W),
       .BANK_W (2),
       .WAYS   (BTB_WAYS),
-      .WAY_W  (2),
       .ENTRY_W(BTB_ENTRY_W)
   ) u_btb (
       .clk        (clk),
@@ -286,9 +373,9 @@ module dmi_bpu #(
       .wr_valid   (btb_wr_valid),
       .wr_ready   (btb_wr_ready),
       .wr_set     (btb_wr_set),
-      .wr_way     (btb_wr_way),
-      .wr_entry   (btb_wr_entry),
-      .sweep_valid(sweeping && !sweep_count_reg[SWEEP_W-2]),
+      .wr_ways    (4'b0001 << btb_wr_way),
+      .wr_entries ({BTB_WAYS{btb_wr_entry}}),
+      .sweep_valid(table_sweep),
       .sweep_row  (sweep_count_reg[SWEEP_W-3:0])
   );
 
@@ -296,7 +383,6 @@ module dmi_bpu #(
       .SET_W  (BIM_INDEX_W),
       .BANK_W (3),
       .WAYS   (1),
-      .WAY_W  (1),
       .ENTRY_W(BIM_ROW_W)
   ) u_bim (
       .clk        (clk),
@@ -307,11 +393,55 @@ module dmi_bpu #(
       .wr_valid   (bim_wr_valid),
       .wr_ready   (bim_wr_ready),
       .wr_set     (bim_wr_index),
-      .wr_way     (1'b0),
-      .wr_entry   (bim_wr_row),
+      .wr_ways    (1'b1),
+      .wr_entries (bim_wr_row),
       .sweep_valid(sweeping),
       .sweep_row  (sweep_count_reg[SWEEP_W-2:0])
   );
+
+  // TAGGED TABLES
+  wire                   use_alt;
+  wire [            1:0] tage_direction;
+  wire [            5:0] tage_provider;
+  wire [            1:0] tage_alt_pred;
+  wire [TAGE_SNAP_W-1:0] tage_snapshot;
+  wire [     TABLES-1:0] tage_wr_valid;
+  wire [     TABLES-1:0] tage_wr_ready;
+  wire [  TABLES*10-1:0] tage_wr_index;
+  wire [   2*TABLES-1:0] tage_wr_slots;
+  wire [  TABLES*36-1:0] tage_wr_entries;
+
+  dmi_bpu_tage #(
+      .TABLES(TABLES)
+  ) u_tage (
+      .clk        (clk),
+      .rst        (rst),
+      .lookup_en  (lookup_en),
+      .p1_fire    (p1_fire),
+      .p1_start   (p1_start),
+      .p1_folds   (hist_tage_folds),
+      .bim_row    (bim_row[3:0]),
+      .use_alt    (use_alt),
+      .direction  (tage_direction),
+      .provider   (tage_provider),
+      .alt_pred   (tage_alt_pred),
+      .snapshot   (tage_snapshot),
+      .wr_valid   (tage_wr_valid),
+      .wr_ready   (tage_wr_ready),
+      .wr_index   (tage_wr_index),
+      .wr_slots   (tage_wr_slots),
+      .wr_entries (tage_wr_entries),
+      .sweep_valid(table_sweep),
+      .sweep_row  (sweep_count_reg[SWEEP_W-3:0])
+  );
+
+  // OBSERVATION
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   tage_p2_valid = p2_valid_reg;  // read by the reference model
+  wire    [         5:0] tage_p2_provider = tage_provider;
+  wire    [         1:0] tage_p2_direction = tage_direction;
+  wire    [  TABLES-1:0] tage_wr_fire = tage_wr_valid & tage_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // P2 TAG MATCH
   reg     [BTB_WAYS-1:0] way_valid;
@@ -337,33 +467,40 @@ module dmi_bpu #(
     end
   end
 
-  wire                     btb_hit = (|way_match) && !p2_sweep_reg;
-  wire [  BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
+  wire                   btb_hit = (|way_match) && !p2_sweep_reg;
+  wire [BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
 
   // P2 RAS VIEW
-  wire [    `DMI_VA_W-1:0] ras_top;
-  wire                     ras_eq = ras_top == p2_p1_target_reg;
+  wire [  `DMI_VA_W-1:0] ras_top;
+  wire                   ras_eq = ras_top == p2_p1_target_reg;
 
   // P2 EXIT OF EACH WAY
   // Every way's exit is decoded and compared with the P1 exit straight from
-  // the macro data, in parallel with the tag match. The upper parts of the
-  // candidate targets were compared in P1. The override is then a one-hot
-  // select of precomputed bits, because a compare after the select does not
-  // fit the cycle.
-  wire [     BTB_WAYS-1:0] way_taken;
-  wire [     BTB_WAYS-1:0] way_differs;
-  wire [`DMI_HW_IDX_W-1:0] way_offset                                             [0:BTB_WAYS-1];
-  wire [   `DMI_CFI_W-1:0] way_cfi                                                [0:BTB_WAYS-1];
-  wire [    `DMI_VA_W-1:0] way_target                                             [0:BTB_WAYS-1];
+  // the macro data, in parallel with the tag match and the TAGE resolution,
+  // once for each direction pair of the two slots. The upper parts of the
+  // candidate targets were compared in P1. The override is then a select of
+  // precomputed bits by the directions and the matching way, because a
+  // compare after the select does not fit the cycle.
+  localparam PAIRS = 4;
+
+  wire [BTB_WAYS*PAIRS-1:0] way_taken;
+  wire [BTB_WAYS*PAIRS-1:0] way_differs;
+  wire [`DMI_HW_IDX_W-1:0] way_offset[0:BTB_WAYS*PAIRS-1];
+  wire [`DMI_CFI_W-1:0] way_cfi[0:BTB_WAYS*PAIRS-1];
+  wire [`DMI_VA_W-1:0] way_target[0:BTB_WAYS*PAIRS-1];
+  wire [1:0] way_count[0:BTB_WAYS*PAIRS-1];
+  wire [BTB_WAYS*SLOTS_W-1:0] way_slots;
 
   genvar exit_way;
+  genvar pair;
   generate
     for (exit_way = 0; exit_way < BTB_WAYS; exit_way = exit_way + 1) begin : g_way_exit
       wire    [  BTB_ENTRY_W-1:0] entry = btb_ways[exit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
       wire                        cut = entry[CUT_BIT];
       reg     [       SLOT_W-1:0] slot_field                                          [0:1];
       reg     [              1:0] slot_valid;
-      reg     [              1:0] slot_taken;
+      reg     [              1:0] slot_branch;
+      reg     [              1:0] slot_fixed;
       reg     [              1:0] slot_return;
       reg     [              1:0] slot_eq;
       reg     [              1:0] slot_differs;
@@ -372,11 +509,7 @@ module dmi_bpu #(
       reg     [    `DMI_VA_W-1:0] slot_target                                         [0:1];
       reg     [      UPPER_W-1:0] slot_upper;
       reg                         slot_upper_eq;
-      reg                         taken;
-      reg                         differs;
-      reg     [`DMI_HW_IDX_W-1:0] offset;
-      reg     [   `DMI_CFI_W-1:0] cfi;
-      reg     [    `DMI_VA_W-1:0] target;
+      reg                         slot_known;
       integer                     slot;
 
       // SLOTS
@@ -411,53 +544,84 @@ module dmi_bpu #(
           slot_eq[slot] = slot_return[slot] ? ras_eq :
               (slot_upper_eq &&
                (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target_reg[LOW_W:1]));
-          slot_taken[slot] = slot_valid[slot] &&
-              ((slot_cfi[slot] == `DMI_CFI_BRANCH) ? bim_row[2*slot+1] :
-               (slot_cfi[slot] != `DMI_CFI_NONE)) &&
-              ((slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot]);
+          slot_known = (slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot];
+          slot_branch[slot] = slot_valid[slot] && (slot_cfi[slot] == `DMI_CFI_BRANCH);
+          slot_fixed[slot] = slot_valid[slot] && slot_known &&
+              (slot_cfi[slot] != `DMI_CFI_BRANCH) && (slot_cfi[slot] != `DMI_CFI_NONE);
           slot_differs[slot] = !p2_p1_taken_reg || (slot_offset[slot] != p2_p1_offset_reg) ||
               (slot_cfi[slot] != p2_p1_cfi_reg) || !slot_eq[slot];
         end
       end
 
-      // DIRECTION
+      // HISTORY BIT COUNTS
+      wire [1:0] first_count = {1'b0, slot_branch[0]};
+      wire [1:0] both_count = {1'b0, slot_branch[0]} + {1'b0, slot_branch[1]};
+      wire first_count_differs = first_count != p2_p1_count_reg;
+      wire both_count_differs = both_count != p2_p1_count_reg;
+      wire [1:0] slot_taken_branch = slot_branch & {
+        slot_field[1][SLOT_CODE_LSB+:2] != CODE_NONE, slot_field[0][SLOT_CODE_LSB+:2] != CODE_NONE
+      };
+
+      // DIRECTION PAIRS
       // A not-taken exit leaves the target at zero, because P2 then goes to
       // the fall-through formed after the select.
-      always @(*) begin
-        if (slot_taken[0]) begin
-          taken = 1'b1;
-          offset = slot_offset[0];
-          cfi = slot_cfi[0];
-          target = slot_target[0];
-          differs = slot_differs[0];
-        end else if (slot_taken[1]) begin
-          taken = 1'b1;
-          offset = slot_offset[1];
-          cfi = slot_cfi[1];
-          target = slot_target[1];
-          differs = slot_differs[1];
-        end else if (cut && slot_valid[1]) begin
-          taken = 1'b0;
-          offset = slot_offset[1];
-          cfi = slot_cfi[1];
-          target = {`DMI_VA_W{1'b0}};
-          differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
-              (slot_cfi[1] != p2_p1_cfi_reg);
-        end else begin
-          taken = 1'b0;
-          offset = LAST_OFFSET;
-          cfi = `DMI_CFI_NONE;
-          target = {`DMI_VA_W{1'b0}};
-          differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
-              (p2_p1_cfi_reg != `DMI_CFI_NONE);
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+        localparam INDEX = exit_way * PAIRS + pair;
+        localparam [1:0] DIRECTIONS = pair;
+        wire [1:0] taken_slot = slot_fixed | (slot_taken_branch & DIRECTIONS);
+        reg taken;
+        reg differs;
+        reg [`DMI_HW_IDX_W-1:0] offset;
+        reg [`DMI_CFI_W-1:0] cfi;
+        reg [`DMI_VA_W-1:0] target;
+        reg [1:0] count;
+
+        always @(*) begin
+          if (taken_slot[0]) begin
+            taken = 1'b1;
+            offset = slot_offset[0];
+            cfi = slot_cfi[0];
+            target = slot_target[0];
+            count = first_count;
+            differs = slot_differs[0] || first_count_differs;
+          end else if (taken_slot[1]) begin
+            taken = 1'b1;
+            offset = slot_offset[1];
+            cfi = slot_cfi[1];
+            target = slot_target[1];
+            count = both_count;
+            differs = slot_differs[1] || both_count_differs;
+          end else if (cut && slot_valid[1]) begin
+            taken = 1'b0;
+            offset = slot_offset[1];
+            cfi = slot_cfi[1];
+            target = {`DMI_VA_W{1'b0}};
+            count = both_count;
+            differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
+                (slot_cfi[1] != p2_p1_cfi_reg) || both_count_differs;
+          end else begin
+            taken = 1'b0;
+            offset = LAST_OFFSET;
+            cfi = `DMI_CFI_NONE;
+            target = {`DMI_VA_W{1'b0}};
+            count = both_count;
+            differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
+                (p2_p1_cfi_reg != `DMI_CFI_NONE) || both_count_differs;
+          end
         end
+
+        assign way_taken[INDEX] = taken;
+        assign way_differs[INDEX] = differs;
+        assign way_offset[INDEX] = offset;
+        assign way_cfi[INDEX] = cfi;
+        assign way_target[INDEX] = target;
+        assign way_count[INDEX] = count;
       end
 
-      assign way_taken[exit_way] = taken;
-      assign way_differs[exit_way] = differs;
-      assign way_offset[exit_way] = offset;
-      assign way_cfi[exit_way] = cfi;
-      assign way_target[exit_way] = target;
+      // CHECKPOINT SLOTS
+      assign way_slots[exit_way*SLOTS_W+:SLOTS_W] = {
+        slot_offset[1], slot_branch[1], slot_offset[0], slot_branch[0]
+      };
     end
   endgenerate
 
@@ -467,29 +631,40 @@ module dmi_bpu #(
   reg [`DMI_CFI_W-1:0] p2_cfi;
   reg [`DMI_VA_W-1:0] p2_target;
   reg p2_differs;
+  reg [1:0] p2_count_select;
+  reg [SLOTS_W-1:0] p2_slots;
   integer select_way;
+  reg [3:0] select_index;
 
   wire p1_return = (p2_p1_cfi_reg == `DMI_CFI_RET) || (p2_p1_cfi_reg == `DMI_CFI_RETCALL);
 
   always @(*) begin
+    p2_slots = {SLOTS_W{1'b0}};
+    select_index = 4'd0;
     if (btb_hit) begin
       p2_taken = 1'b0;
       p2_offset = {`DMI_HW_IDX_W{1'b0}};
       p2_cfi = {`DMI_CFI_W{1'b0}};
       p2_target = {`DMI_VA_W{1'b0}};
       p2_differs = 1'b0;
+      p2_count_select = 2'd0;
       for (select_way = 0; select_way < BTB_WAYS; select_way = select_way + 1) begin
-        p2_taken = p2_taken | (way_select[select_way] & way_taken[select_way]);
-        p2_differs = p2_differs | (way_select[select_way] & way_differs[select_way]);
-        p2_offset = p2_offset | ({`DMI_HW_IDX_W{way_select[select_way]}} & way_offset[select_way]);
-        p2_cfi = p2_cfi | ({`DMI_CFI_W{way_select[select_way]}} & way_cfi[select_way]);
-        p2_target = p2_target | ({`DMI_VA_W{way_select[select_way]}} & way_target[select_way]);
+        select_index = {select_way[1:0], tage_direction};
+        p2_taken = p2_taken | (way_select[select_way] & way_taken[select_index]);
+        p2_differs = p2_differs | (way_select[select_way] & way_differs[select_index]);
+        p2_offset = p2_offset | ({`DMI_HW_IDX_W{way_select[select_way]}} & way_offset[select_index]);
+        p2_cfi = p2_cfi | ({`DMI_CFI_W{way_select[select_way]}} & way_cfi[select_index]);
+        p2_target = p2_target | ({`DMI_VA_W{way_select[select_way]}} & way_target[select_index]);
+        p2_count_select = p2_count_select | ({2{way_select[select_way]}} & way_count[select_index]);
+        p2_slots = p2_slots |
+            ({SLOTS_W{way_select[select_way]}} & way_slots[select_way*SLOTS_W+:SLOTS_W]);
       end
     end else begin
       p2_taken = p2_p1_taken_reg;
       p2_offset = p2_p1_offset_reg;
       p2_cfi = p2_p1_cfi_reg;
       p2_target = p2_p1_target_reg;
+      p2_count_select = p2_p1_count_reg;
       p2_differs = 1'b0;
       if (p2_p1_taken_reg && p1_return) begin
         p2_target  = ras_top;
@@ -497,6 +672,9 @@ module dmi_bpu #(
       end
     end
   end
+
+  assign p2_count = p2_count_select;
+  assign p2_last  = p2_taken && (p2_cfi == `DMI_CFI_BRANCH);
 
   // P2 FALL-THROUGH
   // The upper part of the block start and its increment come from the
@@ -529,15 +707,13 @@ module dmi_bpu #(
                               (p2_cfi == `DMI_CFI_RETCALL));
 
   // RECOVERY CHECKPOINT
-  wire [RAS_STATE_W-1:0] ckpt_rdata;
-  reg rec_pending_reg;
-  reg [`DMI_KIND_W-1:0] rec_kind_reg;
-  reg [`DMI_VA_W-1:0] rec_start_reg;
-  reg [`DMI_HW_IDX_W-1:0] rec_offset_reg;
+  wire [CKPT_W-1:0] ckpt_wdata = {
+    p2_hist_reg[HIST_W-1:HIST_SPLIT], p2_slots, p2_hist_reg[HIST_SPLIT-1:0], ras_state
+  };
 
   dmi_ram_1r1w #(
       .DEPTH (FTQ_ENTRIES),
-      .WIDTH (RAS_STATE_W),
+      .WIDTH (CKPT_W),
       .ADDR_W(FTQ_IDX_W)
   ) u_ckpt (
       .clk    (clk),
@@ -546,7 +722,7 @@ module dmi_bpu #(
       .rd_data(ckpt_rdata),
       .wr_en  (p2_live),
       .wr_addr(p2_ptr_reg[FTQ_IDX_W-1:0]),
-      .wr_data(ras_state)
+      .wr_data(ckpt_wdata)
   );
 
   always @(posedge clk) begin
@@ -587,12 +763,13 @@ module dmi_bpu #(
       .rst          (rst),
       .top_addr     (ras_top),
       .state        (ras_state),
-      .spec_valid   (p2_live),
+      .spec_valid   (p2_valid_reg && !rst),
+      .spec_cancel  (ftq_rec_valid),
       .spec_pop     (p2_pop),
       .spec_push    (p2_push),
       .spec_addr    (p2_fall_through),
       .restore_valid(rec_pending_reg && !rst),
-      .restore_state(ckpt_rdata),
+      .restore_state(ckpt_rdata[RAS_STATE_W-1:0]),
       .restore_pop  (rec_pop),
       .restore_push (rec_push),
       .restore_addr (rec_return),
@@ -629,7 +806,18 @@ module dmi_bpu #(
       p3_offset_reg <= p2_offset;
       p3_cfi_reg <= p2_cfi;
       p3_target_reg <= p2_next;
+      p3_hist_reg <= p2_hist_reg;
+      p3_count_reg <= p2_count;
+      p3_last_reg <= p2_last;
       p3_meta_reg <= {
+        tage_direction[1],
+        tage_alt_pred[1],
+        tage_provider[5:3],
+        tage_direction[0],
+        tage_alt_pred[0],
+        tage_provider[2:0],
+        tage_snapshot,
+        p2_btb_count_reg,
         ras_state[12:7],
         bim_row[3:0],
         way_valid,
@@ -685,15 +873,24 @@ module dmi_bpu #(
       .ubtb_upd_offset  (ubtb_upd_offset),
       .ubtb_upd_cfi     (ubtb_upd_cfi),
       .ubtb_upd_target  (ubtb_upd_target),
+      .ubtb_upd_count   (ubtb_upd_count),
       .btb_wr_valid     (btb_wr_valid),
       .btb_wr_ready     (btb_wr_ready),
       .btb_wr_set       (btb_wr_set),
       .btb_wr_way       (btb_wr_way),
       .btb_wr_entry     (btb_wr_entry),
+      .btb_sweep        (table_sweep),
+      .btb_write_count  (btb_write_count),
       .bim_wr_valid     (bim_wr_valid),
       .bim_wr_ready     (bim_wr_ready),
       .bim_wr_index     (bim_wr_index),
       .bim_wr_row       (bim_wr_row),
+      .tage_wr_valid    (tage_wr_valid),
+      .tage_wr_ready    (tage_wr_ready),
+      .tage_wr_index    (tage_wr_index),
+      .tage_wr_slots    (tage_wr_slots),
+      .tage_wr_entries  (tage_wr_entries),
+      .use_alt          (use_alt),
       .ras_cm_valid     (ras_cm_valid),
       .ras_cm_pop       (ras_cm_pop),
       .ras_cm_push      (ras_cm_push),

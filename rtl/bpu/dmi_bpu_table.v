@@ -5,7 +5,6 @@ module dmi_bpu_table #(
     parameter SET_W = 10,
     parameter BANK_W = 2,
     parameter WAYS = 4,
-    parameter WAY_W = 2,  // at least 1
     parameter ENTRY_W = 128
 ) (
     input wire clk,
@@ -17,11 +16,11 @@ module dmi_bpu_table #(
     output wire [WAYS*ENTRY_W-1:0] lookup_ways,
 
     // TRAINING WRITE
-    input  wire               wr_valid,
-    output wire               wr_ready,
-    input  wire [  SET_W-1:0] wr_set,
-    input  wire [  WAY_W-1:0] wr_way,
-    input  wire [ENTRY_W-1:0] wr_entry,
+    input  wire                    wr_valid,
+    output wire                    wr_ready,
+    input  wire [       SET_W-1:0] wr_set,
+    input  wire [        WAYS-1:0] wr_ways,
+    input  wire [WAYS*ENTRY_W-1:0] wr_entries,
 
     // INIT SWEEP
     input wire                    sweep_valid,
@@ -56,13 +55,13 @@ module dmi_bpu_table #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
         wire bank_read = lookup_en && (lookup_bank == bank);
-        wire bank_write = wr_valid && wr_ready && (wr_bank == bank) && (wr_way == way);
+        wire bank_write = wr_valid && wr_ready && (wr_bank == bank) && wr_ways[way];
         wire macro_en = sweep_valid || bank_read || bank_write;
         wire macro_we = sweep_valid || !bank_read;
         wire [ROW_W-1:0] macro_addr = sweep_valid ? sweep_row :
                                       bank_read ? lookup_set[SET_W-1:BANK_W] :
                                       wr_set[SET_W-1:BANK_W];
-        wire [ENTRY_W-1:0] macro_wdata = sweep_valid ? {ENTRY_W{1'b0}} : wr_entry;
+        wire [ENTRY_W-1:0] macro_wdata = sweep_valid ? {ENTRY_W{1'b0}} : wr_entries[way*ENTRY_W+:ENTRY_W];
 
         dmi_ram_1rw #(
             .DEPTH (ROWS),

@@ -4,8 +4,9 @@
 module dmi_bpu_train #(
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
-    parameter META_W = 145,
+    parameter META_W = 511,
     parameter BTB_ENTRY_W = 128,
+    parameter TABLES = 6,
     parameter QUEUE_DEPTH = 4,
     parameter QUEUE_W = 2
 ) (
@@ -44,6 +45,7 @@ module dmi_bpu_train #(
     output wire [`DMI_HW_IDX_W-1:0] ubtb_upd_offset,
     output wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi,
     output wire [    `DMI_VA_W-1:0] ubtb_upd_target,
+    output wire [              1:0] ubtb_upd_count,
 
     // BTB WRITE
     output wire                   btb_wr_valid,
@@ -51,12 +53,22 @@ module dmi_bpu_train #(
     output wire [            9:0] btb_wr_set,
     output wire [            1:0] btb_wr_way,
     output wire [BTB_ENTRY_W-1:0] btb_wr_entry,
+    input  wire                   btb_sweep,
+    output wire [            7:0] btb_write_count,
 
     // BIMODAL WRITE
     output wire        bim_wr_valid,
     input  wire        bim_wr_ready,
     output wire [11:0] bim_wr_index,
     output wire [ 7:0] bim_wr_row,
+
+    // TAGGED TABLE WRITES
+    output wire [   TABLES-1:0] tage_wr_valid,
+    input  wire [   TABLES-1:0] tage_wr_ready,
+    output wire [TABLES*10-1:0] tage_wr_index,
+    output wire [ 2*TABLES-1:0] tage_wr_slots,
+    output wire [TABLES*36-1:0] tage_wr_entries,
+    output wire                 use_alt,          // counter at 8 or more
 
     // COMMITTED RAS
     output wire                 ras_cm_valid,
@@ -90,19 +102,27 @@ module dmi_bpu_train #(
   localparam META_WAY_VALID_LSB = BTB_ENTRY_W + 3;
   localparam META_BIM_LSB = BTB_ENTRY_W + 7;
   localparam META_WPTR_LSB = BTB_ENTRY_W + 11;
+  localparam META_COUNT_LSB = BTB_ENTRY_W + 17;
+  localparam META_TAGE_LSB = BTB_ENTRY_W + 25;
+  localparam TAGE_SNAP_W = 58;
+  localparam META_SLOT_LSB = META_TAGE_LSB + TABLES * TAGE_SNAP_W;
+  localparam TAGE_FIFO_W = 10 + 2 + 36;
+  localparam LOG_DEPTH = 8;
 
   localparam BTB_FIFO_W = 10 + 2 + BTB_ENTRY_W;
   localparam BIM_FIFO_W = 12 + 4;
 
   // ACCEPT
-  reg  [QUEUE_W:0] btb_count_reg;
-  reg  [QUEUE_W:0] bim_count_reg;
-  reg              stage_valid_reg;
-  wire [QUEUE_W:0] stage_extra = {{QUEUE_W{1'b0}}, stage_valid_reg};
+  reg  [ QUEUE_W:0] btb_count_reg;
+  reg  [ QUEUE_W:0] bim_count_reg;
+  reg               stage_valid_reg;
+  wire [ QUEUE_W:0] stage_extra = {{QUEUE_W{1'b0}}, stage_valid_reg};
+
+  wire [TABLES-1:0] tage_room;
 
   assign bp_cm_ready = !rst &&
                        ((btb_count_reg + stage_extra) < QUEUE_DEPTH) &&
-                       ((bim_count_reg + stage_extra) < QUEUE_DEPTH);
+                       ((bim_count_reg + stage_extra) < QUEUE_DEPTH) && (&tage_room);
 
   wire accept = ftq_cm_valid && bp_cm_ready;
 
@@ -181,14 +201,6 @@ module dmi_bpu_train #(
 
   wire train = stage_valid_reg && !skip_reg;
 
-  // MICRO BTB
-  assign ubtb_upd_valid = train;
-  assign ubtb_upd_start = start_reg;
-  assign ubtb_upd_taken = taken_reg;
-  assign ubtb_upd_offset = offset_reg;
-  assign ubtb_upd_cfi = cfi_reg;
-  assign ubtb_upd_target = target_reg;
-
   // COMMITTED RAS
   wire cfi_push = (cfi_reg == `DMI_CFI_CALL) || (cfi_reg == `DMI_CFI_ICALL) ||
                   (cfi_reg == `DMI_CFI_RETCALL);
@@ -202,6 +214,28 @@ module dmi_bpu_train #(
   assign ras_cm_addr = fall_through;
   assign ras_cm_free = stage_valid_reg;
   assign ras_cm_free_ptr = meta[META_WPTR_LSB+:6];
+
+  // MICRO BTB
+  reg     [1:0] branch_count;
+  integer       record;
+
+  always @(*) begin
+    branch_count = 2'd0;
+    for (record = 0; record < 2; record = record + 1) begin
+      if (br_valid_reg[record] && (br_cfi_reg[record*`DMI_CFI_W+:`DMI_CFI_W] == `DMI_CFI_BRANCH) &&
+          (br_offset_reg[record*`DMI_HW_IDX_W+:`DMI_HW_IDX_W] <= offset_reg)) begin
+        branch_count = branch_count + 2'd1;
+      end
+    end
+  end
+
+  assign ubtb_upd_valid  = train;
+  assign ubtb_upd_start  = start_reg;
+  assign ubtb_upd_taken  = taken_reg;
+  assign ubtb_upd_offset = offset_reg;
+  assign ubtb_upd_cfi    = cfi_reg;
+  assign ubtb_upd_target = taken_reg ? target_reg : fall_through;
+  assign ubtb_upd_count  = branch_count;
 
   // TABLE INDICES
   wire [9:0] btb_set;
@@ -232,6 +266,8 @@ module dmi_bpu_train #(
   reg     [    `DMI_VA_W-1:0] slot_target;  // halfword aligned
   /* verilator lint_on UNUSEDSIGNAL */
   reg                         slot_has_target;
+  reg                         slot_indirect;
+  reg                         slot_return;
   reg     [              1:0] slot_code;
   reg     [`DMI_HW_IDX_W-1:0] slot_offset;
   reg     [   `DMI_CFI_W-1:0] slot_cfi;
@@ -250,15 +286,12 @@ module dmi_bpu_train #(
       old_slot = old_entry[SLOT0_LSB+slot*SLOT_W+:SLOT_W];
 
       // Target source by type
-      slot_has_target = 1'b1;
-      slot_target = br_target_reg[slot*`DMI_VA_W+:`DMI_VA_W];
-      if ((slot_cfi == `DMI_CFI_IJUMP) || (slot_cfi == `DMI_CFI_ICALL)) begin
-        slot_target = target_reg;
-        slot_has_target = slot_exit;
-      end else if ((slot_cfi == `DMI_CFI_RET) || (slot_cfi == `DMI_CFI_RETCALL)) begin
-        slot_target = {`DMI_VA_W{1'b0}};
-        slot_has_target = 1'b0;
-      end
+      // A return takes its target from the return stack, so its slot stores
+      // no target and always carries the code of an unknown one.
+      slot_indirect = (slot_cfi == `DMI_CFI_IJUMP) || (slot_cfi == `DMI_CFI_ICALL);
+      slot_return = (slot_cfi == `DMI_CFI_RET) || (slot_cfi == `DMI_CFI_RETCALL);
+      slot_target = slot_indirect ? target_reg : br_target_reg[slot*`DMI_VA_W+:`DMI_VA_W];
+      slot_has_target = !slot_return && (!slot_indirect || slot_exit);
 
       // Compress to low bits and an upper-bits code
       slot_upper = slot_target[`DMI_VA_W-1:LOW_W+1];
@@ -308,9 +341,15 @@ module dmi_bpu_train #(
   end
 
   // NEW BTB ENTRY
+  // A block cut at its second branch ends there, so its records show no
+  // further branch. The not-taken exit at that branch keeps the cut.
+  wire [`DMI_HW_IDX_W-1:0] second_offset = br_offset_reg[`DMI_HW_IDX_W+:`DMI_HW_IDX_W];
+  wire ended_at_second = !taken_reg && br_valid_reg[1] && (offset_reg == second_offset) &&
+                         (offset_reg != {`DMI_HW_IDX_W{1'b1}});
+  wire new_cut = br_more_reg || ended_at_second;
   wire new_valid = |br_valid_reg;
   wire [BTB_ENTRY_W-1:0] new_entry = new_valid ?
-      {{(BTB_ENTRY_W - USED_W) {1'b0}}, new_slot[1], new_slot[0], br_more_reg, btb_tag, 1'b1} :
+      {{(BTB_ENTRY_W - USED_W) {1'b0}}, new_slot[1], new_slot[0], new_cut, btb_tag, 1'b1} :
       {BTB_ENTRY_W{1'b0}};
 
   // VICTIM WAY
@@ -330,9 +369,65 @@ module dmi_bpu_train #(
     end
   end
 
-  wire btb_push = train && (new_valid || old_hit) && !(old_hit && (new_entry == old_entry));
-  wire use_victim = btb_push && !old_hit && !free_found;
-  wire [1:0] write_way = old_hit ? old_way : (free_found ? free_way : victim_reg);
+  // PENDING AND WRITTEN INSTALLS
+  // The snapshot can predate a queued or written update of the same block,
+  // so the way comes from the newest of those first. A block that missed
+  // with a snapshot older than the write log is dropped, because it may
+  // have been installed since.
+  reg [BTB_FIFO_W-1:0] btb_fifo[0:QUEUE_DEPTH-1];
+  reg [QUEUE_W-1:0] btb_head_reg;
+  reg [LOG_DEPTH-1:0] log_valid_reg;
+  reg [9:0] log_set_reg[0:LOG_DEPTH-1];
+  reg [1:0] log_way_reg[0:LOG_DEPTH-1];
+  reg [TAG_W:0] log_key_reg[0:LOG_DEPTH-1];  // entry bits 20:0
+  reg [7:0] write_count_reg;
+  reg pending_found;
+  reg [1:0] pending_way;
+  reg logged_found;
+  reg [1:0] logged_way;
+  reg [QUEUE_W-1:0] fifo_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BTB_FIFO_W-1:0] fifo_entry;  // set, way, valid and tag are compared
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer age;
+  integer log_index;
+
+  wire [TAG_W:0] block_key = {btb_tag, 1'b1};
+
+  always @(*) begin
+    pending_found = 1'b0;
+    pending_way = 2'd0;
+    fifo_index = btb_head_reg;
+    fifo_entry = btb_fifo[btb_head_reg];
+    for (age = 0; age < QUEUE_DEPTH; age = age + 1) begin
+      fifo_index = btb_head_reg + age[QUEUE_W-1:0];
+      fifo_entry = btb_fifo[fifo_index];
+      if ((age < btb_count_reg) && (fifo_entry[BTB_FIFO_W-1-:10] == btb_set) &&
+          (fifo_entry[TAG_W:0] == block_key)) begin
+        pending_found = 1'b1;
+        pending_way   = fifo_entry[BTB_ENTRY_W+:2];
+      end
+    end
+    logged_found = 1'b0;
+    logged_way   = 2'd0;
+    for (log_index = LOG_DEPTH - 1; log_index >= 0; log_index = log_index - 1) begin
+      if (log_valid_reg[log_index] && (log_set_reg[log_index] == btb_set) &&
+          (log_key_reg[log_index] == block_key)) begin
+        logged_found = 1'b1;
+        logged_way   = log_way_reg[log_index];
+      end
+    end
+  end
+
+  wire [7:0] snapshot_age = write_count_reg - meta[META_COUNT_LSB+:8];
+  wire install_stale = !old_hit && !pending_found && !logged_found && (snapshot_age > LOG_DEPTH);
+  wire btb_push = train && (new_valid || old_hit) && !(old_hit && (new_entry == old_entry)) &&
+                  !install_stale;
+  wire use_victim = btb_push && !pending_found && !logged_found && !old_hit && !free_found;
+  wire [1:0] write_way = pending_found ? pending_way :
+                         logged_found ? logged_way :
+                         old_hit ? old_way :
+                         free_found ? free_way : victim_reg;
   wire bim_push = train && any_branch && (new_bim != old_bim);
 
   always @(posedge clk) begin
@@ -344,8 +439,6 @@ module dmi_bpu_train #(
   end
 
   // BTB QUEUE
-  reg [BTB_FIFO_W-1:0] btb_fifo[0:QUEUE_DEPTH-1];
-  reg [QUEUE_W-1:0] btb_head_reg;
   reg [QUEUE_W-1:0] btb_tail_reg;
   wire btb_pop = btb_wr_valid && btb_wr_ready;
 
@@ -371,6 +464,35 @@ module dmi_bpu_train #(
   always @(posedge clk) begin
     if (btb_push) begin
       btb_fifo[btb_tail_reg] <= {btb_set, write_way, new_entry};
+    end
+  end
+
+  // BTB WRITE LOG
+  integer shift_index;
+  wire btb_written = btb_pop && !btb_sweep;
+
+  assign btb_write_count = write_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      log_valid_reg   <= {LOG_DEPTH{1'b0}};
+      write_count_reg <= 8'd0;
+    end else if (btb_written) begin
+      log_valid_reg   <= {log_valid_reg[LOG_DEPTH-2:0], 1'b1};
+      write_count_reg <= write_count_reg + 8'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (btb_written) begin
+      log_set_reg[0] <= btb_wr_set;
+      log_way_reg[0] <= btb_wr_way;
+      log_key_reg[0] <= btb_wr_entry[TAG_W:0];
+      for (shift_index = 1; shift_index < LOG_DEPTH; shift_index = shift_index + 1) begin
+        log_set_reg[shift_index] <= log_set_reg[shift_index-1];
+        log_way_reg[shift_index] <= log_way_reg[shift_index-1];
+        log_key_reg[shift_index] <= log_key_reg[shift_index-1];
+      end
     end
   end
 
@@ -406,5 +528,85 @@ module dmi_bpu_train #(
       bim_fifo[bim_tail_reg] <= {bim_index, new_bim};
     end
   end
+
+  // TAGGED TABLES
+  reg  [          3:0] use_alt_reg;
+  wire [          3:0] use_alt_next;
+  wire [          1:0] slot_train;
+  wire [          1:0] slot_outcome;
+  wire [   TABLES-1:0] tage_push;
+  wire [TABLES*10-1:0] tage_push_index;
+  wire [ 2*TABLES-1:0] tage_push_slots;
+  wire [TABLES*36-1:0] tage_push_entries;
+
+  genvar train_slot;
+  generate
+    for (train_slot = 0; train_slot < 2; train_slot = train_slot + 1) begin : g_slot_train
+      assign slot_train[train_slot] = train && br_valid_reg[train_slot] &&
+          (br_cfi_reg[train_slot*`DMI_CFI_W+:`DMI_CFI_W] == `DMI_CFI_BRANCH);
+      assign slot_outcome[train_slot] = taken_reg &&
+          (br_offset_reg[train_slot*`DMI_HW_IDX_W+:`DMI_HW_IDX_W] == offset_reg);
+    end
+  endgenerate
+
+  dmi_bpu_tage_train #(
+      .TABLES(TABLES)
+  ) u_tage_train (
+      .slot_train  (slot_train),
+      .slot_outcome(slot_outcome),
+      .snapshot    (meta[META_TAGE_LSB+:TABLES*TAGE_SNAP_W]),
+      .provider    ({meta[META_SLOT_LSB+5+:3], meta[META_SLOT_LSB+:3]}),
+      .alt_pred    ({meta[META_SLOT_LSB+8], meta[META_SLOT_LSB+3]}),
+      .direction   ({meta[META_SLOT_LSB+9], meta[META_SLOT_LSB+4]}),
+      .use_alt     (use_alt_reg),
+      .use_alt_next(use_alt_next),
+      .push        (tage_push),
+      .push_index  (tage_push_index),
+      .push_slots  (tage_push_slots),
+      .push_entries(tage_push_entries)
+  );
+
+  assign use_alt = use_alt_reg[3];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      use_alt_reg <= 4'd8;
+    end else begin
+      use_alt_reg <= use_alt_next;
+    end
+  end
+
+  genvar queue_table;
+  generate
+    for (queue_table = 0; queue_table < TABLES; queue_table = queue_table + 1) begin : g_tage_queue
+      wire [QUEUE_W:0] count;
+
+      dmi_bpu_queue #(
+          .WIDTH  (TAGE_FIFO_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .DEPTH_W(QUEUE_W)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .push(tage_push[queue_table]),
+          .push_data({
+            tage_push_entries[queue_table*36+:36],
+            tage_push_slots[2*queue_table+:2],
+            tage_push_index[queue_table*10+:10]
+          }),
+          .head_valid(tage_wr_valid[queue_table]),
+          .head_ready(tage_wr_ready[queue_table]),
+          .head_kept(!btb_sweep),
+          .head_data({
+            tage_wr_entries[queue_table*36+:36],
+            tage_wr_slots[2*queue_table+:2],
+            tage_wr_index[queue_table*10+:10]
+          }),
+          .count(count)
+      );
+
+      assign tage_room[queue_table] = (count + stage_extra) < QUEUE_DEPTH;
+    end
+  endgenerate
 
 endmodule

@@ -14,6 +14,7 @@ module dmi_ras #(
 
     // P2 PUSH AND POP
     input wire                 spec_valid,
+    input wire                 spec_cancel,
     input wire                 spec_pop,
     input wire                 spec_push,
     input wire [`DMI_VA_W-1:0] spec_addr,
@@ -43,20 +44,21 @@ module dmi_ras #(
   localparam PTR_W = NODE_W + 1;  // node pointer with wrap bit
 
   // SPECULATIVE STATE
-  reg [    PTR_W-1:0] top_reg;
-  reg                 top_live_reg;
-  reg [    PTR_W-1:0] wptr_reg;
-  reg [   NODE_W-1:0] sp_reg;
-  reg [    PTR_W-1:0] bptr_reg;  // oldest live node
+  wire [    PTR_W-1:0] bptr_next;
+  reg  [    PTR_W-1:0] top_reg;
+  reg                  top_live_reg;
+  reg  [    PTR_W-1:0] wptr_reg;
+  reg  [   NODE_W-1:0] sp_reg;
+  reg  [    PTR_W-1:0] bptr_reg;  // oldest live node
 
   // NODES
-  reg [`DMI_VA_W-1:1] node_addr                     [0:NODES-1];
-  reg [    PTR_W-1:0] node_link                     [0:NODES-1];
-  reg [    NODES-1:0] node_link_live;
+  reg  [`DMI_VA_W-1:1] node_addr                     [0:NODES-1];
+  reg  [    PTR_W-1:0] node_link                     [0:NODES-1];
+  reg  [    NODES-1:0] node_link_live;
 
   // COMMITTED STACK
-  reg [`DMI_VA_W-1:1] commit_addr                   [0:NODES-1];
-  reg [   NODE_W-1:0] csp_reg;
+  reg  [`DMI_VA_W-1:1] commit_addr                   [0:NODES-1];
+  reg  [   NODE_W-1:0] csp_reg;
 
   // A pointer is live when it lies between the oldest live node and the
   // write pointer. Live windows never exceed 32 nodes, so the wrap bit is
@@ -77,6 +79,9 @@ module dmi_ras #(
   assign state = {sp_reg, wptr_reg, top_live_reg, top_reg};
   assign top_addr = top_live_reg ? {node_addr[top_reg[NODE_W-1:0]], 1'b0} :
                                    {commit_addr[sp_reg], 1'b0};
+
+  // STATE UPDATE
+  assign bptr_next = cm_free ? cm_free_ptr : bptr_reg;
 
   // BASE STATE
   wire [PTR_W-1:0] restore_top = restore_state[PTR_W-1:0];
@@ -111,10 +116,17 @@ module dmi_ras #(
   wire [PTR_W-1:0] push_wptr = push_node ? base_wptr + 1'b1 : base_wptr;
   wire [NODE_W-1:0] push_sp = do_push ? pop_sp + 1'b1 : pop_sp;
 
-  assign drop = do_push && full;
+  // LATE CANCEL
+  // A redirect cancels the P2 push or pop late in the cycle, so the next
+  // state is formed with the P2 update and selected against the held state
+  // at the end. A restore does not depend on P2 and is never cancelled.
+  wire cancel = spec_cancel && !restore_valid;
+  wire hold_live = top_live_reg && in_window(top_reg, bptr_next, wptr_reg);
+  wire update_live = push_live && in_window(push_top, bptr_next, push_wptr);
+  wire write_node = push_node && !cancel;
 
-  // STATE UPDATE
-  wire [PTR_W-1:0] bptr_next = cm_free ? cm_free_ptr : bptr_reg;
+  assign drop = do_push && full && !cancel;
+
 
   always @(posedge clk) begin
     if (rst) begin
@@ -124,16 +136,16 @@ module dmi_ras #(
       sp_reg <= {NODE_W{1'b0}};
       bptr_reg <= {PTR_W{1'b0}};
     end else begin
-      top_reg <= push_top;
-      top_live_reg <= push_live && in_window(push_top, bptr_next, push_wptr);
-      wptr_reg <= push_wptr;
-      sp_reg <= push_sp;
+      top_reg <= cancel ? top_reg : push_top;
+      top_live_reg <= cancel ? hold_live : update_live;
+      wptr_reg <= cancel ? wptr_reg : push_wptr;
+      sp_reg <= cancel ? sp_reg : push_sp;
       bptr_reg <= bptr_next;
     end
   end
 
   always @(posedge clk) begin
-    if (push_node) begin
+    if (write_node) begin
       node_addr[base_wptr[NODE_W-1:0]] <= push_addr[`DMI_VA_W-1:1];
       node_link[base_wptr[NODE_W-1:0]] <= pop_top;
     end
@@ -142,7 +154,7 @@ module dmi_ras #(
   always @(posedge clk) begin
     if (rst) begin
       node_link_live <= {NODES{1'b0}};
-    end else if (push_node) begin
+    end else if (write_node) begin
       node_link_live[base_wptr[NODE_W-1:0]] <= pop_live;
     end
   end

@@ -12,7 +12,9 @@ module dmi_ubtb #(
     // LOOKUP
     input  wire [    `DMI_VA_W-1:0] lookup_start,
     output wire                     lookup_hit,
+    output wire                     lookup_use,
     output wire                     lookup_taken,
+    output wire [              1:0] lookup_count,
     output wire [`DMI_HW_IDX_W-1:0] lookup_offset,
     output wire [   `DMI_CFI_W-1:0] lookup_cfi,
     output wire [    `DMI_VA_W-1:0] lookup_target,
@@ -24,18 +26,22 @@ module dmi_ubtb #(
     input wire [`DMI_HW_IDX_W-1:0] upd_offset,
     input wire [   `DMI_CFI_W-1:0] upd_cfi,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [    `DMI_VA_W-1:0] upd_target   // bit 0 is always zero
+    input wire [    `DMI_VA_W-1:0] upd_target,  // bit 0 is always zero
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [              1:0] upd_count
 );
 
   localparam CTR_W = 2;
   localparam CTR_MAX = 2'd3;
   localparam CTR_WEAK_TAKEN = 2'd2;
+  localparam [`DMI_HW_IDX_W-1:0] LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
 
   // ENTRY STORAGE
   reg [      ENTRIES-1:0] valid_reg;
   reg [        TAG_W-1:0] tag_reg                               [0:ENTRIES-1];
   reg [        CTR_W-1:0] ctr_reg                               [0:ENTRIES-1];
+  reg [      ENTRIES-1:0] taken_reg;
+  reg [              1:0] count_reg                             [0:ENTRIES-1];
   reg [`DMI_HW_IDX_W-1:0] offset_reg                            [0:ENTRIES-1];
   reg [   `DMI_CFI_W-1:0] cfi_reg                               [0:ENTRIES-1];
   reg [    `DMI_VA_W-1:1] target_reg                            [0:ENTRIES-1];
@@ -56,6 +62,8 @@ module dmi_ubtb #(
   reg     [      ENTRIES-1:0] lookup_match;
   reg                         hit_any;
   reg     [        CTR_W-1:0] hit_ctr;
+  reg                         hit_taken;
+  reg     [              1:0] hit_count;
   reg     [`DMI_HW_IDX_W-1:0] hit_offset;
   reg     [   `DMI_CFI_W-1:0] hit_cfi;
   reg     [    `DMI_VA_W-1:1] hit_target;
@@ -66,6 +74,8 @@ module dmi_ubtb #(
   always @(*) begin
     hit_any = 1'b0;
     hit_ctr = {CTR_W{1'b0}};
+    hit_taken = 1'b0;
+    hit_count = 2'd0;
     hit_offset = {`DMI_HW_IDX_W{1'b0}};
     hit_cfi = {`DMI_CFI_W{1'b0}};
     hit_target = {(`DMI_VA_W - 1) {1'b0}};
@@ -73,6 +83,8 @@ module dmi_ubtb #(
       lookup_match[lookup_entry] = valid_reg[lookup_entry] && (tag_reg[lookup_entry] == lookup_tag);
       hit_any = hit_any | lookup_match[lookup_entry];
       hit_ctr = hit_ctr | ({CTR_W{lookup_match[lookup_entry]}} & ctr_reg[lookup_entry]);
+      hit_taken = hit_taken | (lookup_match[lookup_entry] & taken_reg[lookup_entry]);
+      hit_count = hit_count | ({2{lookup_match[lookup_entry]}} & count_reg[lookup_entry]);
       hit_offset = hit_offset | ({`DMI_HW_IDX_W{lookup_match[lookup_entry]}} & offset_reg[lookup_entry]);
       hit_cfi = hit_cfi | ({`DMI_CFI_W{lookup_match[lookup_entry]}} & cfi_reg[lookup_entry]);
       hit_target = hit_target | ({(`DMI_VA_W - 1) {lookup_match[lookup_entry]}} & target_reg[lookup_entry]);
@@ -80,7 +92,9 @@ module dmi_ubtb #(
   end
 
   assign lookup_hit = hit_any;
-  assign lookup_taken = hit_any && hit_ctr[CTR_W-1];
+  assign lookup_use = hit_any && hit_ctr[CTR_W-1];
+  assign lookup_taken = hit_taken;
+  assign lookup_count = hit_count;
   assign lookup_offset = hit_offset;
   assign lookup_cfi = hit_cfi;
   assign lookup_target = {hit_target, 1'b0};
@@ -105,13 +119,16 @@ module dmi_ubtb #(
 
   // UPDATE RULE
   wire [CTR_W-1:0] upd_old_ctr = ctr_reg[upd_index];
-  wire                 upd_same = (offset_reg[upd_index] == upd_offset) &&
+  wire upd_kept = upd_taken || (upd_offset != LAST_OFFSET);
+  wire                 upd_same = (taken_reg[upd_index] == upd_taken) &&
+                                  (count_reg[upd_index] == upd_count) &&
+                                  (offset_reg[upd_index] == upd_offset) &&
                                   (cfi_reg[upd_index] == upd_cfi) &&
                                   (target_reg[upd_index] == upd_target[`DMI_VA_W-1:1]);
-  wire upd_strengthen = upd_valid && upd_hit && upd_taken && upd_same;
-  wire upd_replace = upd_valid && upd_hit && upd_taken && !upd_same;
-  wire upd_weaken = upd_valid && upd_hit && !upd_taken;
-  wire upd_allocate = upd_valid && !upd_hit && upd_taken;
+  wire upd_strengthen = upd_valid && upd_hit && upd_kept && upd_same;
+  wire upd_replace = upd_valid && upd_hit && upd_kept && !upd_same;
+  wire upd_weaken = upd_valid && upd_hit && !upd_kept;
+  wire upd_allocate = upd_valid && !upd_hit && upd_kept;
   wire [IDX_W-1:0] write_index = upd_hit ? upd_index : victim_reg;
   wire write_fields = upd_replace || upd_allocate;
   reg [CTR_W-1:0] ctr_next;
@@ -142,6 +159,8 @@ module dmi_ubtb #(
   always @(posedge clk) begin
     if (write_fields) begin
       tag_reg[write_index] <= upd_tag;
+      taken_reg[write_index] <= upd_taken;
+      count_reg[write_index] <= upd_count;
       offset_reg[write_index] <= upd_offset;
       cfi_reg[write_index] <= upd_cfi;
       target_reg[write_index] <= upd_target[`DMI_VA_W-1:1];

@@ -1,15 +1,15 @@
 // Single-port RAM wrapper with a registered read and no write mask.
 module dmi_ram_1rw #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 64,
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 64,
     parameter ADDR_W = 8
 ) (
     input  wire              clk,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef DMI_ASAP7_MACROS
@@ -24,7 +24,7 @@ module dmi_ram_1rw #(
   localparam PAD_W = TILES * MACRO_W;
 
   generate
-    if (BITS <= 4096) begin : g_flops
+    if (BITS < 4096) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
       always @(posedge clk) begin

@@ -4,7 +4,7 @@ module bpu_queue_harness (
     input logic         rst,
     input logic         meta_wr_valid,
     input logic [  2:0] meta_wr_index,
-    input logic [144:0] meta_wr_data,
+    input logic [510:0] meta_wr_data,
     input logic         ftq_cm_valid,
     input logic [  3:0] ftq_cm_ptr,
     input logic [ 63:0] ftq_cm_start,
@@ -21,12 +21,15 @@ module bpu_queue_harness (
     input logic [127:0] ftq_cm_br_target,
     input logic         ftq_cm_br_more,
     input logic         btb_wr_ready,
-    input logic         bim_wr_ready
+    input logic         bim_wr_ready,
+    input logic         btb_sweep,
+    input logic [  5:0] tage_wr_ready
 );
 
   logic bp_cm_ready;
   logic btb_wr_valid;
   logic bim_wr_valid;
+  logic [5:0] tage_wr_valid;
   logic started = 1'b0;
 
   dmi_bpu_train #(
@@ -60,15 +63,24 @@ module bpu_queue_harness (
       .ubtb_upd_offset  (),
       .ubtb_upd_cfi     (),
       .ubtb_upd_target  (),
+      .ubtb_upd_count   (),
       .btb_wr_valid     (btb_wr_valid),
       .btb_wr_ready     (btb_wr_ready),
       .btb_wr_set       (),
       .btb_wr_way       (),
       .btb_wr_entry     (),
+      .btb_sweep        (btb_sweep),
+      .btb_write_count  (),
       .bim_wr_valid     (bim_wr_valid),
       .bim_wr_ready     (bim_wr_ready),
       .bim_wr_index     (),
       .bim_wr_row       (),
+      .tage_wr_valid    (tage_wr_valid),
+      .tage_wr_ready    (tage_wr_ready),
+      .tage_wr_index    (),
+      .tage_wr_slots    (),
+      .tage_wr_entries  (),
+      .use_alt          (),
       .ras_cm_valid     (),
       .ras_cm_pop       (),
       .ras_cm_push      (),
@@ -102,5 +114,21 @@ module bpu_queue_harness (
       assert (dut.bim_tail_reg == dut.bim_head_reg + dut.bim_count_reg[1:0]);
     end
   end
+
+  // TAGGED TABLE QUEUES
+  genvar queue_table;
+  generate
+    for (queue_table = 0; queue_table < 6; queue_table = queue_table + 1) begin : g_tage
+      always @(posedge clk) begin
+        if (started && !rst) begin
+          assert (dut.g_tage_queue[queue_table].count + stage <= 3'd4);
+          assert (tage_wr_valid[queue_table] == (dut.g_tage_queue[queue_table].count != 3'd0));
+          assert (dut.g_tage_queue[queue_table].u_queue.tail_reg ==
+                  dut.g_tage_queue[queue_table].u_queue.head_reg +
+                  dut.g_tage_queue[queue_table].count[1:0]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
