@@ -4,3 +4,4 @@ dv/checkers/dmi_ras_checker.sv
 dv/checkers/dmi_ubtb_checker.sv
 dv/checkers/dmi_bpu_hist_checker.sv
 dv/checkers/dmi_bpu_queue_checker.sv
+dv/checkers/dmi_bpu_fold_checker.sv

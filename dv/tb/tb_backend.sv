@@ -189,6 +189,7 @@ module tb_backend
   longint unsigned bundles = 0;
   longint unsigned commits = 0;
   longint unsigned redirects[10];
+  longint unsigned conditional_retired = 0;
   longint unsigned fences = 0;
   longint unsigned transient_faults = 0;
   longint unsigned fill_redirects = 0;
@@ -596,6 +597,9 @@ module tb_backend
     note_entry(lane);
     position++;
     retired++;
+    if ((record.length == 4 && record.bits[6:0] == 7'b1100011) ||
+        (record.length == 2 && record.bits[1:0] == 2'b01 && record.bits[15:14] == 2'b11))
+      conditional_retired++;
 
     last = !have_record(position) || (max_instr != 0 && retired >= max_instr);
     if (last) begin

@@ -495,6 +495,11 @@ module tb_top;
     line = "  redirects by kind:";
     for (int i = 0; i < 10; i++) line = {line, $sformatf(" %0d", backend.redirects[i])};
     $display("%s", line);
+    $display("  conditional branches %0d, redirected %0d (%0.2f%%)", backend.conditional_retired,
+             backend.redirects[0] + backend.redirects[1],
+             backend.conditional_retired == 0 ? 0.0 :
+             100.0 * real'(backend.redirects[0] + backend.redirects[1])
+             / real'(backend.conditional_retired));
     $display("  ARs %0d (most outstanding %0d, injected errors %0d), walks %0d (faults %0d)",
              l2.ar_count, l2.max_outstanding, l2.error_count_injected, l2_tlb.request_count,
              l2_tlb.fault_count);
