@@ -725,8 +725,9 @@ The update searches the micro BTB afresh in ``c + 1`` for the tag of
 ``ftq_cm_target`` when taken and ``start + 2 * (offset + 1)`` otherwise. Its
 history bit count is the number of records ``k`` with ``ftq_cm_br_valid[k]``
 set, type ``BRANCH`` and an offset not above ``ftq_cm_offset``. The exit is
-kept when it is taken or its offset is below 15 (a block cut after its second
-branch), and it decides the action:
+kept when it is taken, or when it is not taken at record 1's offset below 15
+with record 1 valid (a block cut after its second branch, the rule that also
+sets the BTB cut bit). It decides the action:
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1042,16 @@ The formal check ``bpu_queue`` proves by k-induction (depth 6) at an 8-entry
 FTQ that each update queue's count plus the update being formed never exceeds
 4, that ``bp_cm_ready`` is low with a full BTB queue, and that the queue
 pointers agree with the counts. The same properties are in the bound checker.
+
+Three bound checkers cover the history and the queues. ``dmi_bpu_hist_checker``
+keeps its own copy of every checkpoint's pointer and slots and checks the
+pointer after every redirect, override and written P1 block, and checks that
+no BTB write leaves two valid ways of a set with one tag.
+``dmi_bpu_fold_checker`` recomputes every fold from the buffer in every cycle
+outside a restore. ``dmi_bpu_queue_checker`` checks that every update a
+queue takes is written exactly once and in order. The top-level test
+``top_cut_loop`` runs a ring of blocks cut after their second branch and
+requires two cycles per taken jump (two blocks, no bubble).
 
 The transaction-level model and the unit tests above were written before
 TAGE and the history. Until the model follows this note, the unit and model

@@ -147,6 +147,7 @@ module dmi_bpu #(
   wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi;
   wire [    `DMI_VA_W-1:0] ubtb_upd_target;
   wire [              1:0] ubtb_upd_count;
+  wire                     ubtb_upd_keep;
 
   dmi_ubtb u_ubtb (
       .clk          (clk),
@@ -165,7 +166,8 @@ module dmi_bpu #(
       .upd_offset   (ubtb_upd_offset),
       .upd_cfi      (ubtb_upd_cfi),
       .upd_target   (ubtb_upd_target),
-      .upd_count    (ubtb_upd_count)
+      .upd_count    (ubtb_upd_count),
+      .upd_keep     (ubtb_upd_keep)
   );
 
   // P1 EXIT
@@ -874,6 +876,7 @@ module dmi_bpu #(
       .ubtb_upd_cfi     (ubtb_upd_cfi),
       .ubtb_upd_target  (ubtb_upd_target),
       .ubtb_upd_count   (ubtb_upd_count),
+      .ubtb_upd_keep    (ubtb_upd_keep),
       .btb_wr_valid     (btb_wr_valid),
       .btb_wr_ready     (btb_wr_ready),
       .btb_wr_set       (btb_wr_set),

@@ -46,6 +46,7 @@ module dmi_bpu_train #(
     output wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi,
     output wire [    `DMI_VA_W-1:0] ubtb_upd_target,
     output wire [              1:0] ubtb_upd_count,
+    output wire                     ubtb_upd_keep,
 
     // BTB WRITE
     output wire                   btb_wr_valid,
@@ -215,9 +216,17 @@ module dmi_bpu_train #(
   assign ras_cm_free = stage_valid_reg;
   assign ras_cm_free_ptr = meta[META_WPTR_LSB+:6];
 
+  // CUT AT THE SECOND BRANCH
+  // A block cut at its second branch ends there, so its records show no
+  // further branch. The not-taken exit at that branch keeps the cut in the
+  // BTB and the exit in the micro BTB.
+  wire [`DMI_HW_IDX_W-1:0] second_offset = br_offset_reg[`DMI_HW_IDX_W+:`DMI_HW_IDX_W];
+  wire ended_at_second = !taken_reg && br_valid_reg[1] && (offset_reg == second_offset) &&
+                         (offset_reg != {`DMI_HW_IDX_W{1'b1}});
+
   // MICRO BTB
-  reg     [1:0] branch_count;
-  integer       record;
+  reg [1:0] branch_count;
+  integer record;
 
   always @(*) begin
     branch_count = 2'd0;
@@ -236,6 +245,7 @@ module dmi_bpu_train #(
   assign ubtb_upd_cfi    = cfi_reg;
   assign ubtb_upd_target = taken_reg ? target_reg : fall_through;
   assign ubtb_upd_count  = branch_count;
+  assign ubtb_upd_keep   = taken_reg || ended_at_second;
 
   // TABLE INDICES
   wire [9:0] btb_set;
@@ -341,11 +351,6 @@ module dmi_bpu_train #(
   end
 
   // NEW BTB ENTRY
-  // A block cut at its second branch ends there, so its records show no
-  // further branch. The not-taken exit at that branch keeps the cut.
-  wire [`DMI_HW_IDX_W-1:0] second_offset = br_offset_reg[`DMI_HW_IDX_W+:`DMI_HW_IDX_W];
-  wire ended_at_second = !taken_reg && br_valid_reg[1] && (offset_reg == second_offset) &&
-                         (offset_reg != {`DMI_HW_IDX_W{1'b1}});
   wire new_cut = br_more_reg || ended_at_second;
   wire new_valid = |br_valid_reg;
   wire [BTB_ENTRY_W-1:0] new_entry = new_valid ?

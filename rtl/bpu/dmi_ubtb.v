@@ -28,13 +28,13 @@ module dmi_ubtb #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [    `DMI_VA_W-1:0] upd_target,  // bit 0 is always zero
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [              1:0] upd_count
+    input wire [              1:0] upd_count,
+    input wire                     upd_keep     // a taken exit or a cut at the second branch
 );
 
   localparam CTR_W = 2;
   localparam CTR_MAX = 2'd3;
   localparam CTR_WEAK_TAKEN = 2'd2;
-  localparam [`DMI_HW_IDX_W-1:0] LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
 
   // ENTRY STORAGE
   reg [      ENTRIES-1:0] valid_reg;
@@ -119,7 +119,7 @@ module dmi_ubtb #(
 
   // UPDATE RULE
   wire [CTR_W-1:0] upd_old_ctr = ctr_reg[upd_index];
-  wire upd_kept = upd_taken || (upd_offset != LAST_OFFSET);
+  wire upd_kept = upd_keep;
   wire                 upd_same = (taken_reg[upd_index] == upd_taken) &&
                                   (count_reg[upd_index] == upd_count) &&
                                   (offset_reg[upd_index] == upd_offset) &&

@@ -64,6 +64,7 @@ module bpu_queue_harness (
       .ubtb_upd_cfi     (),
       .ubtb_upd_target  (),
       .ubtb_upd_count   (),
+      .ubtb_upd_keep    (),
       .btb_wr_valid     (btb_wr_valid),
       .btb_wr_ready     (btb_wr_ready),
       .btb_wr_set       (),
