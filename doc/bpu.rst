@@ -725,9 +725,11 @@ The update searches the micro BTB afresh in ``c + 1`` for the tag of
 ``ftq_cm_target`` when taken and ``start + 2 * (offset + 1)`` otherwise. Its
 history bit count is the number of records ``k`` with ``ftq_cm_br_valid[k]``
 set, type ``BRANCH`` and an offset not above ``ftq_cm_offset``. The exit is
-kept when it is taken, or when it is not taken at record 1's offset below 15
+kept when it is taken, when it is not taken at record 1's offset below 15
 with record 1 valid (a block cut after its second branch, the rule that also
-sets the BTB cut bit). It decides the action:
+sets the BTB cut bit), or when it is not taken at offset 15 with a history bit
+count above 0. The last case keeps a block with not-taken branches from a P2
+override on its history bits alone. The exit decides the action:
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +754,9 @@ sets the BTB cut bit). It decides the action:
      - nothing
 
 A steady loop through a cut block therefore runs from the micro BTB, whose
-not-taken exit and count of 2 agree with P2.
+not-taken exit and count of 2 agree with P2. A not-taken exit that is not
+kept (for example one cut short by a redirect) is never stored, so it cannot
+shorten the block at P1.
 
 The round-robin pointer is 6 bits and moves only on an allocation, which
 overwrites its entry whether or not it is valid. Entries are invalidated only

@@ -238,14 +238,15 @@ module dmi_bpu_train #(
     end
   end
 
-  assign ubtb_upd_valid  = train;
-  assign ubtb_upd_start  = start_reg;
-  assign ubtb_upd_taken  = taken_reg;
+  assign ubtb_upd_valid = train;
+  assign ubtb_upd_start = start_reg;
+  assign ubtb_upd_taken = taken_reg;
   assign ubtb_upd_offset = offset_reg;
-  assign ubtb_upd_cfi    = cfi_reg;
+  assign ubtb_upd_cfi = cfi_reg;
   assign ubtb_upd_target = taken_reg ? target_reg : fall_through;
-  assign ubtb_upd_count  = branch_count;
-  assign ubtb_upd_keep   = taken_reg || ended_at_second;
+  assign ubtb_upd_count = branch_count;
+  assign ubtb_upd_keep   = taken_reg || ended_at_second ||
+                           ((offset_reg == {`DMI_HW_IDX_W{1'b1}}) && (branch_count != 2'd0));
 
   // TABLE INDICES
   wire [9:0] btb_set;

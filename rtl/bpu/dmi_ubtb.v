@@ -29,7 +29,7 @@ module dmi_ubtb #(
     input wire [    `DMI_VA_W-1:0] upd_target,  // bit 0 is always zero
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [              1:0] upd_count,
-    input wire                     upd_keep     // a taken exit or a cut at the second branch
+    input wire                     upd_keep     // an exit that P1 should predict
 );
 
   localparam CTR_W = 2;
