@@ -26,6 +26,10 @@ that queues the table updates.
      - metadata regfile, update formation, BTB and bimodal update queues
    * - ``dmi_bpu_hash``
      - table indices and tags of a block start
+   * - ``dmi_ittage``
+     - ITTAGE tables, lookup, provider and the P3 target
+   * - ``dmi_ittage_train``
+     - ITTAGE metadata regfile, update formation and queues
 
 Every exit below has the four fields of the microarchitecture note (taken,
 offset, cfi, target). The next start of an exit is its target when it is
@@ -161,8 +165,8 @@ The P3 registers load the pointer and the P2 exit (with its next start) in
 every cycle in which P2 holds a block, including a block dropped by a redirect
 in that cycle. They hold otherwise and are not reset, so the P3 outputs show
 the last block that was in P2. A block is in P3 in the cycle after it was live
-in P2, and it writes its metadata row then. ``bp_p3_valid`` stays low until
-ITTAGE lands. There is no global history register yet, so the P2 override
+in P2, and it writes its metadata row then. It overrides when ITTAGE
+predicts another target for an indirect exit (see ITTAGE). There is no global history register yet, so the P2 override
 does not compare history bits. TAGE and the history will add that compare
 beside the exit compare.
 
@@ -627,6 +631,229 @@ cycle. Both describe the state entering the block.
      - bimodal row bits 3:0 as read at P2
    * - 144:139
      - return stack write pointer entering the block
+
+ITTAGE
+------
+
+ITTAGE predicts the target of an indirect exit that is not a return
+(``IJUMP`` and ``ICALL``). It has five tagged tables of 512 entries. Table
+``k`` (1 to 5) uses the ``k``-th shortest of the six TAGE history lengths,
+which are the lengths of TAGE tables 1 to 5, so table 5 has the longest
+history. Each table has 2 banks of one 256x64 macro, and a row holds one
+entry.
+
+Entry
+~~~~~
+
+.. list-table:: ITTAGE entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 9:1
+     - tag
+   * - 11:10
+     - confidence counter
+   * - 12
+     - useful bit
+   * - 61:13
+     - target bits 49:1
+   * - 63:62
+     - useful epoch
+
+The predicted target of an entry for block start ``s`` is
+``{s[63:50], entry[61:13], 1'b0}``. A target whose bits 63:50 differ from
+those of its block start is therefore stored but never predicted. Canonical
+Sv39 and Sv48 addresses have equal bits 63:47, so this only loses jumps
+between the two halves of the address space.
+
+The confidence counter is an unsigned value from 0 to 3 that saturates at
+both ends. The useful bit counts only while the entry's useful epoch equals
+the global epoch (see below). We call an entry useful when its useful bit is
+set and its epoch equals the global epoch as it stands at update formation.
+
+Index and tag
+~~~~~~~~~~~~~
+
+The history unit provides, for table ``k``, an index fold ``I_k`` (9 bits)
+and two tag folds ``A_k`` (9 bits) and ``B_k`` (8 bits) of history length
+``L_k``, valid in P1 for the block in P1. For block start ``s``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - formula
+   * - index (9 bits)
+     - ``s[9:1] ^ s[18:10] ^ I_k``
+   * - bank
+     - index bit 0
+   * - macro row
+     - index bits 8:1
+   * - tag (9 bits)
+     - ``s[18:10] ^ s[27:19] ^ A_k ^ {B_k, 1'b0}``
+
+Lookup
+~~~~~~
+
+P1 launches the five lookups in the cycles in which it launches the main BTB
+lookup (after the sweep, ``ftq_alloc_ready`` high and reset low), one bank of
+every table per cycle. The read data and the tags registered from P1 reach
+P2 in the next cycle. In P2, table ``k`` hits when its entry's valid bit is
+set and entry bits 9:1 equal the block's tag ``k``. A block predicted during
+the sweep never hits.
+
+* The provider is the hitting table with the largest ``k``.
+* The alternate is the hitting table with the largest ``k`` below the
+  provider.
+* ITTAGE predicts when the provider exists. Its target is the alternate's
+  target when the provider's counter is 0 and the alternate exists, and the
+  provider's target otherwise.
+
+The P2 results are registered with the rest of the P3 registers, in every
+cycle in which P2 holds a block.
+
+P3 override
+~~~~~~~~~~~
+
+P3 overrides (``bp_p3_valid``) when all of these hold:
+
+* reset is low and a block is in P3
+* the block's P3 exit (the P2 exit) is taken and its type is ``IJUMP`` or
+  ``ICALL``
+* ITTAGE predicts, and the predicted target differs from the P3 next start
+  in bits 63:1
+
+``bp_p3_taken``, ``bp_p3_offset`` and ``bp_p3_cfi`` show the P3 exit.
+``bp_p3_target`` is the ITTAGE target when the exit is a taken ``IJUMP`` or
+``ICALL`` and ITTAGE predicts, and the P2 next start otherwise. Like the P2
+override, the P3 override is not gated by ``ftq_rec_valid``.
+
+In the override cycle the younger blocks in P1 and P2 are squashed:
+
+* ``bp_p1_valid`` and ``bp_p2_valid`` are low, so the P1 block is not
+  written and P2 does not override
+* the P2 block does not push or pop the return stack, writes no checkpoint
+  and does not enter P3
+* the PC register loads ``bp_p3_target`` unless ``ftq_rec_valid`` is high
+* the FTQ rewrites the exit of the P3 entry and drops every younger entry, in
+  the queue and in fetch
+
+In the next cycle P2 and P3 are empty and P1 holds the block at the ITTAGE
+target, which is written unless the FTQ is full. The two squashed blocks are
+the two bubbles of an ITTAGE override, and a block of a correctly predicted
+target follows its overriding block three cycles after it was written in
+P1.
+
+The override leaves the P3 block's own exit unchanged except for its target,
+so its return stack push (an ``ICALL`` pushes ``start + 2 * (offset + 1)``)
+and its history bits, which were applied in its P2 and P1 cycles, stay
+correct. The only state to repair is that of the two squashed blocks, and
+the repair is the same as for the block squashed by a P2 override: the P2
+block's push or pop is suppressed above, and the history seen by the next
+P1 block is the history after the P3 block, exactly as if the two squashed
+blocks had never been predicted. No checkpoint is read.
+
+Metadata
+~~~~~~~~
+
+Every block in P3 writes an ITTAGE metadata row beside its metadata row, in
+a second ``dmi_ram_1r1w`` regfile of ``FTQ_ENTRIES`` rows with the same write
+and read timing. The alternate target used for the useful bit is the
+alternate's target when the alternate exists and the P2 next start
+otherwise.
+
+.. list-table:: ITTAGE metadata (160 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``21*(k-1)+8 : 21*(k-1)``
+     - index of table ``k`` (``k`` from 1 to 5)
+   * - ``21*(k-1)+17 : 21*(k-1)+9``
+     - tag of table ``k``
+   * - ``21*(k-1)+18``
+     - useful bit of table ``k``'s entry as read at P2
+   * - ``21*(k-1)+20 : 21*(k-1)+19``
+     - useful epoch of table ``k``'s entry as read at P2
+   * - 107:105
+     - provider ``k``, 0 when no table hits
+   * - 109:108
+     - provider's counter, 0 without a provider
+   * - 158:110
+     - provider's entry bits 61:13, 0 without a provider
+   * - 159
+     - alternate differs, the provider's target differs from the alternate
+       target in bits 63:1 (0 without a provider)
+
+The index, tag, useful bit and epoch of a table are recorded whether or not
+it hits.
+
+Training
+~~~~~~~~
+
+The ITTAGE update is formed in cycle ``c + 1`` with the other updates, from
+the ITTAGE metadata and the commit fields. Only a committed block that
+trains (not a sweep or ``EXCEPT`` block) whose final exit is taken with type
+``IJUMP`` or ``ICALL`` updates ITTAGE. Let ``T`` be ``ftq_cm_target``, ``p``
+the provider and ``E`` the global epoch at formation. The block was
+mispredicted when ``ftq_cm_redirected`` is set and ``ftq_cm_kind`` is
+``IJUMP`` or ``ICALL``.
+
+When a provider exists, the provider's target is correct when
+``{s[63:50], field, 1'b0}`` equals ``T`` in bits 63:1, and its new entry is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - new value
+   * - valid, tag
+     - 1, the provider's tag from the metadata
+   * - counter
+     - plus one saturating at 3 when correct, otherwise minus one saturating
+       at 0
+   * - target bits 49:1
+     - ``T[49:1]`` when not correct and the old counter is 0, otherwise the
+       old field
+   * - useful bit
+     - ``correct`` when the alternate differs, otherwise the old useful state
+       (bit set and epoch equal to ``E``)
+   * - useful epoch
+     - ``E``
+
+The provider write is queued only when the counter, the target field or the
+useful bit differs from the old value (the useful bit compared with the old
+useful state).
+
+When the block was mispredicted and the provider is not table 5 (or there is
+no provider), one entry is allocated. The candidate is the lowest table
+above the provider (above 0 without a provider) whose entry was not useful.
+It is written with valid 1, the table's tag from the metadata, counter 1,
+useful bit 0, ``T[49:1]`` and epoch ``E``. The provider update and the
+allocation go to different tables, so a commit queues at most one write per
+table.
+
+Useful bits are aged by the epoch. A 6-bit failure counter, reset to 0,
+increments when an allocation finds no candidate and decrements, saturating
+at 0, when it finds one. A failure that finds the counter at 63 clears it
+and increments the 2-bit global epoch (reset to 0), which ends the useful
+state of every entry not rewritten since. An entry from four epochs ago
+counts as useful again, which only affects the choice of a victim.
+
+Queues and banks
+~~~~~~~~~~~~~~~~
+
+Each ITTAGE table has a queue of 4 writes (index and entry), in commit
+order. A write enters its queue at the end of ``c + 1``. The head is written
+in cycle ``t`` when the queue held it at the start of ``t`` and the lookup
+launched in ``t`` does not use its bank. ``bp_cm_ready`` also requires each
+ITTAGE queue's count, plus one when a commit was accepted in the previous
+cycle, to be below 4. The sweep writes zero to row ``n`` of every ITTAGE
+macro in sweep cycles ``n`` below 256, like the BTB, so a zero entry is
+invalid.
 
 Verification
 ------------
