@@ -48,8 +48,8 @@ sweep is over, the lookup hits and the entry's counter is 2 or 3. A taken exit
 takes the entry's offset, type and target. Any other lookup gives offset 15,
 type ``NONE`` and next start ``start + 32``.
 
-``bp_p1_valid`` is high in every cycle outside reset in which P2 does not
-override. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
+``bp_p1_valid`` is high in every cycle outside reset in which neither P2 nor
+P3 overrides. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
 block is written when ``bp_p1_valid`` and ``ftq_alloc_ready`` are both high,
 and it moves to P2 unless ``ftq_rec_valid`` is high in the same cycle.
 
@@ -57,6 +57,7 @@ The PC register loads, in priority order:
 
 #. ``csr_boot_addr`` during reset
 #. ``ftq_rec_target`` when ``ftq_rec_valid`` is high
+#. the P3 next start when P3 overrides
 #. the P2 next start when P2 overrides
 #. the P1 next start when the block is written
 #. ``csr_boot_addr`` in the first cycle after reset
@@ -677,9 +678,10 @@ set and its epoch equals the global epoch as it stands at update formation.
 Index and tag
 ~~~~~~~~~~~~~
 
-The history unit provides, for table ``k``, an index fold ``I_k`` (9 bits)
-and two tag folds ``A_k`` (9 bits) and ``B_k`` (8 bits) of history length
-``L_k``, valid in P1 for the block in P1. For block start ``s``:
+The history unit provides, for table ``k``, the folds ``J_k`` (9 bits) and
+``X_k`` (8 bits) of history length ``L_k`` on ``hist_ittage_folds`` (see
+Folded histories), valid in P1 for the block in P1. ``J_k`` serves as the
+index fold and the first tag fold. For block start ``s``:
 
 .. list-table::
    :header-rows: 1
@@ -687,13 +689,13 @@ and two tag folds ``A_k`` (9 bits) and ``B_k`` (8 bits) of history length
    * - value
      - formula
    * - index (9 bits)
-     - ``s[9:1] ^ s[18:10] ^ I_k``
+     - ``s[9:1] ^ s[18:10] ^ J_k``
    * - bank
      - index bit 0
    * - macro row
      - index bits 8:1
    * - tag (9 bits)
-     - ``s[18:10] ^ s[27:19] ^ A_k ^ {B_k, 1'b0}``
+     - ``s[18:10] ^ s[27:19] ^ J_k ^ {X_k, 1'b0}``
 
 Lookup
 ~~~~~~

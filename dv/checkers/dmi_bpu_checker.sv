@@ -38,12 +38,11 @@ module dmi_bpu_checker #(
                    p2_valid_reg && (p2_ptr_reg == $past(
       ftq_alloc_ptr
   )));
-  assert property (@(posedge clk) disable iff (rst) !rst |-> bp_p1_valid || bp_p2_valid);
+  assert property (@(posedge clk) disable iff (rst)
+                   !rst |-> bp_p1_valid || bp_p2_valid || bp_p3_valid);
 
   // OVERRIDES
   assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> p2_valid_reg && !bp_p1_valid);
-  assert property (@(posedge clk) disable iff (rst) ftq_rec_valid |-> !bp_p3_valid);
-  assert property (@(posedge clk) disable iff (rst) !bp_p3_valid);
 
   // RECOVERY
   assert property (@(posedge clk) disable iff (rst) ftq_rec_valid |=> (bp_p1_start == $past(

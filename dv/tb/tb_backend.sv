@@ -196,6 +196,8 @@ module tb_backend
   longint unsigned smc_done = 0;
   longint unsigned remap_done = 0;
   longint unsigned taken_not_cfi = 0;
+  longint unsigned indirect_retired = 0;  // IJUMP and ICALL, returns excluded
+  longint unsigned indirect_mispredicted = 0;
 
   // TARGET 1 AND TARGET 4 MEASUREMENT
   bit latency_open;
@@ -636,6 +638,10 @@ module tb_backend
     end else begin
       predicted = lane.pred_taken ? lane.pred_target : lane.pc + record.length;
       if (lane.pred_taken && cfi_type(expected) == CFI_NONE) taken_not_cfi++;
+      if (cfi_type(expected) == CFI_IJUMP || cfi_type(expected) == CFI_ICALL) begin
+        indirect_retired++;
+        if (predicted != next_pc) indirect_mispredicted++;
+      end
       if (predicted != next_pc) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "misprediction");
       end else if (smc_done < smc_count && axi_outstanding > 0 && random.chance(2)) begin

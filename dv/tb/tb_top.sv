@@ -503,6 +503,10 @@ module tb_top;
              backend.remap_done, backend.transient_faults);
     $display("  predicted-taken lanes that are no control-flow instruction: %0d",
              backend.taken_not_cfi);
+    $display("  indirect jumps and calls: %0d retired, %0d mispredicted (%0.2f%%)",
+             backend.indirect_retired, backend.indirect_mispredicted,
+             backend.indirect_retired == 0 ? 0.0 :
+             100.0 * backend.indirect_mispredicted / backend.indirect_retired);
     if (complete && (backend.fill_redirects < backend.ftq_fill_count || (backend.ftq_fill_count != 0
         && backend.ready_low_cycles == 0)))
       tb_error($sformatf("FTQ-full test: %0d of %0d episodes, redirect ready low for %0d cycles",

@@ -97,6 +97,14 @@ module dmi_bpu #(
   localparam LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
   localparam [`DMI_VA_W-1:0] HALFWORD = 2;
 
+  // ITTAGE SIZES
+  localparam ITT_TABLES = 5;
+  localparam ITT_INDEX_W = 9;
+  localparam ITT_TAG_W = 9;
+  localparam ITT_ENTRY_W = 64;
+  localparam ITT_META_W = 160;
+  localparam ITT_FOLD_W = 26;
+
   // SWEEP
   reg  [SWEEP_W-1:0] sweep_count_reg;
   wire               sweeping = !sweep_count_reg[SWEEP_W-1];
@@ -523,7 +531,7 @@ module dmi_bpu #(
 
   // P2 RETURN STACK
   wire [RAS_STATE_W-1:0] ras_state;
-  wire p2_live = p2_valid_reg && !ftq_rec_valid && !rst;
+  wire p2_live = p2_valid_reg && !ftq_rec_valid && !p3_fire && !rst;
   wire p2_pop = p2_taken && ((p2_cfi == `DMI_CFI_RET) || (p2_cfi == `DMI_CFI_RETCALL));
   wire p2_push = p2_taken && ((p2_cfi == `DMI_CFI_CALL) || (p2_cfi == `DMI_CFI_ICALL) ||
                               (p2_cfi == `DMI_CFI_RETCALL));
@@ -618,7 +626,7 @@ module dmi_bpu #(
     if (rst) begin
       p3_valid_reg <= 1'b0;
     end else begin
-      p3_valid_reg <= p2_live && !p3_fire;
+      p3_valid_reg <= p2_live;
     end
   end
 
@@ -640,16 +648,62 @@ module dmi_bpu #(
     end
   end
 
+  // ITTAGE HISTORY FOLDS
+  wire [ ITT_TABLES*ITT_FOLD_W-1:0] hist_ittage_folds = {(ITT_TABLES * ITT_FOLD_W) {1'b0}};
+
+  // ITTAGE
+  wire                              itt_predict;
+  wire [             `DMI_VA_W-1:0] itt_target;
+  wire [            ITT_META_W-1:0] itt_meta;
+  wire [            ITT_TABLES-1:0] itt_wr_valid;
+  wire [            ITT_TABLES-1:0] itt_wr_ready;
+  wire [ITT_TABLES*ITT_INDEX_W-1:0] itt_wr_index;
+  wire [ITT_TABLES*ITT_ENTRY_W-1:0] itt_wr_entry;
+
+  dmi_ittage #(
+      .TABLES   (ITT_TABLES),
+      .INDEX_W  (ITT_INDEX_W),
+      .ITT_TAG_W(ITT_TAG_W),
+      .ENTRY_W  (ITT_ENTRY_W),
+      .META_W   (ITT_META_W),
+      .FOLD_W   (ITT_FOLD_W)
+  ) u_ittage (
+      .clk         (clk),
+      .rst         (rst),
+      .lookup_en   (lookup_en),
+      .lookup_start(p1_start),
+      .hist_folds  (hist_ittage_folds),
+      .p1_fire     (p1_fire),
+      .p1_sweep    (sweeping),
+      .p2_valid    (p2_valid_reg),
+      .p3_next     (p3_target_reg),
+      .p3_predict  (itt_predict),
+      .p3_target   (itt_target),
+      .p3_meta     (itt_meta),
+      .wr_valid    (itt_wr_valid),
+      .wr_ready    (itt_wr_ready),
+      .wr_index    (itt_wr_index),
+      .wr_entry    (itt_wr_entry),
+      .sweep_valid (sweeping && !sweep_count_reg[SWEEP_W-2]),
+      .sweep_row   (sweep_count_reg[SWEEP_W-3:0])
+  );
+
   // P3 OVERRIDE
-  // ITTAGE takes this stage. Until then P3 agrees with P2 and never fires.
-  assign p3_fire = 1'b0;
-  assign p3_next = p3_target_reg;
+  // The target compare follows the P3 registers, so the override reaches the
+  // PC register and the P2 squash late in the cycle. P2 gates on it only at
+  // its last AND.
+  wire p3_indirect = p3_taken_reg && ((p3_cfi_reg == `DMI_CFI_IJUMP) ||
+                                      (p3_cfi_reg == `DMI_CFI_ICALL));
+  wire p3_use = p3_indirect && itt_predict;
+  assign p3_fire = p3_valid_reg && p3_use && !rst &&
+      (itt_target[`DMI_VA_W-1:1] != p3_target_reg[`DMI_VA_W-1:1]);
+  assign p3_next = p3_use ? itt_target : p3_target_reg;
   assign bp_p3_valid = p3_fire;
   assign bp_p3_ptr = p3_ptr_reg;
   assign bp_p3_taken = p3_taken_reg;
   assign bp_p3_offset = p3_offset_reg;
   assign bp_p3_cfi = p3_cfi_reg;
-  assign bp_p3_target = p3_target_reg;
+  assign bp_p3_target = p3_next;
 
   // TRAINING
   dmi_bpu_train #(
@@ -663,6 +717,7 @@ module dmi_bpu #(
       .meta_wr_valid    (p3_valid_reg),
       .meta_wr_index    (p3_ptr_reg[FTQ_IDX_W-1:0]),
       .meta_wr_data     (p3_meta_reg),
+      .itt_meta_wr_data (itt_meta),
       .ftq_cm_valid     (ftq_cm_valid),
       .bp_cm_ready      (bp_cm_ready),
       .ftq_cm_ptr       (ftq_cm_ptr),
@@ -694,6 +749,10 @@ module dmi_bpu #(
       .bim_wr_ready     (bim_wr_ready),
       .bim_wr_index     (bim_wr_index),
       .bim_wr_row       (bim_wr_row),
+      .itt_wr_valid     (itt_wr_valid),
+      .itt_wr_ready     (itt_wr_ready),
+      .itt_wr_index     (itt_wr_index),
+      .itt_wr_entry     (itt_wr_entry),
       .ras_cm_valid     (ras_cm_valid),
       .ras_cm_pop       (ras_cm_pop),
       .ras_cm_push      (ras_cm_push),

@@ -7,15 +7,17 @@ module dmi_bpu_train #(
     parameter META_W = 145,
     parameter BTB_ENTRY_W = 128,
     parameter QUEUE_DEPTH = 4,
-    parameter QUEUE_W = 2
+    parameter QUEUE_W = 2,
+    parameter ITT_META_W = 160
 ) (
     input wire clk,
     input wire rst,
 
     // METADATA WRITE AT P3
-    input wire                 meta_wr_valid,
-    input wire [FTQ_IDX_W-1:0] meta_wr_index,
-    input wire [   META_W-1:0] meta_wr_data,
+    input wire                  meta_wr_valid,
+    input wire [ FTQ_IDX_W-1:0] meta_wr_index,
+    input wire [    META_W-1:0] meta_wr_data,
+    input wire [ITT_META_W-1:0] itt_meta_wr_data,
 
     // COMMIT
     input  wire                       ftq_cm_valid,
@@ -57,6 +59,12 @@ module dmi_bpu_train #(
     input  wire        bim_wr_ready,
     output wire [11:0] bim_wr_index,
     output wire [ 7:0] bim_wr_row,
+
+    // ITTAGE WRITES
+    output wire [  4:0] itt_wr_valid,
+    input  wire [  4:0] itt_wr_ready,
+    output wire [ 44:0] itt_wr_index,
+    output wire [319:0] itt_wr_entry,
 
     // COMMITTED RAS
     output wire                 ras_cm_valid,
@@ -100,7 +108,9 @@ module dmi_bpu_train #(
   reg              stage_valid_reg;
   wire [QUEUE_W:0] stage_extra = {{QUEUE_W{1'b0}}, stage_valid_reg};
 
-  assign bp_cm_ready = !rst &&
+  wire             itt_ready;
+
+  assign bp_cm_ready = !rst && itt_ready &&
                        ((btb_count_reg + stage_extra) < QUEUE_DEPTH) &&
                        ((bim_count_reg + stage_extra) < QUEUE_DEPTH);
 
@@ -342,6 +352,37 @@ module dmi_bpu_train #(
       victim_reg <= victim_reg + 1'b1;
     end
   end
+
+  // ITTAGE
+  dmi_ittage_train #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .META_W     (ITT_META_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .QUEUE_W    (QUEUE_W)
+  ) u_ittage_train (
+      .clk              (clk),
+      .rst              (rst),
+      .meta_wr_valid    (meta_wr_valid),
+      .meta_wr_index    (meta_wr_index),
+      .meta_wr_data     (itt_meta_wr_data),
+      .meta_rd_en       (meta_rd_en),
+      .meta_rd_index    (ftq_cm_ptr[FTQ_IDX_W-1:0]),
+      .accept           (accept),
+      .ftq_cm_redirected(ftq_cm_redirected),
+      .ftq_cm_kind      (ftq_cm_kind),
+      .stage_valid      (stage_valid_reg),
+      .train            (train),
+      .taken            (taken_reg),
+      .cfi              (cfi_reg),
+      .target           (target_reg),
+      .start            (start_reg),
+      .ready            (itt_ready),
+      .wr_valid         (itt_wr_valid),
+      .wr_ready         (itt_wr_ready),
+      .wr_index         (itt_wr_index),
+      .wr_entry         (itt_wr_entry)
+  );
 
   // BTB QUEUE
   reg [BTB_FIFO_W-1:0] btb_fifo[0:QUEUE_DEPTH-1];

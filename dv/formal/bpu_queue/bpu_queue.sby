@@ -6,12 +6,13 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I. dmi_ram_1r1w.v dmi_bpu_hash.v dmi_bpu_train.v bpu_queue_harness.sv --top bpu_queue_harness
+read_slang -DSYNTHESIS -I. dmi_ram_1r1w.v dmi_bpu_hash.v dmi_ittage_train.v dmi_bpu_train.v bpu_queue_harness.sv --top bpu_queue_harness
 prep -top bpu_queue_harness
 
 [files]
 ../../../rtl/include/dmi_defs.vh
 ../../../rtl/common/dmi_ram_1r1w.v
 ../../../rtl/bpu/dmi_bpu_hash.v
+../../../rtl/bpu/dmi_ittage_train.v
 ../../../rtl/bpu/dmi_bpu_train.v
 bpu_queue_harness.sv

@@ -5,6 +5,7 @@ module bpu_queue_harness (
     input logic         meta_wr_valid,
     input logic [  2:0] meta_wr_index,
     input logic [144:0] meta_wr_data,
+    input logic [159:0] itt_meta_wr_data,
     input logic         ftq_cm_valid,
     input logic [  3:0] ftq_cm_ptr,
     input logic [ 63:0] ftq_cm_start,
@@ -21,12 +22,14 @@ module bpu_queue_harness (
     input logic [127:0] ftq_cm_br_target,
     input logic         ftq_cm_br_more,
     input logic         btb_wr_ready,
-    input logic         bim_wr_ready
+    input logic         bim_wr_ready,
+    input logic [  4:0] itt_wr_ready
 );
 
   logic bp_cm_ready;
   logic btb_wr_valid;
   logic bim_wr_valid;
+  logic [4:0] itt_wr_valid;
   logic started = 1'b0;
 
   dmi_bpu_train #(
@@ -38,6 +41,7 @@ module bpu_queue_harness (
       .meta_wr_valid    (meta_wr_valid),
       .meta_wr_index    (meta_wr_index),
       .meta_wr_data     (meta_wr_data),
+      .itt_meta_wr_data (itt_meta_wr_data),
       .ftq_cm_valid     (ftq_cm_valid),
       .bp_cm_ready      (bp_cm_ready),
       .ftq_cm_ptr       (ftq_cm_ptr),
@@ -69,6 +73,10 @@ module bpu_queue_harness (
       .bim_wr_ready     (bim_wr_ready),
       .bim_wr_index     (),
       .bim_wr_row       (),
+      .itt_wr_valid     (itt_wr_valid),
+      .itt_wr_ready     (itt_wr_ready),
+      .itt_wr_index     (),
+      .itt_wr_entry     (),
       .ras_cm_valid     (),
       .ras_cm_pop       (),
       .ras_cm_push      (),
@@ -102,5 +110,24 @@ module bpu_queue_harness (
       assert (dut.bim_tail_reg == dut.bim_head_reg + dut.bim_count_reg[1:0]);
     end
   end
+
+  // ITTAGE QUEUE BOUNDS
+  genvar queue;
+  generate
+    for (queue = 0; queue < 5; queue = queue + 1) begin : g_itt
+      wire [2:0] count = dut.u_ittage_train.g_queue[queue].count_reg;
+      wire [1:0] head = dut.u_ittage_train.g_queue[queue].head_reg;
+      wire [1:0] tail = dut.u_ittage_train.g_queue[queue].tail_reg;
+
+      always @(posedge clk) begin
+        if (started && !rst) begin
+          assert (count + stage <= 3'd4);
+          assert (!(bp_cm_ready && (count == 3'd4)));
+          assert (itt_wr_valid[queue] == (count != 3'd0));
+          assert (tail == head + count[1:0]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

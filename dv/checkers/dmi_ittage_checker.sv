@@ -1,0 +1,74 @@
+// P3 override squash and bubble properties of the prediction pipeline.
+module dmi_ittage_checker #(
+    parameter FTQ_IDX_W = 6
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               ftq_alloc_ready,
+    input logic [FTQ_IDX_W:0] ftq_alloc_ptr,
+    input logic               ftq_rec_valid,
+    input logic               bp_p1_valid,
+    input logic [       63:0] bp_p1_start,
+    input logic               bp_p2_valid,
+    input logic               bp_p3_valid,
+    input logic [FTQ_IDX_W:0] bp_p3_ptr,
+    input logic               bp_p3_taken,
+    input logic [        2:0] bp_p3_cfi,
+    input logic [       63:0] bp_p3_target,
+    input logic [       63:0] p3_target_reg,
+    input logic               p2_live,
+    input logic               p2_valid_reg,
+    input logic               p3_valid_reg
+);
+
+  localparam [2:0] CFI_IJUMP = 3'd4;
+  localparam [2:0] CFI_ICALL = 3'd5;
+
+  // OVERRIDE CONDITION
+  assert property (@(posedge clk) disable iff (rst)
+                   bp_p3_valid |-> p3_valid_reg && bp_p3_taken &&
+                   ((bp_p3_cfi == CFI_IJUMP) || (bp_p3_cfi == CFI_ICALL)) &&
+                   (bp_p3_target[63:1] != p3_target_reg[63:1]));
+
+  // SQUASH OF P1 AND P2
+  assert property (@(posedge clk) disable iff (rst)
+                   bp_p3_valid |-> !bp_p1_valid && !bp_p2_valid && !p2_live);
+  assert property (@(posedge clk) disable iff (rst) bp_p3_valid |=> !p2_valid_reg && !p3_valid_reg);
+
+  // EXACTLY TWO BUBBLES
+  // The overriding block was written two cycles earlier, and its new next
+  // block is offered in the cycle after the override.
+  assert property (@(posedge clk) disable iff (rst) bp_p3_valid |-> $past(
+      bp_p1_valid && ftq_alloc_ready, 2
+  ) && ($past(
+      ftq_alloc_ptr, 2
+  ) == bp_p3_ptr));
+  assert property (@(posedge clk) disable iff (rst)
+                   bp_p3_valid && !ftq_rec_valid |=>
+                   bp_p1_valid && (bp_p1_start == $past(
+      bp_p3_target
+  )));
+
+endmodule
+
+bind dmi_bpu dmi_ittage_checker #(
+    .FTQ_IDX_W(FTQ_IDX_W)
+) u_ittage_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .ftq_alloc_ready(ftq_alloc_ready),
+    .ftq_alloc_ptr  (ftq_alloc_ptr),
+    .ftq_rec_valid  (ftq_rec_valid),
+    .bp_p1_valid    (bp_p1_valid),
+    .bp_p1_start    (bp_p1_start),
+    .bp_p2_valid    (bp_p2_valid),
+    .bp_p3_valid    (bp_p3_valid),
+    .bp_p3_ptr      (bp_p3_ptr),
+    .bp_p3_taken    (bp_p3_taken),
+    .bp_p3_cfi      (bp_p3_cfi),
+    .bp_p3_target   (bp_p3_target),
+    .p3_target_reg  (p3_target_reg),
+    .p2_live        (p2_live),
+    .p2_valid_reg   (p2_valid_reg),
+    .p3_valid_reg   (p3_valid_reg)
+);
