@@ -18,7 +18,7 @@ TOP_ARGS ?=
 TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
-  ubtb_loop mbtb_loop arready_high
+  ubtb_loop mbtb_loop arready_high ittage_override
 
 TOP_RUN = $(TOP_SIM) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
 
@@ -112,6 +112,10 @@ test-top_mbtb_loop: $(TOP_SIM)
 	$(call run_top,top_mbtb_loop,+synth=mbtb +dec_ready_pct=100 +dec_stall_permille=0 \
 	  +commit_pct=100 +taken_warmup=4000 +taken_window=2000 +taken_limit_milli=2000 \
 	  +max_instr=20000)
+
+test-top_ittage_override: $(TOP_SIM) programs-interp
+	$(call run_top,top_ittage_override,+program=$(PROGRAMS_DIR)/interp/interp \
+	  +override_min_count=50 +max_instr=$(TOP_INSTR))
 
 test-top_arready_high: $(TOP_SIM)
 	$(call run_top,top_arready_high,+synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \

@@ -296,6 +296,48 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // ITTAGE OVERRIDE BUBBLES
+  // Each P3 override that the FTQ takes is timed from the P1 write of the
+  // overriding block to the P1 write of the block at its new target. The
+  // behavioural IFU of the self-test has no prediction unit, so it counts none.
+  int unsigned override_min_count = 0;
+  longint unsigned override_count = 0;
+  longint unsigned override_measured = 0;
+  longint unsigned override_wrong = 0;
+  longint unsigned override_histogram[8];
+  longint unsigned p1_write_cycle[2*FTQ_ENTRIES];
+  bit override_open;
+  longint unsigned override_from;
+  logic [63:0] override_target;
+
+`ifndef TB_SELFTEST
+  always @(posedge clk) begin
+    longint unsigned bubbles;
+    if (rst) begin
+      override_open <= 0;
+    end else begin
+      if (dut.u_bpu.bp_p1_valid && dut.u_bpu.ftq_alloc_ready)
+        p1_write_cycle[dut.u_bpu.ftq_alloc_ptr] <= cycle;
+      if (override_open) begin
+        override_open <= 0;
+        if (!dut.u_bpu.ftq_rec_valid && dut.u_bpu.ftq_alloc_ready) begin
+          override_measured++;
+          bubbles = cycle - override_from - 1;
+          override_histogram[bubbles > 7 ? 7 : bubbles]++;
+          if (bubbles != 2 || !dut.u_bpu.bp_p1_valid || dut.u_bpu.bp_p1_start != override_target)
+            override_wrong++;
+        end
+      end
+      if (dut.u_bpu.bp_p3_valid && !dut.u_bpu.ftq_rec_valid) begin
+        override_count++;
+        override_open <= 1;
+        override_from <= p1_write_cycle[dut.u_bpu.bp_p3_ptr];
+        override_target <= dut.u_bpu.bp_p3_target;
+      end
+    end
+  end
+`endif
+
   // RESET SEQUENCE
   longint unsigned resets_done = 0;
   longint unsigned resets_with_bursts = 0;
@@ -315,6 +357,7 @@ module tb_top;
     void'($value$plusargs("reset_gap_min=%d", reset_gap_min));
     void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
+    void'($value$plusargs("override_min_count=%d", override_min_count));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
@@ -542,6 +585,20 @@ module tb_top;
       tb_error($sformatf("target 1: only %0d qualified redirects, the test needs %0d",
                          backend.latency_qualified, latency_min_count));
     if (complete && latency_cover) check_offset_cover();
+
+    // ITTAGE override
+    line = "  ITTAGE overrides (bubbles:count):";
+    for (int i = 0; i < 8; i++)
+      if (override_histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, override_histogram[i])};
+    $display("  ITTAGE overrides: %0d taken by the FTQ, %0d measured, %0d not exactly two bubbles",
+             override_count, override_measured, override_wrong);
+    $display("%s", line);
+    if (override_wrong != 0)
+      tb_error($sformatf("ITTAGE override: %0d overrides did not cost exactly two bubbles",
+                         override_wrong));
+    if (complete && override_measured < override_min_count)
+      tb_error($sformatf("ITTAGE override: only %0d measured overrides, the test needs %0d",
+                         override_measured, override_min_count));
 
     // target 4
     $display("  target 4: %0d redirects to missing lines, redirect to ARVALID worst %0d cycles (bound %0d), cycles behind a waiting AR %0d, no AR seen %0d",
