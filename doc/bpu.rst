@@ -1216,6 +1216,25 @@ cycle, to be below 4. The sweep writes zero to row ``n`` of every ITTAGE
 macro in sweep cycles ``n`` below 256, like the BTB, so a zero entry is
 invalid.
 
+Checks
+~~~~~~
+
+The bound checker ``dmi_ittage_checker`` holds the override rules: an
+override comes only from a live P3 block with a taken ``IJUMP`` or ``ICALL``
+exit and a different target, P1 and P2 are squashed in its cycle and empty
+in the next, the overriding block was written two cycles before, and the
+block at the new target is offered in the next cycle. ``dmi_ittage_train_checker``
+holds the queue bounds, and the formal check ``bpu_queue`` proves them for the
+five ITTAGE queues with the BTB and bimodal queues.
+
+The top-level test ``top_ittage_override`` runs the interpreter program and
+times every P3 override that the FTQ takes, from the P1 write of the
+overriding block to the P1 write at its new target. It fails unless every
+measured override costs exactly two bubbles and at least 50 are measured.
+Every top-level test prints the indirect misprediction rate (``IJUMP`` and
+``ICALL`` lanes whose predicted next address was wrong, over all such lanes
+retired).
+
 Verification
 ------------
 
