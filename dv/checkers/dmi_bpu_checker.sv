@@ -28,11 +28,13 @@ module dmi_bpu_checker #(
                                           !bp_cm_ready && !bp_ras_drop);
 
   // P1 HANDSHAKE
+  // A P3 override squashes a waiting P1 block, because the block in P3 was
+  // written before the queue filled.
   assert property (@(posedge clk) disable iff (rst)
                    bp_p1_valid && !ftq_alloc_ready && !ftq_rec_valid |=>
-                   bp_p1_valid && $stable(
+                   bp_p3_valid || (bp_p1_valid && $stable(
       bp_p1_start
-  ));
+  )));
   assert property (@(posedge clk) disable iff (rst)
                    bp_p1_valid && ftq_alloc_ready && !ftq_rec_valid |=>
                    p2_valid_reg && (p2_ptr_reg == $past(
