@@ -84,7 +84,7 @@ Prediction to FTQ
 * ``ftq_alloc_ready`` is high while the FTQ has a free entry, and
   ``ftq_alloc_ptr`` is the predict pointer. The P1 block is written when
   ``bp_p1_valid`` and ``ftq_alloc_ready`` are both high. The BPU holds its P1
-  block otherwise. ``bp_p1_sweep`` marks a block predicted during the init
+  block otherwise, unless a P3 override squashes it. ``bp_p1_sweep`` marks a block predicted during the init
   sweep, which trains nothing at commit.
 * ``bp_p2_valid`` rewrites the exit of the entry at ``bp_p2_ptr``, drops every
   younger entry (the predict pointer becomes ``bp_p2_ptr + 1``) and flushes
