@@ -96,7 +96,6 @@ module dmi_ittage #(
           .SET_W  (INDEX_W),
           .BANK_W (1),
           .WAYS   (1),
-          .WAY_W  (1),
           .ENTRY_W(ENTRY_W)
       ) u_table (
           .clk        (clk),
@@ -107,8 +106,8 @@ module dmi_ittage #(
           .wr_valid   (wr_valid[table_ram]),
           .wr_ready   (wr_ready[table_ram]),
           .wr_set     (wr_index[table_ram*INDEX_W+:INDEX_W]),
-          .wr_way     (1'b0),
-          .wr_entry   (wr_entry[table_ram*ENTRY_W+:ENTRY_W]),
+          .wr_ways    (1'b1),
+          .wr_entries (wr_entry[table_ram*ENTRY_W+:ENTRY_W]),
           .sweep_valid(sweep_valid),
           .sweep_row  (sweep_row)
       );

@@ -4,7 +4,7 @@ module bpu_queue_harness (
     input logic         rst,
     input logic         meta_wr_valid,
     input logic [  2:0] meta_wr_index,
-    input logic [144:0] meta_wr_data,
+    input logic [510:0] meta_wr_data,
     input logic [159:0] itt_meta_wr_data,
     input logic         ftq_cm_valid,
     input logic [  3:0] ftq_cm_ptr,
@@ -23,12 +23,15 @@ module bpu_queue_harness (
     input logic         ftq_cm_br_more,
     input logic         btb_wr_ready,
     input logic         bim_wr_ready,
+    input logic         btb_sweep,
+    input logic [  5:0] tage_wr_ready,
     input logic [  4:0] itt_wr_ready
 );
 
   logic bp_cm_ready;
   logic btb_wr_valid;
   logic bim_wr_valid;
+  logic [5:0] tage_wr_valid;
   logic [4:0] itt_wr_valid;
   logic started = 1'b0;
 
@@ -64,15 +67,24 @@ module bpu_queue_harness (
       .ubtb_upd_offset  (),
       .ubtb_upd_cfi     (),
       .ubtb_upd_target  (),
+      .ubtb_upd_count   (),
       .btb_wr_valid     (btb_wr_valid),
       .btb_wr_ready     (btb_wr_ready),
       .btb_wr_set       (),
       .btb_wr_way       (),
       .btb_wr_entry     (),
+      .btb_sweep        (btb_sweep),
+      .btb_write_count  (),
       .bim_wr_valid     (bim_wr_valid),
       .bim_wr_ready     (bim_wr_ready),
       .bim_wr_index     (),
       .bim_wr_row       (),
+      .tage_wr_valid    (tage_wr_valid),
+      .tage_wr_ready    (tage_wr_ready),
+      .tage_wr_index    (),
+      .tage_wr_slots    (),
+      .tage_wr_entries  (),
+      .use_alt          (),
       .itt_wr_valid     (itt_wr_valid),
       .itt_wr_ready     (itt_wr_ready),
       .itt_wr_index     (),
@@ -111,7 +123,23 @@ module bpu_queue_harness (
     end
   end
 
-  // ITTAGE QUEUE BOUNDS
+  // TAGGED TABLE QUEUES
+  genvar queue_table;
+  generate
+    for (queue_table = 0; queue_table < 6; queue_table = queue_table + 1) begin : g_tage
+      always @(posedge clk) begin
+        if (started && !rst) begin
+          assert (dut.g_tage_queue[queue_table].count + stage <= 3'd4);
+          assert (tage_wr_valid[queue_table] == (dut.g_tage_queue[queue_table].count != 3'd0));
+          assert (dut.g_tage_queue[queue_table].u_queue.tail_reg ==
+                  dut.g_tage_queue[queue_table].u_queue.head_reg +
+                  dut.g_tage_queue[queue_table].count[1:0]);
+        end
+      end
+    end
+  endgenerate
+
+  // ITTAGE QUEUES
   genvar queue;
   generate
     for (queue = 0; queue < 5; queue = queue + 1) begin : g_itt
