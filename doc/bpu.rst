@@ -1242,9 +1242,17 @@ The top-level test ``top_ittage_override`` runs the interpreter program and
 times every P3 override that the FTQ takes, from the P1 write of the
 overriding block to the P1 write at its new target. It fails unless every
 measured override costs exactly two bubbles and at least 50 are measured.
-Every top-level test prints the indirect misprediction rate (``IJUMP`` and
+``top_ittage_itlb`` runs a dispatch loop in S mode that flushes the TLB
+before every indirect call to one of four handler pages, so every ITTAGE
+target is on a page that misses in the ITLB. It fails unless at least 50
+overrides are followed by an L2 TLB request for the target page, and the
+backend checks that the walked target delivers the correct path. Every
+top-level test prints the indirect misprediction rate (``IJUMP`` and
 ``ICALL`` lanes whose predicted next address was wrong, over all such lanes
 retired).
+
+An indirect target that the main BTB cannot reach (target code 3) is never a
+taken P2 exit, so ITTAGE cannot override it.
 
 Verification
 ------------

@@ -2,10 +2,11 @@ PROGRAMS_DIR := $(BUILD_DIR)/programs
 PROGRAMS_CASES := dv/tests/cases
 PROGRAMS_SCRIPTS := dv/programs
 
-PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
+PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault \
+  ittage_itlb
 
 # Programs that leave M mode need the CPU state and PMP events in the log
-PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault
+PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb
 
 RISCV_PREFIX ?= riscv64-unknown-elf-
 QEMU_RISCV ?= qemu-system-riscv64
@@ -59,6 +60,7 @@ PROGRAM_SOURCES_vm_sv39 := $(PROGRAMS_CASES)/vm_sv39.S
 PROGRAM_SOURCES_vm_sv48 := $(PROGRAMS_CASES)/vm_sv48.S
 PROGRAM_SOURCES_pagecross := $(PROGRAMS_CASES)/pagecross.S
 PROGRAM_SOURCES_pmpfault := $(PROGRAMS_CASES)/pmpfault.S
+PROGRAM_SOURCES_ittage_itlb := $(PROGRAMS_CASES)/ittage_itlb.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \

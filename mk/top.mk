@@ -18,7 +18,7 @@ TOP_ARGS ?=
 TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
-  ubtb_loop mbtb_loop cut_loop arready_high ittage_override
+  ubtb_loop mbtb_loop cut_loop arready_high ittage_override ittage_itlb
 
 TOP_RUN = $(TOP_SIM) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
 
@@ -116,6 +116,10 @@ test-top_mbtb_loop: $(TOP_SIM)
 test-top_ittage_override: $(TOP_SIM) programs-interp
 	$(call run_top,top_ittage_override,+program=$(PROGRAMS_DIR)/interp/interp \
 	  +override_min_count=50 +max_instr=$(TOP_INSTR))
+
+test-top_ittage_itlb: $(TOP_SIM) programs-ittage_itlb
+	$(call run_top,top_ittage_itlb,+program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
+	  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR))
 
 # Two blocks per taken jump, the first cut after its second branch: no bubble
 test-top_cut_loop: $(TOP_SIM)

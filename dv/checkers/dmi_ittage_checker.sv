@@ -17,6 +17,8 @@ module dmi_ittage_checker #(
     input logic [       63:0] bp_p3_target,
     input logic [       63:0] p3_target_reg,
     input logic               p2_live,
+    input logic               rec_pending_reg,
+    input logic [       17:0] ras_state,
     input logic               p2_valid_reg,
     input logic               p3_valid_reg
 );
@@ -34,6 +36,14 @@ module dmi_ittage_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    bp_p3_valid |-> !bp_p1_valid && !bp_p2_valid && !p2_live);
   assert property (@(posedge clk) disable iff (rst) bp_p3_valid |=> !p2_valid_reg && !p3_valid_reg);
+
+  // The squashed P2 block leaves the return stack alone. Only the top-live
+  // bit can change, when a commit moves the bottom pointer.
+  assert property (@(posedge clk) disable iff (rst) bp_p3_valid && !rec_pending_reg |=> $stable(
+      ras_state[17:7]
+  ) && $stable(
+      ras_state[5:0]
+  ));
 
   // EXACTLY TWO BUBBLES
   // The overriding block was written two cycles earlier, and its new next
@@ -69,6 +79,8 @@ bind dmi_bpu dmi_ittage_checker #(
     .bp_p3_target   (bp_p3_target),
     .p3_target_reg  (p3_target_reg),
     .p2_live        (p2_live),
+    .rec_pending_reg(rec_pending_reg),
+    .ras_state      (ras_state),
     .p2_valid_reg   (p2_valid_reg),
     .p3_valid_reg   (p3_valid_reg)
 );

@@ -309,13 +309,26 @@ module tb_top;
   bit override_open;
   longint unsigned override_from;
   logic [63:0] override_target;
+  int unsigned override_walk_min_count = 0;
+  longint unsigned override_walks = 0;  // overrides whose target page then missed in the ITLB
+  bit override_walk_open;
+  longint unsigned override_walk_cycle;
+  logic [35:0] override_walk_vpn;
 
 `ifndef TB_SELFTEST
   always @(posedge clk) begin
     longint unsigned bubbles;
     if (rst) begin
       override_open <= 0;
+      override_walk_open <= 0;
     end else begin
+      if (override_walk_open && m_tlb_req_valid && m_tlb_req_ready
+          && m_tlb_req_vpn == override_walk_vpn) begin
+        override_walks++;
+        override_walk_open <= 0;
+      end else if (override_walk_open && cycle - override_walk_cycle > 64) begin
+        override_walk_open <= 0;
+      end
       if (dut.u_bpu.bp_p1_valid && dut.u_bpu.ftq_alloc_ready)
         p1_write_cycle[dut.u_bpu.ftq_alloc_ptr] <= cycle;
       if (override_open) begin
@@ -333,6 +346,9 @@ module tb_top;
         override_open <= 1;
         override_from <= p1_write_cycle[dut.u_bpu.bp_p3_ptr];
         override_target <= dut.u_bpu.bp_p3_target;
+        override_walk_open <= 1;
+        override_walk_cycle <= cycle;
+        override_walk_vpn <= dut.u_bpu.bp_p3_target[47:12];
       end
     end
   end
@@ -358,6 +374,7 @@ module tb_top;
     void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
     void'($value$plusargs("override_min_count=%d", override_min_count));
+    void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
@@ -593,6 +610,10 @@ module tb_top;
     $display("  ITTAGE overrides: %0d taken by the FTQ, %0d measured, %0d not exactly two bubbles",
              override_count, override_measured, override_wrong);
     $display("%s", line);
+    $display("  ITTAGE overrides whose target page then missed in the ITLB: %0d", override_walks);
+    if (complete && override_walks < override_walk_min_count)
+      tb_error($sformatf("ITTAGE override: only %0d targets missed in the ITLB, the test needs %0d",
+                         override_walks, override_walk_min_count));
     if (override_wrong != 0)
       tb_error($sformatf("ITTAGE override: %0d overrides did not cost exactly two bubbles",
                          override_wrong));

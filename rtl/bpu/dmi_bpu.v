@@ -770,7 +770,7 @@ module dmi_bpu #(
       .top_addr     (ras_top),
       .state        (ras_state),
       .spec_valid   (p2_valid_reg && !rst),
-      .spec_cancel  (ftq_rec_valid),
+      .spec_cancel  (ftq_rec_valid || p3_fire),
       .spec_pop     (p2_pop),
       .spec_push    (p2_push),
       .spec_addr    (p2_fall_through),
