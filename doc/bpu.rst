@@ -1112,8 +1112,9 @@ In the override cycle the younger blocks in P1 and P2 are squashed:
 
 * ``bp_p1_valid`` and ``bp_p2_valid`` are low, so the P1 block is not
   written and P2 does not override
-* the P2 block does not push or pop the return stack, writes no checkpoint
-  and does not enter P3
+* the P2 block does not push or pop the return stack (and a push dropped on
+  a full stack does not pulse ``bp_ras_drop``), writes no checkpoint and
+  does not enter P3
 * the PC register loads ``bp_p3_target`` unless ``ftq_rec_valid`` is high
 * the FTQ rewrites the exit of the P3 entry and drops every younger entry, in
   the queue and in fetch
