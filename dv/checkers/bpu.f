@@ -5,3 +5,5 @@ dv/checkers/dmi_ubtb_checker.sv
 dv/checkers/dmi_bpu_hist_checker.sv
 dv/checkers/dmi_bpu_queue_checker.sv
 dv/checkers/dmi_bpu_fold_checker.sv
+dv/checkers/dmi_ittage_checker.sv
+dv/checkers/dmi_ittage_train_checker.sv

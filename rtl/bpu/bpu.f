@@ -7,5 +7,7 @@ rtl/bpu/dmi_bpu_hist.v
 rtl/bpu/dmi_bpu_tage.v
 rtl/bpu/dmi_bpu_tage_train.v
 rtl/bpu/dmi_ras.v
+rtl/bpu/dmi_ittage.v
+rtl/bpu/dmi_ittage_train.v
 rtl/bpu/dmi_bpu_train.v
 rtl/bpu/dmi_bpu.v

@@ -8,15 +8,17 @@ module dmi_bpu_train #(
     parameter BTB_ENTRY_W = 128,
     parameter TABLES = 6,
     parameter QUEUE_DEPTH = 4,
-    parameter QUEUE_W = 2
+    parameter QUEUE_W = 2,
+    parameter ITT_META_W = 160
 ) (
     input wire clk,
     input wire rst,
 
     // METADATA WRITE AT P3
-    input wire                 meta_wr_valid,
-    input wire [FTQ_IDX_W-1:0] meta_wr_index,
-    input wire [   META_W-1:0] meta_wr_data,
+    input wire                  meta_wr_valid,
+    input wire [ FTQ_IDX_W-1:0] meta_wr_index,
+    input wire [    META_W-1:0] meta_wr_data,
+    input wire [ITT_META_W-1:0] itt_meta_wr_data,
 
     // COMMIT
     input  wire                       ftq_cm_valid,
@@ -71,6 +73,12 @@ module dmi_bpu_train #(
     output wire [TABLES*36-1:0] tage_wr_entries,
     output wire                 use_alt,          // counter at 8 or more
 
+    // ITTAGE WRITES
+    output wire [  4:0] itt_wr_valid,
+    input  wire [  4:0] itt_wr_ready,
+    output wire [ 44:0] itt_wr_index,
+    output wire [319:0] itt_wr_entry,
+
     // COMMITTED RAS
     output wire                 ras_cm_valid,
     output wire                 ras_cm_pop,
@@ -121,7 +129,9 @@ module dmi_bpu_train #(
 
   wire [TABLES-1:0] tage_room;
 
-  assign bp_cm_ready = !rst &&
+  wire              itt_ready;
+
+  assign bp_cm_ready = !rst && itt_ready &&
                        ((btb_count_reg + stage_extra) < QUEUE_DEPTH) &&
                        ((bim_count_reg + stage_extra) < QUEUE_DEPTH) && (&tage_room);
 
@@ -443,6 +453,37 @@ module dmi_bpu_train #(
       victim_reg <= victim_reg + 1'b1;
     end
   end
+
+  // ITTAGE
+  dmi_ittage_train #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .META_W     (ITT_META_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .QUEUE_W    (QUEUE_W)
+  ) u_ittage_train (
+      .clk              (clk),
+      .rst              (rst),
+      .meta_wr_valid    (meta_wr_valid),
+      .meta_wr_index    (meta_wr_index),
+      .meta_wr_data     (itt_meta_wr_data),
+      .meta_rd_en       (meta_rd_en),
+      .meta_rd_index    (ftq_cm_ptr[FTQ_IDX_W-1:0]),
+      .accept           (accept),
+      .ftq_cm_redirected(ftq_cm_redirected),
+      .ftq_cm_kind      (ftq_cm_kind),
+      .stage_valid      (stage_valid_reg),
+      .train            (train),
+      .taken            (taken_reg),
+      .cfi              (cfi_reg),
+      .target           (target_reg),
+      .start            (start_reg),
+      .ready            (itt_ready),
+      .wr_valid         (itt_wr_valid),
+      .wr_ready         (itt_wr_ready),
+      .wr_index         (itt_wr_index),
+      .wr_entry         (itt_wr_entry)
+  );
 
   // BTB QUEUE
   reg [QUEUE_W-1:0] btb_tail_reg;

@@ -5,6 +5,7 @@ module bpu_queue_harness (
     input logic         meta_wr_valid,
     input logic [  2:0] meta_wr_index,
     input logic [510:0] meta_wr_data,
+    input logic [159:0] itt_meta_wr_data,
     input logic         ftq_cm_valid,
     input logic [  3:0] ftq_cm_ptr,
     input logic [ 63:0] ftq_cm_start,
@@ -23,13 +24,15 @@ module bpu_queue_harness (
     input logic         btb_wr_ready,
     input logic         bim_wr_ready,
     input logic         btb_sweep,
-    input logic [  5:0] tage_wr_ready
+    input logic [  5:0] tage_wr_ready,
+    input logic [  4:0] itt_wr_ready
 );
 
   logic bp_cm_ready;
   logic btb_wr_valid;
   logic bim_wr_valid;
   logic [5:0] tage_wr_valid;
+  logic [4:0] itt_wr_valid;
   logic started = 1'b0;
 
   dmi_bpu_train #(
@@ -41,6 +44,7 @@ module bpu_queue_harness (
       .meta_wr_valid    (meta_wr_valid),
       .meta_wr_index    (meta_wr_index),
       .meta_wr_data     (meta_wr_data),
+      .itt_meta_wr_data (itt_meta_wr_data),
       .ftq_cm_valid     (ftq_cm_valid),
       .bp_cm_ready      (bp_cm_ready),
       .ftq_cm_ptr       (ftq_cm_ptr),
@@ -82,6 +86,10 @@ module bpu_queue_harness (
       .tage_wr_slots    (),
       .tage_wr_entries  (),
       .use_alt          (),
+      .itt_wr_valid     (itt_wr_valid),
+      .itt_wr_ready     (itt_wr_ready),
+      .itt_wr_index     (),
+      .itt_wr_entry     (),
       .ras_cm_valid     (),
       .ras_cm_pop       (),
       .ras_cm_push      (),
@@ -127,6 +135,25 @@ module bpu_queue_harness (
           assert (dut.g_tage_queue[queue_table].u_queue.tail_reg ==
                   dut.g_tage_queue[queue_table].u_queue.head_reg +
                   dut.g_tage_queue[queue_table].count[1:0]);
+        end
+      end
+    end
+  endgenerate
+
+  // ITTAGE QUEUES
+  genvar queue;
+  generate
+    for (queue = 0; queue < 5; queue = queue + 1) begin : g_itt
+      wire [2:0] count = dut.u_ittage_train.g_queue[queue].count_reg;
+      wire [1:0] head = dut.u_ittage_train.g_queue[queue].head_reg;
+      wire [1:0] tail = dut.u_ittage_train.g_queue[queue].tail_reg;
+
+      always @(posedge clk) begin
+        if (started && !rst) begin
+          assert (count + stage <= 3'd4);
+          assert (!(bp_cm_ready && (count == 3'd4)));
+          assert (itt_wr_valid[queue] == (count != 3'd0));
+          assert (tail == head + count[1:0]);
         end
       end
     end
