@@ -1,7 +1,8 @@
 # Prediction pipeline unit tests
 
 BPU_BUILD := $(BUILD_DIR)/bpu
-BPU_TB_SRCS := dv/unit/bpu/bpu_model.sv dv/unit/bpu/tb_bpu.sv
+BPU_MODEL := $(shell sed -n 's|^\(dv/.*\)|\1|p' dv/tlm/bpu.f)
+BPU_TB_SRCS := dv/unit/bpu/tb_bpu.sv
 BPU_CHECKERS := $(shell cat dv/checkers/bpu.f 2>/dev/null)
 BPU_RTL := $(shell cat rtl/common/common.f rtl/bpu/bpu.f)
 BPU_SEED ?= 1
@@ -12,9 +13,9 @@ BPU_VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Irtl/i
 BPU_TESTS := random loop bubble ras
 TESTS += $(addprefix bpu_,$(BPU_TESTS))
 
-$(BPU_BUILD)/Vtb_bpu: $(BPU_RTL) $(BPU_CHECKERS) $(BPU_TB_SRCS) dv/checkers/bpu.f
+$(BPU_BUILD)/Vtb_bpu: $(BPU_RTL) $(BPU_CHECKERS) $(BPU_MODEL) $(BPU_TB_SRCS) dv/checkers/bpu.f dv/tlm/bpu.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(BPU_VFLAGS) --Mdir $(@D) -o Vtb_bpu $(BPU_RTL) $(BPU_CHECKERS) $(BPU_TB_SRCS) \
+	$(VERILATOR) $(BPU_VFLAGS) --Mdir $(@D) -o Vtb_bpu $(BPU_RTL) $(BPU_CHECKERS) -f dv/tlm/bpu.f $(BPU_TB_SRCS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; echo "FAIL bpu build"; exit 1; }
 
 .PHONY: $(addprefix test-bpu_,$(BPU_TESTS))

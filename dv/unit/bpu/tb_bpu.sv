@@ -1,9 +1,23 @@
-// Unit testbench of the prediction pipeline against its transaction-level model.
+// Unit testbench of the prediction pipeline beside its bound reference model.
+`include "dmi_defs.vh"
 
 module tb_bpu;
-  import bpu_model_pkg::*;
+  import dmi_tlm_pkg::exit_t;
+  import dmi_tlm_pkg::after_offset;
 
   localparam int IDX_W = 6;
+  localparam int SWEEP_CYCLES = 512;
+
+  // CONTROL-FLOW TYPES AND REDIRECT KINDS
+  localparam bit [2:0] CFI_NONE = `DMI_CFI_NONE, CFI_BRANCH = `DMI_CFI_BRANCH;
+  localparam bit [2:0] CFI_JUMP = `DMI_CFI_JUMP, CFI_CALL = `DMI_CFI_CALL;
+  localparam bit [2:0] CFI_IJUMP = `DMI_CFI_IJUMP, CFI_ICALL = `DMI_CFI_ICALL;
+  localparam bit [2:0] CFI_RET = `DMI_CFI_RET, CFI_RETCALL = `DMI_CFI_RETCALL;
+  localparam bit [3:0] KIND_BRANCH_NT = `DMI_KIND_BRANCH_NT, KIND_BRANCH_T = `DMI_KIND_BRANCH_T;
+  localparam bit [3:0] KIND_JUMP = `DMI_KIND_JUMP, KIND_CALL = `DMI_KIND_CALL;
+  localparam bit [3:0] KIND_IJUMP = `DMI_KIND_IJUMP, KIND_ICALL = `DMI_KIND_ICALL;
+  localparam bit [3:0] KIND_RET = `DMI_KIND_RET, KIND_RETCALL = `DMI_KIND_RETCALL;
+  localparam bit [3:0] KIND_EXCEPT = `DMI_KIND_EXCEPT, KIND_REFETCH = `DMI_KIND_REFETCH;
   localparam int MAX_INSTR = 4096;
   localparam bit [63:0] BOOT = 64'h0000_0000_801f_f000;
 
@@ -358,7 +372,6 @@ module tb_bpu;
   longint        now;
 
   // Statistics
-  int            mismatches;
   int n_p1_writes, n_p2, n_redirects, n_commits, n_drops, n_btb_taken;
   int n_return_wrong, n_return_right, n_resets, n_cm_stalls;
   int probe_return_wrong, probe_return_right, n_first_block, n_sweep_redirects;
@@ -419,7 +432,7 @@ module tb_bpu;
       expect_start = e.start + 64'(2 * int'(e.exit.offset));
       return;
     end
-    expect_start = after(e.start, e.exit.offset);
+    expect_start = after_offset(e.start, e.exit.offset);
   endfunction
 
   function automatic void schedule(bit [6:0] ptr, bit [3:0] offset, bit [3:0] kind,
@@ -471,19 +484,8 @@ module tb_bpu;
     endcase
   endfunction
 
-  // COMPARISON
-  task automatic check(string what, logic [63:0] got, logic [63:0] want);
-    if (got !== want) begin
-      mismatches++;
-      if (mismatches <= 12)
-        $display("MISMATCH cycle %0d %s: rtl %h model %h", now, what, got, want);
-    end
-  endtask
-
   // MAIN LOOP
-  BpuModel  model;
-  inputs_t  in;
-  outputs_t exp_out;
+  int        since_reset;
   int loop_streak, loop_best;
   int gap, gap_bad, gap_seen;
   longint last_write;
@@ -525,11 +527,9 @@ module tb_bpu;
       end
     endcase
 
-    model = new();
     ftq_reset();
     now = 0;
-    in = '{default: 0};
-    in.boot = BOOT;
+    since_reset = 0;
     last_write = -1;
 
     for (int c = 0; c < cycles; c++) begin
@@ -537,6 +537,8 @@ module tb_bpu;
       now = c;
 
       // RESET
+      if (rst) since_reset = 0;
+      else since_reset++;
       rst = (c < 3) || (reset_at >= 0 && c >= reset_at && c < reset_at + 3);
       if (rst) begin
         ftq_reset();
@@ -582,66 +584,10 @@ module tb_bpu;
                 ftq_cm_br_more);
       end
 
-      // MODEL
-      in.rst = rst;
-      in.alloc_ready = ftq_alloc_ready;
-      in.alloc_ptr = ftq_alloc_ptr;
-      in.rec_valid = ftq_rec_valid;
-      in.rec_ptr = ftq_rec_ptr;
-      in.rec_offset = ftq_rec_offset;
-      in.rec_kind = ftq_rec_kind;
-      in.rec_target = ftq_rec_target;
-      in.rec_start = ftq_rec_start;
-      in.cm.valid = ftq_cm_valid;
-      in.cm.ptr = ftq_cm_ptr;
-      in.cm.start = ftq_cm_start;
-      in.cm.taken = ftq_cm_taken;
-      in.cm.offset = ftq_cm_offset;
-      in.cm.cfi = ftq_cm_cfi;
-      in.cm.target = ftq_cm_target;
-      in.cm.redirected = ftq_cm_redirected;
-      in.cm.kind = ftq_cm_kind;
-      in.cm.sweep = ftq_cm_sweep;
-      in.cm.br_valid = ftq_cm_br_valid;
-      for (int s = 0; s < 2; s++) begin
-        in.cm.br_offset[s] = ftq_cm_br_offset[s*4+:4];
-        in.cm.br_cfi[s] = ftq_cm_br_cfi[s*3+:3];
-        in.cm.br_target[s] = ftq_cm_br_target[s*64+:64];
-      end
-      in.cm.br_more = ftq_cm_br_more;
-      exp_out = model.cycle(in);
-
       #1;
-      check("p1_valid", 64'(bp_p1_valid), 64'(exp_out.p1_valid));
-      if (exp_out.p1_valid && bp_p1_valid) begin
-        check("p1_start", bp_p1_start, exp_out.p1_start);
-        check("p1_taken", 64'(bp_p1_taken), 64'(exp_out.p1.taken));
-        check("p1_offset", 64'(bp_p1_offset), 64'(exp_out.p1.offset));
-        check("p1_cfi", 64'(bp_p1_cfi), 64'(exp_out.p1.cfi));
-        check("p1_target", bp_p1_target, exp_out.p1.target);
-        check("p1_sweep", 64'(bp_p1_sweep), 64'(exp_out.p1_sweep));
-      end
-      check("p2_valid", 64'(bp_p2_valid), 64'(exp_out.p2_valid));
-      if (exp_out.p2_valid && bp_p2_valid) begin
-        check("p2_ptr", 64'(bp_p2_ptr), 64'(exp_out.p2_ptr));
-        check("p2_taken", 64'(bp_p2_taken), 64'(exp_out.p2.taken));
-        check("p2_offset", 64'(bp_p2_offset), 64'(exp_out.p2.offset));
-        check("p2_cfi", 64'(bp_p2_cfi), 64'(exp_out.p2.cfi));
-        check("p2_target", bp_p2_target, exp_out.p2.target);
-      end
-      check("p3_valid", 64'(bp_p3_valid), 64'(0));
-      if (exp_out.p3_valid) begin
-        check("p3_ptr", 64'(bp_p3_ptr), 64'(exp_out.p3_ptr));
-        check("p3_taken", 64'(bp_p3_taken), 64'(exp_out.p3.taken));
-        check("p3_offset", 64'(bp_p3_offset), 64'(exp_out.p3.offset));
-        check("p3_cfi", 64'(bp_p3_cfi), 64'(exp_out.p3.cfi));
-        check("p3_target", bp_p3_target, exp_out.p3.target);
-      end
-      check("cm_ready", 64'(bp_cm_ready), 64'(exp_out.cm_ready));
-      check("ras_drop", 64'(bp_ras_drop), 64'(exp_out.ras_drop));
-      if (mismatches > 50) break;
+      if (dut.u_tlm_bpu.mismatches != 0) break;
 
-      // FTQ UPDATE (rtl outputs agree with the model here)
+      // FTQ UPDATE (the bound model has checked these outputs)
       if (!rst) begin
         if (ftq_rec_valid) begin
           entry_t e;
@@ -659,7 +605,7 @@ module tb_bpu;
           expect_start = redirect_target;
           redirect_pending = 0;
           n_redirects++;
-          if (model.sweep_count < SWEEP_CYCLES) n_sweep_redirects++;
+          if (since_reset < SWEEP_CYCLES) n_sweep_redirects++;
           foreach (first_blocks[b]) if (e.start == first_blocks[b]) n_first_block++;
         end else if (bp_p2_valid) begin
           entry_t e;
@@ -726,7 +672,7 @@ module tb_bpu;
   endfunction
 
   task automatic report();
-    bit ok = mismatches == 0;
+    bit ok = dut.u_tlm_bpu.mismatches == 0 && dut.u_tlm_bpu.blocks_compared != 0;
     $display(
         "bpu %s seed %0d: %0d cycles, %0d writes, %0d overrides (%0d taken), %0d redirects, %0d commits, %0d drops, %0d resets, returns %0d right %0d wrong",
         test_name, seed, cycles, n_p1_writes, n_p2, n_btb_taken, n_redirects, n_commits, n_drops,
@@ -765,7 +711,8 @@ module tb_bpu;
       end
       default: ;
     endcase
-    if (mismatches != 0) $display("%0d mismatches against the model", mismatches);
+    if (dut.u_tlm_bpu.mismatches != 0)
+      $display("%0d mismatches against the model", dut.u_tlm_bpu.mismatches);
     if (ok) begin
       $display("PASS bpu_%s", test_name);
       $finish(0);
