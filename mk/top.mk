@@ -8,7 +8,7 @@ TOP_SELFTEST_SIM := $(TOP_SELFTEST_OBJ)/Vtb_top
 # TOP_SELF=1 runs every top-level test on the behavioural IFU instead of the RTL
 TOP_SIM := $(if $(TOP_SELF),$(TOP_SELFTEST_SIM),$(TOP_MAIN_SIM))
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.f))
-TOP_SOURCES := $(shell find rtl dv/tb $(wildcard dv/checkers) -type f \
+TOP_SOURCES := $(shell find rtl dv/tb dv/tlm $(wildcard dv/checkers) -type f \
   \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 
 # Short runs in CI; TOP_INSTR=0 replays every trace in full
@@ -34,7 +34,7 @@ $(TOP_MAIN_SIM): $(TOP_SOURCES) mk/top.mk
 	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_top -Mdir $(TOP_OBJ) -o Vtb_top \
-	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tb/tb.f \
+	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/bpu.f -f dv/tb/tb.f \
 	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; \
 	  echo "FAIL top-build: Verilator build failed, see $(TOP_DIR)/build.log"; exit 1; }
 

@@ -196,6 +196,12 @@ module tb_backend
   longint unsigned smc_done = 0;
   longint unsigned remap_done = 0;
   longint unsigned taken_not_cfi = 0;
+  longint unsigned branches = 0;  // conditional branches retired outside traps and fences
+  longint unsigned branch_misses = 0;
+  longint unsigned indirects = 0;  // indirect jumps and calls, returns excluded
+  longint unsigned indirect_misses = 0;
+  longint unsigned returns = 0;
+  longint unsigned return_misses = 0;
 
   // TARGET 1 AND TARGET 4 MEASUREMENT
   bit latency_open;
@@ -636,6 +642,7 @@ module tb_backend
     end else begin
       predicted = lane.pred_taken ? lane.pred_target : lane.pc + record.length;
       if (lane.pred_taken && cfi_type(expected) == CFI_NONE) taken_not_cfi++;
+      count_prediction(cfi_type(expected), predicted != next_pc);
       if (predicted != next_pc) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "misprediction");
       end else if (smc_done < smc_count && axi_outstanding > 0 && random.chance(2)) begin
@@ -661,6 +668,24 @@ module tb_backend
     next.set_pmp = longint'(position - 1) == pmp_record;
     schedule(next);
   endtask
+
+  function automatic void count_prediction(int cfi, bit missed);
+    case (cfi)
+      CFI_BRANCH: begin
+        branches++;
+        if (missed) branch_misses++;
+      end
+      CFI_IJUMP, CFI_ICALL: begin
+        indirects++;
+        if (missed) indirect_misses++;
+      end
+      CFI_RET, CFI_RETCALL: begin
+        returns++;
+        if (missed) return_misses++;
+      end
+      default: ;
+    endcase
+  endfunction
 
   // Remaps the page being walked, or a random page of the loop, then sfence.vma.
   function automatic action_t remap_action(lane_t lane, longint unsigned next_pc);

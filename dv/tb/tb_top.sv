@@ -482,6 +482,11 @@ module tb_top;
   endtask
 
   // SUMMARY
+  function automatic string percent(longint unsigned part, longint unsigned whole);
+    if (whole == 0) return "none";
+    return $sformatf("%0.2f%%", 100.0 * real'(part) / real'(whole));
+  endfunction
+
   task automatic report();
     string line;
     real per_taken;
@@ -503,6 +508,17 @@ module tb_top;
              backend.remap_done, backend.transient_faults);
     $display("  predicted-taken lanes that are no control-flow instruction: %0d",
              backend.taken_not_cfi);
+`ifndef TB_SELFTEST
+    $display("  prediction model: %0d blocks compared, %0d mismatches",
+             dmi_tlm_pkg::bpu_blocks_compared, dmi_tlm_pkg::bpu_mismatches);
+    if (dmi_tlm_pkg::bpu_blocks_compared == 0) tb_error("prediction model compared no block");
+    if (dmi_tlm_pkg::bpu_mismatches != 0) tb_error("prediction model mismatches");
+`endif
+    $display("  mispredictions: conditional %0d of %0d (%s), indirect %0d of %0d (%s), return %0d of %0d (%s)",
+             backend.branch_misses, backend.branches, percent(backend.branch_misses, backend.branches),
+             backend.indirect_misses, backend.indirects,
+             percent(backend.indirect_misses, backend.indirects), backend.return_misses,
+             backend.returns, percent(backend.return_misses, backend.returns));
     if (complete && (backend.fill_redirects < backend.ftq_fill_count || (backend.ftq_fill_count != 0
         && backend.ready_low_cycles == 0)))
       tb_error($sformatf("FTQ-full test: %0d of %0d episodes, redirect ready low for %0d cycles",

@@ -155,6 +155,12 @@ module dmi_bpu_model
   logic [`DMI_VA_W-1:0]     restore_addr;
   logic                     commit_pending;
   int                       commit_entry;
+  meta_t                    commit_meta;
+  int                       commit_write_ptr;
+  // The rows are read at the first offer, because the FTQ can reuse the entry while it waits.
+  logic                     offer_waiting;
+  meta_t                    offer_meta;
+  int                       offer_write_ptr;
   ras_op_e                  commit_op;
   logic [`DMI_VA_W-1:0]     commit_addr;
   logic                     commit_trains;
@@ -184,6 +190,23 @@ module dmi_bpu_model
   int commits_seen;
   int mismatches;
 
+  // +tlm_bpu_trace=N prints the ports of the 40 cycles from cycle N
+  int trace_from = -1;
+  int trace_len = 40;
+  initial void'($value$plusargs("tlm_bpu_trace_len=%d", trace_len));
+  initial void'($value$plusargs("tlm_bpu_trace=%d", trace_from));
+
+  function automatic void trace_ports();
+    $display("tlm_bpu %0d: p1 %0d %h %s alloc %0d/%0d | p2 %0d %0d %s | p3 %0d %0d | rec %0d src %0d ptr %0d off %0d kind %0d tgt %h start %h | cm %0d/%0d ptr %0d start %h taken %0d off %0d cfi %0d | drop %0d",
+             cycle, bp_p1_valid, bp_p1_start,
+             exit_str('{bp_p1_taken, bp_p1_offset, bp_p1_cfi, bp_p1_target}), ftq_alloc_ready,
+             ftq_alloc_ptr, bp_p2_valid, bp_p2_ptr,
+             exit_str('{bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target}), bp_p3_valid, bp_p3_ptr,
+             ftq_rec_valid, ftq_rec_src, ftq_rec_ptr, ftq_rec_offset, ftq_rec_kind, ftq_rec_target,
+             ftq_rec_start, ftq_cm_valid, bp_cm_ready, ftq_cm_ptr, ftq_cm_start, ftq_cm_taken,
+             ftq_cm_offset, ftq_cm_cfi, bp_ras_drop);
+  endfunction
+
   function automatic int slot(input int ptr);
     return ptr % FTQ_ENTRIES;
   endfunction
@@ -195,6 +218,7 @@ module dmi_bpu_model
 
   function automatic void report(input string what, input string expected, input string seen);
     mismatches++;
+    bpu_mismatches++;
     $error("tlm_bpu mismatch at cycle %0d: %s: expected %s, seen %s", cycle, what, expected, seen);
   endfunction
 
@@ -443,7 +467,6 @@ module dmi_bpu_model
     exit_t                p2_model;
     exit_t                p3_exit;
     meta_t                p2_meta;
-    meta_t                commit_meta;
     btb_update_t          btb_formed;
     bim_update_t          bim_formed;
     bit                   btb_formed_valid;
@@ -474,6 +497,7 @@ module dmi_bpu_model
       committed_position = 0;
       restore_pending    = 1'b0;
       commit_pending     = 1'b0;
+      offer_waiting      = 1'b0;
       train_pending      = 1'b0;
       ubtb_next          = 0;
       victim             = 2'd0;
@@ -502,6 +526,7 @@ module dmi_bpu_model
       end
       pc_now      = expected_start;
       expect_drop = 1'b0;
+      if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len) trace_ports();
 
       // RESTORE AFTER A RECOVERY
       if (restore_pending) begin
@@ -522,6 +547,10 @@ module dmi_bpu_model
                                  p2_meta);
         p2_override = !entry_sweep[slot(ptr)] && exits_differ(p2_model, entry_exit[slot(ptr)]);
         if (p2_meta.hit) btb_hits++;
+        if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len)
+          $display("tlm_bpu %0d: model P2 entry %0d hit %0d way %0d valid %b entry %h counters %b queue %0d",
+                   cycle, ptr, p2_meta.hit, p2_meta.way, p2_meta.way_valid, p2_meta.entry,
+                   p2_meta.counters, btb_queue.size());
         if (bp_p2_valid !== p2_override)
           report($sformatf("P2 override of entry %0d start %h", ptr, entry_start[slot(ptr)]),
                  $sformatf("%0d (P1 %s, P2 %s)", p2_override, exit_str(entry_exit[slot(ptr)]),
@@ -576,7 +605,7 @@ module dmi_bpu_model
       bim_formed_valid = 1'b0;
       forming = commit_pending;
       if (commit_pending) begin
-        bottom_ptr = meta_write_ptr[slot(commit_entry)];
+        bottom_ptr = commit_write_ptr;
         if (commit_op == RAS_POP || commit_op == RAS_POP_PUSH)
           committed_position = (committed_position + RAS_COMMITTED - 1) % RAS_COMMITTED;
         if (commit_op == RAS_PUSH || commit_op == RAS_POP_PUSH) begin
@@ -585,7 +614,6 @@ module dmi_bpu_model
         end
         spec.top_live = spec.top_live && node_in_range(spec.top);
         if (commit_trains) begin
-          commit_meta      = meta[slot(commit_entry)];
           btb_formed_valid = form_btb_update(commit_meta, btb_formed);
           bim_formed_valid = form_bim_update(commit_meta, bim_formed);
         end
@@ -605,6 +633,9 @@ module dmi_bpu_model
       btb_count_start = btb_queue.size();
       bim_count_start = bim_queue.size();
       if (btb_queue.size() > 0) begin
+        if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len)
+          $display("tlm_bpu %0d: BTB head set %h way %0d entry %h, launch %0d set %h", cycle,
+                   btb_queue[0].set, btb_queue[0].way, btb_queue[0].entry, launch, btb_set(pc_now));
         if (launch && btb_queue[0].set[1:0] == btb_set(pc_now)[1:0]) begin
           bank_conflicts++;
         end else begin
@@ -636,13 +667,23 @@ module dmi_bpu_model
       if (bim_formed_valid) bim_queue.push_back(bim_formed);
 
       // COMMIT
+      if (ftq_cm_valid && !offer_waiting) begin
+        if (!is_live(int'(ftq_cm_ptr)))
+          report("commit offer", $sformatf("a live entry (commit pointer %0d)", commit_ptr),
+                 $sformatf("entry %0d", ftq_cm_ptr));
+        offer_meta      = meta[slot(int'(ftq_cm_ptr))];
+        offer_write_ptr = meta_write_ptr[slot(int'(ftq_cm_ptr))];
+      end
+      offer_waiting = ftq_cm_valid && !ready_expected;
       if (ftq_cm_valid && !ready_expected) commit_stalls++;
       if (ftq_cm_valid && ready_expected) begin
         commits_seen++;
-        if (int'(ftq_cm_ptr) != commit_ptr || !is_live(commit_ptr))
+        if (int'(ftq_cm_ptr) != commit_ptr)
           report("commit order", $sformatf("entry %0d", commit_ptr), $sformatf("entry %0d", ftq_cm_ptr));
         commit_pending = 1'b1;
         commit_entry   = commit_ptr;
+        commit_meta      = offer_meta;
+        commit_write_ptr = offer_write_ptr;
         commit_op      = (ftq_cm_redirected && ftq_cm_kind == `DMI_KIND_EXCEPT) ? RAS_NONE
                        : exit_op('{ftq_cm_taken, ftq_cm_offset, ftq_cm_cfi, ftq_cm_target});
         commit_addr    = after_offset(ftq_cm_start, ftq_cm_offset);
@@ -689,6 +730,7 @@ module dmi_bpu_model
       if (!override && bp_p1_valid && ftq_alloc_ready) begin
         ptr = predict_ptr;
         blocks_compared++;
+        bpu_blocks_compared++;
         if (int'(ftq_alloc_ptr) != ptr)
           report("allocation pointer", $sformatf("%0d", ptr), $sformatf("%0d", ftq_alloc_ptr));
         if (p1_model.taken) taken_compared++;
