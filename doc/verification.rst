@@ -38,6 +38,9 @@ Testbench
    * - behavioural IFU
      - ``dv/tb/tb_ifu_model.sv``
      - stand-in for the RTL that predicts fall-through, used only to check the testbench
+   * - prediction model
+     - ``dv/tlm/dmi_bpu_model.sv``
+     - reference model of the predictor tables, bound to ``dmi_bpu`` (see the reference model note)
 
 The models run on the clock edge and drive their outputs with nonblocking
 assignments. Every random choice comes from a generator of its own seeded by
@@ -131,6 +134,8 @@ Every test runs every check below. The first error stops the run
      - ``m_hint_valid`` low in variant F
    * - progress
      - a cycle with no decode transfer and no commit for ``+watchdog`` cycles (5,000) fails as a hang; the cycle limit (``+max_cycles``) fails the run
+   * - prediction unit
+     - the bound reference model agrees with every prediction, override, return stack drop and commit ready of ``dmi_bpu``; a mismatch stops the run, and a run in which the model compared no block fails
 
 An access fault on a correct-path lane is accepted only when an injected L2
 error hit a line of that instruction. The backend then redirects with
@@ -155,6 +160,14 @@ cycles of the next 2,000 taken branches and divides the span by their number.
 The limit is 1.0 cycle per taken branch for a ring of 16 blocks (micro BTB)
 and 2.0 for a ring of 192 blocks (main BTB), with 2 cycles of slack for the
 window edges. A backend redirect inside the window is an error.
+
+Misprediction rates. After retiring an instruction that is not a trap, trap
+return, fence or CSR write, the backend counts it by its control-flow type and
+counts a misprediction when its predicted next address differs from the
+trace. The summary gives the rate for conditional branches, for indirect jumps
+and calls (returns excluded) and for returns. The prediction is the one seen
+at decode, after every override and predecode correction. The rates are
+information for the README, with no limit.
 
 Target 4. The ports do not show F2 detection, so we measure it from a backend
 redirect. By the redirect chain, the target block is in F2 in cycle 2, so a

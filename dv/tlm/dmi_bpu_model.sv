@@ -8,7 +8,8 @@ module dmi_bpu_model
     parameter FTQ_IDX_W = 6,
     parameter SWEEP_CYCLES = 512,
     parameter RAS_NODES = 32,
-    parameter RAS_COMMITTED = 32
+    parameter RAS_COMMITTED = 32,
+    parameter ITTAGE = 1
 ) (
     input logic clk,
     input logic rst,
@@ -63,7 +64,19 @@ module dmi_bpu_model
     input logic [2*`DMI_VA_W-1:0]     ftq_cm_br_target,
     input logic                       ftq_cm_br_more,
 
-    input logic bp_ras_drop
+    input logic bp_ras_drop,
+
+    // Observation signals of the unit scope
+    input logic         tage_p2_valid,
+    input logic [  5:0] tage_p2_provider,
+    input logic [  1:0] tage_p2_direction,
+    input logic [  5:0] tage_wr_fire,
+    input logic [ 59:0] tage_wr_index,
+    input logic [ 11:0] tage_wr_slots,
+    input logic [215:0] tage_wr_entries,
+    input logic [  9:0] hist_p1_pointer,
+    input logic [197:0] hist_tage_folds,
+    input logic [129:0] hist_ittage_folds
 );
 
   localparam int PtrMod = 2 * FTQ_ENTRIES;
@@ -72,6 +85,8 @@ module dmi_bpu_model
   logic [`DMI_VA_W-1:0] entry_start    [FTQ_ENTRIES];
   exit_t                entry_exit     [FTQ_ENTRIES];
   logic                 entry_sweep    [FTQ_ENTRIES];
+  int                   entry_count    [FTQ_ENTRIES];  // history bits of the exit
+  int                   entry_history  [FTQ_ENTRIES];  // history pointer that P1 saw
 
   int commit_ptr;
   int predict_ptr;
@@ -100,6 +115,87 @@ module dmi_bpu_model
   logic [`DMI_VA_W-1:0] committed_stack[RAS_COMMITTED];
   int                   committed_position;
 
+  // GLOBAL HISTORY
+  // Folds are formed from the buffer by their definition, not stepped.
+  localparam int HistBits = 1024;
+  localparam int TageTables = 6;
+  localparam int IttageTables = 5;
+  localparam int HistLength[TageTables] = '{8, 19, 46, 111, 266, 640};
+
+  bit g[HistBits];
+  int history_ptr;
+
+  typedef struct {
+    logic [9:0]  index[TageTables];
+    logic [11:0] tag[TageTables];
+    logic [8:0]  itt_index[IttageTables];
+    logic [8:0]  itt_tag[IttageTables];
+  } hashes_t;
+
+  typedef struct {
+    int   ptr;
+    logic cond[2];
+    logic [3:0] offset[2];
+  } history_ckpt_t;
+
+  history_ckpt_t history_ckpt[FTQ_ENTRIES];
+
+  // TAGGED TABLES
+  localparam int TageEntries = 2048;
+  localparam int TageSweepRows = 256;
+  localparam int IttageEntries = 512;
+
+  typedef struct packed {
+    logic [1:0]  useful;
+    logic [2:0]  counter;
+    logic [11:0] tag;
+    logic        valid;
+  } tage_entry_t;
+
+  typedef struct packed {
+    logic [1:0]  epoch;
+    logic [48:0] target;  // target bits 49:1
+    logic        useful;
+    logic [1:0]  counter;
+    logic [8:0]  tag;
+    logic        valid;
+  } itt_entry_t;
+
+  typedef struct {
+    logic [9:0]  index;
+    logic [1:0]  slots;
+    tage_entry_t entry[2];
+  } tage_update_t;
+
+  typedef struct {
+    logic [8:0] index;
+    itt_entry_t entry;
+  } itt_update_t;
+
+  tage_entry_t  tage[TageTables][TageEntries];
+  itt_entry_t   ittage[IttageTables][IttageEntries];
+  tage_update_t tage_queue[TageTables][$];
+  tage_update_t tage_last[TageTables];  // last update written from each queue
+  bit           tage_last_valid[TageTables];
+  itt_update_t  itt_queue[IttageTables][$];
+  logic [3:0]   use_alt;
+  logic [1:0]   epoch;
+  logic [5:0]   alloc_failures;
+  hashes_t      read_hashes;
+  tage_entry_t  read_tage[TageTables][2];
+  itt_entry_t   read_itt[IttageTables];
+  logic [7:0]   btb_write_count;
+  logic [7:0]   read_write_count;
+
+  typedef struct {
+    logic [9:0] set;
+    logic [1:0] way;
+    logic [19:0] tag;
+    logic       valid;
+  } btb_log_t;
+
+  btb_log_t btb_log[$];
+
   // MICRO BTB
   localparam int UbtbEntries = 64;
   logic                     ubtb_valid  [UbtbEntries];
@@ -107,19 +203,35 @@ module dmi_bpu_model
   logic [1:0]               ubtb_counter[UbtbEntries];
   logic [`DMI_HW_IDX_W-1:0] ubtb_offset [UbtbEntries];
   logic [`DMI_CFI_W-1:0]    ubtb_cfi    [UbtbEntries];
-  logic [`DMI_VA_W-1:0]     ubtb_target [UbtbEntries];
+  logic [`DMI_VA_W-1:0]     ubtb_target [UbtbEntries];  // next start
+  logic                     ubtb_taken  [UbtbEntries];
+  int                       ubtb_count  [UbtbEntries];
   int                       ubtb_next;
   logic                     train_pending;
   logic [`DMI_VA_W-1:0]     train_start;
   exit_t                    train_exit;
+  int                       train_count;
 
   // MAIN BTB, BIMODAL AND TRAINING QUEUES
   typedef struct {
-    btb_entry_t entry;  // hit way's entry, zero without a hit
-    logic       hit;
-    logic [1:0] way;
-    logic [3:0] way_valid;
-    logic [3:0] counters;
+    int   provider;
+    logic alt_pred;
+    logic direction;
+  } tage_slot_t;
+
+  typedef struct {
+    btb_entry_t  entry;  // hit way's entry, zero without a hit
+    logic        hit;
+    logic [1:0]  way;
+    logic [3:0]  way_valid;
+    logic [3:0]  counters;
+    logic [7:0]  write_count;
+    hashes_t     hashes;
+    tage_entry_t tage_entry[TageTables][2];
+    tage_slot_t  tage_slot[2];
+    itt_entry_t  itt_entry[IttageTables];
+    int          itt_provider;
+    logic        itt_alt_differs;
   } meta_t;
 
   typedef struct {
@@ -145,12 +257,19 @@ module dmi_bpu_model
 
   // P3 REGISTERS
   logic                 p3_known;
+  logic                 p3_live;
+  logic                 p3_fresh;  // the P3 registers loaded in the previous cycle
   int                   p3_ptr_expected;
   exit_t                p3_exit_expected;
+  logic                 p3_itt_predicts;
+  logic [`DMI_VA_W-1:0] p3_itt_target;
+  int                   p3_count;
 
   // WORK OF THE NEXT CYCLE
   logic                     restore_pending;
   int                       restore_ptr;
+  logic [`DMI_HW_IDX_W-1:0] restore_offset;
+  logic [`DMI_KIND_W-1:0]   restore_kind;
   ras_op_e                  restore_op;
   logic [`DMI_VA_W-1:0]     restore_addr;
   logic                     commit_pending;
@@ -171,6 +290,9 @@ module dmi_bpu_model
   logic [`DMI_CFI_W-1:0]    commit_br_cfi[2];
   logic [`DMI_VA_W-1:0]     commit_br_target[2];
   logic                     commit_br_more;
+  logic                     commit_redirected;
+  logic [`DMI_KIND_W-1:0]   commit_kind;
+  int                       commit_count;
 
   // RESULTS
   int blocks_compared;
@@ -181,6 +303,25 @@ module dmi_bpu_model
   int btb_writes;
   int bim_writes;
   int target_copies;  // indirect targets kept from the old entry
+  int tage_providers;  // P2 slots with a tagged provider
+  int tage_writes;
+  int tage_repeats;  // updates dropped as equal to the one before
+  int tage_allocations;
+  int tage_useful_resets;
+  int tage_conflicts;
+  int itt_predictions;
+  int p3_overrides;
+  int itt_writes;
+  int itt_allocations;
+  int epoch_changes;
+  int history_restores;
+  int stale_btb_skips;  // missed blocks whose snapshot is older than the write log
+  int first_cycle_blocks;  // blocks written in the first cycle after a reset
+  int sweep_redirects;
+  int btb_bank_held[BtbBanks];
+  int bim_bank_held[BimBanks];
+  int tage_bank_held[TageTables][4];
+  int itt_bank_held[IttageTables][2];
   int bim_flips;  // bimodal writes that change a predicted direction
   int bank_conflicts;  // queue heads held by the lookup's bank
   int queue_full_cycles;  // cycles with bp_cm_ready low outside reset
@@ -205,6 +346,20 @@ module dmi_bpu_model
              ftq_rec_valid, ftq_rec_src, ftq_rec_ptr, ftq_rec_offset, ftq_rec_kind, ftq_rec_target,
              ftq_rec_start, ftq_cm_valid, bp_cm_ready, ftq_cm_ptr, ftq_cm_start, ftq_cm_taken,
              ftq_cm_offset, ftq_cm_cfi, bp_ras_drop);
+  endfunction
+
+  function automatic string banks_not_held();
+    string missing;
+    missing = "";
+    for (int b = 0; b < BtbBanks; b++) if (btb_bank_held[b] == 0) missing = {missing, $sformatf(" BTB bank %0d", b)};
+    for (int b = 0; b < BimBanks; b++) if (bim_bank_held[b] == 0) missing = {missing, $sformatf(" bimodal bank %0d", b)};
+    for (int t = 0; t < TageTables; t++)
+      for (int b = 0; b < 4; b++)
+        if (tage_bank_held[t][b] == 0) missing = {missing, $sformatf(" TAGE table %0d bank pair %0d", t + 1, b)};
+    for (int k = 0; k < IttageTables; k++)
+      for (int b = 0; b < 2; b++)
+        if (itt_bank_held[k][b] == 0) missing = {missing, $sformatf(" ITTAGE table %0d bank %0d", k + 1, b)};
+    return missing;
   endfunction
 
   function automatic int slot(input int ptr);
@@ -275,24 +430,31 @@ module dmi_bpu_model
     return -1;
   endfunction
 
-  function automatic exit_t ubtb_predict(input logic [`DMI_VA_W-1:0] start);
+  function automatic exit_t ubtb_predict(input logic [`DMI_VA_W-1:0] start, output int count);
     int    hit;
     exit_t exit;
     hit = ubtb_find(start);
-    if (hit >= 0 && ubtb_counter[hit] >= 2) begin
-      exit = '{1'b1, ubtb_offset[hit], ubtb_cfi[hit], ubtb_target[hit]};
+    if (hit >= 0 && ubtb_counter[hit][1]) begin
+      exit  = '{ubtb_taken[hit], ubtb_offset[hit], ubtb_cfi[hit], {ubtb_target[hit][`DMI_VA_W-1:1], 1'b0}};
+      count = ubtb_count[hit];
     end else begin
-      exit = '{1'b0, 4'd15, `DMI_CFI_NONE, 64'd0};
+      exit  = '{1'b0, 4'd15, `DMI_CFI_NONE, 64'd0};
       exit.target = after_offset(start, 4'd15);
+      count = 0;
     end
     return exit;
   endfunction
 
-  function automatic void ubtb_train(input logic [`DMI_VA_W-1:0] start, input exit_t exit);
+  // The exit carries its next start in the target field.
+  function automatic void ubtb_train(input logic [`DMI_VA_W-1:0] start, input exit_t exit,
+                                     input int count);
     int hit;
-    hit = ubtb_find(start);
-    if (exit.taken) begin
-      if (hit >= 0 && ubtb_offset[hit] == exit.offset && ubtb_cfi[hit] == exit.cfi
+    bit kept;
+    hit  = ubtb_find(start);
+    kept = exit.taken || exit.offset != 4'd15;
+    if (kept) begin
+      if (hit >= 0 && ubtb_taken[hit] == exit.taken && ubtb_offset[hit] == exit.offset
+          && ubtb_cfi[hit] == exit.cfi && ubtb_count[hit] == count
           && ubtb_target[hit][`DMI_VA_W-1:1] == exit.target[`DMI_VA_W-1:1]) begin
         if (ubtb_counter[hit] != 2'd3) ubtb_counter[hit]++;
       end else begin
@@ -303,13 +465,117 @@ module dmi_bpu_model
         ubtb_valid[hit]   = 1'b1;
         ubtb_tag[hit]     = ubtb_hash(start);
         ubtb_counter[hit] = 2'd2;
+        ubtb_taken[hit]   = exit.taken;
         ubtb_offset[hit]  = exit.offset;
         ubtb_cfi[hit]     = exit.cfi;
+        ubtb_count[hit]   = count;
         ubtb_target[hit]  = {exit.target[`DMI_VA_W-1:1], 1'b0};
       end
     end else if (hit >= 0 && ubtb_counter[hit] != 2'd0) begin
       ubtb_counter[hit]--;
     end
+  endfunction
+
+  // HISTORY
+  function automatic bit exit_last_bit(input exit_t exit);
+    return exit.taken && exit.cfi == `DMI_CFI_BRANCH;
+  endfunction
+
+  function automatic void history_add(input int count, input bit last);
+    for (int b = 0; b < count; b++) begin
+      g[history_ptr] = (b == count - 1) ? last : 1'b0;
+      history_ptr    = (history_ptr + 1) % HistBits;
+    end
+  endfunction
+
+  function automatic logic [11:0] fold(input int length, input int width);
+    logic [11:0] folded;
+    folded = '0;
+    for (int i = 0; i < length; i++)
+      folded[i%width] ^= g[(history_ptr - 1 - i + 2 * HistBits) % HistBits];
+    return folded;
+  endfunction
+
+  // Folds that P1 sees, in the layout of the history unit's buses
+  function automatic void expected_folds(output logic [197:0] tage_folds, output logic [129:0] itt_folds);
+    logic [11:0] folded;
+    for (int t = 0; t < TageTables; t++) begin
+      folded = fold(HistLength[t], 10);
+      tage_folds[33*t+:10] = folded[9:0];
+      folded = fold(HistLength[t], 12);
+      tage_folds[33*t+10+:12] = folded;
+      folded = fold(HistLength[t], 11);
+      tage_folds[33*t+22+:11] = folded[10:0];
+    end
+    for (int k = 0; k < IttageTables; k++) begin
+      folded = fold(HistLength[k], 9);
+      itt_folds[26*k+:9]   = folded[8:0];
+      itt_folds[26*k+9+:9] = folded[8:0];
+      folded = fold(HistLength[k], 8);
+      itt_folds[26*k+18+:8] = folded[7:0];
+    end
+  endfunction
+
+  function automatic hashes_t block_hashes(input logic [`DMI_VA_W-1:0] s);
+    hashes_t     h;
+    logic [11:0] index_fold;
+    logic [11:0] tag_fold;
+    logic [11:0] tag_fold2;
+    for (int t = 0; t < TageTables; t++) begin
+      index_fold  = fold(HistLength[t], 10);
+      tag_fold    = fold(HistLength[t], 12);
+      tag_fold2   = fold(HistLength[t], 11);
+      h.index[t]  = s[14:5] ^ s[24:15] ^ {6'b0, s[4:1]} ^ index_fold[9:0];
+      h.tag[t]    = s[12:1] ^ s[24:13] ^ tag_fold ^ {tag_fold2[10:0], 1'b0};
+    end
+    for (int k = 0; k < IttageTables; k++) begin
+      index_fold     = fold(HistLength[k], 9);
+      tag_fold2      = fold(HistLength[k], 8);
+      h.itt_index[k] = s[9:1] ^ s[18:10] ^ index_fold[8:0];
+      h.itt_tag[k]   = s[18:10] ^ s[27:19] ^ index_fold[8:0] ^ {tag_fold2[7:0], 1'b0};
+    end
+    return h;
+  endfunction
+
+  // TAGE DIRECTION OF ONE SLOT
+  function automatic bit tage_taken(input tage_entry_t entry);
+    return !entry.counter[2];
+  endfunction
+
+  function automatic bit tage_weak(input tage_entry_t entry);
+    return entry.counter == 3'd0 || entry.counter == 3'b111;
+  endfunction
+
+  function automatic tage_slot_t tage_resolve(input int k, input tage_entry_t entries[TageTables][2],
+                                              input logic [11:0] tags[TageTables],
+                                              input logic [1:0] counter);
+    tage_slot_t result;
+    int         alternate;
+    bit         provider_new;
+    result.provider = 0;
+    alternate       = 0;
+    for (int t = 1; t <= TageTables; t++) begin
+      if (entries[t-1][k].valid && entries[t-1][k].tag == tags[t-1]) begin
+        alternate       = result.provider;
+        result.provider = t;
+      end
+    end
+    result.alt_pred = alternate > 0 ? tage_taken(entries[alternate-1][k]) : counter[1];
+    if (result.provider == 0) begin
+      result.direction = counter[1];
+    end else begin
+      provider_new = entries[result.provider-1][k].useful == 2'd0
+                  && tage_weak(entries[result.provider-1][k]);
+      result.direction = (provider_new && use_alt >= 4'd8) ? result.alt_pred
+                       : tage_taken(entries[result.provider-1][k]);
+    end
+    return result;
+  endfunction
+
+  // ITTAGE TARGET
+  function automatic logic [`DMI_VA_W-1:0] itt_target(input logic [`DMI_VA_W-1:0] start,
+                                                      input itt_entry_t entry);
+    return {start[63:50], entry.target, 1'b0};
   endfunction
 
   function automatic ras_op_e exit_op(input exit_t exit);
@@ -325,10 +591,12 @@ module dmi_bpu_model
   endfunction
 
   function automatic exit_t p2_predict(input logic [`DMI_VA_W-1:0] start, input exit_t p1_exit,
-                                       input bit sweep, output meta_t row);
+                                       input int p1_count, input bit sweep, output meta_t row,
+                                       output int count);
     exit_t     exit;
     btb_slot_t slot;
     int        way;
+    logic [1:0] direction;
     way = -1;
     for (int w = BtbWays - 1; w >= 0; w--)
       if (read_ways[w].valid && read_ways[w].tag == btb_tag(start)) way = w;
@@ -337,15 +605,26 @@ module dmi_bpu_model
     row.entry     = row.hit ? read_ways[way] : '0;
     row.counters  = read_row[3:0];
     for (int w = 0; w < BtbWays; w++) row.way_valid[w] = read_ways[w].valid;
+    row.write_count = read_write_count;
+    row.hashes      = read_hashes;
+    row.tage_entry  = read_tage;
+    row.itt_entry   = read_itt;
+    for (int k = 0; k < 2; k++) begin
+      row.tage_slot[k] = tage_resolve(k, read_tage, read_hashes.tag, row.counters[2*k+:2]);
+      direction[k]     = row.tage_slot[k].direction;
+    end
 
     if (!row.hit) begin
-      exit = p1_exit;
+      exit  = p1_exit;
+      count = p1_count;
       if (p1_exit.taken && is_return(p1_exit.cfi)) exit.target = return_prediction();
       return exit;
     end
+    count = 0;
     for (int k = 0; k < 2; k++) begin
       slot = entry_slot(row.entry, k);
-      if (slot_taken(slot, row.counters[2*k+:2])) begin
+      if (slot.valid && slot.cfi == `DMI_CFI_BRANCH) count++;
+      if (slot_taken(slot, {direction[k], 1'b0})) begin
         exit = '{1'b1, slot.offset, slot.cfi,
                  is_return(slot.cfi) ? return_prediction() : slot_target(start, slot)};
         return exit;
@@ -360,8 +639,9 @@ module dmi_bpu_model
     return exit;
   endfunction
 
-  function automatic bit exits_differ(input exit_t a, input exit_t b);
-    return a.taken != b.taken || a.offset != b.offset || a.cfi != b.cfi
+  function automatic bit exits_differ(input exit_t a, input exit_t b, input int a_count,
+                                      input int b_count);
+    return a.taken != b.taken || a.offset != b.offset || a.cfi != b.cfi || a_count != b_count
         || (a.taken && a.target[`DMI_VA_W-1:1] != b.target[`DMI_VA_W-1:1]);
   endfunction
 
@@ -424,15 +704,32 @@ module dmi_bpu_model
     if (commit_br_valid != 2'b00) begin
       entry.valid = 1'b1;
       entry.tag   = btb_tag(commit_start);
-      entry.cut   = commit_br_more;
+      entry.cut   = commit_br_more || (commit_br_valid[1] && !commit_exit.taken
+                                        && commit_exit.offset == commit_br_offset[1]
+                                        && commit_exit.offset != 4'd15);
       if (commit_br_valid[0]) entry.slot0 = record_slot(0, old);
       if (commit_br_valid[1]) entry.slot1 = record_slot(1, old);
     end
     if (!(old.hit || entry.valid) || (old.hit && entry == old.entry)) return 1'b0;
 
+    // Queued and recently written copies of the block come before the snapshot.
     way = -1;
-    if (old.hit) way = int'(old.way);
-    for (int w = BtbWays - 1; w >= 0 && !old.hit; w--) if (!old.way_valid[w]) way = w;
+    foreach (btb_queue[i])
+      if (btb_queue[i].set == btb_set(commit_start) && btb_queue[i].entry.valid
+          && btb_queue[i].entry.tag == btb_tag(commit_start))
+        way = int'(btb_queue[i].way);
+    for (int i = btb_log.size() - 1; i >= 0 && way < 0; i--)
+      if (btb_log[i].set == btb_set(commit_start) && btb_log[i].valid
+          && btb_log[i].tag == btb_tag(commit_start))
+        way = int'(btb_log[i].way);
+    if (way < 0 && !old.hit && 8'(btb_write_count - old.write_count) > 8'd8) begin
+      stale_btb_skips++;
+      return 1'b0;
+    end
+    if (way < 0 && old.hit) way = int'(old.way);
+    if (way < 0) begin
+      for (int w = BtbWays - 1; w >= 0; w--) if (!old.way_valid[w]) way = w;
+    end
     if (way < 0) begin
       way    = int'(victim);
       victim = victim + 2'd1;
@@ -459,6 +756,126 @@ module dmi_bpu_model
     return 1'b1;
   endfunction
 
+  function automatic tage_entry_t tage_step(input tage_entry_t entry, input bit up);
+    if (up && entry.counter != 3'd3) entry.counter = entry.counter + 3'd1;
+    if (!up && entry.counter != 3'b100) entry.counter = entry.counter - 3'd1;
+    return entry;
+  endfunction
+
+  function automatic bit same_update(input tage_update_t a, input tage_update_t b);
+    return a.index == b.index && a.slots == b.slots && a.entry[0] == b.entry[0] && a.entry[1] == b.entry[1];
+  endfunction
+
+  // Forms every tagged table's update of a commit and moves the use-alternate counter.
+  function automatic void form_tage_updates(input meta_t old, output bit valid[TageTables],
+                                            output tage_update_t updates[TageTables]);
+    tage_entry_t entries[TageTables][2];
+    bit          outcome;
+    bit          provider_pred;
+    int          provider;
+    int          target_table;
+    entries = old.tage_entry;
+    for (int k = 0; k < 2; k++) begin
+      if (!(commit_br_valid[k] && commit_br_cfi[k] == `DMI_CFI_BRANCH)) continue;
+      outcome  = commit_exit.taken && commit_exit.offset == commit_br_offset[k];
+      provider = old.tage_slot[k].provider;
+
+      if (provider > 0) begin
+        provider_pred = tage_taken(old.tage_entry[provider-1][k]);
+        entries[provider-1][k] = tage_step(entries[provider-1][k], outcome);
+        if (provider_pred != old.tage_slot[k].alt_pred) begin
+          if (provider_pred == outcome && entries[provider-1][k].useful != 2'd3)
+            entries[provider-1][k].useful++;
+          if (provider_pred != outcome && entries[provider-1][k].useful != 2'd0)
+            entries[provider-1][k].useful--;
+          if (old.tage_entry[provider-1][k].useful == 2'd0 && tage_weak(old.tage_entry[provider-1][k])) begin
+            if (old.tage_slot[k].alt_pred == outcome && use_alt != 4'd15) use_alt++;
+            if (old.tage_slot[k].alt_pred != outcome && use_alt != 4'd0) use_alt--;
+          end
+        end
+      end
+
+      if (old.tage_slot[k].direction != outcome && provider < TageTables) begin
+        target_table = 0;
+        for (int t = TageTables; t > provider; t--)
+          if (old.tage_entry[t-1][k].useful == 2'd0) target_table = t;
+        if (target_table > 0) begin
+          entries[target_table-1][k] = '{2'd0, outcome ? 3'd0 : 3'b111, old.hashes.tag[target_table-1], 1'b1};
+          tage_allocations++;
+        end else begin
+          for (int t = provider + 1; t <= TageTables; t++) entries[t-1][k].useful--;
+          tage_useful_resets++;
+        end
+      end
+    end
+
+    // An update equal to the one before it in its queue is dropped.
+    for (int t = 0; t < TageTables; t++) begin
+      updates[t].index = old.hashes.index[t];
+      updates[t].entry = entries[t];
+      for (int k = 0; k < 2; k++) updates[t].slots[k] = entries[t][k] != old.tage_entry[t][k];
+      valid[t] = updates[t].slots != 2'b00;
+      if (valid[t] && tage_queue[t].size() > 0 && same_update(tage_queue[t][$], updates[t])) valid[t] = 1'b0;
+      else if (valid[t] && tage_queue[t].size() == 0 && tage_last_valid[t] && same_update(tage_last[t], updates[t]))
+        valid[t] = 1'b0;
+      if (updates[t].slots != 2'b00 && !valid[t]) tage_repeats++;
+    end
+  endfunction
+
+  // Forms the ITTAGE writes of a commit and moves the epoch.
+  function automatic void form_itt_updates(input meta_t old, output bit valid[IttageTables],
+                                           output itt_update_t updates[IttageTables]);
+    itt_entry_t entry;
+    bit         correct;
+    bit         old_useful;
+    bit         mispredicted;
+    int         provider;
+    int         candidate;
+    for (int k = 0; k < IttageTables; k++) valid[k] = 1'b0;
+    if (!commit_exit.taken || !(commit_exit.cfi == `DMI_CFI_IJUMP || commit_exit.cfi == `DMI_CFI_ICALL))
+      return;
+    provider     = old.itt_provider;
+    mispredicted = commit_redirected && (commit_kind == `DMI_KIND_IJUMP || commit_kind == `DMI_KIND_ICALL);
+
+    if (provider > 0) begin
+      entry      = old.itt_entry[provider-1];
+      correct    = itt_target(commit_start, entry) == {commit_exit.target[`DMI_VA_W-1:1], 1'b0};
+      old_useful = entry.useful && entry.epoch == epoch;
+      entry.valid = 1'b1;
+      entry.tag   = old.hashes.itt_tag[provider-1];
+      if (correct && entry.counter != 2'd3) entry.counter++;
+      if (!correct && entry.counter != 2'd0) entry.counter--;
+      if (!correct && old.itt_entry[provider-1].counter == 2'd0) entry.target = commit_exit.target[49:1];
+      entry.useful = old.itt_alt_differs ? correct : old_useful;
+      entry.epoch  = epoch;
+      if (entry.counter != old.itt_entry[provider-1].counter
+          || entry.target != old.itt_entry[provider-1].target || entry.useful != old_useful) begin
+        valid[provider-1]   = 1'b1;
+        updates[provider-1] = '{old.hashes.itt_index[provider-1], entry};
+      end
+    end
+
+    if (mispredicted && provider < IttageTables) begin
+      candidate = 0;
+      for (int k = IttageTables; k > provider; k--)
+        if (!(old.itt_entry[k-1].useful && old.itt_entry[k-1].epoch == epoch)) candidate = k;
+      if (candidate > 0) begin
+        valid[candidate-1]   = 1'b1;
+        updates[candidate-1] = '{old.hashes.itt_index[candidate-1],
+                                 '{epoch, commit_exit.target[49:1], 1'b0, 2'd1,
+                                   old.hashes.itt_tag[candidate-1], 1'b1}};
+        itt_allocations++;
+        if (alloc_failures != 6'd0) alloc_failures--;
+      end else if (alloc_failures == 6'd63) begin
+        alloc_failures = 6'd0;
+        epoch          = epoch + 2'd1;
+        epoch_changes++;
+      end else begin
+        alloc_failures++;
+      end
+    end
+  endfunction
+
   // CYCLE
   always @(posedge clk) begin
     exit_t                p1_exit;
@@ -469,18 +886,44 @@ module dmi_bpu_model
     meta_t                p2_meta;
     btb_update_t          btb_formed;
     bim_update_t          bim_formed;
+    tage_update_t         tage_formed[TageTables];
+    itt_update_t          itt_formed[IttageTables];
     bit                   btb_formed_valid;
     bit                   bim_formed_valid;
+    bit                   tage_formed_valid[TageTables];
+    bit                   itt_formed_valid[IttageTables];
     bit                   override;
     bit                   p2_override;
+    bit                   p3_override;
+    bit                   p2_live;
+    bit                   p1_written;
     bit                   expect_drop;
     bit                   launch;
     bit                   ready_expected;
+    bit                   restoring;
+    bit                   head_written;
     logic [`DMI_VA_W-1:0] pc_now;
+    logic [`DMI_VA_W-1:0] p3_target_expected;
+    hashes_t              hashes_now;
     int                   btb_count_start;
-    bit                   forming;
     int                   bim_count_start;
+    int                   tage_count_start[TageTables];
+    int                   itt_count_start[IttageTables];
+    bit                   forming;
     int                   ptr;
+    int                   p1_count;
+    int                   p2_count;
+    int                   provider;
+    int                   alternate;
+    logic [5:0]           provider_seen;
+    logic [1:0]           direction_seen;
+    int                   own_bits[$];
+    int                   p1_history;
+    bit                   history_set;
+    bit                   itt_predicts;
+    logic [197:0]         tage_folds_expected;
+    logic [129:0]         itt_folds_expected;
+    logic [`DMI_VA_W-1:0] itt_predicted;
 
     p1_exit = '{bp_p1_taken, bp_p1_offset, bp_p1_cfi, bp_p1_target};
     p2_exit = '{bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target};
@@ -503,13 +946,28 @@ module dmi_bpu_model
       victim             = 2'd0;
       read_valid         = 1'b0;
       p3_known           = 1'b0;
+      p3_live            = 1'b0;
+      history_ptr        = 0;
+      use_alt            = 4'd8;
+      epoch              = 2'd0;
+      alloc_failures     = 6'd0;
+      btb_write_count    = 8'd0;
+      btb_log.delete();
       btb_queue.delete();
       bim_queue.delete();
+      for (int t = 0; t < TageTables; t++) begin
+        tage_queue[t].delete();
+        tage_last_valid[t] = 1'b0;
+      end
+      for (int k = 0; k < IttageTables; k++) itt_queue[k].delete();
+      for (int i = 0; i < HistBits; i++) g[i] = 1'b0;
       for (int i = 0; i < UbtbEntries; i++) ubtb_valid[i] = 1'b0;
       for (int i = 0; i < RAS_COMMITTED; i++) committed_stack[i] = '0;
       // The sweep leaves every macro row zero before the first lookup.
       for (int i = 0; i < BtbSets; i++) for (int w = 0; w < BtbWays; w++) btb[i][w] = '0;
       for (int i = 0; i < BimRows; i++) bim[i] = '0;
+      for (int t = 0; t < TageTables; t++) for (int i = 0; i < TageEntries; i++) tage[t][i] = '0;
+      for (int k = 0; k < IttageTables; k++) for (int i = 0; i < IttageEntries; i++) ittage[k][i] = '0;
       // Outputs come from stage registers, which clear at the end of the first reset cycle
       if (reset_cycles > 0 && (bp_p1_valid || bp_p2_valid || bp_p3_valid || bp_ras_drop || bp_cm_ready))
         report("outputs during reset", "every valid and ready low",
@@ -526,74 +984,183 @@ module dmi_bpu_model
       end
       pc_now      = expected_start;
       expect_drop = 1'b0;
+      restoring   = restore_pending;
       if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len) trace_ports();
 
       // RESTORE AFTER A RECOVERY
+      // The history restarts at the checkpoint plus the redirecting instruction's own bits.
       if (restore_pending) begin
         spec = checkpoint[slot(restore_ptr)];
         spec.top_live = spec.top_live && node_in_range(spec.top);
         expect_drop = ras_apply(restore_op, restore_addr);
+        history_ptr = history_ckpt[slot(restore_ptr)].ptr;
+        own_bits.delete();
+        for (int k = 0; k < 2; k++)
+          if (history_ckpt[slot(restore_ptr)].cond[k] && history_ckpt[slot(restore_ptr)].offset[k] < restore_offset)
+            own_bits.push_back(0);
+        if (restore_kind == `DMI_KIND_BRANCH_T) own_bits.push_back(1);
+        if (restore_kind == `DMI_KIND_BRANCH_NT) own_bits.push_back(0);
+        if (own_bits.size() == 3) void'(own_bits.pop_front());
+        foreach (own_bits[i]) begin
+          g[history_ptr] = own_bits[i][0];
+          history_ptr    = (history_ptr + 1) % HistBits;
+        end
+        history_restores++;
         restore_pending = 1'b0;
+      end
+      if (hist_p1_pointer !== 10'(history_ptr))
+        report("history pointer seen by P1", $sformatf("%0d", history_ptr), $sformatf("%0d", hist_p1_pointer));
+      expected_folds(tage_folds_expected, itt_folds_expected);
+      if (hist_tage_folds !== tage_folds_expected || (ITTAGE && hist_ittage_folds !== itt_folds_expected))
+        report($sformatf("folded histories seen by P1 at pointer %0d", history_ptr),
+               $sformatf("TAGE %h ITTAGE %h", tage_folds_expected, itt_folds_expected),
+               $sformatf("TAGE %h ITTAGE %h", hist_tage_folds, hist_ittage_folds));
+      history_set = 1'b0;
+      p1_history  = history_ptr;
+      hashes_now  = block_hashes(pc_now);
+
+      // P3 OF THE BLOCK LIVE IN P2 IN THE PREVIOUS CYCLE
+      p3_override = 1'b0;
+      if (p3_known) begin
+        if (p3_fresh) p2_exits_compared++;
+        p3_target_expected = p3_exit_expected.target;
+        if (p3_exit_expected.taken && p3_itt_predicts
+            && (p3_exit_expected.cfi == `DMI_CFI_IJUMP || p3_exit_expected.cfi == `DMI_CFI_ICALL)) begin
+          p3_target_expected = p3_itt_target;
+          p3_override = p3_live && p3_itt_target[`DMI_VA_W-1:1] != p3_exit_expected.target[`DMI_VA_W-1:1];
+        end
+        if (int'(bp_p3_ptr) != p3_ptr_expected || p3_exit !== {p3_exit_expected.taken,
+            p3_exit_expected.offset, p3_exit_expected.cfi, p3_target_expected})
+          report("P3 block", $sformatf("entry %0d %s", p3_ptr_expected, exit_str(
+                 '{p3_exit_expected.taken, p3_exit_expected.offset, p3_exit_expected.cfi, p3_target_expected})),
+                 $sformatf("entry %0d %s", bp_p3_ptr, exit_str(p3_exit)));
+      end
+      if (bp_p3_valid !== p3_override)
+        report($sformatf("P3 override of entry %0d", p3_ptr_expected), $sformatf("%0d", p3_override),
+               $sformatf("%0d", bp_p3_valid));
+      if (p3_override) begin
+        p3_overrides++;
+        entry_exit[slot(p3_ptr_expected)].target = p3_target_expected;
+        if (!ftq_rec_valid) begin
+          predict_ptr    = ptr_add(p3_ptr_expected, 1, FTQ_ENTRIES);
+          expected_start = p3_target_expected;
+          history_ptr    = entry_history[slot(p3_ptr_expected)];
+          history_add(p3_count, exit_last_bit(p3_exit_expected));
+          history_set    = 1'b1;
+        end
       end
 
       // P2 OF THE BLOCK WRITTEN IN THE PREVIOUS CYCLE
-      override    = 1'b0;
+      override = p3_override;
       p2_override = 1'b0;
+      p2_live     = 1'b0;
+      if (tage_p2_valid !== (p2_ptr_expected >= 0))
+        report("TAGE P2 valid", $sformatf("%0d", p2_ptr_expected >= 0), $sformatf("%0d", tage_p2_valid));
       if (p2_ptr_expected >= 0) begin
         ptr = p2_ptr_expected;
         if (!read_valid && !entry_sweep[slot(ptr)])
           report($sformatf("lookup of entry %0d", ptr), "launched with the P1 write", "no launch");
-        p2_model    = p2_predict(entry_start[slot(ptr)], entry_exit[slot(ptr)], entry_sweep[slot(ptr)],
-                                 p2_meta);
-        p2_override = !entry_sweep[slot(ptr)] && exits_differ(p2_model, entry_exit[slot(ptr)]);
+        p2_model    = p2_predict(entry_start[slot(ptr)], entry_exit[slot(ptr)], entry_count[slot(ptr)],
+                                 entry_sweep[slot(ptr)], p2_meta, p2_count);
+        p2_override = !p3_override && !entry_sweep[slot(ptr)]
+                   && exits_differ(p2_model, entry_exit[slot(ptr)], p2_count, entry_count[slot(ptr)]);
         if (p2_meta.hit) btb_hits++;
+
+        // TAGE provider and direction of both slots
+        if (!entry_sweep[slot(ptr)]) begin
+          for (int k = 0; k < 2; k++) begin
+            provider_seen[3*k+:3] = 3'(p2_meta.tage_slot[k].provider);
+            direction_seen[k]     = p2_meta.tage_slot[k].direction;
+            if (p2_meta.tage_slot[k].provider > 0) tage_providers++;
+          end
+          if (tage_p2_provider !== provider_seen || tage_p2_direction !== direction_seen)
+            report($sformatf("TAGE of entry %0d start %h", ptr, entry_start[slot(ptr)]),
+                   $sformatf("providers %0d %0d directions %b", provider_seen[2:0], provider_seen[5:3], direction_seen),
+                   $sformatf("providers %0d %0d directions %b", tage_p2_provider[2:0], tage_p2_provider[5:3],
+                             tage_p2_direction));
+        end
+
+        // ITTAGE provider and target
+        provider  = 0;
+        alternate = 0;
+        if (ITTAGE && !entry_sweep[slot(ptr)])
+          for (int k = 1; k <= IttageTables; k++)
+            if (read_itt[k-1].valid && read_itt[k-1].tag == read_hashes.itt_tag[k-1]) begin
+              alternate = provider;
+              provider  = k;
+            end
+        p2_meta.itt_provider    = provider;
+        p2_meta.itt_alt_differs = 1'b0;
+        itt_predicts            = provider > 0;
+        itt_predicted           = '0;
+        if (provider > 0) begin
+          itt_predicted = (read_itt[provider-1].counter == 2'd0 && alternate > 0)
+                        ? itt_target(entry_start[slot(ptr)], read_itt[alternate-1])
+                        : itt_target(entry_start[slot(ptr)], read_itt[provider-1]);
+          p2_meta.itt_alt_differs = itt_target(entry_start[slot(ptr)], read_itt[provider-1])
+                                 != (alternate > 0 ? itt_target(entry_start[slot(ptr)], read_itt[alternate-1])
+                                                   : {p2_model.target[`DMI_VA_W-1:1], 1'b0});
+          itt_predictions++;
+        end
+
         if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len)
-          $display("tlm_bpu %0d: model P2 entry %0d hit %0d way %0d valid %b entry %h counters %b queue %0d",
+          $display("tlm_bpu %0d: model P2 entry %0d hit %0d way %0d valid %b entry %h counters %b count %0d",
                    cycle, ptr, p2_meta.hit, p2_meta.way, p2_meta.way_valid, p2_meta.entry,
-                   p2_meta.counters, btb_queue.size());
+                   p2_meta.counters, p2_count);
         if (bp_p2_valid !== p2_override)
           report($sformatf("P2 override of entry %0d start %h", ptr, entry_start[slot(ptr)]),
-                 $sformatf("%0d (P1 %s, P2 %s)", p2_override, exit_str(entry_exit[slot(ptr)]),
-                           exit_str(p2_model)), $sformatf("%0d", bp_p2_valid));
+                 $sformatf("%0d (P1 %s count %0d, P2 %s count %0d)", p2_override,
+                           exit_str(entry_exit[slot(ptr)]), entry_count[slot(ptr)], exit_str(p2_model),
+                           p2_count), $sformatf("%0d", bp_p2_valid));
         if (bp_p2_valid && (int'(bp_p2_ptr) != ptr || p2_exit !== p2_model))
           report($sformatf("P2 exit of entry %0d start %h", ptr, entry_start[slot(ptr)]),
                  $sformatf("entry %0d %s", ptr, exit_str(p2_model)),
                  $sformatf("entry %0d %s", bp_p2_ptr, exit_str(p2_exit)));
         if (bp_p2_valid) overrides_compared++;
 
-        if (!ftq_rec_valid) begin
-          meta[slot(ptr)]       = p2_meta;
-          entry_exit[slot(ptr)] = p2_model;
-          expect_drop           = ras_p2(ptr, p2_model) || expect_drop;
+        p2_live = !ftq_rec_valid && !p3_override;
+        if (p2_live) begin
+          meta[slot(ptr)]        = p2_meta;
+          entry_exit[slot(ptr)]  = p2_model;
+          entry_count[slot(ptr)] = p2_count;
+          history_ckpt[slot(ptr)].ptr = entry_history[slot(ptr)];
+          for (int k = 0; k < 2; k++) begin
+            history_ckpt[slot(ptr)].cond[k]   = p2_meta.hit && entry_slot(p2_meta.entry, k).valid
+                                             && entry_slot(p2_meta.entry, k).cfi == `DMI_CFI_BRANCH;
+            history_ckpt[slot(ptr)].offset[k] = p2_meta.hit ? entry_slot(p2_meta.entry, k).offset : 4'd0;
+          end
+          expect_drop = ras_p2(ptr, p2_model) || expect_drop;
           if (p2_override) begin
             predict_ptr    = ptr_add(ptr, 1, FTQ_ENTRIES);
-            expected_start = next_start(entry_start[slot(ptr)], p2_model);
+            expected_start = p2_model.target;
             override       = 1'b1;
+            history_ptr = entry_history[slot(ptr)];
+            history_add(p2_count, exit_last_bit(p2_model));
+            history_set = 1'b1;
           end
         end
       end else if (bp_p2_valid) begin
         report("P2 override", "no block in P2", $sformatf("entry %0d", bp_p2_ptr));
       end
 
-      if (bp_p1_valid === p2_override)
-        report("P1 valid", $sformatf("%0d", !p2_override), $sformatf("%0d", bp_p1_valid));
+      if (bp_p1_valid === (p2_override || p3_override))
+        report("P1 valid", $sformatf("%0d", !(p2_override || p3_override)), $sformatf("%0d", bp_p1_valid));
 
-      // P3 REGISTERS
-      if (p3_known) begin
-        p2_exits_compared++;
-        if (int'(bp_p3_ptr) != p3_ptr_expected || p3_exit !== p3_exit_expected)
-          report("P3 block", $sformatf("entry %0d %s", p3_ptr_expected, exit_str(p3_exit_expected)),
-                 $sformatf("entry %0d %s", bp_p3_ptr, exit_str(p3_exit)));
-      end
-      p3_known = p2_ptr_expected >= 0;
-      if (p3_known) begin
+      // P3 REGISTERS LOAD FROM EVERY BLOCK HELD IN P2 THAT IS NOT SQUASHED BY P3
+      if (p2_ptr_expected >= 0 && !p3_override) begin
+        p3_known         = 1'b1;
+        p3_fresh         = 1'b1;
+        p3_live          = p2_live;
         p3_ptr_expected  = p2_ptr_expected;
         p3_exit_expected = p2_model;
+        p3_count         = p2_count;
+        p3_itt_predicts  = itt_predicts;
+        p3_itt_target    = itt_predicted;
+      end else begin
+        p3_live  = 1'b0;
+        p3_fresh = 1'b0;
       end
       p2_ptr_expected = -1;
-
-      if (bp_p3_valid)
-        report("P3 override", "none before ITTAGE", $sformatf("entry %0d", bp_p3_ptr));
 
       if (bp_ras_drop) drops_seen++;
       if (bp_ras_drop !== expect_drop)
@@ -603,6 +1170,8 @@ module dmi_bpu_model
       // COMMIT TRAINING FORMED FROM THE PREVIOUS CYCLE
       btb_formed_valid = 1'b0;
       bim_formed_valid = 1'b0;
+      for (int t = 0; t < TageTables; t++) tage_formed_valid[t] = 1'b0;
+      for (int k = 0; k < IttageTables; k++) itt_formed_valid[k] = 1'b0;
       forming = commit_pending;
       if (commit_pending) begin
         bottom_ptr = commit_write_ptr;
@@ -616,6 +1185,8 @@ module dmi_bpu_model
         if (commit_trains) begin
           btb_formed_valid = form_btb_update(commit_meta, btb_formed);
           bim_formed_valid = form_bim_update(commit_meta, bim_formed);
+          form_tage_updates(commit_meta, tage_formed_valid, tage_formed);
+          if (ITTAGE) form_itt_updates(commit_meta, itt_formed_valid, itt_formed);
         end
         commit_pending = 1'b0;
       end
@@ -626,8 +1197,18 @@ module dmi_bpu_model
       read_valid = launch;
       if (launch) begin
         for (int w = 0; w < BtbWays; w++) read_ways[w] = btb[btb_set(pc_now)][w];
-        read_row = bim[bim_row(pc_now)];
+        read_row         = bim[bim_row(pc_now)];
+        read_hashes      = hashes_now;
+        read_write_count = btb_write_count;
+        for (int t = 0; t < TageTables; t++)
+          for (int k = 0; k < 2; k++) read_tage[t][k] = tage[t][{hashes_now.index[t], 1'(k)}];
+        for (int k = 0; k < IttageTables; k++) read_itt[k] = ittage[k][hashes_now.itt_index[k]];
       end
+
+      if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len)
+        $display("tlm_bpu %0d: launch %0d at %h, TAGE indices %h %h %h %h %h %h", cycle, launch, pc_now,
+                 hashes_now.index[0], hashes_now.index[1], hashes_now.index[2], hashes_now.index[3],
+                 hashes_now.index[4], hashes_now.index[5]);
 
       // QUEUE HEADS
       btb_count_start = btb_queue.size();
@@ -638,8 +1219,15 @@ module dmi_bpu_model
                    btb_queue[0].set, btb_queue[0].way, btb_queue[0].entry, launch, btb_set(pc_now));
         if (launch && btb_queue[0].set[1:0] == btb_set(pc_now)[1:0]) begin
           bank_conflicts++;
+          btb_bank_held[btb_queue[0].set[1:0]]++;
         end else begin
-          if (cycle >= BtbSweepRows) btb[btb_queue[0].set][btb_queue[0].way] = btb_queue[0].entry;
+          if (cycle >= BtbSweepRows) begin
+            btb[btb_queue[0].set][btb_queue[0].way] = btb_queue[0].entry;
+            btb_write_count++;
+            btb_log.push_back('{btb_queue[0].set, btb_queue[0].way, btb_queue[0].entry.tag,
+                                btb_queue[0].entry.valid});
+            if (btb_log.size() > 8) void'(btb_log.pop_front());
+          end
           btb_writes++;
           void'(btb_queue.pop_front());
         end
@@ -647,10 +1235,64 @@ module dmi_bpu_model
       if (bim_queue.size() > 0) begin
         if (launch && bim_queue[0].row[2:0] == bim_row(pc_now)[2:0]) begin
           bank_conflicts++;
+          bim_bank_held[bim_queue[0].row[2:0]]++;
         end else begin
           if (cycle >= SWEEP_CYCLES) bim[bim_queue[0].row] = bim_queue[0].value;
           bim_writes++;
           void'(bim_queue.pop_front());
+        end
+      end
+      for (int t = 0; t < TageTables; t++) begin
+        tage_count_start[t] = tage_queue[t].size();
+        head_written = 1'b0;
+        if (tage_queue[t].size() > 0) begin
+          if (launch && tage_queue[t][0].index[1:0] == hashes_now.index[t][1:0]) begin
+            tage_conflicts++;
+            tage_bank_held[t][tage_queue[t][0].index[1:0]]++;
+          end else begin
+            head_written = 1'b1;
+            if (cycle >= TageSweepRows) begin
+              for (int k = 0; k < 2; k++)
+                if (tage_queue[t][0].slots[k])
+                  tage[t][{tage_queue[t][0].index, 1'(k)}] = tage_queue[t][0].entry[k];
+              tage_last[t]       = tage_queue[t][0];
+              tage_last_valid[t] = 1'b1;
+            end
+          end
+        end
+        if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len && tage_queue[t].size() > 0)
+          $display("tlm_bpu %0d: TAGE %0d head index %h slots %b, launch %0d index %h, fire %b index %h", cycle,
+                   t + 1, tage_queue[t][0].index, tage_queue[t][0].slots, launch, hashes_now.index[t],
+                   tage_wr_fire[t], tage_wr_index[10*t+:10]);
+        if (tage_wr_fire[t] !== head_written)
+          report($sformatf("TAGE table %0d write", t + 1), $sformatf("%0d (queue %0d)", head_written,
+                 tage_queue[t].size()), $sformatf("%0d", tage_wr_fire[t]));
+        else if (head_written) begin
+          if (tage_wr_index[10*t+:10] !== tage_queue[t][0].index || tage_wr_slots[2*t+:2] !== tage_queue[t][0].slots
+              || (tage_queue[t][0].slots[0] && tage_wr_entries[36*t+:18] !== tage_queue[t][0].entry[0])
+              || (tage_queue[t][0].slots[1] && tage_wr_entries[36*t+18+:18] !== tage_queue[t][0].entry[1]))
+            report($sformatf("TAGE table %0d write", t + 1),
+                   $sformatf("index %h slots %b entries %h %h", tage_queue[t][0].index, tage_queue[t][0].slots,
+                             tage_queue[t][0].entry[0], tage_queue[t][0].entry[1]),
+                   $sformatf("index %h slots %b entries %h %h", tage_wr_index[10*t+:10], tage_wr_slots[2*t+:2],
+                             tage_wr_entries[36*t+:18], tage_wr_entries[36*t+18+:18]));
+        end
+        if (head_written) begin
+          tage_writes++;
+          void'(tage_queue[t].pop_front());
+        end
+      end
+      for (int k = 0; k < IttageTables; k++) begin
+        itt_count_start[k] = itt_queue[k].size();
+        if (itt_queue[k].size() > 0) begin
+          if (launch && itt_queue[k][0].index[0] == hashes_now.itt_index[k][0]) begin
+            tage_conflicts++;
+            itt_bank_held[k][itt_queue[k][0].index[0]]++;
+          end else begin
+            if (cycle >= TageSweepRows) ittage[k][itt_queue[k][0].index] = itt_queue[k][0].entry;
+            itt_writes++;
+            void'(itt_queue[k].pop_front());
+          end
         end
       end
 
@@ -658,6 +1300,10 @@ module dmi_bpu_model
       // Every commit in its formation cycle counts, also one that trains nothing or queues nothing.
       ready_expected = btb_count_start + int'(forming) < TrainQueueDepth
                     && bim_count_start + int'(forming) < TrainQueueDepth;
+      for (int t = 0; t < TageTables; t++)
+        if (tage_count_start[t] + int'(forming) >= TrainQueueDepth) ready_expected = 1'b0;
+      for (int k = 0; k < IttageTables; k++)
+        if (itt_count_start[k] + int'(forming) >= TrainQueueDepth) ready_expected = 1'b0;
       if (!ready_expected) queue_full_cycles++;
       if (bp_cm_ready !== ready_expected)
         report("commit ready", $sformatf("%0d (BTB queue %0d, bimodal queue %0d, commit forming %0d)",
@@ -665,6 +1311,8 @@ module dmi_bpu_model
                $sformatf("%0d", bp_cm_ready));
       if (btb_formed_valid) btb_queue.push_back(btb_formed);
       if (bim_formed_valid) bim_queue.push_back(bim_formed);
+      for (int t = 0; t < TageTables; t++) if (tage_formed_valid[t]) tage_queue[t].push_back(tage_formed[t]);
+      for (int k = 0; k < IttageTables; k++) if (itt_formed_valid[k]) itt_queue[k].push_back(itt_formed[k]);
 
       // COMMIT
       if (ftq_cm_valid && !offer_waiting) begin
@@ -690,12 +1338,17 @@ module dmi_bpu_model
         commit_trains  = !ftq_cm_sweep && !(ftq_cm_redirected && ftq_cm_kind == `DMI_KIND_EXCEPT);
         commit_start   = ftq_cm_start;
         commit_exit    = '{ftq_cm_taken, ftq_cm_offset, ftq_cm_cfi, ftq_cm_target};
+        commit_redirected = ftq_cm_redirected;
+        commit_kind    = ftq_cm_kind;
         commit_br_valid = ftq_cm_br_valid;
         commit_br_more  = ftq_cm_br_more;
+        commit_count    = 0;
         for (int k = 0; k < 2; k++) begin
           commit_br_offset[k] = ftq_cm_br_offset[k*`DMI_HW_IDX_W+:`DMI_HW_IDX_W];
           commit_br_cfi[k]    = ftq_cm_br_cfi[k*`DMI_CFI_W+:`DMI_CFI_W];
           commit_br_target[k] = ftq_cm_br_target[k*`DMI_VA_W+:`DMI_VA_W];
+          if (commit_br_valid[k] && commit_br_cfi[k] == `DMI_CFI_BRANCH && commit_br_offset[k] <= ftq_cm_offset)
+            commit_count++;
         end
         commit_ptr     = ptr_add(commit_ptr, 1, FTQ_ENTRIES);
       end
@@ -706,7 +1359,10 @@ module dmi_bpu_model
         if (!is_live(ptr))
           report("recovery entry", "a live entry", $sformatf("entry %0d", ptr));
         restore_pending = 1'b1;
+        if (cycle < SWEEP_CYCLES) sweep_redirects++;
         restore_ptr     = ptr;
+        restore_offset  = ftq_rec_offset;
+        restore_kind    = ftq_rec_kind;
         restore_op      = kind_ras_op(ftq_rec_kind);
         restore_addr    = after_offset(ftq_rec_start, ftq_rec_offset);
         entry_start[slot(ptr)] = ftq_rec_start;
@@ -716,8 +1372,12 @@ module dmi_bpu_model
       end
 
       // P1
-      if (cycle < SWEEP_CYCLES) p1_model = '{1'b0, 4'd15, `DMI_CFI_NONE, after_offset(pc_now, 4'd15)};
-      else p1_model = ubtb_predict(pc_now);
+      if (cycle < SWEEP_CYCLES) begin
+        p1_model = '{1'b0, 4'd15, `DMI_CFI_NONE, after_offset(pc_now, 4'd15)};
+        p1_count = 0;
+      end else begin
+        p1_model = ubtb_predict(pc_now, p1_count);
+      end
       if (bp_p1_valid) begin
         if (bp_p1_start !== pc_now)
           report("P1 start", $sformatf("%h", pc_now), $sformatf("%h", bp_p1_start));
@@ -727,30 +1387,42 @@ module dmi_bpu_model
         if (p1_exit !== p1_model)
           report($sformatf("P1 exit at %h", pc_now), exit_str(p1_model), exit_str(p1_exit));
       end
-      if (!override && bp_p1_valid && ftq_alloc_ready) begin
+      p1_written = !override && bp_p1_valid && ftq_alloc_ready;
+      if (p1_written) begin
         ptr = predict_ptr;
+        if (cycle == 0) first_cycle_blocks++;
         blocks_compared++;
         bpu_blocks_compared++;
         if (int'(ftq_alloc_ptr) != ptr)
           report("allocation pointer", $sformatf("%0d", ptr), $sformatf("%0d", ftq_alloc_ptr));
         if (p1_model.taken) taken_compared++;
-        entry_start[slot(ptr)] = pc_now;
-        entry_exit[slot(ptr)]  = p1_model;
-        entry_sweep[slot(ptr)] = cycle < SWEEP_CYCLES;
+        entry_start[slot(ptr)]   = pc_now;
+        entry_exit[slot(ptr)]    = p1_model;
+        entry_count[slot(ptr)]   = p1_count;
+        entry_history[slot(ptr)] = p1_history;
+        entry_sweep[slot(ptr)]   = cycle < SWEEP_CYCLES;
         predict_ptr     = ptr_add(ptr, 1, FTQ_ENTRIES);
-        expected_start  = next_start(pc_now, p1_model);
+        expected_start  = p1_model.target;  // the stored next start, also for a not-taken exit
         p2_ptr_expected = ptr;
       end
 
+      // NEXT HISTORY
+      // A redirect holds the history, the restore cycle adds the target block's bits after the
+      // restored ones, and an override restarts from its block's entering state.
+      if (ftq_rec_valid) history_ptr = p1_history;
+      else if (!history_set && p1_written) history_add(p1_count, exit_last_bit(p1_model));
+
       // MICRO BTB WRITE FORMED IN THIS CYCLE
       if (train_pending) begin
-        ubtb_train(train_start, train_exit);
+        ubtb_train(train_start, train_exit, train_count);
         train_pending = 1'b0;
       end
       if (commit_pending && commit_trains) begin
         train_pending = 1'b1;
         train_start   = commit_start;
         train_exit    = commit_exit;
+        if (!commit_exit.taken) train_exit.target = after_offset(commit_start, commit_exit.offset);
+        train_count   = commit_count;
       end
       cycle++;
     end
@@ -763,6 +1435,10 @@ module dmi_bpu_model
              returns_compared, commits_seen, drops_seen, mismatches);
     $display("tlm_bpu: %0d BTB and %0d bimodal writes, %0d kept indirect targets, %0d direction changes, %0d bank conflicts, %0d cycles with a full queue, %0d commit stalls",
              btb_writes, bim_writes, target_copies, bim_flips, bank_conflicts, queue_full_cycles, commit_stalls);
+    $display("tlm_bpu: TAGE %0d providers, %0d writes, %0d allocations, %0d useful resets, %0d held writes, use-alternate %0d; ITTAGE %0d predictions, %0d P3 overrides, %0d writes, %0d allocations, %0d epoch changes; %0d history restores, %0d stale BTB snapshots",
+             tage_providers, tage_writes, tage_allocations, tage_useful_resets, tage_conflicts, use_alt,
+             itt_predictions, p3_overrides, itt_writes, itt_allocations, epoch_changes, history_restores,
+             stale_btb_skips);
     if (blocks_compared == 0) $display("FAIL tlm_bpu: no block was compared");
   end
 

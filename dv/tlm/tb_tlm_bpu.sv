@@ -229,6 +229,11 @@ module tb_tlm_bpu;
   int loop_permille = 0;
   int ijump_refetch_permille = 0;
   int burst = 0;  // commits alternate between this many cycles off and on
+  int back_to_back_permille = 0;  // a second redirect, to the same or an older entry, in the next cycle
+  int second_redirects;
+  int wrong_next_starts;  // blocks whose start is not the fall-through of the block before
+  int bank_cover = 0;  // every bank of every table must see a held update
+  int source_count[4];
   int reset_at[$];
   int reset_left;
   int redirects;
@@ -299,6 +304,7 @@ module tb_tlm_bpu;
                                 input logic [`DMI_VA_W-1:0] target);
     exit_t resolved;
     logic [`DMI_VA_W-1:0] after;
+    logic [`DMI_SRC_W-1:0] source;
     after = after_offset(ent_start[slot(ptr)], 4'(offset));
     resolved.offset = 4'(offset);
     resolved.target = target;
@@ -321,13 +327,20 @@ module tb_tlm_bpu;
     ent_redirected[slot(ptr)] = 1'b1;
     ent_kind[slot(ptr)]       = kind;
     ftq_rec_valid  <= 1'b1;
-    ftq_rec_src    <= `DMI_SRC_BACKEND;
+    // Every source repairs the same way, so the source is drawn at random.
+    source = `DMI_SRC_W'($urandom % 4);
+    ftq_rec_src    <= source;
     ftq_rec_ptr    <= (FtqIdxW + 1)'(ptr);
     ftq_rec_offset <= 4'(offset);
     ftq_rec_kind   <= kind;
     ftq_rec_target <= target;
     ftq_rec_start  <= ent_start[slot(ptr)];
     if (kind != `DMI_KIND_EXCEPT) true_effect(kind, after);
+    source_count[source]++;
+    last_redirect_ptr    = ptr;
+    last_redirect_offset = offset;
+    last_redirect_kind   = kind;
+    last_redirect_target = target;
     true_pc     = target;
     predict_ptr = ptr_add(ptr, 1, FtqEntries);
     resolve_ptr = predict_ptr;
@@ -346,9 +359,18 @@ module tb_tlm_bpu;
     ptr        = resolve_ptr;
     exit       = ent_exit[slot(ptr)];
     redirected = 1'b0;
+    // A micro BTB exit can carry the next start of an aliasing block, which only a redirect of the
+    // block before repairs.
     if (ent_start[slot(ptr)] !== true_pc) begin
-      $display("FAIL tb_tlm_bpu: harness lost the correct path at entry %0d", ptr);
-      $finish;
+      if (ptr == commit_ptr) begin
+        $display("FAIL tb_tlm_bpu: harness lost the correct path at entry %0d", ptr);
+        $finish;
+      end
+      issue_redirect(ptr_add(ptr, -1, FtqEntries), int'(ent_exit[slot(ptr_add(ptr, -1, FtqEntries))].offset),
+                     `DMI_KIND_REFETCH, true_pc);
+      wrong_next_starts++;
+      redirected = 1'b1;
+      return;
     end
     for (int i = 0; i <= int'(exit.offset); i++) begin
       addr = ent_start[slot(ptr)] + 64'(2 * i);
@@ -437,6 +459,20 @@ module tb_tlm_bpu;
     ftq_alloc_ptr   <= '0;
   endtask
 
+  // Repeats the redirect of the previous cycle, so that it meets the restore of the first.
+  logic [`DMI_VA_W-1:0] last_redirect_target;
+  int                   last_redirect_ptr;
+  int                   last_redirect_offset;
+  logic [`DMI_KIND_W-1:0] last_redirect_kind;
+
+  task automatic second_redirect();
+    logic [`DMI_VA_W-1:0] stack[$];
+    stack = true_stack;
+    issue_redirect(last_redirect_ptr, last_redirect_offset, last_redirect_kind, last_redirect_target);
+    true_stack = stack;
+    second_redirects++;
+  endtask
+
   // RESULT
   // Every test must reach each kind of event that the model predicts, or it checked too little.
   task automatic check_coverage();
@@ -450,6 +486,18 @@ module tb_tlm_bpu;
     if (u_bpu.u_tlm_bpu.bim_flips == 0) missing = {missing, " direction changes"};
     if (u_bpu.u_tlm_bpu.bank_conflicts == 0) missing = {missing, " bank conflicts"};
     if (u_bpu.u_tlm_bpu.commit_stalls == 0) missing = {missing, " full-queue commit stalls"};
+    if (u_bpu.u_tlm_bpu.tage_providers == 0) missing = {missing, " tagged providers"};
+    if (u_bpu.u_tlm_bpu.tage_allocations == 0) missing = {missing, " tagged allocations"};
+    if (u_bpu.u_tlm_bpu.tage_writes == 0) missing = {missing, " tagged writes"};
+    if (u_bpu.u_tlm_bpu.history_restores == 0) missing = {missing, " history restores"};
+    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_predictions == 0) missing = {missing, " ITTAGE predictions"};
+    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.p3_overrides == 0) missing = {missing, " P3 overrides"};
+    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_allocations == 0) missing = {missing, " ITTAGE allocations"};
+    if (u_bpu.u_tlm_bpu.first_cycle_blocks != resets + 1) missing = {missing, " a block in the first cycle after every reset"};
+    if (u_bpu.u_tlm_bpu.sweep_redirects == 0) missing = {missing, " redirects during the sweep"};
+    for (int i = 0; i < 4; i++) if (source_count[i] == 0) missing = {missing, $sformatf(" redirects from source %0d", i)};
+    if (back_to_back_permille > 0 && second_redirects == 0) missing = {missing, " back-to-back redirects"};
+    if (bank_cover != 0) missing = {missing, u_bpu.u_tlm_bpu.banks_not_held()};
     if (u_bpu.u_tlm_bpu.mismatches == 0 && missing == "") begin
       $display("PASS tlm_bpu: %0d blocks compared, %0d P2 exits compared, 0 mismatches",
                u_bpu.u_tlm_bpu.blocks_compared, u_bpu.u_tlm_bpu.p2_exits_compared);
@@ -464,6 +512,7 @@ module tb_tlm_bpu;
   // MAIN LOOP
   initial begin
     bit redirected;
+    bit previous_redirect;
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("resets=%d", resets));
@@ -473,6 +522,8 @@ module tb_tlm_bpu;
     void'($value$plusargs("loops=%d", loop_permille));
     void'($value$plusargs("burst=%d", burst));
     void'($value$plusargs("ijump_refetch=%d", ijump_refetch_permille));
+    void'($value$plusargs("back_to_back=%d", back_to_back_permille));
+    void'($value$plusargs("bank_cover=%d", bank_cover));
     if (regions < 1 || regions > MaxRegions) begin
       $display("FAIL tlm_bpu: +regions=%0d is outside 1 to %0d", regions, MaxRegions);
       $fatal(1);
@@ -490,6 +541,7 @@ module tb_tlm_bpu;
     while (cycle < cycles) begin
       @(posedge clk);
       cycle++;
+      previous_redirect = ftq_rec_valid && !rst;
       if (rst) begin
         if (reset_left > 0) reset_left--;
         else rst <= 1'b0;
@@ -532,18 +584,22 @@ module tb_tlm_bpu;
       redirected = 1'b0;
       if (ftq_cm_valid && !bp_cm_ready) begin
         ftq_cm_valid <= 1'b1;
-      end else if (commit_ptr != resolve_ptr && int'($urandom % 100) < commit_pct
+      end else if (commit_ptr != resolve_ptr && ptr_add(commit_ptr, 1, FtqEntries) != resolve_ptr
+                   && int'($urandom % 100) < commit_pct
                    && (burst == 0 || (cycle / burst) % 2 == 1)) begin
         offer_commit();
       end
-      if (resolve_ptr != predict_ptr && cycle >= ent_ready_at[slot(resolve_ptr)])
+      if (previous_redirect && int'($urandom % 1000) < back_to_back_permille)
+        second_redirect();
+      else if (resolve_ptr != predict_ptr && cycle >= ent_ready_at[slot(resolve_ptr)])
         resolve_block(redirected);
 
       ftq_alloc_ready <= occupancy() < FtqEntries;
       ftq_alloc_ptr   <= (FtqIdxW + 1)'(predict_ptr);
     end
 
-    $display("tb_tlm_bpu: %0d cycles, %0d redirects, %0d commits", cycles, redirects, commits);
+    $display("tb_tlm_bpu: %0d cycles, %0d redirects (%0d repeated, %0d for a wrong next start), %0d commits",
+             cycles, redirects, second_redirects, wrong_next_starts, commits);
     #1 check_coverage();
     $finish;
   end
