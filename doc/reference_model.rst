@@ -9,11 +9,15 @@ disagreement is an ``$error`` that names the transaction, the expected value
 and the value seen. The models were written from the interface,
 microarchitecture and prediction pipeline notes without reading the RTL.
 
-A testbench adds ``dv/tlm/tlm.f`` to its Verilator build to get both models.
-The bind statements attach them by module name, so a unit testbench and the
-top-level testbench use the same files. At the end of a run each model prints
-its comparison counts, and a model that compared nothing prints a ``FAIL``
-line.
+A testbench adds ``dv/tlm/tlm.f`` to its Verilator build to get both models,
+or ``dv/tlm/bpu.f`` for the prediction model alone. The bind statements attach
+them by module name, so the unit testbenches and the top-level testbench use
+the same files and there is one prediction model. ``tb_bpu``, ``tb_tlm_bpu``
+and ``tb_top`` all bind it, and each fails a run in which it compared no
+block. Every mismatch stops the simulation. At the end of a run each model
+prints its comparison counts, and a model that compared nothing prints a
+``FAIL`` line. ``+tlm_bpu_trace=N`` prints the prediction unit's ports and the
+model's P2 lookups for ``+tlm_bpu_trace_len`` cycles (40) from cycle ``N``.
 
 Prediction unit model
 ---------------------
@@ -34,13 +38,33 @@ prediction pipeline note:
   counters and the return stack write pointer) and one checkpoint per entry;
 * the return stack: 32 nodes with link and link-live bits, top, top-live bit,
   write pointer, bottom pointer and stack position, and the 32-entry
-  committed stack with its own position.
+  committed stack with its own position;
+* the global history as the 1,024-bit buffer and its pointer, the pointer each
+  block saw in P1, and per checkpoint the pointer and the two slot fields;
+* the six tagged tables of 2,048 entries (valid, tag, counter, useful), their
+  queues and the last update written from each, and the use-alternate counter;
+* the five ITTAGE tables of 512 entries, their queues, the epoch and the
+  allocation failure counter;
+* the BTB write count and the log of the last 8 BTB writes.
+
+The model never steps a folded history. It forms every fold from the buffer
+and the pointer by its definition (the XOR of history bits ``i`` below the
+length, bit ``i`` on fold bit ``i mod W``), so it checks the stepped folds of
+the unit and their repair from the checkpoint independently. This is exact as
+long as no wrong path runs more than 384 bits ahead of the oldest checkpoint,
+which the FTQ depth guarantees. The history that P1 sees is the buffer as it
+stands at the start of the cycle, after a restore in the cycle after a
+redirect. A P2 or P3 override rewrites the buffer from its block's entering
+pointer with its P2 bits after the lookup of that cycle has been hashed.
 
 Table reads are modelled at launch. In every cycle from the end of the sweep
 in which ``ftq_alloc_ready`` is high, the model copies the four ways of the PC
 register's set and its bimodal row before any queue write of that cycle, and
-P2 of the next cycle uses the copy. A queue head is written in the same
-cycle unless the launch uses its bank. The table state is cleared at reset,
+P2 of the next cycle uses the copy. The tagged and ITTAGE entries of the
+lookup are copied with the indices and tags hashed from the PC register and
+the history that P1 sees. A queue head is written in the same cycle unless the
+launch uses its bank (the bank pair ``h_t[1:0]`` for a tagged table, index
+bit 0 for ITTAGE). The table state is cleared at reset,
 because the sweep zeroes every row before the first lookup, and a head
 written while its table is being swept is dropped.
 
@@ -62,9 +86,19 @@ written while its table is being swept is dropped.
    * - the cycle after a block was in P2
      - compare ``bp_p3_ptr`` and the P3 exit with that block's P2 exit
    * - ``ftq_rec_valid``
-     - restore the checkpoint in the next cycle and apply the instruction's own effect
+     - restore the checkpoint in the next cycle and apply the instruction's own effect, on the return stack and on the history
+   * - every cycle outside reset
+     - compare ``hist_p1_pointer``, ``hist_tage_folds`` and ``hist_ittage_folds`` with the history that P1 sees
+   * - P2 of a block not predicted in the sweep
+     - compare ``tage_p2_valid``, the provider and the direction of both slots
+   * - P3 of the block live in P2 in the previous cycle
+     - predict ``bp_p3_valid`` and the P3 target from the ITTAGE provider, and on an override squash P2 and P1 and rewrite the history
+   * - every cycle
+     - compare ``tage_wr_fire`` of every tagged table with the model's head, and its index, slot enables and written entries
+   * - first offer of a commit
+     - check that the entry is live and copy its metadata, because the FTQ may reuse the entry while the commit waits
    * - commit (``ftq_cm_valid`` and ``bp_cm_ready``)
-     - check the order, then in the next cycle move the bottom pointer, update the committed stack, train the micro BTB and queue the BTB and bimodal updates
+     - check the order, then in the next cycle move the bottom pointer, update the committed stack, train the micro BTB and queue the BTB, bimodal, tagged and ITTAGE updates
    * - every cycle
      - compare ``bp_cm_ready`` and ``bp_ras_drop``
 
@@ -167,10 +201,17 @@ Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
 it, and allocations and misses are not checked.
 
+The tagged and ITTAGE table writes are compared where the unit shows them:
+the tagged tables through the observation signals of the prediction pipeline
+note, ITTAGE only through its predictions and the P3 override, because the
+note names no ITTAGE write signal. The model's ``ITTAGE`` parameter is 0 in
+the bind while the unit has no ITTAGE, which turns off its lookups and
+updates.
+
 What the models leave out
 -------------------------
 
-* TAGE, ITTAGE and the histories, which are not built yet.
+* The ITTAGE writes themselves, and all of ITTAGE while its parameter is 0.
 * The contents of the table macros during the sweep and any read launched
   before it. The model does not compare the way-valid bits and counters
   recorded for a sweep block, which trains nothing.

@@ -9,7 +9,7 @@ TLM_ICACHE_RTL := $(shell cat rtl/common/common.f rtl/icache/icache.f) \
   rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 TLM_SEED ?= 1
 
-TLM_TESTS := bpu_random bpu_ras bpu_tables icache_data icache_replace
+TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks icache_data icache_replace
 TESTS += $(addprefix tlm_,$(TLM_TESTS))
 
 $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
@@ -38,13 +38,16 @@ endef
 .PHONY: $(addprefix test-tlm_,$(TLM_TESTS))
 
 test-tlm_bpu_random: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
-	$(call run_tlm,tlm_bpu_random,$<,+seed=$(TLM_SEED) +calls=4 +loops=20 +burst=100 +resets=2 +cycles=30000)
+	$(call run_tlm,tlm_bpu_random,$<,+seed=$(TLM_SEED) +calls=4 +loops=20 +burst=100 +resets=2 +back_to_back=150 +cycles=30000)
 
 test-tlm_bpu_ras: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_ras,$<,+seed=$(TLM_SEED) +calls=60 +burst=200 +resets=1 +cycles=30000)
 
 test-tlm_bpu_tables: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_tables,$<,+seed=$(TLM_SEED) +calls=4 +regions=4 +loops=40 +ijump_refetch=300 +burst=50 +resets=1 +cycles=30000)
+
+test-tlm_bpu_banks: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_banks,$<,+seed=$(TLM_SEED) +calls=2 +loops=60 +burst=30 +resets=1 +bank_cover=1 +cycles=60000)
 
 test-tlm_icache_data: $(TLM_BUILD)/icache/Vtb_tlm_icache
 	$(call run_tlm,tlm_icache_data,$<,+seed=$(TLM_SEED) +conflict=6 +resets=1 +cycles=20000 +tlm_icache_replacement=0)

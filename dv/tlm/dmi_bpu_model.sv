@@ -358,7 +358,7 @@ module dmi_bpu_model
         if (tage_bank_held[t][b] == 0) missing = {missing, $sformatf(" TAGE table %0d bank pair %0d", t + 1, b)};
     for (int k = 0; k < IttageTables; k++)
       for (int b = 0; b < 2; b++)
-        if (itt_bank_held[k][b] == 0) missing = {missing, $sformatf(" ITTAGE table %0d bank %0d", k + 1, b)};
+        if (ITTAGE && itt_bank_held[k][b] == 0) missing = {missing, $sformatf(" ITTAGE table %0d bank %0d", k + 1, b)};
     return missing;
   endfunction
 
