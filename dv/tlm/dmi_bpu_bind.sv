@@ -2,5 +2,5 @@
 bind dmi_bpu dmi_bpu_model #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W),
-    .ITTAGE     (0)
+    .ITTAGE     (1)
 ) u_tlm_bpu (.*);

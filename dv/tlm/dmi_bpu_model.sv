@@ -1146,8 +1146,10 @@ module dmi_bpu_model
       if (bp_p1_valid === (p2_override || p3_override))
         report("P1 valid", $sformatf("%0d", !(p2_override || p3_override)), $sformatf("%0d", bp_p1_valid));
 
-      // P3 REGISTERS LOAD FROM EVERY BLOCK HELD IN P2 THAT IS NOT SQUASHED BY P3
-      if (p2_ptr_expected >= 0 && !p3_override) begin
+      // P3 REGISTERS
+      // They load from every block held in P2, one dropped by a redirect or squashed by P3 included,
+      // and only a live block is in P3.
+      if (p2_ptr_expected >= 0) begin
         p3_known         = 1'b1;
         p3_fresh         = 1'b1;
         p3_live          = p2_live;
