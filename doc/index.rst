@@ -10,6 +10,7 @@ Delmar IFU
    ftq
    icache
    miss_protocol
+   prefetch
    itlb
    fence_mon
    deliver

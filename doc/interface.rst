@@ -539,9 +539,34 @@ L2 prefetch hint port
 ---------------------
 
 Variant B passes line addresses of predicted blocks beyond the L1 prefetch
-lead to the L2 prefetcher. ``m_hint_valid`` is held with ``m_hint_addr`` (a
-64-byte aligned physical address) until ``m_hint_ready``. There is no
-response. In variant F ``m_hint_valid`` is always low.
+lead, up to the predict pointer, to the L2 prefetcher. ``m_hint_valid`` is
+held with ``m_hint_addr`` (a 64-byte aligned physical address) until
+``m_hint_ready``. There is no response. Only lines whose page hits in the
+ITLB without fault and that PMP allows and PMA marks executable and cacheable
+are hinted. Hints wait in a queue of 4 lines, and a new hint that finds it
+full is dropped, so prediction and fetch never wait on ``m_hint_ready``. The
+port is active only with ``CTRL`` bits 0 and 1 set. In variant F
+``m_hint_valid`` is always low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``m_hint_valid``
+     - out
+     - 1
+     - hint, held until ``m_hint_ready``
+   * - ``m_hint_ready``
+     - in
+     - 1
+     - accepted when both are high
+   * - ``m_hint_addr``
+     - out
+     - 56
+     - physical line address, bits 5:0 zero, stable while valid
 
 Register port
 -------------
@@ -623,22 +648,22 @@ Register port
      - ``PF_ISSUED``
      - RW
      - 0
-     - prefetch MSHRs allocated
+     - prefetch requests accepted by the miss unit, each sending one AR
    * - 0x38
      - ``PF_USED``
      - RW
      - 0
-     - prefetched lines used by a demand fetch before eviction
+     - first demand hits on prefetched lines, one per line
    * - 0x40
      - ``PF_LATE``
      - RW
      - 0
-     - demand misses that merged into a prefetch in flight
+     - demand lookup lines that merged into a prefetch MSHR in flight
    * - 0x48
      - ``PF_UNUSED``
      - RW
      - 0
-     - prefetched lines evicted or invalidated unused
+     - prefetched lines evicted unused, and the prefetched lines still marked at a ``fence.i``
    * - 0x50
      - ``RAS_DROP``
      - RW
@@ -646,7 +671,13 @@ Register port
      - speculative pushes dropped because every return stack node was live
 
 Counters are 64 bits, count up by one per event and wrap. A write sets a
-counter to the written value. The C header ``sw/dmi_ifu_regs.h`` lists the
+counter to the written value. ``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` take
+their events through a backlog that passes one a cycle, so they can lag by a
+few cycles, and ``PF_UNUSED`` by up to 1,024 cycles after a ``fence.i``. The
+prefetch note gives each event exactly, the marks behind them and the lead
+rule. ``CTRL`` bit 0 clear turns the prefetch engine and the hint port off
+completely, and the lead is reloaded from the initial lead while it is clear
+and whenever a ``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the
 same map.
 
 Where requests meet

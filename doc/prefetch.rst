@@ -1,0 +1,352 @@
+Prefetch engine
+===============
+
+The prefetch engine (``dmi_prefetch``) reads predicted blocks out of the FTQ
+ahead of fetch and asks the miss unit for the lines they will need. It walks
+from the FTQ's prefetch pointer, takes the one or two lines each block
+touches, translates them on the ITLB's prefetch port, probes the copy of the
+L1I tags and requests every line that is neither cached nor already on its
+way. It never waits on fetch, and fetch never waits on it: it has its own
+tag copy, its own ITLB port, and it allocates an MSHR only in a cycle that
+the demand path leaves free. In variant B it also passes lines beyond its
+lead to the L2 through the hint port.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - W
+     - read the FTQ entry at the walk pointer (start, taken, exit offset),
+       form the block's first line or, in the following cycle, its second
+       line, and skip a line equal to the previous candidate
+   * - T
+     - ITLB lookup on port 2 (the prefetch port) with the candidate's virtual
+       address
+   * - Q0
+     - stop on an ITLB miss or fault, read the tag copy of the line's set and
+       sample that set's valid bits, PMP and PMA checks on the physical line
+   * - Q1
+     - stop on a PMP or PMA denial or a non-cacheable line; drop on a tag
+       copy hit, a filter hit or a prefetch buffer hit; otherwise present the
+       line to the miss unit, which allocates, merges or refuses it
+
+The block covers the halfwords from its start up to its exit. Its last
+halfword is at offset 15 when the block is not taken and at the exit offset
+plus one (at most 15) when it is taken, which allows for a 32-bit exit
+instruction. The block touches a second line when its start and its last
+halfword are in different lines.
+
+W hands one candidate a cycle to T. The engine moves its walk pointer on to
+the next block once the last line of the block has gone to T, or has been
+merged. Every stage holds one candidate, and a stage holds its candidate
+while the one ahead of it is held.
+
+The Q0 read uses only the copy of the tags (``probe_*`` ports of
+``dmi_ic_tags``), so fetch never loses a cycle to it. The copy is written
+together with the fetch tags by every refill tag write. In a cycle with a
+tag write the Q0 read does not take place and Q0 holds its candidate for
+another try, because the write takes the macro. The valid bits are sampled in
+the cycle of the Q0 read, so tag and valid come from one instant, as the
+miss protocol requires.
+
+Q1 decides from the tags read in the previous cycle and from the MSHRs as
+they are at the start of the cycle:
+
+#. A valid way whose tag equals the physical page: the line is cached and is
+   dropped.
+#. A hit in the filter of recent prefetch lines, or (variant B) in the
+   prefetch buffer: dropped.
+#. The line is presented to the miss unit (``pf_valid``). Any MSHR for the
+   line, live, finished or stale, makes the miss unit refuse it with
+   ``pf_match``, and the engine drops it. It is merged with the request in
+   flight.
+#. A line the miss unit neither accepts nor matches (cap reached, no free
+   MSHR, fewer than two unheld ways in the set, or a demand lookup, hit
+   delivery on the second line, fence.i or abandon in that cycle) is kept
+   and read again: Q1 goes back to Q0's read in the next cycle, and the
+   stages behind it hold.
+
+A re-read keeps the protocol of the Murphi model (a probe decides on a tag
+read of the cycle before), while a line that only waits for an MSHR is not
+lost.
+
+Pointers and lead
+-----------------
+
+The FTQ keeps the prefetch pointer with a wrap bit, and the order is
+commit <= fetch <= prefetch <= predict. The entry at the prefetch pointer can
+be walked when it has been written, that is when the pointer is older than
+predict. W reads it only while the prefetch pointer is fewer than ``lead``
+entries ahead of the fetch pointer. The FTQ moves the pointer as follows, in
+priority order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - prefetch pointer
+   * - reset
+     - 0
+   * - backend redirect or predecode correction
+     - the new fetch pointer
+   * - P2 or P3 override, pointer younger than the overriding entry
+     - the new fetch pointer
+   * - engine stop at block b (``pf_stop_valid``, b still live)
+     - b
+   * - engine advance (``pf_advance``)
+     - pointer plus one
+   * - fetch pointer younger than the result
+     - the new fetch pointer
+
+The last row keeps fetch <= prefetch, so fetch pushes the pointer along when
+it catches up. After a redirect the fetch pointer can be one past predict
+(the target is fetched straight from the port before P1 writes its entry),
+and the prefetch pointer then equals it and waits until predict passes it.
+
+Every change by the FTQ other than an engine advance or stop also empties the
+engine's stages (``ftq_pf_flush``), because their candidates belong to
+dropped blocks.
+
+The lead starts at the initial lead of the ``LEAD`` register and moves by 2
+between its minimum and maximum (the register fields, at most 32):
+
+- An epoch ends at every 256th prefetch completion. A completion is the last
+  beat of an MSHR that the engine allocated leaving the beat buffer, whether
+  it was written, stale, failed, or merged into by a demand.
+- In each epoch the engine counts PF_LATE events (late) and PF_UNUSED events
+  (unused), each saturating at 511.
+- At the end of the epoch the lead goes up by 2 when late is above 32, and
+  down by 2 when unused is above 64. When both hold it stays. The result is
+  limited to the minimum and maximum. Both counts then start again from zero.
+- While the engine is disabled, and in any cycle in which a field of the
+  ``LEAD`` register differs from the cycle before, the lead is set to the
+  initial lead and the epoch starts again.
+
+``STATUS`` bits 13:8 show the current lead.
+
+Page rules
+----------
+
+The engine never requests a line whose page missed in the ITLB, faulted, or
+is denied or not cacheable:
+
+- Port 2 of the ITLB never starts a walk. An ITLB miss on it is final for
+  that candidate.
+- A miss or a fault (page fault, or access fault for an address beyond the
+  physical range) found at Q0, or a PMP denial, a PMA region without the
+  executable attribute or a non-cacheable region found at Q1, stops the
+  engine at the candidate's block b.
+- A stop empties the stages behind the candidate and sends
+  ``pf_stop_valid`` with b to the FTQ, which puts the prefetch pointer back
+  to b if b is still live. The engine then waits, walking nothing, until the
+  prefetch pointer is no longer b (fetch passed b and pushed it) or the
+  engine is flushed.
+- Candidates of older blocks already in later stages go on.
+
+sfence.vma, a ``satp`` change or a privilege change empties every stage and
+the stop, because a translation taken before it may no longer hold.
+
+Flushes and fences
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - engine
+   * - backend redirect, predecode correction, override that moves the pointer
+     - stages emptied, stop cleared; the filter is kept
+   * - fence.i
+     - stages emptied, stop cleared, filter emptied
+   * - sfence.vma, ``satp`` change, privilege change
+     - stages emptied, stop cleared
+   * - prefetch enable low
+     - stages emptied, stop cleared, filter emptied, lead reloaded, hint
+       walk stopped; nothing is requested or hinted
+   * - reset
+     - everything emptied; a request can be made in the fourth cycle after
+       reset at the earliest
+
+A request that the miss unit has accepted is never withdrawn. fence.i makes
+it stale like any MSHR in flight, so a prefetch never makes old code valid.
+
+Filter
+------
+
+The filter holds the physical lines of the last 8 prefetches the miss unit
+accepted, replaced in order, and is compared in parallel at Q1. It catches a
+line that was prefetched, filled and evicted again within a short time. It is
+emptied by fence.i and by the enable bit.
+
+Prefetched marks and counters
+-----------------------------
+
+Each L1I line has a prefetched mark, a flop beside its valid bit
+(``dmi_ic_mark``). In variant F:
+
+- The mark is set when the last beat of a refill makes the line valid and
+  the MSHR was allocated by the engine and is still of the prefetch class
+  (no demand merged into it).
+- The mark is cleared by the first demand use (an F2 packet delivered with a
+  hit on the line), by the first beat of a refill into its way, by fence.i and
+  by reset.
+
+The counters of the fence and monitor unit count these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - event
+   * - ``PF_ISSUED``
+     - the miss unit accepts a prefetch request (an MSHR allocated by the
+       engine, which sends exactly one AR)
+   * - ``PF_USED``
+     - a delivered F2 packet hits a marked line, one per line
+   * - ``PF_LATE``
+     - a line of an F2 demand lookup merges into a live prefetch-class MSHR,
+       one per line
+   * - ``PF_UNUSED``
+     - a refill's first beat retags a way holding a marked line, and, at a
+       fence.i, every marked line
+
+Events come at most one a cycle for ``PF_ISSUED``, but up to two a cycle for
+``PF_USED`` and ``PF_LATE`` and up to 1,024 at once for ``PF_UNUSED`` at a
+fence.i. Each of the three has a backlog count that takes its events and
+passes one a cycle to the counter, so a counter can lag its events by some
+cycles, and by up to 1,024 cycles after a fence.i. Tests read the counters
+after 2,048 quiet cycles or allow for the lag. Every event reaches the
+counter exactly once.
+
+A prefetched line ends in exactly one of these: used (``PF_USED``), late
+(``PF_LATE``, the line is then filled unmarked), unused (``PF_UNUSED``),
+dropped (stale after fence.i or failed), or still marked. A converted MSHR
+(an abandoned demand miss moved to the prefetch class) is not counted as
+issued and does not mark its line, but a demand that merges into it counts as
+late.
+
+The used share of target 3 is
+(``PF_USED`` + ``PF_LATE``) / (``PF_USED`` + ``PF_LATE`` + ``PF_UNUSED``),
+and the stall figure is ``MISS_STALL`` with ``CTRL`` bit 0 set against the
+same run with it clear.
+
+Hint path (variant B)
+---------------------
+
+With ``VARIANT`` = 1 and both ``CTRL`` bits 0 and 1 set, the engine passes
+the lines of blocks beyond its lead to the L2 prefetcher:
+
+- A hint pointer, held in the engine, walks the blocks from fetch + lead up
+  to predict. When it is behind fetch + lead it jumps there. Every flush of
+  the engine puts it at fetch + lead.
+- W takes a hint block only in a cycle in which it has no prefetch candidate
+  to hand on (lead reached, stopped, or nothing written), so hints never slow
+  the prefetch walk. The hint candidate shares T and Q0 and uses ITLB port 2
+  and the PMP and PMA checks. It reads no tags.
+- A hint candidate whose page hits in the ITLB without fault, and whose line
+  is allowed by PMP and is executable and cacheable in PMA, enters a hint
+  queue of 4 lines at Q1. A failed hint candidate is dropped without a stop.
+  A line equal to the previous hint is merged.
+- When the queue is full the new hint is dropped and not counted. Nothing in
+  prediction or fetch waits on ``m_hint_ready``, and with ready held low the
+  walk goes on while the queue stays full.
+- The head of the queue drives ``m_hint_valid`` and ``m_hint_addr`` (the
+  line's physical address, bits 5:0 zero). Both are held until
+  ``m_hint_ready``. The queue is not emptied by flushes or fences, because a
+  presented hint cannot be withdrawn and hints are advisory.
+
+In variant F, or with ``CTRL`` bit 1 clear, ``m_hint_valid`` stays low.
+
+Variant B connections
+---------------------
+
+The prefetch buffer of variant B joins the engine at Q1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``pf_buffer_line``
+     - out
+     - 50
+     - physical line at Q1, registered
+   * - ``pf_buffer_hit``
+     - in
+     - 1
+     - the buffer holds the line or has a refill for it in flight, same
+       cycle; tied low in variant F
+
+In variant B the miss unit sends prefetch refills to the buffer, and the
+marks and the ``PF_USED`` and ``PF_UNUSED`` events of the buffer's lines come
+from the buffer. The engine's own interface does not change.
+
+Engine ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``ftq_pf_ptr``, ``ftq_fetch_ptr``, ``ftq_predict_ptr``
+     - in
+     - FTQ pointers with wrap bits
+   * - ``ftq_pf_flush``
+     - in
+     - the FTQ moved the prefetch pointer other than by the engine
+   * - ``pf_rd_ptr``; ``ftq_pf_start``, ``ftq_pf_taken``, ``ftq_pf_offset``
+     - out; in
+     - FTQ read port of W, same cycle
+   * - ``pf_advance``, ``pf_stop_valid``, ``pf_stop_ptr``
+     - out
+     - pointer moves to the FTQ
+   * - ``pf_tlb_valid``, ``pf_tlb_vaddr``; ``pf_tlb_hit``, ``pf_tlb_ppn``, ``pf_tlb_fault``
+     - out; in
+     - ITLB port 2, same cycle
+   * - ``pf_probe_en``, ``pf_probe_set``; ``ic_probe_tags``, ``ic_probe_valid``, ``ic_probe_done``
+     - out; in
+     - Q0 read of the tag copy and valid bits; done is low in a cycle with a
+       tag write
+   * - ``pf_valid``, ``pf_line``, ``pf_set``, ``pf_crit``; ``pf_accept``, ``pf_match``
+     - out; in
+     - Q1 request to the miss unit, same cycle
+   * - ``ic_pf_done``, ``ic_pf_late``, ``ic_pf_unused``
+     - in
+     - completions and lead events
+   * - ``pf_lead``
+     - out
+     - current lead
+   * - ``m_hint_valid``, ``m_hint_ready``, ``m_hint_addr``
+     - out, in, out
+     - hint port (variant B)
+
+Timing
+------
+
+Every stage starts from flops. W is a 64-to-1 read of FTQ flops and an add.
+T is the ITLB match of the fetch ports, which fits the cycle. Q0 runs the PMP
+and PMA checks on a registered line, and Q1 runs a 44-bit compare per way,
+eight 50-bit filter compares and the miss unit's parallel MSHR compare into
+the allocation. No stage searches a RAM.
+
+Verification
+------------
+
+- ``dmi_prefetch_checker`` (bound) checks that every request and hint comes
+  from a candidate whose translation hit without fault and whose line was
+  allowed and cacheable, with no sfence.vma, ``satp`` or privilege change
+  since, that the engine is idle while disabled, and that the lead stays
+  within its bounds.
+- ``make formal-prefetch`` proves at 8 FTQ entries and 2 MSHRs that no
+  request reaches the miss unit for a faulting or non-cacheable page. The
+  no-stale-line property after fence.i over demand and prefetch fills is part
+  of ``make formal-mshr``, with the prefetch request inputs free.
+- ``make formal-ftq`` covers the pointer order with the prefetch pointer.
