@@ -26,9 +26,14 @@ Proofs
      - result kind
    * - ``formal-ftq``
      - ``dmi_ftq``, 8 entries
-     - commit <= fetch <= predict and occupancy at most 8; every entry leaves once, by commit or by a drop, across redirects, overrides and corrections; every F0 request names a live entry not yet handed over, or the entry after a redirected one; ready rules and fence halt
+     - commit <= fetch <= prefetch <= predict and occupancy at most 8; every entry leaves once, by commit or by a drop, across redirects, overrides and corrections; every F0 request names a live entry not yet handed over, or the entry after a redirected one; ready rules and fence halt
      - smtbmc, yices
      - k-induction at depth 12, covers to depth 24
+   * - ``formal-prefetch``
+     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers fixed
+     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed by PMP and executable and cacheable in PMA; no request while disabled
+     - smtbmc, yices
+     - bounded at depth 20, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw

@@ -52,11 +52,11 @@ written by P1 before anything reads it.
 Pointers
 --------
 
-Three pointers with wrap bits are kept: commit, fetch and predict. Live
-entries run from commit up to predict, and the queue is full when it holds
-``FTQ_ENTRIES`` of them. The prefetch pointer will sit between fetch and
-predict and restart at the fetch pointer on every redirect, so none of the
-rules below change when it is added.
+Four pointers with wrap bits are kept: commit, fetch, prefetch and predict.
+Live entries run from commit up to predict, and the queue is full when it
+holds ``FTQ_ENTRIES`` of them. The prefetch pointer belongs to the prefetch
+engine, and its update rules are given in the prefetch note. It never holds
+back prediction or fetch, so none of the rules below depend on it.
 
 A backend redirect or predecode correction of entry ``k`` sends the target to
 F0 as entry ``k + 1`` in the same cycle, but the BPU writes that entry only in
@@ -65,7 +65,13 @@ P1 write fills it, set the fetch pointer to ``k + 2``, and mark the slot with a
 target-pending flag. While the flag is set the fetch pointer is exactly one
 past the predict pointer and the slot is never offered to F0 again. The first
 P1 write clears the flag. The invariant is therefore commit <= fetch <=
-predict, or fetch = predict + 1 with the flag set.
+prefetch <= predict, or fetch = prefetch = predict + 1 with the flag set.
+
+The engine reads entries through a port of its own (``pf_rd_ptr``, giving
+start, taken and exit offset in the same cycle). It reads only entries older
+than predict, so the port needs no bypass of the P1 write. A P2 or P3
+rewrite of the entry it reads in that cycle is seen one cycle late, which
+costs at most one wrong-path prefetch.
 
 The wrap bits of ``s_redirect_idx`` and ``s_commit_idx`` are rebuilt from the
 commit pointer, which is correct because no live entry is more than

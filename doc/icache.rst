@@ -190,9 +190,11 @@ MSHRs
      - refill progress
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
-free MSHR and a live prefetch count below ``PF_MSHR_CAP``, and waits in any
-cycle with a demand lookup or hit. Matching and victim choice compare all
-MSHRs in parallel.
+free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
+PLRU on the second port, so it waits in any cycle with a demand lookup, a
+hit on a block's second line, fence.i or an abandon. A hit on the first line
+alone does not stop it. Matching and victim choice compare all MSHRs in
+parallel.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
@@ -282,8 +284,7 @@ Decisions left open by the interface
   uncached page issues two ARs.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
   allocated or merged.
-- A merge into a prefetch MSHR only changes its class. Counting late and used
-  prefetches is left to the prefetch engine.
+- A merge into a prefetch MSHR changes its class and counts as late.
 
 Tests
 -----
@@ -397,9 +398,26 @@ were run by hand and each fails its property.
 Not built
 ---------
 
-- The prefetch engine and its probe port. The miss unit has the prefetch
-  allocation port, with the class bits and the cap, tied idle at the top
-  (``pf_req_*``). The unit test forces it. The tag copy is written by every
-  fill and its read port is idle.
 - Variant B (prefetch buffer and moves).
-- Late and used prefetch marks for the counters.
+
+Prefetch side
+-------------
+
+The prefetch engine (see the prefetch note) uses these parts of the L1I:
+
+- The tag copy is read on its own port (``pf_probe_en``, ``pf_probe_set``),
+  both even and odd macros at row set[7:1]. Every refill tag write goes to
+  both copies, and in a cycle with a tag write ``ic_probe_done`` is low,
+  because the write takes the macro.
+- ``dmi_ic_valid`` has a third read port, so the probe samples the valid
+  bits of its set in the cycle of its tag read.
+- Requests enter the miss unit on ``pf_valid``, ``pf_line``, ``pf_set`` and
+  ``pf_crit``. ``pf_accept`` allocates an MSHR in that cycle. ``pf_match``
+  says that some MSHR (live, finished or stale) already holds the line, and
+  the engine then drops it.
+- The miss unit keeps an origin bit per MSHR, set when the engine allocated
+  it. ``pf_done`` is the last beat of such an MSHR leaving the beat buffer,
+  and ``fill_prefetch`` says that the beat being written belongs to one that
+  no demand has merged into.
+- ``dmi_ic_mark`` holds the prefetched mark of every line and the number of
+  marked lines. The events built from it are listed in the prefetch note.

@@ -79,7 +79,9 @@ Walks and the fault register
 
 A fetch miss starts a walk when no request is held or outstanding. Port 0
 goes first. Port 1 walks only when port 0 hits, because a fault on the first
-page already ends the block. The prefetch port never starts a walk. The
+page already ends the block. The prefetch port (port 2, used by the
+prefetch engine's T stage) never starts a walk, and its miss is final for
+the candidate, which makes the engine stop. The
 request registers hold VPN, ASID and ``satp`` until ``m_tlb_req_ready``, and
 the walk then waits for a response whose VPN and ASID match. Any other
 response is dropped without effect.

@@ -199,6 +199,12 @@ Lookups
    MSHR, fewer than two unheld ways (variant F) or no unheld buffer line
    (variant B).
 
+The prefetch engine keeps a line that Q1 can neither allocate nor drop (cap,
+no free MSHR, fewer than two unheld ways, or a demand allocation in that
+cycle) and repeats its tag copy read before the next Q1 check. In the models
+this is a drop followed by a new probe of the same line, which the free
+choice of the probe line already covers, so the models are unchanged by it.
+
 Refill
 
 10. The victim's valid bit clears when the first beat is written, whatever

@@ -66,9 +66,9 @@ they are at the start of the cycle:
    flight.
 #. A line the miss unit neither accepts nor matches (cap reached, no free
    MSHR, fewer than two unheld ways in the set, or a demand lookup, hit
-   delivery on the second line, fence.i or abandon in that cycle) is kept
-   and read again: Q1 goes back to Q0's read in the next cycle, and the
-   stages behind it hold.
+   delivery on the second line, fence.i or abandon in that cycle) is kept.
+   Q1 reads the tag copy again for it in the next cycle and decides again in
+   the cycle after, and the stages behind it hold meanwhile.
 
 A re-read keeps the protocol of the Murphi model (a probe decides on a tag
 read of the cycle before), while a line that only waits for an MSHR is not
@@ -345,8 +345,13 @@ Verification
   allowed and cacheable, with no sfence.vma, ``satp`` or privilege change
   since, that the engine is idle while disabled, and that the lead stays
   within its bounds.
-- ``make formal-prefetch`` proves at 8 FTQ entries and 2 MSHRs that no
-  request reaches the miss unit for a faulting or non-cacheable page. The
-  no-stale-line property after fence.i over demand and prefetch fills is part
-  of ``make formal-mshr``, with the prefetch request inputs free.
+- ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
+  depth 20: no request reaches the miss unit for a page that the prefetch
+  port has not returned with a hit and no fault since the last context
+  change, and every request is allowed by PMP and executable and cacheable in
+  PMA. The protection registers are held fixed in the proof. The same
+  properties are concurrent assertions in ``dmi_prefetch_checker``.
+- The no-stale-line property after fence.i covers demand and prefetch fills
+  in ``make formal-mshr`` (2 MSHRs, cap 1), whose prefetch request inputs are
+  free.
 - ``make formal-ftq`` covers the pointer order with the prefetch pointer.

@@ -54,7 +54,8 @@ module dmi_ftq_checker #(
     input logic               target_pending_reg,
     input logic               fetch_halt_reg,
     input logic               cm_valid_reg,
-    input logic [FTQ_IDX_W:0] cm_ptr_reg
+    input logic [FTQ_IDX_W:0] cm_ptr_reg,
+    input logic [FTQ_IDX_W:0] pf_ptr_reg
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -268,6 +269,13 @@ module dmi_ftq_checker #(
                    ftq_f0_valid && ftq_f0_ptr == $past(
       ftq_f0_ptr
   ) || truncate_event || fn_flush);
+
+  // PREFETCH POINTER ORDER
+  wire [PTR_W-1:0] prefetched = pf_ptr_reg - commit_ptr_reg;
+  a_prefetch_order :
+  assert property (@(posedge clk) disable iff (rst)
+                   target_pending_reg ? pf_ptr_reg == fetch_ptr_reg :
+                   (fetched <= prefetched && prefetched <= occupancy));
 
 endmodule
 

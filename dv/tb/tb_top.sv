@@ -302,6 +302,8 @@ module tb_top;
   longint unsigned resets_with_walk = 0;
   bit first_cycle_check;
   bit register_busy;
+  bit ctrl_override;  // +ctrl=<hex> writes CTRL after every reset
+  logic [63:0] ctrl_value;
 
   initial begin
     int gap;
@@ -320,6 +322,7 @@ module tb_top;
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($test$plusargs("latency_cover")) latency_cover = 1;
+    if ($value$plusargs("ctrl=%h", ctrl_value)) ctrl_override = 1;
     random = new(seed, 4);
     rst = 1;
     m_hint_ready = 0;
@@ -368,6 +371,16 @@ module tb_top;
     @(posedge clk);
     s_reg_req_valid <= 0;
     @(posedge clk);
+    if (ctrl_override) begin
+      s_reg_req_valid <= 1;
+      s_reg_req_write <= 1;
+      s_reg_req_addr  <= 8'h00;
+      s_reg_req_wdata <= ctrl_value;
+      @(posedge clk);
+      s_reg_req_valid <= 0;
+      s_reg_req_write <= 0;
+      @(posedge clk);
+    end
     register_busy = 0;
   endtask
 

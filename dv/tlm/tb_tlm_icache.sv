@@ -113,7 +113,24 @@ module tb_tlm_icache;
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .ic_demand_miss (ic_demand_miss),
-      .ic_miss_parked (ic_miss_parked)
+      .ic_miss_parked (ic_miss_parked),
+      .pf_probe_en       (1'b0),
+      .pf_probe_set      ('0),
+      .ic_probe_even_tags(),
+      .ic_probe_odd_tags (),
+      .ic_probe_valid    (),
+      .ic_probe_done     (),
+      .pf_valid          (1'b0),
+      .pf_line           ('0),
+      .pf_set            ('0),
+      .pf_crit           (1'b0),
+      .pf_accept         (),
+      .pf_match          (),
+      .ic_pf_issued      (),
+      .ic_pf_used        (),
+      .ic_pf_late        (),
+      .ic_pf_unused      (),
+      .ic_pf_done        ()
   );
 
   int cycles = 20000;

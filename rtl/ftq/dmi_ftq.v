@@ -109,6 +109,19 @@ module dmi_ftq #(
     input  wire [   `DMI_CFI_W-1:0] dl_pdr_cfi,
     input  wire [    `DMI_VA_W-1:0] dl_pdr_target,
 
+    // PREFETCH WALK
+    output wire [      FTQ_IDX_W:0] ftq_pf_ptr,
+    output wire [      FTQ_IDX_W:0] ftq_fetch_ptr,
+    output wire [      FTQ_IDX_W:0] ftq_predict_ptr,
+    output wire                     ftq_pf_flush,
+    input  wire [      FTQ_IDX_W:0] pf_rd_ptr,
+    output wire [    `DMI_VA_W-1:0] ftq_pf_start,
+    output wire                     ftq_pf_taken,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_pf_offset,
+    input  wire                     pf_advance,
+    input  wire                     pf_stop_valid,
+    input  wire [      FTQ_IDX_W:0] pf_stop_ptr,
+
     // FENCE
     input wire fn_flush
 );
@@ -359,6 +372,58 @@ module dmi_ftq #(
       fetch_halt_next = fetch_halt_reg;
     end
   end
+
+  // PREFETCH POINTER
+  // The engine's stop puts the pointer back only to a block between fetch and
+  // the pointer, and fetch pushes it along when it catches up, so the order
+  // fetch <= prefetch <= predict holds through every update.
+  reg  [PTR_W-1:0] pf_ptr_reg;
+  reg  [PTR_W-1:0] pf_ptr_next;
+  reg  [PTR_W-1:0] pf_base;
+  wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
+  wire             pf_cut = override_win && is_younger(pf_ptr_reg, override_ptr);
+  wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
+  wire [PTR_W-1:0] pf_distance = pf_ptr_reg - fetch_ptr_reg;
+  wire             stop_in_range = stop_distance <= pf_distance;
+
+  always @(*) begin
+    if (pf_stop_valid && stop_in_range) begin
+      pf_base = pf_stop_ptr;
+    end else if (pf_advance && pf_walkable) begin
+      pf_base = pf_ptr_reg + PTR_ONE;
+    end else begin
+      pf_base = pf_ptr_reg;
+    end
+
+    if (restart || pf_cut) begin
+      pf_ptr_next = fetch_ptr_next;
+    end else if (f0_advance && (pf_base == fetch_ptr_reg)) begin
+      pf_ptr_next = fetch_ptr_next;
+    end else begin
+      pf_ptr_next = pf_base;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      pf_ptr_reg <= pf_ptr_next;
+    end
+  end
+
+  // Only live entries are read, so the wrap bit is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PTR_W-1:0] pf_rd_full = pf_rd_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FTQ_IDX_W-1:0] pf_rd_idx = pf_rd_full[FTQ_IDX_W-1:0];
+  assign ftq_pf_ptr = pf_ptr_reg;
+  assign ftq_fetch_ptr = fetch_ptr_reg;
+  assign ftq_predict_ptr = predict_ptr_reg;
+  assign ftq_pf_flush = restart || pf_cut;
+  assign ftq_pf_start = start_mem[pf_rd_idx];
+  assign ftq_pf_taken = taken_reg[pf_rd_idx];
+  assign ftq_pf_offset = offset_mem[pf_rd_idx];
 
   always @(posedge clk) begin
     if (rst) begin

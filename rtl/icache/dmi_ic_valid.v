@@ -11,6 +11,8 @@ module dmi_ic_valid (
     input  wire [`DMI_SET_W-1:0] rd_set_b,
     output wire [ `DMI_WAYS-1:0] rd_valid_a,
     output wire [ `DMI_WAYS-1:0] rd_valid_b,
+    input  wire [`DMI_SET_W-1:0] rd_set_c,
+    output wire [ `DMI_WAYS-1:0] rd_valid_c,
 
     // REFILL
     input wire                  clr_en,
@@ -29,6 +31,7 @@ module dmi_ic_valid (
 
   assign rd_valid_a = valid_reg[rd_set_a*`DMI_WAYS+:`DMI_WAYS];
   assign rd_valid_b = valid_reg[rd_set_b*`DMI_WAYS+:`DMI_WAYS];
+  assign rd_valid_c = valid_reg[rd_set_c*`DMI_WAYS+:`DMI_WAYS];
 
   // fence.i wins over a refill in the same cycle
   always @(*) begin

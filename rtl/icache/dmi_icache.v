@@ -2,10 +2,7 @@
 `include "dmi_defs.vh"
 
 module dmi_icache #(
-    /* verilator lint_off UNUSEDPARAM */
-    // variant B adds the prefetch buffer, which is not built yet
     parameter VARIANT = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
     parameter MSHR_COUNT = 16,
@@ -71,9 +68,28 @@ module dmi_icache #(
     input  wire [                1:0] m_axi_rresp,
     input  wire                       m_axi_rlast,
 
+    // PREFETCH ENGINE
+    input  wire                                 pf_probe_en,
+    input  wire [               `DMI_SET_W-1:0] pf_probe_set,
+    output wire [     `DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_even_tags,
+    output wire [     `DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_odd_tags,
+    output wire [                `DMI_WAYS-1:0] ic_probe_valid,
+    output wire                                 ic_probe_done,
+    input  wire                                 pf_valid,
+    input  wire [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line,
+    input  wire [               `DMI_SET_W-1:0] pf_set,
+    input  wire                                 pf_crit,
+    output wire                                 pf_accept,
+    output wire                                 pf_match,
+
     // EVENTS
     output wire ic_demand_miss,
-    output wire ic_miss_parked
+    output wire ic_miss_parked,
+    output wire ic_pf_issued,
+    output wire ic_pf_used,
+    output wire ic_pf_late,
+    output wire ic_pf_unused,
+    output wire ic_pf_done
 );
 
   localparam PTR_W = FTQ_IDX_W + 1;
@@ -627,6 +643,8 @@ module dmi_icache #(
       .rd_set_b  (read_set_next),
       .rd_valid_a(read_valid_a),
       .rd_valid_b(read_valid_b),
+      .rd_set_c  (pf_probe_set),
+      .rd_valid_c(ic_probe_valid),
       .clr_en    (fill_valid_clr),
       .clr_set   (fill_set),
       .clr_way   (fill_way),
@@ -649,9 +667,8 @@ module dmi_icache #(
       .wr_data     (fill_data)
   );
 
-  // The probe port belongs to the prefetch engine, which is not built yet
-  wire [WAYS*TAG_W-1:0] unused_probe_even;
-  wire [WAYS*TAG_W-1:0] unused_probe_odd;
+  // A tag write takes the copy's macro, so the probe read of that cycle is lost
+  assign ic_probe_done = !fill_tag_we;
 
   dmi_ic_tags u_tags (
       .clk            (clk),
@@ -660,11 +677,11 @@ module dmi_icache #(
       .rd_odd_row     (read_set[SET_W-1:1]),
       .rd_even_tags   (even_tags),
       .rd_odd_tags    (odd_tags),
-      .probe_en       (1'b0),
-      .probe_even_row ({(SET_W - 1) {1'b0}}),
-      .probe_odd_row  ({(SET_W - 1) {1'b0}}),
-      .probe_even_tags(unused_probe_even),
-      .probe_odd_tags (unused_probe_odd),
+      .probe_en       (pf_probe_en),
+      .probe_even_row (pf_probe_set[SET_W-1:1]),
+      .probe_odd_row  (pf_probe_set[SET_W-1:1]),
+      .probe_even_tags(ic_probe_even_tags),
+      .probe_odd_tags (ic_probe_odd_tags),
       .wr_en          (fill_tag_we),
       .wr_way         (fill_way),
       .wr_set         (fill_set),
@@ -672,12 +689,13 @@ module dmi_icache #(
   );
 
   // MISS UNIT
-  // Prefetch requests stay idle until the prefetch engine lands
-  wire pf_req_valid = 1'b0;
-  wire [LINE_W-1:0] pf_req_line = {LINE_W{1'b0}};
-  wire [SET_W-1:0] pf_req_set = {SET_W{1'b0}};
-  wire pf_req_crit = 1'b0;
-  wire unused_pf_accept;
+  wire pf_req_valid = pf_valid;
+  wire [LINE_W-1:0] pf_req_line = pf_line;
+  wire [SET_W-1:0] pf_req_set = pf_set;
+  wire pf_req_crit = pf_crit;
+  wire pf_req_accept;
+  wire pf_req_done;
+  wire fill_prefetch;
 
   dmi_miss #(
       .MSHR_COUNT (MSHR_COUNT),
@@ -707,7 +725,9 @@ module dmi_icache #(
       .pf_line       (pf_req_line),
       .pf_set        (pf_req_set),
       .pf_crit       (pf_req_crit),
-      .pf_accept     (unused_pf_accept),
+      .pf_accept     (pf_req_accept),
+      .pf_match      (pf_match),
+      .pf_done       (pf_req_done),
       .abandon_valid (abandon),
       .abandon_mask  (park_own_reg),
       .mshr_live     (mshr_live),
@@ -728,6 +748,7 @@ module dmi_icache #(
       .fill_valid_clr(fill_valid_clr),
       .fill_valid_set(fill_valid_set),
       .fill_id       (fill_id),
+      .fill_prefetch (fill_prefetch),
       .uc_clear      (ftq_flush_all || head_dropped),
       .uc_consume    (uc_consume),
       .uc_valid      (uc_valid),
@@ -750,8 +771,91 @@ module dmi_icache #(
       .m_axi_rlast   (m_axi_rlast)
   );
 
-  // Class, merge and fill status wait for the prefetch engine and counters
-  wire unused_status = |{mshr_prefetch, mshr_stale, lk_merge, fill_id};
+  assign pf_accept = pf_req_accept;
+
+  // PREFETCHED MARKS
+  // Only variant F fills prefetches into the L1I, so only it marks lines.
+  wire [WAYS-1:0] mark_lo;
+  wire [WAYS-1:0] mark_hi;
+  wire evict_marked;
+  wire [10:0] marked_count;
+  wire [1:0] pf_use = touch_valid & {|(mark_hi & hit_hi), |(mark_lo & hit_lo)};
+  wire mark_en = (VARIANT == 0) && fill_valid_set && fill_prefetch;
+
+  dmi_ic_mark u_mark (
+      .clk         (clk),
+      .rst         (rst),
+      .fencei      (fn_fencei),
+      .rd_set_a    (f2_set_lo),
+      .rd_set_b    (f2_set_hi),
+      .rd_mark_a   (mark_lo),
+      .rd_mark_b   (mark_hi),
+      .use_valid   (pf_use),
+      .use_set     ({f2_set_hi, f2_set_lo}),
+      .use_way     ({way_hi, way_lo}),
+      .evict_en    (fill_valid_clr),
+      .evict_set   (fill_set),
+      .evict_way   (fill_way),
+      .evict_marked(evict_marked),
+      .mark_en     (mark_en),
+      .mark_set    (fill_set),
+      .mark_way    (fill_way),
+      .marked_count(marked_count)
+  );
+
+  // PREFETCH EVENTS
+  // At fence.i every marked line counts as unused, and an eviction in the
+  // same cycle is already among them.
+  wire [1:0] late_lines = (lk_fire ? lk_merge : 2'b00);
+  wire [10:0] unused_lines = fn_fencei ? marked_count : {10'd0, evict_marked};
+  reg pf_issued_reg;
+  reg pf_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_issued_reg <= 1'b0;
+      pf_done_reg   <= 1'b0;
+    end else begin
+      pf_issued_reg <= pf_req_valid && pf_req_accept;
+      pf_done_reg   <= pf_req_done;
+    end
+  end
+
+  dmi_event_backlog #(
+      .IN_W (2),
+      .WIDTH(4)
+  ) u_used_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     ({pf_use[1] && pf_use[0], pf_use[1] ^ pf_use[0]}),
+      .event_pulse(ic_pf_used)
+  );
+
+  dmi_event_backlog #(
+      .IN_W (2),
+      .WIDTH(4)
+  ) u_late_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     ({late_lines[1] && late_lines[0], late_lines[1] ^ late_lines[0]}),
+      .event_pulse(ic_pf_late)
+  );
+
+  dmi_event_backlog #(
+      .IN_W (11),
+      .WIDTH(12)
+  ) u_unused_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     (unused_lines),
+      .event_pulse(ic_pf_unused)
+  );
+
+  assign ic_pf_issued = pf_issued_reg;
+  assign ic_pf_done   = pf_done_reg;
+
+  // Class and stale status are for the checkers
+  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id};
   wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule

@@ -40,6 +40,8 @@ module dmi_miss #(
     input  wire [`DMI_SET_W-1:0] pf_set,
     input  wire                  pf_crit,
     output wire                  pf_accept,
+    output wire                  pf_match,
+    output wire                  pf_done,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -66,6 +68,7 @@ module dmi_miss #(
     output wire                       fill_valid_clr,
     output wire                       fill_valid_set,
     output wire [          IDX_W-1:0] fill_id,
+    output wire                       fill_prefetch,
 
     // UNCACHED LINE BUFFERS
     input  wire                          uc_clear,
@@ -289,28 +292,29 @@ module dmi_miss #(
   assign lk_idx = {alloc_hi ? alloc_hi_idx : match_hi_idx, alloc_lo ? alloc_lo_idx : match_lo_idx};
 
   // PREFETCH ALLOCATION
-  // A prefetch waits for any cycle with a demand lookup or hit so that the
-  // PLRU sees one update per port.
+  // A prefetch takes the second PLRU port, so it waits for any cycle with a
+  // demand lookup or a hit on the second line.
   wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && two_or_more(~held_pf);
-  assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !fencei &&
+  assign pf_accept = pf_valid && !rst && !lk_fire && !touch_valid[1] && !fencei &&
       !abandon_valid && !(|match_pf) && pf_room;
+  assign pf_match = |match_pf;
 
   // PLRU
   dmi_ic_plru u_plru (
-      .clk        (clk),
-      .rst        (rst),
-      .rd_set_a   (lk_set[0+:SET_W]),
-      .rd_set_b   (lk_set[SET_W+:SET_W]),
-      .rd_set_c   (pf_set),
-      .rd_tree_a  (tree_lo),
-      .rd_tree_b  (tree_hi),
-      .rd_tree_c  (tree_pf),
-      .upd_a_valid(alloc_lo || touch_valid[0] || pf_accept),
-      .upd_a_set  (alloc_lo ? lk_set[0+:SET_W] : touch_valid[0] ? touch_set[0+:SET_W] : pf_set),
-      .upd_a_way  (alloc_lo ? victim_lo : touch_valid[0] ? touch_way[0+:WAY_W] : victim_pf),
-      .upd_b_valid(alloc_hi || touch_valid[1]),
-      .upd_b_set  (alloc_hi ? lk_set[SET_W+:SET_W] : touch_set[SET_W+:SET_W]),
-      .upd_b_way  (alloc_hi ? victim_hi : touch_way[WAY_W+:WAY_W])
+      .clk(clk),
+      .rst(rst),
+      .rd_set_a(lk_set[0+:SET_W]),
+      .rd_set_b(lk_set[SET_W+:SET_W]),
+      .rd_set_c(pf_set),
+      .rd_tree_a(tree_lo),
+      .rd_tree_b(tree_hi),
+      .rd_tree_c(tree_pf),
+      .upd_a_valid(alloc_lo || touch_valid[0]),
+      .upd_a_set(alloc_lo ? lk_set[0+:SET_W] : touch_set[0+:SET_W]),
+      .upd_a_way(alloc_lo ? victim_lo : touch_way[0+:WAY_W]),
+      .upd_b_valid(alloc_hi || touch_valid[1] || pf_accept),
+      .upd_b_set  (alloc_hi ? lk_set[SET_W+:SET_W] : touch_valid[1] ? touch_set[SET_W+:SET_W] : pf_set),
+      .upd_b_way(alloc_hi ? victim_hi : touch_valid[1] ? touch_way[WAY_W+:WAY_W] : victim_pf)
   );
 
   // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
@@ -544,6 +548,29 @@ module dmi_miss #(
   always @(posedge clk) begin
     line_reg <= line_next;
   end
+
+  // PREFETCH ORIGIN
+  // Set for an MSHR that the prefetch engine allocated, so that completions
+  // and prefetched marks leave out converted demand misses.
+  reg [MSHR_COUNT-1:0] origin_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      origin_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+        if (pf_accept && (first_free == i[IDX_W-1:0])) begin
+          origin_reg[i] <= 1'b1;
+        end else if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
+                     (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
+          origin_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
+  assign fill_prefetch = origin_reg[head_id] && !demand_next[head_id];
 
   // STATUS
   assign mshr_live = live;

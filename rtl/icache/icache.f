@@ -1,5 +1,7 @@
 rtl/icache/dmi_ic_plru.v
 rtl/icache/dmi_ic_valid.v
+rtl/icache/dmi_ic_mark.v
+rtl/icache/dmi_event_backlog.v
 rtl/icache/dmi_ic_beat_buf.v
 rtl/icache/dmi_ic_data.v
 rtl/icache/dmi_ic_tags.v

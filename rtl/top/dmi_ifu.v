@@ -92,10 +92,7 @@ module dmi_ifu #(
 
     // L2 PREFETCH HINT
     output wire                       m_hint_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The hint port has no driver until the prefetch engine is present
     input  wire                       m_hint_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`DMI_AXI_ADDR_W-1:0] m_hint_addr,
 
     // REGISTERS
@@ -177,9 +174,6 @@ module dmi_ifu #(
   wire                       ic_miss_parked;
 
   // PREFETCH
-  // The prefetch engine is not yet present, so its ITLB results and controls
-  // have no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                       pf_tlb_valid;
   wire [`DMI_VA_W-1:0]       pf_tlb_vaddr;
   wire                       pf_tlb_hit;
@@ -195,7 +189,31 @@ module dmi_ifu #(
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_init;
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_min;
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_max;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FTQ_IDX_W:0]         ftq_pf_ptr;
+  wire [FTQ_IDX_W:0]         ftq_fetch_ptr;
+  wire [FTQ_IDX_W:0]         ftq_predict_ptr;
+  wire                       ftq_pf_flush;
+  wire [FTQ_IDX_W:0]         pf_rd_ptr;
+  wire [`DMI_VA_W-1:0]       ftq_pf_start;
+  wire                       ftq_pf_taken;
+  wire [`DMI_HW_IDX_W-1:0]   ftq_pf_offset;
+  wire                       pf_advance;
+  wire                       pf_stop_valid;
+  wire [FTQ_IDX_W:0]         pf_stop_ptr;
+  wire                       pf_probe_en;
+  wire [`DMI_SET_W-1:0]      pf_probe_set;
+  wire [`DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_even_tags;
+  wire [`DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_odd_tags;
+  wire [`DMI_WAYS-1:0]       ic_probe_valid;
+  wire                       ic_probe_done;
+  wire [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_buffer_line;
+  wire                       pf_valid;
+  wire [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line;
+  wire [`DMI_SET_W-1:0]      pf_set;
+  wire                       pf_crit;
+  wire                       pf_accept;
+  wire                       pf_match;
+  wire                       ic_pf_done;
 
   // DELIVERY
   wire                         ic_pkt_valid;
@@ -237,16 +255,70 @@ module dmi_ifu #(
   wire                   fn_satp_change;
   wire                   fn_flush;
 
-  // PREFETCH ENGINE NOT YET PRESENT
-  assign pf_tlb_valid = 1'b0;
-  assign pf_tlb_vaddr = {`DMI_VA_W{1'b0}};
-  assign pf_issued = 1'b0;
-  assign pf_used = 1'b0;
-  assign pf_late = 1'b0;
-  assign pf_unused = 1'b0;
-  assign pf_lead = ctrl_lead_init;
-  assign m_hint_valid = 1'b0;
-  assign m_hint_addr = {`DMI_AXI_ADDR_W{1'b0}};
+  // PREFETCH ENGINE
+  // The prefetch buffer of variant B answers the engine's Q1 line here.
+  wire pf_buffer_hit = 1'b0;
+  wire unused_pf_buffer_line = |pf_buffer_line;
+
+  dmi_prefetch #(
+      .VARIANT    (VARIANT),
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W)
+  ) u_prefetch (
+      .clk               (clk),
+      .rst               (rst),
+      .ctrl_pf_enable    (ctrl_pf_enable),
+      .ctrl_hint_enable  (ctrl_hint_enable),
+      .ctrl_lead_init    (ctrl_lead_init),
+      .ctrl_lead_min     (ctrl_lead_min),
+      .ctrl_lead_max     (ctrl_lead_max),
+      .pf_lead           (pf_lead),
+      .ftq_pf_ptr        (ftq_pf_ptr),
+      .ftq_fetch_ptr     (ftq_fetch_ptr),
+      .ftq_predict_ptr   (ftq_predict_ptr),
+      .ftq_pf_flush      (ftq_pf_flush),
+      .pf_rd_ptr         (pf_rd_ptr),
+      .ftq_pf_start      (ftq_pf_start),
+      .ftq_pf_taken      (ftq_pf_taken),
+      .ftq_pf_offset     (ftq_pf_offset),
+      .pf_advance        (pf_advance),
+      .pf_stop_valid     (pf_stop_valid),
+      .pf_stop_ptr       (pf_stop_ptr),
+      .fn_fencei         (fn_fencei),
+      .fn_sfence_valid   (fn_sfence_valid),
+      .fn_satp_change    (fn_satp_change),
+      .csr_priv          (csr_priv),
+      .pf_tlb_valid      (pf_tlb_valid),
+      .pf_tlb_vaddr      (pf_tlb_vaddr),
+      .pf_tlb_hit        (pf_tlb_hit),
+      .pf_tlb_ppn        (pf_tlb_ppn),
+      .pf_tlb_fault      (pf_tlb_fault),
+      .csr_pmpcfg        (csr_pmpcfg),
+      .csr_pmpaddr       (csr_pmpaddr),
+      .csr_pma_base      (csr_pma_base),
+      .csr_pma_limit     (csr_pma_limit),
+      .csr_pma_attr      (csr_pma_attr),
+      .pf_probe_en       (pf_probe_en),
+      .pf_probe_set      (pf_probe_set),
+      .ic_probe_even_tags(ic_probe_even_tags),
+      .ic_probe_odd_tags (ic_probe_odd_tags),
+      .ic_probe_valid    (ic_probe_valid),
+      .ic_probe_done     (ic_probe_done),
+      .pf_buffer_line    (pf_buffer_line),
+      .pf_buffer_hit     (pf_buffer_hit),
+      .pf_valid          (pf_valid),
+      .pf_line           (pf_line),
+      .pf_set            (pf_set),
+      .pf_crit           (pf_crit),
+      .pf_accept         (pf_accept),
+      .pf_match          (pf_match),
+      .ic_pf_done        (ic_pf_done),
+      .ic_pf_late        (pf_late),
+      .ic_pf_unused      (pf_unused),
+      .m_hint_valid      (m_hint_valid),
+      .m_hint_ready      (m_hint_ready),
+      .m_hint_addr       (m_hint_addr)
+  );
 
   // PREDICTION
   dmi_bpu #(
@@ -391,6 +463,17 @@ module dmi_ifu #(
       .dl_pdr_offset    (dl_pdr_offset),
       .dl_pdr_cfi       (dl_pdr_cfi),
       .dl_pdr_target    (dl_pdr_target),
+      .ftq_pf_ptr       (ftq_pf_ptr),
+      .ftq_fetch_ptr    (ftq_fetch_ptr),
+      .ftq_predict_ptr  (ftq_predict_ptr),
+      .ftq_pf_flush     (ftq_pf_flush),
+      .pf_rd_ptr        (pf_rd_ptr),
+      .ftq_pf_start     (ftq_pf_start),
+      .ftq_pf_taken     (ftq_pf_taken),
+      .ftq_pf_offset    (ftq_pf_offset),
+      .pf_advance       (pf_advance),
+      .pf_stop_valid    (pf_stop_valid),
+      .pf_stop_ptr      (pf_stop_ptr),
       .fn_flush         (fn_flush)
   );
 
@@ -447,8 +530,25 @@ module dmi_ifu #(
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
+      .pf_probe_en    (pf_probe_en),
+      .pf_probe_set   (pf_probe_set),
+      .ic_probe_even_tags(ic_probe_even_tags),
+      .ic_probe_odd_tags(ic_probe_odd_tags),
+      .ic_probe_valid (ic_probe_valid),
+      .ic_probe_done  (ic_probe_done),
+      .pf_valid       (pf_valid),
+      .pf_line        (pf_line),
+      .pf_set         (pf_set),
+      .pf_crit        (pf_crit),
+      .pf_accept      (pf_accept),
+      .pf_match       (pf_match),
       .ic_demand_miss (ic_demand_miss),
-      .ic_miss_parked (ic_miss_parked)
+      .ic_miss_parked (ic_miss_parked),
+      .ic_pf_issued   (pf_issued),
+      .ic_pf_used     (pf_used),
+      .ic_pf_late     (pf_late),
+      .ic_pf_unused   (pf_unused),
+      .ic_pf_done     (ic_pf_done)
   );
 
   // TRANSLATION

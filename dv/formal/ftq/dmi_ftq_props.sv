@@ -46,6 +46,7 @@ module dmi_ftq_props #(
     input logic                     ftq_pdr_ready,
     input logic [      FTQ_IDX_W:0] dl_pdr_ptr,
     input logic                     fn_flush,
+    input logic                     ftq_pf_flush,
 
     // INTERNAL STATE
     input logic [FTQ_IDX_W:0] commit_ptr_reg,
@@ -54,7 +55,8 @@ module dmi_ftq_props #(
     input logic               target_pending_reg,
     input logic               fetch_halt_reg,
     input logic               cm_valid_reg,
-    input logic [FTQ_IDX_W:0] cm_ptr_reg
+    input logic [FTQ_IDX_W:0] cm_ptr_reg,
+    input logic [FTQ_IDX_W:0] pf_ptr_reg
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -68,6 +70,7 @@ module dmi_ftq_props #(
   // QUEUE STATE
   wire [PTR_W-1:0] occupancy = predict_ptr_reg - commit_ptr_reg;
   wire [PTR_W-1:0] fetched = fetch_ptr_reg - commit_ptr_reg;
+  wire [PTR_W-1:0] prefetched = pf_ptr_reg - commit_ptr_reg;
   wire queue_full = {1'b0, occupancy} == (PTR_W + 1)'(FTQ_ENTRIES);
   wire [PTR_W-1:0] youngest_ptr = predict_ptr_reg - PTR_W'(1);
   wire [FTQ_IDX_W-1:0] commit_idx = commit_ptr_reg[FTQ_IDX_W-1:0];
@@ -164,6 +167,9 @@ module dmi_ftq_props #(
       p_fetch_order : assert (target_pending_reg || fetched <= occupancy);
       p_fetch_pending :
       assert (!target_pending_reg || (fetch_ptr_reg == predict_ptr_reg + PTR_W'(1) && !queue_full));
+      p_prefetch_order :
+      assert (target_pending_reg ? pf_ptr_reg == fetch_ptr_reg :
+              (fetched <= prefetched && prefetched <= occupancy));
       p_alloc_ready : assert (ftq_alloc_ready == !queue_full && ftq_alloc_ptr == predict_ptr_reg);
 
       // nothing lost or duplicated
@@ -205,6 +211,8 @@ module dmi_ftq_props #(
       c_override : cover (ftq_flush_valid && !ftq_rec_valid);
       c_commit_full : cover (queue_full && commit_event && s_redirect_valid && s_redirect_ready);
       c_pending_override : cover (target_pending_reg && ftq_flush_valid && !ftq_rec_valid);
+      c_prefetch_ahead : cover (pf_ptr_reg == fetch_ptr_reg + PTR_W'(3));
+      c_prefetch_cut : cover (ftq_flush_valid && !ftq_rec_valid && ftq_pf_flush);
       c_wrap : cover (cm_event && ftq_cm_ptr == PTR_W'(2 * FTQ_ENTRIES - 1));
     end
   end

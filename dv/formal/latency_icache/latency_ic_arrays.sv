@@ -15,6 +15,8 @@ module dmi_ic_valid (
     input  wire [`DMI_SET_W-1:0] rd_set_b,
     output wire [ `DMI_WAYS-1:0] rd_valid_a,
     output wire [ `DMI_WAYS-1:0] rd_valid_b,
+    input  wire [`DMI_SET_W-1:0] rd_set_c,
+    output wire [ `DMI_WAYS-1:0] rd_valid_c,
 
     // REFILL
     input wire                  clr_en,
@@ -27,9 +29,51 @@ module dmi_ic_valid (
 
   wire [`DMI_WAYS-1:0] free_a;  // left undriven, made free by setundef
   wire [`DMI_WAYS-1:0] free_b;
+  wire [`DMI_WAYS-1:0] free_c;
 
   assign rd_valid_a = free_a;
   assign rd_valid_b = free_b;
+  assign rd_valid_c = free_c;
+
+endmodule
+
+// The prefetched marks only feed the counters, so free values cover them.
+module dmi_ic_mark #(
+    parameter COUNT_W = 11
+) (
+    input wire clk,
+    input wire rst,
+    input wire fencei,
+
+    input  wire [`DMI_SET_W-1:0] rd_set_a,
+    input  wire [`DMI_SET_W-1:0] rd_set_b,
+    output wire [ `DMI_WAYS-1:0] rd_mark_a,
+    output wire [ `DMI_WAYS-1:0] rd_mark_b,
+
+    input wire [             1:0] use_valid,
+    input wire [2*`DMI_SET_W-1:0] use_set,
+    input wire [2*`DMI_WAY_W-1:0] use_way,
+
+    input  wire                  evict_en,
+    input  wire [`DMI_SET_W-1:0] evict_set,
+    input  wire [`DMI_WAY_W-1:0] evict_way,
+    output wire                  evict_marked,
+    input  wire                  mark_en,
+    input  wire [`DMI_SET_W-1:0] mark_set,
+    input  wire [`DMI_WAY_W-1:0] mark_way,
+
+    output wire [COUNT_W-1:0] marked_count
+);
+
+  wire [`DMI_WAYS-1:0] free_a;
+  wire [`DMI_WAYS-1:0] free_b;
+  wire free_evict;
+  wire [COUNT_W-1:0] free_count;
+
+  assign rd_mark_a = free_a;
+  assign rd_mark_b = free_b;
+  assign evict_marked = free_evict;
+  assign marked_count = free_count;
 
 endmodule
 

@@ -30,7 +30,13 @@ module latency_icache_formal (
     input logic [                  `DMI_AXI_ID_W-1:0] m_axi_rid,
     input logic [                `DMI_AXI_DATA_W-1:0] m_axi_rdata,
     input logic [                                1:0] m_axi_rresp,
-    input logic                                       m_axi_rlast
+    input logic                                       m_axi_rlast,
+    input logic                                       pf_probe_en,
+    input logic [                     `DMI_SET_W-1:0] pf_probe_set,
+    input logic                                       pf_valid,
+    input logic [       `DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line,
+    input logic [                     `DMI_SET_W-1:0] pf_set,
+    input logic                                       pf_crit
 );
 
   // OUTPUTS
@@ -54,6 +60,21 @@ module latency_icache_formal (
   logic                         m_axi_rready;
   logic                         ic_demand_miss;
   logic                         ic_miss_parked;
+
+  // PREFETCH ENGINE SIDE
+  // Probe reads and prefetch requests are free inputs, so the bound holds
+  // under any prefetch traffic.
+  logic [ `DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_even_tags;
+  logic [ `DMI_WAYS*`DMI_TAG_W-1:0] ic_probe_odd_tags;
+  logic [            `DMI_WAYS-1:0] ic_probe_valid;
+  logic                             ic_probe_done;
+  logic                             pf_accept;
+  logic                             pf_match;
+  logic                             ic_pf_issued;
+  logic                             ic_pf_used;
+  logic                             ic_pf_late;
+  logic                             ic_pf_unused;
+  logic                             ic_pf_done;
 
   dmi_icache #(
       .VARIANT    (0),

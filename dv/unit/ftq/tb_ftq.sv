@@ -94,6 +94,17 @@ module tb_ftq;
   logic [     `DMI_CFI_W-1:0] dl_pdr_cfi;
   logic [      `DMI_VA_W-1:0] dl_pdr_target;
   logic                       fn_flush;
+  logic [        FTQ_IDX_W:0] ftq_pf_ptr;
+  logic [        FTQ_IDX_W:0] ftq_fetch_ptr;
+  logic [        FTQ_IDX_W:0] ftq_predict_ptr;
+  logic                       ftq_pf_flush;
+  logic [        FTQ_IDX_W:0] pf_rd_ptr;
+  logic [      `DMI_VA_W-1:0] ftq_pf_start;
+  logic                       ftq_pf_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_pf_offset;
+  logic                       pf_advance;
+  logic                       pf_stop_valid;
+  logic [        FTQ_IDX_W:0] pf_stop_ptr;
 
   dmi_ftq #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -752,8 +763,18 @@ module tb_ftq;
 
   int commit_stall;  // cycles left in a commit stall, which fills the queue
 
+  // The prefetch walk advances at random and sometimes stops at a block it
+  // has walked, or at an arbitrary pointer, which the queue must ignore.
+  task automatic prefetch_drive();
+    pf_rd_ptr = ftq_pf_ptr;
+    pf_advance = chance(60);
+    pf_stop_valid = chance(3);
+    pf_stop_ptr = chance(80) ? ftq_pf_ptr - (FTQ_IDX_W + 1)'(rnd(4)) : (FTQ_IDX_W + 1)'($urandom);
+  endtask
+
   task automatic backend_drive();
     fn_flush = 0;
+    prefetch_drive();
     if (commit_stall > 0) begin
       commit_stall--;
       if (commit_stall == 0) commit_enable = 1;

@@ -70,6 +70,9 @@ module tb_icache;
   logic m_axi_rlast = 1'b0;
   wire ic_demand_miss;
   wire ic_miss_parked;
+  logic pf_valid = 1'b0;
+  logic [49:0] pf_line = '0;
+  logic [7:0] pf_set = '0;
 
   dmi_icache #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -122,20 +125,26 @@ module tb_icache;
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
+      .pf_probe_en       (1'b0),
+      .pf_probe_set      ('0),
+      .ic_probe_even_tags(),
+      .ic_probe_odd_tags (),
+      .ic_probe_valid    (),
+      .ic_probe_done     (),
+      .pf_valid          (pf_valid),
+      .pf_line           (pf_line),
+      .pf_set            (pf_set),
+      .pf_crit           (1'b0),
+      .pf_accept         (),
+      .pf_match          (),
       .ic_demand_miss (ic_demand_miss),
-      .ic_miss_parked (ic_miss_parked)
+      .ic_miss_parked (ic_miss_parked),
+      .ic_pf_issued      (),
+      .ic_pf_used        (),
+      .ic_pf_late        (),
+      .ic_pf_unused      (),
+      .ic_pf_done        ()
   );
-
-  // TEST-ONLY PREFETCH STIMULUS
-  // The prefetch engine is not built, so its request wires are forced.
-  logic pf_valid = 1'b0;
-  logic [49:0] pf_line = '0;
-  logic [7:0] pf_set = '0;
-  initial begin
-    force dut.pf_req_valid = pf_valid;
-    force dut.pf_req_line = pf_line;
-    force dut.pf_req_set = pf_set;
-  end
 
   // ERRORS
   int errors = 0;
@@ -782,7 +791,7 @@ module tb_icache;
     do begin
       @(posedge clk);
       waited++;
-    end while (!dut.unused_pf_accept && waited < 2000);
+    end while (!dut.pf_req_accept && waited < 2000);
     if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
     @(negedge clk);
     pf_valid = 1'b0;
@@ -987,7 +996,7 @@ module tb_icache;
     pf_set   = set_of(code);
     pf_valid = 1'b1;
     @(posedge clk);
-    if (dut.unused_pf_accept)
+    if (dut.pf_req_accept)
       fail("probe_beside_demand: prefetch allocated beside a demand allocation");
     @(negedge clk);
     pf_valid = 1'b0;
@@ -1124,7 +1133,7 @@ module tb_icache;
         pf_set   <= 8'($urandom_range(255));
         pf_valid <= 1'b1;
       end
-      if (pf_valid && dut.unused_pf_accept) pf_valid <= 1'b0;
+      if (pf_valid && dut.pf_req_accept) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);

@@ -1,0 +1,139 @@
+// Bound checker of the prefetch engine: page rules, enable, lead bounds and the hint handshake.
+`include "dmi_defs.vh"
+
+module dmi_prefetch_checker #(
+    parameter VARIANT = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                   ctrl_pf_enable,
+    input logic [`DMI_LEAD_W-1:0] ctrl_lead_init,
+    input logic [`DMI_LEAD_W-1:0] ctrl_lead_min,
+    input logic [`DMI_LEAD_W-1:0] ctrl_lead_max,
+    input logic [`DMI_LEAD_W-1:0] pf_lead,
+
+    input logic                   fn_fencei,
+    input logic                   fn_sfence_valid,
+    input logic                   fn_satp_change,
+    input logic [`DMI_PRIV_W-1:0] csr_priv,
+
+    input logic                    pf_tlb_valid,
+    input logic [   `DMI_VA_W-1:0] pf_tlb_vaddr,
+    input logic                    pf_tlb_hit,
+    input logic [  `DMI_PPN_W-1:0] pf_tlb_ppn,
+    input logic [`DMI_FAULT_W-1:0] pf_tlb_fault,
+
+    input logic [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
+
+    input logic                                 pf_probe_en,
+    input logic                                 pf_valid,
+    input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line,
+    input logic [               `DMI_SET_W-1:0] pf_set,
+    input logic                                 pf_accept,
+
+    input logic                       m_hint_valid,
+    input logic                       m_hint_ready,
+    input logic [`DMI_AXI_ADDR_W-1:0] m_hint_addr
+);
+
+  localparam int LINE_W = `DMI_PA_W - `DMI_LINE_OFF_W;
+  localparam int PPN_W = `DMI_PPN_W;
+
+  // PAGES TRANSLATED WITHOUT FAULT SINCE THE LAST CONTEXT CHANGE
+  // Every page that the prefetch port saw hit without a fault is recorded,
+  // and the record is dropped by sfence.vma, a satp change or a privilege
+  // change, after which the engine must translate again.
+  logic [`DMI_PRIV_W-1:0] priv_reg;
+  bit good_page[logic [PPN_W-1:0]];
+  wire context_change = fn_sfence_valid || fn_satp_change || (csr_priv != priv_reg);
+
+  always_ff @(posedge clk) begin
+    priv_reg <= csr_priv;
+    if (rst || context_change) begin
+      good_page.delete();
+    end else if (pf_tlb_valid && pf_tlb_hit && pf_tlb_fault == `DMI_FAULT_NONE) begin
+      good_page[pf_tlb_ppn] = 1'b1;
+    end
+  end
+
+  function automatic bit page_good(logic [PPN_W-1:0] ppn);
+    return good_page.exists(ppn);
+  endfunction
+
+  // PROTECTION OF THE REQUESTED LINE, CHECKED AGAIN HERE
+  logic pmp_allow;
+  logic pma_exec;
+  logic pma_cache;
+
+  dmi_pmp_check u_pmp (
+      .paddr      ({pf_line, 6'd0}),
+      .priv       (csr_priv),
+      .csr_pmpcfg (csr_pmpcfg),
+      .csr_pmpaddr(csr_pmpaddr),
+      .allow      (pmp_allow)
+  );
+
+  dmi_pma_check u_pma (
+      .paddr        ({pf_line, 6'd0}),
+      .csr_pma_base (csr_pma_base),
+      .csr_pma_limit(csr_pma_limit),
+      .csr_pma_attr (csr_pma_attr),
+      .executable   (pma_exec),
+      .cacheable    (pma_cache)
+  );
+
+  // PAGE RULES
+  a_request_translated :
+  assert property (@(posedge clk) disable iff (rst) pf_valid |-> page_good(
+      pf_line[LINE_W-1-:PPN_W]
+  ));
+  a_request_allowed :
+  assert property (@(posedge clk) disable iff (rst) pf_valid |-> pmp_allow && pma_exec && pma_cache);
+  a_request_set :
+  assert property (@(posedge clk) disable iff (rst) pf_valid |-> !$isunknown({pf_line, pf_set}));
+
+  // ENABLE AND FENCES
+  a_disabled_idle :
+  assert property (@(posedge clk) disable iff (rst)
+                   !ctrl_pf_enable |-> !pf_valid && !pf_tlb_valid && !pf_probe_en);
+  a_no_accept_at_fence :
+  assert property (@(posedge clk) disable iff (rst) fn_fencei |-> !(pf_valid && pf_accept));
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !pf_valid && !m_hint_valid);
+
+  // LEAD
+  a_lead_limit :
+  assert property (@(posedge clk) disable iff (rst) pf_lead <= 6'd32);
+  logic [2*`DMI_LEAD_W-1:0] fields_reg;
+  always_ff @(posedge clk) fields_reg <= {ctrl_lead_max, ctrl_lead_min};
+  wire fields_stable = fields_reg == {ctrl_lead_max, ctrl_lead_min};
+  a_lead_move :
+  assert property (@(posedge clk) disable iff (rst) ctrl_pf_enable && $past(
+      ctrl_pf_enable
+  ) && fields_stable && pf_lead != $past(
+      pf_lead
+  ) |-> pf_lead == $past(
+      pf_lead
+  ) + 6'd2 || pf_lead == $past(
+      pf_lead
+  ) - 6'd2 || pf_lead == ctrl_lead_min || pf_lead == ctrl_lead_max || pf_lead == ctrl_lead_init);
+
+  // HINT PORT
+  a_hint_variant :
+  assert property (@(posedge clk) (VARIANT == 0) |-> !m_hint_valid);
+  a_hint_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_hint_valid && !m_hint_ready |=> m_hint_valid && $stable(
+      m_hint_addr
+  ));
+  a_hint_aligned :
+  assert property (@(posedge clk) disable iff (rst) m_hint_valid |-> m_hint_addr[5:0] == 6'd0);
+
+endmodule
+
+bind dmi_prefetch dmi_prefetch_checker #(.VARIANT(VARIANT)) u_checker (.*);

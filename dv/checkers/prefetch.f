@@ -1,0 +1,1 @@
+dv/checkers/dmi_prefetch_checker.sv
