@@ -670,14 +670,17 @@ Register port
      - 0
      - speculative pushes dropped because every return stack node was live
 
-Counters are 64 bits, count up by one per event and wrap. A write sets a
-counter to the written value. ``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` take
-their events through a backlog that passes one a cycle, so they can lag by a
-few cycles, and ``PF_UNUSED`` by up to 1,024 cycles after a ``fence.i``. The
-prefetch note gives each event exactly, the marks behind them and the lead
-rule. ``CTRL`` bit 0 clear turns the prefetch engine and the hint port off
-completely, and the lead is reloaded from the initial lead while it is clear
-and whenever a ``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the
+Counters are 64 bits, count up by one per event and wrap. An event is counted
+one cycle after the cycle in which its pulse is high, so it first shows in a
+read accepted two cycles after the pulse. A write sets a counter to the
+written value, and an event counted in the cycle of the write is lost.
+``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` take their events through a
+backlog that passes one a cycle, so they can lag by a few cycles, and
+``PF_UNUSED`` by up to 1,024 cycles after a ``fence.i``. The prefetch note
+gives each event exactly, the marks behind them and the lead rule. ``CTRL``
+bit 0 clear turns the prefetch engine and the hint port off completely, and
+the lead is reloaded from the initial lead while it is clear and whenever a
+``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the
 same map.
 
 Where requests meet
