@@ -311,10 +311,11 @@ Engine ports
    * - ``pf_tlb_valid``, ``pf_tlb_vaddr``; ``pf_tlb_hit``, ``pf_tlb_ppn``, ``pf_tlb_fault``
      - out; in
      - ITLB port 2, same cycle
-   * - ``pf_probe_en``, ``pf_probe_set``; ``ic_probe_tags``, ``ic_probe_valid``, ``ic_probe_done``
+   * - ``pf_probe_en``, ``pf_probe_set``; ``ic_probe_even_tags``, ``ic_probe_odd_tags``, ``ic_probe_valid``, ``ic_probe_done``
      - out; in
-     - Q0 read of the tag copy and valid bits; done is low in a cycle with a
-       tag write
+     - Q0 read of the tag copy (both macros at row set[7:1], the tags
+       arrive the next cycle) and the valid bits of the set (same cycle);
+       done is low in a cycle with a tag write
    * - ``pf_valid``, ``pf_line``, ``pf_set``, ``pf_crit``; ``pf_accept``, ``pf_match``
      - out; in
      - Q1 request to the miss unit, same cycle
@@ -349,8 +350,12 @@ Verification
   depth 20: no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
   change, and every request is allowed by PMP and executable and cacheable in
-  PMA. The protection registers are held fixed in the proof. The same
-  properties are concurrent assertions in ``dmi_prefetch_checker``.
+  PMA. The protection registers are held fixed in the proof, PMP and PMA are
+  replaced there by small checks of the same ports (one denied line, one
+  page without execute and one uncached page), and page numbers take four
+  values, because the engine moves them without looking into them. The same
+  properties, with the real PMP and PMA, are concurrent assertions in
+  ``dmi_prefetch_checker``.
 - The no-stale-line property after fence.i covers demand and prefetch fills
   in ``make formal-mshr`` (2 MSHRs, cap 1), whose prefetch request inputs are
   free.

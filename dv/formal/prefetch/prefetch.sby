@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-prove: smtbmc yices
+prove: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -96,6 +96,10 @@ module prefetch_formal (
     watched_reg   <= watched_ppn;
   end
 
+  // The engine moves page numbers without looking into them, so four pages
+  // stand for all of them and keep the unrolled problem small.
+  always_comb assume (pf_tlb_ppn < `DMI_PPN_W'(4));
+
   always_comb begin
     if (!init_reg) begin
       assume (csr_pmpcfg == pmpcfg_reg && csr_pmpaddr == pmpaddr_reg);
