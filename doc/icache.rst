@@ -294,7 +294,8 @@ Decisions left open by the interface
   uncached page issues two ARs.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
   allocated or merged.
-- A merge into a prefetch MSHR changes its class and counts as late.
+- A merge into a prefetch MSHR changes its class. It counts as late
+  (``pf_late``) only when the engine allocated the MSHR.
 
 Tests
 -----

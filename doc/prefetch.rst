@@ -168,8 +168,8 @@ Flushes and fences
      - stages emptied, stop cleared, filter emptied, lead reloaded, hint
        walk stopped; nothing is requested or hinted
    * - reset
-     - everything emptied; a request can be made in the fourth cycle after
-       reset at the earliest
+     - everything emptied; the first request can reach the miss unit three
+       cycles after W reads the first block that prediction writes
 
 A request that the miss unit has accepted is never withdrawn. fence.i makes
 it stale like any MSHR in flight, so a prefetch never makes old code valid.
@@ -208,8 +208,8 @@ The counters of the fence and monitor unit count these events:
    * - ``PF_USED``
      - a delivered F2 packet hits a marked line, one per line
    * - ``PF_LATE``
-     - a line of an F2 demand lookup merges into a live prefetch-class MSHR,
-       one per line
+     - a line of an F2 demand lookup merges into a live prefetch-class MSHR
+       that the engine allocated, one per line
    * - ``PF_UNUSED``
      - a refill's first beat retags a way holding a marked line, and, at a
        fence.i, every marked line
@@ -226,7 +226,7 @@ A prefetched line ends in exactly one of these: used (``PF_USED``), late
 (``PF_LATE``, the line is then filled unmarked), unused (``PF_UNUSED``),
 dropped (stale after fence.i or failed), or still marked. A converted MSHR
 (an abandoned demand miss moved to the prefetch class) is not counted as
-issued and does not mark its line, but a demand that merges into it counts as
+issued, does not mark its line, and a demand that merges into it is not
 late.
 
 The used share of target 3 is

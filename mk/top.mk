@@ -113,9 +113,13 @@ test-top_mbtb_loop: $(TOP_SIM)
 	  +commit_pct=100 +taken_warmup=4000 +taken_window=2000 +taken_limit_milli=2000 \
 	  +max_instr=20000)
 
+# Prefetching removes most demand misses, so this test needs three times the
+# usual run to see its 100 redirects to missing lines.
+TOP_ARREADY_INSTR := $(if $(filter 0,$(TOP_INSTR)),0,$(shell expr 3 \* $(TOP_INSTR)))
+
 test-top_arready_high: $(TOP_SIM)
 	$(call run_top,top_arready_high,+synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
-	  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_INSTR))
+	  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_ARREADY_INSTR))
 
 # TESTBENCH SELF-TEST
 # The same testbench around a behavioural IFU that predicts fall-through, to check the

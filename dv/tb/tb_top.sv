@@ -304,6 +304,7 @@ module tb_top;
   bit register_busy;
   bit ctrl_override;  // +ctrl=<hex> writes CTRL after every reset
   logic [63:0] ctrl_value;
+  bit ctrl_written;
 
   initial begin
     int gap;
@@ -360,6 +361,7 @@ module tb_top;
 
   task automatic release_reset();
     rst <= 0;
+    ctrl_written = 0;
     scoreboard_reset();
     last_progress = cycle;
     // a register read in the first cycle after reset
@@ -380,6 +382,7 @@ module tb_top;
       s_reg_req_valid <= 0;
       s_reg_req_write <= 0;
       @(posedge clk);
+      ctrl_written = 1;
     end
     register_busy = 0;
   endtask
@@ -387,6 +390,7 @@ module tb_top;
   // PORT RULES
   bit register_expect;
   logic [7:0] register_expect_addr;
+  bit register_expect_read;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -413,12 +417,13 @@ module tb_top;
       if (s_reg_resp_valid != register_expect)
         tb_error($sformatf("s_reg_resp_valid %0d, expected %0d", s_reg_resp_valid,
                            register_expect));
-      if (register_expect && register_expect_addr == 8'h00
-          && (s_reg_resp_rdata != 64'h1 || s_reg_resp_error))
-        tb_error($sformatf("CTRL read %h error %0d after reset, expected 1", s_reg_resp_rdata,
+      if (register_expect && register_expect_read && register_expect_addr == 8'h00
+          && (s_reg_resp_rdata != (ctrl_written ? ctrl_value : 64'h1) || s_reg_resp_error))
+        tb_error($sformatf("CTRL read %h error %0d, expected the reset value 1 or the +ctrl value", s_reg_resp_rdata,
                            s_reg_resp_error));
       register_expect <= s_reg_req_valid && s_reg_req_ready;
       register_expect_addr <= s_reg_req_addr;
+      register_expect_read <= !s_reg_req_write;
     end
   end
 

@@ -695,6 +695,7 @@ module dmi_icache #(
   wire pf_req_crit = pf_crit;
   wire pf_req_accept;
   wire pf_req_done;
+  wire [1:0] pf_req_late;
   wire fill_prefetch;
 
   dmi_miss #(
@@ -728,6 +729,7 @@ module dmi_icache #(
       .pf_accept     (pf_req_accept),
       .pf_match      (pf_match),
       .pf_done       (pf_req_done),
+      .pf_late       (pf_req_late),
       .abandon_valid (abandon),
       .abandon_mask  (park_own_reg),
       .mshr_live     (mshr_live),
@@ -806,7 +808,7 @@ module dmi_icache #(
   // PREFETCH EVENTS
   // At fence.i every marked line counts as unused, and an eviction in the
   // same cycle is already among them.
-  wire [1:0] late_lines = (lk_fire ? lk_merge : 2'b00);
+  wire [1:0] late_lines = lk_fire ? pf_req_late : 2'b00;
   wire [10:0] unused_lines = fn_fencei ? marked_count : {10'd0, evict_marked};
   reg pf_issued_reg;
   reg pf_done_reg;
@@ -855,7 +857,7 @@ module dmi_icache #(
   assign ic_pf_done   = pf_done_reg;
 
   // Class and stale status are for the checkers
-  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id};
+  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id, lk_merge};
   wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule

@@ -42,6 +42,7 @@ module dmi_miss #(
     output wire                  pf_accept,
     output wire                  pf_match,
     output wire                  pf_done,
+    output wire [           1:0] pf_late,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -600,6 +601,9 @@ module dmi_miss #(
   end
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
+
+  // A late prefetch is a demand merge into an MSHR that the engine allocated
+  assign pf_late = lk_merge & {|(match_hi & origin_reg), |(match_lo & origin_reg)};
   assign fill_prefetch = origin_reg[head_id] && !demand_next[head_id];
 
   // STATUS
