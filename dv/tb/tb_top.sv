@@ -302,9 +302,6 @@ module tb_top;
   longint unsigned resets_with_walk = 0;
   bit first_cycle_check;
   bit register_busy;
-  bit ctrl_override;  // +ctrl=<hex> writes CTRL after every reset
-  logic [63:0] ctrl_value;
-  bit ctrl_written;
 
   initial begin
     int gap;
@@ -323,7 +320,6 @@ module tb_top;
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($test$plusargs("latency_cover")) latency_cover = 1;
-    if ($value$plusargs("ctrl=%h", ctrl_value)) ctrl_override = 1;
     random = new(seed, 4);
     rst = 1;
     m_hint_ready = 0;
@@ -361,7 +357,6 @@ module tb_top;
 
   task automatic release_reset();
     rst <= 0;
-    ctrl_written = 0;
     scoreboard_reset();
     last_progress = cycle;
     // a register read in the first cycle after reset
@@ -373,24 +368,12 @@ module tb_top;
     @(posedge clk);
     s_reg_req_valid <= 0;
     @(posedge clk);
-    if (ctrl_override) begin
-      s_reg_req_valid <= 1;
-      s_reg_req_write <= 1;
-      s_reg_req_addr  <= 8'h00;
-      s_reg_req_wdata <= ctrl_value;
-      @(posedge clk);
-      s_reg_req_valid <= 0;
-      s_reg_req_write <= 0;
-      @(posedge clk);
-      ctrl_written = 1;
-    end
     register_busy = 0;
   endtask
 
   // PORT RULES
   bit register_expect;
   logic [7:0] register_expect_addr;
-  bit register_expect_read;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -417,13 +400,12 @@ module tb_top;
       if (s_reg_resp_valid != register_expect)
         tb_error($sformatf("s_reg_resp_valid %0d, expected %0d", s_reg_resp_valid,
                            register_expect));
-      if (register_expect && register_expect_read && register_expect_addr == 8'h00
-          && (s_reg_resp_rdata != (ctrl_written ? ctrl_value : 64'h1) || s_reg_resp_error))
-        tb_error($sformatf("CTRL read %h error %0d, expected the reset value 1 or the +ctrl value", s_reg_resp_rdata,
+      if (register_expect && register_expect_addr == 8'h00
+          && (s_reg_resp_rdata != 64'h1 || s_reg_resp_error))
+        tb_error($sformatf("CTRL read %h error %0d after reset, expected 1", s_reg_resp_rdata,
                            s_reg_resp_error));
       register_expect <= s_reg_req_valid && s_reg_req_ready;
       register_expect_addr <= s_reg_req_addr;
-      register_expect_read <= !s_reg_req_write;
     end
   end
 
