@@ -107,9 +107,9 @@ it catches up. After a redirect the fetch pointer can be one past predict
 (the target is fetched straight from the port before P1 writes its entry),
 and the prefetch pointer then equals it and waits until predict passes it.
 
-Every change by the FTQ other than an engine advance or stop also empties the
-engine's stages (``ftq_pf_flush``), because their candidates belong to
-dropped blocks.
+A redirect, a correction, or an override that moves the pointer also
+empties the engine's stages (``ftq_pf_flush``), because their candidates
+belong to dropped blocks. A push by fetch does not.
 
 The lead starts at the initial lead of the ``LEAD`` register and moves by 2
 between its minimum and maximum (the register fields, at most 32):
