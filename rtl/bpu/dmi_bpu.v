@@ -869,7 +869,7 @@ module dmi_bpu #(
       .wr_ready    (itt_wr_ready),
       .wr_index    (itt_wr_index),
       .wr_entry    (itt_wr_entry),
-      .sweep_valid (sweeping && !sweep_count_reg[SWEEP_W-2]),
+      .sweep_valid (table_sweep),
       .sweep_row   (sweep_count_reg[SWEEP_W-3:0])
   );
 
