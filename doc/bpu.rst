@@ -1257,6 +1257,12 @@ top-level test prints the indirect misprediction rate (``IJUMP`` and
 ``ICALL`` lanes whose predicted next address was wrong, over all such lanes
 retired).
 
+``top_ras_wrongpath`` recurses to a random depth of 1 to 16, so the base
+case mispredicts and the wrong path keeps calling past the 32 nodes of the
+return stack until the redirect. It fails unless pushes were dropped and at
+most 10 returns mispredict, which shows that the checkpoint restores the
+stack exactly after the overflow.
+
 An indirect target that the main BTB cannot reach (target code 3) is never a
 taken P2 exit, so ITTAGE cannot override it.
 

@@ -18,7 +18,8 @@ TOP_ARGS ?=
 TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
-  ubtb_loop mbtb_loop cut_loop arready_high ittage_override ittage_itlb
+  ubtb_loop mbtb_loop cut_loop arready_high ittage_override ittage_itlb \
+  ras_wrongpath
 
 TOP_RUN = $(TOP_SIM) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
 
@@ -120,6 +121,10 @@ test-top_ittage_override: $(TOP_SIM) programs-interp
 test-top_ittage_itlb: $(TOP_SIM) programs-ittage_itlb
 	$(call run_top,top_ittage_itlb,+program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
 	  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR))
+
+test-top_ras_wrongpath: $(TOP_SIM) programs-ras_wrongpath
+	$(call run_top,top_ras_wrongpath,+program=$(PROGRAMS_DIR)/ras_wrongpath/ras_wrongpath \
+	  +ras_drop_min=1 +ret_redirect_max=10 +max_instr=$(TOP_INSTR))
 
 # Two blocks per taken jump, the first cut after its second branch: no bubble
 test-top_cut_loop: $(TOP_SIM)

@@ -301,6 +301,8 @@ module tb_top;
   // overriding block to the P1 write of the block at its new target. The
   // behavioural IFU of the self-test has no prediction unit, so it counts none.
   int unsigned override_min_count = 0;
+  int unsigned ras_drop_min = 0;
+  int ret_redirect_max = -1;  // mispredicted returns allowed, -1 for any number
   longint unsigned override_count = 0;
   longint unsigned override_measured = 0;
   longint unsigned override_wrong = 0;
@@ -374,6 +376,8 @@ module tb_top;
     void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
     void'($value$plusargs("override_min_count=%d", override_min_count));
+    void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
+    void'($value$plusargs("ret_redirect_max=%d", ret_redirect_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
@@ -520,6 +524,9 @@ module tb_top;
       if (i < 10) $display("register %-12s %h", register_name(addresses[i]), values[i]);
     end
     if (values[2][0] != 0) tb_error("STATUS reports variant B in variant F");
+    if (values[9] < ras_drop_min)
+      tb_error($sformatf("return stack: %0d dropped pushes, the test needs %0d", values[9],
+                         ras_drop_min));
     if (values[6] + values[8] > values[5])
       tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
   endtask
@@ -607,6 +614,10 @@ module tb_top;
       tb_error($sformatf("target 1: only %0d qualified redirects, the test needs %0d",
                          backend.latency_qualified, latency_min_count));
     if (complete && latency_cover) check_offset_cover();
+
+    if (complete && ret_redirect_max >= 0 && backend.redirects[6] > ret_redirect_max)
+      tb_error($sformatf("return stack: %0d mispredicted returns, at most %0d expected",
+                         backend.redirects[6], ret_redirect_max));
 
     // ITTAGE override
     line = "  ITTAGE overrides (bubbles:count):";
