@@ -15,7 +15,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 
-DMI_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram_256x128 fakeram_512x8 fakeram7_256x32 \
+DMI_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram7_256x32 \
              fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(DMI_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DMI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -37,7 +37,7 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export DMI_FLOP_ARRAYS = dmi_ibuf
 
 # Macros by type: L1I data, L1I tags with their copy, the main BTB, the
-# bimodal table and the tagged tables. The regfile count follows the FTQ,
+# bimodal table, the TAGE tagged tables and the ITTAGE tables. The regfile count follows the FTQ,
 # checkpoint and training record widths.
-export DMI_EXPECTED_MACROS = fakeram7_256x256:8 fakeram7_128x64:16 fakeram_256x128:16 \
+export DMI_EXPECTED_MACROS = fakeram7_256x256:8 fakeram7_128x64:16 fakeram_256x128:16 fakeram_256x64:10 \
                              fakeram_512x8:8 fakeram7_256x32:48 fakeregfile_64x64:*
