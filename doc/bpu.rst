@@ -37,10 +37,12 @@ Commits come back through a training unit that queues the table updates.
      - table indices and tags of a block start
 
 Every exit below has the four fields of the microarchitecture note (taken,
-offset, cfi, target). The next start of an exit is its target when it is
-taken and ``start + 2 * (offset + 1)`` otherwise, so a full block (offset 15)
-is followed by ``start + 32``. ``bp_p1_target``, ``bp_p2_target`` and
-``bp_p3_target`` carry that next start, also for a fall-through exit.
+offset, cfi, target). The next start of a P2 or P3 exit is its target when it
+is taken and ``start + 2 * (offset + 1)`` otherwise, so a full block (offset
+15) is followed by ``start + 32``. ``bp_p2_target`` and ``bp_p3_target``
+carry that next start, also for a not-taken exit. ``bp_p1_target`` carries
+the next start that P1 predicts (see P1), which for a not-taken exit can
+differ from this rule.
 
 Pipeline
 --------
@@ -53,6 +55,11 @@ sweep is over, the lookup hits and the entry's counter is 2 or 3. A used entry
 gives its stored exit (taken bit, offset, type and next start) and its history
 bit count. Any other lookup gives a not-taken exit with offset 15, type
 ``NONE``, next start ``start + 32`` and no history bits.
+
+The stored next start of a not-taken exit is the fall-through of the block
+that trained the entry. Because the tags are partial, a lookup can hit the
+entry of another block, and P1 then predicts that block's fall-through. P2
+overrides such a block (see P2).
 
 ``bp_p1_valid`` is high in every cycle outside reset in which P2 does not
 override. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
@@ -112,15 +119,19 @@ The P2 exit is the first row of this table that applies:
    * - case
      - taken
      - offset and type
-     - target (next start)
+     - next start
    * - no hit, P1 exit is a taken ``RET`` or ``RETCALL``
      - 1
      - P1's
      - return stack address
+   * - no hit, P1 exit taken
+     - 1
+     - P1's
+     - P1's
    * - no hit
+     - 0
      - P1's
-     - P1's
-     - P1's
+     - ``start + 2 * (offset + 1)``
    * - hit, slot 0 taken
      - 1
      - slot 0's
@@ -139,6 +150,7 @@ The P2 exit is the first row of this table that applies:
      - ``start + 32``
 
 Note that the cut case reports slot 1's type although the exit is not taken.
+A not-taken P2 exit never takes P1's next start, even without a hit.
 
 The history bits of the P2 exit are counted from the hit entry. Every valid
 ``BRANCH`` slot at or before the exit gives one bit, so the count ``n2`` is:
@@ -153,24 +165,31 @@ Every bit is 0 except the last, which is 1 when the exit is a taken
 bit and its type.
 
 P2 overrides (``bp_p2_valid``) when it holds a block, reset is low, and its
-exit differs from the P1 exit in taken, offset, type or history bit count, or
-both are taken and their targets differ. Targets always have bit 0 clear when taken, so the
-target compare covers bits 63:1. In the override cycle ``bp_p1_valid`` is low,
-the P1 block is not written, and the PC register loads the P2 next start, so
-P2 is empty in the next cycle. A main-BTB taken hit that the micro BTB missed
-therefore costs one bubble. Comparing the type and offset as well as the next
-start keeps the FTQ entry equal to the P2 exit for every block, which the
-return stack relies on. ``bp_p2_valid`` is not gated by ``ftq_rec_valid``,
-because the FTQ arbitrates the two. The redirect still wins for the PC
-register.
+exit differs from the P1 exit in taken bit, offset, type, history bit count
+or next start (all 64 bits). When both exits are not taken with the same
+offset, the next starts differ exactly when P1's next start is not
+``start + 2 * (offset + 1)``, as after a micro BTB tag alias. The alias then
+costs one bubble instead of a backend redirect. In the override cycle
+``bp_p1_valid`` is low, the P1 block is not written, and the PC register loads
+the P2 next start, so P2 is empty in the next cycle. A main-BTB taken hit that
+the micro BTB missed therefore costs one bubble. Comparing every field keeps
+the FTQ entry equal to the P2 exit, including its next start, for every block,
+which the return stack relies on and the bound checker asserts.
+``bp_p2_valid`` is not gated by ``ftq_rec_valid``, because the FTQ arbitrates
+the two. The redirect still wins for the PC register.
 
 P2 is the critical stage. A slot target's equality with the P1 target is
 formed from the compare precomputed in P1 for its upper candidate and a
-20-bit compare of the low bits. Every BTB way's exit, count and difference
-from P1 are formed for each of the four direction pairs of the two slots in
-parallel with the tag match and the TAGE resolution. The TAGE directions then
-pick a pair and the matching way selects its precomputed bits, so the
-override decision is a mux and only a 5-bit add follows the select.
+20-bit compare of the low bits. The next start check of a not-taken P1 exit
+uses no BTB data. P2 forms ``start + 2 * (offset + 1)`` from the registered
+start and P1's registered offset beside the macro read, compares it with
+P1's registered next start, and adds the result to the difference of the
+no-hit case and of both not-taken rows of every way. Every BTB way's exit,
+count and difference from P1 are formed for each of the four direction pairs
+of the two slots in parallel with the tag match and the TAGE resolution. The
+TAGE directions then pick a pair and the matching way selects its precomputed
+bits, so the override decision is a mux and only a 5-bit add follows the
+select.
 
 A P2 block is live when it is held and ``ftq_rec_valid`` and reset are low. A
 live block pushes or pops the return stack from its P2 exit, whether or not it
@@ -754,9 +773,9 @@ override on its history bits alone. The exit decides the action:
      - nothing
 
 A steady loop through a cut block therefore runs from the micro BTB, whose
-not-taken exit and count of 2 agree with P2. A not-taken exit that is not
-kept (for example one cut short by a redirect) is never stored, so it cannot
-shorten the block at P1.
+not-taken exit, next start and count of 2 agree with P2. A not-taken exit
+that is not kept (for example one cut short by a redirect) is never stored, so
+it cannot shorten the block at P1.
 
 The round-robin pointer is 6 bits and moves only on an allocation, which
 overwrites its entry whether or not it is valid. Entries are invalidated only

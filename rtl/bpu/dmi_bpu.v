@@ -469,12 +469,24 @@ module dmi_bpu #(
     end
   end
 
-  wire                   btb_hit = (|way_match) && !p2_sweep_reg;
+  wire btb_hit = (|way_match) && !p2_sweep_reg;
   wire [BTB_ENTRY_W-1:0] hit_entry = btb_ways[hit_way*BTB_ENTRY_W+:BTB_ENTRY_W];
 
   // P2 RAS VIEW
-  wire [  `DMI_VA_W-1:0] ras_top;
-  wire                   ras_eq = ras_top == p2_p1_target_reg;
+  wire [`DMI_VA_W-1:0] ras_top;
+  wire ras_eq = ras_top == p2_p1_target_reg;
+
+  // P2 CHECK OF THE P1 NEXT START
+  // A partial-tag alias can give P1 another block's stored fall-through, which
+  // the exit fields do not show. The block's fall-through for P1's offset is
+  // formed from registers only, so the compare runs beside the macro read.
+  wire [`DMI_VA_W-7:0] p2_start_upper = p2_start_reg[`DMI_VA_W-1:6];
+  wire [`DMI_VA_W-7:0] p2_start_upper_plus = p2_start_upper + 1'b1;
+  wire [5:0] p2_p1_end_low = {1'b0, p2_start_reg[5:1]} + {2'b00, p2_p1_offset_reg} + 1'b1;
+  wire [`DMI_VA_W-1:0] p2_p1_fall_through = {
+    p2_p1_end_low[5] ? p2_start_upper_plus : p2_start_upper, p2_p1_end_low[4:0], p2_start_reg[0]
+  };
+  wire p1_next_stray = !p2_p1_taken_reg && (p2_p1_target_reg != p2_p1_fall_through);
 
   // P2 EXIT OF EACH WAY
   // Every way's exit is decoded and compared with the P1 exit straight from
@@ -600,7 +612,7 @@ module dmi_bpu #(
             target = {`DMI_VA_W{1'b0}};
             count = both_count;
             differs = p2_p1_taken_reg || (slot_offset[1] != p2_p1_offset_reg) ||
-                (slot_cfi[1] != p2_p1_cfi_reg) || both_count_differs;
+                (slot_cfi[1] != p2_p1_cfi_reg) || both_count_differs || p1_next_stray;
           end else begin
             taken = 1'b0;
             offset = LAST_OFFSET;
@@ -608,7 +620,7 @@ module dmi_bpu #(
             target = {`DMI_VA_W{1'b0}};
             count = both_count;
             differs = p2_p1_taken_reg || (p2_p1_offset_reg != LAST_OFFSET) ||
-                (p2_p1_cfi_reg != `DMI_CFI_NONE) || both_count_differs;
+                (p2_p1_cfi_reg != `DMI_CFI_NONE) || both_count_differs || p1_next_stray;
           end
         end
 
@@ -667,7 +679,7 @@ module dmi_bpu #(
       p2_cfi = p2_p1_cfi_reg;
       p2_target = p2_p1_target_reg;
       p2_count_select = p2_p1_count_reg;
-      p2_differs = 1'b0;
+      p2_differs = p1_next_stray;
       if (p2_p1_taken_reg && p1_return) begin
         p2_target  = ras_top;
         p2_differs = !ras_eq;
@@ -681,8 +693,6 @@ module dmi_bpu #(
   // P2 FALL-THROUGH
   // The upper part of the block start and its increment come from the
   // register, so only a short add of the selected offset follows the select.
-  wire [`DMI_VA_W-7:0] p2_start_upper = p2_start_reg[`DMI_VA_W-1:6];
-  wire [`DMI_VA_W-7:0] p2_start_upper_plus = p2_start_upper + 1'b1;
   wire [5:0] p2_end_low = {1'b0, p2_start_reg[5:1]} + {2'b00, p2_offset} + 1'b1;
   wire [`DMI_VA_W-1:0] p2_fall_through = {
     p2_end_low[5] ? p2_start_upper_plus : p2_start_upper, p2_end_low[4:0], p2_start_reg[0]
