@@ -18,7 +18,8 @@ all: lint test elab
 include $(sort $(wildcard mk/*.mk))
 
 test:
-	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" $(TESTS)
+	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
+	  --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
 
 formal:
 	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" $(FORMAL)

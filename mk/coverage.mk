@@ -1,5 +1,9 @@
 # Line, branch and cover point coverage of the RTL over every test
 
+# make test builds every test under $(COVERAGE_BUILD) with COVERAGE_VERILATOR and records each
+# verdict and data file there, and make coverage merges and checks that data. It runs the
+# tests again only when the sources have changed since, or a test is missing from the record.
+
 COVERAGE_BUILD := $(BUILD_DIR)/cov
 COVERAGE_MIN ?= 90
 COVERAGE_TIMEOUT ?= 3600

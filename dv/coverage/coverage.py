@@ -5,10 +5,11 @@ import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
-import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
+import run_tests  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
@@ -18,39 +19,28 @@ ARMS = {"if", "else", "elsif", "case"}
 
 
 # TESTS
-def run_tests(args, out):
-    known = set()
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                known.add(line.split()[0])
-    verdicts = {}
-    for name in args.tests:
-        data = out / "data" / name
-        data.mkdir(parents=True, exist_ok=True)
-        log = out / "logs" / f"{name}.log"
-        cmd = args.make.split() + ["--no-print-directory", f"test-{name}",
-                                   f"BUILD_DIR={args.build}", f"VERILATOR={args.verilator}"]
-        env = dict(os.environ, DMI_COVERAGE_DIR=str(data.resolve()))
-        start = time.time()
-        # A session of its own, so that a time-out stops the simulator under make as well
-        with open(log, "w") as handle:
-            process = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=handle,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
-            try:
-                rc = process.wait(timeout=args.timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                rc = "timeout"
-        lines = [line.lstrip() for line in log.read_text(errors="replace").splitlines()]
-        passed = (rc == 0 and any(line.startswith("PASS") for line in lines)
-                  and not any(line.startswith("FAIL") for line in lines))
-        verdict = "PASS" if passed else "KNOWN" if name in known else "FAIL"
-        verdicts[name] = verdict
-        print(f"{verdict:5} {name} ({time.time() - start:.0f} s, exit {rc}, "
-              f"{len(list(data.glob('*.dat')))} data files)", flush=True)
-    (out / "tests.txt").write_text("".join(f"{n} {v}\n" for n, v in verdicts.items()))
+# make test runs every test once on the coverage builds and records the verdicts with a
+# fingerprint of the sources. The data is used only if it is that of the current sources and
+# holds every test asked for, and otherwise the tests are run again here.
+def record_current(args, out):
+    record = out / "tests.txt"
+    if not record.exists():
+        return "no test run is recorded"
+    lines = record.read_text().splitlines()
+    if not lines or lines[0] != f"# sources {run_tests.fingerprint()}":
+        return "the sources have changed since the recorded test run"
+    names = {line.split()[0] for line in lines[1:] if line.strip()}
+    missing = [name for name in args.tests if name not in names]
+    if missing:
+        return "the recorded test run lacks " + ", ".join(missing)
+    return None
+
+
+def run_all(args, out):
+    cmd = [sys.executable, str(ROOT / "dv" / "scripts" / "run_tests.py"), "--kind", "test",
+           "--make", args.make, "--timeout", str(args.timeout),
+           "--coverage", os.path.relpath(out, ROOT), "--verilator", args.verilator, *args.tests]
+    subprocess.run(cmd, cwd=ROOT)
 
 
 # DATA FILES
@@ -149,8 +139,12 @@ def report(args, out):
     problems = []
     verdicts = {}
     if (out / "tests.txt").exists():
-        verdicts = dict(line.split() for line in (out / "tests.txt").read_text().splitlines())
-    files = sorted((out / "data").glob("*/*.dat"))
+        verdicts = dict(line.split() for line in (out / "tests.txt").read_text().splitlines()
+                        if line.strip() and not line.startswith("#"))
+    if args.tests:
+        verdicts = {name: verdict for name, verdict in verdicts.items() if name in args.tests}
+    files = sorted(path for path in (out / "data").glob("*/*.dat")
+                   if not args.tests or path.parent.name in args.tests)
     empty = [name for name in verdicts if not list((out / "data" / name).glob("*.dat"))]
     if not files:
         print("FAIL coverage: no coverage data was written")
@@ -309,10 +303,17 @@ def main():
         print("FAIL coverage: verilator_coverage is not installed")
         return 1
     if not args.report_only:
-        for folder in ("data", "logs", "annotate"):
-            shutil.rmtree(out / folder, ignore_errors=True)
-        (out / "logs").mkdir(parents=True)
-        run_tests(args, out)
+        stale = record_current(args, out)
+        if stale:
+            print(f"coverage: {stale}, so the tests run now", flush=True)
+            run_all(args, out)
+            stale = record_current(args, out)
+            if stale:
+                print(f"FAIL coverage: {stale}")
+                return 1
+        else:
+            print(f"coverage: using the data of the last make test in {args.build}")
+    shutil.rmtree(out / "annotate", ignore_errors=True)
     return report(args, out)
 
 

@@ -2,19 +2,28 @@
 """Runs each named make target as one check and prints a pass/fail summary.
 
 A target fails when make exits non-zero, prints no line starting with PASS,
-or prints a line starting with FAIL. A check named
-in dv/known_issues.txt still runs; its failure is reported as known and does
-not fail the run, but a known check that can no longer be found is an error.
+or prints a line starting with FAIL. A check named in dv/known_issues.txt
+still runs; its failure is reported as known and does not fail the run.
+
+With --coverage, every test is built with the coverage Verilator command in
+its own build folder and each run writes its data under that folder, so one
+run of each test gives both its verdict and its coverage. The verdicts and a
+fingerprint of the sources are recorded there for make coverage.
 """
 import argparse
+import hashlib
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 KNOWN = ROOT / "dv" / "known_issues.txt"
+SOURCES = ("Makefile", "rtl", "dv", "mk", "sw")
+# files no test reads
+UNREAD = ("dv/mutants", "dv/formal", "dv/model", "dv/known_issues.txt", "dv/coverage/exclusions.txt")
 
 
 def load_known():
@@ -29,18 +38,58 @@ def load_known():
     return known
 
 
+def fingerprint():
+    digest = hashlib.sha256()
+    for top in SOURCES:
+        path = ROOT / top
+        files = [path] if path.is_file() else sorted(
+            item for item in path.rglob("*") if item.is_file() and "__pycache__" not in item.parts)
+        for item in files:
+            if str(item.relative_to(ROOT)).startswith(UNREAD):
+                continue
+            digest.update(str(item.relative_to(ROOT)).encode())
+            digest.update(item.read_bytes())
+    return digest.hexdigest()
+
+
+def run(cmd, log, env, timeout):
+    # A session of its own, so that a time-out stops the simulator under make as well
+    with open(log, "w") as handle:
+        process = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--kind", required=True)
     parser.add_argument("--make", default="make")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--coverage", metavar="BUILD",
+                        help="build folder of the coverage builds and their data")
+    parser.add_argument("--verilator", default="verilator",
+                        help="Verilator command of the coverage builds")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
     known = load_known()
-    log_dir = ROOT / os.environ.get("BUILD_DIR", "build") / "logs" / args.kind
+    if args.coverage:
+        out = ROOT / args.coverage
+        for folder in ("data", "logs", "annotate"):
+            subprocess.run(["rm", "-rf", str(out / folder)], check=True)
+        (out / "tests.txt").unlink(missing_ok=True)
+        log_dir = out / "logs"
+        sources = fingerprint()
+    else:
+        log_dir = ROOT / os.environ.get("BUILD_DIR", "build") / "logs" / args.kind
     log_dir.mkdir(parents=True, exist_ok=True)
     passed, failed, known_failed = [], [], []
+    verdicts = {}
 
     if not args.names:
         print(f"{args.kind}: no checks are defined")
@@ -49,14 +98,15 @@ def main():
 
     for name in args.names:
         log = log_dir / f"{name}.log"
-        start = time.time()
         cmd = args.make.split() + ["--no-print-directory", f"{args.kind}-{name}"]
-        try:
-            with open(log, "w") as out:
-                rc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
+        env = dict(os.environ)
+        if args.coverage:
+            data = out / "data" / name
+            data.mkdir(parents=True, exist_ok=True)
+            cmd += [f"BUILD_DIR={args.coverage}", f"VERILATOR={args.verilator}"]
+            env["DMI_COVERAGE_DIR"] = str(data.resolve())
+        start = time.time()
+        rc = run(cmd, log, env, args.timeout)
         text = log.read_text(errors="replace")
         lines = [line.lstrip() for line in text.splitlines()]
         ok = (rc == 0 and any(line.startswith("PASS") for line in lines)
@@ -64,16 +114,23 @@ def main():
         took = time.time() - start
         if ok:
             passed.append(name)
+            verdicts[name] = "PASS"
             print(f"PASS  {name}  ({took:.0f} s)")
         elif name in known:
             known_failed.append(name)
+            verdicts[name] = "KNOWN"
             print(f"KNOWN {name}  ({took:.0f} s, exit {rc}): {known[name]}")
         else:
             failed.append(name)
+            verdicts[name] = "FAIL"
             print(f"FAIL  {name}  ({took:.0f} s, exit {rc}), log {log.relative_to(ROOT)}")
             for line in text.splitlines()[-25:]:
                 print(f"      {line}")
         sys.stdout.flush()
+
+    if args.coverage:
+        (out / "tests.txt").write_text(
+            f"# sources {sources}\n" + "".join(f"{n} {v}\n" for n, v in verdicts.items()))
 
     print(f"{args.kind}: {len(passed)} passed, {len(failed)} failed, "
           f"{len(known_failed)} failed as listed in the known issues")
