@@ -12,7 +12,7 @@ TESTS :=
 FORMAL :=
 MODELS :=
 
-.PHONY: all lint test elab model formal coverage mutants synth pnr clean
+.PHONY: all lint test elab model formal coverage mutants mutant-proofs synth pnr clean
 all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
@@ -30,5 +30,14 @@ model:
 clean:
 	rm -rf $(BUILD_DIR)
 
+# MUTANTS names a subset of the table, MUTANT_JOBS the mutants run at once
+MUTANTS ?=
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(MUTANTS),--only $(MUTANTS))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+
+# The equivalence proofs alone, on fresh copies, without the tests
+mutant-proofs:
+	$(PYTHON) dv/mutants/run.py --proof-only $(MUTANT_ARGS)

@@ -5,6 +5,8 @@ These are deliberate test bugs: every row is a one-line fault planted in a
 copy, never in the product. A mutant is killed when its test fails or its
 cycle watchdog fires. A build error or a wall-clock time-out is no kill, and
 a row whose line no longer matches is reported so that it leaves the table.
+A survivor with a proof in proofs/ (eqy or sby) is equivalent only when the
+proof passes within its time limit.
 """
 import argparse
 import concurrent.futures
@@ -13,11 +15,13 @@ import os
 import pathlib
 import shutil
 import subprocess
+import signal
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-PROOFS = ROOT / "dv" / "mutants" / "eqy"
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 KNOWN = ROOT / "dv" / "known_issues.txt"
 BUILD_ERROR_MARKS = ("%Error", "error:", "Error-", "syntax error")
@@ -45,37 +49,72 @@ def apply(tree, row):
 
 
 def prove(row, timeout):
-    config = PROOFS / f"{row['id']}.eqy"
-    if not config.exists():
-        return False
-    workdir = ROOT / "build" / "mutants" / f"{row['id']}_eqy"
-    log = ROOT / "build" / "mutants" / f"{row['id']}_eqy.log"
-    # paths relative to the root
+    """Runs the row's eqy or sby proof on the mutated copy; a time-out is a failure."""
+    eqy = PROOFS / f"{row['id']}.eqy"
+    sby = PROOFS / f"{row['id']}.sby"
+    out = ROOT / "build" / "mutants"
+    log = out / f"{row['id']}_proof.log"
+    workdir = out / f"{row['id']}_proof"
+    if eqy.exists():
+        # eqy configurations name their files from the root
+        cmd = ["eqy", "-f", "-j", "1", "-d", str(workdir.relative_to(ROOT)),
+               str(eqy.relative_to(ROOT))]
+        cwd = ROOT
+    elif sby.exists():
+        # sby configurations name their files from the proof folder
+        cmd = ["sby", "-f", "-d", str(workdir), sby.name]
+        cwd = PROOFS
+    else:
+        return None, "no proof"
+    start = time.time()
     try:
-        with open(log, "w") as out:
-            rc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(workdir.relative_to(ROOT)),
-                                 str(config.relative_to(ROOT))],
-                                cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                timeout=timeout, env={**os.environ, "TMPDIR": "/tmp"}).returncode
-    except (subprocess.TimeoutExpired, OSError):
-        return False
-    return rc == 0 and "DONE (PASS" in log.read_text(errors="replace")
+        with open(log, "w") as handle:
+            process = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                       env={**os.environ, "TMPDIR": "/tmp"},
+                                       start_new_session=True)
+            try:
+                rc = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return False, f"proof timed out after {timeout} s, log {log.relative_to(ROOT)}"
+    except OSError as error:
+        return False, f"proof did not run: {error}"
+    took = time.time() - start
+    if rc == 0 and "DONE (PASS" in log.read_text(errors="replace"):
+        return True, f"{cmd[0]} proof passes in {took:.0f} s"
+    return False, f"{cmd[0]} proof fails (exit {rc}) after {took:.0f} s, log {log.relative_to(ROOT)}"
 
 
-def judge(row, waived, timeout):
+def run_test(tree, row, timeout, jobs):
+    log = ROOT / "build" / "mutants" / f"{row['id']}.log"
+    with open(log, "w") as out:
+        process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}",
+                                    f"JOBS={jobs}"],
+                                   cwd=tree, stdout=out, stderr=subprocess.STDOUT,
+                                   env={**os.environ, "BUILD_DIR": "build"},
+                                   start_new_session=True)
+        try:
+            rc = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            rc = "timeout"
+    return rc, log.read_text(errors="replace")
+
+
+def judge(row, waived, args):
     tree = ROOT / "build" / "mutants" / row["id"]
     copy_tree(tree)
     if not apply(tree, row):
         return "broken", f"line gone: {row['file']}:{row['line']}"
-    log = ROOT / "build" / "mutants" / f"{row['id']}.log"
-    try:
-        with open(log, "w") as out:
-            rc = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
-                                cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                timeout=timeout, env={**os.environ, "BUILD_DIR": "build"}).returncode
-    except subprocess.TimeoutExpired:
-        rc = "timeout"
-    text = log.read_text(errors="replace")
+    if args.proof_only:
+        proved, note = prove(row, args.proof_timeout)
+        shutil.rmtree(tree, ignore_errors=True)
+        if proved:
+            return "equivalent", f"equivalent ({note})"
+        return "survived", f"not proved ({note})"
+    rc, text = run_test(tree, row, args.timeout, args.build_jobs)
     lines = text.splitlines()
     passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in lines)
     if rc == "timeout":
@@ -88,8 +127,12 @@ def judge(row, waived, timeout):
         verdict, key = "build error, no kill", "broken"
     else:
         verdict, key = "killed", "killed"
-    if key == "survived" and prove(row, timeout):
-        verdict, key = "equivalent (eqy proof passes)", "equivalent"
+    if key == "survived":
+        proved, note = prove(row, args.proof_timeout)
+        if proved:
+            verdict, key = f"equivalent ({note})", "equivalent"
+        elif proved is False:
+            verdict = f"survived, {note}"
     if key == "survived" and row["id"] in waived:
         verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
     shutil.rmtree(tree, ignore_errors=True)
@@ -99,9 +142,17 @@ def judge(row, waived, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="seconds for one mutant's test")
+    parser.add_argument("--proof-timeout", type=int, default=120,
+                        help="seconds for one proof; a proof that runs out fails")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="mutants run at once")
+    parser.add_argument("--proof-only", action="store_true",
+                        help="run the proofs of the selected rows without their tests")
     args = parser.parse_args()
+    # one build job each when mutants run side by side
+    args.build_jobs = 1 if args.jobs > 1 else int(os.environ.get("JOBS", "2"))
 
     if not TABLE.exists():
         print("FAIL mutant table missing")
@@ -127,8 +178,11 @@ def main():
                 known[name[len("mutant-"):]] = reason
 
     selected = [row for row in rows if args.only is None or row["id"] in args.only]
+    if args.proof_only and args.only is None:
+        selected = [row for row in selected if any(
+            (PROOFS / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby"))]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: judge(row, waived, args.timeout), selected))
+        verdicts = list(pool.map(lambda row: judge(row, waived, args), selected))
 
     results = {"killed": 0, "equivalent": 0, "survived": 0, "known": 0, "waived": 0, "broken": 0}
     for row, (key, verdict) in zip(selected, verdicts):
