@@ -3,7 +3,9 @@
 
 Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from the rest, and each gets a fault from a fixed list of
-operators. Earlier rows are never changed; later draws only add rows.
+operators. Earlier rows are never changed; later draws only add rows, and
+each draw's command is appended to draws.txt. A unit is drawn only once its
+test passes on the unmutated tree.
 """
 import argparse
 import csv
@@ -13,6 +15,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+DRAWS = ROOT / "dv" / "mutants" / "draws.txt"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 # Operator list, tried in order on a drawn line; the first that applies is used.
@@ -23,8 +26,8 @@ OPERATORS = [
     (r"\|\|", "&&"),
     (r"(?<![<>=!])<(?![<=])", ">="),
     (r"(?<![<>=!])>(?![>=])", "<="),
-    (r" \+ 1", " + 2"),
-    (r" - 1", " + 1"),
+    (r" \+ 1(?![\d'])", " + 2"),
+    (r" - 1(?![\d'])", " + 1"),
     (r" \+ ", " - "),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
@@ -59,8 +62,7 @@ def mutate(text):
 
 def candidates(units):
     rows = []
-    for pattern, test in units:
-        unit = pattern.split("/")[0]
+    for unit, pattern, test in units:
         for path in sorted((ROOT / "rtl").glob(pattern)):
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0].rstrip()
@@ -93,10 +95,31 @@ def main():
     parser.add_argument("--control", type=int, default=None,
                         help="how many of the drawn lines come from control logic")
     parser.add_argument("--unit", action="append", required=True,
-                        help="files under rtl/ (a glob) and the test that runs them, as glob:test")
+                        help="files under rtl/ (a glob) and the test that runs them, as "
+                             "glob:test or name=glob:test; the name defaults to the folder")
+    parser.add_argument("--no-check", action="store_true",
+                        help="draw without first running each unit's test")
     args = parser.parse_args()
 
-    units = [tuple(item.split(":", 1)) for item in args.unit]
+    units = []
+    for item in args.unit:
+        name, _, rest = item.rpartition("=")
+        pattern, _, test = rest.partition(":")
+        if not pattern or not test:
+            parser.error(f"--unit {item} is not glob:test or name=glob:test")
+        if not sorted((ROOT / "rtl").glob(pattern)):
+            parser.error(f"--unit {item} matches no file under rtl/")
+        units.append((name or pattern.split("/")[0], pattern, test))
+
+    # A unit joins only once its own test passes on the unmutated tree
+    if not args.no_check:
+        for test in sorted({test for _, _, test in units}):
+            result = subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=ROOT,
+                                    capture_output=True, text=True)
+            if result.returncode != 0 or not any(
+                    line.lstrip().startswith("PASS") for line in result.stdout.splitlines()):
+                print(result.stdout[-3000:] + result.stderr[-2000:])
+                raise SystemExit(f"FAIL draw: test-{test} does not pass, so nothing is drawn")
     existing = []
     if TABLE.exists():
         with open(TABLE) as handle:
@@ -108,7 +131,8 @@ def main():
     control = [row for row in drawn if row[3] == "control"][:control_count]
     data = [row for row in drawn if row[3] == "data"][: args.count - len(control)]
 
-    next_id = len(existing) + 1
+    next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
+    added = []
     with open(TABLE, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         if not existing:
@@ -117,7 +141,16 @@ def main():
             writer.writerow({"id": f"M{next_id:02d}", "unit": unit, "file": path,
                              "line": number, "class": kind, "old": old.strip(),
                              "new": new.strip(), "test": test})
+            added.append(f"M{next_id:02d}")
             next_id += 1
+    if len(added) < args.count:
+        print(f"only {len(added)} lines could be drawn")
+    units_text = " ".join(f"--unit '{name}={pattern}:{test}'" for name, pattern, test in units)
+    control_text = "" if args.control is None else f" --control {args.control}"
+    with open(DRAWS, "a") as handle:
+        handle.write(f"{' '.join(added)}: dv/mutants/draw.py --seed {args.seed} "
+                     f"--count {args.count}{control_text} {units_text}\n")
+    print(f"added {', '.join(added) or 'no rows'} to {TABLE.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":
