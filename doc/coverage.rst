@@ -1,10 +1,13 @@
 Coverage
 ========
 
-We measure code coverage with Verilator's own instrumentation. ``make
-coverage`` rebuilds every test of ``make test`` with ``--coverage-line`` and
-``--coverage-user`` under ``build/cov/``, runs each one, merges the data with
-``verilator_coverage --write`` and checks the RTL totals against the target.
+We measure code coverage with Verilator's own instrumentation. Every test
+runs once per CI run and gives both its verdict and its coverage. ``make
+test`` builds every test with ``--coverage-line`` and ``--coverage-user``
+under ``build/cov/``, runs each one and records its verdict and data there.
+``make coverage`` then merges that data with ``verilator_coverage --write``
+and checks the RTL totals against the target, without running the tests
+again.
 The target is 90% of the RTL's lines and 90% of its branches, with every
 exclusion given a reason, and every cover point of the top-level test plan
 hit.
@@ -16,22 +19,34 @@ not change the coverage verdict.
 Running
 -------
 
-``make coverage`` takes about 11 minutes from an empty ``build/cov/`` with two
-build jobs, and about 4 minutes when the builds are up to date. It prints one line per test, the
-table per file, the cover points and a closing line that starts with
-``PASS coverage`` or ``FAIL coverage`` and gives the figures. After a FAIL
-line make returns an error.
+``make test`` writes ``build/cov/tests.txt`` when it ends, with each test's
+verdict and a fingerprint of the sources that the tests read (``Makefile``,
+``mk/``, ``rtl/``, ``sw/`` and ``dv/`` without the mutant, proof and model
+folders, the known issues and the exclusions). ``make coverage`` uses the
+data only if that record exists, its fingerprint matches the current sources
+and it names every test of ``COVERAGE_TESTS``. Otherwise it runs those tests
+itself first, on the same builds, and says why. A test registered in
+``TESTS`` is in both runs without further change.
+
+``make coverage`` prints the table per file, the cover points and a closing
+line that starts with ``PASS coverage`` or ``FAIL coverage`` and gives the
+figures. After a FAIL line make returns an error.
 
 * ``make coverage-report`` reads the data of the last run again, for example
-  after an exclusion has changed.
+  after an exclusion has changed, and never runs a test.
 * ``COVERAGE_TESTS`` selects a subset of the tests, and ``COVERAGE_MIN``
   changes the threshold for a trial run.
-* ``COVERAGE_TIMEOUT`` (3600 s) bounds each test. A test that runs out of
-  time is stopped and reported as failed, and the run that was cut writes no
-  data. A test that leaves no data file at all fails the coverage run.
+* ``COVERAGE_TIMEOUT`` (3600 s) bounds each test of ``make test``. A test that
+  runs out of time is stopped and reported as failed, and the run that was
+  cut writes no data. A test that leaves no data file at all fails the
+  coverage run.
 
-``programs`` is the only test left out, because it checks the QEMU traces and
-simulates nothing. The top-level tests build the programs they replay.
+A single test built by hand (``make test-<name>``) uses the plain builds
+under ``build/`` and writes no coverage data.
+
+``programs`` runs in ``make test`` but is left out of ``COVERAGE_TESTS``,
+because it checks the QEMU traces and simulates nothing. The top-level tests
+build the programs they replay.
 
 .. list-table::
    :header-rows: 1
@@ -42,6 +57,8 @@ simulates nothing. The top-level tests build the programs they replay.
      - one data file per simulation run
    * - ``logs/<test>.log``
      - output of the test's make target
+   * - ``tests.txt``
+     - fingerprint of the sources and the verdict of each test of the last ``make test``
    * - ``merged.dat``
      - every run merged, testbench and checker points included
    * - ``rtl.dat``

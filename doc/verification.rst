@@ -312,3 +312,111 @@ seed 1.
      - random register contents, ``rst`` high for one cycle, ``csr_boot_addr`` ``0x8000_0000``
      - the first lane after reset is at ``0x8000_0000``
      - the first lane, 6 cycles after reset, is an access-fault lane at a random pc (``0x7a690d4c55342144``) in entry 0; a reset of 2 cycles or more works
+
+Checks in CI
+------------
+
+``.ci/run`` installs the packages it needs, checks that every tool is on the
+path and then runs ``make lint``, ``make elab``, ``make formal``, ``make
+test``, ``make coverage`` and ``make mutants`` in that order. Every target
+runs even after an earlier one fails, the time of each is printed, and the
+run fails at the end if any target failed.
+
+Each test runs once per CI run. ``make test`` runs it on the coverage build
+and records its verdict and its data, and ``make coverage`` merges and checks
+that data without running the tests again (see the coverage note). A test
+added to ``TESTS`` in its ``mk/`` fragment is therefore run once, judged and
+counted in the coverage with no other change. The mutants run side by side,
+as many at once as ``nproc`` gives (``MUTANT_JOBS``), each with one build
+job, and every equivalence proof is bounded.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one row per planted fault:
+the file and line, whether the line is control logic, the old and new text
+and the test that should catch it. ``dv/mutants/draw.py`` draws the lines once
+with ``shuf`` from a fixed random source, half of them from control logic,
+and takes the fault from its fixed list of operators. The table is committed
+before any run. A row leaves it only if its mutant does not build or its line
+is gone, and later draws only add rows.
+
+``make mutants`` copies the tree to ``build/mutants/<id>/`` for each row,
+applies the row there and runs ``make test-<test>`` in the copy. The mutant
+is killed when the test fails, including by its cycle watchdog. A build error
+or a wall-clock time-out (900 s) is no kill. A mutant that survives its test
+is equivalent only when its proof in ``dv/mutants/proofs/`` passes within
+120 s. A proof that runs out of time, or is undecided, fails. A survivor
+without a passing proof fails the run unless it is waived in
+``dv/mutants/waivers.tsv`` (at most two rows, each with its reason) or listed
+in the known issues, where it is reported as known.
+
+* ``make mutants MUTANTS="M20 M25"`` runs only the named rows.
+* ``make mutant-proofs`` runs the proofs alone on fresh copies, without the
+  tests, for example after a unit has been rewritten. ``MUTANTS`` selects
+  rows here too.
+* ``MUTANT_JOBS`` sets how many mutants run at once.
+
+The proofs are of two kinds. An eqy proof compares the original unit with the
+mutated copy after both have been cut at their registers and submodule
+instances (``expose -evert-dff -evert``), keeping only the outputs in the
+fan-out of the mutated net, so that only the combinational cone behind the
+mutated line is compared. A SymbiYosys proof shows, on the mutated copy at a
+reduced size, that the value the mutated line writes is never read. A
+checker bound into the unit marks the register while it holds that value and
+asserts that no reader sees it. The rest of the copy is the original text, so
+a value that is never read makes the mutant equivalent. The readers are
+those of the RTL, named in each checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - proof
+     - size and assumptions
+     - engine
+   * - M09, reset value of ``req_stale_reg``
+     - ``M09.sby``: the reset value is gone before a walk response is taken or a request waits
+     - ITLB with 4 entries, no assumption
+     - k-induction, depth 3
+   * - M18, target of a return slot in training
+     - ``M18.eqy``: the training unit's registers, FIFO and RAM ports in the fan-out of ``slot_target``
+     - full size, RAM as a black box
+     - SAT, depth 1
+   * - M20, default P2 target of a way
+     - ``M20.eqy``: ``bp_p2_target``, P3 and P1 start registers in the fan-out of the way targets
+     - full size, BTB, BIM, micro BTB, return stack, training unit and RAMs as black boxes
+     - SAT, depth 1
+   * - M25, reset value of the FTQ sweep flags
+     - ``M25.sby``: no commit reads a flag that has not been written since reset
+     - FTQ with 8 entries, the backend commits the oldest live entry (interface note, commit port)
+     - PDR
+   * - M28, parked MSHR mask cleared on abandon
+     - ``M28.sby``: no block is parked while the mask holds the value of the clear
+     - L1I with 4 MSHRs and 8 FTQ entries, no assumption
+     - k-induction, depth 3
+
+Each proof was also run once on a fault that changes the behaviour (for
+example an inverted taken-slot target for M20, or the checker without the
+commit assumption for M25), and failed there.
+
+Drawing a new unit's share
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A new unit joins the mutants in the landing where its own tests first pass.
+One command draws its share and appends the rows, for example four lines of
+the prefetch engine caught by ``prefetch_unit``::
+
+   python3 dv/mutants/draw.py --seed prefetch --count 4 \
+     --unit 'prefetch=prefetch/*.v:prefetch_unit'
+
+The glob is taken under ``rtl/``, and the name before ``=`` goes into the
+unit column (the folder name when it is left out), so files of a unit that
+shares a folder are drawn with a narrower glob, for example
+``icache_pfbuf=icache/dmi_pf_buf*.v:<test>``. Half of the lines, rounded up,
+come from control logic unless ``--control`` says otherwise. The script first
+runs ``make test-<test>`` on the unmutated tree and draws nothing if it
+fails. It never draws a line that is already in the table, numbers the new
+rows after the highest number in the table and appends its own command to
+``dv/mutants/draws.txt``. The new rows are committed before
+``make mutants MUTANTS="..."`` runs them.
