@@ -17,9 +17,12 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
+# TEST_JOBS tests run at once, after the simulators they share have been built
+TEST_JOBS ?= $(shell nproc)
+
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
-	  --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
+	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
 
 formal:
 	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" $(FORMAL)

@@ -326,9 +326,18 @@ Each test runs once per CI run. ``make test`` runs it on the coverage build
 and records its verdict and its data, and ``make coverage`` merges and checks
 that data without running the tests again (see the coverage note). A test
 added to ``TESTS`` in its ``mk/`` fragment is therefore run once, judged and
-counted in the coverage with no other change. The mutants run side by side,
-as many at once as ``nproc`` gives (``MUTANT_JOBS``), each with one build
-job, and every equivalence proof is bounded.
+counted in the coverage with no other change.
+
+``make test`` first builds the prerequisites that make knows for each test
+(the simulators and the test programs) with one make, ``TEST_JOBS`` targets
+at once, so that a simulator shared by several tests is built once. It then
+runs the tests side by side, ``TEST_JOBS`` at once (``nproc`` by default). A
+test whose prerequisites fail to build fails without running, and the other
+tests still run. A test that builds its
+simulator in its own recipe must build it in a folder of its own, because
+such builds run side by side. The mutants run side by side too, as many at
+once as ``MUTANT_JOBS`` (``nproc`` by default), each with one build job, and
+every equivalence proof is bounded.
 
 Mutants
 -------

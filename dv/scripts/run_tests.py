@@ -5,12 +5,18 @@ A target fails when make exits non-zero, prints no line starting with PASS,
 or prints a line starting with FAIL. A check named in dv/known_issues.txt
 still runs; its failure is reported as known and does not fail the run.
 
+With --jobs above one, the prerequisites that make knows for each target (the
+simulator builds and programs) are built first, by one make, and the targets
+then run side by side. A target whose prerequisites fail to build fails
+without running.
+
 With --coverage, every test is built with the coverage Verilator command in
 its own build folder and each run writes its data under that folder, so one
 run of each test gives both its verdict and its coverage. The verdicts and a
 fingerprint of the sources are recorded there for make coverage.
 """
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import pathlib
@@ -65,6 +71,19 @@ def run(cmd, log, env, timeout):
             return "timeout"
 
 
+def prerequisites(make_cmd, names, kind, variables):
+    """Prerequisites of each target, from make's database (question mode runs no recipe)."""
+    result = subprocess.run(make_cmd + ["-pq", "--no-print-directory", "clean", *variables],
+                            cwd=ROOT, capture_output=True, text=True)
+    wanted = {f"{kind}-{name}": name for name in names}
+    found = {name: [] for name in names}
+    for line in result.stdout.splitlines():
+        target, colon, rest = line.partition(":")
+        if colon and target in wanted and not rest.startswith("="):
+            found[wanted[target]] = rest.split("|")[0].split()
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--kind", required=True)
@@ -74,6 +93,7 @@ def main():
                         help="build folder of the coverage builds and their data")
     parser.add_argument("--verilator", default="verilator",
                         help="Verilator command of the coverage builds")
+    parser.add_argument("--jobs", type=int, default=1, help="targets run at once")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -96,37 +116,70 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    for name in args.names:
+    variables = []
+    env = dict(os.environ)
+    if args.coverage:
+        variables = [f"BUILD_DIR={args.coverage}", f"VERILATOR={args.verilator}"]
+    make_cmd = args.make.split()
+
+    def check(name, prebuilt_rc=0):
         log = log_dir / f"{name}.log"
-        cmd = args.make.split() + ["--no-print-directory", f"{args.kind}-{name}"]
-        env = dict(os.environ)
+        cmd = make_cmd + ["--no-print-directory", f"{args.kind}-{name}", *variables]
+        run_env = dict(env)
         if args.coverage:
             data = out / "data" / name
             data.mkdir(parents=True, exist_ok=True)
-            cmd += [f"BUILD_DIR={args.coverage}", f"VERILATOR={args.verilator}"]
-            env["DMI_COVERAGE_DIR"] = str(data.resolve())
+            run_env["DMI_COVERAGE_DIR"] = str(data.resolve())
         start = time.time()
-        rc = run(cmd, log, env, args.timeout)
-        text = log.read_text(errors="replace")
-        lines = [line.lstrip() for line in text.splitlines()]
-        ok = (rc == 0 and any(line.startswith("PASS") for line in lines)
-              and not any(line.startswith("FAIL") for line in lines))
-        took = time.time() - start
-        if ok:
-            passed.append(name)
-            verdicts[name] = "PASS"
-            print(f"PASS  {name}  ({took:.0f} s)")
-        elif name in known:
-            known_failed.append(name)
-            verdicts[name] = "KNOWN"
-            print(f"KNOWN {name}  ({took:.0f} s, exit {rc}): {known[name]}")
+        if prebuilt_rc != 0:
+            rc = prebuilt_rc
+            with open(log, "a") as handle:
+                handle.write(f"FAIL {name}: its prerequisites did not build\n")
         else:
-            failed.append(name)
-            verdicts[name] = "FAIL"
-            print(f"FAIL  {name}  ({took:.0f} s, exit {rc}), log {log.relative_to(ROOT)}")
-            for line in text.splitlines()[-25:]:
-                print(f"      {line}")
-        sys.stdout.flush()
+            rc = run(cmd, log, run_env, args.timeout)
+        return rc, time.time() - start
+
+    # PREREQUISITES
+    # One make builds them all side by side and carries on past a failure. After a failure each
+    # target's prerequisites are built again alone, so that only the targets behind it fail.
+    built = {name: 0 for name in args.names}
+    if args.jobs > 1:
+        needs = prerequisites(make_cmd, args.names, args.kind, variables)
+        every = sorted({need for name in args.names for need in needs[name]})
+        all_built = 0
+        if every:
+            cmd = make_cmd + ["--no-print-directory", "-k", f"-j{args.jobs}", *variables, *every]
+            all_built = run(cmd, log_dir / "prerequisites.log", env, args.timeout)
+        for name in args.names:
+            if needs[name] and all_built != 0:
+                log = log_dir / f"{name}.log"
+                cmd = make_cmd + ["--no-print-directory", *variables, *needs[name]]
+                built[name] = run(cmd, log, env, args.timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(check, name, built[name]) for name in args.names]
+        for name, future in zip(args.names, futures):
+            rc, took = future.result()
+            log = log_dir / f"{name}.log"
+            text = log.read_text(errors="replace")
+            lines = [line.lstrip() for line in text.splitlines()]
+            ok = (rc == 0 and any(line.startswith("PASS") for line in lines)
+                  and not any(line.startswith("FAIL") for line in lines))
+            if ok:
+                passed.append(name)
+                verdicts[name] = "PASS"
+                print(f"PASS  {name}  ({took:.0f} s)")
+            elif name in known:
+                known_failed.append(name)
+                verdicts[name] = "KNOWN"
+                print(f"KNOWN {name}  ({took:.0f} s, exit {rc}): {known[name]}")
+            else:
+                failed.append(name)
+                verdicts[name] = "FAIL"
+                print(f"FAIL  {name}  ({took:.0f} s, exit {rc}), log {log.relative_to(ROOT)}")
+                for line in text.splitlines()[-25:]:
+                    print(f"      {line}")
+            sys.stdout.flush()
 
     if args.coverage:
         (out / "tests.txt").write_text(

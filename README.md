@@ -73,16 +73,18 @@ and the prefetch counters, which read zero.
 ## Running
 
 CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
-`make lint`, `make elab` and `make test`.
+`make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
+`make mutants`. `make test` runs each test once on the coverage builds, and
+`make coverage` checks the data of that run.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both variants |
 | `make elab` | Yosys reads the whole design; no latch, loop, undriven or multiply driven net |
-| `make test` | unit tests, top-level tests on the test programs, reference-model tests |
+| `make test` | unit tests, top-level tests on the test programs, reference-model tests, each run once with coverage |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | line and branch coverage of every test |
-| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) |
+| `make coverage` | line and branch coverage from the data of `make test` |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies), with the equivalence proofs of the survivors |
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI) |
 
