@@ -409,6 +409,14 @@ Each proof was also run once on a fault that changes the behaviour (for
 example an inverted taken-slot target for M20, or the checker without the
 commit assumption for M25), and failed there.
 
+The last ``make mutants`` run on the 30 rows gave 24 killed, 5 proved
+equivalent (M09, M18, M20, M25 and M28, each proof between 3 and 36 s with
+two mutants running at once) and one survivor, M19, which is in the known
+issues. No row is waived. M19 is the target code that training keeps for a
+return slot, which prediction never reads because returns take the return
+stack. That field is dead state, and removing it from the training unit
+removes the row's line.
+
 Drawing a new unit's share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

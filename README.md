@@ -107,7 +107,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 | programs without divergence | all nine programs, whole traces (up to 100,178 instructions) and 20,000-instruction CI runs | no divergence | `make test-top_<program>` (`TOP_INSTR=0` for whole traces) |
 | line and branch coverage of the RTL | 99.7% of lines, 99.3% of branches, 19 of 19 cover points | 90% | `make coverage` |
 | proofs | 8 of 8 pass (FTQ order, MSHR ownership, ITLB walk port, training queue, instruction buffer, redirect chain in three steps) | all proved | `make formal` |
-| mutants | 30 drawn: 24 killed, 1 proved equivalent with eqy, 1 waived, 4 survivors listed below | every mutant killed or proved | `make mutants` |
+| mutants | 30 drawn: 24 killed, 5 proved equivalent (2 with eqy, 3 with SymbiYosys, each proof under 40 s), none waived, 1 survivor listed below | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol | both pass (about 328,000 and 368,000 states) | pass | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement | WC corner fails by 975.2 ps (19,007 failing endpoints); BC corner met (+336.6 ps); 685,219 cells | no negative slack | `make synth` |
 
@@ -128,9 +128,9 @@ have not been run.
 - Two proofs the statement of work lists are not written: no prefetch to a
   faulting or non-cacheable page (no prefetch engine), and no stale line
   delivered after `fence.i`, of which only the refill side is proved.
-- Four mutants survive their tests and are argued, not proved, equivalent
-  (M19, M20, M25, M28 in `dv/known_issues.txt`); one more (M09) is waived as
-  equivalent.
+- Mutant M19 survives its test and is argued, not proved, equivalent (in
+  `dv/known_issues.txt`): the BTB keeps a target code for a return slot that
+  prediction never reads.
 - A block whose main BTB entry is cut after its second branch costs a P2
   bubble on every visit, because the micro BTB never holds a not-taken exit.
 - A block that misses in a full BTB set and commits twice before its first
