@@ -339,6 +339,45 @@ such builds run side by side. The mutants run side by side too, as many at
 once as ``MUTANT_JOBS`` (``nproc`` by default), each with one build job, and
 every equivalence proof is bounded.
 
+The times below were measured on this tree with ``time make <target>``,
+one target at a time, with ``TEST_JOBS=2`` and ``MUTANT_JOBS=2`` on a
+machine shared with other builds (load average given for each).
+``make test`` started from an empty ``build/cov/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - wall time
+     - load average
+     - result
+   * - ``make lint``
+     - 17 s
+     - 7
+     - pass
+   * - ``make elab``
+     - 26 s
+     - 7
+     - pass
+   * - ``make test``
+     - 12 min 50 s
+     - 7 to 13
+     - 45 of 45 tests pass
+   * - ``make coverage``
+     - 2 s
+     - 7
+     - pass, lines 99.7%, branches 99.3%, 19 of 19 cover points
+   * - ``make mutants``
+     - 22 min 8 s
+     - 15 to 17, 5 at the end
+     - 24 killed, 5 equivalent, M19 known
+
+The same ``make test`` with its prerequisites built one test after another
+took 21 min 47 s at a load average of 15 to 17. Most of ``make test`` is the
+simulator builds (10 min 30 s before the first test ran), and most of
+``make mutants`` is the 30 testbench builds of the mutated copies. A run of
+``.ci/run`` on a clean copy with two free cores was not measured.
+
 Mutants
 -------
 
