@@ -85,6 +85,7 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage from the data of `make test` |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies), with the equivalence proofs of the survivors |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants alone (`MUTANTS="M20"` selects rows) |
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI) |
 
