@@ -359,6 +359,10 @@ machine shared with other builds (load average given for each).
      - 26 s
      - 7
      - pass
+   * - ``make formal``
+     - 8 min 58 s
+     - 7 to 9
+     - 8 of 8 proofs pass
    * - ``make test``
      - 12 min 50 s
      - 7 to 13
@@ -375,8 +379,9 @@ machine shared with other builds (load average given for each).
 The same ``make test`` with its prerequisites built one test after another
 took 21 min 47 s at a load average of 15 to 17. Most of ``make test`` is the
 simulator builds (10 min 30 s before the first test ran), and most of
-``make mutants`` is the 30 testbench builds of the mutated copies. A run of
-``.ci/run`` on a clean copy with two free cores was not measured.
+``make mutants`` is the 30 testbench builds of the mutated copies. The sum is
+about 45 minutes on this loaded machine. A run of ``.ci/run`` on a clean copy
+with two free cores was not measured.
 
 Mutants
 -------
