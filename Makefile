@@ -12,13 +12,17 @@ TESTS :=
 FORMAL :=
 MODELS :=
 
-.PHONY: all lint test elab model formal coverage mutants synth pnr clean
+.PHONY: all lint test elab model formal coverage mutants mutant-proofs synth pnr clean
 all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
+# TEST_JOBS tests run at once, after the simulators they share have been built
+TEST_JOBS ?= $(shell nproc)
+
 test:
-	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" $(TESTS)
+	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
+	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
 
 formal:
 	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" $(FORMAL)
@@ -29,5 +33,14 @@ model:
 clean:
 	rm -rf $(BUILD_DIR)
 
+# MUTANTS names a subset of the table, MUTANT_JOBS the mutants run at once
+MUTANTS ?=
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(MUTANTS),--only $(MUTANTS))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+
+# The equivalence proofs alone, on fresh copies, without the tests
+mutant-proofs:
+	$(PYTHON) dv/mutants/run.py --proof-only $(MUTANT_ARGS)
