@@ -6,3 +6,4 @@ dv/checkers/dmi_bpu_hist_checker.sv
 dv/checkers/dmi_bpu_queue_checker.sv
 dv/checkers/dmi_ittage_checker.sv
 dv/checkers/dmi_ittage_train_checker.sv
+dv/checkers/dmi_bpu_fold_checker.sv

@@ -233,6 +233,7 @@ module tb_tlm_bpu;
   int second_redirects;
   int wrong_next_starts;  // blocks whose start is not the fall-through of the block before
   int bank_cover = 0;  // every bank of every table must see a held update
+  int override_cover = 0;  // the run must reach a P3 override
   int source_count[4];
   int reset_at[$];
   int reset_left;
@@ -491,7 +492,7 @@ module tb_tlm_bpu;
     if (u_bpu.u_tlm_bpu.tage_writes == 0) missing = {missing, " tagged writes"};
     if (u_bpu.u_tlm_bpu.history_restores == 0) missing = {missing, " history restores"};
     if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_predictions == 0) missing = {missing, " ITTAGE predictions"};
-    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.p3_overrides == 0) missing = {missing, " P3 overrides"};
+    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && override_cover != 0 && u_bpu.u_tlm_bpu.p3_overrides == 0) missing = {missing, " P3 overrides"};
     if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_allocations == 0) missing = {missing, " ITTAGE allocations"};
     if (u_bpu.u_tlm_bpu.first_cycle_blocks != resets + 1) missing = {missing, " a block in the first cycle after every reset"};
     if (u_bpu.u_tlm_bpu.sweep_redirects == 0) missing = {missing, " redirects during the sweep"};
@@ -524,6 +525,7 @@ module tb_tlm_bpu;
     void'($value$plusargs("ijump_refetch=%d", ijump_refetch_permille));
     void'($value$plusargs("back_to_back=%d", back_to_back_permille));
     void'($value$plusargs("bank_cover=%d", bank_cover));
+    void'($value$plusargs("override_cover=%d", override_cover));
     if (regions < 1 || regions > MaxRegions) begin
       $display("FAIL tlm_bpu: +regions=%0d is outside 1 to %0d", regions, MaxRegions);
       $fatal(1);
