@@ -204,14 +204,23 @@ it, and allocations and misses are not checked.
 The tagged and ITTAGE table writes are compared where the unit shows them:
 the tagged tables through the observation signals of the prediction pipeline
 note, ITTAGE only through its predictions and the P3 override, because the
-note names no ITTAGE write signal. The model's ``ITTAGE`` parameter is 0 in
-the bind while the unit has no ITTAGE, which turns off its lookups and
-updates.
+note names no ITTAGE write signal. The model's ``ITTAGE`` parameter (1 in the
+bind) can turn off its ITTAGE lookups and updates for a unit built without
+ITTAGE.
+
+The P3 registers load from every block held in P2, also one squashed by a P3
+override, and only a block that was live in P2 is in P3. We read "does not
+enter P3" in the ITTAGE section of the note that way, because the P3 register
+rule already covers a block dropped by a redirect, and would like the note to
+say so.
 
 What the models leave out
 -------------------------
 
-* The ITTAGE writes themselves, and all of ITTAGE while its parameter is 0.
+* The ITTAGE writes themselves, which are checked only through later
+  predictions.
+* No test reaches the graceful useful-bit reset of the tagged tables or an
+  ITTAGE epoch change, so those rules are modelled but not compared.
 * The contents of the table macros during the sweep and any read launched
   before it. The model does not compare the way-valid bits and counters
   recorded for a sweep block, which trains nothing.
@@ -239,9 +248,24 @@ aliases the first in the BTB set and tag (its address differs in bits 25 and
 branches make loops whose lookups keep hitting the bank of their own
 updates. A refetch redirect right after an indirect jump leaves the jump as a
 record that is not the exit, which is how the rule that keeps an indirect
-target in the BTB is reached. A run passes only when it compared blocks and
-P2 exits and reached BTB hits, overrides, predicted returns, bimodal
-direction changes, bank conflicts and commits stalled by a full queue.
+target in the BTB is reached. The redirect source is drawn at random from
+the four sources, and ``+back_to_back`` repeats a redirect in the next cycle,
+where it meets the restore of the first. When a block starts where the block
+before it does not fall through (a micro BTB alias), the harness redirects
+the block before it, and it commits a block only after the next one has been
+checked. A run passes only when it compared blocks and P2 exits and reached
+BTB hits, overrides, predicted returns, bimodal direction changes, bank
+conflicts, commits stalled by a full queue, tagged providers, allocations and
+writes, history restores, ITTAGE predictions and allocations, a block
+written in the first cycle after every reset, redirects during the sweep and
+redirects from every source. ``+override_cover`` also requires a P3
+override, and ``+bank_cover`` a held update on every bank of every table (the
+bank pairs of the tagged tables).
+
+``tb_bpu`` (``dv/unit/bpu``) runs the same unit with its own FTQ and a
+backend that executes a program of 16- and 32-bit instructions. It keeps
+its target 2 measurements and relies on the bound model for every expected
+value.
 
 ``tb_tlm_icache`` runs ``dmi_icache`` alone
 with a fixed translation that flips page bit 12, a cacheable and an uncached
@@ -259,59 +283,51 @@ AR.
    * - test
      - traffic
    * - ``tlm_bpu_random``
-     - 30,000 cycles, few calls, some loops, commits stopped for 100 cycles at a time, two resets
+     - 30,000 cycles, few calls, some loops, commits stopped for 100 cycles at a time, two resets, 15% of redirects repeated
    * - ``tlm_bpu_ras``
-     - 30,000 cycles, calls and returns dense enough to fill the 32 nodes while commits stop for 200 cycles at a time
+     - 30,000 cycles, calls and returns dense enough to fill the 32 nodes while commits stop for 200 cycles at a time, and at least one P3 override
    * - ``tlm_bpu_tables``
      - 30,000 cycles over four regions with more loops, refetch redirects after indirect jumps, commits stopped for 50 cycles at a time, one reset
+   * - ``tlm_bpu_banks``
+     - 60,000 cycles, one region with many loops, commits stopped for 30 cycles at a time, every bank held at least once
    * - ``tlm_icache_data``
      - 20,000 cycles over six regions whose lines share sets, replacement not checked
    * - ``tlm_icache_replace``
      - the same traffic on seed 3 with replacement checked
 
-The prediction tests last passed with seed 1 and these counts:
+We last ran the prediction tests with seed 1 against the unit with TAGE, the
+history and ITTAGE (``make test-tlm_bpu_random test-tlm_bpu_ras
+test-tlm_bpu_tables test-tlm_bpu_banks``). ``tlm_bpu_random`` passed with no
+mismatch, and the other three fail for the reasons listed with their names in
+the known issues: a P2 block squashed by a P3 override that still changes the
+return stack (``tlm_bpu_ras``), a P2 next start that differs from the note
+after a micro BTB alias (``tlm_bpu_tables``), and tagged tables 5 and 6 whose
+banks are never held (``tlm_bpu_banks``, which found no mismatch in 60,000
+cycles). Seeds other than 1 were not run on this unit.
 
-.. list-table::
+.. list-table:: ``tlm_bpu_random``, seed 1
    :header-rows: 1
 
-   * - test
-     - blocks
-     - P2 exits
-     - BTB hits
-     - overrides
-     - direction changes
-     - bank conflicts
-     - full-queue stalls
-     - mismatches
-   * - ``tlm_bpu_random``
-     - 25,358
-     - 25,352
-     - 7,498
-     - 2,218
-     - 701
-     - 2,801
-     - 614
+   * - count
+     - value
+   * - blocks compared
+     - 24,283
+   * - P2 exits (BTB hits, overrides)
+     - 24,277 (6,483, 2,782)
+   * - redirects (repeated)
+     - 3,124 (533)
+   * - history restores
+     - 3,124
+   * - tagged providers, writes, allocations
+     - 2,831, 1,811, 1,459
+   * - tagged writes held by a lookup
+     - 1,411
+   * - ITTAGE predictions, writes, P3 overrides
+     - 8, 73, 0
+   * - stale BTB snapshots not installed
+     - 112
+   * - mismatches
      - 0
-   * - ``tlm_bpu_ras``
-     - 23,037
-     - 23,034
-     - 10,700
-     - 4,585
-     - 387
-     - 1,646
-     - 390
-     - 0
-   * - ``tlm_bpu_tables``
-     - 25,205
-     - 25,201
-     - 8,487
-     - 2,067
-     - 751
-     - 5,844
-     - 1,784
-     - 0
-
-Seeds 2 to 9 of each test also agreed with the unit in every cycle.
 
 The cache tests last passed with these counts:
 
