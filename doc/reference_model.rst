@@ -301,9 +301,9 @@ test-tlm_bpu_tables test-tlm_bpu_banks``). ``tlm_bpu_random`` passed with no
 mismatch, and the other three fail for the reasons listed with their names in
 the known issues: a P2 block squashed by a P3 override that still changes the
 return stack (``tlm_bpu_ras``), a P2 next start that differs from the note
-after a micro BTB alias (``tlm_bpu_tables``), and tagged tables 5 and 6 whose
-banks are never held (``tlm_bpu_banks``, which found no mismatch in 60,000
-cycles). Seeds other than 1 were not run on this unit.
+after a micro BTB alias (``tlm_bpu_tables``), and banks of the long-history
+tagged and ITTAGE tables that are never held (``tlm_bpu_banks``, which found
+no mismatch in 60,000 cycles). Seeds other than 1 were not run on this unit.
 
 .. list-table:: ``tlm_bpu_random``, seed 1
    :header-rows: 1
