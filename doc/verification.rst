@@ -267,8 +267,17 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
   ARREADY held high, and over 153 cases of ``top_callgraph512`` with random
   ARREADY.
 
+The prediction unit's reference model is bound in every top-level run. With
+TAGE, the history and ITTAGE in the unit, we ran ``top_interp``,
+``top_callgraph``, ``top_recursion`` and ``top_rvc`` with seed 1 and
+``TOP_INSTR=20000``. Each passed with the model in agreement in every block
+(91,518 blocks in ``top_callgraph``), and ``top_interp`` took 1,649 ITTAGE
+overrides. The other top-level tests were not run with the model. The
+misprediction rates of these runs are in the README.
+
 Not covered yet:
 
+* the other programs and the directed tests with the prediction model bound;
 * variant B, the hint port and the prefetch buffer (the build is variant F only);
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;

@@ -130,6 +130,17 @@ Conditional branches redirected by the backend, per program, in the
 | pagecross | 44 | 22 | 50.0% |
 | pmpfault | 28 | 24 | 85.7% |
 
+In the interpreter's dispatch loop, 584 of 1,394 indirect jumps and calls
+(returns excluded) were mispredicted at decode (41.9%), with 1,649 ITTAGE
+overrides taken by the FTQ (seed 1, 20,000 instructions; the
+`mispredictions` line of `make test-top_interp`, information, not a target).
+
+Every top-level test binds the transaction-level model of the prediction
+unit. With seed 1 and 20,000 instructions, `top_interp`, `top_callgraph`,
+`top_recursion` and `top_rvc` agree with it in every block (`make
+test-top_interp test-top_callgraph test-top_recursion test-top_rvc`). The
+other programs and directed tests were not run with the model.
+
 The worst paths start at the redirect port and run through the FTQ's
 liveness check into the L1I's abandon and MSHR conversion logic, the
 instruction buffer's write enables and the return stack (doc/synthesis.rst
