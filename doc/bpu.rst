@@ -1112,8 +1112,9 @@ In the override cycle the younger blocks in P1 and P2 are squashed:
 
 * ``bp_p1_valid`` and ``bp_p2_valid`` are low, so the P1 block is not
   written and P2 does not override
-* the P2 block does not push or pop the return stack, writes no checkpoint
-  and does not enter P3
+* the P2 block does not push or pop the return stack (and a push dropped on
+  a full stack does not pulse ``bp_ras_drop``), writes no checkpoint and
+  does not enter P3
 * the PC register loads ``bp_p3_target`` unless ``ftq_rec_valid`` is high
 * the FTQ rewrites the exit of the P3 entry and drops every younger entry, in
   the queue and in fetch
@@ -1247,9 +1248,23 @@ The top-level test ``top_ittage_override`` runs the interpreter program and
 times every P3 override that the FTQ takes, from the P1 write of the
 overriding block to the P1 write at its new target. It fails unless every
 measured override costs exactly two bubbles and at least 50 are measured.
-Every top-level test prints the indirect misprediction rate (``IJUMP`` and
+``top_ittage_itlb`` runs a dispatch loop in S mode that flushes the TLB
+before every indirect call to one of four handler pages, so every ITTAGE
+target is on a page that misses in the ITLB. It fails unless at least 50
+overrides are followed by an L2 TLB request for the target page, and the
+backend checks that the walked target delivers the correct path. Every
+top-level test prints the indirect misprediction rate (``IJUMP`` and
 ``ICALL`` lanes whose predicted next address was wrong, over all such lanes
 retired).
+
+``top_ras_wrongpath`` recurses to a random depth of 1 to 16, so the base
+case mispredicts and the wrong path keeps calling past the 32 nodes of the
+return stack until the redirect. It fails unless pushes were dropped and at
+most 10 returns mispredict, which shows that the checkpoint restores the
+stack exactly after the overflow.
+
+An indirect target that the main BTB cannot reach (target code 3) is never a
+taken P2 exit, so ITTAGE cannot override it.
 
 Verification
 ------------

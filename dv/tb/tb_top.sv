@@ -301,6 +301,8 @@ module tb_top;
   // overriding block to the P1 write of the block at its new target. The
   // behavioural IFU of the self-test has no prediction unit, so it counts none.
   int unsigned override_min_count = 0;
+  int unsigned ras_drop_min = 0;
+  int ret_redirect_max = -1;  // mispredicted returns allowed, -1 for any number
   longint unsigned override_count = 0;
   longint unsigned override_measured = 0;
   longint unsigned override_wrong = 0;
@@ -309,13 +311,26 @@ module tb_top;
   bit override_open;
   longint unsigned override_from;
   logic [63:0] override_target;
+  int unsigned override_walk_min_count = 0;
+  longint unsigned override_walks = 0;  // overrides whose target page then missed in the ITLB
+  bit override_walk_open;
+  longint unsigned override_walk_cycle;
+  logic [35:0] override_walk_vpn;
 
 `ifndef TB_SELFTEST
   always @(posedge clk) begin
     longint unsigned bubbles;
     if (rst) begin
       override_open <= 0;
+      override_walk_open <= 0;
     end else begin
+      if (override_walk_open && m_tlb_req_valid && m_tlb_req_ready
+          && m_tlb_req_vpn == override_walk_vpn) begin
+        override_walks++;
+        override_walk_open <= 0;
+      end else if (override_walk_open && cycle - override_walk_cycle > 64) begin
+        override_walk_open <= 0;
+      end
       if (dut.u_bpu.bp_p1_valid && dut.u_bpu.ftq_alloc_ready)
         p1_write_cycle[dut.u_bpu.ftq_alloc_ptr] <= cycle;
       if (override_open) begin
@@ -333,6 +348,9 @@ module tb_top;
         override_open <= 1;
         override_from <= p1_write_cycle[dut.u_bpu.bp_p3_ptr];
         override_target <= dut.u_bpu.bp_p3_target;
+        override_walk_open <= 1;
+        override_walk_cycle <= cycle;
+        override_walk_vpn <= dut.u_bpu.bp_p3_target[47:12];
       end
     end
   end
@@ -358,6 +376,9 @@ module tb_top;
     void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
     void'($value$plusargs("override_min_count=%d", override_min_count));
+    void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
+    void'($value$plusargs("ret_redirect_max=%d", ret_redirect_max));
+    void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
@@ -503,6 +524,9 @@ module tb_top;
       if (i < 10) $display("register %-12s %h", register_name(addresses[i]), values[i]);
     end
     if (values[2][0] != 0) tb_error("STATUS reports variant B in variant F");
+    if (values[9] < ras_drop_min)
+      tb_error($sformatf("return stack: %0d dropped pushes, the test needs %0d", values[9],
+                         ras_drop_min));
     if (values[6] + values[8] > values[5])
       tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
   endtask
@@ -603,6 +627,10 @@ module tb_top;
                          backend.latency_qualified, latency_min_count));
     if (complete && latency_cover) check_offset_cover();
 
+    if (complete && ret_redirect_max >= 0 && backend.redirects[6] > ret_redirect_max)
+      tb_error($sformatf("return stack: %0d mispredicted returns, at most %0d expected",
+                         backend.redirects[6], ret_redirect_max));
+
     // ITTAGE override
     line = "  ITTAGE overrides (bubbles:count):";
     for (int i = 0; i < 8; i++)
@@ -610,6 +638,10 @@ module tb_top;
     $display("  ITTAGE overrides: %0d taken by the FTQ, %0d measured, %0d not exactly two bubbles",
              override_count, override_measured, override_wrong);
     $display("%s", line);
+    $display("  ITTAGE overrides whose target page then missed in the ITLB: %0d", override_walks);
+    if (complete && override_walks < override_walk_min_count)
+      tb_error($sformatf("ITTAGE override: only %0d targets missed in the ITLB, the test needs %0d",
+                         override_walks, override_walk_min_count));
     if (override_wrong != 0)
       tb_error($sformatf("ITTAGE override: %0d overrides did not cost exactly two bubbles",
                          override_wrong));

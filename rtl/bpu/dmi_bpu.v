@@ -772,7 +772,7 @@ module dmi_bpu #(
       .top_addr     (ras_top),
       .state        (ras_state),
       .spec_valid   (p2_valid_reg && !rst),
-      .spec_cancel  (ftq_rec_valid),
+      .spec_cancel  (ftq_rec_valid || p3_fire),
       .spec_pop     (p2_pop),
       .spec_push    (p2_push),
       .spec_addr    (p2_fall_through),
@@ -869,7 +869,7 @@ module dmi_bpu #(
       .wr_ready    (itt_wr_ready),
       .wr_index    (itt_wr_index),
       .wr_entry    (itt_wr_entry),
-      .sweep_valid (sweeping && !sweep_count_reg[SWEEP_W-2]),
+      .sweep_valid (table_sweep),
       .sweep_row   (sweep_count_reg[SWEEP_W-3:0])
   );
 
