@@ -272,12 +272,14 @@ TAGE, the history and ITTAGE in the unit, we ran ``top_interp``,
 ``top_callgraph``, ``top_recursion`` and ``top_rvc`` with seed 1 and
 ``TOP_INSTR=20000``. Each passed with the model in agreement in every block
 (91,518 blocks in ``top_callgraph``), and ``top_interp`` took 1,649 ITTAGE
-overrides. The other top-level tests were not run with the model. The
-misprediction rates of these runs are in the README.
+overrides. ``top_reset_traffic``, ``top_reset_one_cycle`` and
+``top_ftq_full`` also passed with the model in agreement. The other top-level
+tests were not run with the model. The misprediction rates of these runs are
+in the README.
 
 Not covered yet:
 
-* the other programs and the directed tests with the prediction model bound;
+* the other programs and directed tests with the prediction model bound;
 * variant B, the hint port and the prefetch buffer (the build is variant F only);
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;

@@ -138,8 +138,9 @@ overrides taken by the FTQ (seed 1, 20,000 instructions; the
 Every top-level test binds the transaction-level model of the prediction
 unit. With seed 1 and 20,000 instructions, `top_interp`, `top_callgraph`,
 `top_recursion` and `top_rvc` agree with it in every block (`make
-test-top_interp test-top_callgraph test-top_recursion test-top_rvc`). The
-other programs and directed tests were not run with the model.
+test-top_interp test-top_callgraph test-top_recursion test-top_rvc`), and so
+do `top_reset_traffic`, `top_reset_one_cycle` and `top_ftq_full`. The other
+programs and directed tests were not run with the model.
 
 The worst paths start at the redirect port and run through the FTQ's
 liveness check into the L1I's abandon and MSHR conversion logic, the
