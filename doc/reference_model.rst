@@ -299,8 +299,10 @@ We last ran the prediction tests with seed 1 against the unit with TAGE, the
 history and ITTAGE (``make test-tlm_bpu_random test-tlm_bpu_ras
 test-tlm_bpu_tables test-tlm_bpu_banks``). ``tlm_bpu_random`` and ``tlm_bpu_ras`` passed
 with no mismatch, and the other two fail for the reasons listed with their
-names in the known issues: a P2 next start that differs from the note after a
-micro BTB alias (``tlm_bpu_tables``), and banks of the long-history
+names in the known issues: a P2 next start and override that differ from the
+note after a micro BTB alias (``tlm_bpu_tables``, which passes against the
+unit that follows the current note, run outside this tree with ITTAGE
+turned off), and banks of the long-history
 tagged and ITTAGE tables that are never held (``tlm_bpu_banks``, which found
 no mismatch in 60,000 cycles). Seeds other than 1 were not run on this unit.
 

@@ -617,6 +617,7 @@ module dmi_bpu_model
       exit  = p1_exit;
       count = p1_count;
       if (p1_exit.taken && is_return(p1_exit.cfi)) exit.target = return_prediction();
+      if (!p1_exit.taken) exit.target = after_offset(start, p1_exit.offset);
       return exit;
     end
     count = 0;
@@ -641,7 +642,7 @@ module dmi_bpu_model
   function automatic bit exits_differ(input exit_t a, input exit_t b, input int a_count,
                                       input int b_count);
     return a.taken != b.taken || a.offset != b.offset || a.cfi != b.cfi || a_count != b_count
-        || (a.taken && a.target[`DMI_VA_W-1:1] != b.target[`DMI_VA_W-1:1]);
+        || a.target != b.target;
   endfunction
 
   // P2 of one live block: checkpoint, metadata, push or pop
