@@ -41,7 +41,7 @@ test-tlm_bpu_random: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_random,$<,+seed=$(TLM_SEED) +calls=4 +loops=20 +burst=100 +resets=2 +back_to_back=150 +cycles=30000)
 
 test-tlm_bpu_ras: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
-	$(call run_tlm,tlm_bpu_ras,$<,+seed=$(TLM_SEED) +calls=60 +burst=200 +resets=1 +cycles=30000)
+	$(call run_tlm,tlm_bpu_ras,$<,+seed=$(TLM_SEED) +calls=60 +burst=200 +resets=1 +override_cover=1 +cycles=30000)
 
 test-tlm_bpu_tables: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_tables,$<,+seed=$(TLM_SEED) +calls=4 +regions=4 +loops=40 +ijump_refetch=300 +burst=50 +resets=1 +cycles=30000)

@@ -211,6 +211,7 @@ module dmi_bpu_model
   logic [`DMI_VA_W-1:0]     train_start;
   exit_t                    train_exit;
   int                       train_count;
+  bit                       train_kept;
 
   // MAIN BTB, BIMODAL AND TRAINING QUEUES
   typedef struct {
@@ -447,11 +448,9 @@ module dmi_bpu_model
 
   // The exit carries its next start in the target field.
   function automatic void ubtb_train(input logic [`DMI_VA_W-1:0] start, input exit_t exit,
-                                     input int count);
+                                     input int count, input bit kept);
     int hit;
-    bit kept;
     hit  = ubtb_find(start);
-    kept = exit.taken || exit.offset != 4'd15;
     if (kept) begin
       if (hit >= 0 && ubtb_taken[hit] == exit.taken && ubtb_offset[hit] == exit.offset
           && ubtb_cfi[hit] == exit.cfi && ubtb_count[hit] == count
@@ -618,6 +617,7 @@ module dmi_bpu_model
       exit  = p1_exit;
       count = p1_count;
       if (p1_exit.taken && is_return(p1_exit.cfi)) exit.target = return_prediction();
+      if (!p1_exit.taken) exit.target = after_offset(start, p1_exit.offset);
       return exit;
     end
     count = 0;
@@ -642,7 +642,7 @@ module dmi_bpu_model
   function automatic bit exits_differ(input exit_t a, input exit_t b, input int a_count,
                                       input int b_count);
     return a.taken != b.taken || a.offset != b.offset || a.cfi != b.cfi || a_count != b_count
-        || (a.taken && a.target[`DMI_VA_W-1:1] != b.target[`DMI_VA_W-1:1]);
+        || a.target != b.target;
   endfunction
 
   // P2 of one live block: checkpoint, metadata, push or pop
@@ -1416,7 +1416,7 @@ module dmi_bpu_model
 
       // MICRO BTB WRITE FORMED IN THIS CYCLE
       if (train_pending) begin
-        ubtb_train(train_start, train_exit, train_count);
+        ubtb_train(train_start, train_exit, train_count, train_kept);
         train_pending = 1'b0;
       end
       if (commit_pending && commit_trains) begin
@@ -1425,6 +1425,10 @@ module dmi_bpu_model
         train_exit    = commit_exit;
         if (!commit_exit.taken) train_exit.target = after_offset(commit_start, commit_exit.offset);
         train_count   = commit_count;
+        // A not-taken exit is kept for a block cut at its second branch or a full block with branches.
+        train_kept    = commit_exit.taken
+                     || (commit_br_valid[1] && commit_exit.offset == commit_br_offset[1] && commit_exit.offset != 4'd15)
+                     || (commit_exit.offset == 4'd15 && commit_count > 0);
       end
       cycle++;
     end

@@ -373,9 +373,14 @@ module tb_bpu;
 
   // Statistics
   int n_p1_writes, n_p2, n_redirects, n_commits, n_drops, n_btb_taken;
-  int n_return_wrong, n_return_right, n_resets, n_cm_stalls;
+  int n_return_wrong, n_return_right, n_resets, n_cm_stalls, n_p3;
   int probe_return_wrong, probe_return_right, n_first_block, n_sweep_redirects;
   bit [63:0] first_blocks[$];
+
+  // a is beyond b when it lies 1 to 64 entries after it
+  function automatic bit ptr_after(bit [6:0] a, bit [6:0] b);
+    return 7'(a - b) >= 7'd1 && 7'(a - b) <= 7'd64;
+  endfunction
 
   function automatic void ftq_reset();
     alloc_ptr = 0;
@@ -607,6 +612,14 @@ module tb_bpu;
           n_redirects++;
           if (since_reset < SWEEP_CYCLES) n_sweep_redirects++;
           foreach (first_blocks[b]) if (e.start == first_blocks[b]) n_first_block++;
+        end else if (bp_p3_valid) begin
+          entry_t e;
+          e = ftq[bp_p3_ptr[5:0]];
+          e.exit = '{bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target};
+          ftq[bp_p3_ptr[5:0]] = e;
+          alloc_ptr = bp_p3_ptr + 1;
+          if (ptr_after(resolve_ptr, alloc_ptr)) resolve_ptr = alloc_ptr;
+          n_p3++;
         end else if (bp_p2_valid) begin
           entry_t e;
           e = ftq[bp_p2_ptr[5:0]];
@@ -639,9 +652,9 @@ module tb_bpu;
         if (bp_ras_drop) n_drops++;
         if (ftq_cm_valid && !bp_cm_ready) n_cm_stalls++;
 
-        // Resolve blocks that P2 can no longer change
+        // Resolve blocks that P2 and P3 can no longer change
         while (!redirect_pending && resolve_ptr != alloc_ptr &&
-               ftq[resolve_ptr[5:0]].born <= now - 1) begin
+               ftq[resolve_ptr[5:0]].born <= now - 2) begin
           resolve(resolve_ptr);
           if (!redirect_pending || redirect_ptr != resolve_ptr)
             ftq[resolve_ptr[5:0]].final_exit = 1;
