@@ -138,9 +138,9 @@ array written as a flat vector is not seen by it.
 Results
 -------
 
-The figures below come from one ``make synth`` run on the RTL of the current
-working tree, including the prediction pipeline changes described under
-failing paths. The synthesis step took about 40 minutes and the timing step
+The figures below come from the ``make synth`` run before the fixes listed
+under the next heading, including the prediction pipeline changes described
+at its end. The synthesis step took about 40 minutes and the timing step
 about 2 minutes on two threads.
 
 .. list-table::
@@ -270,55 +270,47 @@ with the input ports cut:
      - 12,914
      - -245.2
 
-Failing paths
--------------
+Fixes of the failing paths
+--------------------------
 
-All slacks are at WC from the run above. The start is always
-``s_redirect_idx`` for the port paths. Each entry names the unit that has to
-change.
+The run before these changes ended with ``FAIL`` at -975.2 ps (WC) and 19,007
+failing endpoints, 685,219 cells. Its failing paths all started at the
+redirect port or P2 and crossed the FTQ. Each was fixed in the unit where it
+arose. Every cycle that the interface states is kept, except the count of
+an event (fix 4):
 
-#. ``s_redirect_idx`` to ``u_icache/u_miss/demand_reg[15]``, -975.2 ps (FTQ
-   and L1I). The FTQ checks the redirect index against the live range (a
-   subtract and compare with the occupancy) and arbitrates it, which takes
-   about 0.65 ns after the 1.04 ns input delay. The L1I then searches its
-   fetch buffer for the first flushed entry, derives ``head_dropped`` and
-   ``abandon``, and the miss unit converts abandoned demand MSHRs to
-   prefetch ones with a serial count against the prefetch cap over all 16
-   MSHRs. The conversion feeds allocation and the PLRU update, so the same
-   chain also ends on ``u_plru/tree_reg``. Suggested fix in the L1I: register
-   ``abandon`` with its MSHR mask and convert in the next cycle, form the
-   head's flush from a single compare of the head entry, and count the
-   conversions with a prefix count. Suggested fix in the FTQ: keep a live bit
-   per entry so that the liveness check is a 64-to-1 select.
-#. ``u_bpu/u_ras/top_reg[1]`` to ``u_icache/u_miss/demand_reg[15]``,
-   -765.8 ps (L1I, FTQ, prediction pipeline). The P2 override leaves the
-   prediction pipeline at 1,131 ps through the return stack top compare and at
-   925 ps from the BTB macros (-559.6 ps on the same endpoint). The FTQ's
-   override arbitration and flush and the chain of path 1 take the remaining
-   2.2 ns. The L1I fix of path 1 removes most of it.
-#. ``s_redirect_idx`` to ``u_deliver.u_ibuf/entry_reg``, -454.6 ps, and from
-   ``u_bpu`` -245.2 ps (delivery). The FTQ flush reaches D2, which compares
-   block ages with a ripple compare, and the accepted count then moves the
-   buffer's write pointer through an adder that drives every entry's write
-   enable. Suggested fix: write the entries at the tail whenever D2 holds a
-   block and let the flush gate only the tail and count update, and compare
-   the flush index with ages precomputed from registers.
-#. ``s_redirect_idx`` to ``u_bpu/u_ras/top_live_reg``, -123.6 ps (prediction
-   pipeline). ``ftq_rec_valid`` reaches the prediction pipeline at 1,880 ps
-   and gates the P2 push or pop of the return stack, whose pointer window
-   check then sets ``top_live_reg``. Pending fix: form the return stack's
-   next state with and without the P2 update and select it with the late
-   valid at the end.
-#. ``s_redirect_idx`` to ``u_fence_mon`` counter 6, -35.1 ps (fence and
-   monitor). The return stack drop event comes from the same late push and
-   increments a 64-bit counter in the same cycle. Suggested fix: register the
-   counter events before the increment.
+#. FTQ live check (``s_redirect_idx`` to the L1I miss unit, -975.2 ps). The
+   age subtract and compare per request is replaced by a live mask and a wrap
+   mask of 64 bits, decoded from the commit and predict pointer registers at
+   the start of the cycle. A request selects its bit with its pointer (see
+   the FTQ note).
+#. L1I abandon (same path, and ``u_bpu`` to the miss unit at -765.8 ps). The
+   head block's flush is one compare of the head entry. The miss unit
+   registers the abandon with its MSHR mask and converts the MSHRs one cycle
+   later, counted against the cap with a prefix sum in four steps instead of a
+   serial count over 16 MSHRs, and a prefetch waits in the conversion cycle
+   instead of the abandon cycle. The interface states no cycle for the change
+   of class (see the L1I note).
+#. Instruction buffer writes (``s_redirect_idx`` to ``u_ibuf/entry_reg``,
+   -454.6 ps). All eight banks are written at the tail whenever D2 holds a
+   block and the buffer has room, and the flush and the lane count move only
+   the tail and count. D2 checks its block against ``ftq_flush_ptr`` with a
+   select from a mask of lower indices decoded from its pointer register
+   (see the delivery note).
+#. Counter events (``s_redirect_idx`` to ``u_fence_mon`` counter 6,
+   -35.1 ps). Every event pulse is registered and counted one cycle later.
+   This moves a cycle that the interface states, which now says so, and the
+   register testbench models it.
 
-The prediction pipeline was changed twice for these paths, with the same
-cycle behaviour. Both changes were checked with the unit tests, the
-transaction-level model tests and the ``bpu_queue`` proof, and the P2
-change was also proved equivalent to the previous P2 logic with Yosys
-(``equiv_simple``, the submodules as black boxes).
+The return stack's late select on ``ftq_rec_valid`` (``s_redirect_idx`` to
+``u_bpu/u_ras/top_live_reg``, -123.6 ps) is part of the prediction pipeline
+changes that land with the new predictor, and is not in this run.
+
+The prediction pipeline was changed twice for these paths before the
+previous run, with the same cycle behaviour. Both changes were checked with
+the unit tests, the transaction-level model tests and the ``bpu_queue``
+proof, and the P2 change was also proved equivalent to the previous P2 logic
+with Yosys (``equiv_simple``, the submodules as black boxes).
 
 * The exit of every BTB way is decoded and compared with the P1 exit in
   parallel with the tag match, and the matching way then selects
@@ -329,6 +321,33 @@ change was also proved equivalent to the previous P2 logic with Yosys
 * The recovery return address is added after the register instead of
   before, because the block start comes late from the FTQ read that the
   redirect index selects. Before the change this path failed by 193.7 ps.
+
+Arrays in flops
+---------------
+
+Every array above 4,096 bits that is not in a macro, with the ports that keep
+it in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - size
+     - ports per cycle
+   * - instruction buffer (``dmi_ibuf`` ``entry_reg``)
+     - 48 x 194 bits (9,312)
+     - 8 writes and 8 reads, in eight banks of six rows
+   * - ITLB entries (``dmi_itlb`` ``g_store``, written as registers per entry)
+     - 48 x 101 bits (4,848) and 48 valid bits
+     - 3 fully associative lookups (two L1I, one prefetch), the ``sfence.vma``
+       match and 1 write
+
+Only the instruction buffer is an inferred memory, so only it is named in
+``DMI_FLOP_ARRAYS``. The ITLB entries are not seen by the macro check. At
+exactly 4,096 bits, and so not above the limit, sit the FTQ's start field
+(64 x 64 bits, 4 reads and 1 write), its target field (64 x 64 bits, 2 reads
+and 2 writes) and the eight bimodal banks (512 x 8 bits). The micro BTB
+target field is 64 x 63 bits (4,032).
 
 Not run
 -------
