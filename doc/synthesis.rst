@@ -322,6 +322,122 @@ with Yosys (``equiv_simple``, the submodules as black boxes).
   before, because the block start comes late from the FTQ read that the
   redirect index selects. Before the change this path failed by 193.7 ps.
 
+Results after the fixes
+-----------------------
+
+One ``make synth`` run on the RTL with the four fixes above (variant F, full
+size) gave the figures below. It ended with ``FAIL``. The synthesis step took
+about 100 minutes on two threads on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - WC
+     - -752.9
+     - 14,862
+   * - BC
+     - 378.7
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - macros
+     - macro area (um2)
+   * - ``u_bpu``
+     - 268,880
+     - 36,339.3
+     - 19
+     - 23,173.9
+   * - ``u_deliver``
+     - 155,069
+     - 18,917.7
+     - 0
+     - 0
+   * - ``u_icache``
+     - 119,898
+     - 13,553.1
+     - 16
+     - 25,233.2
+   * - ``u_ftq``
+     - 98,091
+     - 11,231.0
+     - 3
+     - 702.2
+   * - ``u_itlb``
+     - 45,065
+     - 6,374.8
+     - 0
+     - 0
+   * - ``u_fence_mon``
+     - 3,983
+     - 573.2
+     - 0
+     - 0
+   * - top level
+     - 58
+     - 4.2
+     - 0
+     - 0
+   * - total
+     - 691,044
+     - 86,993.3
+     - 38
+     - 49,109.3
+
+The macro check still fails on the eight missing tag copy macros, and the
+instruction buffer is still the only inferred array above 4,096 bits. The
+failing endpoints at WC by start and end unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - endpoints
+     - worst (ps)
+   * - input ports
+     - ``u_icache``
+     - 1,956
+     - -752.9
+   * - input ports
+     - ``u_deliver``
+     - 12,905
+     - -166.2
+   * - input ports
+     - ``u_bpu``
+     - 1
+     - -37.7
+   * - ``u_bpu`` (inputs cut)
+     - ``u_icache``
+     - 1,869
+     - -566.3
+
+The counter events no longer fail. The ten worst paths all start at the
+``rst`` port, which gates the FTQ's redirect ready like any input at 40% of
+the period, and end on the PLRU tree flops of the miss unit
+(``u_plru/tree_reg``). They leave the FTQ's arbitration at 1,640 ps, and in the L1I the F2 flush check of
+``younger(f2_ptr_reg, ftq_flush_ptr)`` is a ripple subtract (five majority
+cells, 320 ps). It decides ``lk_fire``, the allocation and the PLRU update
+enable, whose set decode over 256 trees takes the last 640 ps. Fixes for the
+next attempt:
+
+* In the L1I, check F1, F2 and the fetch buffer against the flush pointer
+  with a mask decoded from their pointer registers, as D2 now does, instead
+  of the subtract.
+* Register the PLRU update of an allocation and apply it in the next cycle,
+  as the hit touches already could be. The victim of a second allocation to
+  the same set in the next cycle must then see the pending update.
+* The delivery paths (-166.2 ps) and the return stack path (-37.7 ps, the
+  late select that lands with the new predictor) were not traced cell by
+  cell in this run.
+
 Arrays in flops
 ---------------
 

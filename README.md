@@ -107,13 +107,12 @@ the traces come from QEMU's per-instruction execution log (Debian package
 | proofs | 8 of 8 pass (FTQ order, MSHR ownership, ITLB walk port, training queue, instruction buffer, redirect chain in three steps) | all proved | `make formal` |
 | mutants | 30 drawn: 24 killed, 1 proved equivalent with eqy, 1 waived, 4 survivors listed below | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol | both pass (about 328,000 and 368,000 states) | pass | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement | WC corner fails by 975.2 ps (19,007 failing endpoints); BC corner met (+336.6 ps); 685,219 cells | no negative slack | `make synth` |
+| synthesis at 384 MHz (2604 ps), before placement | WC corner fails by 752.9 ps (14,862 failing endpoints); BC corner met (+378.7 ps); 691,044 cells | no negative slack | `make synth` |
 
 
-The worst paths start at the redirect port and run through the FTQ's
-liveness check into the L1I's abandon and MSHR conversion logic, the
-instruction buffer's write enables and the return stack (doc/synthesis.rst
-lists them with fixes). Layout (`make pnr`) and the gate-level reset check
+The worst paths start at the redirect and reset ports and run through the
+FTQ's arbitration into the L1I's F2 flush check, its MSHR allocation and
+PLRU update (doc/synthesis.rst lists them with fixes). Layout (`make pnr`) and the gate-level reset check
 have not been run.
 
 ## Known issues
@@ -139,11 +138,12 @@ have not been run.
   `sfence.vma` as a flush of all addresses and ASIDs.
 - The L1I reference model observes the F0 read cycle of each block instead of
   predicting it from the unit note.
-- `make synth` fails at the slow corner: best figure −975.2 ps of slack
-  (first attempt). The failing paths and their fixes (register the L1I's
-  abandon decision, a live bit per FTQ entry, a tail-only write enable in the
-  instruction buffer, a late select in the return stack, registered counter
-  events) are listed in the synthesis note.
+- `make synth` fails at the slow corner: best figure −752.9 ps of slack
+  (second attempt, after the FTQ live masks, the registered L1I abandon, the
+  instruction buffer's tail writes and the registered counter events). The
+  remaining paths end in the L1I's F2 flush check, MSHR allocation and PLRU
+  update, and the return stack's late select is still to land; the synthesis
+  note lists them with fixes.
 - The 8 L1I tag-copy macros are removed by synthesis, because the probe port
   that reads them waits for the prefetch engine, so the macro check of
   `make synth` fails too.
