@@ -142,7 +142,7 @@ have not been run.
   (second attempt, after the FTQ live masks, the registered L1I abandon, the
   instruction buffer's tail writes and the registered counter events). The
   remaining paths end in the L1I's F2 flush check, MSHR allocation and PLRU
-  update, and the return stack's late select is still to land; the synthesis
+  update, and the return stack's late select is still to land. The synthesis
   note lists them with fixes.
 - The 8 L1I tag-copy macros are removed by synthesis, because the probe port
   that reads them waits for the prefetch engine, so the macro check of
