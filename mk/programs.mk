@@ -2,7 +2,7 @@ PROGRAMS_DIR := $(BUILD_DIR)/programs
 PROGRAMS_CASES := dv/tests/cases
 PROGRAMS_SCRIPTS := dv/programs
 
-PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
+PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault
@@ -15,6 +15,8 @@ CALLGRAPH_SEED := 11
 CALLGRAPH_CALLS := 300
 CALLGRAPH512_SEED := 512
 CALLGRAPH512_CALLS ?= 1024
+# target 3: four passes over the 512 functions of callgraph512
+CALLGRAPH512_LONG_CALLS := 2048
 
 # Tools are looked up only when a recipe runs, so other targets work without them
 program_tool = $(or $(shell command -v $(1) 2>/dev/null),$(error $(1) is not installed))
@@ -50,8 +52,14 @@ $(PROGRAMS_DIR)/callgraph512/callgraph512.S: $(PROGRAMS_SCRIPTS)/gen_callgraph.p
 	$(PYTHON) $< --seed $(CALLGRAPH512_SEED) --functions 512 --function-bytes 1024 \
 	  --cold-bytes 128 --calls $(CALLGRAPH512_CALLS) --dispatch table --out $@
 
+$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long.S: $(PROGRAMS_SCRIPTS)/gen_callgraph.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $(CALLGRAPH512_SEED) --functions 512 --function-bytes 1024 \
+	  --cold-bytes 128 --calls $(CALLGRAPH512_LONG_CALLS) --dispatch table --out $@
+
 PROGRAM_SOURCES_callgraph := $(PROGRAMS_DIR)/callgraph/callgraph.S
 PROGRAM_SOURCES_callgraph512 := $(PROGRAMS_DIR)/callgraph512/callgraph512.S
+PROGRAM_SOURCES_callgraph512_long := $(PROGRAMS_DIR)/callgraph512_long/callgraph512_long.S
 PROGRAM_SOURCES_interp := $(PROGRAMS_CASES)/interp.c
 PROGRAM_SOURCES_recursion := $(PROGRAMS_CASES)/recursion.S
 PROGRAM_SOURCES_rvc := $(PROGRAMS_CASES)/rvc.S $(PROGRAMS_CASES)/rvc_compiled.c

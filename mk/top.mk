@@ -18,13 +18,13 @@ TOP_ARGS ?=
 TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
-  ubtb_loop mbtb_loop arready_high
+  ubtb_loop mbtb_loop arready_high redirect_flushed_prefetch t4_prefetch_busy hint_ready_low target3
 
 TOP_RUN = $(TOP_SIM) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
 
 TESTS += $(addprefix top_,$(TOP_PROGRAMS) $(TOP_DIRECTED))
 
-.PHONY: top-build top-selftest $(addprefix test-top_,$(TOP_PROGRAMS) $(TOP_DIRECTED))
+.PHONY: top-build top-selftest target3 $(addprefix test-top_,$(TOP_PROGRAMS) $(TOP_DIRECTED))
 
 top-build: $(TOP_MAIN_SIM)
 
@@ -116,6 +116,56 @@ test-top_mbtb_loop: $(TOP_SIM)
 test-top_arready_high: $(TOP_SIM)
 	$(call run_top,top_arready_high,+synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
 	  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_INSTR))
+
+test-top_redirect_flushed_prefetch: $(TOP_SIM) programs-callgraph
+	$(call run_top,top_redirect_flushed_prefetch,+program=$(PROGRAMS_DIR)/callgraph/callgraph \
+	  +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats +axi_align_prefetch \
+	  +max_instr=$(TOP_INSTR) +latency_min_count=20 +flushed_prefetch_min=20)
+
+# Initial, minimum and maximum lead of 32 blocks keep the prefetch MSHRs full
+test-top_t4_prefetch_busy: $(TOP_SIM) programs-callgraph512
+	$(call run_top,top_t4_prefetch_busy,+program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
+	  +lead=202020 +axi_latency_min=36 +axi_latency_max=40 +axi_arready_pct=100 \
+	  +max_instr=$(TOP_INSTR) +t4_full_min_count=20)
+
+# The same run with hint ready always high and with long stretches of ready low must give
+# the same decode and AR signature, because nothing in prediction or fetch waits on hints.
+HINT_ARGS = +program=$(PROGRAMS_DIR)/callgraph/callgraph +ctrl=3 +max_instr=$(TOP_INSTR) \
+  $(TOP_HINT_ARGS)
+
+test-top_hint_ready_low: $(TOP_SIM) programs-callgraph
+	$(call run_top,top_hint_ready_high,$(HINT_ARGS) +hint_ready_pct=100)
+	$(call run_top,top_hint_ready_low,$(HINT_ARGS) +hint_ready_pct=50 +hint_low_permille=5 \
+	  +hint_low_min=500 +hint_low_max=3000)
+	@high=$$(sed -n 's/^  signature //p' $(call TOP_LOG,top_hint_ready_high)); \
+	  low=$$(sed -n 's/^  signature //p' $(call TOP_LOG,top_hint_ready_low)); \
+	  if [ -z "$$high" ] || [ "$$high" != "$$low" ]; then \
+	    echo "FAIL top_hint_ready_low: signature $$low with hint ready low, $$high with it high"; \
+	    exit 1; fi; \
+	  echo "PASS top_hint_ready_low: signature $$low in both runs"
+
+# TARGET 3
+# callgraph512_long (four passes over its 512 functions) with a fixed 24-cycle L2, run with
+# prefetch off and then on through CTRL; the second run compares its counters with the first.
+TARGET3_ARGS = +program=$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long +max_instr=0 \
+  +axi_latency_min=24 +axi_latency_max=24 +axi_arready_pct=100 +axi_rvalid_pct=100 \
+  +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000
+
+test-top_target3: $(TOP_SIM) programs-callgraph512_long
+	$(call run_top,top_target3_off,$(TARGET3_ARGS) +ctrl=0 +target3_off)
+	@baseline=$$(sed -n 's/^target 3 baseline: MISS_STALL \([0-9]*\).*/\1/p' \
+	  $(call TOP_LOG,top_target3_off)); \
+	  if [ -z "$$baseline" ]; then \
+	    echo "FAIL top_target3: no baseline in $(call TOP_LOG,top_target3_off)"; exit 1; fi; \
+	  echo "$(TOP_RUN) +test=top_target3 $(TARGET3_ARGS) +ctrl=1 +target3_baseline=$$baseline"; \
+	  $(TOP_RUN) +test=top_target3 $(TARGET3_ARGS) +ctrl=1 +target3_baseline=$$baseline \
+	    $(TOP_ARGS) > $(call TOP_LOG,top_target3) 2>&1; status=$$?; \
+	  grep '^target 3\|^PASS\|^FAIL\|^ERROR' $(call TOP_LOG,top_target3); \
+	  if [ $$status -ne 0 ] && ! grep -q '^FAIL' $(call TOP_LOG,top_target3); then \
+	    echo "FAIL top_target3: simulator exited with status $$status"; fi; \
+	  exit $$status
+
+target3: test-top_target3
 
 # TESTBENCH SELF-TEST
 # The same testbench around a behavioural IFU that predicts fall-through, to check the

@@ -223,6 +223,9 @@ module tb_backend
   longint unsigned t4_blocked_total = 0;
   longint unsigned t4_histogram[16];
   longint unsigned t4_missing = 0;
+  bit t4_full;  // every prefetch MSHR was busy at the redirect
+  longint unsigned t4_full_count = 0;
+  int t4_full_worst = 0;
 
   // TARGET 2 MEASUREMENT
   longint unsigned taken_seen = 0;
@@ -768,6 +771,7 @@ module tb_backend
         && (csr_priv == 2'd3 || csr_satp[63:60] == 0
             || page_walked.exists(page_key(0, (target >> 12) & 64'hf_ffff_ffff)));
     t4_start = cycle;
+    t4_full = prefetch_mshrs >= prefetch_cap;
     t4_line = line;
     t4_target = target;
     t4_blocked = ar_blocked_cycles;
@@ -813,6 +817,10 @@ module tb_backend
       t4_blocked_total += blocked;
       t4_histogram[latency > 15 ? 15 : latency]++;
       if (latency > t4_worst) t4_worst = latency;
+      if (t4_full) begin
+        t4_full_count++;
+        if (latency > t4_full_worst) t4_full_worst = latency;
+      end
       if (latency > 4 && t4_examples.size() < 8)
         t4_examples.push_back($sformatf("redirect at cycle %0d to %h, ARVALID for line %h after %0d cycles",
                                         t4_start, t4_target, t4_line << 6, latency));

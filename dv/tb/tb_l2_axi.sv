@@ -47,6 +47,7 @@ module tb_l2_axi
   int unsigned rvalid_pct = 80;
   int unsigned error_permille = 0;
   bit align_beats = 0;  // hold beats for the next redirect cycle
+  bit align_prefetch = 0;  // at a redirect, prefer a burst of a prefetch MSHR
   bit verbose = 0;
   longint unsigned seed = 1;
   tb_random random;
@@ -79,6 +80,7 @@ module tb_l2_axi
     void'($value$plusargs("axi_rvalid_pct=%d", rvalid_pct));
     void'($value$plusargs("axi_error_permille=%d", error_permille));
     if ($test$plusargs("axi_align_beats")) align_beats = 1;
+    if ($test$plusargs("axi_align_prefetch")) align_prefetch = 1;
     if ($test$plusargs("verbose")) verbose = 1;
     random = new(seed, 1);
     m_axi_arready = 0;
@@ -101,6 +103,10 @@ module tb_l2_axi
 
   function automatic int find_ready_burst();
     int candidates[$];
+    if (align_prefetch && redirect_valid)
+      for (int i = 0; i < bursts.size(); i++)
+        if (bursts[i].due <= cycle && mshr_prefetch_live[bursts[i].id]) candidates.push_back(i);
+    if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     for (int i = 0; i < bursts.size(); i++)
       if (bursts[i].due <= cycle) candidates.push_back(i);
     if (candidates.size() == 0) return -1;

@@ -209,6 +209,11 @@ package tb_pkg;
   longint unsigned tlb_walk_vpn = 0;
   longint unsigned tlb_epoch = 0;  // advanced by sfence.vma, satp changes and reset
 
+  // MSHR classes, from the probe bound into the miss unit (the index is the AXI ID)
+  bit mshr_prefetch_live[16];
+  int prefetch_mshrs = 0;
+  int prefetch_cap = 12;
+
   function automatic longint unsigned page_key(int level, longint unsigned vpn);
     return (longint'(level) << 40) | (vpn >> (9 * level));
   endfunction

@@ -82,7 +82,7 @@ module tb_top;
 
   // HINT AND REGISTERS
   wire                  m_hint_valid;
-  logic                 m_hint_ready;
+  wire                  m_hint_ready;
   wire [55:0]           m_hint_addr;
   logic                 s_reg_req_valid;
   wire                  s_reg_req_ready;
@@ -109,6 +109,17 @@ module tb_top;
   int unsigned taken_limit_milli = 0;
   int unsigned t4_limit = 4;
   int unsigned t4_min_count = 0;
+  int unsigned t4_full_min_count = 0;
+  int unsigned flushed_prefetch_min = 0;
+  int unsigned hint_min_count = 0;
+  int unsigned hint_hold_min = 0;
+  bit ctrl_write = 0;
+  logic [63:0] ctrl_value = 64'h1;
+  bit lead_write = 0;
+  logic [63:0] lead_value = 64'h20_0410;
+  bit target3 = 0;
+  bit target3_off = 0;
+  longint unsigned target3_baseline = 0;
   tb_random random;
 
   // DESIGN UNDER TEST
@@ -272,6 +283,14 @@ module tb_top;
       .redirect_valid(s_redirect_valid)
   );
 
+  tb_l2_hint l2_hint (
+      .clk(clk),
+      .rst(rst),
+      .m_hint_valid(m_hint_valid),
+      .m_hint_ready(m_hint_ready),
+      .m_hint_addr(m_hint_addr)
+  );
+
   tb_l2_tlb l2_tlb (
       .clk(clk),
       .rst(rst),
@@ -318,11 +337,18 @@ module tb_top;
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
+    void'($value$plusargs("t4_full_min_count=%d", t4_full_min_count));
+    void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
+    void'($value$plusargs("hint_min_count=%d", hint_min_count));
+    void'($value$plusargs("hint_hold_min=%d", hint_hold_min));
+    if ($value$plusargs("ctrl=%h", ctrl_value)) ctrl_write = 1;
+    if ($value$plusargs("lead=%h", lead_value)) lead_write = 1;
+    if ($test$plusargs("target3_off")) target3_off = 1;
+    if ($value$plusargs("target3_baseline=%d", target3_baseline)) target3 = 1;
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($test$plusargs("latency_cover")) latency_cover = 1;
     random = new(seed, 4);
     rst = 1;
-    m_hint_ready = 0;
     s_reg_req_valid = 0;
     s_reg_req_write = 0;
     s_reg_req_addr = 0;
@@ -367,13 +393,29 @@ module tb_top;
     register_busy = 1;
     @(posedge clk);
     s_reg_req_valid <= 0;
+    if (lead_write) write_register(8'h08, lead_value);
+    if (ctrl_write) write_register(8'h00, ctrl_value);
     @(posedge clk);
     register_busy = 0;
+  endtask
+
+  // One register write, one cycle after the previous access.
+  task automatic write_register(logic [7:0] addr, logic [63:0] value);
+    s_reg_req_valid <= 1;
+    s_reg_req_write <= 1;
+    s_reg_req_addr <= addr;
+    s_reg_req_wdata <= value;
+    @(posedge clk);
+    s_reg_req_valid <= 0;
+    s_reg_req_write <= 0;
+    @(posedge clk);
+    if (s_reg_resp_error) tb_error($sformatf("register write to %h answered with an error", addr));
   endtask
 
   // PORT RULES
   bit register_expect;
   logic [7:0] register_expect_addr;
+  bit register_expect_reset;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -400,12 +442,49 @@ module tb_top;
       if (s_reg_resp_valid != register_expect)
         tb_error($sformatf("s_reg_resp_valid %0d, expected %0d", s_reg_resp_valid,
                            register_expect));
-      if (register_expect && register_expect_addr == 8'h00
+      if (register_expect && register_expect_reset && register_expect_addr == 8'h00
           && (s_reg_resp_rdata != 64'h1 || s_reg_resp_error))
         tb_error($sformatf("CTRL read %h error %0d after reset, expected 1", s_reg_resp_rdata,
                            s_reg_resp_error));
       register_expect <= s_reg_req_valid && s_reg_req_ready;
       register_expect_addr <= s_reg_req_addr;
+      register_expect_reset <= first_cycle_check;
+    end
+  end
+
+  // PORT SIGNATURE
+  // A hash of every decode transfer and AR with its cycle. Two runs that differ only in
+  // what the hint receiver does must give the same signature.
+  logic [63:0] signature = 64'h0;
+
+  function automatic logic [63:0] mix(logic [63:0] state, logic [63:0] value);
+    logic [63:0] x;
+    x = (state ^ value) * 64'h9E3779B97F4A7C15;
+    return x ^ (x >> 29);
+  endfunction
+
+  // FLUSHED PREFETCHES
+  // Every prefetch in flight at a backend redirect serves a block younger than the
+  // redirected entry, so its refill is a refill for a flushed prefetch.
+  longint unsigned redirect_cycle = 0;
+  bit redirect_seen = 0;
+  longint unsigned flushed_prefetch_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      redirect_seen = 0;
+    end else begin
+      if (m_dec_valid && m_dec_ready)
+        signature = mix(mix(signature, cycle), {m_dec_lane_valid, m_dec_pc[55:0]});
+      if (m_axi_arvalid && m_axi_arready)
+        signature = mix(mix(signature, cycle), {m_axi_arid, 4'd0, m_axi_araddr});
+      if (s_redirect_valid && s_redirect_ready) begin
+        redirect_cycle = cycle;
+        redirect_seen = 1;
+      end
+      if (m_axi_rvalid && m_axi_rready && mshr_prefetch_live[m_axi_rid] && redirect_seen
+          && cycle <= redirect_cycle + 1)
+        flushed_prefetch_beats++;
     end
   end
 
@@ -441,6 +520,8 @@ module tb_top;
     endcase
   endfunction
 
+  logic [63:0] register_values[11];
+
   task automatic read_registers();
     logic [7:0] addresses[11];
     logic [63:0] values[11];
@@ -462,6 +543,49 @@ module tb_top;
     if (values[2][0] != 0) tb_error("STATUS reports variant B in variant F");
     if (values[6] + values[8] > values[5])
       tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
+    if (values[0][0] != ctrl_value[0])
+      tb_error($sformatf("CTRL reads %h, prefetch enable written as %0d", values[0], ctrl_value[0]));
+    register_values = values;
+  endtask
+
+  // TARGET 3
+  // The prefetch counters lag their events, so they are read again after 2,048 quiet cycles.
+  // The stall figure is taken at the end of the trace, before the quiet cycles.
+  task automatic target3_check();
+    longint unsigned stall;
+    longint unsigned issued;
+    longint unsigned used;
+    longint unsigned late;
+    longint unsigned unused;
+    real cut;
+    real share;
+    stall = register_values[4];
+    repeat (2048) @(posedge clk);
+    read_registers();
+    issued = register_values[5];
+    used = register_values[6];
+    late = register_values[7];
+    unused = register_values[8];
+    if (target3_off) begin
+      $display("target 3 baseline: MISS_STALL %0d with prefetch off, demand misses %0d", stall,
+               register_values[3]);
+      if (issued != 0 || used != 0 || late != 0 || unused != 0)
+        tb_error($sformatf("target 3: prefetch counters move with prefetch off (issued %0d used %0d late %0d unused %0d)",
+                           issued, used, late, unused));
+      return;
+    end
+    cut = target3_baseline == 0 ? 0.0 : 1.0 - real'(stall) / real'(target3_baseline);
+    share = used + late + unused == 0 ? 0.0 : real'(used + late) / real'(used + late + unused);
+    $display("target 3: miss stall cycles %0d with prefetch off, %0d with prefetch on, cut %0.1f%% (target at least 50%%)",
+             target3_baseline, stall, 100.0 * cut);
+    $display("target 3: prefetches issued %0d, used %0d, late %0d, unused %0d, used before eviction %0.1f%% (target at least 70%%)",
+             issued, used, late, unused, 100.0 * share);
+    if (target3_baseline == 0) tb_error("target 3: the run with prefetch off had no miss stall");
+    else if (2 * stall > target3_baseline)
+      tb_error($sformatf("target 3: miss stall cycles cut by %0.1f%%, less than half", 100.0 * cut));
+    if (10 * (used + late) < 7 * (used + late + unused) || used + late + unused == 0)
+      tb_error($sformatf("target 3: %0.1f%% of prefetched lines used before eviction, less than 70%%",
+                         100.0 * share));
   endtask
 
   bit finishing = 0;
@@ -470,6 +594,7 @@ module tb_top;
     if (finishing) return;
     finishing = 1;
     if (!stop_request) read_registers();
+    if (!stop_request && (target3 || target3_off)) target3_check();
     report();
     if (error_count == 0) begin
       $display("PASS %s: %0d instructions in %0d cycles, seed %0d", test_name, backend.retired,
@@ -521,6 +646,22 @@ module tb_top;
       tb_error($sformatf("reset test: %0d of %0d resets, %0d with bursts in flight", resets_done,
                          reset_count, resets_with_bursts));
 
+    // prefetch and hints
+    $display("  prefetch: R beats of prefetch MSHRs in cycle 0 or 1 of a backend redirect %0d",
+             flushed_prefetch_beats);
+    if (complete && flushed_prefetch_beats < flushed_prefetch_min)
+      tb_error($sformatf("only %0d refill beats for flushed prefetches met a redirect, the test needs %0d",
+                         flushed_prefetch_beats, flushed_prefetch_min));
+    $display("  hints %0d (lines later requested %0d), hint offered with ready low %0d cycles, longest %0d, low stretches %0d",
+             l2_hint.hint_count, l2_hint.requested_after_hint(), l2_hint.held_cycles,
+             l2_hint.longest_hold, l2_hint.stretches);
+    if (complete && l2_hint.hint_count < hint_min_count)
+      tb_error($sformatf("only %0d hints, the test needs %0d", l2_hint.hint_count, hint_min_count));
+    if (complete && l2_hint.longest_hold < hint_hold_min)
+      tb_error($sformatf("the longest hint held with ready low lasted %0d cycles, the test needs %0d",
+                         l2_hint.longest_hold, hint_hold_min));
+    $display("  signature %h", signature);
+
     // target 1
     $display("  target 1: %0d redirects measured, %0d qualified, worst %0d cycles (bound 5), over bound %0d",
              backend.latency_count, backend.latency_qualified, backend.latency_worst,
@@ -549,6 +690,11 @@ module tb_top;
         line = {line, $sformatf(" %0d:%0d", i, backend.t4_histogram[i])};
     $display("%s", line);
     foreach (backend.t4_examples[i]) $display("    %s", backend.t4_examples[i]);
+    $display("  target 4 with every prefetch MSHR busy at the redirect: %0d cases, worst %0d cycles",
+             backend.t4_full_count, backend.t4_full_worst);
+    if (complete && backend.t4_full_count < t4_full_min_count)
+      tb_error($sformatf("target 4: only %0d redirects to missing lines with every prefetch MSHR busy, the test needs %0d",
+                         backend.t4_full_count, t4_full_min_count));
     if (complete && backend.t4_count < t4_min_count)
       tb_error($sformatf("target 4: only %0d redirects to missing lines, the test needs %0d",
                          backend.t4_count, t4_min_count));
