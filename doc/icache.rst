@@ -271,6 +271,179 @@ w+1 and w+2, where lookups still match it and its way stays held. It is free,
 with its way and its AXI ID, from cycle w+3, so at the earliest four cycles
 after the R handshake of its last beat.
 
+Prefetch buffer and moves (variant B)
+-------------------------------------
+
+In variant B every line that the prefetch engine asks for is refilled into a
+prefetch buffer (``dmi_pf_buffer``) instead of the L1I. The buffer holds 16
+lines and is fully associative, keyed by the physical line (bits 55:6). Each
+line has a valid bit, a used bit and its address in flops, and its data as
+two 32-byte halves in a flop array of 32 rows of 256 bits. A row is one half
+of one line and is always written whole. The array has one write port, for
+refill beats, and three read ports: the two lines of the block in F2 and the
+move. Variant F has no buffer, and everything below is absent from it.
+
+Lookup in F2
+~~~~~~~~~~~~
+
+F2 compares both physical lines of its block with all 16 buffer lines in
+parallel, beside the tag compare and in the same cycle. The buffer is read in
+F2 itself, so its valid bits, addresses and data all come from the start of
+the F2 cycle, while the L1I tags, data and valid bits come from the F0 read.
+Each line of the block takes its data from the first of these that holds it:
+
+#. the L1I (hit way);
+#. the prefetch buffer (a valid buffer line with the same physical line);
+#. an uncached line buffer.
+
+A line that none of them holds is a miss and goes through the MSHR lookup
+described above. A line taken from the buffer is rotated into the window in
+F2, so a block that hits in the buffer drives its packet in the same cycle
+as an L1I hit, and a redirect to it reaches F2 in cycle 2. PMP and PMA are
+checked on it as on an L1I hit. ITLB faults, error faults and a fault in the
+first line skip the buffer exactly as they skip the L1I.
+
+The packet must stay stable while ``dl_pkt_ready`` is low, but the buffer is
+read live. Any write that would clear the valid bit of a buffer line therefore
+waits while the block in F2 takes a line from it and its packet is not
+accepted. These are the first beat of a prefetch refill into that line and
+the second write of a move out of it. ``fence.i`` flushes F2, so it does not
+wait.
+
+Use, moves and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A buffer line is used when a packet that took a line from it is accepted
+(``ic_pkt_valid`` and ``dl_pkt_ready``). This applies to each line of the
+block on its own, also when PMP or PMA deny it, and not to a line skipped
+after a fault in the first line. The first use of a line since its refill
+sets its used bit and counts one ``PF_USED``. A used line never counts again.
+
+In the cycle of a use the line also starts a move into the L1I when all of
+these hold:
+
+- the move record is free;
+- the line's L1I set has a way that no MSHR or move holds;
+- no record (MSHR or move, live, finished or stale) holds the line;
+- the buffer line is not held by a prefetch MSHR.
+
+When both lines of the block come from the buffer, the first line is tried
+first, and the second only when the first cannot start. At most one move
+starts per cycle. A line that cannot move is still delivered and stays in
+the buffer for a later use.
+
+The move record is like an MSHR and takes part in the same checks:
+
+.. list-table:: Move record
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - state
+     - free, write (half 0 next, then half 1), done (visible for two cycles
+       after the last write)
+   * - line
+     - physical line, matched by F2 lookups and prefetch allocation
+   * - set, way
+     - L1I victim, the PLRU choice among the unheld ways, taken and touched
+       in the start cycle like a demand allocation
+   * - buffer line
+     - the line it reads, held until the record frees
+   * - stale
+     - set by ``fence.i`` while the record is live
+
+A move started in cycle t writes half 0 through the refill write path in
+cycle t+1 at the earliest and half 1 one cycle after that at the earliest.
+The macro write port takes, in order of priority: a redirect's F0 read, the
+beat buffer head when it writes the L1I, the next move write, and lastly an
+ordinary F0 read. A move write therefore waits in any cycle with a redirect
+read or an L1I refill write, and an ordinary F0 read waits for a move write
+as it does for a refill write. The first write writes the tag (both copies),
+clears the victim's valid bit and writes half 0. The second writes half 1,
+sets the valid bit unless ``fence.i`` arrives in the same cycle, and clears
+the buffer line's valid bit, because the line now lives in the L1I. The record
+is done in the two cycles after its second write and free from the third.
+
+From its start until it frees, the move record holds its way in its set (no
+demand, prefetch or move victim takes it), holds its buffer line (no prefetch
+refill takes it), and matches its line. A missing line in F2 that matches the
+move waits for the move to free and then replays, and the prefetch engine
+drops a line that matches it.
+
+Prefetch refills
+~~~~~~~~~~~~~~~~
+
+A prefetch MSHR in variant B needs a free MSHR, a live prefetch count below
+``PF_MSHR_CAP`` and a buffer line that no record holds. It needs no L1I way.
+Its victim is chosen at allocation and held by the MSHR until it frees:
+
+#. the lowest-numbered buffer line that is invalid and not held;
+#. otherwise the tree PLRU choice among the lines not held.
+
+The PLRU has 15 bits over 16 lines, reset to zero, and is walked like the L1I
+tree (a bit of 0 sends the victim to the lower half of its subtree), taking
+the other subtree when the chosen one has no line that can be taken. A touch
+points every bit on the line's path away from it. The allocation touches its
+victim, and every use touches its line (two touches in one cycle when both
+lines of a block come from the buffer). A prefetch allocation waits in any
+cycle with a use, so the tree never takes more than two touches in a cycle.
+
+The beats of a buffer refill do not need the macro port, so they wait only
+for the stability rule above. The first beat writes the line address, clears
+the valid and used bits and writes its half. A buffer line that was valid and
+unused when the first beat cleared it counts one ``PF_UNUSED``. The second
+beat writes the other half and sets the valid bit when neither beat had an
+error, the MSHR is not stale and no ``fence.i`` arrives in that cycle. A beat
+with an error response writes no data. A stale MSHR writes nothing to the
+buffer.
+
+A demand that finds a buffer refill in flight merges into it as in variant F.
+The MSHR becomes demand but still fills the buffer. The parked block wakes at
+the last write and replays, and the replay takes the line from the buffer
+and may start a move. An error on such a refill delivers an access fault as
+for any demand MSHR. A demand MSHR that an abandoned block converts to the
+prefetch class keeps its L1I way.
+
+``fence.i``
+~~~~~~~~~~~
+
+``fence.i`` clears every valid bit of the buffer in the cycle it is accepted,
+and every valid line that was unused counts as ``PF_UNUSED`` (up to 16 in one
+cycle). It makes every live prefetch MSHR and the move record stale. A stale
+move writes nothing more, steps through its remaining writes one per cycle
+without the macro port, and keeps its way and buffer line until it frees. A
+``fence.i`` between the two writes of a move therefore leaves the victim way
+invalid (the first write cleared it and the second writes nothing). A later
+fetch of the line misses, waits for the move to free if it is still live,
+and fetches the line again from the L2.
+
+Interface with the prefetch engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine allocates through the miss unit's prefetch port (``pf_valid``,
+``pf_line``, ``pf_set``, ``pf_crit`` and ``pf_accept``) in both variants. In
+variant B ``pf_set`` is ignored, and ``pf_accept`` is low for a line that is
+valid in the buffer or held by any record. The miss unit also drives
+``pf_present`` (the line is valid in the buffer, or an MSHR or the move
+holds it), so that the engine drops the line instead of retrying it. The
+L1I drives the buffer's counter events for the engine's counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``ic_pf_used``
+     - 2
+     - buffer lines used for the first time in this cycle (0 to 2)
+   * - ``ic_pf_unused``
+     - 5
+     - valid unused buffer lines cleared in this cycle by a first beat or by
+       ``fence.i`` (0 to 16)
+
+Both are zero in variant F. ``PF_USED`` and ``PF_UNUSED`` add them each cycle.
+
 Decisions left open by the interface
 ------------------------------------
 
@@ -401,5 +574,4 @@ Not built
   allocation port, with the class bits and the cap, tied idle at the top
   (``pf_req_*``). The unit test forces it. The tag copy is written by every
   fill and its read port is idle.
-- Variant B (prefetch buffer and moves).
 - Late and used prefetch marks for the counters.

@@ -679,3 +679,9 @@ Where requests meet
      - a prefetch never takes the last way of a set that no miss holds, so a demand finds a victim unless misses already hold every way of the set, in which case it waits for one to finish
    * - a fence and a redirect in one cycle
      - the fence takes effect, and the redirect is the one that restarts fetch
+   * - backend redirect and a move write in one cycle (variant B)
+     - the redirect's L1I read goes first and the move write waits, as a refill write does
+   * - ``fence.i`` and a move in flight (variant B)
+     - the moved line never becomes valid in the L1I from that move, the buffer is emptied, and the next fetch of the line reads it from the L2
+   * - a demand and a prefetch for the same line (variant B)
+     - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
