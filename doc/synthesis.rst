@@ -69,7 +69,7 @@ Flow settings
      - adders are built as carry trees instead of chains of full-adder cells
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 16384
-     - the instruction buffer (48 x 194 bits) is written and read eight entries a cycle, so it stays in flops
+     - the instruction buffer (48 x 194 bits) is written and read eight entries a cycle, and the variant B prefetch buffer data (32 x 256 bits) has one write and three reads, two of them combinational in F2, so both stay in flops
    * - ``CORNERS``
      - ``WC BC``
      - slow and fast corners, with the macro Liberty files added to both
@@ -215,7 +215,11 @@ The eight tag copy macros are missing because the probe port of
 ``dmi_ic_tags`` is tied off until the prefetch engine is built, so Yosys
 removes the copy. The check fails on this until then. The only array above
 4,096 bits left in flops is the instruction buffer (48 x 194 bits), which is
-named in ``DMI_FLOP_ARRAYS``. The eight bimodal banks (512 x 8 bits) are in
+named in ``DMI_FLOP_ARRAYS``. The synthesis run is of variant F. The variant B
+prefetch buffer data (16 lines as 32 rows of 256 bits, 8,192 bits) is also
+named there: F2 reads the two lines of its block in the cycle their physical
+addresses are known, and the move reads a third, so the one-port macros with a
+registered read do not fit it. Variant B has not been synthesized. The eight bimodal banks (512 x 8 bits) are in
 flops as intended.
 
 .. list-table::

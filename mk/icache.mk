@@ -7,10 +7,10 @@ ICACHE_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f)
 ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
 ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
 
-TESTS += icache_unit
+TESTS += icache_unit icache_unit_b
 FORMAL += mshr
 
-.PHONY: test-icache_unit formal-mshr
+.PHONY: test-icache_unit test-icache_unit_b formal-mshr
 
 $(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 	@mkdir -p $(@D)
@@ -20,6 +20,17 @@ $(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS)
 
 test-icache_unit: $(ICACHE_BUILD)/unit/Vtb_icache
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES)
+
+# Variant B: forced prefetches fill the prefetch buffer and move on first use
+$(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Irtl/include \
+	  --top-module tb_icache -GVARIANT=1 -Mdir $(@D) -o Vtb_icache \
+	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS)
+
+test-icache_unit_b: $(ICACHE_BUILD)/unit_b/Vtb_icache
 	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES)
 
 formal-mshr:

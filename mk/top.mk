@@ -20,30 +20,47 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
   ubtb_loop mbtb_loop arready_high
 
-TOP_RUN = $(TOP_SIM) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
+# Variant B builds the same testbench around dmi_ifu with VARIANT=1 into its own folder,
+# and its tests carry the prefix top_b_
+TOP_B_DIR := $(BUILD_DIR)/top_b
+TOP_B_OBJ := $(TOP_B_DIR)/obj
+TOP_B_SIM := $(TOP_B_OBJ)/Vtb_top
 
-TESTS += $(addprefix top_,$(TOP_PROGRAMS) $(TOP_DIRECTED))
+TOP_TESTS := $(TOP_PROGRAMS) $(TOP_DIRECTED)
 
-.PHONY: top-build top-selftest $(addprefix test-top_,$(TOP_PROGRAMS) $(TOP_DIRECTED))
+TESTS += $(addprefix top_,$(TOP_TESTS)) $(addprefix top_b_,$(TOP_TESTS))
+
+.PHONY: top-build top-build-b top-selftest $(addprefix test-top_,$(TOP_TESTS)) \
+  $(addprefix test-top_b_,$(TOP_TESTS))
 
 top-build: $(TOP_MAIN_SIM)
+top-build-b: $(TOP_B_SIM)
 
-$(TOP_MAIN_SIM): $(TOP_SOURCES) mk/top.mk
-	@mkdir -p $(TOP_OBJ)
-	@echo "building $@, log $(TOP_DIR)/build.log"
+# top_build(object folder, log, variant)
+define top_build
+	@mkdir -p $(1)
+	@echo "building $@, log $(2)"
 	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_top -Mdir $(TOP_OBJ) -o Vtb_top \
+	  --top-module tb_top -GVARIANT=$(3) -Mdir $(1) -o Vtb_top \
 	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tb/tb.f \
-	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; \
-	  echo "FAIL top-build: Verilator build failed, see $(TOP_DIR)/build.log"; exit 1; }
+	  > $(2) 2>&1 || { tail -30 $(2); \
+	  echo "FAIL top-build: Verilator build failed, see $(2)"; exit 1; }
+endef
 
-# run_top(test name, arguments)
-TOP_LOG = $(TOP_DIR)/$(1)$(if $(TOP_SELF),.self).log
+$(TOP_MAIN_SIM): $(TOP_SOURCES) mk/top.mk
+	$(call top_build,$(TOP_OBJ),$(TOP_DIR)/build.log,0)
+
+$(TOP_B_SIM): $(TOP_SOURCES) mk/top.mk
+	$(call top_build,$(TOP_B_OBJ),$(TOP_B_DIR)/build.log,1)
+
+# run_top(test name, arguments, simulator, log folder)
+TOP_LOG = $(4)/$(1)$(if $(TOP_SELF),.self).log
 define run_top
-	@mkdir -p $(TOP_DIR)
-	@echo "$(TOP_RUN) +test=$(1) $(2) $(TOP_ARGS)"
-	@$(TOP_RUN) +test=$(1) $(2) $(TOP_ARGS) > $(TOP_LOG) 2>&1; status=$$?; \
+	@mkdir -p $(4)
+	@echo "$(3) +seed=$(TOP_SEED) +test=$(1) $(2) $(TOP_ARGS)"
+	@$(3) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
+	  +test=$(1) $(2) $(TOP_ARGS) > $(TOP_LOG) 2>&1; status=$$?; \
 	  grep -v '^@' $(TOP_LOG) | tail -40; \
 	  if [ $$status -ne 0 ] && ! grep -q '^FAIL' $(TOP_LOG); then \
 	    echo "FAIL $(1): simulator exited with status $$status, log $(TOP_LOG)"; fi; \
@@ -51,71 +68,72 @@ define run_top
 endef
 
 # PROGRAMS
-define top_program_rule
-test-top_$(1): $(TOP_SIM) programs-$(1)
-	$$(call run_top,top_$(1),+program=$(PROGRAMS_DIR)/$(1)/$(1) +max_instr=$(TOP_INSTR))
-endef
-$(foreach program,$(TOP_PROGRAMS),$(eval $(call top_program_rule,$(program))))
+$(foreach program,$(TOP_PROGRAMS),$(eval TOP_NEEDS_$(program) := programs-$(program)))
+$(foreach program,$(TOP_PROGRAMS),$(eval TOP_ARGS_$(program) := \
+  +program=$(PROGRAMS_DIR)/$(program)/$(program) +max_instr=$(TOP_INSTR)))
 
 # DIRECTED TESTS
 TOP_LATENCY_ARGS := +refetch_pct=100 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats
 
-test-top_redirect_latency: $(TOP_SIM)
-	$(call run_top,top_redirect_latency,+synth=latency $(TOP_LATENCY_ARGS) \
-	  +max_instr=600 +latency_min_count=300 +latency_cover)
+TOP_ARGS_redirect_latency := +synth=latency $(TOP_LATENCY_ARGS) \
+  +max_instr=600 +latency_min_count=300 +latency_cover
 
-test-top_redirect_latency_sv39: $(TOP_SIM)
-	$(call run_top,top_redirect_latency_sv39,+synth=latency_sv39 $(TOP_LATENCY_ARGS) \
-	  +max_instr=600 +latency_min_count=300 +latency_cover)
+TOP_ARGS_redirect_latency_sv39 := +synth=latency_sv39 $(TOP_LATENCY_ARGS) \
+  +max_instr=600 +latency_min_count=300 +latency_cover
 
-test-top_redirect_latency_traffic: $(TOP_SIM) programs-callgraph
-	$(call run_top,top_redirect_latency_traffic,+program=$(PROGRAMS_DIR)/callgraph/callgraph \
-	  +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats \
-	  +max_instr=$(TOP_INSTR) +latency_min_count=20)
+TOP_NEEDS_redirect_latency_traffic := programs-callgraph
+TOP_ARGS_redirect_latency_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
+  +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats \
+  +max_instr=$(TOP_INSTR) +latency_min_count=20
 
-test-top_reset_traffic: $(TOP_SIM) programs-callgraph
-	$(call run_top,top_reset_traffic,+program=$(PROGRAMS_DIR)/callgraph/callgraph \
-	  +resets=4 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_reset_traffic := programs-callgraph
+TOP_ARGS_reset_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
+  +resets=4 +max_instr=$(TOP_INSTR)
 
-test-top_reset_traffic_vm: $(TOP_SIM) programs-vm_sv39
-	$(call run_top,top_reset_traffic_vm,+program=$(PROGRAMS_DIR)/vm_sv39/vm_sv39 \
-	  +resets=4 +reset_gap_min=200 +reset_gap_max=1500 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_reset_traffic_vm := programs-vm_sv39
+TOP_ARGS_reset_traffic_vm := +program=$(PROGRAMS_DIR)/vm_sv39/vm_sv39 \
+  +resets=4 +reset_gap_min=200 +reset_gap_max=1500 +max_instr=$(TOP_INSTR)
 
-test-top_reset_one_cycle: $(TOP_SIM) programs-pagecross
-	$(call run_top,top_reset_one_cycle,+program=$(PROGRAMS_DIR)/pagecross/pagecross \
-	  +reset_cycles=1 +resets=3 +reset_gap_min=200 +reset_gap_max=1000 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_reset_one_cycle := programs-pagecross
+TOP_ARGS_reset_one_cycle := +program=$(PROGRAMS_DIR)/pagecross/pagecross \
+  +reset_cycles=1 +resets=3 +reset_gap_min=200 +reset_gap_max=1000 +max_instr=$(TOP_INSTR)
 
-test-top_fence_i_inflight: $(TOP_SIM)
-	$(call run_top,top_fence_i_inflight,+synth=bigloop +smc=30 +max_instr=$(TOP_INSTR))
+TOP_ARGS_fence_i_inflight := +synth=bigloop +smc=30 +max_instr=$(TOP_INSTR)
 
-test-top_sfence_inflight: $(TOP_SIM)
-	$(call run_top,top_sfence_inflight,+synth=bigloop_sv39 +remap=30 +max_instr=$(TOP_INSTR))
+TOP_ARGS_sfence_inflight := +synth=bigloop_sv39 +remap=30 +max_instr=$(TOP_INSTR)
 
-test-top_ftq_full: $(TOP_SIM) programs-interp
-	$(call run_top,top_ftq_full,+program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \
-	  +dec_ready_pct=100 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_ftq_full := programs-interp
+TOP_ARGS_ftq_full := +program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \
+  +dec_ready_pct=100 +max_instr=$(TOP_INSTR)
 
-test-top_dec_ready_low: $(TOP_SIM) programs-rvc
-	$(call run_top,top_dec_ready_low,+program=$(PROGRAMS_DIR)/rvc/rvc +dec_ready_pct=15 \
-	  +dec_stall_permille=30 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_dec_ready_low := programs-rvc
+TOP_ARGS_dec_ready_low := +program=$(PROGRAMS_DIR)/rvc/rvc +dec_ready_pct=15 \
+  +dec_stall_permille=30 +max_instr=$(TOP_INSTR)
 
-test-top_l2_errors: $(TOP_SIM) programs-callgraph
-	$(call run_top,top_l2_errors,+program=$(PROGRAMS_DIR)/callgraph/callgraph \
-	  +axi_error_permille=30 +tlb_spurious_permille=5 +max_instr=$(TOP_INSTR))
+TOP_NEEDS_l2_errors := programs-callgraph
+TOP_ARGS_l2_errors := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
+  +axi_error_permille=30 +tlb_spurious_permille=5 +max_instr=$(TOP_INSTR)
 
-test-top_ubtb_loop: $(TOP_SIM)
-	$(call run_top,top_ubtb_loop,+synth=ubtb +dec_ready_pct=100 +dec_stall_permille=0 \
-	  +commit_pct=100 +taken_warmup=2000 +taken_window=2000 +taken_limit_milli=1000 \
-	  +max_instr=20000)
+TOP_ARGS_ubtb_loop := +synth=ubtb +dec_ready_pct=100 +dec_stall_permille=0 \
+  +commit_pct=100 +taken_warmup=2000 +taken_window=2000 +taken_limit_milli=1000 \
+  +max_instr=20000
 
-test-top_mbtb_loop: $(TOP_SIM)
-	$(call run_top,top_mbtb_loop,+synth=mbtb +dec_ready_pct=100 +dec_stall_permille=0 \
-	  +commit_pct=100 +taken_warmup=4000 +taken_window=2000 +taken_limit_milli=2000 \
-	  +max_instr=20000)
+TOP_ARGS_mbtb_loop := +synth=mbtb +dec_ready_pct=100 +dec_stall_permille=0 \
+  +commit_pct=100 +taken_warmup=4000 +taken_window=2000 +taken_limit_milli=2000 \
+  +max_instr=20000
 
-test-top_arready_high: $(TOP_SIM)
-	$(call run_top,top_arready_high,+synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
-	  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_INSTR))
+TOP_ARGS_arready_high := +synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
+  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_INSTR)
+
+# RULES OF BOTH VARIANTS
+define top_test_rule
+test-top_$(1): $$(TOP_SIM) $$(TOP_NEEDS_$(1))
+	$$(call run_top,top_$(1),$$(TOP_ARGS_$(1)),$$(TOP_SIM),$$(TOP_DIR))
+
+test-top_b_$(1): $$(TOP_B_SIM) $$(TOP_NEEDS_$(1))
+	$$(call run_top,top_b_$(1),$$(TOP_ARGS_$(1)),$$(TOP_B_SIM),$$(TOP_B_DIR))
+endef
+$(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
 
 # TESTBENCH SELF-TEST
 # The same testbench around a behavioural IFU that predicts fall-through, to check the

@@ -31,10 +31,12 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The instruction buffer is written and read eight entries a cycle, so it
-# stays in flops although it holds more than 4,096 bits.
+# The instruction buffer is written and read eight entries a cycle, and the
+# variant B prefetch buffer (32 x 256 bits) is read on three ports, two of
+# them in the cycle of their address. Both stay in flops although they hold
+# more than 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 16384
-export DMI_FLOP_ARRAYS = dmi_ibuf
+export DMI_FLOP_ARRAYS = dmi_ibuf dmi_pf_buffer
 
 # Macros by type: L1I data, L1I tags with their copy, and the main BTB. The
 # regfile count follows the FTQ and training record widths.

@@ -4,7 +4,9 @@ module dmi_miss_checker #(
     parameter MSHR_COUNT = 16,
     parameter PF_MSHR_CAP = 12,
     parameter IDX_W = 4,
-    parameter LINE_W = 50
+    parameter LINE_W = 50,
+    parameter PB_LINES = 16,
+    parameter PB_ENTRY_W = 4
 ) (
     input logic                             clk,
     input logic                             rst,
@@ -15,6 +17,20 @@ module dmi_miss_checker #(
     input logic [MSHR_COUNT*`DMI_WAY_W-1:0] way_reg,
     input logic [           MSHR_COUNT-1:0] uncached_reg,
     input logic [           MSHR_COUNT-1:0] stale_reg,
+    input logic [           MSHR_COUNT-1:0] to_buffer_reg,
+    input logic [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg,
+    input logic                             mv_live,
+    input logic                             mv_stale_reg,
+    input logic [               LINE_W-1:0] mv_line_reg,
+    input logic [           `DMI_SET_W-1:0] mv_set_reg,
+    input logic [           `DMI_WAY_W-1:0] mv_way_reg,
+    input logic [           PB_ENTRY_W-1:0] mv_entry_reg,
+    input logic                             mv_start,
+    input logic                             mv_clear,
+    input logic                             pf_accept,
+    input logic                             pb_wr_en,
+    input logic                             pb_wr_set_valid,
+    input logic                             fill_move,
     input logic [           MSHR_COUNT-1:0] live,
     input logic [                  IDX_W:0] pf_count,
     input logic                             lock_reg,
@@ -40,22 +56,53 @@ module dmi_miss_checker #(
   localparam [2:0] ST_DATA = 3'd3;
 
   // OWNERSHIP
+  // The move record takes part in every check like an MSHR
   function automatic bit duplicate_line();
-    for (int i = 0; i < MSHR_COUNT; i++)
-    for (int j = i + 1; j < MSHR_COUNT; j++)
-    if (live[i] && live[j] && line_reg[i*LINE_W+:LINE_W] == line_reg[j*LINE_W+:LINE_W]) return 1'b1;
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (live[i] && mv_live && line_reg[i*LINE_W+:LINE_W] == mv_line_reg) return 1'b1;
+      for (int j = i + 1; j < MSHR_COUNT; j++)
+      if (live[i] && live[j] && line_reg[i*LINE_W+:LINE_W] == line_reg[j*LINE_W+:LINE_W])
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 
+  function automatic bit fills_way(int i);
+    return live[i] && !uncached_reg[i] && !to_buffer_reg[i];
+  endfunction
+
   function automatic bit duplicate_way();
-    for (int i = 0; i < MSHR_COUNT; i++)
-    for (int j = i + 1; j < MSHR_COUNT; j++)
-    if (live[i] && live[j] && !uncached_reg[i] && !uncached_reg[j] &&
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (fills_way(i) && mv_live && set_reg[i*`DMI_SET_W+:`DMI_SET_W] == mv_set_reg &&
+          way_reg[i*`DMI_WAY_W+:`DMI_WAY_W] == mv_way_reg)
+        return 1'b1;
+      for (int j = i + 1; j < MSHR_COUNT; j++)
+      if (fills_way(i) && fills_way(j) &&
             set_reg[i*`DMI_SET_W+:`DMI_SET_W] == set_reg[j*`DMI_SET_W+:`DMI_SET_W] &&
             way_reg[i*`DMI_WAY_W+:`DMI_WAY_W] == way_reg[j*`DMI_WAY_W+:`DMI_WAY_W])
-      return 1'b1;
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
+
+  function automatic bit duplicate_buffer_line();
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (live[i] && to_buffer_reg[i] && mv_live &&
+          entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W] == mv_entry_reg)
+        return 1'b1;
+      for (int j = i + 1; j < MSHR_COUNT; j++)
+      if (live[i] && live[j] && to_buffer_reg[i] && to_buffer_reg[j] &&
+            entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W] == entry_reg[j*PB_ENTRY_W+:PB_ENTRY_W])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst) !duplicate_buffer_line())
+  else $error("two records hold one prefetch buffer line");
+
+  assert property (@(posedge clk) disable iff (rst) !(mv_start && pf_accept))
+  else $error("move and prefetch allocated in one cycle");
 
   assert property (@(posedge clk) disable iff (rst) !duplicate_line())
   else $error("two MSHRs hold one line");
@@ -127,8 +174,23 @@ module dmi_miss_checker #(
   else $error("RREADY high with the beat buffer full");
 
   // FENCE.I: a stale MSHR never makes its line valid
-  assert property (@(posedge clk) disable iff (rst) fill_valid_set |-> !stale_reg[fill_id] && !fencei)
+  assert property (@(posedge clk) disable iff (rst)
+                   fill_valid_set |-> (fill_move ? !mv_stale_reg : !stale_reg[fill_id]) && !fencei)
   else $error("stale fill made a line valid");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   pb_wr_en && pb_wr_set_valid |-> !stale_reg[fill_id] && !fencei)
+  else $error("stale refill made a prefetch buffer line valid");
+
+  assert property (@(posedge clk) disable iff (rst) mv_clear |-> fill_move && !mv_stale_reg)
+  else $error("buffer line cleared without the last move write");
+
+  // A stale move writes nothing, and fence.i made every record live at the time stale
+  assert property (@(posedge clk) disable iff (rst) fill_move |-> !mv_stale_reg)
+  else $error("stale move wrote the L1I");
+
+  assert property (@(posedge clk) disable iff (rst) fencei && mv_live |=> !mv_live || mv_stale_reg)
+  else $error("move survived fence.i without its stale bit");
 
   // UNCACHED LINE BUFFERS: a delivered or dropped head block leaves nothing behind
   for (genvar k = 0; k < 2; k++) begin : g_uc
@@ -143,5 +205,7 @@ bind dmi_miss dmi_miss_checker #(
     .MSHR_COUNT (MSHR_COUNT),
     .PF_MSHR_CAP(PF_MSHR_CAP),
     .IDX_W      (IDX_W),
-    .LINE_W     (LINE_W)
+    .LINE_W     (LINE_W),
+    .PB_LINES   (PB_LINES),
+    .PB_ENTRY_W (PB_ENTRY_W)
 ) u_miss_checker (.*);

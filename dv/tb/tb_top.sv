@@ -1,5 +1,7 @@
 // Top-level testbench of the Delmar IFU.
-module tb_top;
+module tb_top #(
+    parameter int VARIANT = 0
+);
   import tb_pkg::*;
 
   localparam int FTQ_ENTRIES = 64;
@@ -119,7 +121,7 @@ module tb_top;
   ) dut (
 `else
   dmi_ifu #(
-      .VARIANT(0)
+      .VARIANT(VARIANT)
   ) dut (
 `endif
       .clk(clk),
@@ -395,7 +397,7 @@ module tb_top;
                              s_redirect_ready, s_commit_ready, s_fence_ready, s_reg_req_ready,
                              m_axi_rready));
       end
-      if (m_hint_valid) tb_error("m_hint_valid high in variant F");
+      if (VARIANT == 0 && m_hint_valid) tb_error("m_hint_valid high in variant F");
       if (!s_reg_req_ready) tb_error("s_reg_req_ready low outside reset");
       if (s_reg_resp_valid != register_expect)
         tb_error($sformatf("s_reg_resp_valid %0d, expected %0d", s_reg_resp_valid,
@@ -459,7 +461,7 @@ module tb_top;
                            s_reg_resp_error));
       if (i < 10) $display("register %-12s %h", register_name(addresses[i]), values[i]);
     end
-    if (values[2][0] != 0) tb_error("STATUS reports variant B in variant F");
+    if (values[2][0] != (VARIANT != 0)) tb_error("STATUS reports the wrong variant");
     if (values[6] + values[8] > values[5])
       tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
   endtask

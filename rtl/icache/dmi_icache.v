@@ -2,10 +2,7 @@
 `include "dmi_defs.vh"
 
 module dmi_icache #(
-    /* verilator lint_off UNUSEDPARAM */
-    // variant B adds the prefetch buffer, which is not built yet
     parameter VARIANT = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
     parameter MSHR_COUNT = 16,
@@ -72,8 +69,10 @@ module dmi_icache #(
     input  wire                       m_axi_rlast,
 
     // EVENTS
-    output wire ic_demand_miss,
-    output wire ic_miss_parked
+    output wire       ic_demand_miss,
+    output wire       ic_miss_parked,
+    output wire [1:0] ic_pf_used,
+    output wire [4:0] ic_pf_unused
 );
 
   localparam PTR_W = FTQ_IDX_W + 1;
@@ -91,6 +90,9 @@ module dmi_icache #(
   localparam FIFO_DEPTH = 4;
   localparam FIFO_W = 2;
   localparam HW_W = 5;  // halfword offset in a line
+  localparam PB_LINES = 16;
+  localparam PB_ENTRY_W = 4;
+  localparam BUFFERED = (VARIANT != 0);
 
   // Pointer a is younger than b when a - b, modulo twice the FTQ size, is 1 to FTQ_ENTRIES
   function younger;
@@ -184,6 +186,7 @@ module dmi_icache #(
   reg park_walk_seen_reg;
   reg park_any_reg;
   reg park_seen_free_reg;
+  reg park_move_reg;  // waits for the move record to free
   reg [MSHR_COUNT-1:0] park_own_reg;
   reg [MSHR_COUNT-1:0] park_free_reg;
   reg [1:0] park_owner_valid_reg;
@@ -207,6 +210,8 @@ module dmi_icache #(
   wire [1:0] lk_alloc;
   wire [1:0] lk_merge;
   wire [2*IDX_W-1:0] lk_idx;
+  wire [1:0] lk_move;
+  wire move_live;
   wire fill_busy;
   wire fill_data_we;
   wire fill_tag_we;
@@ -221,6 +226,32 @@ module dmi_icache #(
   wire [1:0] uc_valid;
   wire [2*LINE_W-1:0] uc_line;
   wire [4*HALF_W-1:0] uc_data;
+
+  // PREFETCH BUFFER SIGNALS
+  wire [2*PB_LINES-1:0] pb_entry;
+  wire [1:0] pb_hit;
+  wire [4*HALF_W-1:0] pb_data;
+  wire [1:0] pb_first_use;
+  wire pb_probe_hit;
+  wire pb_room;
+  wire [PB_ENTRY_W-1:0] pb_victim;
+  wire pb_alloc;
+  wire [PB_LINES-1:0] pb_held;
+  wire pb_wr_en;
+  wire pb_wr_first;
+  wire pb_wr_data_en;
+  wire pb_wr_set_valid;
+  wire [PB_ENTRY_W-1:0] pb_wr_entry;
+  wire pb_wr_half;
+  wire [LINE_W-1:0] pb_wr_line;
+  wire [HALF_W-1:0] pb_wr_data;
+  wire mv_start;
+  wire [PB_ENTRY_W-1:0] mv_entry;
+  wire mv_half;
+  wire [HALF_W-1:0] mv_data;
+  wire mv_clear;
+  wire [4:0] pb_unused_count;
+  wire fill_move;
 
   // F2 LOOKUP
   wire [SET_W-1:0] f2_set_lo = f2_start_reg[13:6];
@@ -258,8 +289,10 @@ module dmi_icache #(
     uc_valid[1] && (uc_line[LINE_W+:LINE_W] == line_hi),
     uc_valid[0] && (uc_line[0+:LINE_W] == line_hi)
   };
-  wire uc_lo = !cache_lo && (|uc_match_lo);
-  wire uc_hi = !cache_hi && (|uc_match_hi);
+  wire pb_lo = !cache_lo && pb_hit[0];
+  wire pb_hi = !cache_hi && pb_hit[1];
+  wire uc_lo = !cache_lo && !pb_lo && (|uc_match_lo);
+  wire uc_hi = !cache_hi && !pb_hi && (|uc_match_hi);
 
   // TRANSLATION AND FAULTS PER LINE
   wire [FAULT_W-1:0] tlb_fault_lo = f2_tlb_fault_reg[0+:FAULT_W];
@@ -269,11 +302,11 @@ module dmi_icache #(
 
   wire lo_fault = (sticky_lo_reg != `DMI_FAULT_NONE) || (tlb_fault_lo != `DMI_FAULT_NONE);
   wire lo_tlb_miss = !lo_fault && !tlb_hit_lo;
-  wire lo_ok = lo_fault || (tlb_hit_lo && (cache_lo || uc_lo));
+  wire lo_ok = lo_fault || (tlb_hit_lo && (cache_lo || pb_lo || uc_lo));
   wire hi_needed = f2_cross_line && !lo_fault;
   wire hi_fault = (sticky_hi_reg != `DMI_FAULT_NONE) || (tlb_fault_hi != `DMI_FAULT_NONE);
   wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
-  wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || uc_hi));
+  wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || pb_hi || uc_hi));
   wire [1:0] lk_need = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
 
   wire pmp_allow_lo;
@@ -332,7 +365,7 @@ module dmi_icache #(
   wire lk_fire = f2_park && !tlb_miss_any && !f2_dirty_reg;
 
   wire [1:0] lk_own = lk_need & (lk_alloc | (lk_match & ~lk_wait_free));
-  wire [1:0] lk_wait = lk_need & lk_match & lk_wait_free;
+  wire [1:0] lk_wait = lk_need & lk_match & lk_wait_free & ~lk_move;
   wire [1:0] lk_no_room = lk_need & ~lk_match & ~lk_alloc;
 
   reg [MSHR_COUNT-1:0] own_mask;
@@ -351,6 +384,8 @@ module dmi_icache #(
   // PACKET
   reg [2*HALF_W-1:0] uc_view;
   reg [2*WIN_W-1:0] uc_window;
+  reg [2*HALF_W-1:0] pb_view;
+  reg [2*WIN_W-1:0] pb_window;
   reg [WIN_W-1:0] window_lo;
   reg [WIN_W-1:0] window_hi;
   reg [WIN_W-1:0] pkt_data;
@@ -365,10 +400,17 @@ module dmi_icache #(
         position = {1'b0, f2_offset} + h[HW_W:0];
         uc_window[k*WIN_W+h*16+:16] = uc_view[position[HW_W-1:0]*16+:16];
       end
+      pb_view = pb_data[k*2*HALF_W+:2*HALF_W];
+      for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
+        position = {1'b0, f2_offset} + h[HW_W:0];
+        pb_window[k*WIN_W+h*16+:16] = pb_view[position[HW_W-1:0]*16+:16];
+      end
     end
-    window_lo = uc_lo ? uc_window[(uc_match_lo[0] ? 0 : 1)*WIN_W+:WIN_W] :
+    window_lo = pb_lo ? pb_window[0+:WIN_W] :
+        uc_lo ? uc_window[(uc_match_lo[0] ? 0 : 1)*WIN_W+:WIN_W] :
         f2_window_reg[way_lo*WIN_W+:WIN_W];
-    window_hi = uc_hi ? uc_window[(uc_match_hi[0] ? 0 : 1)*WIN_W+:WIN_W] :
+    window_hi = pb_hi ? pb_window[WIN_W+:WIN_W] :
+        uc_hi ? uc_window[(uc_match_hi[0] ? 0 : 1)*WIN_W+:WIN_W] :
         f2_window_reg[way_hi*WIN_W+:WIN_W];
     for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
       position = {1'b0, f2_offset} + h[HW_W:0];
@@ -395,6 +437,16 @@ module dmi_icache #(
   wire [1:0] touch_valid = {
     pkt_fire && hi_needed && !hi_fault && cache_hi, pkt_fire && !lo_fault && cache_lo
   };
+
+  // PREFETCH BUFFER USES
+  wire [1:0] pb_use = {pkt_fire && hi_needed && !hi_fault && pb_hi, pkt_fire && !lo_fault && pb_lo};
+  wire [2*PB_ENTRY_W-1:0] pb_use_entry;
+
+  // buffer lines that a waiting packet takes, kept valid until it is accepted
+  wire [PB_LINES-1:0] pb_protect = {PB_LINES{f2_valid_reg && !pkt_fire}} &
+      ((pb_entry[0+:PB_LINES] & {PB_LINES{pb_lo}}) |
+       (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_cross_line}}));
+
   // Both line buffers belong to the head block, so its packet empties them
   // even when a fault in the first line leaves the second unused or in flight.
   wire [1:0] uc_consume = {2{pkt_fire}};
@@ -540,7 +592,8 @@ module dmi_icache #(
   // PARK AND REPLAY
   wire abandon = park_active_reg && (head_dropped || fn_fencei);
   wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
-      (park_free_reg == {MSHR_COUNT{1'b0}}) && (!park_any_reg || park_seen_free_reg) &&
+      (park_free_reg == {MSHR_COUNT{1'b0}}) && !park_move_reg &&
+      (!park_any_reg || park_seen_free_reg) &&
       (!park_walk_reg || park_walk_seen_reg);
   wire head_leaves = pkt_fire || head_dropped || fn_fencei;
 
@@ -551,12 +604,14 @@ module dmi_icache #(
       park_walk_seen_reg <= 1'b0;
       park_any_reg <= 1'b0;
       park_seen_free_reg <= 1'b0;
+      park_move_reg <= 1'b0;
       park_own_reg <= {MSHR_COUNT{1'b0}};
       park_free_reg <= {MSHR_COUNT{1'b0}};
       park_owner_valid_reg <= 2'b00;
       park_owner_idx_reg <= {2 * IDX_W{1'b0}};
     end else if (abandon || redirect_take || fn_fencei) begin
       park_active_reg <= 1'b0;
+      park_move_reg <= 1'b0;
       park_own_reg <= {MSHR_COUNT{1'b0}};
       park_free_reg <= {MSHR_COUNT{1'b0}};
       park_owner_valid_reg <= 2'b00;
@@ -566,6 +621,7 @@ module dmi_icache #(
       park_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
       park_any_reg <= lk_fire && (|lk_no_room);
       park_seen_free_reg <= 1'b0;
+      park_move_reg <= lk_fire && (|(lk_need & lk_move));
       park_own_reg <= lk_fire ? own_mask : {MSHR_COUNT{1'b0}};
       park_free_reg <= lk_fire ? wait_mask : {MSHR_COUNT{1'b0}};
       park_owner_valid_reg <= lk_fire ? lk_own : 2'b00;
@@ -576,6 +632,7 @@ module dmi_icache #(
     end else begin
       park_own_reg <= park_own_reg & mshr_busy;
       park_free_reg <= park_free_reg & mshr_live;
+      park_move_reg <= park_move_reg && move_live;
       park_seen_free_reg <= park_seen_free_reg || any_freed;
       park_walk_seen_reg <= park_walk_seen_reg || tlb_walk_done;
     end
@@ -617,6 +674,8 @@ module dmi_icache #(
 
   assign ic_demand_miss = demand_miss_reg;
   assign ic_miss_parked = park_active_reg;
+  assign ic_pf_used = pb_first_use;
+  assign ic_pf_unused = pb_unused_count;
 
   // ARRAYS
   dmi_ic_valid u_valid (
@@ -678,80 +737,182 @@ module dmi_icache #(
   wire [SET_W-1:0] pf_req_set = {SET_W{1'b0}};
   wire pf_req_crit = 1'b0;
   wire unused_pf_accept;
+  wire unused_pf_present;
 
   dmi_miss #(
+      .VARIANT    (VARIANT),
       .MSHR_COUNT (MSHR_COUNT),
       .PF_MSHR_CAP(PF_MSHR_CAP),
       .IDX_W      (IDX_W),
       .LINE_W     (LINE_W)
   ) u_miss (
-      .clk           (clk),
-      .rst           (rst),
-      .fencei        (fn_fencei),
-      .lk_fire       (lk_fire),
-      .lk_need       (lk_need),
-      .lk_line       ({line_hi, line_lo}),
-      .lk_set        ({f2_set_hi, f2_set_lo}),
-      .lk_crit       ({1'b0, f2_start_reg[5]}),
-      .lk_match      (lk_match),
-      .lk_wait_free  (lk_wait_free),
-      .lk_alloc      (lk_alloc),
-      .lk_merge      (lk_merge),
-      .lk_idx        (lk_idx),
-      .prot_deny     (prot_deny_reg),
-      .prot_uncached (prot_uncached_reg),
-      .touch_valid   (touch_valid),
-      .touch_set     ({f2_set_hi, f2_set_lo}),
-      .touch_way     ({way_hi, way_lo}),
-      .pf_valid      (pf_req_valid),
-      .pf_line       (pf_req_line),
-      .pf_set        (pf_req_set),
-      .pf_crit       (pf_req_crit),
-      .pf_accept     (unused_pf_accept),
-      .abandon_valid (abandon),
-      .abandon_mask  (park_own_reg),
-      .mshr_live     (mshr_live),
-      .mshr_busy     (mshr_busy),
-      .mshr_prefetch (mshr_prefetch),
-      .mshr_stale    (mshr_stale),
-      .done_error    (done_error),
-      .any_freed     (any_freed),
-      .write_block   (redirect_take),
-      .fill_busy     (fill_busy),
-      .fill_data_we  (fill_data_we),
-      .fill_tag_we   (fill_tag_we),
-      .fill_set      (fill_set),
-      .fill_way      (fill_way),
-      .fill_half     (fill_half),
-      .fill_data     (fill_data),
-      .fill_tag      (fill_tag),
-      .fill_valid_clr(fill_valid_clr),
-      .fill_valid_set(fill_valid_set),
-      .fill_id       (fill_id),
-      .uc_clear      (ftq_flush_all || head_dropped),
-      .uc_consume    (uc_consume),
-      .uc_valid      (uc_valid),
-      .uc_line       (uc_line),
-      .uc_data       (uc_data),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast)
+      .clk            (clk),
+      .rst            (rst),
+      .fencei         (fn_fencei),
+      .lk_fire        (lk_fire),
+      .lk_need        (lk_need),
+      .lk_line        ({line_hi, line_lo}),
+      .lk_set         ({f2_set_hi, f2_set_lo}),
+      .lk_crit        ({1'b0, f2_start_reg[5]}),
+      .lk_match       (lk_match),
+      .lk_wait_free   (lk_wait_free),
+      .lk_alloc       (lk_alloc),
+      .lk_merge       (lk_merge),
+      .lk_idx         (lk_idx),
+      .lk_move        (lk_move),
+      .prot_deny      (prot_deny_reg),
+      .prot_uncached  (prot_uncached_reg),
+      .touch_valid    (touch_valid),
+      .touch_set      ({f2_set_hi, f2_set_lo}),
+      .touch_way      ({way_hi, way_lo}),
+      .pf_valid       (pf_req_valid),
+      .pf_line        (pf_req_line),
+      .pf_set         (pf_req_set),
+      .pf_crit        (pf_req_crit),
+      .pf_accept      (unused_pf_accept),
+      .pf_present     (unused_pf_present),
+      .abandon_valid  (abandon),
+      .abandon_mask   (park_own_reg),
+      .mshr_live      (mshr_live),
+      .mshr_busy      (mshr_busy),
+      .mshr_prefetch  (mshr_prefetch),
+      .mshr_stale     (mshr_stale),
+      .done_error     (done_error),
+      .any_freed      (any_freed),
+      .move_live      (move_live),
+      .write_block    (redirect_take),
+      .fill_busy      (fill_busy),
+      .fill_data_we   (fill_data_we),
+      .fill_tag_we    (fill_tag_we),
+      .fill_set       (fill_set),
+      .fill_way       (fill_way),
+      .fill_half      (fill_half),
+      .fill_data      (fill_data),
+      .fill_tag       (fill_tag),
+      .fill_valid_clr (fill_valid_clr),
+      .fill_valid_set (fill_valid_set),
+      .fill_id        (fill_id),
+      .fill_move      (fill_move),
+      .pb_probe_hit   (pb_probe_hit),
+      .pb_room        (pb_room),
+      .pb_victim      (pb_victim),
+      .pb_alloc       (pb_alloc),
+      .pb_held        (pb_held),
+      .pb_protect     (pb_protect),
+      .pb_use_any     (|pb_use),
+      .pb_wr_en       (pb_wr_en),
+      .pb_wr_first    (pb_wr_first),
+      .pb_wr_data_en  (pb_wr_data_en),
+      .pb_wr_set_valid(pb_wr_set_valid),
+      .pb_wr_entry    (pb_wr_entry),
+      .pb_wr_half     (pb_wr_half),
+      .pb_wr_line     (pb_wr_line),
+      .pb_wr_data     (pb_wr_data),
+      .mv_req         (pb_use),
+      .mv_req_entry   (pb_use_entry),
+      .mv_start       (mv_start),
+      .mv_entry       (mv_entry),
+      .mv_half        (mv_half),
+      .mv_data        (mv_data),
+      .mv_clear       (mv_clear),
+      .uc_clear       (ftq_flush_all || head_dropped),
+      .uc_consume     (uc_consume),
+      .uc_valid       (uc_valid),
+      .uc_line        (uc_line),
+      .uc_data        (uc_data),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
   );
 
+  // PREFETCH BUFFER
+  // The one-hot hit vectors are encoded only for the use and move ports
+  function [PB_ENTRY_W-1:0] encode_entry;
+    input [PB_LINES-1:0] onehot;
+    integer bit_index;
+    begin
+      encode_entry = {PB_ENTRY_W{1'b0}};
+      for (bit_index = 0; bit_index < PB_LINES; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) begin
+          encode_entry = encode_entry | bit_index[PB_ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  assign pb_use_entry = {
+    encode_entry(pb_entry[PB_LINES+:PB_LINES]), encode_entry(pb_entry[0+:PB_LINES])
+  };
+
+  generate
+    if (BUFFERED) begin : g_buffer
+      dmi_pf_buffer #(
+          .LINES  (PB_LINES),
+          .ENTRY_W(PB_ENTRY_W),
+          .LINE_W (LINE_W)
+      ) u_pf_buffer (
+          .clk         (clk),
+          .rst         (rst),
+          .fencei      (fn_fencei),
+          .lk_line     ({line_hi, line_lo}),
+          .lk_entry    (pb_entry),
+          .lk_hit      (pb_hit),
+          .lk_data     (pb_data),
+          .use_valid   (pb_use),
+          .use_entry   (pb_use_entry),
+          .use_first   (pb_first_use),
+          .probe_line  (pf_req_line),
+          .probe_hit   (pb_probe_hit),
+          .wr_en       (pb_wr_en),
+          .wr_first    (pb_wr_first),
+          .wr_data_en  (pb_wr_data_en),
+          .wr_set_valid(pb_wr_set_valid),
+          .wr_entry    (pb_wr_entry),
+          .wr_half     (pb_wr_half),
+          .wr_line     (pb_wr_line),
+          .wr_data     (pb_wr_data),
+          .move_entry  (mv_entry),
+          .move_half   (mv_half),
+          .move_data   (mv_data),
+          .move_clear  (mv_clear),
+          .held        (pb_held),
+          .room        (pb_room),
+          .victim      (pb_victim),
+          .alloc_valid (pb_alloc),
+          .unused_count(pb_unused_count)
+      );
+    end else begin : g_no_buffer
+      assign pb_entry = {2 * PB_LINES{1'b0}};
+      assign pb_hit = 2'b00;
+      assign pb_data = {4 * HALF_W{1'b0}};
+      assign pb_first_use = 2'b00;
+      assign pb_probe_hit = 1'b0;
+      assign pb_room = 1'b0;
+      assign pb_victim = {PB_ENTRY_W{1'b0}};
+      assign mv_data = {HALF_W{1'b0}};
+      assign pb_unused_count = 5'd0;
+
+      // Variant F has no buffer to write or move from
+      wire unused_buffer = |{pb_alloc, pb_held, pb_wr_en, pb_wr_first, pb_wr_data_en,
+          pb_wr_set_valid, pb_wr_entry, pb_wr_half, pb_wr_line, pb_wr_data, mv_entry, mv_half,
+          mv_clear};
+    end
+  endgenerate
+
   // Class, merge and fill status wait for the prefetch engine and counters
-  wire unused_status = |{mshr_prefetch, mshr_stale, lk_merge, fill_id};
+  wire unused_status = |{mshr_prefetch, mshr_stale, lk_merge, fill_id, fill_move, mv_start};
   wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule

@@ -2,12 +2,15 @@
 `include "dmi_defs.vh"
 
 module dmi_miss #(
+    parameter VARIANT = 0,
     parameter MSHR_COUNT = 16,
     parameter PF_MSHR_CAP = 12,
     parameter IDX_W = 4,
     parameter LINE_W = 50,
     parameter BEAT_DEPTH = 4,
-    parameter BEAT_DEPTH_W = 2
+    parameter BEAT_DEPTH_W = 2,
+    parameter PB_LINES = 16,
+    parameter PB_ENTRY_W = 4
 ) (
     input wire clk,
     input wire rst,
@@ -24,6 +27,7 @@ module dmi_miss #(
     output wire [             1:0] lk_alloc,
     output wire [             1:0] lk_merge,
     output wire [     2*IDX_W-1:0] lk_idx,
+    output wire [             1:0] lk_move,
 
     // PROTECTION OF THE PREVIOUS CYCLE'S LOOKUP LINES
     input wire [1:0] prot_deny,
@@ -40,6 +44,7 @@ module dmi_miss #(
     input  wire [`DMI_SET_W-1:0] pf_set,
     input  wire                  pf_crit,
     output wire                  pf_accept,
+    output wire                  pf_present,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -52,6 +57,7 @@ module dmi_miss #(
     output wire [MSHR_COUNT-1:0] mshr_stale,
     output wire [MSHR_COUNT-1:0] done_error,
     output wire                  any_freed,
+    output wire                  move_live,
 
     // REFILL WRITES
     input  wire                       write_block,
@@ -66,6 +72,33 @@ module dmi_miss #(
     output wire                       fill_valid_clr,
     output wire                       fill_valid_set,
     output wire [          IDX_W-1:0] fill_id,
+    output wire                       fill_move,
+
+    // PREFETCH BUFFER
+    input  wire                        pb_probe_hit,
+    input  wire                        pb_room,
+    input  wire [      PB_ENTRY_W-1:0] pb_victim,
+    output wire                        pb_alloc,
+    output wire [        PB_LINES-1:0] pb_held,
+    input  wire [        PB_LINES-1:0] pb_protect,
+    input  wire                        pb_use_any,
+    output wire                        pb_wr_en,
+    output wire                        pb_wr_first,
+    output wire                        pb_wr_data_en,
+    output wire                        pb_wr_set_valid,
+    output wire [      PB_ENTRY_W-1:0] pb_wr_entry,
+    output wire                        pb_wr_half,
+    output wire [          LINE_W-1:0] pb_wr_line,
+    output wire [`DMI_HALF_LINE_W-1:0] pb_wr_data,
+
+    // MOVES
+    input  wire [                 1:0] mv_req,
+    input  wire [    2*PB_ENTRY_W-1:0] mv_req_entry,
+    output wire                        mv_start,
+    output wire [      PB_ENTRY_W-1:0] mv_entry,
+    output wire                        mv_half,
+    input  wire [`DMI_HALF_LINE_W-1:0] mv_data,
+    output wire                        mv_clear,
 
     // UNCACHED LINE BUFFERS
     input  wire                          uc_clear,
@@ -99,6 +132,7 @@ module dmi_miss #(
   localparam ST_W = 3;
   localparam BEAT_W = IDX_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
+  localparam BUFFERED = (VARIANT != 0);
 
   // MSHR STATES
   localparam [ST_W-1:0] ST_FREE = 3'd0;
@@ -132,6 +166,39 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] beat_next;
   reg [MSHR_COUNT-1:0] hold_reg;  // second visibility cycle
   reg [MSHR_COUNT-1:0] hold_next;
+  reg [MSHR_COUNT-1:0] to_buffer_reg;  // prefetch refill into the buffer
+  reg [MSHR_COUNT-1:0] to_buffer_next;
+  reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg;  // buffer line it fills
+  reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_next;
+
+  // MOVE RECORD
+  localparam MV_FREE = 2'd0;
+  localparam MV_WRITE = 2'd1;
+  localparam MV_DONE = 2'd2;
+
+  reg [1:0] mv_state_reg;
+  reg [1:0] mv_state_next;
+  reg mv_half_reg;  // next half to write
+  reg mv_half_next;
+  reg mv_hold_reg;
+  reg mv_hold_next;
+  reg mv_stale_reg;
+  reg mv_stale_next;
+  reg [LINE_W-1:0] mv_line_reg;
+  reg [LINE_W-1:0] mv_line_next;
+  reg [SET_W-1:0] mv_set_reg;
+  reg [SET_W-1:0] mv_set_next;
+  reg [WAY_W-1:0] mv_way_reg;
+  reg [WAY_W-1:0] mv_way_next;
+  reg [PB_ENTRY_W-1:0] mv_entry_reg;
+  reg [PB_ENTRY_W-1:0] mv_entry_next;
+
+  wire mv_live = mv_state_reg != MV_FREE;
+  wire mv_writing = mv_state_reg == MV_WRITE;
+  wire mv_done = mv_state_reg == MV_DONE;
+  wire mv_match_lo = mv_live && (mv_line_reg == lk_line[0+:LINE_W]);
+  wire mv_match_hi = mv_live && (mv_line_reg == lk_line[LINE_W+:LINE_W]);
+  wire mv_match_pf = mv_live && (mv_line_reg == pf_line);
 
   // AR LOCK
   reg lock_reg;
@@ -195,8 +262,19 @@ module dmi_miss #(
     held_lo = {WAYS{1'b0}};
     held_hi = {WAYS{1'b0}};
     held_pf = {WAYS{1'b0}};
+    if (mv_live) begin
+      if (mv_set_reg == lk_set[0+:SET_W]) begin
+        held_lo[mv_way_reg] = 1'b1;
+      end
+      if (mv_set_reg == lk_set[SET_W+:SET_W]) begin
+        held_hi[mv_way_reg] = 1'b1;
+      end
+      if (mv_set_reg == pf_set) begin
+        held_pf[mv_way_reg] = 1'b1;
+      end
+    end
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (live[i] && !uncached_reg[i]) begin
+      if (live[i] && !uncached_reg[i] && !to_buffer_reg[i]) begin
         if (set_reg[i*SET_W+:SET_W] == lk_set[0+:SET_W]) begin
           held_lo[way_reg[i*WAY_W+:WAY_W]] = 1'b1;
         end
@@ -269,18 +347,20 @@ module dmi_miss #(
   wire [WAY_W-1:0] victim_pf = pick(tree_pf, ~held_pf);
 
   // DEMAND ALLOCATION AND MERGE
-  wire want_lo = lk_fire && lk_need[0] && !(|match_lo);
-  wire want_hi = lk_fire && lk_need[1] && !(|match_hi);
+  wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
+  wire want_hi = lk_fire && lk_need[1] && !(|match_hi) && !mv_match_hi;
   wire alloc_lo = want_lo && free_any && !(&held_lo);
   wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? free_two : free_any);
   wire [IDX_W-1:0] alloc_lo_idx = first_free;
   wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? last_free : first_free;
   wire [1:0] wait_free_now = {
-    |(match_hi & (stale_reg | done_st)), |(match_lo & (stale_reg | done_st))
+    mv_match_hi || (|(match_hi & (stale_reg | done_st))),
+    mv_match_lo || (|(match_lo & (stale_reg | done_st)))
   };
   wire [1:0] own_now = lk_need & {|match_hi, |match_lo} & ~wait_free_now;
 
-  assign lk_match = {|match_hi, |match_lo};
+  assign lk_match = {mv_match_hi || (|match_hi), mv_match_lo || (|match_lo)};
+  assign lk_move = {mv_match_hi, mv_match_lo};
   assign lk_wait_free = wait_free_now;
   assign lk_alloc = {alloc_hi, alloc_lo};
   assign lk_merge = {
@@ -291,26 +371,62 @@ module dmi_miss #(
   // PREFETCH ALLOCATION
   // A prefetch waits for any cycle with a demand lookup or hit so that the
   // PLRU sees one update per port.
-  wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && two_or_more(~held_pf);
-  assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !fencei &&
-      !abandon_valid && !(|match_pf) && pf_room;
+  // In variant B the line goes to a buffer line that no record holds.
+  wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && (BUFFERED ? pb_room : two_or_more(
+      ~held_pf
+  ));
+  assign pf_present = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
+  assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !pb_use_any && !fencei &&
+      !abandon_valid && !pf_present && pf_room;
+  assign pb_alloc = BUFFERED && pf_accept;
+
+  // BUFFER LINES HELD BY RECORDS
+  reg [PB_LINES-1:0] held_buffer;
+
+  always @(*) begin
+    held_buffer = {PB_LINES{1'b0}};
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      if (live[i] && to_buffer_reg[i]) begin
+        held_buffer[entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W]] = 1'b1;
+      end
+    end
+    if (mv_live) begin
+      held_buffer[mv_entry_reg] = 1'b1;
+    end
+  end
+
+  assign pb_held = held_buffer;
+
+  // MOVE START
+  // A move is an allocation, so it needs the conditions of one and the
+  // buffer line must not be the victim of a prefetch refill.
+  wire [PB_ENTRY_W-1:0] mv_req_lo = mv_req_entry[0+:PB_ENTRY_W];
+  wire [PB_ENTRY_W-1:0] mv_req_hi = mv_req_entry[PB_ENTRY_W+:PB_ENTRY_W];
+  wire mv_open = BUFFERED && !rst && !fencei && !mv_live;
+  wire mv_start_lo = mv_open && mv_req[0] && !(&held_lo) && !(|match_lo) && !held_buffer[mv_req_lo];
+  wire mv_start_hi = mv_open && mv_req[1] && !mv_start_lo && !(&held_hi) && !(|match_hi) &&
+      !held_buffer[mv_req_hi];
+
+  assign mv_start = mv_start_lo || mv_start_hi;
 
   // PLRU
   dmi_ic_plru u_plru (
-      .clk        (clk),
-      .rst        (rst),
-      .rd_set_a   (lk_set[0+:SET_W]),
-      .rd_set_b   (lk_set[SET_W+:SET_W]),
-      .rd_set_c   (pf_set),
-      .rd_tree_a  (tree_lo),
-      .rd_tree_b  (tree_hi),
-      .rd_tree_c  (tree_pf),
-      .upd_a_valid(alloc_lo || touch_valid[0] || pf_accept),
-      .upd_a_set  (alloc_lo ? lk_set[0+:SET_W] : touch_valid[0] ? touch_set[0+:SET_W] : pf_set),
-      .upd_a_way  (alloc_lo ? victim_lo : touch_valid[0] ? touch_way[0+:WAY_W] : victim_pf),
-      .upd_b_valid(alloc_hi || touch_valid[1]),
-      .upd_b_set  (alloc_hi ? lk_set[SET_W+:SET_W] : touch_set[SET_W+:SET_W]),
-      .upd_b_way  (alloc_hi ? victim_hi : touch_way[WAY_W+:WAY_W])
+      .clk(clk),
+      .rst(rst),
+      .rd_set_a(lk_set[0+:SET_W]),
+      .rd_set_b(lk_set[SET_W+:SET_W]),
+      .rd_set_c(pf_set),
+      .rd_tree_a(tree_lo),
+      .rd_tree_b(tree_hi),
+      .rd_tree_c(tree_pf),
+      .upd_a_valid(alloc_lo || touch_valid[0] || mv_start_lo || (pf_accept && !BUFFERED)),
+      .upd_a_set  (alloc_lo || mv_start_lo ? lk_set[0+:SET_W] :
+                   touch_valid[0] ? touch_set[0+:SET_W] : pf_set),
+      .upd_a_way  (alloc_lo || mv_start_lo ? victim_lo :
+                   touch_valid[0] ? touch_way[0+:WAY_W] : victim_pf),
+      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi),
+      .upd_b_set(alloc_hi || mv_start_hi ? lk_set[SET_W+:SET_W] : touch_set[SET_W+:SET_W]),
+      .upd_b_way(alloc_hi || mv_start_hi ? victim_hi : touch_way[WAY_W+:WAY_W])
   );
 
   // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
@@ -376,24 +492,55 @@ module dmi_miss #(
   wire head_err = head_beat[`DMI_AXI_DATA_W];
   wire wr_stale = stale_reg[head_id];
   wire wr_unc = uncached_reg[head_id];
-  wire wr_macro = head_valid && !wr_stale && !wr_unc;
-  wire wr_fire = head_valid && !(wr_macro && write_block);
+  wire wr_buf = head_valid && !wr_stale && to_buffer_reg[head_id];
+  wire wr_macro = head_valid && !wr_stale && !wr_unc && !to_buffer_reg[head_id];
   wire wr_first = !beat_reg[head_id];
   wire wr_err_all = err_reg[head_id] || head_err;
+  wire [PB_ENTRY_W-1:0] wr_entry = entry_reg[head_id*PB_ENTRY_W+:PB_ENTRY_W];
+
+  // The first beat of a buffer refill clears the line's valid bit, so it
+  // waits while a packet that takes that line waits for predecode.
+  wire wr_fire = head_valid && !(wr_macro && write_block) &&
+      !(wr_buf && wr_first && pb_protect[wr_entry]);
+  wire beat_macro = wr_fire && wr_macro;
+
+  // MOVE WRITES
+  // A move write takes the port after a redirect read and an L1I beat. Its
+  // second write clears the buffer line, so it waits like a first beat.
+  wire mv_go = mv_writing && !mv_stale_reg && !write_block && !(head_valid && wr_macro) &&
+      !(mv_half_reg && pb_protect[mv_entry_reg]);
+  wire mv_step = mv_writing && (mv_stale_reg || mv_go);
 
   // A beat with an error response writes no data, but the first beat still
   // takes the port to retag the victim and clear its valid bit.
-  assign fill_busy = wr_fire && wr_macro;
-  assign fill_data_we = fill_busy && !head_err;
-  assign fill_tag_we = fill_busy && wr_first;
-  assign fill_set = set_reg[head_id*SET_W+:SET_W];
-  assign fill_way = way_reg[head_id*WAY_W+:WAY_W];
-  assign fill_half = crit_reg[head_id] ^ beat_reg[head_id];
-  assign fill_data = head_beat[`DMI_AXI_DATA_W-1:0];
-  assign fill_tag = line_reg[head_id*LINE_W+LINE_W-1-:`DMI_TAG_W];
+  assign fill_busy = beat_macro || mv_go;
+  assign fill_data_we = (beat_macro && !head_err) || mv_go;
+  assign fill_tag_we = (beat_macro && wr_first) || (mv_go && !mv_half_reg);
+  assign fill_set = mv_go ? mv_set_reg : set_reg[head_id*SET_W+:SET_W];
+  assign fill_way = mv_go ? mv_way_reg : way_reg[head_id*WAY_W+:WAY_W];
+  assign fill_half = mv_go ? mv_half_reg : crit_reg[head_id] ^ beat_reg[head_id];
+  assign fill_data = mv_go ? mv_data : head_beat[`DMI_AXI_DATA_W-1:0];
+  assign fill_tag = mv_go ? mv_line_reg[LINE_W-1-:`DMI_TAG_W] :
+      line_reg[head_id*LINE_W+LINE_W-1-:`DMI_TAG_W];
   assign fill_valid_clr = fill_tag_we;
-  assign fill_valid_set = fill_busy && !wr_first && !wr_err_all && !fencei;
+  assign fill_valid_set = ((beat_macro && !wr_first && !wr_err_all) || (mv_go && mv_half_reg)) &&
+      !fencei;
   assign fill_id = head_id;
+  assign fill_move = mv_go;
+
+  assign mv_entry = mv_entry_reg;
+  assign mv_half = mv_half_reg;
+  assign mv_clear = mv_go && mv_half_reg;
+
+  // BUFFER REFILL WRITE
+  assign pb_wr_en = wr_fire && wr_buf;
+  assign pb_wr_first = wr_first;
+  assign pb_wr_data_en = !head_err;
+  assign pb_wr_set_valid = !wr_first && !wr_err_all && !fencei;
+  assign pb_wr_entry = wr_entry;
+  assign pb_wr_half = crit_reg[head_id] ^ beat_reg[head_id];
+  assign pb_wr_line = line_reg[head_id*LINE_W+:LINE_W];
+  assign pb_wr_data = head_beat[`DMI_AXI_DATA_W-1:0];
 
   dmi_ic_beat_buf #(
       .DEPTH  (BEAT_DEPTH),
@@ -425,6 +572,8 @@ module dmi_miss #(
     err_next = err_reg;
     beat_next = beat_reg;
     hold_next = hold_reg;
+    to_buffer_next = to_buffer_reg;
+    entry_next = entry_reg;
 
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       // protection check one cycle after a demand allocation
@@ -486,6 +635,7 @@ module dmi_miss #(
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;
         hold_next[i] = 1'b0;
+        to_buffer_next[i] = 1'b0;
       end
 
       if (pf_accept && (first_free == i[IDX_W-1:0])) begin
@@ -501,11 +651,76 @@ module dmi_miss #(
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;
         hold_next[i] = 1'b0;
+        to_buffer_next[i] = BUFFERED;
+        entry_next[i*PB_ENTRY_W+:PB_ENTRY_W] = pb_victim;
       end
     end
 
     lock_next = ar_valid && !m_axi_arready;
     lock_idx_next = ar_sel;
+  end
+
+  // MOVE NEXT STATE
+  always @(*) begin
+    mv_state_next = mv_state_reg;
+    mv_half_next  = mv_half_reg;
+    mv_hold_next  = mv_hold_reg;
+    mv_stale_next = mv_stale_reg || (fencei && mv_live);
+    mv_line_next  = mv_line_reg;
+    mv_set_next   = mv_set_reg;
+    mv_way_next   = mv_way_reg;
+    mv_entry_next = mv_entry_reg;
+
+    if (mv_step) begin
+      mv_half_next = 1'b1;
+      if (mv_half_reg) begin
+        mv_state_next = MV_DONE;
+        mv_hold_next  = 1'b0;
+      end
+    end
+
+    if (mv_done) begin
+      if (mv_hold_reg) begin
+        mv_state_next = MV_FREE;
+      end
+      mv_hold_next = 1'b1;
+    end
+
+    if (mv_start) begin
+      mv_state_next = MV_WRITE;
+      mv_half_next  = 1'b0;
+      mv_hold_next  = 1'b0;
+      mv_stale_next = 1'b0;
+      mv_line_next  = mv_start_lo ? lk_line[0+:LINE_W] : lk_line[LINE_W+:LINE_W];
+      mv_set_next   = mv_start_lo ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+      mv_way_next   = mv_start_lo ? victim_lo : victim_hi;
+      mv_entry_next = mv_start_lo ? mv_req_lo : mv_req_hi;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mv_state_reg <= MV_FREE;
+      mv_half_reg  <= 1'b0;
+      mv_hold_reg  <= 1'b0;
+      mv_stale_reg <= 1'b0;
+      mv_set_reg   <= {SET_W{1'b0}};
+      mv_way_reg   <= {WAY_W{1'b0}};
+      mv_entry_reg <= {PB_ENTRY_W{1'b0}};
+    end else begin
+      mv_state_reg <= mv_state_next;
+      mv_half_reg  <= mv_half_next;
+      mv_hold_reg  <= mv_hold_next;
+      mv_stale_reg <= mv_stale_next;
+      mv_set_reg   <= mv_set_next;
+      mv_way_reg   <= mv_way_next;
+      mv_entry_reg <= mv_entry_next;
+    end
+  end
+
+  // The moved line is matched only while the record is live
+  always @(posedge clk) begin
+    mv_line_reg <= mv_line_next;
   end
 
   always @(posedge clk) begin
@@ -518,6 +733,8 @@ module dmi_miss #(
       err_reg <= {MSHR_COUNT{1'b0}};
       beat_reg <= {MSHR_COUNT{1'b0}};
       hold_reg <= {MSHR_COUNT{1'b0}};
+      to_buffer_reg <= {MSHR_COUNT{1'b0}};
+      entry_reg <= {MSHR_COUNT * PB_ENTRY_W{1'b0}};
       way_reg <= {MSHR_COUNT * WAY_W{1'b0}};
       set_reg <= {MSHR_COUNT * SET_W{1'b0}};
       crit_reg <= {MSHR_COUNT{1'b0}};
@@ -532,6 +749,8 @@ module dmi_miss #(
       err_reg <= err_next;
       beat_reg <= beat_next;
       hold_reg <= hold_next;
+      to_buffer_reg <= to_buffer_next;
+      entry_reg <= entry_next;
       way_reg <= way_next;
       set_reg <= set_next;
       crit_reg <= crit_next;
@@ -550,7 +769,8 @@ module dmi_miss #(
   assign mshr_busy = busy;
   assign mshr_prefetch = live & ~demand_reg;
   assign mshr_stale = live & stale_reg;
-  assign any_freed = |((done_st & hold_reg) | deny);
+  assign any_freed = (|((done_st & hold_reg) | deny)) || (mv_done && mv_hold_reg);
+  assign move_live = mv_live;
 
   genvar g;
   generate

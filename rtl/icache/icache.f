@@ -3,5 +3,6 @@ rtl/icache/dmi_ic_valid.v
 rtl/icache/dmi_ic_beat_buf.v
 rtl/icache/dmi_ic_data.v
 rtl/icache/dmi_ic_tags.v
+rtl/icache/dmi_pf_buffer.v
 rtl/icache/dmi_miss.v
 rtl/icache/dmi_icache.v

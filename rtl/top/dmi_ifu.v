@@ -195,6 +195,8 @@ module dmi_ifu #(
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_init;
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_min;
   wire [`DMI_LEAD_W-1:0]     ctrl_lead_max;
+  wire [1:0]                 ic_pf_used;
+  wire [4:0]                 ic_pf_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DELIVERY
@@ -448,7 +450,9 @@ module dmi_ifu #(
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .ic_demand_miss (ic_demand_miss),
-      .ic_miss_parked (ic_miss_parked)
+      .ic_miss_parked (ic_miss_parked),
+      .ic_pf_used     (ic_pf_used),
+      .ic_pf_unused   (ic_pf_unused)
   );
 
   // TRANSLATION

@@ -1,6 +1,8 @@
 `include "dmi_defs.vh"
 
-module tb_icache;
+module tb_icache #(
+    parameter int VARIANT = 0
+);
 
   localparam int FTQ_ENTRIES = 64;
   localparam int FTQ_IDX_W = 6;
@@ -70,8 +72,11 @@ module tb_icache;
   logic m_axi_rlast = 1'b0;
   wire ic_demand_miss;
   wire ic_miss_parked;
+  wire [1:0] ic_pf_used;
+  wire [4:0] ic_pf_unused;
 
   dmi_icache #(
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W),
       .MSHR_COUNT (MSHR_COUNT),
@@ -123,7 +128,9 @@ module tb_icache;
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .ic_demand_miss (ic_demand_miss),
-      .ic_miss_parked (ic_miss_parked)
+      .ic_miss_parked (ic_miss_parked),
+      .ic_pf_used     (ic_pf_used),
+      .ic_pf_unused   (ic_pf_unused)
   );
 
   // TEST-ONLY PREFETCH STIMULUS
@@ -510,6 +517,21 @@ module tb_icache;
   // SCOREBOARD
   logic [49:0] fence_lines[$];  // lines rewritten by the next fence.i
   int packets = 0;
+
+  // VARIANT B ACTIVITY
+  int buffer_uses = 0;
+  int buffer_unused = 0;
+  int moves = 0;
+  int stale_moves = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      buffer_uses += int'(ic_pf_used[0]) + int'(ic_pf_used[1]);
+      buffer_unused += int'(ic_pf_unused);
+      if (dut.mv_start) moves++;
+      if (fn_fencei && dut.move_live) stale_moves++;
+    end
+  end
   int fault_packets = 0;
   int error_faults = 0;
   int uncached_packets = 0;
@@ -862,7 +884,8 @@ module tb_icache;
     end
     push_cmd(CMD_REDIRECT, va_at(1, 9, 0));
     wait_idle("row 2 misses");
-    if (!waited_for_way) fail("row 2: no demand waited for a free way");
+    // In variant B the prefetches fill the buffer and hold no way
+    if (VARIANT == 0 && !waited_for_way) fail("row 2: no demand waited for a free way");
     l2_latency_min = 14;
     for (int i = 0; i < 4; i++) run_block(lines[i] - 64'd6, 2);
     wait_idle("row 2 check");
@@ -1123,8 +1146,14 @@ module tb_icache;
         prefetch_serial++;
         pf_set   <= 8'($urandom_range(255));
         pf_valid <= 1'b1;
+        // Variant B may prefetch code that demand fetches, so that lines move
+        if (VARIANT != 0 && $urandom_range(1) == 0) begin
+          logic [63:0] va = va_at($urandom_range(15), $urandom_range(63), 0);
+          pf_line <= 50'(pa_of(va) >> 6);
+          pf_set  <= set_of(va);
+        end
       end
-      if (pf_valid && dut.unused_pf_accept) pf_valid <= 1'b0;
+      if (pf_valid && (dut.unused_pf_accept || dut.unused_pf_present)) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);
@@ -1178,6 +1207,11 @@ module tb_icache;
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
     if (packets < 500) fail("too few packets checked");
+    if (VARIANT != 0) begin
+      $display("variant B: %0d first uses of buffer lines, %0d unused lines cleared, %0d moves (%0d made stale)",
+               buffer_uses, buffer_unused, moves, stale_moves);
+      if (moves == 0) fail("no line moved from the prefetch buffer");
+    end
     if (high_ars == 0) fail("no demand AR measured with ARREADY held high");
     if (errors == 0) $display("PASS icache_unit seed %0d", seed);
     else $display("FAIL icache_unit seed %0d: %0d errors", seed, errors);
