@@ -1125,6 +1125,76 @@ module tb_icache #(
     wait_idle("after reset");
   endtask
 
+  // VARIANT B: FENCE.I BETWEEN THE WRITES OF A MOVE
+  // Armed by the test, the watcher raises fence.i a set number of cycles after the first move
+  // write, so that it meets the first write (0), the second (1) or falls after both (2).
+  logic [49:0] move_fence_line;
+  bit move_fence_armed = 1'b0;
+  int move_fence_offset = 0;
+  int move_fence_countdown = -1;
+  int move_writes_seen = 0;
+  int move_fence_writes = 0;  // move writes in the cycles up to and including the fence
+
+  always @(negedge clk) begin
+    if (rst) begin
+      move_fence_armed <= 1'b0;
+      move_fence_countdown = -1;
+    end else if (move_fence_armed) begin
+      if (move_fence_countdown < 0 && dut.u_miss.fill_move && dut.u_miss.fill_data_we)
+        move_fence_countdown = move_fence_offset;
+      if (dut.u_miss.fill_move && dut.u_miss.fill_data_we) move_writes_seen++;
+      if (move_fence_countdown == 0) begin
+        // the code is rewritten before the fence, as the backend's store would be
+        // Driven at the falling edge, so that the cache samples it in this cycle. The FTQ
+        // driver clears both at the rising edge.
+        fence_lines.push_back(move_fence_line);
+        fn_fencei = 1'b1;
+        ftq_flush_all = 1'b1;
+        fenced = 1'b1;
+        move_fence_writes = move_writes_seen;
+        move_fence_armed <= 1'b0;
+        move_fence_countdown = -1;
+      end else if (move_fence_countdown > 0) begin
+        move_fence_countdown--;
+      end
+    end
+  end
+
+
+  task automatic test_move_fence(input int offset);
+    logic [63:0] code = va_at(13 + offset % 2, 20 + 4 * offset, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int ars;
+    int waited = 0;
+    present[13 + offset % 2] = 1'b1;
+    prefetch(line, set_of(code));
+    wait_idle("move fence prefetch");
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    move_fence_line = line;
+    move_writes_seen = 0;
+    move_fence_offset = offset;
+    move_fence_armed = 1'b1;
+    run_block(code, 1);
+    while (move_fence_armed && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) begin
+      fail($sformatf("move fence %0d: the buffer hit started no move", offset));
+      move_fence_armed = 1'b0;
+    end
+    wait_idle("move fence");
+    push_cmd(CMD_REDIRECT, code);
+    wait_idle("move fence refetch");
+    $display("move fence %0d: fence.i after %0d move writes", offset, move_fence_writes);
+    if (move_fence_writes == 0) fail($sformatf("move fence %0d: no move write seen", offset));
+    if (offset < 2 && move_fence_writes > offset + 1)
+      fail($sformatf("move fence %0d: %0d move writes before the fence", offset, move_fence_writes));
+    if (!ar_count.exists(line) || ar_count[line] != ars + 1)
+      fail($sformatf("move fence %0d: the fenced line was not fetched again from the L2 exactly once",
+                     offset));
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -1193,6 +1263,7 @@ module tb_icache #(
     test_stalled_lookup();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
+    if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
     test_reset();
     test_random(random_cycles, 3);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
