@@ -115,8 +115,6 @@ module tb_top #(
   int unsigned flushed_prefetch_min = 0;
   int unsigned hint_min_count = 0;
   int unsigned hint_hold_min = 0;
-  bit ctrl_write = 0;
-  logic [63:0] ctrl_value = 64'h1;
   bit lead_write = 0;
   logic [63:0] lead_value = 64'h20_0410;
   bit target3 = 0;
@@ -323,6 +321,8 @@ module tb_top #(
   longint unsigned resets_with_walk = 0;
   bit first_cycle_check;
   bit register_busy;
+  bit ctrl_override;  // +ctrl=<hex> writes CTRL after every reset
+  logic [63:0] ctrl_value;
 
   initial begin
     int gap;
@@ -343,12 +343,12 @@ module tb_top #(
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
     void'($value$plusargs("hint_min_count=%d", hint_min_count));
     void'($value$plusargs("hint_hold_min=%d", hint_hold_min));
-    if ($value$plusargs("ctrl=%h", ctrl_value)) ctrl_write = 1;
     if ($value$plusargs("lead=%h", lead_value)) lead_write = 1;
     if ($test$plusargs("target3_off")) target3_off = 1;
     if ($value$plusargs("target3_baseline=%d", target3_baseline)) target3 = 1;
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($test$plusargs("latency_cover")) latency_cover = 1;
+    if ($value$plusargs("ctrl=%h", ctrl_value)) ctrl_override = 1;
     random = new(seed, 4);
     rst = 1;
     s_reg_req_valid = 0;
@@ -395,9 +395,18 @@ module tb_top #(
     register_busy = 1;
     @(posedge clk);
     s_reg_req_valid <= 0;
-    if (lead_write) write_register(8'h08, lead_value);
-    if (ctrl_write) write_register(8'h00, ctrl_value);
     @(posedge clk);
+    if (ctrl_override) begin
+      s_reg_req_valid <= 1;
+      s_reg_req_write <= 1;
+      s_reg_req_addr  <= 8'h00;
+      s_reg_req_wdata <= ctrl_value;
+      @(posedge clk);
+      s_reg_req_valid <= 0;
+      s_reg_req_write <= 0;
+      @(posedge clk);
+    end
+    if (lead_write) write_register(8'h08, lead_value);
     register_busy = 0;
   endtask
 
@@ -545,7 +554,7 @@ module tb_top #(
     if (values[2][0] != (VARIANT != 0)) tb_error("STATUS reports the wrong variant");
     if (values[6] + values[8] > values[5])
       tb_error("PF_USED plus PF_UNUSED exceeds PF_ISSUED");
-    if (values[0][0] != ctrl_value[0])
+    if (values[0][0] != (ctrl_override ? ctrl_value[0] : 1'b1))
       tb_error($sformatf("CTRL reads %h, prefetch enable written as %0d", values[0], ctrl_value[0]));
     register_values = values;
   endtask

@@ -55,7 +55,21 @@ module dmi_icache_model #(
     input logic                       m_axi_rlast,
 
     input logic ic_demand_miss,
+`ifdef DMI_TLM_PREFETCH
+    input logic ic_miss_parked,
+
+    input logic                 pf_valid,
+    input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line,
+    input logic [`DMI_SET_W-1:0] pf_set,
+    input logic                 pf_accept,
+    input logic                 pf_match,
+    input logic                 ic_pf_issued,
+    input logic [1:0]           ic_pf_used,
+    input logic                 ic_pf_late,
+    input logic [4:0]           ic_pf_unused
+`else
     input logic ic_miss_parked
+`endif
 );
 
   import dmi_tlm_pkg::ptr_younger;
@@ -83,6 +97,8 @@ module dmi_icache_model #(
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
     bit                          dropped;    // uncached data no longer wanted by its block
+    bit                          engine;     // allocated by the prefetch engine
+    bit                          merged;     // a demand merged into it
     int                          owner;      // serial of the block that allocated or merged
     int                          owner_cycle;
     int                          beats;
@@ -104,6 +120,7 @@ module dmi_icache_model #(
   logic                  valid_array[SETS][Ways];
   logic [LineBits-1:0]   data_array [SETS][Ways];
   logic [2:0]            plru       [SETS];
+  bit                    mark       [SETS][Ways];  // prefetched and not used yet
 
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
@@ -164,6 +181,18 @@ module dmi_icache_model #(
   int way_free_lines;
   int mismatches;
   int cycle;
+
+  // PREFETCH EVENTS, counted by the model and seen at the event outputs
+  longint model_issued;
+  longint model_used;
+  longint model_late;
+  longint model_unused;
+  longint seen_issued;
+  longint seen_used;
+  longint seen_late;
+  longint seen_unused;
+  longint prefetch_requests;
+  longint prefetch_matches;
   int trace_set = -1;
   int check_replacement = 1;  // 0 checks data against the latest fill, whatever way holds it
 
@@ -352,6 +381,8 @@ module dmi_icache_model #(
     miss.hold_until  = 0;
     miss.owner       = owner;
     miss.owner_cycle = at;
+    miss.engine      = 1'b0;
+    miss.merged      = 1'b0;
     misses.push_back(miss);
   endfunction
 
@@ -388,6 +419,9 @@ module dmi_icache_model #(
         if (!misses[line_miss(line[i], at)].done) begin
           misses[line_miss(line[i], at)].owner       = head.serial;
           misses[line_miss(line[i], at)].owner_cycle = at;
+          if (misses[line_miss(line[i], at)].engine && !misses[line_miss(line[i], at)].merged)
+            model_late++;
+          misses[line_miss(line[i], at)].merged = 1'b1;
         end
         merges++;
         explained++;
@@ -433,7 +467,13 @@ module dmi_icache_model #(
       if (fault == `DMI_FAULT_ACCESS && !error_fault && translate(vaddr, line)) begin
         set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
         way = find_way(set, line_tag(line));
-        if (way >= 0 && pma_kind(line_tag(line)) != 1) plru_touch(set, way, "denied hit");
+        if (way >= 0 && pma_kind(line_tag(line)) != 1) begin
+          plru_touch(set, way, "denied hit");
+          if (mark[set][way]) begin
+            model_used++;
+            mark[set][way] = 1'b0;
+          end
+        end
       end
       return;
     end
@@ -449,6 +489,10 @@ module dmi_icache_model #(
       expected = data_array[set][way];
       hits_checked++;
       plru_touch(set, way, "hit");
+      if (mark[set][way]) begin
+        model_used++;
+        mark[set][way] = 1'b0;
+      end
     end else if (uncached_data.exists(line)) begin
       expected = uncached_data[line];
     end else if (ghost_way(set, line_tag(line), read_bound, 1'b1) >= 0) begin
@@ -479,6 +523,7 @@ module dmi_icache_model #(
     for (int s = 0; s < SETS; s++) begin
       plru[s] = '0;
       for (int w = 0; w < Ways; w++) begin
+        mark[s][w] = 1'b0;
         valid_array[s][w] = 1'b0;
         ghost_cycle[s][w] = -1;
         ghost_pending[s][w] = 1'b0;
@@ -640,6 +685,12 @@ module dmi_icache_model #(
             beat.owner       = misses[m].owner;
             beat.owner_cycle = misses[m].owner_cycle;
             beat.line        = misses[m].line;
+            // a first beat retagging a marked way ends that prefetch unused
+            if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
+                && mark[set][way]) begin
+              model_unused++;
+              mark[set][way] = 1'b0;
+            end
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && valid_array[set][way]) begin
               valid_array[set][way]   = 1'b0;
@@ -670,6 +721,7 @@ module dmi_icache_model #(
                   tag_array[set][way]   = line_tag(line);
                   data_array[set][way]  = {misses[m].half1, misses[m].half0};
                   valid_array[set][way] = 1'b1;
+                  mark[set][way]        = misses[m].engine && !misses[m].merged;
                   if (set == trace_set)
                     $display("tlm_icache %0d: set %0d way %0d filled with line %s", cycle, set, way,
                              line_str(line));
@@ -746,11 +798,52 @@ module dmi_icache_model #(
         misses[m].done     = 1'b0;
       end
 
+`ifdef DMI_TLM_PREFETCH
+      // PREFETCH REQUESTS
+      // A request that meets a record must be matched, and an accepted one becomes a record of
+      // the engine. The demand lookup of the same cycle is seen only one cycle later, so a
+      // refusal without a match is not checked.
+      if (pf_valid) begin
+        prefetch_requests++;
+        m = line_miss(pf_line, cycle);
+        if (m >= 0 && pf_accept)
+          report($sformatf("prefetch of line %s", line_str(pf_line)), "a match with its record",
+                 "an allocation");
+        if (m < 0 && pf_match)
+          report($sformatf("prefetch of line %s", line_str(pf_line)), "no record to match",
+                 "pf_match");
+        if (pf_match) prefetch_matches++;
+        if (pf_accept && find_way(int'(pf_set), line_tag(pf_line)) >= 0)
+          report($sformatf("prefetch of line %s", line_str(pf_line)), "a line that is not cached",
+                 $sformatf("an allocation beside the valid copy in way %0d",
+                           find_way(int'(pf_set), line_tag(pf_line))));
+        if (pf_accept) begin
+          model_issued++;
+          allocate(pf_line, int'(pf_set), cycle, -1);
+          misses[$].engine = 1'b1;
+        end
+      end
+      seen_issued += longint'(ic_pf_issued);
+      seen_used += longint'(ic_pf_used);
+      seen_late += longint'(ic_pf_late);
+      seen_unused += longint'(ic_pf_unused);
+      // Counters may lag their events but never lead them.
+      if (seen_issued > model_issued || seen_issued + 2 < model_issued)
+        report("PF_ISSUED events", $sformatf("%0d", model_issued), $sformatf("%0d", seen_issued));
+      if (seen_used > model_used)
+        report("PF_USED events", $sformatf("at most %0d", model_used), $sformatf("%0d", seen_used));
+      if (seen_unused > model_unused)
+        report("PF_UNUSED events", $sformatf("at most %0d", model_unused),
+               $sformatf("%0d", seen_unused));
+`endif
+
       // FENCE.I
       if (fn_fencei) begin
         if (trace_set >= 0) $display("tlm_icache %0d: fence.i", cycle);
         for (int s = 0; s < SETS; s++)
           for (int w = 0; w < Ways; w++) begin
+            if (mark[s][w]) model_unused++;
+            mark[s][w] = 1'b0;
             valid_array[s][w] = 1'b0;
             ghost_cycle[s][w] = -1;
             ghost_pending[s][w] = 1'b0;
@@ -798,6 +891,11 @@ module dmi_icache_model #(
                hits_checked, hits_before_eviction, allocations, allocations_matched, merges, pulses,
                uncertain_lines, uncertain_victims, invalid_passed);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
+`ifdef DMI_TLM_PREFETCH
+    $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late on engine prefetches %0d (all %0d), unused %0d/%0d",
+             prefetch_requests, prefetch_matches, model_issued, seen_issued, model_used, seen_used,
+             model_late, seen_late, model_unused, seen_unused);
+`endif
   end
 
 endmodule
