@@ -163,6 +163,44 @@ not checked. A line evicted after that read that no other line explains is
 still allocated and counted as uncertain. The MSHR index and the lowest-first
 and highest-second choice are not checked.
 
+Prefetch marks and events
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Built with ``DMI_TLM_PREFETCH``, the model also reads the miss unit's prefetch
+port (``pf_valid``, ``pf_line``, ``pf_set``, ``pf_accept``, ``pf_match``) and
+the event outputs (``ic_pf_issued``, ``ic_pf_used``, ``ic_pf_late``,
+``ic_pf_unused``), and keeps a prefetched mark per way as the prefetch note
+defines it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - transaction
+     - model action
+   * - ``pf_valid``
+     - a line with a record must be matched (``pf_match``) and not accepted; ``pf_match`` without a record is a mismatch
+   * - ``pf_valid`` and ``pf_accept``
+     - the line must not be valid in its set; allocate a record marked as the engine's, choose and touch its victim, count one issued
+   * - demand merge into an engine record that no demand merged before
+     - count one late and mark the record merged
+   * - last R beat of an engine record that no demand merged into
+     - set the mark of the way it fills
+   * - packet handshake, line taken from a marked way (a PMP or PMA deny included)
+     - count one used and clear the mark
+   * - first R beat of a live cacheable fill into a marked way
+     - count one unused and clear the mark
+   * - ``fence.i``
+     - count one unused for every mark and clear them all
+
+Because the counters take their events through backlogs, the model compares
+running totals. ``PF_ISSUED`` events must stay within two of the model's
+count, and ``PF_USED`` and ``PF_UNUSED`` events may lag the model's counts but
+never exceed them. ``PF_LATE`` is printed, not compared, because the model
+counts late only on engine records and not on demand misses that a redirect
+handed to the prefetch class. The define is needed because only the L1I with
+the prefetch port has these ports. ``tb_prefetch`` builds the model with it,
+and the ``tlm_icache`` tests, which drive no prefetch, build it without.
+
 Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
 it, and allocations and misses are not checked.
@@ -177,9 +215,13 @@ What the models leave out
 * A queue head lost to the sweep is modelled but never reached, because the
   testbench FTQ resets with the unit and every block committed in the sweep
   is a sweep block.
-* The prefetch engine, the prefetch buffer of variant B and PMP. PMA is read
-  only to tell a cacheable line from an uncached or denied one, and the first
-  matching region wins.
+* The prefetch engine itself (the unit test checks it), the prefetch buffer
+  and moves of variant B, and PMP. PMA is read only to tell a cacheable line
+  from an uncached or denied one, and the first matching region wins.
+* The install of a fill and its prefetched mark happen at the last R beat
+  rather than at its write, so a ``fence.i`` between the two counts one
+  unused line more in the model than in the unit, which the comparison
+  allows.
 * The replay mark of a block whose set took a fill while it was held in F1 or
   F2. The model allocates as if no block were marked.
 

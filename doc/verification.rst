@@ -32,6 +32,12 @@ Testbench
    * - L2 TLB
      - ``dv/tb/tb_l2_tlb.sv``
      - Sv39 and Sv48 walker with random latency and request checks
+   * - L2 hint receiver
+     - ``dv/tb/tb_l2_hint.sv``
+     - ``m_hint_ready`` with random values or long low stretches, hint handshake checks, record of hints
+   * - MSHR class probe
+     - ``dv/tb/tb_miss_probe.sv``
+     - bound into the miss unit, reads its ``mshr_live`` and ``mshr_prefetch`` status ports so that the models know which AXI ID serves a prefetch
    * - directed programs
      - ``dv/tb/tb_synth.sv``
      - code images for the latency, loop, self-modifying code and remap tests
@@ -102,6 +108,17 @@ a walk without a leaf, and an access fault for a PTE outside every PMA region.
 The leaf permission checks are left to the IFU. The response comes 1 to 30
 cycles later. Both models drop every outstanding response on reset.
 
+Hint receiver
+~~~~~~~~~~~~~
+
+The hint receiver drives ``m_hint_ready`` high with a set probability
+(``+hint_ready_pct``, 100 by default) and can hold it low for stretches of
+``+hint_low_min`` to ``+hint_low_max`` cycles, starting each with
+``+hint_low_permille`` per cycle. It keeps the cycle of the latest hint of
+every line and reports how many hinted lines an AR asked for later. The MSHR
+class probe is sampled at the falling clock edge, so every model sees the
+class of each MSHR in the cycle it runs in.
+
 Checks
 ------
 
@@ -122,13 +139,13 @@ Every test runs every check below. The first error stops the run
    * - redirect
      - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise
    * - fence, register
-     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; ``STATUS`` shows variant F; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
+     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; a register write answered without error; ``STATUS`` shows the variant; ``CTRL`` bit 0 reads as written; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
      - ARVALID and AR fields held until ARREADY; ARID not outstanding; one outstanding AR per line; ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
    * - L2 TLB
      - request held until ready with stable fields; one request outstanding; ASID equals the ``satp`` ASID; ``satp`` mode Sv39 or Sv48
    * - hint
-     - ``m_hint_valid`` low in variant F
+     - ``m_hint_valid`` low in variant F; valid held until ``m_hint_ready`` with ``m_hint_addr`` stable; the address 64-byte aligned and in an executable, cacheable PMA region
    * - progress
      - a cycle with no decode transfer and no commit for ``+watchdog`` cycles (5,000) fails as a hang; the cycle limit (``+max_cycles``) fails the run
 
@@ -163,6 +180,37 @@ measured when its target line is neither filled nor in flight and its page
 needs no walk. Cycles in which an earlier AR waits for ARREADY are counted
 separately and subtracted. A case over 4 cycles is an error.
 ``top_arready_high`` measures the same with ARREADY always high.
+
+Target 4 with every prefetch MSHR busy. The same measurement is also kept
+for the redirects after which the MSHR class probe shows ``PF_MSHR_CAP`` live
+prefetch MSHRs in some cycle before the demand's ``ARVALID``. ``top_t4_prefetch_busy`` fails unless 20 such redirects are
+measured, and the 4-cycle bound applies to them as to every other.
+
+Target 3. ``make target3`` runs ``top_target3`` and ``top_b_target3``. Each
+runs ``callgraph512_long`` twice to its end with a fixed 24-cycle L2
+(``ARREADY`` and ``RVALID`` always high) and decode always ready, first with
+``CTRL`` written to 0 after reset through the register port and then with it
+written to 1. ``callgraph512_long`` is callgraph512 with 2,048 calls instead
+of 1,024. Its call table holds each of the 512 functions once and is walked
+in order, so every function runs four times, once cold and three more times
+with 529 KiB of code cycling through a 64 KiB L1I. Every line of the hot
+code is therefore fetched from the L2 at least three times over, and a run
+of about 200,000 instructions takes about 35 seconds per run. At the end of
+the trace ``MISS_STALL`` is read, and after 2,048 quiet cycles the prefetch
+counters are read again, because they can lag their events. The run with
+prefetch off must show ``PF_ISSUED``, ``PF_USED`` and ``PF_UNUSED`` at zero.
+``PF_LATE`` is not checked there, because demand misses that merge into an
+abandoned demand miss of the prefetch class count as late even with the
+engine off. The second run prints
+both figures and fails unless ``MISS_STALL`` is at most half that of the
+first run, and (``PF_USED`` + ``PF_LATE``) / (``PF_USED`` + ``PF_LATE`` +
+``PF_UNUSED``) is at least 70%, which is the share of the prefetch note. It
+also prints ``PF_USED`` / (``PF_USED`` + ``PF_UNUSED``), which leaves late
+lines out of both sides.
+
+Signature. Every test prints a hash of the cycle and lanes of every decode
+transfer and of the cycle, ID and address of every accepted AR.
+``top_hint_ready_low`` compares it between two runs.
 
 Tests
 -----
@@ -212,13 +260,29 @@ Tests
    * - ``top_arready_high``
      - the 128 KiB loop with ARREADY always high and decode always ready, so that mispredicted branches lead to lines that are neither cached nor prefetched
      - target 4 without ARREADY stalls, review row 8; fails unless 100 cases are measured
+   * - ``top_redirect_flushed_prefetch``
+     - callgraph with extra refetch redirects; the L2 holds ready beats until a redirect and then hands over a beat of a prefetch MSHR first
+     - corner case of a redirect in the same cycle as a refill for a flushed prefetch, target 1; fails unless 20 beats of prefetch MSHRs meet cycle 0 or 1 of a redirect and 20 redirects qualify
+   * - ``top_t4_prefetch_busy``
+     - callgraph512 with the lead held at 32 blocks through ``LEAD`` and an L2 of 36 to 40 cycles with ``ARREADY`` high
+     - target 4 with every prefetch MSHR busy, review rows 8 and 10
+   * - ``top_hint_ready_low``
+     - callgraph with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
+     - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
+   * - ``top_target3``
+     - callgraph512_long with prefetch off, then on
+     - target 3
 
 Running
 -------
 
-``make test`` runs every top-level test with the others. One test runs with
-``make test-top_<name>``, which builds ``build/top/obj/Vtb_top`` once for all
-of them and writes ``build/top/top_<name>.log``. Make variables:
+``make test`` runs every top-level test with the others, in both variants.
+One test runs with ``make test-top_<name>`` (variant F) or
+``make test-top_b_<name>`` (variant B), which build ``build/top/obj/Vtb_top``
+or ``build/top_b/obj/Vtb_top`` once for all of them and write the log beside
+it. ``top_hint_ready_low`` and ``top_target3`` write one log per run
+(``_high`` and ``_off`` for the first). ``make target3`` runs target 3 in both
+variants. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
@@ -226,11 +290,90 @@ of them and writes ``build/top/top_<name>.log``. Make variables:
   (the first reset lasts 1 to 8 cycles, chosen by the seed, or
   ``+reset_cycles``);
 * ``TOP_ARGS`` passes plusargs, for example ``+verbose`` to print every lane
-  and redirect, ``+max_errors=20`` or ``+watchdog=20000``;
+  and redirect, ``+max_errors=20`` or ``+watchdog=20000``; ``+ctrl=<hex>``
+  and ``+lead=<hex>`` write ``CTRL`` and ``LEAD`` after every reset;
 * ``TOP_SELF=1`` runs the tests on the behavioural IFU instead of the RTL
   (``make top-selftest`` builds it).
 
 A long run of one program is ``make test-top_callgraph512 TOP_INSTR=0``.
+
+Prefetch engine unit test
+-------------------------
+
+``make test-prefetch_unit`` runs ``dv/unit/prefetch/tb_prefetch.sv``, which
+connects ``dmi_prefetch`` to ``dmi_icache`` as the top level does, with the
+bound L1I checkers and the L1I reference model (built with
+``DMI_TLM_PREFETCH``). The testbench plays the FTQ: it predicts a planned path
+of blocks, fetches them in order only as far as each test allows, and moves
+the prefetch pointer by the rules of the prefetch note (stop, advance, push by
+fetch, and ``ftq_pf_flush`` on every other change). Its ITLB answers the
+prefetch port from the pages that demand walks have installed and never walks
+for it. The address map holds ordinary pages and one page for each rule the
+engine must not cross: not cacheable, denied by PMP, page fault, access fault
+from the ITLB, not executable in PMA, and a page that is not in the ITLB.
+
+Checks in every cycle:
+
+* no engine output is active during reset, and no request comes in the first
+  three cycles after it;
+* every request is for a line of a live block under the current mapping, on
+  an allowed page, with the block's set, and never for a line of the last 8
+  accepted requests since the last ``fence.i``, enable low or reset; a
+  candidate of a dropped block is allowed only in the cycle of the flush;
+* no request with the engine disabled, and no accept in a cycle with a demand
+  allocation or together with ``pf_match``;
+* a stop names a block that has a bad page (or whose page has just missed on
+  the prefetch port);
+* at most ``PF_MSHR_CAP`` live prefetch MSHRs, and every demand AR within 2
+  cycles of its allocation, after the cycles behind a waiting AR;
+* every packet of an ordinary page carries the current code, and every line
+  has one AR outstanding at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and expected outcome
+   * - page rules
+     - for each of the six bad pages, fetch holds while the engine walks five
+       good blocks, two blocks on the bad page and six good blocks; the engine
+       must request lines before the stop, stop at the first bad block and
+       request nothing after it, and go on past it once fetch has passed it
+   * - merges
+     - a walk over four cached lines requests none of them again; a demand
+       miss in flight takes a request with ``pf_match`` and one AR; a
+       prefetched line evicted by four fills of its set is not requested again
+       while it is in the filter
+   * - cap
+     - six paths of 60 blocks with a lead of 32 and an L2 of 60 to 100
+       cycles, fetch released after 150 cycles; the prefetch MSHRs must reach
+       the cap while the demand AR bound holds
+   * - redirect mid-walk
+     - 20 redirects 3 to 11 cycles apart, with fetch holding 0 to 2 blocks
+   * - fence.i, sfence.vma
+     - 16 and 40 blocks walked with an L2 of 40 to 60 cycles; ``fence.i``
+       rewrites the lines while their prefetches are in flight, and
+       ``sfence.vma`` moves the page to another physical page and empties the
+       ITLB; both require a prefetch in flight at the fence
+   * - lead
+     - the completion, late and unused inputs are driven by the testbench
+       over twelve epochs of 256 completions (late 32 and 33, unused 64 and
+       65, both, saturation at 511, the minimum and maximum) and the lead is
+       compared with the prefetch note's rule; disabling the engine and a
+       ``LEAD`` change reload the initial lead
+   * - disabled
+     - the engine disabled with fetch holding sends no AR
+   * - reset
+     - reset while bursts are in flight; in the first cycle after it the FTQ
+       holds four blocks and fetch offers the first; the engine must request
+       the lines of the other three
+
+The variant B build of the L1I unit test (``make test-icache_unit_b``) adds
+the case of the second design review: a line is prefetched into the buffer, a
+demand use starts its move, and ``fence.i`` is raised in the cycle of the
+first move write, in the cycle after it (with the second write) and two
+cycles after it. Each time the fenced line must be fetched again from the L2
+exactly once and deliver the new code.
 
 Status
 ------

@@ -223,7 +223,7 @@ module tb_backend
   longint unsigned t4_blocked_total = 0;
   longint unsigned t4_histogram[16];
   longint unsigned t4_missing = 0;
-  bit t4_full;  // every prefetch MSHR was busy at the redirect
+  bit t4_full;  // every prefetch MSHR was busy between the redirect and the demand AR
   longint unsigned t4_full_count = 0;
   int t4_full_worst = 0;
 
@@ -809,6 +809,7 @@ module tb_backend
     int latency;
     longint unsigned blocked;
     if (!t4_open) return;
+    if (prefetch_mshrs >= prefetch_cap) t4_full = 1;
     if (line_first_arvalid.exists(t4_line) && line_first_arvalid[t4_line] >= t4_start) begin
       blocked = line_blocked_snapshot[t4_line] - t4_blocked;
       latency = int'(line_first_arvalid[t4_line] - t4_start - blocked);

@@ -21,6 +21,7 @@ module tb_miss_probe #(
     end
     prefetch_mshrs = count;
     prefetch_cap = PF_MSHR_CAP;
+    if (count >= PF_MSHR_CAP) prefetch_cap_cycles++;
   end
 
 endmodule

@@ -213,6 +213,7 @@ package tb_pkg;
   bit mshr_prefetch_live[16];
   int prefetch_mshrs = 0;
   int prefetch_cap = 12;
+  longint unsigned prefetch_cap_cycles = 0;
 
   function automatic longint unsigned page_key(int level, longint unsigned vpn);
     return (longint'(level) << 40) | (vpn >> (9 * level));

@@ -580,9 +580,12 @@ module tb_top #(
     if (target3_off) begin
       $display("target 3 baseline: MISS_STALL %0d with prefetch off, demand misses %0d", stall,
                register_values[3]);
-      if (issued != 0 || used != 0 || late != 0 || unused != 0)
-        tb_error($sformatf("target 3: prefetch counters move with prefetch off (issued %0d used %0d late %0d unused %0d)",
-                           issued, used, late, unused));
+      // PF_LATE still counts demand merges into abandoned demand misses that joined the
+      // prefetch class, as the prefetch note specifies, so it is not checked here.
+      $display("target 3 baseline: PF_LATE %0d from abandoned demand misses", late);
+      if (issued != 0 || used != 0 || unused != 0)
+        tb_error($sformatf("target 3: prefetch counters move with prefetch off (issued %0d used %0d unused %0d)",
+                           issued, used, unused));
       return;
     end
     cut = target3_baseline == 0 ? 0.0 : 1.0 - real'(stall) / real'(target3_baseline);
@@ -591,6 +594,8 @@ module tb_top #(
              target3_baseline, stall, 100.0 * cut);
     $display("target 3: prefetches issued %0d, used %0d, late %0d, unused %0d, used before eviction %0.1f%% (target at least 70%%)",
              issued, used, late, unused, 100.0 * share);
+    $display("target 3: PF_USED / (PF_USED + PF_UNUSED), which leaves late lines out, is %0.1f%%",
+             used + unused == 0 ? 0.0 : 100.0 * real'(used) / real'(used + unused));
     if (target3_baseline == 0) tb_error("target 3: the run with prefetch off had no miss stall");
     else if (2 * stall > target3_baseline)
       tb_error($sformatf("target 3: miss stall cycles cut by %0.1f%%, less than half", 100.0 * cut));
@@ -701,8 +706,8 @@ module tb_top #(
         line = {line, $sformatf(" %0d:%0d", i, backend.t4_histogram[i])};
     $display("%s", line);
     foreach (backend.t4_examples[i]) $display("    %s", backend.t4_examples[i]);
-    $display("  target 4 with every prefetch MSHR busy at the redirect: %0d cases, worst %0d cycles",
-             backend.t4_full_count, backend.t4_full_worst);
+    $display("  target 4 with every prefetch MSHR busy before the demand AR: %0d cases, worst %0d cycles (%0d cycles at the prefetch cap)",
+             backend.t4_full_count, backend.t4_full_worst, prefetch_cap_cycles);
     if (complete && backend.t4_full_count < t4_full_min_count)
       tb_error($sformatf("target 4: only %0d redirects to missing lines with every prefetch MSHR busy, the test needs %0d",
                          backend.t4_full_count, t4_full_min_count));
