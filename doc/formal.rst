@@ -34,6 +34,11 @@ Proofs
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
      - abc pdr
      - unbounded
+   * - ``formal-mshr_b``
+     - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record
+     - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
+     - abc pdr
+     - unbounded
    * - ``formal-itlb_walk``
      - ``dmi_itlb``, 4 entries
      - no request during reset; the L2 TLB request held and stable until ready; one request outstanding; ``tlb_walk_done`` one cycle after each matching response
@@ -70,8 +75,11 @@ base case and of the induction step.
 
 Two proofs that the statement of work lists are not written yet: no prefetch
 to a faulting or non-cacheable page (the prefetch engine is not built), and no
-stale line delivered after ``fence.i``. The MSHR proof covers only the refill
-side of the second one.
+stale line delivered after ``fence.i``. The MSHR proofs cover only the refill
+side of the second one, in variant F and in variant B, where moves and buffer
+refills are included. The buffer itself is outside them: its emptying on
+``fence.i`` is a bound assertion in ``dmi_pf_buffer_checker`` and is checked
+in simulation only.
 
 Redirect-to-delivery bound
 --------------------------

@@ -421,12 +421,13 @@ Interface with the prefetch engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine allocates through the miss unit's prefetch port (``pf_valid``,
-``pf_line``, ``pf_set``, ``pf_crit`` and ``pf_accept``) in both variants. In
-variant B ``pf_set`` is ignored, and ``pf_accept`` is low for a line that is
-valid in the buffer or held by any record. The miss unit also drives
-``pf_present`` (the line is valid in the buffer, or an MSHR or the move
-holds it), so that the engine drops the line instead of retrying it. The
-L1I drives the buffer's counter events for the engine's counters:
+``pf_line``, ``pf_set``, ``pf_crit``, ``pf_accept`` and ``pf_match``) in both
+variants. In variant B ``pf_set`` is ignored, and ``pf_match`` is high, with
+``pf_accept`` low, for a line that is valid in the buffer or held by any
+record (MSHR or move, live, finished or stale), so that the engine drops the
+line instead of trying it again. The buffer also compares the engine's Q1
+line (``pf_buffer_line``) with its valid lines in the same cycle and returns
+``pf_buffer_hit``. The L1I drives the buffer's counter events:
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +443,8 @@ L1I drives the buffer's counter events for the engine's counters:
      - valid unused buffer lines cleared in this cycle by a first beat or by
        ``fence.i`` (0 to 16)
 
-Both are zero in variant F. ``PF_USED`` and ``PF_UNUSED`` add them each cycle.
+Both are zero in variant F. ``PF_USED`` and ``PF_UNUSED`` take them through
+the engine's event backlog.
 
 Decisions left open by the interface
 ------------------------------------
@@ -462,7 +464,8 @@ Tests
 -----
 
 ``make test-icache_unit`` builds ``dv/unit/icache/tb_icache.sv`` with the bound
-checkers and runs it (``ICACHE_SEED``, default 1, and ``ICACHE_CYCLES`` of
+checkers and runs it in variant F, and ``make test-icache_unit_b`` runs the
+same testbench in variant B (``ICACHE_SEED``, default 1, and ``ICACHE_CYCLES`` of
 random traffic, default 20,000). The testbench has an ITLB stand-in that walks
 one page at a time, testbench PMP and PMA modules with one denied and one
 uncached page, and an AXI L2 model with 14 to 40 cycles of latency, random
@@ -517,7 +520,9 @@ sent for that line.
    * - random
      - redirects, predecode redirects, overrides, ``fence.i`` with rewritten
        lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
-       predecode backpressure; ARREADY held high in the last quarter
+       predecode backpressure; ARREADY held high in the last quarter. In
+       variant B half of the forced prefetches are lines that demand fetches,
+       so lines are used and moved, and the test fails when no line moves
 
 Target 4 is measured from the F2 allocation of a demand MSHR to ARVALID with
 its address. Cycles in which another AR waits for ARREADY, or an older demand
@@ -547,7 +552,15 @@ reaching F2 in cycle 2, no fetch read beside a refill write, the fetch buffer
 order, nothing in flight behind a parked block, one hit way per line, one MSHR
 per line, one fill per way, the prefetch cap, AR stability and the lock, one
 AR per ID until its burst ends, an MSHR kept until its last beat, RREADY low
-with a full beat buffer, and no valid bit set by a stale MSHR.
+with a full beat buffer, and no valid bit set by a stale MSHR. The move record
+is included in the line and way checks. For variant B they also assert one
+record per buffer line, no move and prefetch allocation in one cycle, no L1I
+write by a stale move, no buffer line made valid by a stale MSHR, and a move
+that is stale after every ``fence.i`` it sees. ``dv/checkers/dmi_pf_buffer_checker.sv``
+asserts that no line is valid twice in the buffer, that a lookup hits at most
+one line, that a prefetch refill gets an unheld line and writes only a held
+one, that a use reads a valid line, and that no line is valid after
+``fence.i``.
 
 Proofs
 ------
@@ -562,6 +575,13 @@ proves:
 - no second AR on an ID before its burst ends, and no MSHR freed or reused
   while its burst is outstanding;
 - no valid bit set by an MSHR that a ``fence.i`` saw while it was live.
+
+``make formal-mshr_b`` runs the same harness in variant B, with two buffer
+lines, free move requests and a free buffer victim that is never held. The
+move record counts in the one-record-per-line property, and it also proves
+that no L1I valid bit is set by a move that a ``fence.i`` saw and that no
+buffer line is made valid by an MSHR that a ``fence.i`` saw (unbounded, about
+130 s of process time).
 
 Each is also a concurrent assertion in the bound checker. Two one-line
 mutants (allocation ignoring the line match, beats of stale MSHRs written)

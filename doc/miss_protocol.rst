@@ -152,6 +152,12 @@ Left out
 - ``miss_pipe`` has two lines, so the wait for a free MSHR or way is checked
   only in ``miss_msg``.
 - PLRU is one bit, updated at allocation and at every hit.
+- The prefetch buffer has one line, so its victim choice (an invalid line
+  first, then PLRU) is not modelled.
+- The RTL holds back a write that would clear a buffer line (the first beat
+  of a buffer refill and the second move write) while a packet waiting for
+  predecode takes that line. This only adds waits to steps that the models
+  already let wait, and predecode backpressure is not modelled.
 
 Rules for the miss unit
 -----------------------

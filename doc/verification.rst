@@ -1,8 +1,8 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``dmi_ifu`` (variant F, default sizes) through
-its ports only. Its models and checks are written from the interface note and
+The top-level testbench drives ``dmi_ifu`` (default sizes) through its ports
+only, in variant F and, in a build of its own, in variant B. Its models and checks are written from the interface note and
 from the redirect chain and fetch-block rules of the microarchitecture note.
 Expected instructions come from commit traces of the test programs, made by a
 reference simulator, or from directed code images that the testbench writes
@@ -122,7 +122,7 @@ Every test runs every check below. The first error stops the run
    * - redirect
      - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise
    * - fence, register
-     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; ``STATUS`` shows variant F; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
+     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; ``STATUS`` shows the variant of the build; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
      - ARVALID and AR fields held until ARREADY; ARID not outstanding; one outstanding AR per line; ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
    * - L2 TLB
@@ -218,7 +218,10 @@ Running
 
 ``make test`` runs every top-level test with the others. One test runs with
 ``make test-top_<name>``, which builds ``build/top/obj/Vtb_top`` once for all
-of them and writes ``build/top/top_<name>.log``. Make variables:
+of them and writes ``build/top/top_<name>.log``. Every test also runs in
+variant B as ``make test-top_b_<name>``, with its build in
+``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
+The tests and their arguments are the same in both variants. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
@@ -256,7 +259,7 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
 
 Not covered yet:
 
-* variant B, the hint port and the prefetch buffer (the build is variant F only);
+* the hint port;
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;
 * register writes and the counter values against a model;

@@ -8,9 +8,9 @@ ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
 ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
 
 TESTS += icache_unit icache_unit_b
-FORMAL += mshr
+FORMAL += mshr mshr_b
 
-.PHONY: test-icache_unit test-icache_unit_b formal-mshr
+.PHONY: test-icache_unit test-icache_unit_b formal-mshr formal-mshr_b
 
 $(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 	@mkdir -p $(@D)
@@ -36,5 +36,11 @@ test-icache_unit_b: $(ICACHE_BUILD)/unit_b/Vtb_icache
 formal-mshr:
 	@mkdir -p $(ICACHE_BUILD)/formal
 	rm -rf $(ICACHE_BUILD)/formal/mshr
-	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr mshr.sby \
+	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr mshr.sby variant_f \
 	  && echo "PASS formal-mshr" || { echo "FAIL formal-mshr"; exit 1; }
+
+formal-mshr_b:
+	@mkdir -p $(ICACHE_BUILD)/formal
+	rm -rf $(ICACHE_BUILD)/formal/mshr_b
+	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr_b mshr.sby variant_b \
+	  && echo "PASS formal-mshr_b" || { echo "FAIL formal-mshr_b"; exit 1; }

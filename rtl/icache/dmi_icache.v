@@ -737,7 +737,7 @@ module dmi_icache #(
   wire [SET_W-1:0] pf_req_set = {SET_W{1'b0}};
   wire pf_req_crit = 1'b0;
   wire unused_pf_accept;
-  wire unused_pf_present;
+  wire unused_pf_match;
 
   dmi_miss #(
       .VARIANT    (VARIANT),
@@ -770,7 +770,7 @@ module dmi_icache #(
       .pf_set         (pf_req_set),
       .pf_crit        (pf_req_crit),
       .pf_accept      (unused_pf_accept),
-      .pf_present     (unused_pf_present),
+      .pf_match       (unused_pf_match),
       .abandon_valid  (abandon),
       .abandon_mask   (park_own_reg),
       .mshr_live      (mshr_live),

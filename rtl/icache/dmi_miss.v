@@ -44,7 +44,7 @@ module dmi_miss #(
     input  wire [`DMI_SET_W-1:0] pf_set,
     input  wire                  pf_crit,
     output wire                  pf_accept,
-    output wire                  pf_present,
+    output wire                  pf_match,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -375,9 +375,9 @@ module dmi_miss #(
   wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && (BUFFERED ? pb_room : two_or_more(
       ~held_pf
   ));
-  assign pf_present = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
+  assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
   assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !pb_use_any && !fencei &&
-      !abandon_valid && !pf_present && pf_room;
+      !abandon_valid && !pf_match && pf_room;
   assign pb_alloc = BUFFERED && pf_accept;
 
   // BUFFER LINES HELD BY RECORDS

@@ -1,3 +1,7 @@
+[tasks]
+variant_f
+variant_b
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I. -DFORMAL mshr_formal.sv dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal
+variant_f: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal
+variant_b: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal -G VARIANT=1
 prep -top mshr_formal
 memory_map
 techmap

@@ -1,6 +1,8 @@
 `include "dmi_defs.vh"
 
-module mshr_formal (
+module mshr_formal #(
+    parameter VARIANT = 0
+) (
     input logic         clk,
     input logic         rst,
     input logic         fencei,
@@ -28,7 +30,14 @@ module mshr_formal (
     input logic [  3:0] m_axi_rid,
     input logic [255:0] m_axi_rdata,
     input logic [  1:0] m_axi_rresp,
-    input logic         m_axi_rlast
+    input logic         m_axi_rlast,
+    input logic         pb_probe_hit,
+    input logic         pb_victim,
+    input logic [  1:0] pb_protect,
+    input logic         pb_use_any,
+    input logic [  1:0] mv_req,
+    input logic [  1:0] mv_req_entry,
+    input logic [255:0] mv_data
 );
 
   localparam MSHR_COUNT = 2;
@@ -59,6 +68,24 @@ module mshr_formal (
   wire fill_valid_clr;
   wire fill_valid_set;
   wire [0:0] fill_id;
+  wire fill_move;
+  wire [1:0] lk_move;
+  wire pf_match;
+  wire move_live;
+  wire pb_alloc;
+  wire [1:0] pb_held;
+  wire pb_wr_en;
+  wire pb_wr_first;
+  wire pb_wr_data_en;
+  wire pb_wr_set_valid;
+  wire pb_wr_entry;
+  wire pb_wr_half;
+  wire [49:0] pb_wr_line;
+  wire [255:0] pb_wr_data;
+  wire mv_start;
+  wire mv_entry;
+  wire mv_half;
+  wire mv_clear;
   wire [1:0] uc_valid;
   wire [99:0] uc_line;
   wire [1023:0] uc_data;
@@ -73,6 +100,9 @@ module mshr_formal (
   wire m_axi_rready;
 
   dmi_miss #(
+      .VARIANT     (VARIANT),
+      .PB_LINES    (2),
+      .PB_ENTRY_W  (1),
       .MSHR_COUNT  (MSHR_COUNT),
       .PF_MSHR_CAP (1),
       .IDX_W       (1),
@@ -93,6 +123,7 @@ module mshr_formal (
       .lk_alloc      (lk_alloc),
       .lk_merge      (lk_merge),
       .lk_idx        (lk_idx),
+      .lk_move       (lk_move),
       .prot_deny     (prot_deny),
       .prot_uncached (prot_uncached),
       .touch_valid   (touch_valid),
@@ -103,6 +134,7 @@ module mshr_formal (
       .pf_set        (pf_set),
       .pf_crit       (pf_crit),
       .pf_accept     (pf_accept),
+      .pf_match    (pf_match),
       .abandon_valid (abandon_valid),
       .abandon_mask  (abandon_mask),
       .mshr_live     (mshr_live),
@@ -111,6 +143,7 @@ module mshr_formal (
       .mshr_stale    (mshr_stale),
       .done_error    (done_error),
       .any_freed     (any_freed),
+      .move_live     (move_live),
       .write_block   (write_block),
       .fill_busy     (fill_busy),
       .fill_data_we  (fill_data_we),
@@ -123,6 +156,29 @@ module mshr_formal (
       .fill_valid_clr(fill_valid_clr),
       .fill_valid_set(fill_valid_set),
       .fill_id       (fill_id),
+      .fill_move     (fill_move),
+      .pb_probe_hit  (pb_probe_hit),
+      .pb_room       (pb_held != 2'b11),
+      .pb_victim     (pb_victim),
+      .pb_alloc      (pb_alloc),
+      .pb_held       (pb_held),
+      .pb_protect    (pb_protect),
+      .pb_use_any    (pb_use_any),
+      .pb_wr_en      (pb_wr_en),
+      .pb_wr_first   (pb_wr_first),
+      .pb_wr_data_en (pb_wr_data_en),
+      .pb_wr_set_valid(pb_wr_set_valid),
+      .pb_wr_entry   (pb_wr_entry),
+      .pb_wr_half    (pb_wr_half),
+      .pb_wr_line    (pb_wr_line),
+      .pb_wr_data    (pb_wr_data),
+      .mv_req        (mv_req),
+      .mv_req_entry  (mv_req_entry),
+      .mv_start      (mv_start),
+      .mv_entry      (mv_entry),
+      .mv_half       (mv_half),
+      .mv_data       (mv_data),
+      .mv_clear      (mv_clear),
       .uc_clear      (uc_clear),
       .uc_consume    (uc_consume),
       .uc_valid      (uc_valid),
@@ -154,6 +210,7 @@ module mshr_formal (
   reg [1:0] outstanding;
   reg [1:0] first_seen;
   reg [1:0] fenced;  // fence.i seen since the MSHR was allocated
+  reg move_fenced;  // fence.i seen since the move started
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire [1:0] live = u_miss.live;
@@ -163,6 +220,7 @@ module mshr_formal (
       outstanding <= 2'b00;
       first_seen <= 2'b00;
       fenced <= 2'b00;
+      move_fenced <= 1'b0;
     end else begin
       if (r_fire) begin
         first_seen[m_axi_rid[0]] <= !first_seen[m_axi_rid[0]];
@@ -170,6 +228,7 @@ module mshr_formal (
       end
       if (ar_fire) outstanding[m_axi_arid[0]] <= 1'b1;
       fenced <= (fenced | (fencei ? live : 2'b00)) & live;
+      move_fenced <= (move_fenced || (fencei && move_live)) && move_live;
     end
   end
 
@@ -189,12 +248,20 @@ module mshr_formal (
     assume (lk_line[49:2] == 48'd0 && lk_line[99:52] == 48'd0 && pf_line[49:2] == 48'd0);
     assume (lk_set == {8'd1, 8'd0} && pf_set[7:1] == 7'd0);
     assume (touch_valid == 2'b00);
+    // The buffer gives an unheld victim, and a move is asked for only when a
+    // packet takes a buffer line, which is a use
+    assume (!(pb_held[pb_victim]) || (pb_held == 2'b11));
+    assume (!(|mv_req) || pb_use_any);
+    assume (!(lk_fire && pb_use_any));
+    assume (mv_data == 256'd0);
   end
 
-  // ONE MSHR PER LINE
+  // ONE RECORD PER LINE
   always @(posedge clk) begin
     if (!rst) begin
       assert (!(live[0] && live[1] && u_miss.line_reg[49:0] == u_miss.line_reg[99:50]));
+      assert (!(live[0] && move_live && u_miss.line_reg[49:0] == u_miss.mv_line_reg));
+      assert (!(live[1] && move_live && u_miss.line_reg[99:50] == u_miss.mv_line_reg));
     end
   end
 
@@ -210,7 +277,9 @@ module mshr_formal (
   // NO STALE LINE MADE VALID AFTER FENCE.I
   always @(posedge clk) begin
     if (!rst) begin
-      assert (!(fill_valid_set && (fencei || fenced[fill_id])));
+      assert (!(fill_valid_set && !fill_move && (fencei || fenced[fill_id])));
+      assert (!(fill_valid_set && fill_move && (fencei || move_fenced)));
+      assert (!(pb_wr_en && pb_wr_set_valid && (fencei || fenced[fill_id])));
     end
   end
 

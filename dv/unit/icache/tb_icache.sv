@@ -1153,7 +1153,7 @@ module tb_icache #(
           pf_set  <= set_of(va);
         end
       end
-      if (pf_valid && (dut.unused_pf_accept || dut.unused_pf_present)) pf_valid <= 1'b0;
+      if (pf_valid && (dut.unused_pf_accept || dut.unused_pf_match)) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);
