@@ -457,3 +457,7 @@ seed 1.
      - random register contents, ``rst`` high for one cycle, ``csr_boot_addr`` ``0x8000_0000``
      - the first lane after reset is at ``0x8000_0000``
      - the first lane, 6 cycles after reset, is an access-fault lane at a random pc (``0x7a690d4c55342144``) in entry 0; a reset of 2 cycles or more works
+   * - ``prefetch_unit`` with seeds 2 to 12 (seed 1 passes)
+     - the cap test: a demand miss merges into a prefetch MSHR still filling (line ``0x400204c0`` with seed 2), a redirect abandons the parked block before the last beat, then ``fence.i``
+     - the line is counted late and filled without a prefetched mark, so the ``fence.i`` counts it as nothing
+     - the line is filled with a mark (set 147, way 0), and the ``fence.i`` counts one ``PF_UNUSED`` more than the reference model, so the line is counted both late and unused
