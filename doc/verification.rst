@@ -264,7 +264,7 @@ Tests
      - callgraph with extra refetch redirects; the L2 holds ready beats until a redirect and then hands over a beat of a prefetch MSHR first
      - corner case of a redirect in the same cycle as a refill for a flushed prefetch, target 1; fails unless 20 beats of prefetch MSHRs meet cycle 0 or 1 of a redirect and 20 redirects qualify
    * - ``top_t4_prefetch_busy``
-     - callgraph512 with the lead held at 32 blocks through ``LEAD`` and an L2 of 36 to 40 cycles with ``ARREADY`` high
+     - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
      - target 4 with every prefetch MSHR busy, review rows 8 and 10
    * - ``top_hint_ready_low``
      - callgraph with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
@@ -399,9 +399,33 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
   ARREADY held high, and over 153 cases of ``top_callgraph512`` with random
   ARREADY.
 
+The prefetch tests were run in variant F with seed 1 against the prefetch
+engine before it was merged with the variant B prefetch buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top_target3``
+     - passes: ``MISS_STALL`` 658,277 with prefetch off and 185,341 with it on, a cut of 71.8%; ``PF_ISSUED`` 42,348, ``PF_USED`` 31,581, ``PF_LATE`` 5,068 and ``PF_UNUSED`` 9,563, so 79.3% used before eviction (76.8% leaving late lines out); 200,431 instructions per run
+   * - ``top_redirect_flushed_prefetch``
+     - passes: 671 R beats of prefetch MSHRs in cycle 0 or 1 of a redirect, target 1 worst 5 cycles over 2,168 qualified redirects
+   * - ``top_hint_ready_low``
+     - passes: the same signature in both runs (variant F presents no hints)
+   * - ``top_t4_prefetch_busy``
+     - passes: worst 3 cycles from redirect to ``ARVALID`` over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
+   * - ``prefetch_unit``
+     - passes with seed 1; seeds 2 to 12 fail on the case in the failure list
+
+The variant B tests, including ``top_b_target3`` and the hints of
+``top_b_hint_ready_low``, have not been run with the prefetch engine and the
+prefetch buffer in one build. ``make test-icache_unit_b`` passes with seed 1,
+with ``fence.i`` raised after 1, 2 and 2 move writes in its three move cases.
+
 Not covered yet:
 
-* the hint port;
+* variant B with the prefetch engine, so the hint port with real hints;
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;
 * register writes and the counter values against a model;

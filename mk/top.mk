@@ -132,11 +132,12 @@ TOP_ARGS_redirect_flushed_prefetch := +program=$(PROGRAMS_DIR)/callgraph/callgra
   +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats +axi_align_prefetch \
   +max_instr=$(TOP_INSTR) +latency_min_count=20 +flushed_prefetch_min=20
 
-# Initial, minimum and maximum lead of 32 blocks keep the prefetch MSHRs full
+# A lead held at 32 blocks and 200 more cycles of L2 latency for the bursts of prefetch
+# MSHRs keep the prefetch cap full for about 40% of the run
 TOP_NEEDS_t4_prefetch_busy := programs-callgraph512
 TOP_ARGS_t4_prefetch_busy := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
-  +lead=202020 +axi_latency_min=36 +axi_latency_max=40 +axi_arready_pct=100 \
-  +max_instr=$(TOP_INSTR) +t4_full_min_count=20
+  +lead=202020 +axi_prefetch_extra=200 +axi_arready_pct=100 +max_instr=40000 \
+  +t4_full_min_count=20
 
 # RULES OF BOTH VARIANTS
 define top_test_rule

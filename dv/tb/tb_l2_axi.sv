@@ -48,6 +48,7 @@ module tb_l2_axi
   int unsigned error_permille = 0;
   bit align_beats = 0;  // hold beats for the next redirect cycle
   bit align_prefetch = 0;  // at a redirect, prefer a burst of a prefetch MSHR
+  int unsigned prefetch_extra = 0;  // added latency for the bursts of prefetch MSHRs
   bit verbose = 0;
   longint unsigned seed = 1;
   tb_random random;
@@ -81,6 +82,7 @@ module tb_l2_axi
     void'($value$plusargs("axi_error_permille=%d", error_permille));
     if ($test$plusargs("axi_align_beats")) align_beats = 1;
     if ($test$plusargs("axi_align_prefetch")) align_prefetch = 1;
+    void'($value$plusargs("axi_prefetch_extra=%d", prefetch_extra));
     if ($test$plusargs("verbose")) verbose = 1;
     random = new(seed, 1);
     m_axi_arready = 0;
@@ -147,6 +149,7 @@ module tb_l2_axi
     burst.addr = longint'(m_axi_araddr) & ~64'h1f;
     burst.line = burst.addr >> 6;
     burst.due = cycle + random.range(latency_min, latency_max);
+    if (mshr_prefetch_live[m_axi_arid]) burst.due += prefetch_extra;
     burst.epoch = axi_epoch;
     burst.beat = 0;
     burst.cacheable = m_axi_arcache == 4'b1111;
