@@ -96,7 +96,11 @@ The L2 answers every AR with one 2-beat burst, critical half first, 14 to 40
 cycles after acceptance. Data is read when the AR is accepted, so a miss that
 is in flight at a ``fence.i`` returns the old code. Beats of ready bursts are
 picked at random, which interleaves IDs, and ``RVALID`` and ``ARREADY`` are
-random. An injected error sets ``SLVERR`` or ``DECERR`` on one beat. In the
+random. An injected error sets ``SLVERR`` or ``DECERR`` on one beat. Two
+options serve the prefetch tests: ``+axi_align_prefetch`` hands over a beat
+of a prefetch MSHR first when beats are released at a redirect, and
+``+axi_prefetch_extra`` adds cycles to the latency of every burst whose MSHR
+is of the prefetch class when its AR is accepted. In the
 latency tests the L2 holds ready beats while a redirect is pending and
 releases them in the cycle the redirect is presented, so beats arrive in
 cycles 0 and 1 of the redirect.
