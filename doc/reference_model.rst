@@ -351,13 +351,14 @@ The cache tests last passed with these counts:
      - 0
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
-model compared 499 packets with no mismatch, checked 330 allocations, 279 of
-them prefetches, and counted issued, used and unused events of 279, 164 and 73
-against 279, 162 and 73 seen at the outputs, the two used events being lost
-with the backlog at the test's reset in mid-traffic. Late events were 20 on
-engine prefetches and 23 in all. With seeds 2 to 12 the model stops at the
-``fence.i`` after the cap test, because the unit counts one ``PF_UNUSED`` more
-than the model. The case is in the failure list of the verification note.
+model compared 499 packets with no mismatch, checked 333 allocations, 281 of
+them prefetches, and counted issued, used and unused events of 281, 163 and 76
+against 280, 162 and 76 seen at the outputs. The events that were not seen
+were still in the unit's backlogs when the test reset it in mid-traffic. Late
+events were 20 on engine prefetches and 22 in all. With seeds 2 to 12 the
+model stops at the ``fence.i`` after the cap test, because the unit counts one
+``PF_UNUSED`` more than the model. The case is in the failure list of the
+verification note.
 
 With replacement checked, seeds 1 to 30 at 20,000 cycles agree with the
 unit. So does seed 5 at 200,000 cycles with ``fence.i`` at 4, 8, 12, 16 and 20
