@@ -353,8 +353,9 @@ The cache tests last passed with these counts:
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
 model compared 499 packets with no mismatch, checked 333 allocations, 281 of
 them prefetches, and counted issued, used and unused events of 281, 163 and 76
-against 280, 162 and 76 seen at the outputs. The events that were not seen
-were still in the unit's backlogs when the test reset it in mid-traffic. Late
+against 280, 162 and 76 seen at the outputs. The totals are not compared at
+the end, because the test resets the unit in mid-traffic, which drops events
+still in its backlogs. Late
 events were 20 on engine prefetches and 22 in all. With seeds 2 to 12 the
 model stops at the ``fence.i`` after the cap test, because the unit counts one
 ``PF_UNUSED`` more than the model. The case is in the failure list of the
