@@ -412,20 +412,25 @@ engine before it was merged with the variant B prefetch buffer:
    * - test
      - result
    * - ``top_target3``
-     - passes: ``MISS_STALL`` 658,277 with prefetch off and 185,341 with it on, a cut of 71.8%; ``PF_ISSUED`` 42,348, ``PF_USED`` 31,581, ``PF_LATE`` 5,068 and ``PF_UNUSED`` 9,563, so 79.3% used before eviction (76.8% leaving late lines out); 200,431 instructions per run
+     - passes: ``MISS_STALL`` 658,277 with prefetch off and 186,114 with it on, a cut of 71.7%; ``PF_ISSUED`` 42,810, ``PF_USED`` 31,793, ``PF_LATE`` 4,894 and ``PF_UNUSED`` 9,810, so 78.9% used before eviction (76.4% leaving late lines out); 200,431 instructions per run, about 35 seconds each
    * - ``top_redirect_flushed_prefetch``
-     - passes: 671 R beats of prefetch MSHRs in cycle 0 or 1 of a redirect, target 1 worst 5 cycles over 2,168 qualified redirects
+     - passes: 515 R beats of prefetch MSHRs in cycle 0 or 1 of a redirect, target 1 worst 5 cycles over 2,227 qualified redirects
    * - ``top_hint_ready_low``
      - passes: the same signature in both runs (variant F presents no hints)
    * - ``top_t4_prefetch_busy``
-     - passes: worst 3 cycles from redirect to ``ARVALID`` over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
+     - passes: worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
    * - ``prefetch_unit``
      - passes with seed 1; seeds 2 to 12 fail on the case in the failure list
 
-The variant B tests, including ``top_b_target3`` and the hints of
-``top_b_hint_ready_low``, have not been run with the prefetch engine and the
-prefetch buffer in one build. ``make test-icache_unit_b`` passes with seed 1,
-with ``fence.i`` raised after 1, 2 and 2 move writes in its three move cases.
+In the same build ``top_callgraph``, ``top_redirect_latency``,
+``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.
+
+The variant B tests have not been run with the prefetch engine and the
+prefetch buffer in one build. Without the engine, ``top_b_callgraph``,
+``top_b_redirect_latency`` and ``top_b_redirect_flushed_prefetch`` pass, and
+``top_b_hint_ready_low`` fails because no hint is presented.
+``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
+1, 2 and 2 move writes in its three move cases.
 
 Not covered yet:
 
