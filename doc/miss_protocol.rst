@@ -108,7 +108,7 @@ threads.
      - 92,104
      - 6 s
    * - miss_msg, move without record
-     - fails "valid line is whole and current"
+     - fails "valid line is whole and current" or "one fill per way"
      - varies
      - 1 s
    * - miss_pipe, variant B
@@ -130,7 +130,11 @@ threads.
 
 The whole of ``make model`` took under three minutes. The state counts of a
 failing configuration vary from run to run, because the two threads stop at
-the first error either finds. Most of the time of a passing run goes to the
+the first error either finds. For the same reason ``miss_msg`` without the
+move record can stop at either of two invariants: without the record the
+move's way is not held, so a demand can take the same way ("one fill per
+way"), and a fence.i between the two move writes leaves an old line valid
+("valid line is whole and current"). Either one is accepted. Most of the time of a passing run goes to the
 liveness check after the search.
 
 Left out

@@ -8,12 +8,14 @@ limit=300
 
 # CONFIGURATIONS
 # label | constant overrides (NAME=VALUE, comma separated) | expected failure or "pass"
+# An expected failure may name several invariants, separated by semicolons, when
+# the two checker threads can stop at any of them first.
 case $name in
   miss_msg)
     configs=(
       "variant_b||pass"
       "variant_f|VARIANT_B=false|pass"
-      "no_move_record|MOVE_RECORD=false|valid line is whole and current"
+      "no_move_record|MOVE_RECORD=false|valid line is whole and current;one fill per way"
     )
     ;;
   miss_pipe)
@@ -88,8 +90,15 @@ for row in "${configs[@]}"; do
       failures=$((failures + 1))
     fi
   else
-    if [ $status -ne 0 ] && grep -q "\"$expect\"" "$base.log"; then
-      echo "ok   $name/$label: fails as expected on \"$expect\" ($explored)"
+    matched=""
+    IFS=';' read -ra alternatives <<< "$expect"
+    for alternative in "${alternatives[@]}"; do
+      if grep -q "\"$alternative\"" "$base.log"; then
+        matched=$alternative
+      fi
+    done
+    if [ $status -ne 0 ] && [ -n "$matched" ]; then
+      echo "ok   $name/$label: fails as expected on \"$matched\" ($explored)"
     else
       echo "FAIL $name/$label: expected a failure of \"$expect\", got ${found:-exit $status}, see $base.log"
       failures=$((failures + 1))

@@ -56,9 +56,13 @@ Working and tested in this release:
 - Fence and monitor unit with the register port, control register and 64-bit
   counters; the C register header `sw/dmi_ifu_regs.h`.
 
+- Variant B: a 16-line fully associative prefetch buffer that takes prefetch
+  refills, is looked up in F2 beside the tags, and moves a line into the L1I
+  on its first demand use.
+
 Not built yet (see the known issues): TAGE, ITTAGE and the folded histories,
-the fetch-directed prefetch engine, variant B (prefetch buffer and hint port),
-and the prefetch counters, which read zero.
+the fetch-directed prefetch engine, the hint port of variant B, and the
+prefetch counters, which read zero.
 
 ## Layout
 
@@ -118,10 +122,10 @@ have not been run.
 
 ## Known issues
 
-- Target 3 is not met: the fetch-directed prefetch engine, variant B (the
-  prefetch buffer and the hint port) are not built, and the prefetch counters
-  read zero. The `VARIANT` parameter is accepted but variant B behaves as
-  variant F.
+- Target 3 is not met: the fetch-directed prefetch engine and the hint port
+  of variant B are not built, and the prefetch counters read zero. Variant B
+  has its prefetch buffer and moves, but without the engine no prefetch
+  reaches the buffer in the top-level tests.
 - TAGE, ITTAGE and the folded histories are not built, so P3 never overrides.
 - Two proofs the statement of work lists are not written: no prefetch to a
   faulting or non-cacheable page (no prefetch engine), and no stale line
