@@ -496,6 +496,11 @@ sent for that line.
      - a redirect to a hitting block in the same cycle as the first R beat, at
        eight window offsets on a line and on a page crossing; the packet must
        be in F2 in cycle 2 (design review row 1)
+   * - buffer_hit
+     - variant B only: two lines prefetched into the buffer, then three
+       checked redirects to a block crossing them; each redirect is in F2 in
+       cycle 2, each line counts one first use, one line moves per use, and
+       no AR is sent
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, with interleaved bursts; a demand waits for a free way

@@ -862,6 +862,32 @@ module tb_icache #(
     if (beats_at_redirect == 0) fail("no R beat coincided with a checked redirect");
   endtask
 
+  // Variant B: redirects to a block held in the prefetch buffer are in F2 in
+  // cycle 2, and each use moves one line into the L1I
+  task automatic test_buffer_hit();
+    logic [63:0] target = va_at(23, 7, 40);
+    logic [63:0] second = va_at(23, 8, 0);
+    int moves_before;
+    int uses_before;
+    int ars_before;
+    force_ready = 1'b1;
+    present[23] = 1'b1;
+    prefetch(50'(pa_of(target) >> 6), set_of(target));
+    prefetch(50'(pa_of(second) >> 6), set_of(second));
+    wait_idle("buffer fill");
+    moves_before = moves;
+    uses_before  = buffer_uses;
+    ars_before   = ar_total;
+    for (int i = 0; i < 3; i++) begin
+      push_cmd(CMD_REDIRECT, target, 1'b1);
+      step(6);
+      wait_idle("buffer hit");
+    end
+    if (buffer_uses - uses_before != 2) fail("a buffered line was not counted once on first use");
+    if (moves - moves_before != 2) fail("the two buffered lines did not move in two uses");
+    if (ar_total != ars_before) fail("a buffered line was requested again");
+  endtask
+
   // Review row 2: five or more misses to one set, bursts interleaved
   task automatic test_one_set();
     logic [63:0] lines[4];
@@ -1182,6 +1208,7 @@ module tb_icache #(
     step(2);
     test_basic();
     test_redirect_beats();
+    if (VARIANT != 0) test_buffer_hit();
     test_one_set();
     test_fence_in_flight();
     test_protection();
