@@ -121,6 +121,16 @@ MSHRs while the cap allows. ``fence.i`` ends every park, drops F1 and F2 and
 rewinds the read pointer to the head, so every block still in the buffer is
 looked up again against the cleared valid bits.
 
+A flush drops the head block on a redirect or ``ftq_flush_all``, or when one
+compare finds the head entry younger than ``ftq_flush_ptr``. The search over the whole buffer only sets how many blocks
+the flush keeps, and it feeds the tail and read pointers alone. The miss unit
+registers the abandon with the parked block's MSHR mask and converts the
+MSHRs in the next cycle, against the live prefetch count of that cycle. A
+prefix count of the candidates in MSHR order replaces a serial count against
+the cap. The interface states no cycle for the change of class, and it shows
+at the ports only in the order of ARs, because an abandoned MSHR still
+competes as a demand miss in the cycle between abandon and conversion.
+
 Faults
 ------
 
@@ -190,9 +200,11 @@ MSHRs
      - refill progress
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
-free MSHR and a live prefetch count below ``PF_MSHR_CAP``, and waits in any
-cycle with a demand lookup or hit. Matching and victim choice compare all
-MSHRs in parallel.
+free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
+PLRU on the second port, so it waits in any cycle with a demand lookup, a
+hit on a block's second line or fence.i, and in the cycle that converts
+abandoned MSHRs. A hit on the first line alone does not stop it. Matching and
+victim choice compare all MSHRs in parallel.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
@@ -425,26 +437,16 @@ The engine allocates through the miss unit's prefetch port (``pf_valid``,
 variants. In variant B ``pf_set`` is ignored, and ``pf_match`` is high, with
 ``pf_accept`` low, for a line that is valid in the buffer or held by any
 record (MSHR or move, live, finished or stale), so that the engine drops the
-line instead of trying it again. The buffer also compares the engine's Q1
-line (``pf_buffer_line``) with its valid lines in the same cycle and returns
-``pf_buffer_hit``. The L1I drives the buffer's counter events:
+line instead of trying it again. The engine's own ``pf_buffer_hit`` input is
+therefore tied low, and the buffer is compared with ``pf_line`` in the cycle
+of the request.
 
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - width
-     - meaning
-   * - ``ic_pf_used``
-     - 2
-     - buffer lines used for the first time in this cycle (0 to 2)
-   * - ``ic_pf_unused``
-     - 5
-     - valid unused buffer lines cleared in this cycle by a first beat or by
-       ``fence.i`` (0 to 16)
-
-Both are zero in variant F. ``PF_USED`` and ``PF_UNUSED`` take them through
-the engine's event backlog.
+The buffer's first uses (0 to 2 a cycle) are added to the ``PF_USED``
+events of the prefetched marks, and its valid unused lines cleared by a first
+beat or by ``fence.i`` (0 to 16 a cycle) to the ``PF_UNUSED`` events. Both
+pass through the event backlogs of the L1I like the events of variant F. In
+variant B the marks are never set, so every ``PF_USED`` and ``PF_UNUSED``
+event comes from the buffer.
 
 Decisions left open by the interface
 ------------------------------------
@@ -457,8 +459,7 @@ Decisions left open by the interface
   uncached page issues two ARs.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
   allocated or merged.
-- A merge into a prefetch MSHR only changes its class. Counting late and used
-  prefetches is left to the prefetch engine.
+- A merge into a prefetch MSHR changes its class and counts as late.
 
 Tests
 -----
@@ -485,6 +486,11 @@ sent for that line.
      - a redirect to a hitting block in the same cycle as the first R beat, at
        eight window offsets on a line and on a page crossing; the packet must
        be in F2 in cycle 2 (design review row 1)
+   * - buffer_hit
+     - variant B only: two lines prefetched into the buffer, then three
+       checked redirects to a block crossing them; each redirect is in F2 in
+       cycle 2, each line counts one first use, one line moves per use, and
+       no AR is sent
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, with interleaved bursts; a demand waits for a free way
@@ -528,7 +534,8 @@ Target 4 is measured from the F2 allocation of a demand MSHR to ARVALID with
 its address. Cycles in which another AR waits for ARREADY, or an older demand
 AR is accepted first, are counted separately and subtracted, and the test
 fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
-before its AR leaves the demand class and is no longer timed. Results for
+before its AR leaves the demand class and is no longer timed. Its AR is still
+timed when it goes out in the cycle before the conversion. Results for
 seed 1 with the default length (seeds 1 to 8 at 20,000 cycles and seeds 11
 and 12 at 300,000 cycles also pass with a worst of 2):
 
@@ -538,8 +545,8 @@ and 12 at 300,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 652 ARs, worst 2 cycles after subtracting the cycles behind a waiting
-       AR (worst 7 before)
+     - 654 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before), and 1 miss abandoned before its AR
    * - demand ARs, ARREADY held high
      - 152 ARs, worst 2 cycles (the second line of a block), 1 for a single
        line
@@ -587,11 +594,24 @@ Each is also a concurrent assertion in the bound checker. Two one-line
 mutants (allocation ignoring the line match, beats of stale MSHRs written)
 were run by hand and each fails its property.
 
-Not built
----------
+Prefetch side
+-------------
 
-- The prefetch engine and its probe port. The miss unit has the prefetch
-  allocation port, with the class bits and the cap, tied idle at the top
-  (``pf_req_*``). The unit test forces it. The tag copy is written by every
-  fill and its read port is idle.
-- Late and used prefetch marks for the counters.
+The prefetch engine (see the prefetch note) uses these parts of the L1I:
+
+- The tag copy is read on its own port (``pf_probe_en``, ``pf_probe_set``),
+  both even and odd macros at row set[7:1]. Every refill tag write goes to
+  both copies, and in a cycle with a tag write ``ic_probe_done`` is low,
+  because the write takes the macro.
+- ``dmi_ic_valid`` has a third read port, so the probe samples the valid
+  bits of its set in the cycle of its tag read.
+- Requests enter the miss unit on ``pf_valid``, ``pf_line``, ``pf_set`` and
+  ``pf_crit``. ``pf_accept`` allocates an MSHR in that cycle. ``pf_match``
+  says that some MSHR (live, finished or stale) already holds the line, and
+  the engine then drops it.
+- The miss unit keeps an origin bit per MSHR, set when the engine allocated
+  it. ``pf_done`` is the last beat of such an MSHR leaving the beat buffer,
+  and ``fill_prefetch`` says that the beat being written belongs to one that
+  no demand has merged into.
+- ``dmi_ic_mark`` holds the prefetched mark of every line and the number of
+  marked lines. The events built from it are listed in the prefetch note.

@@ -45,6 +45,7 @@ module dmi_miss #(
     input  wire                  pf_crit,
     output wire                  pf_accept,
     output wire                  pf_match,
+    output wire                  pf_done,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -72,6 +73,7 @@ module dmi_miss #(
     output wire                       fill_valid_clr,
     output wire                       fill_valid_set,
     output wire [          IDX_W-1:0] fill_id,
+    output wire                       fill_prefetch,
     output wire                       fill_move,
 
     // PREFETCH BUFFER
@@ -132,6 +134,7 @@ module dmi_miss #(
   localparam ST_W = 3;
   localparam BEAT_W = IDX_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
+  localparam [COUNT_W-1:0] PF_CAP = PF_MSHR_CAP;
   localparam BUFFERED = (VARIANT != 0);
 
   // MSHR STATES
@@ -368,16 +371,31 @@ module dmi_miss #(
   };
   assign lk_idx = {alloc_hi ? alloc_hi_idx : match_hi_idx, alloc_lo ? alloc_lo_idx : match_lo_idx};
 
+  // ABANDON REGISTER
+  // The abandon comes late from a redirect, so it is registered and the
+  // MSHRs convert one cycle later against the cap of that cycle. A prefetch
+  // waits in the conversion cycle to keep the cap.
+  reg abandon_reg;
+  reg [MSHR_COUNT-1:0] abandon_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abandon_reg <= 1'b0;
+      abandon_mask_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      abandon_reg <= abandon_valid;
+      abandon_mask_reg <= abandon_mask;
+    end
+  end
+
   // PREFETCH ALLOCATION
-  // A prefetch waits for any cycle with a demand lookup or hit so that the
-  // PLRU sees one update per port.
-  // In variant B the line goes to a buffer line that no record holds.
-  wire pf_room = free_any && (pf_count < PF_MSHR_CAP) && (BUFFERED ? pb_room : two_or_more(
-      ~held_pf
-  ));
+  // A prefetch takes the second PLRU port, so it waits for any cycle with a
+  // demand lookup or a hit on the second line. In variant B the line goes to
+  // a buffer line that no record holds, and it waits for any buffer use.
+  wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : two_or_more(~held_pf));
   assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  assign pf_accept = pf_valid && !rst && !lk_fire && !(|touch_valid) && !pb_use_any && !fencei &&
-      !abandon_valid && !pf_match && pf_room;
+  assign pf_accept = pf_valid && !rst && !lk_fire && !touch_valid[1] && !pb_use_any && !fencei &&
+      !abandon_reg && !pf_match && pf_room;
   assign pb_alloc = BUFFERED && pf_accept;
 
   // BUFFER LINES HELD BY RECORDS
@@ -419,28 +437,40 @@ module dmi_miss #(
       .rd_tree_a(tree_lo),
       .rd_tree_b(tree_hi),
       .rd_tree_c(tree_pf),
-      .upd_a_valid(alloc_lo || touch_valid[0] || mv_start_lo || (pf_accept && !BUFFERED)),
-      .upd_a_set  (alloc_lo || mv_start_lo ? lk_set[0+:SET_W] :
-                   touch_valid[0] ? touch_set[0+:SET_W] : pf_set),
-      .upd_a_way  (alloc_lo || mv_start_lo ? victim_lo :
-                   touch_valid[0] ? touch_way[0+:WAY_W] : victim_pf),
-      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi),
-      .upd_b_set(alloc_hi || mv_start_hi ? lk_set[SET_W+:SET_W] : touch_set[SET_W+:SET_W]),
-      .upd_b_way(alloc_hi || mv_start_hi ? victim_hi : touch_way[WAY_W+:WAY_W])
+      .upd_a_valid(alloc_lo || touch_valid[0] || mv_start_lo),
+      .upd_a_set(alloc_lo || mv_start_lo ? lk_set[0+:SET_W] : touch_set[0+:SET_W]),
+      .upd_a_way(alloc_lo || mv_start_lo ? victim_lo : touch_way[0+:WAY_W]),
+      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi || (pf_accept && !BUFFERED)),
+      .upd_b_set(alloc_hi || mv_start_hi ? lk_set[SET_W+:SET_W] :
+                 touch_valid[1] ? touch_set[SET_W+:SET_W] : pf_set),
+      .upd_b_way(alloc_hi || mv_start_hi ? victim_hi :
+                 touch_valid[1] ? touch_way[WAY_W+:WAY_W] : victim_pf)
   );
 
   // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
+  wire [MSHR_COUNT-1:0] convert_want = {MSHR_COUNT{abandon_reg}} & abandon_mask_reg & busy & demand_reg;
+  wire [COUNT_W-1:0] convert_room = (pf_count < PF_CAP) ? PF_CAP - pf_count : {COUNT_W{1'b0}};
+
+  // Candidates up to and including each MSHR, as a prefix sum in log2(MSHR_COUNT) steps
+  reg [MSHR_COUNT*COUNT_W-1:0] want_prefix;
+  reg [MSHR_COUNT*COUNT_W-1:0] want_step;
   reg [MSHR_COUNT-1:0] convert;
-  reg [COUNT_W-1:0] convert_count;
+  integer span;
 
   always @(*) begin
-    convert_count = pf_count;
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      convert[i] = abandon_valid && abandon_mask[i] && busy[i] && demand_reg[i] &&
-          (convert_count < PF_MSHR_CAP);
-      if (convert[i]) begin
-        convert_count = convert_count + 1'b1;
+      want_prefix[i*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, convert_want[i]};
+    end
+    for (span = 1; span < MSHR_COUNT; span = span * 2) begin
+      want_step = want_prefix;
+      for (i = span; i < MSHR_COUNT; i = i + 1) begin
+        want_step[i*COUNT_W+:COUNT_W] = want_prefix[i*COUNT_W+:COUNT_W] +
+            want_prefix[(i-span)*COUNT_W+:COUNT_W];
       end
+      want_prefix = want_step;
+    end
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      convert[i] = convert_want[i] && (want_prefix[i*COUNT_W+:COUNT_W] <= convert_room);
     end
   end
 
@@ -763,6 +793,29 @@ module dmi_miss #(
   always @(posedge clk) begin
     line_reg <= line_next;
   end
+
+  // PREFETCH ORIGIN
+  // Set for an MSHR that the prefetch engine allocated, so that completions
+  // and prefetched marks leave out converted demand misses.
+  reg [MSHR_COUNT-1:0] origin_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      origin_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+        if (pf_accept && (first_free == i[IDX_W-1:0])) begin
+          origin_reg[i] <= 1'b1;
+        end else if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
+                     (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
+          origin_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
+  assign fill_prefetch = origin_reg[head_id] && !demand_next[head_id];
 
   // STATUS
   assign mshr_live = live;

@@ -72,8 +72,9 @@ module tb_icache #(
   logic m_axi_rlast = 1'b0;
   wire ic_demand_miss;
   wire ic_miss_parked;
-  wire [1:0] ic_pf_used;
-  wire [4:0] ic_pf_unused;
+  logic pf_valid = 1'b0;
+  logic [49:0] pf_line = '0;
+  logic [7:0] pf_set = '0;
 
   dmi_icache #(
       .VARIANT    (VARIANT),
@@ -127,22 +128,26 @@ module tb_icache #(
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
+      .pf_probe_en       (1'b0),
+      .pf_probe_set      ('0),
+      .ic_probe_even_tags(),
+      .ic_probe_odd_tags (),
+      .ic_probe_valid    (),
+      .ic_probe_done     (),
+      .pf_valid          (pf_valid),
+      .pf_line           (pf_line),
+      .pf_set            (pf_set),
+      .pf_crit           (1'b0),
+      .pf_accept         (),
+      .pf_match          (),
       .ic_demand_miss (ic_demand_miss),
       .ic_miss_parked (ic_miss_parked),
-      .ic_pf_used     (ic_pf_used),
-      .ic_pf_unused   (ic_pf_unused)
+      .ic_pf_issued      (),
+      .ic_pf_used        (),
+      .ic_pf_late        (),
+      .ic_pf_unused      (),
+      .ic_pf_done        ()
   );
-
-  // TEST-ONLY PREFETCH STIMULUS
-  // The prefetch engine is not built, so its request wires are forced.
-  logic pf_valid = 1'b0;
-  logic [49:0] pf_line = '0;
-  logic [7:0] pf_set = '0;
-  initial begin
-    force dut.pf_req_valid = pf_valid;
-    force dut.pf_req_line = pf_line;
-    force dut.pf_req_set = pf_set;
-  end
 
   // ERRORS
   int errors = 0;
@@ -526,8 +531,8 @@ module tb_icache #(
 
   always @(posedge clk) begin
     if (!rst) begin
-      buffer_uses += int'(ic_pf_used[0]) + int'(ic_pf_used[1]);
-      buffer_unused += int'(ic_pf_unused);
+      buffer_uses += int'(dut.pb_first_use[0]) + int'(dut.pb_first_use[1]);
+      buffer_unused += int'(dut.pb_unused_count);
       if (dut.mv_start) moves++;
       if (fn_fencei && dut.move_live) stale_moves++;
     end
@@ -804,7 +809,7 @@ module tb_icache #(
     do begin
       @(posedge clk);
       waited++;
-    end while (!dut.unused_pf_accept && waited < 2000);
+    end while (!dut.pf_req_accept && waited < 2000);
     if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
     @(negedge clk);
     pf_valid = 1'b0;
@@ -860,6 +865,32 @@ module tb_icache #(
     end
     rvalid_pct = 80;
     if (beats_at_redirect == 0) fail("no R beat coincided with a checked redirect");
+  endtask
+
+  // Variant B: redirects to a block held in the prefetch buffer are in F2 in
+  // cycle 2, and each use moves one line into the L1I
+  task automatic test_buffer_hit();
+    logic [63:0] target = va_at(23, 7, 40);
+    logic [63:0] second = va_at(23, 8, 0);
+    int moves_before;
+    int uses_before;
+    int ars_before;
+    force_ready = 1'b1;
+    present[23] = 1'b1;
+    prefetch(50'(pa_of(target) >> 6), set_of(target));
+    prefetch(50'(pa_of(second) >> 6), set_of(second));
+    wait_idle("buffer fill");
+    moves_before = moves;
+    uses_before  = buffer_uses;
+    ars_before   = ar_total;
+    for (int i = 0; i < 3; i++) begin
+      push_cmd(CMD_REDIRECT, target, 1'b1);
+      step(6);
+      wait_idle("buffer hit");
+    end
+    if (buffer_uses - uses_before != 2) fail("a buffered line was not counted once on first use");
+    if (moves - moves_before != 2) fail("the two buffered lines did not move in two uses");
+    if (ar_total != ars_before) fail("a buffered line was requested again");
   endtask
 
   // Review row 2: five or more misses to one set, bursts interleaved
@@ -1010,7 +1041,7 @@ module tb_icache #(
     pf_set   = set_of(code);
     pf_valid = 1'b1;
     @(posedge clk);
-    if (dut.unused_pf_accept)
+    if (dut.pf_req_accept)
       fail("probe_beside_demand: prefetch allocated beside a demand allocation");
     @(negedge clk);
     pf_valid = 1'b0;
@@ -1223,7 +1254,7 @@ module tb_icache #(
           pf_set  <= set_of(va);
         end
       end
-      if (pf_valid && (dut.unused_pf_accept || dut.unused_pf_match)) pf_valid <= 1'b0;
+      if (pf_valid && (dut.pf_req_accept || dut.pf_match)) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);
@@ -1252,6 +1283,7 @@ module tb_icache #(
     step(2);
     test_basic();
     test_redirect_beats();
+    if (VARIANT != 0) test_buffer_hit();
     test_one_set();
     test_fence_in_flight();
     test_protection();
