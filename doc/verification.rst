@@ -425,16 +425,21 @@ engine before it was merged with the variant B prefetch buffer:
 In the same build ``top_callgraph``, ``top_redirect_latency``,
 ``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.
 
-The variant B tests have not been run with the prefetch engine and the
-prefetch buffer in one build. Without the engine, ``top_b_callgraph``,
-``top_b_redirect_latency`` and ``top_b_redirect_flushed_prefetch`` pass, and
-``top_b_hint_ready_low`` fails because no hint is presented.
+With the prefetch engine and the prefetch buffer in one variant B build,
+``top_b_hint_ready_low`` passes with the same signature in both runs, 998
+hints in the first and 225 in the second, where one hint waited 4,245 cycles
+for ready. ``top_b_redirect_flushed_prefetch``, ``top_b_callgraph``,
+``top_b_redirect_latency_traffic`` and ``top_b_fence_i_inflight`` pass.
+``top_b_t4_prefetch_busy`` and ``top_b_target3`` fail on the cases in the
+failure list. Target 4 itself held in ``top_b_t4_prefetch_busy`` (worst 3
+cycles over 171 redirects to missing lines, 21 of them with every prefetch
+MSHR busy).
 ``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
 1, 2 and 2 move writes in its three move cases.
 
 Not covered yet:
 
-* variant B with the prefetch engine, so the hint port with real hints;
+* a model of the hint stream (hints are checked for their handshake, address and PMA region only);
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;
 * register writes and the counter values against a model;
@@ -494,3 +499,11 @@ seed 1.
      - the cap test: a demand miss merges into a prefetch MSHR still filling (line ``0x400204c0`` with seed 2), a redirect abandons the parked block before the last beat, then ``fence.i``
      - the line is counted late and filled without a prefetched mark, so the ``fence.i`` counts it as nothing
      - the line is filled with a mark (set 147, way 0), and the ``fence.i`` counts one ``PF_UNUSED`` more than the reference model, so the line is counted both late and unused
+   * - ``top_b_t4_prefetch_busy``
+     - variant B, callgraph512 with prefetch bursts held 200 more cycles; lines ``0x80012400`` and ``0x80012440`` finish their prefetch bursts in cycles 165,890 and 165,893, and a misprediction redirect to ``0x800123e6`` (lines ``0x80012380`` and ``0x80012400``, both filled) is presented in cycle 165,897
+     - the first instruction on the decode port within 5 cycles (target 1, which the variant B note extends to buffer hits)
+     - the lane comes in cycle 165,907, 9 cycles after the redirect, with no new AR for either line
+   * - ``top_b_target3``
+     - variant B, callgraph512_long with prefetch on
+     - ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``, since each prefetched line ends in exactly one of used, late, unused, dropped or still marked
+     - ``PF_ISSUED`` 41,989, ``PF_USED`` 31,662, ``PF_UNUSED`` 10,332 and ``PF_LATE`` 5,518; a demand that merges into a buffer refill counts late, and its replay then takes the line from the buffer and counts a first use as well, as the variant B note describes

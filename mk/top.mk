@@ -191,7 +191,7 @@ test-top_b_hint_ready_low: $(TOP_B_SIM) programs-callgraph
 # prefetch off and then on through CTRL; the second run compares its counters with the first.
 TARGET3_ARGS = +program=$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long +max_instr=0 \
   +axi_latency_min=24 +axi_latency_max=24 +axi_arready_pct=100 +axi_rvalid_pct=100 \
-  +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000
+  +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000 +max_errors=10
 
 # target3_rule(test name, simulator, log folder)
 define target3_rule
