@@ -439,7 +439,12 @@ failure list. The figures of ``top_b_target3`` meet target 3 nevertheless:
 10,332. The target 3 runs use ``+max_errors=10`` so that a failed check
 still prints the figures. Target 4 itself held in ``top_b_t4_prefetch_busy`` (worst 3
 cycles over 171 redirects to missing lines, 21 of them with every prefetch
-MSHR busy).
+MSHR busy). ``top_b_redirect_latency`` and ``top_b_reset_traffic`` pass, and
+``top_b_arready_high`` fails on the same kind of case as
+``top_b_t4_prefetch_busy`` (a redirect to ``0x8001acb8`` that qualifies for
+target 1 delivers in 9 cycles). With the engine on, ``top_arready_high`` in
+variant F sees only 53 of its 100 redirects to missing lines in 20,000
+instructions, because prefetching removes most of them.
 ``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
 1, 2 and 2 move writes in its three move cases.
 
