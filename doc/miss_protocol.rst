@@ -108,7 +108,7 @@ threads.
      - 92,104
      - 6 s
    * - miss_msg, move without record
-     - fails "valid line is whole and current"
+     - fails "valid line is whole and current" or "one fill per way"
      - varies
      - 1 s
    * - miss_pipe, variant B
@@ -130,7 +130,11 @@ threads.
 
 The whole of ``make model`` took under three minutes. The state counts of a
 failing configuration vary from run to run, because the two threads stop at
-the first error either finds. Most of the time of a passing run goes to the
+the first error either finds. For the same reason ``miss_msg`` without the
+move record can stop at either of two invariants: without the record the
+move's way is not held, so a demand can take the same way ("one fill per
+way"), and a fence.i between the two move writes leaves an old line valid
+("valid line is whole and current"). Either one is accepted. Most of the time of a passing run goes to the
 liveness check after the search.
 
 Left out
@@ -152,6 +156,12 @@ Left out
 - ``miss_pipe`` has two lines, so the wait for a free MSHR or way is checked
   only in ``miss_msg``.
 - PLRU is one bit, updated at allocation and at every hit.
+- The prefetch buffer has one line, so its victim choice (an invalid line
+  first, then PLRU) is not modelled.
+- The RTL holds back a write that would clear a buffer line (the first beat
+  of a buffer refill and the second move write) while a packet waiting for
+  predecode takes that line. This only adds waits to steps that the models
+  already let wait, and predecode backpressure is not modelled.
 
 Rules for the miss unit
 -----------------------

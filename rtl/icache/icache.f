@@ -5,5 +5,6 @@ rtl/icache/dmi_event_backlog.v
 rtl/icache/dmi_ic_beat_buf.v
 rtl/icache/dmi_ic_data.v
 rtl/icache/dmi_ic_tags.v
+rtl/icache/dmi_pf_buffer.v
 rtl/icache/dmi_miss.v
 rtl/icache/dmi_icache.v

@@ -1,6 +1,8 @@
 `include "dmi_defs.vh"
 
-module tb_icache;
+module tb_icache #(
+    parameter int VARIANT = 0
+);
 
   localparam int FTQ_ENTRIES = 64;
   localparam int FTQ_IDX_W = 6;
@@ -75,6 +77,7 @@ module tb_icache;
   logic [7:0] pf_set = '0;
 
   dmi_icache #(
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W),
       .MSHR_COUNT (MSHR_COUNT),
@@ -519,6 +522,21 @@ module tb_icache;
   // SCOREBOARD
   logic [49:0] fence_lines[$];  // lines rewritten by the next fence.i
   int packets = 0;
+
+  // VARIANT B ACTIVITY
+  int buffer_uses = 0;
+  int buffer_unused = 0;
+  int moves = 0;
+  int stale_moves = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      buffer_uses += int'(dut.pb_first_use[0]) + int'(dut.pb_first_use[1]);
+      buffer_unused += int'(dut.pb_unused_count);
+      if (dut.mv_start) moves++;
+      if (fn_fencei && dut.move_live) stale_moves++;
+    end
+  end
   int fault_packets = 0;
   int error_faults = 0;
   int uncached_packets = 0;
@@ -849,6 +867,32 @@ module tb_icache;
     if (beats_at_redirect == 0) fail("no R beat coincided with a checked redirect");
   endtask
 
+  // Variant B: redirects to a block held in the prefetch buffer are in F2 in
+  // cycle 2, and each use moves one line into the L1I
+  task automatic test_buffer_hit();
+    logic [63:0] target = va_at(23, 7, 40);
+    logic [63:0] second = va_at(23, 8, 0);
+    int moves_before;
+    int uses_before;
+    int ars_before;
+    force_ready = 1'b1;
+    present[23] = 1'b1;
+    prefetch(50'(pa_of(target) >> 6), set_of(target));
+    prefetch(50'(pa_of(second) >> 6), set_of(second));
+    wait_idle("buffer fill");
+    moves_before = moves;
+    uses_before  = buffer_uses;
+    ars_before   = ar_total;
+    for (int i = 0; i < 3; i++) begin
+      push_cmd(CMD_REDIRECT, target, 1'b1);
+      step(6);
+      wait_idle("buffer hit");
+    end
+    if (buffer_uses - uses_before != 2) fail("a buffered line was not counted once on first use");
+    if (moves - moves_before != 2) fail("the two buffered lines did not move in two uses");
+    if (ar_total != ars_before) fail("a buffered line was requested again");
+  endtask
+
   // Review row 2: five or more misses to one set, bursts interleaved
   task automatic test_one_set();
     logic [63:0] lines[4];
@@ -871,7 +915,8 @@ module tb_icache;
     end
     push_cmd(CMD_REDIRECT, va_at(1, 9, 0));
     wait_idle("row 2 misses");
-    if (!waited_for_way) fail("row 2: no demand waited for a free way");
+    // In variant B the prefetches fill the buffer and hold no way
+    if (VARIANT == 0 && !waited_for_way) fail("row 2: no demand waited for a free way");
     l2_latency_min = 14;
     for (int i = 0; i < 4; i++) run_block(lines[i] - 64'd6, 2);
     wait_idle("row 2 check");
@@ -1111,6 +1156,76 @@ module tb_icache;
     wait_idle("after reset");
   endtask
 
+  // VARIANT B: FENCE.I BETWEEN THE WRITES OF A MOVE
+  // Armed by the test, the watcher raises fence.i a set number of cycles after the first move
+  // write, so that it meets the first write (0), the second (1) or falls after both (2).
+  logic [49:0] move_fence_line;
+  bit move_fence_armed = 1'b0;
+  int move_fence_offset = 0;
+  int move_fence_countdown = -1;
+  int move_writes_seen = 0;
+  int move_fence_writes = 0;  // move writes in the cycles up to and including the fence
+
+  always @(negedge clk) begin
+    if (rst) begin
+      move_fence_armed <= 1'b0;
+      move_fence_countdown = -1;
+    end else if (move_fence_armed) begin
+      if (move_fence_countdown < 0 && dut.u_miss.fill_move && dut.u_miss.fill_data_we)
+        move_fence_countdown = move_fence_offset;
+      if (dut.u_miss.fill_move && dut.u_miss.fill_data_we) move_writes_seen++;
+      if (move_fence_countdown == 0) begin
+        // the code is rewritten before the fence, as the backend's store would be
+        // Driven at the falling edge, so that the cache samples it in this cycle. The FTQ
+        // driver clears both at the rising edge.
+        fence_lines.push_back(move_fence_line);
+        fn_fencei = 1'b1;
+        ftq_flush_all = 1'b1;
+        fenced = 1'b1;
+        move_fence_writes = move_writes_seen;
+        move_fence_armed <= 1'b0;
+        move_fence_countdown = -1;
+      end else if (move_fence_countdown > 0) begin
+        move_fence_countdown--;
+      end
+    end
+  end
+
+
+  task automatic test_move_fence(input int offset);
+    logic [63:0] code = va_at(13 + offset % 2, 20 + 4 * offset, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int ars;
+    int waited = 0;
+    present[13 + offset % 2] = 1'b1;
+    prefetch(line, set_of(code));
+    wait_idle("move fence prefetch");
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    move_fence_line = line;
+    move_writes_seen = 0;
+    move_fence_offset = offset;
+    move_fence_armed = 1'b1;
+    run_block(code, 1);
+    while (move_fence_armed && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) begin
+      fail($sformatf("move fence %0d: the buffer hit started no move", offset));
+      move_fence_armed = 1'b0;
+    end
+    wait_idle("move fence");
+    push_cmd(CMD_REDIRECT, code);
+    wait_idle("move fence refetch");
+    $display("move fence %0d: fence.i after %0d move writes", offset, move_fence_writes);
+    if (move_fence_writes == 0) fail($sformatf("move fence %0d: no move write seen", offset));
+    if (offset < 2 && move_fence_writes > offset + 1)
+      fail($sformatf("move fence %0d: %0d move writes before the fence", offset, move_fence_writes));
+    if (!ar_count.exists(line) || ar_count[line] != ars + 1)
+      fail($sformatf("move fence %0d: the fenced line was not fetched again from the L2 exactly once",
+                     offset));
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -1132,8 +1247,14 @@ module tb_icache;
         prefetch_serial++;
         pf_set   <= 8'($urandom_range(255));
         pf_valid <= 1'b1;
+        // Variant B may prefetch code that demand fetches, so that lines move
+        if (VARIANT != 0 && $urandom_range(1) == 0) begin
+          logic [63:0] va = va_at($urandom_range(15), $urandom_range(63), 0);
+          pf_line <= 50'(pa_of(va) >> 6);
+          pf_set  <= set_of(va);
+        end
       end
-      if (pf_valid && dut.pf_req_accept) pf_valid <= 1'b0;
+      if (pf_valid && (dut.pf_req_accept || dut.pf_match)) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);
@@ -1162,6 +1283,7 @@ module tb_icache;
     step(2);
     test_basic();
     test_redirect_beats();
+    if (VARIANT != 0) test_buffer_hit();
     test_one_set();
     test_fence_in_flight();
     test_protection();
@@ -1173,6 +1295,7 @@ module tb_icache;
     test_stalled_lookup();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
+    if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
     test_reset();
     test_random(random_cycles, 3);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
@@ -1187,6 +1310,11 @@ module tb_icache;
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
     if (packets < 500) fail("too few packets checked");
+    if (VARIANT != 0) begin
+      $display("variant B: %0d first uses of buffer lines, %0d unused lines cleared, %0d moves (%0d made stale)",
+               buffer_uses, buffer_unused, moves, stale_moves);
+      if (moves == 0) fail("no line moved from the prefetch buffer");
+    end
     if (high_ars == 0) fail("no demand AR measured with ARREADY held high");
     if (errors == 0) $display("PASS icache_unit seed %0d", seed);
     else $display("FAIL icache_unit seed %0d: %0d errors", seed, errors);
