@@ -78,11 +78,13 @@ Proofs
 A k-induction pass is a complete proof. The depth is the length of the
 base case and of the induction step.
 
-Two proofs that the statement of work lists are not written yet: no prefetch
-to a faulting or non-cacheable page (the prefetch engine is not built), and no
-stale line delivered after ``fence.i``. The MSHR proofs cover only the refill
-side of the second one, in variant F and in variant B, where moves and buffer
-refills are included. The buffer itself is outside them: its emptying on
+``formal-prefetch`` proves the page rules on the engine alone. The engine is
+the same in both variants (variant B only sends its accepted lines to the
+prefetch buffer), so the proof stands for variant B as well.
+
+One proof that the statement of work lists is not written whole: no stale
+line delivered after ``fence.i``. The MSHR proofs cover only its refill side,
+in variant F and in variant B, where moves and buffer refills are included. The buffer itself is outside them: its emptying on
 ``fence.i`` is a bound assertion in ``dmi_pf_buffer_checker`` and is checked
 in simulation only.
 

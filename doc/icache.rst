@@ -316,10 +316,10 @@ checked on it as on an L1I hit. ITLB faults, error faults and a fault in the
 first line skip the buffer exactly as they skip the L1I.
 
 The packet must stay stable while ``dl_pkt_ready`` is low, but the buffer is
-read live. Any write that would clear the valid bit of a buffer line therefore
+read live. Anything that would clear the valid bit of a buffer line therefore
 waits while the block in F2 takes a line from it and its packet is not
 accepted. These are the first beat of a prefetch refill into that line and
-the second write of a move out of it. ``fence.i`` flushes F2, so it does not
+the release of a move out of it. ``fence.i`` flushes F2, so it does not
 wait.
 
 Use, moves and counters
@@ -371,10 +371,16 @@ beat buffer head when it writes the L1I, the next move write, and lastly an
 ordinary F0 read. A move write therefore waits in any cycle with a redirect
 read or an L1I refill write, and an ordinary F0 read waits for a move write
 as it does for a refill write. The first write writes the tag (both copies),
-clears the victim's valid bit and writes half 0. The second writes half 1,
-sets the valid bit unless ``fence.i`` arrives in the same cycle, and clears
-the buffer line's valid bit, because the line now lives in the L1I. The record
-is done in the two cycles after its second write and free from the third.
+clears the victim's valid bit and writes half 0. The second writes half 1 and
+sets the valid bit unless ``fence.i`` arrives in the same cycle. The record is
+done in the two cycles after its second write and frees at the end of the
+second, when it also clears the buffer line's valid bit, because the line now
+lives in the L1I. Until then the line stays in the buffer, so that a block
+whose F0 read sampled the L1I valid bits before the second write still takes
+it from the buffer and keeps the timing of a hit (a redirect to it is
+delivered in cycle 5). The release waits, and the record stays done, while a
+packet waiting for predecode takes the line. A stale record frees without
+clearing anything.
 
 From its start until it frees, the move record holds its way in its set (no
 demand, prefetch or move victim takes it), holds its buffer line (no prefetch

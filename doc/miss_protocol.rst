@@ -158,8 +158,8 @@ Left out
 - PLRU is one bit, updated at allocation and at every hit.
 - The prefetch buffer has one line, so its victim choice (an invalid line
   first, then PLRU) is not modelled.
-- The RTL holds back a write that would clear a buffer line (the first beat
-  of a buffer refill and the second move write) while a packet waiting for
+- The RTL holds back anything that would clear a buffer line (the first beat
+  of a buffer refill and the release of a move) while a packet waiting for
   predecode takes that line. This only adds waits to steps that the models
   already let wait, and predecode backpressure is not modelled.
 
@@ -226,7 +226,10 @@ Refill
     last beat. An MSHR, and so its AXI ID, is reused only after its whole
     burst has arrived.
 12. A fence.i in the same cycle as a second write wins, so the line is left
-    invalid.
+    invalid. A move leaves its line valid in the buffer until the record
+    frees, so that a block that read the L1I before the second write still
+    hits in the buffer. The L1I is looked up first, so the two copies, which
+    hold the same data, never meet.
 13. The write port takes, in order: a redirect's F0 read, the beat buffer
     head, the next move write, then an ordinary F0 read or a Q0 tag copy
     read. The probe read waits in every cycle that writes.
@@ -256,6 +259,12 @@ fence.i case in 13 cycles: the move starts at F2, its first write and the
 fence.i share a cycle, and the second write sets the valid bit in the next.
 A redirect read or a beat write that delays the second write gives the same
 result.
+
+The variant B top-level tests found the second half of rule 12. With the
+buffer line cleared by the second move write, a redirect whose F0 read came
+just before that write missed in both the L1I and the buffer, replayed, and
+was delivered in cycle 9. The models then cleared the line at the same write,
+and they pass with the later clear as well.
 
 The following were run by hand, each by changing one line of a model, to
 see that the models detect the hazards named in the architecture. They are

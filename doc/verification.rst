@@ -221,7 +221,10 @@ Running
 of them and writes ``build/top/top_<name>.log``. Every test also runs in
 variant B as ``make test-top_b_<name>``, with its build in
 ``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
-The tests and their arguments are the same in both variants. Make variables:
+The tests and their arguments are the same in both variants, except that
+``top_b_arready_high`` runs twice as many instructions, because the prefetch
+buffer leaves fewer than the 100 demand misses that target 4 is measured on
+in the length of the variant F run. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
@@ -251,6 +254,9 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
   ``top_redirect_latency`` (every halfword offset and the last halfword of a
   page covered), 1,987 of ``top_redirect_latency_traffic`` and 436 of
   ``top_callgraph512``;
+* target 1 in variant B: worst 5 cycles over 598 qualified redirects of
+  ``top_b_redirect_latency`` and 2,164 of ``top_b_redirect_latency_traffic``,
+  where prefetches fill the buffer and lines move into the L1I;
 * target 2: 1.000 cycles per taken branch on the 16-block ring and 2.000 on
   the 192-block ring;
 * target 4: worst 3 cycles from redirect to ARVALID over 241 cases with

@@ -125,13 +125,18 @@ TOP_ARGS_mbtb_loop := +synth=mbtb +dec_ready_pct=100 +dec_stall_permille=0 \
 TOP_ARGS_arready_high := +synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
   +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(TOP_INSTR)
 
+# Variant B keeps more of the loop in its prefetch buffer, so it runs twice as
+# many instructions to see the 100 demand misses that target 4 is measured on
+TOP_B_ARGS_arready_high := +synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 \
+  +dec_stall_permille=0 +t4_min_count=100 +max_instr=$(shell echo $$((2 * $(TOP_INSTR))))
+
 # RULES OF BOTH VARIANTS
 define top_test_rule
 test-top_$(1): $$(TOP_SIM) $$(TOP_NEEDS_$(1))
 	$$(call run_top,top_$(1),$$(TOP_ARGS_$(1)),$$(TOP_SIM),$$(TOP_DIR))
 
 test-top_b_$(1): $$(TOP_B_SIM) $$(TOP_NEEDS_$(1))
-	$$(call run_top,top_b_$(1),$$(TOP_ARGS_$(1)),$$(TOP_B_SIM),$$(TOP_B_DIR))
+	$$(call run_top,top_b_$(1),$$(or $$(TOP_B_ARGS_$(1)),$$(TOP_ARGS_$(1))),$$(TOP_B_SIM),$$(TOP_B_DIR))
 endef
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
 

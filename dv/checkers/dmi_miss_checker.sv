@@ -27,6 +27,7 @@ module dmi_miss_checker #(
     input logic [           PB_ENTRY_W-1:0] mv_entry_reg,
     input logic                             mv_start,
     input logic                             mv_clear,
+    input logic                             mv_done,
     input logic                             pf_accept,
     input logic                             pb_wr_en,
     input logic                             pb_wr_set_valid,
@@ -182,8 +183,8 @@ module dmi_miss_checker #(
                    pb_wr_en && pb_wr_set_valid |-> !stale_reg[fill_id] && !fencei)
   else $error("stale refill made a prefetch buffer line valid");
 
-  assert property (@(posedge clk) disable iff (rst) mv_clear |-> fill_move && !mv_stale_reg)
-  else $error("buffer line cleared without the last move write");
+  assert property (@(posedge clk) disable iff (rst) mv_clear |-> mv_done && !mv_stale_reg)
+  else $error("buffer line cleared before the move finished");
 
   // A stale move writes nothing, and fence.i made every record live at the time stale
   assert property (@(posedge clk) disable iff (rst) fill_move |-> !mv_stale_reg)

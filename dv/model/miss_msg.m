@@ -534,7 +534,6 @@ begin
         e.good[h] := b.good[h] & b.tag = rec[MOVE].line;
         if h = 1 then
           e.valid := true;
-          b.valid := false;
         endif;
       endalias;
     endalias;
@@ -552,6 +551,10 @@ ruleset r: RecT do
     rec[r].state = R_DONE
   ==>
   begin
+    -- the moved line leaves the buffer when its record frees
+    if r = MOVE & !rec[r].stale then
+      buffer[rec[r].slot].valid := false;
+    endif;
     clear_record(r);
     if (fetch.state = F_WAIT_FREE & fetch.owner = r) | fetch.state = F_WAIT_ANY then
       fetch.state := F_LOOKUP;

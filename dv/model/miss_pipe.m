@@ -564,6 +564,10 @@ do
     for n: RecT do
       if rec[n].state = R_DONE then
         if rec[n].hold <= 1 then
+          -- the moved line leaves the buffer when its record frees
+          if n = MOVE & !rec[n].stale then
+            buffer[rec[n].slot].valid := false;
+          endif;
           clear_record(n);
           if park.state = P_WAIT_FREE & park.owner = n then
             park.state := P_REPLAY;
@@ -589,7 +593,6 @@ do
             e.good[h] := b.good[h] & b.tag = rec[MOVE].line;
             if h = 1 then
               e.valid := true;
-              b.valid := false;
             endif;
           endalias;
         endalias;

@@ -535,11 +535,15 @@ module dmi_miss #(
   wire beat_macro = wr_fire && wr_macro;
 
   // MOVE WRITES
-  // A move write takes the port after a redirect read and an L1I beat. Its
-  // second write clears the buffer line, so it waits like a first beat.
-  wire mv_go = mv_writing && !mv_stale_reg && !write_block && !(head_valid && wr_macro) &&
-      !(mv_half_reg && pb_protect[mv_entry_reg]);
+  // A move write takes the port after a redirect read and an L1I beat.
+  wire mv_go = mv_writing && !mv_stale_reg && !write_block && !(head_valid && wr_macro);
   wire mv_step = mv_writing && (mv_stale_reg || mv_go);
+
+  // The buffer line is cleared as the record frees, not at the second write,
+  // so that a block whose F0 read came before the L1I valid bit still finds
+  // the line in the buffer. The clear waits while a packet that takes the
+  // line waits for predecode.
+  wire mv_release = mv_done && mv_hold_reg && (mv_stale_reg || !pb_protect[mv_entry_reg]);
 
   // A beat with an error response writes no data, but the first beat still
   // takes the port to retag the victim and clear its valid bit.
@@ -560,7 +564,7 @@ module dmi_miss #(
 
   assign mv_entry = mv_entry_reg;
   assign mv_half = mv_half_reg;
-  assign mv_clear = mv_go && mv_half_reg;
+  assign mv_clear = mv_release && !mv_stale_reg;
 
   // BUFFER REFILL WRITE
   assign pb_wr_en = wr_fire && wr_buf;
@@ -710,7 +714,7 @@ module dmi_miss #(
     end
 
     if (mv_done) begin
-      if (mv_hold_reg) begin
+      if (mv_release) begin
         mv_state_next = MV_FREE;
       end
       mv_hold_next = 1'b1;
@@ -822,7 +826,7 @@ module dmi_miss #(
   assign mshr_busy = busy;
   assign mshr_prefetch = live & ~demand_reg;
   assign mshr_stale = live & stale_reg;
-  assign any_freed = (|((done_st & hold_reg) | deny)) || (mv_done && mv_hold_reg);
+  assign any_freed = (|((done_st & hold_reg) | deny)) || mv_release;
   assign move_live = mv_live;
 
   genvar g;

@@ -102,6 +102,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 |---|---|---|---|
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` |
 | target 1 under refill traffic | worst 5 cycles over 1,987 redirects with R beats in cycles 0 and 1 | 5 cycles | `make test-top_redirect_latency_traffic` |
+| target 1 in variant B, under refill traffic with the prefetch buffer and moves | worst 5 cycles over 2,164 redirects | 5 cycles | `make test-top_b_redirect_latency_traffic` |
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
