@@ -286,9 +286,13 @@ of them and writes ``build/top/top_<name>.log``. Every test also runs in
 variant B as ``make test-top_b_<name>``, with its build in
 ``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
 The tests and their arguments are the same in both variants, except that
-``top_b_hint_ready_low`` also requires hints. ``top_hint_ready_low`` and
-``top_target3`` write one log per run (``_high`` and ``_off`` for the first),
-and ``make target3`` runs target 3 in both variants. Make variables:
+``top_b_hint_ready_low`` also requires hints and the ARREADY test differs in
+length. ``top_arready_high`` runs three times ``TOP_INSTR`` and
+``top_b_arready_high`` twice, because prefetching leaves fewer than the 100
+demand misses that target 4 is measured on in a run of the usual length.
+``top_hint_ready_low`` and ``top_target3`` write one log per run (``_high``
+and ``_off`` for the first), and ``make target3`` runs target 3 in both
+variants. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
@@ -397,6 +401,9 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
   ``top_redirect_latency`` (every halfword offset and the last halfword of a
   page covered), 1,987 of ``top_redirect_latency_traffic`` and 436 of
   ``top_callgraph512``;
+* target 1 in variant B: worst 5 cycles over 598 qualified redirects of
+  ``top_b_redirect_latency`` and 2,164 of ``top_b_redirect_latency_traffic``,
+  where prefetches fill the buffer and lines move into the L1I;
 * target 2: 1.000 cycles per taken branch on the 16-block ring and 2.000 on
   the 192-block ring;
 * target 4: worst 3 cycles from redirect to ARVALID over 241 cases with
