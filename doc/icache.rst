@@ -466,7 +466,9 @@ Decisions left open by the interface
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
   allocated or merged.
 - A merge into a prefetch MSHR changes its class. It counts as late
-  (``pf_late``) only when the engine allocated the MSHR.
+  (``pf_late``) only when the engine allocated the MSHR and no demand has
+  merged into it before, because a conversion after an abandon returns such
+  an MSHR to the prefetch class.
 
 Tests
 -----
@@ -616,9 +618,11 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   ``pf_crit``. ``pf_accept`` allocates an MSHR in that cycle. ``pf_match``
   says that some MSHR (live, finished or stale) already holds the line, and
   the engine then drops it.
-- The miss unit keeps an origin bit per MSHR, set when the engine allocated
-  it. ``pf_done`` is the last beat of such an MSHR leaving the beat buffer,
-  and ``fill_prefetch`` says that the beat being written belongs to one that
-  no demand has merged into.
+- The miss unit keeps two bits per MSHR. Origin is set when the engine
+  allocated it. Untouched is set with origin and cleared by the first demand
+  merge, and a later conversion back to the prefetch class leaves it clear.
+  ``pf_done`` is the last beat of an MSHR with origin set leaving the beat
+  buffer, and ``fill_prefetch`` says that the beat being written belongs to
+  an untouched MSHR, including a merge in that cycle.
 - ``dmi_ic_mark`` holds the prefetched mark of every line and the number of
   marked lines. The events built from it are listed in the prefetch note.

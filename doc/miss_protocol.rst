@@ -198,8 +198,9 @@ Lookups
    data read, so tag, data and valid always come from one instant.
 8. F2 decides in this order. An L1I hit delivers. A prefetch buffer hit
    delivers (and may start a move). A live MSHR for the line that has not
-   finished writing takes a merge (a prefetch MSHR becomes demand and counts
-   as late) and the block parks on it. A record that has finished writing, or
+   finished writing takes a merge (a prefetch MSHR becomes demand, and counts
+   as late on the first merge into one the engine allocated) and the block
+   parks on it. A record that has finished writing, or
    a live move, makes the block replay from F0. A stale record for the line
    parks the block until that record frees, and the block then replays. With
    no free MSHR or no unheld way the block replays. Otherwise an MSHR is

@@ -189,8 +189,9 @@ Each L1I line has a prefetched mark, a flop beside its valid bit
 (``dmi_ic_mark``). In variant F:
 
 - The mark is set when the last beat of a refill makes the line valid and
-  the MSHR was allocated by the engine and is still of the prefetch class
-  (no demand merged into it).
+  the MSHR was allocated by the engine and no demand merged into it. An
+  abandon that returns such an MSHR to the prefetch class does not make its
+  line marked.
 - The mark is cleared by the first demand use (an F2 packet delivered with a
   hit on the line), by the first beat of a refill into its way, by fence.i and
   by reset.
@@ -209,7 +210,8 @@ The counters of the fence and monitor unit count these events:
      - a delivered F2 packet hits a marked line, one per line
    * - ``PF_LATE``
      - a line of an F2 demand lookup merges into a live prefetch-class MSHR
-       that the engine allocated, one per line
+       that the engine allocated and no demand merged into before, one per
+       line
    * - ``PF_UNUSED``
      - a refill's first beat retags a way holding a marked line, and, at a
        fence.i, every marked line

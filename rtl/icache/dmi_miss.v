@@ -800,14 +800,37 @@ module dmi_miss #(
   end
 
   // PREFETCH ORIGIN
-  // Set for an MSHR that the prefetch engine allocated, so that completions
-  // and prefetched marks leave out converted demand misses.
+  // Origin is set for an MSHR that the engine allocated, so that completions
+  // leave out converted demand misses. Untouched clears at the first demand
+  // merge and stays clear through a later conversion, so such a line is late
+  // once and filled unmarked.
   reg [MSHR_COUNT-1:0] origin_reg;
+  reg [MSHR_COUNT-1:0] untouched_reg;
+  reg [MSHR_COUNT-1:0] untouched_next;
+  reg [MSHR_COUNT-1:0] merge_now;
+
+  always @(*) begin
+    untouched_next = untouched_reg;
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      merge_now[i] = lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]));
+      if (merge_now[i]) begin
+        untouched_next[i] = 1'b0;
+      end
+      if (pf_accept && (first_free == i[IDX_W-1:0])) begin
+        untouched_next[i] = 1'b1;
+      end else if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
+                   (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
+        untouched_next[i] = 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       origin_reg <= {MSHR_COUNT{1'b0}};
+      untouched_reg <= {MSHR_COUNT{1'b0}};
     end else begin
+      untouched_reg <= untouched_next;
       for (i = 0; i < MSHR_COUNT; i = i + 1) begin
         if (pf_accept && (first_free == i[IDX_W-1:0])) begin
           origin_reg[i] <= 1'b1;
@@ -821,9 +844,9 @@ module dmi_miss #(
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
 
-  // A late prefetch is a demand merge into an MSHR that the engine allocated
-  assign pf_late = lk_merge & {|(match_hi & origin_reg), |(match_lo & origin_reg)};
-  assign fill_prefetch = origin_reg[head_id] && !demand_next[head_id];
+  // A late prefetch is the first demand merge into an MSHR that the engine allocated
+  assign pf_late = lk_merge & {|(match_hi & untouched_reg), |(match_lo & untouched_reg)};
+  assign fill_prefetch = untouched_next[head_id];
 
   // STATUS
   assign mshr_live = live;
