@@ -221,10 +221,7 @@ Running
 of them and writes ``build/top/top_<name>.log``. Every test also runs in
 variant B as ``make test-top_b_<name>``, with its build in
 ``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
-The tests and their arguments are the same in both variants, except that
-``top_b_arready_high`` runs twice as many instructions, because the prefetch
-buffer leaves fewer than the 100 demand misses that target 4 is measured on
-in the length of the variant F run. Make variables:
+The tests and their arguments are the same in both variants. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
