@@ -286,10 +286,9 @@ of them and writes ``build/top/top_<name>.log``. Every test also runs in
 variant B as ``make test-top_b_<name>``, with its build in
 ``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
 The tests and their arguments are the same in both variants, except that
-``top_b_hint_ready_low`` also requires hints and the ARREADY test differs in
-length. ``top_arready_high`` runs three times ``TOP_INSTR`` and
-``top_b_arready_high`` twice, because prefetching leaves fewer than the 100
-demand misses that target 4 is measured on in a run of the usual length.
+``top_b_hint_ready_low`` also requires hints. ``top_arready_high`` runs three
+times ``TOP_INSTR``, because prefetching leaves fewer than the 100 demand
+misses that target 4 is measured on in a run of the usual length.
 ``top_hint_ready_low`` and ``top_target3`` write one log per run (``_high``
 and ``_off`` for the first), and ``make target3`` runs target 3 in both
 variants. Make variables:

@@ -1017,7 +1017,7 @@ module dmi_icache #(
   assign ic_pf_done   = pf_done_reg;
 
   // Class and stale status are for the checkers
-  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id, fill_move, mv_start, lk_merge};
+  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id, lk_merge, fill_move, mv_start};
   wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule
