@@ -330,6 +330,9 @@ A buffer line is used when a packet that took a line from it is accepted
 block on its own, also when PMP or PMA deny it, and not to a line skipped
 after a fault in the first line. The first use of a line since its refill
 sets its used bit and counts one ``PF_USED``. A used line never counts again.
+A line whose refill a demand merged into was counted as ``PF_LATE``, so it
+arrives with its used bit set and counts neither ``PF_USED`` nor
+``PF_UNUSED``.
 
 In the cycle of a use the line also starts a move into the L1I when all of
 these hold:

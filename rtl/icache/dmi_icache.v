@@ -257,6 +257,7 @@ module dmi_icache #(
   wire pb_wr_first;
   wire pb_wr_data_en;
   wire pb_wr_set_valid;
+  wire pb_wr_used;
   wire [PB_ENTRY_W-1:0] pb_wr_entry;
   wire pb_wr_half;
   wire [LINE_W-1:0] pb_wr_line;
@@ -824,6 +825,7 @@ module dmi_icache #(
       .pb_wr_first    (pb_wr_first),
       .pb_wr_data_en  (pb_wr_data_en),
       .pb_wr_set_valid(pb_wr_set_valid),
+      .pb_wr_used     (pb_wr_used),
       .pb_wr_entry    (pb_wr_entry),
       .pb_wr_half     (pb_wr_half),
       .pb_wr_line     (pb_wr_line),
@@ -899,6 +901,7 @@ module dmi_icache #(
           .wr_first    (pb_wr_first),
           .wr_data_en  (pb_wr_data_en),
           .wr_set_valid(pb_wr_set_valid),
+          .wr_used     (pb_wr_used),
           .wr_entry    (pb_wr_entry),
           .wr_half     (pb_wr_half),
           .wr_line     (pb_wr_line),
@@ -926,7 +929,7 @@ module dmi_icache #(
 
       // Variant F has no buffer to write or move from
       wire unused_buffer = |{pb_alloc, pb_held, pb_wr_en, pb_wr_first, pb_wr_data_en,
-          pb_wr_set_valid, pb_wr_entry, pb_wr_half, pb_wr_line, pb_wr_data, mv_entry, mv_half,
+          pb_wr_set_valid, pb_wr_used, pb_wr_entry, pb_wr_half, pb_wr_line, pb_wr_data, mv_entry, mv_half,
           mv_clear};
     end
   endgenerate

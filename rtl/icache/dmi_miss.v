@@ -89,6 +89,7 @@ module dmi_miss #(
     output wire                        pb_wr_first,
     output wire                        pb_wr_data_en,
     output wire                        pb_wr_set_valid,
+    output wire                        pb_wr_used,
     output wire [      PB_ENTRY_W-1:0] pb_wr_entry,
     output wire                        pb_wr_half,
     output wire [          LINE_W-1:0] pb_wr_line,
@@ -843,6 +844,9 @@ module dmi_miss #(
   end
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
+
+  // A buffer line that a demand merged into was counted late, so it arrives used
+  assign pb_wr_used = !untouched_next[head_id];
 
   // A late prefetch is the first demand merge into an MSHR that the engine allocated
   assign pf_late = lk_merge & {|(match_hi & untouched_reg), |(match_lo & untouched_reg)};

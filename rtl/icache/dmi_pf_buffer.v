@@ -31,6 +31,7 @@ module dmi_pf_buffer #(
     input wire                        wr_first,
     input wire                        wr_data_en,
     input wire                        wr_set_valid,
+    input wire                        wr_used,
     input wire [         ENTRY_W-1:0] wr_entry,
     input wire                        wr_half,
     input wire [          LINE_W-1:0] wr_line,
@@ -185,6 +186,7 @@ module dmi_pf_buffer #(
     end
     if (wr_en && wr_set_valid) begin
       valid_next[wr_entry] = 1'b1;
+      used_next[wr_entry]  = wr_used;
     end
     if (fencei) begin
       valid_next = {LINES{1'b0}};

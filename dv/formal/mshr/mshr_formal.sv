@@ -78,6 +78,7 @@ module mshr_formal #(
   wire pb_wr_first;
   wire pb_wr_data_en;
   wire pb_wr_set_valid;
+  wire pb_wr_used;
   wire pb_wr_entry;
   wire pb_wr_half;
   wire [49:0] pb_wr_line;
@@ -168,6 +169,7 @@ module mshr_formal #(
       .pb_wr_first   (pb_wr_first),
       .pb_wr_data_en (pb_wr_data_en),
       .pb_wr_set_valid(pb_wr_set_valid),
+      .pb_wr_used     (pb_wr_used),
       .pb_wr_entry   (pb_wr_entry),
       .pb_wr_half    (pb_wr_half),
       .pb_wr_line    (pb_wr_line),
