@@ -437,20 +437,21 @@ With the prefetch engine and the prefetch buffer in one variant B build,
 hints in the first and 225 in the second, where one hint waited 4,245 cycles
 for ready. ``top_b_redirect_flushed_prefetch``, ``top_b_callgraph``,
 ``top_b_redirect_latency_traffic`` and ``top_b_fence_i_inflight`` pass.
-``top_b_t4_prefetch_busy`` and ``top_b_target3`` fail on the cases in the
-failure list. The figures of ``top_b_target3`` meet target 3 nevertheless:
-``MISS_STALL`` 658,277 with prefetch off and 192,726 with it on, a cut of
-70.7%, and 78.3% used before eviction (75.4% leaving late lines out), from
-``PF_ISSUED`` 41,989, ``PF_USED`` 31,662, ``PF_LATE`` 5,518 and ``PF_UNUSED``
-10,332. The target 3 runs use ``+max_errors=10`` so that a failed check
-still prints the figures. Target 4 itself held in ``top_b_t4_prefetch_busy`` (worst 3
-cycles over 171 redirects to missing lines, 21 of them with every prefetch
-MSHR busy). ``top_b_redirect_latency`` and ``top_b_reset_traffic`` pass, and
-``top_b_arready_high`` fails on the same kind of case as
-``top_b_t4_prefetch_busy`` (a redirect to ``0x8001acb8`` that qualifies for
-target 1 delivers in 9 cycles). With the engine on, ``top_arready_high`` in
-variant F sees only 53 of its 100 redirects to missing lines in 20,000
-instructions, because prefetching removes most of them.
+These runs, and ``top_b_arready_high``, found a redirect that qualified for
+target 1 delivered in 9 cycles, because a moved line left the prefetch buffer
+with the last move write while the redirect's F0 read had sampled the L1I
+valid bits before it, and a late prefetch counted as used as well. With the
+moved line kept in the buffer until its move record frees, and a line that a
+demand merged into filled as used, ``top_b_t4_prefetch_busy`` passes (worst
+5 cycles over 857 qualified redirects, target 4 worst 3 cycles over 212
+redirects to missing lines), ``top_b_arready_high`` passes, and
+``top_b_target3`` passes with ``MISS_STALL`` 658,277 with prefetch off and
+237,981 with it on, a cut of 63.8%, and 81.1% used before eviction (79.5%
+leaving late lines out), from ``PF_ISSUED`` 34,881, ``PF_USED`` 27,729,
+``PF_LATE`` 3,019 and ``PF_UNUSED`` 7,143. With the engine on,
+``top_arready_high`` in variant F sees only 53 of its 100 redirects to
+missing lines in 20,000 instructions, because prefetching removes most of
+them, so the test runs three times as long in both variants.
 ``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
 1, 2 and 2 move writes in its three move cases.
 
@@ -516,11 +517,3 @@ seed 1.
      - the cap test: a demand miss merges into a prefetch MSHR still filling (line ``0x400204c0`` with seed 2), a redirect abandons the parked block before the last beat, then ``fence.i``
      - the line is counted late and filled without a prefetched mark, so the ``fence.i`` counts it as nothing
      - the line is filled with a mark (set 147, way 0), and the ``fence.i`` counts one ``PF_UNUSED`` more than the reference model, so the line is counted both late and unused
-   * - ``top_b_t4_prefetch_busy``
-     - variant B, callgraph512 with prefetch bursts held 200 more cycles; lines ``0x80012400`` and ``0x80012440`` finish their prefetch bursts in cycles 165,890 and 165,893, and a misprediction redirect to ``0x800123e6`` (lines ``0x80012380`` and ``0x80012400``, both filled) is presented in cycle 165,897
-     - the first instruction on the decode port within 5 cycles (target 1, which the variant B note extends to buffer hits)
-     - the lane comes in cycle 165,907, 9 cycles after the redirect, with no new AR for either line
-   * - ``top_b_target3``
-     - variant B, callgraph512_long with prefetch on
-     - ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``, since each prefetched line ends in exactly one of used, late, unused, dropped or still marked
-     - ``PF_ISSUED`` 41,989, ``PF_USED`` 31,662, ``PF_UNUSED`` 10,332 and ``PF_LATE`` 5,518; a demand that merges into a buffer refill counts late, and its replay then takes the line from the buffer and counts a first use as well, as the variant B note describes
