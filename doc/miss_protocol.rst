@@ -108,7 +108,7 @@ threads.
      - 92,104
      - 6 s
    * - miss_msg, move without record
-     - fails "valid line is whole and current"
+     - fails "valid line is whole and current" or "one fill per way"
      - varies
      - 1 s
    * - miss_pipe, variant B
@@ -130,7 +130,11 @@ threads.
 
 The whole of ``make model`` took under three minutes. The state counts of a
 failing configuration vary from run to run, because the two threads stop at
-the first error either finds. Most of the time of a passing run goes to the
+the first error either finds. For the same reason ``miss_msg`` without the
+move record can stop at either of two invariants: without the record the
+move's way is not held, so a demand can take the same way ("one fill per
+way"), and a fence.i between the two move writes leaves an old line valid
+("valid line is whole and current"). Either one is accepted. Most of the time of a passing run goes to the
 liveness check after the search.
 
 Left out
@@ -152,6 +156,12 @@ Left out
 - ``miss_pipe`` has two lines, so the wait for a free MSHR or way is checked
   only in ``miss_msg``.
 - PLRU is one bit, updated at allocation and at every hit.
+- The prefetch buffer has one line, so its victim choice (an invalid line
+  first, then PLRU) is not modelled.
+- The RTL holds back anything that would clear a buffer line (the first beat
+  of a buffer refill and the release of a move) while a packet waiting for
+  predecode takes that line. This only adds waits to steps that the models
+  already let wait, and predecode backpressure is not modelled.
 
 Rules for the miss unit
 -----------------------
@@ -188,8 +198,9 @@ Lookups
    data read, so tag, data and valid always come from one instant.
 8. F2 decides in this order. An L1I hit delivers. A prefetch buffer hit
    delivers (and may start a move). A live MSHR for the line that has not
-   finished writing takes a merge (a prefetch MSHR becomes demand and counts
-   as late) and the block parks on it. A record that has finished writing, or
+   finished writing takes a merge (a prefetch MSHR becomes demand, and counts
+   as late on the first merge into one the engine allocated) and the block
+   parks on it. A record that has finished writing, or
    a live move, makes the block replay from F0. A stale record for the line
    parks the block until that record frees, and the block then replays. With
    no free MSHR or no unheld way the block replays. Otherwise an MSHR is
@@ -216,7 +227,10 @@ Refill
     last beat. An MSHR, and so its AXI ID, is reused only after its whole
     burst has arrived.
 12. A fence.i in the same cycle as a second write wins, so the line is left
-    invalid.
+    invalid. A move leaves its line valid in the buffer until the record
+    frees, so that a block that read the L1I before the second write still
+    hits in the buffer. The L1I is looked up first, so the two copies, which
+    hold the same data, never meet.
 13. The write port takes, in order: a redirect's F0 read, the beat buffer
     head, the next move write, then an ordinary F0 read or a Q0 tag copy
     read. The probe read waits in every cycle that writes.
@@ -246,6 +260,12 @@ fence.i case in 13 cycles: the move starts at F2, its first write and the
 fence.i share a cycle, and the second write sets the valid bit in the next.
 A redirect read or a beat write that delays the second write gives the same
 result.
+
+The variant B top-level tests found the second half of rule 12. With the
+buffer line cleared by the second move write, a redirect whose F0 read came
+just before that write missed in both the L1I and the buffer, replayed, and
+was delivered in cycle 9. The models then cleared the line at the same write,
+and they pass with the later clear as well.
 
 The following were run by hand, each by changing one line of a model, to
 see that the models detect the hazards named in the architecture. They are

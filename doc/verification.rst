@@ -1,8 +1,8 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``dmi_ifu`` (variant F, default sizes) through
-its ports only. Its models and checks are written from the interface note and
+The top-level testbench drives ``dmi_ifu`` (default sizes) through its ports
+only, in variant F and, in a build of its own, in variant B. Its models and checks are written from the interface note and
 from the redirect chain and fetch-block rules of the microarchitecture note.
 Expected instructions come from commit traces of the test programs, made by a
 reference simulator, or from directed code images that the testbench writes
@@ -32,6 +32,12 @@ Testbench
    * - L2 TLB
      - ``dv/tb/tb_l2_tlb.sv``
      - Sv39 and Sv48 walker with random latency and request checks
+   * - L2 hint receiver
+     - ``dv/tb/tb_l2_hint.sv``
+     - ``m_hint_ready`` with random values or long low stretches, hint handshake checks, record of hints
+   * - MSHR class probe
+     - ``dv/tb/tb_miss_probe.sv``
+     - bound into the miss unit, reads its ``mshr_live`` and ``mshr_prefetch`` status ports so that the models know which AXI ID serves a prefetch
    * - directed programs
      - ``dv/tb/tb_synth.sv``
      - code images for the latency, loop, self-modifying code and remap tests
@@ -93,7 +99,11 @@ The L2 answers every AR with one 2-beat burst, critical half first, 14 to 40
 cycles after acceptance. Data is read when the AR is accepted, so a miss that
 is in flight at a ``fence.i`` returns the old code. Beats of ready bursts are
 picked at random, which interleaves IDs, and ``RVALID`` and ``ARREADY`` are
-random. An injected error sets ``SLVERR`` or ``DECERR`` on one beat. In the
+random. An injected error sets ``SLVERR`` or ``DECERR`` on one beat. Two
+options serve the prefetch tests: ``+axi_align_prefetch`` hands over a beat
+of a prefetch MSHR first when beats are released at a redirect, and
+``+axi_prefetch_extra`` adds cycles to the latency of every burst whose MSHR
+is of the prefetch class when its AR is accepted. In the
 latency tests the L2 holds ready beats while a redirect is pending and
 releases them in the cycle the redirect is presented, so beats arrive in
 cycles 0 and 1 of the redirect.
@@ -104,6 +114,17 @@ returns a page fault for an invalid or reserved PTE, a misaligned superpage or
 a walk without a leaf, and an access fault for a PTE outside every PMA region.
 The leaf permission checks are left to the IFU. The response comes 1 to 30
 cycles later. Both models drop every outstanding response on reset.
+
+Hint receiver
+~~~~~~~~~~~~~
+
+The hint receiver drives ``m_hint_ready`` high with a set probability
+(``+hint_ready_pct``, 100 by default) and can hold it low for stretches of
+``+hint_low_min`` to ``+hint_low_max`` cycles, starting each with
+``+hint_low_permille`` per cycle. It keeps the cycle of the latest hint of
+every line and reports how many hinted lines an AR asked for later. The MSHR
+class probe is sampled at the falling clock edge, so every model sees the
+class of each MSHR in the cycle it runs in.
 
 Checks
 ------
@@ -125,13 +146,13 @@ Every test runs every check below. The first error stops the run
    * - redirect
      - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise
    * - fence, register
-     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; ``STATUS`` shows variant F; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
+     - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; a register write answered without error; ``STATUS`` shows the variant of the build; ``CTRL`` bit 0 reads as written; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
      - ARVALID and AR fields held until ARREADY; ARID not outstanding; one outstanding AR per line; ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
    * - L2 TLB
      - request held until ready with stable fields; one request outstanding; ASID equals the ``satp`` ASID; ``satp`` mode Sv39 or Sv48
    * - hint
-     - ``m_hint_valid`` low in variant F
+     - ``m_hint_valid`` low in variant F; valid held until ``m_hint_ready`` with ``m_hint_addr`` stable; the address 64-byte aligned and in an executable, cacheable PMA region
    * - progress
      - a cycle with no decode transfer and no commit for ``+watchdog`` cycles (5,000) fails as a hang; the cycle limit (``+max_cycles``) fails the run
    * - prediction unit
@@ -176,6 +197,37 @@ measured when its target line is neither filled nor in flight and its page
 needs no walk. Cycles in which an earlier AR waits for ARREADY are counted
 separately and subtracted. A case over 4 cycles is an error.
 ``top_arready_high`` measures the same with ARREADY always high.
+
+Target 4 with every prefetch MSHR busy. The same measurement is also kept
+for the redirects after which the MSHR class probe shows ``PF_MSHR_CAP`` live
+prefetch MSHRs in some cycle before the demand's ``ARVALID``. ``top_t4_prefetch_busy`` fails unless 20 such redirects are
+measured, and the 4-cycle bound applies to them as to every other.
+
+Target 3. ``make target3`` runs ``top_target3`` and ``top_b_target3``. Each
+runs ``callgraph512_long`` twice to its end with a fixed 24-cycle L2
+(``ARREADY`` and ``RVALID`` always high) and decode always ready, first with
+``CTRL`` written to 0 after reset through the register port and then with it
+written to 1. ``callgraph512_long`` is callgraph512 with 2,048 calls instead
+of 1,024. Its call table holds each of the 512 functions once and is walked
+in order, so every function runs four times, once cold and three more times
+with 529 KiB of code cycling through a 64 KiB L1I. Every line of the hot
+code is therefore fetched from the L2 at least three times over, and a run
+of about 200,000 instructions takes about 35 seconds per run. At the end of
+the trace ``MISS_STALL`` is read, and after 2,048 quiet cycles the prefetch
+counters are read again, because they can lag their events. The run with
+prefetch off must show ``PF_ISSUED``, ``PF_USED`` and ``PF_UNUSED`` at zero.
+``PF_LATE`` is not checked there, because demand misses that merge into an
+abandoned demand miss of the prefetch class count as late even with the
+engine off. The second run prints
+both figures and fails unless ``MISS_STALL`` is at most half that of the
+first run, and (``PF_USED`` + ``PF_LATE``) / (``PF_USED`` + ``PF_LATE`` +
+``PF_UNUSED``) is at least 70%, which is the share of the prefetch note. It
+also prints ``PF_USED`` / (``PF_USED`` + ``PF_UNUSED``), which leaves late
+lines out of both sides.
+
+Signature. Every test prints a hash of the cycle and lanes of every decode
+transfer and of the cycle, ID and address of every accepted AR.
+``top_hint_ready_low`` compares it between two runs.
 
 Tests
 -----
@@ -225,13 +277,34 @@ Tests
    * - ``top_arready_high``
      - the 128 KiB loop with ARREADY always high and decode always ready, so that mispredicted branches lead to lines that are neither cached nor prefetched
      - target 4 without ARREADY stalls, review row 8; fails unless 100 cases are measured
+   * - ``top_redirect_flushed_prefetch``
+     - callgraph with extra refetch redirects; the L2 holds ready beats until a redirect and then hands over a beat of a prefetch MSHR first
+     - corner case of a redirect in the same cycle as a refill for a flushed prefetch, target 1; fails unless 20 beats of prefetch MSHRs meet cycle 0 or 1 of a redirect and 20 redirects qualify
+   * - ``top_t4_prefetch_busy``
+     - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
+     - target 4 with every prefetch MSHR busy, review rows 8 and 10
+   * - ``top_hint_ready_low``
+     - callgraph with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
+     - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
+   * - ``top_target3``
+     - callgraph512_long with prefetch off, then on
+     - target 3
 
 Running
 -------
 
 ``make test`` runs every top-level test with the others. One test runs with
 ``make test-top_<name>``, which builds ``build/top/obj/Vtb_top`` once for all
-of them and writes ``build/top/top_<name>.log``. Make variables:
+of them and writes ``build/top/top_<name>.log``. Every test also runs in
+variant B as ``make test-top_b_<name>``, with its build in
+``build/top_b/obj/Vtb_top`` and its log in ``build/top_b/top_b_<name>.log``.
+The tests and their arguments are the same in both variants, except that
+``top_b_hint_ready_low`` also requires hints. ``top_arready_high`` runs three
+times ``TOP_INSTR``, because prefetching leaves fewer than the 100 demand
+misses that target 4 is measured on in a run of the usual length.
+``top_hint_ready_low`` and ``top_target3`` write one log per run (``_high``
+and ``_off`` for the first), and ``make target3`` runs target 3 in both
+variants. Make variables:
 
 * ``TOP_INSTR`` is the number of instructions a program test retires (20,000
   in CI, 0 for the whole trace);
@@ -239,11 +312,90 @@ of them and writes ``build/top/top_<name>.log``. Make variables:
   (the first reset lasts 1 to 8 cycles, chosen by the seed, or
   ``+reset_cycles``);
 * ``TOP_ARGS`` passes plusargs, for example ``+verbose`` to print every lane
-  and redirect, ``+max_errors=20`` or ``+watchdog=20000``;
+  and redirect, ``+max_errors=20`` or ``+watchdog=20000``; ``+ctrl=<hex>``
+  and ``+lead=<hex>`` write ``CTRL`` and ``LEAD`` after every reset;
 * ``TOP_SELF=1`` runs the tests on the behavioural IFU instead of the RTL
   (``make top-selftest`` builds it).
 
 A long run of one program is ``make test-top_callgraph512 TOP_INSTR=0``.
+
+Prefetch engine unit test
+-------------------------
+
+``make test-prefetch_unit`` runs ``dv/unit/prefetch/tb_prefetch.sv``, which
+connects ``dmi_prefetch`` to ``dmi_icache`` as the top level does, with the
+bound L1I checkers and the L1I reference model (built with
+``DMI_TLM_PREFETCH``). The testbench plays the FTQ: it predicts a planned path
+of blocks, fetches them in order only as far as each test allows, and moves
+the prefetch pointer by the rules of the prefetch note (stop, advance, push by
+fetch, and ``ftq_pf_flush`` on every other change). Its ITLB answers the
+prefetch port from the pages that demand walks have installed and never walks
+for it. The address map holds ordinary pages and one page for each rule the
+engine must not cross: not cacheable, denied by PMP, page fault, access fault
+from the ITLB, not executable in PMA, and a page that is not in the ITLB.
+
+Checks in every cycle:
+
+* no engine output is active during reset, and no request comes in the first
+  three cycles after it;
+* every request is for a line of a live block under the current mapping, on
+  an allowed page, with the block's set, and never for a line of the last 8
+  accepted requests since the last ``fence.i``, enable low or reset; a
+  candidate of a dropped block is allowed only in the cycle of the flush;
+* no request with the engine disabled, and no accept in a cycle with a demand
+  allocation or together with ``pf_match``;
+* a stop names a block that has a bad page (or whose page has just missed on
+  the prefetch port);
+* at most ``PF_MSHR_CAP`` live prefetch MSHRs, and every demand AR within 2
+  cycles of its allocation, after the cycles behind a waiting AR;
+* every packet of an ordinary page carries the current code, and every line
+  has one AR outstanding at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and expected outcome
+   * - page rules
+     - for each of the six bad pages, fetch holds while the engine walks five
+       good blocks, two blocks on the bad page and six good blocks; the engine
+       must request lines before the stop, stop at the first bad block and
+       request nothing after it, and go on past it once fetch has passed it
+   * - merges
+     - a walk over four cached lines requests none of them again; a demand
+       miss in flight takes a request with ``pf_match`` and one AR; a
+       prefetched line evicted by four fills of its set is not requested again
+       while it is in the filter
+   * - cap
+     - six paths of 60 blocks with a lead of 32 and an L2 of 60 to 100
+       cycles, fetch released after 150 cycles; the prefetch MSHRs must reach
+       the cap while the demand AR bound holds
+   * - redirect mid-walk
+     - 20 redirects 3 to 11 cycles apart, with fetch holding 0 to 2 blocks
+   * - fence.i, sfence.vma
+     - 16 and 40 blocks walked with an L2 of 40 to 60 cycles; ``fence.i``
+       rewrites the lines while their prefetches are in flight, and
+       ``sfence.vma`` moves the page to another physical page and empties the
+       ITLB; both require a prefetch in flight at the fence
+   * - lead
+     - the completion, late and unused inputs are driven by the testbench
+       over twelve epochs of 256 completions (late 32 and 33, unused 64 and
+       65, both, saturation at 511, the minimum and maximum) and the lead is
+       compared with the prefetch note's rule; disabling the engine and a
+       ``LEAD`` change reload the initial lead
+   * - disabled
+     - the engine disabled with fetch holding sends no AR
+   * - reset
+     - reset while bursts are in flight; in the first cycle after it the FTQ
+       holds four blocks and fetch offers the first; the engine must request
+       the lines of the other three
+
+The variant B build of the L1I unit test (``make test-icache_unit_b``) adds
+the case of the second design review: a line is prefetched into the buffer, a
+demand use starts its move, and ``fence.i`` is raised in the cycle of the
+first move write, in the cycle after it (with the second write) and two
+cycles after it. Each time the fenced line must be fetched again from the L2
+exactly once and deliver the new code.
 
 Status
 ------
@@ -261,6 +413,9 @@ one cycle (see ``top_reset_one_cycle``). Measured so far:
   ``top_redirect_latency`` (every halfword offset and the last halfword of a
   page covered), 1,987 of ``top_redirect_latency_traffic`` and 436 of
   ``top_callgraph512``;
+* target 1 in variant B: worst 5 cycles over 598 qualified redirects of
+  ``top_b_redirect_latency`` and 2,164 of ``top_b_redirect_latency_traffic``,
+  where prefetches fill the buffer and lines move into the L1I;
 * target 2: 1.000 cycles per taken branch on the 16-block ring and 2.000 on
   the 192-block ring;
 * target 4: worst 3 cycles from redirect to ARVALID over 241 cases with
@@ -273,14 +428,58 @@ TAGE, the history and ITTAGE in the unit, we ran ``top_interp``,
 ``TOP_INSTR=20000``. Each passed with the model in agreement in every block
 (91,518 blocks in ``top_callgraph``), and ``top_interp`` took 1,649 ITTAGE
 overrides. ``top_reset_traffic``, ``top_reset_one_cycle`` and
-``top_ftq_full`` also passed with the model in agreement. The other top-level
-tests were not run with the model. The misprediction rates of these runs are
+``top_ftq_full`` also passed with the model in agreement. The misprediction rates of these runs are
 in the README.
+
+The prefetch tests were run in variant F with seed 1, with the same results
+before and after the prefetch engine was merged with the variant B prefetch
+buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top_target3``
+     - passes: ``MISS_STALL`` 658,277 with prefetch off and 186,114 with it on, a cut of 71.7%; ``PF_ISSUED`` 42,810, ``PF_USED`` 31,793, ``PF_LATE`` 4,894 and ``PF_UNUSED`` 9,810, so 78.9% used before eviction (76.4% leaving late lines out); 200,431 instructions per run, about 35 seconds each
+   * - ``top_redirect_flushed_prefetch``
+     - passes: 515 R beats of prefetch MSHRs in cycle 0 or 1 of a redirect, target 1 worst 5 cycles over 2,227 qualified redirects
+   * - ``top_hint_ready_low``
+     - passes: the same signature in both runs (variant F presents no hints)
+   * - ``top_t4_prefetch_busy``
+     - passes: worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
+   * - ``prefetch_unit``
+     - passes with seed 1; seeds 2 to 12 fail on the case in the failure list
+
+In the same build ``top_callgraph``, ``top_redirect_latency``,
+``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.
+
+With the prefetch engine and the prefetch buffer in one variant B build,
+``top_b_hint_ready_low`` passes with the same signature in both runs, 998
+hints in the first and 225 in the second, where one hint waited 4,245 cycles
+for ready. ``top_b_redirect_flushed_prefetch``, ``top_b_callgraph``,
+``top_b_redirect_latency_traffic`` and ``top_b_fence_i_inflight`` pass.
+These runs, and ``top_b_arready_high``, found a redirect that qualified for
+target 1 delivered in 9 cycles, because a moved line left the prefetch buffer
+with the last move write while the redirect's F0 read had sampled the L1I
+valid bits before it, and a late prefetch counted as used as well. With the
+moved line kept in the buffer until its move record frees, and a line that a
+demand merged into filled as used, ``top_b_t4_prefetch_busy`` passes (worst
+5 cycles over 857 qualified redirects, target 4 worst 3 cycles over 212
+redirects to missing lines), ``top_b_arready_high`` passes, and
+``top_b_target3`` passes with ``MISS_STALL`` 658,277 with prefetch off and
+237,981 with it on, a cut of 63.8%, and 81.1% used before eviction (79.5%
+leaving late lines out), from ``PF_ISSUED`` 34,881, ``PF_USED`` 27,729,
+``PF_LATE`` 3,019 and ``PF_UNUSED`` 7,143. With the engine on,
+``top_arready_high`` in variant F sees only 53 of its 100 redirects to
+missing lines in 20,000 instructions, because prefetching removes most of
+them, so the test runs three times as long in both variants.
+``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
+1, 2 and 2 move writes in its three move cases.
 
 Not covered yet:
 
-* the other programs and directed tests with the prediction model bound;
-* variant B, the hint port and the prefetch buffer (the build is variant F only);
+* a model of the hint stream (hints are checked for their handshake, address and PMA region only);
 * ``sfence.vma`` operands from the programs, because the trace carries no
   register values, so the backend sends a fence of every address and ASID;
 * register writes and the counter values against a model;

@@ -59,9 +59,13 @@ Working and tested in this release:
 - Fence and monitor unit with the register port, control register and 64-bit
   counters; the C register header `sw/dmi_ifu_regs.h`.
 
-Not built yet (see the known issues): ITTAGE, the fetch-directed prefetch
-engine, variant B (prefetch buffer and hint port),
-and the prefetch counters, which read zero.
+- Variant B: a 16-line fully associative prefetch buffer that takes prefetch
+  refills, is looked up in F2 beside the tags, and moves a line into the L1I
+  on its first demand use.
+
+Not built yet (see the known issues): TAGE, ITTAGE and the folded histories,
+the fetch-directed prefetch engine, the hint port of variant B, and the
+prefetch counters, which read zero.
 
 ## Layout
 
@@ -104,6 +108,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 |---|---|---|---|
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` |
 | target 1 under refill traffic | worst 5 cycles over 1,987 redirects with R beats in cycles 0 and 1 | 5 cycles | `make test-top_redirect_latency_traffic` |
+| target 1 in variant B, under refill traffic with the prefetch buffer and moves | worst 5 cycles over 2,164 redirects | 5 cycles | `make test-top_b_redirect_latency_traffic` |
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
