@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by
 reading the plan against the requirements. Each row below is a case that
-broke the plan, the fix we made, and the test or run that covers it. Where
-part of a fix lies in a unit that is not built yet, the row says so.
+broke the plan, the fix we made, and the test or run that covers it.
 
 First review
 ------------
@@ -21,7 +20,7 @@ First review
    * - A redirect to a hitting block meets an R beat in cycle 0, refill writes take the macros first, and delivery slips to cycle 6 or later.
      - high
      - A redirect's F0 read wins over every macro write. Beats wait in a beat buffer with RREADY backpressure, and the MSHR stays visible until its buffered beats are written.
-     - ``icache_unit`` (redirect with R beats in cycle 0, packet in F2 in cycle 2), ``top_redirect_latency_traffic`` (beats forced into cycles 0 and 1 of each redirect) and ``formal-latency_icache``. Prefetch-buffer moves are not built (variant B).
+     - ``icache_unit`` (redirect with R beats in cycle 0, packet in F2 in cycle 2), ``top_redirect_latency_traffic`` (beats forced into cycles 0 and 1 of each redirect) and ``formal-latency_icache``. In variant B the same tests run as ``top_b_redirect_latency_traffic`` and ``top_b_redirect_flushed_prefetch`` with the prefetch buffer and its moves in the traffic. The moves fall where the traffic puts them and are not forced into cycles 0 and 1.
    * - Two MSHRs for different lines of one set both take way w from an unchanged PLRU, and interleaved beats leave a line tagged E holding half of line A.
      - high
      - The victim is chosen at allocation among ways no live MSHR of the set holds, stored in the MSHR, and the PLRU updates at allocation. A prefetch never takes the last unheld way.
@@ -85,7 +84,7 @@ Second review
    * - In variant B, a line moving from the prefetch buffer into the L1I takes two writes, fence.i arrives between them, and the second write sets the valid bit of the old line.
      - high
      - Each move is done by an MSHR-like record (line, victim way, stale bit) that takes part in the fence.i, duplicate-line and victim checks until its last write is visible.
-     - ``make model`` (both Murphi models pass with the move record and fail without it). The variant B RTL is not built.
+     - ``make model`` (both Murphi models pass with the move record and fail without it), ``formal-mshr_b`` (the miss unit of variant B with the move record) and ``icache_unit_b`` (fence.i accepted after the first and after the second write of a move, after which the line is fetched again with the new code).
    * - A 32-bit taken branch straddles two blocks, and neither the IFU nor the backend had a rule for which FTQ entry owns it.
      - medium
      - An instruction belongs to the block that holds its last halfword and uses that halfword's offset for decode lanes, redirects, commit, training and history.

@@ -48,7 +48,11 @@ module latency_ftq_formal (
     input logic [  `DMI_HW_IDX_W-1:0] dl_pdr_offset,
     input logic [     `DMI_CFI_W-1:0] dl_pdr_cfi,
     input logic [      `DMI_VA_W-1:0] dl_pdr_target,
-    input logic                       fn_flush
+    input logic                       fn_flush,
+    input logic [                3:0] pf_rd_ptr,
+    input logic                       pf_advance,
+    input logic                       pf_stop_valid,
+    input logic [                3:0] pf_stop_ptr
 );
 
   localparam ENTRIES = 8;
@@ -95,6 +99,13 @@ module latency_ftq_formal (
   logic [     `DMI_CFI_W-1:0] ftq_d2_cfi;
   logic [      `DMI_VA_W-1:0] ftq_d2_target;
   logic                       ftq_pdr_ready;
+  logic [          PTR_W-1:0] ftq_pf_ptr;
+  logic [          PTR_W-1:0] ftq_fetch_ptr;
+  logic [          PTR_W-1:0] ftq_predict_ptr;
+  logic                       ftq_pf_flush;
+  logic [      `DMI_VA_W-1:0] ftq_pf_start;
+  logic                       ftq_pf_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_pf_offset;
 
   dmi_ftq #(
       .FTQ_ENTRIES(ENTRIES),

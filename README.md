@@ -7,7 +7,8 @@ through a 48-entry ITLB, reads a 64 KiB 4-way L1I with 16 MSHRs behind a
 256-bit AXI4 read port, and hands each block to predecode, which feeds decode
 with up to eight RV64GC instructions per cycle through a 48-entry buffer. The
 RTL is Verilog-2005 (top module `dmi_ifu`), with SystemVerilog checkers and
-testbenches.
+testbenches. A prefetch engine walks the FTQ ahead of fetch and fills the L1I
+(variant F) or a prefetch buffer beside it (variant B, `VARIANT=1`).
 
 ```
             redirect  commit  fence   CSR state        register port
@@ -15,16 +16,23 @@ testbenches.
                v        v       v         v                  v
    +-------------------------------+   +---------+    +-----------------+
    | prediction pipeline  P1 P2 P3 |   |  ITLB   |<-->| fence, counters |
-   | micro BTB, BTB, bimodal, RAS  |   | PMP PMA |    +-----------------+
-   +---------------+---------------+   +----+----+
-                   | blocks                 | L2 TLB port
-                   v                        v
-   +-------------------------------+   +-------------------+
-   | FTQ (64 entries), redirect    |-->| L1I F0 F1 F2      |--> AXI4 read
-   | arbitration, commit, training |   | 64 KiB, 16 MSHRs  |    (256-bit)
-   +-------------------------------+   +---------+---------+
-                   ^                             | 32-byte packets
-                   | corrections                 v
+   | micro BTB, BTB, TAGE, ITTAGE, |   | PMP PMA |    +-----------------+
+   | history, RAS                  |   +---------+--> L2 TLB port
+   +---------------+---------------+
+                   | blocks
+                   v                   +-------------------+    hint port
+   +-------------------------------+   | prefetch engine   |--> (variant B)
+   | FTQ (64 entries), redirect    |-->| walk, probe, lead |
+   | arbitration, commit, training |   +---------+---------+
+   +---------------+---------------+             | prefetch requests
+                   |                             v
+                   +------------------>+-------------------+
+                   ^                   | L1I F0 F1 F2      |--> AXI4 read
+                   |                   | 64 KiB, 16 MSHRs, |    (256-bit)
+                   |                   | prefetch buffer B |
+                   |                   +---------+---------+
+                   | corrections                 | 32-byte packets
+                   |                             v
                    |                   +-------------------+
                    +-------------------| predecode D1 D2,  |--> decode
                                        | RVC, 48-entry buf |    (8 lanes)
@@ -33,39 +41,44 @@ testbenches.
 
 ## Features
 
-Working and tested in this release:
+Working and tested in this release, in both variants unless a line says
+otherwise:
 
 - Prediction: 64-entry micro BTB with one taken branch per cycle (also for a
   block cut after its second branch), 4,096-entry 4-way main BTB with two
   branch slots per block, TAGE with an 8K-counter bimodal base and six tagged
-  tables of 2K entries, a 1,024-bit global history with folded histories
-  repaired from per-entry checkpoints, 32-entry linked-list return stack with
-  per-entry checkpoints and a committed stack, init sweep after reset, banked
-  training with commit queues.
-- FTQ of 64 entries with commit, fetch and predict pointers, redirect
-  arbitration (backend over predecode over P3 over P2), and the rule for a
-  redirect from the youngest entry of a full queue.
+  tables of 2K entries (history lengths 8 to 640), ITTAGE with five tagged
+  tables of 512 entries and its P3 override, a 1,024-bit global history with
+  folded histories repaired from per-entry checkpoints, a 32-entry
+  linked-list return stack with per-entry checkpoints and a committed stack,
+  init sweep after reset, banked training with commit queues.
+- FTQ of 64 entries with commit, fetch, prefetch and predict pointers,
+  redirect arbitration (backend over predecode over P3 over P2), and the rule
+  for a redirect from the youngest entry of a full queue.
+- Fetch-directed prefetch engine: walks up to 32 blocks ahead of fetch,
+  translates on its own ITLB port without walks, probes a copy of the L1I
+  tags, merges duplicates through the MSHRs and a filter of recent lines,
+  stops at pages that miss, fault or are not cacheable, and moves its lead
+  from late and unused counts. The prefetch enable bit turns it off.
 - L1I: 64 KiB, 4 ways, 64-byte lines, VIPT, two-cycle hit, blocks that cross a
   line or a page, tree PLRU, 16 MSHRs with victim ways held per MSHR, demand
-  priority and a prefetch cap, a beat buffer with RREADY backpressure,
-  uncached fetch, fence.i with misses in flight.
+  priority and a prefetch cap of 12, a beat buffer with RREADY backpressure,
+  uncached fetch, fence.i with misses in flight, a prefetched mark per line.
+- Variant B: a 16-line fully associative prefetch buffer that takes every
+  prefetch refill, is looked up in F2 beside the tags and moves a line into
+  the L1I on its first demand use, and the L2 hint port for lines beyond the
+  lead.
 - ITLB: 48 entries, Sv39 and Sv48, ASID and global pages, 4 KiB to 512 GiB
   pages, sfence.vma as the privileged specification defines, PMP (16 entries)
-  and PMA (8 regions), the L2 TLB port.
+  and PMA (8 regions), two fetch lookups and a prefetch lookup, the L2 TLB
+  port.
 - Predecode of 16 parcels per cycle, RVC expansion, early correction of BTB
   misses and wrong direct targets, straddling instructions across blocks,
   lines and pages, per-line faults, a 48-entry instruction buffer and an
   8-lane decode port.
 - Fence and monitor unit with the register port, control register and 64-bit
-  counters; the C register header `sw/dmi_ifu_regs.h`.
-
-- Variant B: a 16-line fully associative prefetch buffer that takes prefetch
-  refills, is looked up in F2 beside the tags, and moves a line into the L1I
-  on its first demand use.
-
-Not built yet (see the known issues): TAGE, ITTAGE and the folded histories,
-the fetch-directed prefetch engine, the hint port of variant B, and the
-prefetch counters, which read zero.
+  counters for demand misses, miss stall cycles and prefetches issued, used,
+  late and unused; the C register header `sw/dmi_ifu_regs.h`.
 
 ## Layout
 
