@@ -24,8 +24,9 @@ test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
 	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
 
+# The proofs write to folders of their own, so they run side by side too
 formal:
-	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" $(FORMAL)
+	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) $(FORMAL)
 
 model:
 	$(PYTHON) dv/scripts/run_tests.py --kind model --make "$(MAKE)" $(MODELS)
