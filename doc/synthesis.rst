@@ -445,6 +445,132 @@ next attempt:
   late select that lands with the new predictor) were not traced cell by
   cell in this run.
 
+Results with TAGE, ITTAGE and the prefetch engine
+-------------------------------------------------
+
+We ran ``make synth`` once more on the design with TAGE, the global history,
+ITTAGE and the prefetch engine merged in (variant F, full size, before the P2
+check of a not-taken next start and the prefetch mark fix, which change a few
+gates of P2 and of the miss unit). It ended with ``FAIL``. The run took about
+60 minutes on three threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - WC
+     - -890.3
+     - 9,922 (3,702 of them on paths from registers and macros)
+   * - BC
+     - 332.5
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+   * - ``u_bpu``
+     - 146,797
+     - 99
+   * - ``u_deliver``
+     - 158,873
+     - 0
+   * - ``u_icache``
+     - 136,082
+     - 24
+   * - ``u_ftq``
+     - 104,548
+     - 3
+   * - ``u_itlb``
+     - 44,555
+     - 0
+   * - ``u_prefetch``
+     - 12,682
+     - 0
+   * - ``u_fence_mon``
+     - 3,985
+     - 0
+   * - total
+     - 607,523
+     - 126
+
+Every macro type matches its expected count, so the macro check passes: the
+tag copies are read by the prefetch engine now, and the bimodal banks, the
+tagged tables and the ITTAGE tables sit in ``fakeram_512x8``,
+``fakeram7_256x32`` and ``fakeram_256x64``. The cell count fell from 691,044
+because the bimodal banks left the flops.
+
+The failing groups at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - endpoints
+     - worst (ps)
+   * - ports
+     - ``u_ftq``
+     - 7
+     - -890.3
+   * - ports
+     - ``u_icache``
+     - 4,451
+     - -855.6
+   * - ports
+     - ``u_deliver``
+     - 3,595
+     - -176.6
+   * - ports
+     - ``u_prefetch``
+     - 738
+     - -477.9
+   * - ports
+     - ``u_bpu``
+     - 1,131
+     - -27.3
+   * - ``u_bpu``
+     - ``u_ftq``
+     - 7
+     - -570.1
+   * - ``u_bpu``
+     - ``u_icache``
+     - 2,961
+     - -535.3
+   * - ``u_bpu``
+     - ``u_prefetch``
+     - 734
+     - -157.7
+
+The worst path starts at ``rst`` (input delay 1,041.6 ps) and ends on the
+FTQ's prefetch pointer (``ftq_pf_ptr``). It runs through six cells of the
+prediction pipeline, where ``rst`` gates the P1 and P2 valid outputs, through
+the FTQ's redirect and override arbitration, into the L1I and its miss unit
+(the abandon and the prefetch acceptance), through the prefetch engine's stop
+and advance, and back into the FTQ, which moves the prefetch pointer from
+them in the same cycle. The paths into the L1I end on the PLRU tree as
+before. From registers, the P2 and P3 overrides of the prediction pipeline
+feed the same FTQ arbitration and reach the L1I and the prefetch engine.
+
+The fixes we plan:
+
+* Gate no valid output with ``rst`` combinationally. Outputs that must be
+  low in reset are driven from registers that reset clears, so ``rst`` only
+  reaches the reset pins of the flops.
+* Register the engine's advance and stop before the FTQ moves the prefetch
+  pointer with them, so the pointer no longer waits in the same cycle on the
+  miss unit's acceptance of a prefetch.
+* Register the PLRU update of an allocation, as listed above.
+
+This is the third synthesis run of the design against the 384 MHz clock and
+the second since the first set of fixes. The clock is not met. The best
+figure is -752.9 ps on the design before the new predictors, and -890.3 ps on
+the design with them.
+
 Arrays in flops
 ---------------
 
@@ -469,12 +595,12 @@ Only the instruction buffer is an inferred memory, so only it is named in
 ``DMI_FLOP_ARRAYS``. The ITLB entries are not seen by the macro check. At
 exactly 4,096 bits, and so not above the limit, sit the FTQ's start field
 (64 x 64 bits, 4 reads and 1 write), its target field (64 x 64 bits, 2 reads
-and 2 writes) and the eight bimodal banks (512 x 8 bits). The micro BTB
-target field is 64 x 63 bits (4,032).
+and 2 writes). The micro BTB target field is 64 x 63 bits (4,032).
 
 Not run
 -------
 
-* Variant B (``VARIANT=1``) was not synthesized.
+* Variant B (``VARIANT=1``) was not synthesized, so the prefetch buffer's
+  F2 path and its flop array are untimed.
 * Hold timing, placement, clock tree and routing (``make pnr``).
 * The gate-level simulation of the synthesized netlist.
