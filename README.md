@@ -117,27 +117,39 @@ the traces come from QEMU's per-instruction execution log (Debian package
 
 ## Measured results
 
+Each figure names the make target that measured it. Seed 1 unless a line
+says otherwise.
+
 | figure | result | target | measured by |
 |---|---|---|---|
-| target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` |
-| target 1 under refill traffic | worst 5 cycles over 1,987 redirects with R beats in cycles 0 and 1 | 5 cycles | `make test-top_redirect_latency_traffic` |
-| target 1 in variant B, under refill traffic with the prefetch buffer and moves | worst 5 cycles over 2,164 redirects | 5 cycles | `make test-top_b_redirect_latency_traffic` |
+| target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` (and `test-top_b_redirect_latency`) |
+| target 1 under refill traffic | worst 5 cycles with R beats forced into cycles 0 and 1 of each redirect, in both variants (prefetch buffer moves included in variant B) | 5 cycles | `make test-top_redirect_latency_traffic test-top_b_redirect_latency_traffic` |
+| target 1 with refills of flushed prefetches in the redirect cycle | worst 5 cycles | 5 cycles | `make test-top_redirect_flushed_prefetch test-top_b_redirect_flushed_prefetch` |
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
+| ITTAGE override | every override exactly two bubbles (1,612 overrides) | exactly two bubbles | `make test-top_ittage_override` |
+| target 3, variant F | TARGET3_F | half the stall cycles, 70% used | `make test-top_target3` |
+| target 3, variant B | TARGET3_B | half the stall cycles, 70% used | `make test-top_b_target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
-| target 3, prefetch stall reduction and accuracy | not measured: the prefetch engine is not built | half the stall cycles, 70% used | none |
-| programs without divergence | all nine programs, whole traces (up to 100,178 instructions) and 20,000-instruction CI runs | no divergence | `make test-top_<program>` (`TOP_INSTR=0` for whole traces) |
-| line and branch coverage of the RTL | 99.7% of lines, 99.3% of branches, 19 of 19 cover points | 90% | `make coverage` |
-| proofs | 8 of 8 pass (FTQ order, MSHR ownership, ITLB walk port, training queue, instruction buffer, redirect chain in three steps) | all proved | `make formal` |
-| mutants | 30 drawn: 24 killed, 5 proved equivalent (2 with eqy, 3 with SymbiYosys, each proof under 40 s), none waived, 1 survivor listed below | every mutant killed or proved | `make mutants` |
-| Murphi models of the miss protocol | both pass (about 328,000 and 368,000 states) | pass | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement | WC corner fails by 752.9 ps (14,862 failing endpoints); BC corner met (+378.7 ps); 691,044 cells | no negative slack | `make synth` |
+| target 4 with every prefetch MSHR busy, top level | T4_TOP | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
+| line and branch coverage of the RTL | COVERAGE | 90% | `make coverage` |
+| proofs | PROOFS | all proved | `make formal` |
+| mutants | MUTANTS | every mutant killed or proved | `make mutants` |
+| Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 890.3 ps (9,922 failing endpoints); BC corner met (+332.5 ps); 607,523 cells and 126 macros | no negative slack | `make synth` |
 
+Target 3 runs the 512 KiB call-graph program for four passes over its 512
+functions (`callgraph512_long`, about 200,000 instructions) with a fixed
+24-cycle L2, once with the prefetch enable bit clear and once with it set.
+The used share counts late prefetches as used:
+(PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
+both variants.
 
 Conditional branches redirected by the backend, per program, in the
-20,000-instruction CI runs with seed 1 (information, not a target; the
-`conditional branches` line of `make test-top_<program>`):
+20,000-instruction CI runs (information, not a target; the `conditional
+branches` line of `make test-top_<program>`):
 
 | program | conditional branches | redirected | rate |
 |---|---|---|---|
@@ -146,55 +158,46 @@ Conditional branches redirected by the backend, per program, in the
 | interp | 165 | 34 | 20.6% |
 | recursion | 1,994 | 124 | 6.2% |
 | rvc | 4,286 | 367 | 8.6% |
-| vm_sv39 | 60 | 33 | 55.0% |
-| vm_sv48 | 58 | 32 | 55.2% |
-| pagecross | 44 | 22 | 50.0% |
-| pmpfault | 28 | 24 | 85.7% |
 
-In the interpreter's dispatch loop, 584 of 1,394 indirect jumps and calls
-(returns excluded) were mispredicted at decode (41.9%), with 1,649 ITTAGE
-overrides taken by the FTQ (seed 1, 20,000 instructions; the
-`mispredictions` line of `make test-top_interp`, information, not a target).
+The call-graph programs draw their branch directions at random, so TAGE has
+little to learn there. In the interpreter's dispatch loop, 584 of 1,394
+indirect jumps and calls (returns excluded) were mispredicted at decode
+(41.9%), with 1,649 ITTAGE overrides taken by the FTQ (the `mispredictions`
+line of `make test-top_interp`, information, not a target).
 
-Every top-level test binds the transaction-level model of the prediction
-unit. With seed 1 and 20,000 instructions, `top_interp`, `top_callgraph`,
-`top_recursion` and `top_rvc` agree with it in every block (`make
-test-top_interp test-top_callgraph test-top_recursion test-top_rvc`), and so
-do `top_reset_traffic`, `top_reset_one_cycle` and `top_ftq_full`. The other
-programs and directed tests were not run with the model.
-
-The worst paths start at the redirect and reset ports and run through the
-FTQ's arbitration into the L1I's F2 flush check, its MSHR allocation and
-PLRU update (doc/synthesis.rst lists them with fixes). Layout (`make pnr`) and the gate-level reset check
-have not been run.
+Layout (`make pnr`) and the gate-level reset check have not been run.
 
 ## Known issues
 
-- Target 3 is not met: the fetch-directed prefetch engine, variant B (the
-  prefetch buffer and the hint port) are not built, and the prefetch counters
-  read zero. The `VARIANT` parameter is accepted but variant B behaves as
-  variant F.
-- ITTAGE is not built, so P3 never overrides.
-- The prediction unit's reference model and unit tests predate TAGE and the
-  global history, so `bpu_random`, `bpu_ras` and the `tlm_bpu_*` tests
-  disagree with the RTL until the model follows the unit note.
-- Two proofs the statement of work lists are not written: no prefetch to a
-  faulting or non-cacheable page (no prefetch engine), and no stale line
-  delivered after `fence.i`, of which only the refill side is proved.
-- Every mutant of the table is killed or proved equivalent; the lines of M16
-  to M20 moved or went away with TAGE.
+The full list, one line each, is `dv/known_issues.txt`. The main ones:
+
+- `make synth` fails at the slow corner. Best figures: -752.9 ps on the design
+  before TAGE, ITTAGE and the prefetch engine, and -890.3 ps with them (this
+  session's second run). The worst paths start at `rst` and the P2 and P3
+  overrides and cross the FTQ's arbitration into the L1I, the miss unit's
+  PLRU and the prefetch pointer. The synthesis note lists them with the fixes
+  we plan. Variant B has not been synthesized.
+- Two proofs are partial. No stale line after `fence.i` is proved for the
+  refill side only (both variants, moves included); the prefetch buffer's own
+  emptying is a bound assertion in simulation. The no-prefetch-to-a-faulting-
+  page proof is bounded at depth 20 with simplified PMP and PMA checks.
+- ITTAGE stores target bits 49:1 with the upper bits from the block start,
+  and an indirect jump whose target is out of the main BTB's reach (target
+  code 3) is never predicted.
+- The prefetch engine does not watch writes to the PMP and PMA registers, and
+  the hint queue is not emptied by fences, so up to 4 hints translated before
+  a fence can still go out.
+- The prefetch counters pass through backlogs and lag their events by up to
+  1,024 cycles after a `fence.i`.
+- `tlm_bpu_banks` fails on coverage only: the random program never holds an
+  update of the longest tagged tables behind a lookup of the same bank on
+  some banks. No test reaches the graceful useful-bit reset of the tagged
+  tables or an ITTAGE epoch change.
+- The L1I reference model has no variant B buffer or moves, and it observes
+  the F0 read cycle of each block instead of predicting it.
+- `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
+  logic at which a module should be split.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
   `sfence.vma` as a flush of all addresses and ASIDs.
-- The L1I reference model observes the F0 read cycle of each block instead of
-  predicting it from the unit note.
-- `make synth` fails at the slow corner: best figure −752.9 ps of slack
-  (second attempt, after the FTQ live masks, the registered L1I abandon, the
-  instruction buffer's tail writes and the registered counter events). The
-  remaining paths end in the L1I's F2 flush check, MSHR allocation and PLRU
-  update, and the return stack's late select is still to land. The synthesis
-  note lists them with fixes.
-- The 8 L1I tag-copy macros are removed by synthesis, because the probe port
-  that reads them waits for the prefetch engine, so the macro check of
-  `make synth` fails too.
