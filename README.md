@@ -105,7 +105,7 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage from the data of `make test` |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies), with the equivalence proofs of the survivors |
-| `make mutant-proofs` | the equivalence proofs of the surviving mutants alone (`MUTANTS="M20"` selects rows) |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants alone (`MUTANTS="M25"` selects rows) |
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI) |
 
@@ -129,14 +129,14 @@ says otherwise.
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
 | ITTAGE override | every override exactly two bubbles (1,612 overrides) | exactly two bubbles | `make test-top_ittage_override` |
-| target 3, variant F | TARGET3_F | half the stall cycles, 70% used | `make test-top_target3` |
+| target 3, variant F | miss stall cycles 658,024 with prefetch off and 236,524 with it on, cut by 64.1%; 80.3% of prefetched lines used before eviction (35,972 issued, 25,584 used, 3,156 late, 7,064 unused) | half the stall cycles, 70% used | `make test-top_target3` |
 | target 3, variant B | TARGET3_B | half the stall cycles, 70% used | `make test-top_b_target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
-| target 4 with every prefetch MSHR busy, top level | T4_TOP | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
-| line and branch coverage of the RTL | COVERAGE | 90% | `make coverage` |
-| proofs | PROOFS | all proved | `make formal` |
-| mutants | MUTANTS | every mutant killed or proved | `make mutants` |
+| line and branch coverage of the RTL | measured by the CI run of this release; 99.7% of lines and 99.3% of branches before TAGE, ITTAGE, the prefetch engine and variant B | 90% | `make coverage` |
+| proofs | 10 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, and the prefetch page rules (bounded, depth 20) | all proved | `make formal` |
+| mutants | 41 rows (27 of the first 30, whose other 3 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer); the 14 new rows gave 10 killed and 4 survivors listed in the known issues, and the old rows were last run before this release's merges (24 killed, 5 proved equivalent) | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 890.3 ps (9,922 failing endpoints); BC corner met (+332.5 ps); 607,523 cells and 126 macros | no negative slack | `make synth` |
 
