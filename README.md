@@ -130,7 +130,7 @@ says otherwise.
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
 | ITTAGE override | every override exactly two bubbles (1,612 overrides) | exactly two bubbles | `make test-top_ittage_override` |
 | target 3, variant F | miss stall cycles 658,024 with prefetch off and 236,524 with it on, cut by 64.1%; 80.3% of prefetched lines used before eviction (35,972 issued, 25,584 used, 3,156 late, 7,064 unused) | half the stall cycles, 70% used | `make test-top_target3` |
-| target 3, variant B | TARGET3_B | half the stall cycles, 70% used | `make test-top_b_target3` |
+| target 3, variant B | miss stall cycles 658,024 with prefetch off and 239,518 with it on, cut by 63.6%; 80.5% of prefetched lines used before eviction (34,690 issued, 24,993 used, 2,940 late, 6,753 unused) | half the stall cycles, 70% used | `make test-top_b_target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
@@ -189,6 +189,11 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   a fence can still go out.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
+- `top_ras_wrongpath` and `top_b_ras_wrongpath` fail: 13 mispredicted
+  returns against the test's limit of 10, where the run before the prefetch
+  engine and the P2 next-start check were merged gave 7. Not analysed yet.
+- Four mutants of the new units survive their tests (M36, M39, M41, M44),
+  each with its reason in `dv/known_issues.txt`.
 - `tlm_bpu_banks` fails on coverage only: the random program never holds an
   update of the longest tagged tables behind a lookup of the same bank on
   some banks. No test reaches the graceful useful-bit reset of the tagged
