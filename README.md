@@ -134,7 +134,7 @@ says otherwise.
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
-| line and branch coverage of the RTL | measured by the CI run of this release; 99.7% of lines and 99.3% of branches before TAGE, ITTAGE, the prefetch engine and variant B | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.3% of lines (474 of 482 points), 98.6% of branches (1,130 of 1,146), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 10 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, and the prefetch page rules (bounded, depth 20) | all proved | `make formal` |
 | mutants | 41 rows (27 of the first 30, whose other 3 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer); the 14 new rows gave 10 killed and 4 survivors listed in the known issues, and the old rows were last run before this release's merges (24 killed, 5 proved equivalent) | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
