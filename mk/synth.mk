@@ -1,12 +1,15 @@
 # Synthesis and layout through the OpenROAD flow (outside CI)
 
 SYNTH_CORES ?= 2
-SYNTH_WORK = $(abspath $(BUILD_DIR)/syn)
+
+# SYNTH_VARIANT 0 is variant F, 1 is variant B
+SYNTH_VARIANT ?= 0
+SYNTH_WORK = $(abspath $(BUILD_DIR)/syn$(if $(filter 1,$(SYNTH_VARIANT)),_b))
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/dmi_ifu/base
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/dmi_ifu/base
 ORFS_MAKE = nice $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) \
-  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES) DMI_VARIANT=$(SYNTH_VARIANT)
 
 .PHONY: synth synth-timing pnr check-flow
 

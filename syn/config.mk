@@ -10,6 +10,8 @@ DMI_FLIST := $(shell awk -v root=$(DMI_ROOT) 'function walk(f,  line) { while ((
 export VERILOG_FILES = $(DMI_FLIST)
 export VERILOG_INCLUDE_DIRS = $(DMI_ROOT)/rtl/include
 export VERILOG_DEFINES = -DSYNTHESIS -DDMI_ASAP7_MACROS
+DMI_VARIANT ?= 0
+export VERILOG_TOP_PARAMS = VARIANT $(DMI_VARIANT)
 export SDC_FILE = $(DMI_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
