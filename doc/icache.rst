@@ -239,6 +239,12 @@ way 0 or 1 sets bit 0 and sets bit 1 to the other way, and touching way 2 or
 3 clears bit 0 and sets bit 2 to the other way. A touch takes effect at the
 end of its cycle.
 
+The touches of a cycle are registered and written into the tree flops in the
+next cycle, to keep the set decode over 256 trees off the allocation path.
+Every read of the tree applies the registered touches of its set first, so a
+second allocation to the same set in the next cycle picks its victim from the
+updated tree, and the replacement is the same as with an immediate write.
+
 .. list-table:: PLRU touches
    :header-rows: 1
 
