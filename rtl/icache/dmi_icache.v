@@ -111,14 +111,24 @@ module dmi_icache #(
   localparam PB_ENTRY_W = 4;
   localparam BUFFERED = (VARIANT != 0);
 
-  // Pointer a is younger than b when a - b, modulo twice the FTQ size, is 1 to FTQ_ENTRIES
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    reg [PTR_W-1:0] diff;
+  // A pointer is younger than the flush pointer when the flush index is below
+  // its own index, inverted when the wrap bits differ. The mask of lower
+  // indices is decoded from the pointer register, so the late flush pointer
+  // only selects a bit of it.
+  function [FTQ_ENTRIES-1:0] below;
+    input [FTQ_IDX_W-1:0] index;
     begin
-      diff = a - b;
-      younger = (diff != {PTR_W{1'b0}}) && ({1'b0, diff} <= FTQ_ENTRIES);
+      below = ~({FTQ_ENTRIES{1'b1}} << index);
+    end
+  endfunction
+
+  function flushed_by;
+    input [FTQ_ENTRIES-1:0] below_ptr;
+    input wrap;
+    input flush_valid;
+    input [PTR_W-1:0] flush_ptr;
+    begin
+      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
     end
   endfunction
 
@@ -156,15 +166,24 @@ module dmi_icache #(
 
   // entries kept by a flush, oldest first
   reg [FIFO_W:0] keep;
+  reg [FIFO_DEPTH-1:0] slot_flushed;  // by buffer slot
   reg [FIFO_DEPTH-1:0] flushed;  // by position from the head
-  reg [PTR_W-1:0] entry_ptr;
   integer j;
 
   always @(*) begin
+    for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
+      slot_flushed[j] = flushed_by(
+        below(
+          fifo_ptr_reg[j][FTQ_IDX_W-1:0]
+        ),
+        fifo_ptr_reg[j][FTQ_IDX_W],
+        ftq_flush_valid,
+        ftq_flush_ptr
+      );
+    end
     keep = count;
     for (j = FIFO_DEPTH - 1; j >= 0; j = j - 1) begin
-      entry_ptr  = fifo_ptr_reg[head_reg[FIFO_W-1:0]+j[FIFO_W-1:0]];
-      flushed[j] = ftq_flush_all || (ftq_flush_valid && younger(entry_ptr, ftq_flush_ptr));
+      flushed[j] = ftq_flush_all || slot_flushed[head_reg[FIFO_W-1:0]+j[FIFO_W-1:0]];
       if ((j < count) && flushed[j]) begin
         keep = j[FIFO_W:0];
       end
@@ -370,9 +389,9 @@ module dmi_icache #(
   );
 
   // F2 OUTCOME
-  wire f2_flushed = ftq_flush_all || fn_fencei || redirect_take || (ftq_flush_valid && younger(
-      f2_ptr_reg, ftq_flush_ptr
-  ));
+  wire f2_flushed = ftq_flush_all || fn_fencei || redirect_take || flushed_by(
+      below(f2_ptr_reg[FTQ_IDX_W-1:0]), f2_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
+  );
   wire f2_live = f2_valid_reg && !f2_flushed;
   wire f2_ready = lo_ok && hi_ok;
   wire pkt_valid = f2_live && f2_ready && !rst;
@@ -488,9 +507,9 @@ module dmi_icache #(
   assign ic_tlb_valid = {f1_valid_reg && f1_cross_page && !rst, f1_valid_reg && !rst};
   assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
 
-  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || (ftq_flush_valid && younger(
-      f1_ptr_reg, ftq_flush_ptr
-  ));
+  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || flushed_by(
+      below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
+  );
   wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;
   wire f1_adv = f1_valid_reg && !f1_flushed && !f2_park && f2_free;
 
