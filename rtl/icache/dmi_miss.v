@@ -132,7 +132,6 @@ module dmi_miss #(
   localparam SET_W = `DMI_SET_W;
   localparam WAY_W = `DMI_WAY_W;
   localparam WAYS = `DMI_WAYS;
-  localparam HALF_W = `DMI_HALF_LINE_W;
   localparam ST_W = 3;
   localparam BEAT_W = IDX_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
@@ -177,33 +176,21 @@ module dmi_miss #(
   reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_next;
 
   // MOVE RECORD
-  localparam MV_FREE = 2'd0;
-  localparam MV_WRITE = 2'd1;
-  localparam MV_DONE = 2'd2;
-
-  reg [1:0] mv_state_reg;
-  reg [1:0] mv_state_next;
-  reg mv_half_reg;  // next half to write
-  reg mv_half_next;
-  reg mv_hold_reg;
-  reg mv_hold_next;
-  reg mv_stale_reg;
-  reg mv_stale_next;
-  reg [LINE_W-1:0] mv_line_reg;
-  reg [LINE_W-1:0] mv_line_next;
-  reg [SET_W-1:0] mv_set_reg;
-  reg [SET_W-1:0] mv_set_next;
-  reg [WAY_W-1:0] mv_way_reg;
-  reg [WAY_W-1:0] mv_way_next;
-  reg [PB_ENTRY_W-1:0] mv_entry_reg;
-  reg [PB_ENTRY_W-1:0] mv_entry_next;
-
-  wire mv_live = mv_state_reg != MV_FREE;
-  wire mv_writing = mv_state_reg == MV_WRITE;
-  wire mv_done = mv_state_reg == MV_DONE;
-  wire mv_match_lo = mv_live && (mv_line_reg == lk_line[0+:LINE_W]);
-  wire mv_match_hi = mv_live && (mv_line_reg == lk_line[LINE_W+:LINE_W]);
-  wire mv_match_pf = mv_live && (mv_line_reg == pf_line);
+  wire mv_live;
+  wire mv_done;
+  wire mv_half_reg;
+  wire mv_stale_reg;
+  wire [LINE_W-1:0] mv_line_reg;
+  wire [SET_W-1:0] mv_set_reg;
+  wire [WAY_W-1:0] mv_way_reg;
+  wire [PB_ENTRY_W-1:0] mv_entry_reg;
+  wire mv_match_lo;
+  wire mv_match_hi;
+  wire mv_match_pf;
+  wire mv_start_lo;
+  wire mv_start_hi;
+  wire mv_go;
+  wire mv_release;
 
   // AR LOCK
   reg lock_reg;
@@ -258,44 +245,17 @@ module dmi_miss #(
     end
   end
 
-  // WAYS HELD BY LIVE MSHRS
-  reg [WAYS-1:0] held_lo;
-  reg [WAYS-1:0] held_hi;
-  reg [WAYS-1:0] held_pf;
-
-  always @(*) begin
-    held_lo = {WAYS{1'b0}};
-    held_hi = {WAYS{1'b0}};
-    held_pf = {WAYS{1'b0}};
-    if (mv_live) begin
-      if (mv_set_reg == lk_set[0+:SET_W]) begin
-        held_lo[mv_way_reg] = 1'b1;
-      end
-      if (mv_set_reg == lk_set[SET_W+:SET_W]) begin
-        held_hi[mv_way_reg] = 1'b1;
-      end
-      if (mv_set_reg == pf_set) begin
-        held_pf[mv_way_reg] = 1'b1;
-      end
-    end
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (live[i] && !uncached_reg[i] && !to_buffer_reg[i]) begin
-        if (set_reg[i*SET_W+:SET_W] == lk_set[0+:SET_W]) begin
-          held_lo[way_reg[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-        if (set_reg[i*SET_W+:SET_W] == lk_set[SET_W+:SET_W]) begin
-          held_hi[way_reg[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-        if (set_reg[i*SET_W+:SET_W] == pf_set) begin
-          held_pf[way_reg[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-      end
-    end
-  end
+  // HELD WAYS AND VICTIMS
+  wire [WAYS-1:0] held_lo;
+  wire [WAYS-1:0] held_hi;
+  wire pf_two_unheld;
+  wire [WAY_W-1:0] victim_lo;
+  wire [WAY_W-1:0] victim_hi;
+  wire [WAY_W-1:0] victim_pf;
 
   // FREE MSHRS
-  reg [  IDX_W-1:0] first_free;
-  reg [  IDX_W-1:0] last_free;
+  reg [IDX_W-1:0] first_free;
+  reg [IDX_W-1:0] last_free;
   reg [COUNT_W-1:0] pf_count;
 
   always @(*) begin
@@ -320,37 +280,6 @@ module dmi_miss #(
   wire free_any = |free;
   wire free_two = free_any && (first_free != last_free);
 
-  // VICTIM CHOICE
-  wire [2:0] tree_lo;
-  wire [2:0] tree_hi;
-  wire [2:0] tree_pf;
-
-  function [WAY_W-1:0] pick;
-    input [2:0] tree;
-    input [WAYS-1:0] avail;
-    reg go_right;
-    begin
-      go_right = tree[0] ? (avail[2] || avail[3]) : !(avail[0] || avail[1]);
-      if (go_right) begin
-        pick = (tree[2] ? avail[3] : !avail[2]) ? 2'd3 : 2'd2;
-      end else begin
-        pick = (tree[1] ? avail[1] : !avail[0]) ? 2'd1 : 2'd0;
-      end
-    end
-  endfunction
-
-  function two_or_more;
-    input [WAYS-1:0] avail;
-    begin
-      two_or_more = (avail[0] && (avail[1] || avail[2] || avail[3])) ||
-          (avail[1] && (avail[2] || avail[3])) || (avail[2] && avail[3]);
-    end
-  endfunction
-
-  wire [WAY_W-1:0] victim_lo = pick(tree_lo, ~held_lo);
-  wire [WAY_W-1:0] victim_hi = pick(tree_hi, ~held_hi);
-  wire [WAY_W-1:0] victim_pf = pick(tree_pf, ~held_pf);
-
   // DEMAND ALLOCATION AND MERGE
   wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
   wire want_hi = lk_fire && lk_need[1] && !(|match_hi) && !mv_match_hi;
@@ -373,28 +302,31 @@ module dmi_miss #(
   };
   assign lk_idx = {alloc_hi ? alloc_hi_idx : match_hi_idx, alloc_lo ? alloc_lo_idx : match_lo_idx};
 
-  // ABANDON REGISTER
-  // The abandon comes late from a redirect, so it is registered and the
-  // MSHRs convert one cycle later against the cap of that cycle. A prefetch
-  // waits in the conversion cycle to keep the cap.
-  reg abandon_reg;
-  reg [MSHR_COUNT-1:0] abandon_mask_reg;
+  // ABANDON AND CONVERSION
+  wire abandon_reg;
+  wire [MSHR_COUNT-1:0] convert;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      abandon_reg <= 1'b0;
-      abandon_mask_reg <= {MSHR_COUNT{1'b0}};
-    end else begin
-      abandon_reg <= abandon_valid;
-      abandon_mask_reg <= abandon_mask;
-    end
-  end
+  dmi_miss_convert #(
+      .MSHR_COUNT (MSHR_COUNT),
+      .PF_MSHR_CAP(PF_MSHR_CAP),
+      .IDX_W      (IDX_W)
+  ) u_convert (
+      .clk          (clk),
+      .rst          (rst),
+      .abandon_valid(abandon_valid),
+      .abandon_mask (abandon_mask),
+      .busy         (busy),
+      .demand_reg   (demand_reg),
+      .pf_count     (pf_count),
+      .abandon_reg  (abandon_reg),
+      .convert      (convert)
+  );
 
   // PREFETCH ALLOCATION
   // A prefetch takes the second PLRU port, so it waits for any cycle with a
   // demand lookup or a hit on the second line. In variant B the line goes to
   // a buffer line that no record holds, and it waits for any buffer use.
-  wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : two_or_more(~held_pf));
+  wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
   assign pf_accept = pf_valid && !rst && !lk_fire && !touch_valid[1] && !pb_use_any && !fencei &&
       !abandon_reg && !pf_match && pf_room;
@@ -417,64 +349,37 @@ module dmi_miss #(
 
   assign pb_held = held_buffer;
 
-  // MOVE START
-  // A move is an allocation, so it needs the conditions of one and the
-  // buffer line must not be the victim of a prefetch refill.
-  wire [PB_ENTRY_W-1:0] mv_req_lo = mv_req_entry[0+:PB_ENTRY_W];
-  wire [PB_ENTRY_W-1:0] mv_req_hi = mv_req_entry[PB_ENTRY_W+:PB_ENTRY_W];
-  wire mv_open = BUFFERED && !rst && !fencei && !mv_live;
-  wire mv_start_lo = mv_open && mv_req[0] && !(&held_lo) && !(|match_lo) && !held_buffer[mv_req_lo];
-  wire mv_start_hi = mv_open && mv_req[1] && !mv_start_lo && !(&held_hi) && !(|match_hi) &&
-      !held_buffer[mv_req_hi];
-
-  assign mv_start = mv_start_lo || mv_start_hi;
-
-  // PLRU
-  dmi_ic_plru u_plru (
-      .clk(clk),
-      .rst(rst),
-      .rd_set_a(lk_set[0+:SET_W]),
-      .rd_set_b(lk_set[SET_W+:SET_W]),
-      .rd_set_c(pf_set),
-      .rd_tree_a(tree_lo),
-      .rd_tree_b(tree_hi),
-      .rd_tree_c(tree_pf),
-      .upd_a_valid(alloc_lo || touch_valid[0] || mv_start_lo),
-      .upd_a_set(alloc_lo || mv_start_lo ? lk_set[0+:SET_W] : touch_set[0+:SET_W]),
-      .upd_a_way(alloc_lo || mv_start_lo ? victim_lo : touch_way[0+:WAY_W]),
-      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi || (pf_accept && !BUFFERED)),
-      .upd_b_set(alloc_hi || mv_start_hi ? lk_set[SET_W+:SET_W] :
-                 touch_valid[1] ? touch_set[SET_W+:SET_W] : pf_set),
-      .upd_b_way(alloc_hi || mv_start_hi ? victim_hi :
-                 touch_valid[1] ? touch_way[WAY_W+:WAY_W] : victim_pf)
+  dmi_miss_victim #(
+      .VARIANT   (VARIANT),
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_victim (
+      .clk          (clk),
+      .rst          (rst),
+      .live         (live),
+      .uncached_reg (uncached_reg),
+      .to_buffer_reg(to_buffer_reg),
+      .set_reg      (set_reg),
+      .way_reg      (way_reg),
+      .mv_live      (mv_live),
+      .mv_set_reg   (mv_set_reg),
+      .mv_way_reg   (mv_way_reg),
+      .lk_set       (lk_set),
+      .pf_set       (pf_set),
+      .held_lo      (held_lo),
+      .held_hi      (held_hi),
+      .pf_two_unheld(pf_two_unheld),
+      .victim_lo    (victim_lo),
+      .victim_hi    (victim_hi),
+      .victim_pf    (victim_pf),
+      .alloc_lo     (alloc_lo),
+      .alloc_hi     (alloc_hi),
+      .mv_start_lo  (mv_start_lo),
+      .mv_start_hi  (mv_start_hi),
+      .pf_accept    (pf_accept),
+      .touch_valid  (touch_valid),
+      .touch_set    (touch_set),
+      .touch_way    (touch_way)
   );
-
-  // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
-  wire [MSHR_COUNT-1:0] convert_want = {MSHR_COUNT{abandon_reg}} & abandon_mask_reg & busy & demand_reg;
-  wire [COUNT_W-1:0] convert_room = (pf_count < PF_CAP) ? PF_CAP - pf_count : {COUNT_W{1'b0}};
-
-  // Candidates up to and including each MSHR, as a prefix sum in log2(MSHR_COUNT) steps
-  reg [MSHR_COUNT*COUNT_W-1:0] want_prefix;
-  reg [MSHR_COUNT*COUNT_W-1:0] want_step;
-  reg [MSHR_COUNT-1:0] convert;
-  integer span;
-
-  always @(*) begin
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      want_prefix[i*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, convert_want[i]};
-    end
-    for (span = 1; span < MSHR_COUNT; span = span * 2) begin
-      want_step = want_prefix;
-      for (i = span; i < MSHR_COUNT; i = i + 1) begin
-        want_step[i*COUNT_W+:COUNT_W] = want_prefix[i*COUNT_W+:COUNT_W] +
-            want_prefix[(i-span)*COUNT_W+:COUNT_W];
-      end
-      want_prefix = want_step;
-    end
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      convert[i] = convert_want[i] && (want_prefix[i*COUNT_W+:COUNT_W] <= convert_room);
-    end
-  end
 
   // AR SELECT
   reg [MSHR_COUNT-1:0] eligible;
@@ -536,16 +441,46 @@ module dmi_miss #(
       !(wr_buf && wr_first && pb_protect[wr_entry]);
   wire beat_macro = wr_fire && wr_macro;
 
-  // MOVE WRITES
-  // A move write takes the port after a redirect read and an L1I beat.
-  wire mv_go = mv_writing && !mv_stale_reg && !write_block && !(head_valid && wr_macro);
-  wire mv_step = mv_writing && (mv_stale_reg || mv_go);
-
-  // The buffer line is cleared as the record frees, not at the second write,
-  // so that a block whose F0 read came before the L1I valid bit still finds
-  // the line in the buffer. The clear waits while a packet that takes the
-  // line waits for predecode.
-  wire mv_release = mv_done && mv_hold_reg && (mv_stale_reg || !pb_protect[mv_entry_reg]);
+  // MOVE RECORD
+  dmi_miss_move #(
+      .VARIANT   (VARIANT),
+      .LINE_W    (LINE_W),
+      .PB_LINES  (PB_LINES),
+      .PB_ENTRY_W(PB_ENTRY_W)
+  ) u_move (
+      .clk         (clk),
+      .rst         (rst),
+      .fencei      (fencei),
+      .lk_line     (lk_line),
+      .lk_set      (lk_set),
+      .pf_line     (pf_line),
+      .mv_match_lo (mv_match_lo),
+      .mv_match_hi (mv_match_hi),
+      .mv_match_pf (mv_match_pf),
+      .mv_req      (mv_req),
+      .mv_req_entry(mv_req_entry),
+      .lo_blocked  ((&held_lo) || (|match_lo)),
+      .hi_blocked  ((&held_hi) || (|match_hi)),
+      .held_buffer (held_buffer),
+      .victim_lo   (victim_lo),
+      .victim_hi   (victim_hi),
+      .mv_start_lo (mv_start_lo),
+      .mv_start_hi (mv_start_hi),
+      .mv_start    (mv_start),
+      .write_block (write_block),
+      .beat_waiting(head_valid && wr_macro),
+      .pb_protect  (pb_protect),
+      .mv_go       (mv_go),
+      .mv_release  (mv_release),
+      .mv_live     (mv_live),
+      .mv_done     (mv_done),
+      .mv_half_reg (mv_half_reg),
+      .mv_stale_reg(mv_stale_reg),
+      .mv_line_reg (mv_line_reg),
+      .mv_set_reg  (mv_set_reg),
+      .mv_way_reg  (mv_way_reg),
+      .mv_entry_reg(mv_entry_reg)
+  );
 
   // A beat with an error response writes no data, but the first beat still
   // takes the port to retag the victim and clear its valid bit.
@@ -696,69 +631,6 @@ module dmi_miss #(
     lock_idx_next = ar_sel;
   end
 
-  // MOVE NEXT STATE
-  always @(*) begin
-    mv_state_next = mv_state_reg;
-    mv_half_next  = mv_half_reg;
-    mv_hold_next  = mv_hold_reg;
-    mv_stale_next = mv_stale_reg || (fencei && mv_live);
-    mv_line_next  = mv_line_reg;
-    mv_set_next   = mv_set_reg;
-    mv_way_next   = mv_way_reg;
-    mv_entry_next = mv_entry_reg;
-
-    if (mv_step) begin
-      mv_half_next = 1'b1;
-      if (mv_half_reg) begin
-        mv_state_next = MV_DONE;
-        mv_hold_next  = 1'b0;
-      end
-    end
-
-    if (mv_done) begin
-      if (mv_release) begin
-        mv_state_next = MV_FREE;
-      end
-      mv_hold_next = 1'b1;
-    end
-
-    if (mv_start) begin
-      mv_state_next = MV_WRITE;
-      mv_half_next  = 1'b0;
-      mv_hold_next  = 1'b0;
-      mv_stale_next = 1'b0;
-      mv_line_next  = mv_start_lo ? lk_line[0+:LINE_W] : lk_line[LINE_W+:LINE_W];
-      mv_set_next   = mv_start_lo ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
-      mv_way_next   = mv_start_lo ? victim_lo : victim_hi;
-      mv_entry_next = mv_start_lo ? mv_req_lo : mv_req_hi;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      mv_state_reg <= MV_FREE;
-      mv_half_reg  <= 1'b0;
-      mv_hold_reg  <= 1'b0;
-      mv_stale_reg <= 1'b0;
-      mv_set_reg   <= {SET_W{1'b0}};
-      mv_way_reg   <= {WAY_W{1'b0}};
-      mv_entry_reg <= {PB_ENTRY_W{1'b0}};
-    end else begin
-      mv_state_reg <= mv_state_next;
-      mv_half_reg  <= mv_half_next;
-      mv_hold_reg  <= mv_hold_next;
-      mv_stale_reg <= mv_stale_next;
-      mv_set_reg   <= mv_set_next;
-      mv_way_reg   <= mv_way_next;
-      mv_entry_reg <= mv_entry_next;
-    end
-  end
-
-  // The moved line is matched only while the record is live
-  always @(posedge clk) begin
-    mv_line_reg <= mv_line_next;
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= {MSHR_COUNT * ST_W{1'b0}};
@@ -801,47 +673,30 @@ module dmi_miss #(
   end
 
   // PREFETCH ORIGIN
-  // Origin is set for an MSHR that the engine allocated, so that completions
-  // leave out converted demand misses. Untouched clears at the first demand
-  // merge and stays clear through a later conversion, so such a line is late
-  // once and filled unmarked.
-  reg [MSHR_COUNT-1:0] origin_reg;
-  reg [MSHR_COUNT-1:0] untouched_reg;
-  reg [MSHR_COUNT-1:0] untouched_next;
-  reg [MSHR_COUNT-1:0] merge_now;
+  wire [MSHR_COUNT-1:0] origin_reg;
+  wire [MSHR_COUNT-1:0] untouched_reg;
+  wire [MSHR_COUNT-1:0] untouched_next;
 
-  always @(*) begin
-    untouched_next = untouched_reg;
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      merge_now[i] = lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]));
-      if (merge_now[i]) begin
-        untouched_next[i] = 1'b0;
-      end
-      if (pf_accept && (first_free == i[IDX_W-1:0])) begin
-        untouched_next[i] = 1'b1;
-      end else if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
-                   (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
-        untouched_next[i] = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      origin_reg <= {MSHR_COUNT{1'b0}};
-      untouched_reg <= {MSHR_COUNT{1'b0}};
-    end else begin
-      untouched_reg <= untouched_next;
-      for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-        if (pf_accept && (first_free == i[IDX_W-1:0])) begin
-          origin_reg[i] <= 1'b1;
-        end else if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
-                     (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
-          origin_reg[i] <= 1'b0;
-        end
-      end
-    end
-  end
+  dmi_miss_origin #(
+      .MSHR_COUNT(MSHR_COUNT),
+      .IDX_W     (IDX_W)
+  ) u_origin (
+      .clk           (clk),
+      .rst           (rst),
+      .lk_fire       (lk_fire),
+      .own_now       (own_now),
+      .match_lo      (match_lo),
+      .match_hi      (match_hi),
+      .pf_accept     (pf_accept),
+      .first_free    (first_free),
+      .alloc_lo      (alloc_lo),
+      .alloc_lo_idx  (alloc_lo_idx),
+      .alloc_hi      (alloc_hi),
+      .alloc_hi_idx  (alloc_hi_idx),
+      .origin_reg    (origin_reg),
+      .untouched_reg (untouched_reg),
+      .untouched_next(untouched_next)
+  );
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
 
@@ -869,72 +724,42 @@ module dmi_miss #(
   endgenerate
 
   // UNCACHED LINE BUFFERS
-  reg [         1:0] uc_pending_reg;
-  reg [         1:0] uc_valid_reg;
-  reg [         1:0] uc_err_reg;
-  reg [ 2*IDX_W-1:0] uc_owner_reg;
-  reg [2*LINE_W-1:0] uc_line_reg;
-  reg [4*HALF_W-1:0] uc_data_reg;
-  reg [         1:0] uc_bind;
-  reg [ 2*IDX_W-1:0] uc_bind_idx;
+  wire [1:0] uc_pending_reg;
+  wire [1:0] uc_valid_reg;
 
-  always @(*) begin
-    uc_bind = 2'b00;
-    uc_bind_idx = {2 * IDX_W{1'b0}};
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (check_st[i] && !deny[i] && unc_now[i]) begin
-        uc_bind[slot_reg[i]] = 1'b1;
-        uc_bind_idx[slot_reg[i]*IDX_W+:IDX_W] = i[IDX_W-1:0];
-      end
-    end
-  end
-
-  wire uc_slot = slot_reg[head_id];
-  wire uc_write = wr_fire && wr_unc && !wr_stale && uc_pending_reg[uc_slot] &&
-      (uc_owner_reg[uc_slot*IDX_W+:IDX_W] == head_id);
-  integer k;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      uc_pending_reg <= 2'b00;
-      uc_valid_reg <= 2'b00;
-      uc_err_reg <= 2'b00;
-      uc_owner_reg <= {2 * IDX_W{1'b0}};
-    end else begin
-      for (k = 0; k < 2; k = k + 1) begin
-        if (uc_clear || uc_consume[k] || fencei) begin
-          uc_pending_reg[k] <= 1'b0;
-          uc_valid_reg[k]   <= 1'b0;
-        end else if (uc_bind[k]) begin
-          uc_pending_reg[k] <= 1'b1;
-          uc_valid_reg[k] <= 1'b0;
-          uc_err_reg[k] <= 1'b0;
-          uc_owner_reg[k*IDX_W+:IDX_W] <= uc_bind_idx[k*IDX_W+:IDX_W];
-        end else if (uc_write && (uc_slot == k[0])) begin
-          uc_err_reg[k] <= uc_err_reg[k] || head_err;
-          if (!wr_first) begin
-            uc_pending_reg[k] <= 1'b0;
-            uc_valid_reg[k]   <= !(uc_err_reg[k] || head_err);
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < 2; k = k + 1) begin
-      if (uc_bind[k]) begin
-        uc_line_reg[k*LINE_W+:LINE_W] <= line_reg[uc_bind_idx[k*IDX_W+:IDX_W]*LINE_W+:LINE_W];
-      end
-      if (uc_write && (uc_slot == k[0])) begin
-        uc_data_reg[(2*k+fill_half)*HALF_W+:HALF_W] <= fill_data;
-      end
-    end
-  end
+  dmi_miss_uncached #(
+      .MSHR_COUNT(MSHR_COUNT),
+      .IDX_W     (IDX_W),
+      .LINE_W    (LINE_W)
+  ) u_uncached (
+      .clk           (clk),
+      .rst           (rst),
+      .fencei        (fencei),
+      .check_st      (check_st),
+      .deny          (deny),
+      .unc_now       (unc_now),
+      .slot_reg      (slot_reg),
+      .line_reg      (line_reg),
+      .wr_fire       (wr_fire),
+      .wr_unc        (wr_unc),
+      .wr_stale      (wr_stale),
+      .wr_first      (wr_first),
+      .head_id       (head_id),
+      .head_err      (head_err),
+      .fill_half     (fill_half),
+      .fill_data     (fill_data),
+      .uc_clear      (uc_clear),
+      .uc_consume    (uc_consume),
+      .uc_pending_reg(uc_pending_reg),
+      .uc_valid_reg  (uc_valid_reg),
+      .uc_line_reg   (uc_line),
+      .uc_data_reg   (uc_data)
+  );
 
   assign uc_valid = uc_valid_reg;
-  assign uc_line  = uc_line_reg;
-  assign uc_data  = uc_data_reg;
+
+  // The record's state, low line bits and pending flags are for the checkers
+  wire unused_record = |{mv_done, mv_line_reg[LINE_W-`DMI_TAG_W-1:0], uc_pending_reg};
 
   // Only the beat count tracks a burst, so RLAST is not used
   wire unused_rlast = m_axi_rlast;

@@ -6,5 +6,10 @@ rtl/icache/dmi_ic_beat_buf.v
 rtl/icache/dmi_ic_data.v
 rtl/icache/dmi_ic_tags.v
 rtl/icache/dmi_pf_buffer.v
+rtl/icache/dmi_miss_victim.v
+rtl/icache/dmi_miss_convert.v
+rtl/icache/dmi_miss_move.v
+rtl/icache/dmi_miss_origin.v
+rtl/icache/dmi_miss_uncached.v
 rtl/icache/dmi_miss.v
 rtl/icache/dmi_icache.v
