@@ -13,6 +13,35 @@ tree PLRU bits (``dmi_ic_plru``) are flops. The miss unit (``dmi_miss``) holds
 the MSHRs, picks victims, drives the AXI4 read port and writes refills through
 a beat buffer (``dmi_ic_beat_buf``).
 
+The F0 to F2 pipeline and the F2 lookup stay in ``dmi_icache`` itself. The
+other parts sit in their own modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``dmi_ic_fetch_buf``
+     - fetch buffer, its flush search and its read pointer
+   * - ``dmi_ic_park``
+     - park, wake and abandon of the head block, sticky faults, the
+       registered protection result
+   * - ``dmi_ic_window``
+     - F2 window select from the ways, the prefetch buffer and the uncached
+       line buffers
+   * - ``dmi_ic_events``
+     - prefetched marks and the used, late, unused, issued and done pulses
+   * - ``dmi_miss_victim``
+     - ways held by records in flight, victim choice and the PLRU ports
+   * - ``dmi_miss_move``
+     - move record of variant B
+   * - ``dmi_miss_convert``
+     - abandon register and the conversion of abandoned demand MSHRs
+   * - ``dmi_miss_origin``
+     - origin and untouched bits of each MSHR
+   * - ``dmi_miss_uncached``
+     - the two uncached line buffers
+
 Fetch pipeline
 --------------
 

@@ -148,51 +148,46 @@ module dmi_icache #(
   // FETCH BUFFER
   // Blocks stay here from acceptance until F2 hands them to predecode, so a
   // parked block and the blocks behind it are read again without the FTQ.
-  reg  [PTR_W-1:0] fifo_ptr_reg                                              [0:FIFO_DEPTH-1];
-  reg  [ VA_W-1:0] fifo_start_reg                                            [0:FIFO_DEPTH-1];
-  reg  [ FIFO_W:0] head_reg;
-  reg  [ FIFO_W:0] tail_reg;
-  reg  [ FIFO_W:0] rd_reg;
-  reg  [ FIFO_W:0] head_next;
-  reg  [ FIFO_W:0] tail_next;
-  reg  [ FIFO_W:0] rd_next;
+  wire             push;
+  wire             unread;
+  wire             head_dropped;
+  wire [ FIFO_W:0] count;
+  wire [ FIFO_W:0] issued;
+  wire [PTR_W-1:0] buffer_ptr;
+  wire [ VA_W-1:0] buffer_start;
+  wire             pkt_fire;
+  wire             f2_park;
+  wire             normal_read;
 
-  wire [ FIFO_W:0] count = tail_reg - head_reg;
-  wire [ FIFO_W:0] issued = rd_reg - head_reg;
-  wire             unread = (rd_reg != tail_reg);
-
-  assign ic_f0_ready = !rst && (count != FIFO_DEPTH);
-  wire push = ftq_f0_valid && !ftq_f0_redirect && ic_f0_ready;
-
-  // entries kept by a flush, oldest first
-  reg [FIFO_W:0] keep;
-  reg [FIFO_DEPTH-1:0] slot_flushed;  // by buffer slot
-  reg [FIFO_DEPTH-1:0] flushed;  // by position from the head
-  integer j;
-
-  always @(*) begin
-    for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
-      slot_flushed[j] = flushed_by(
-        below(
-          fifo_ptr_reg[j][FTQ_IDX_W-1:0]
-        ),
-        fifo_ptr_reg[j][FTQ_IDX_W],
-        ftq_flush_valid,
-        ftq_flush_ptr
-      );
-    end
-    keep = count;
-    for (j = FIFO_DEPTH - 1; j >= 0; j = j - 1) begin
-      flushed[j] = ftq_flush_all || slot_flushed[head_reg[FIFO_W-1:0]+j[FIFO_W-1:0]];
-      if ((j < count) && flushed[j]) begin
-        keep = j[FIFO_W:0];
-      end
-    end
-  end
-
-  // The head's flush is its own compare, so the buffer search feeds only the
-  // tail and read pointers and stays off the park and the miss unit.
-  wire head_dropped = redirect_take || (count == {(FIFO_W + 1) {1'b0}}) || flushed[0];
+  dmi_ic_fetch_buf #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .FIFO_DEPTH (FIFO_DEPTH),
+      .FIFO_W     (FIFO_W)
+  ) u_fetch_buf (
+      .clk            (clk),
+      .rst            (rst),
+      .ftq_f0_valid   (ftq_f0_valid),
+      .ic_f0_ready    (ic_f0_ready),
+      .ftq_f0_ptr     (ftq_f0_ptr),
+      .ftq_f0_start   (ftq_f0_start),
+      .ftq_f0_redirect(ftq_f0_redirect),
+      .push           (push),
+      .ftq_flush_all  (ftq_flush_all),
+      .ftq_flush_valid(ftq_flush_valid),
+      .ftq_flush_ptr  (ftq_flush_ptr),
+      .redirect_take  (redirect_take),
+      .fn_fencei      (fn_fencei),
+      .normal_read    (normal_read),
+      .pkt_fire       (pkt_fire),
+      .f2_park        (f2_park),
+      .unread         (unread),
+      .rd_ptr         (buffer_ptr),
+      .rd_start       (buffer_start),
+      .head_dropped   (head_dropped),
+      .count          (count),
+      .issued         (issued)
+  );
 
   // PIPELINE REGISTERS
   reg f1_valid_reg;
@@ -216,22 +211,15 @@ module dmi_icache #(
   reg [WAYS*WIN_W-1:0] f2_window_reg;
 
   // PARK STATE
-  reg park_active_reg;
-  reg park_walk_reg;
-  reg park_walk_seen_reg;
-  reg park_any_reg;
-  reg park_seen_free_reg;
-  reg park_move_reg;  // waits for the move record to free
-  reg [MSHR_COUNT-1:0] park_own_reg;
-  reg [MSHR_COUNT-1:0] park_free_reg;
-  reg [1:0] park_owner_valid_reg;
-  reg [2*IDX_W-1:0] park_owner_idx_reg;
-  reg [FAULT_W-1:0] sticky_lo_reg;  // fault found for the head block's lines
-  reg [FAULT_W-1:0] sticky_hi_reg;
-  reg [1:0] prot_deny_reg;
-  reg [1:0] prot_uncached_reg;
-  reg [1:0] prot_alloc_reg;
-  reg demand_miss_reg;
+  wire park_active_reg;
+  wire park_any_reg;
+  wire [MSHR_COUNT-1:0] park_own_reg;
+  wire abandon;
+  wire [FAULT_W-1:0] sticky_lo_reg;
+  wire [FAULT_W-1:0] sticky_hi_reg;
+  wire [1:0] prot_deny_reg;
+  wire [1:0] prot_uncached_reg;
+  wire demand_miss_reg;
 
   // MISS UNIT STATUS
   wire [MSHR_COUNT-1:0] mshr_live;
@@ -395,8 +383,8 @@ module dmi_icache #(
   wire f2_live = f2_valid_reg && !f2_flushed;
   wire f2_ready = lo_ok && hi_ok;
   wire pkt_valid = f2_live && f2_ready && !rst;
-  wire pkt_fire = pkt_valid && dl_pkt_ready;
-  wire f2_park = f2_live && !f2_ready;
+  assign pkt_fire = pkt_valid && dl_pkt_ready;
+  assign f2_park  = f2_live && !f2_ready;
   wire tlb_miss_any = lo_tlb_miss || hi_tlb_miss;
   wire lk_fire = f2_park && !tlb_miss_any && !f2_dirty_reg;
 
@@ -418,45 +406,24 @@ module dmi_icache #(
   end
 
   // PACKET
-  reg [2*HALF_W-1:0] uc_view;
-  reg [2*WIN_W-1:0] uc_window;
-  reg [2*HALF_W-1:0] pb_view;
-  reg [2*WIN_W-1:0] pb_window;
-  reg [WIN_W-1:0] window_lo;
-  reg [WIN_W-1:0] window_hi;
-  reg [WIN_W-1:0] pkt_data;
-  reg [HW_W:0] position;
-  integer k;
-  integer h;
+  wire [WIN_W-1:0] pkt_data;
 
-  always @(*) begin
-    for (k = 0; k < 2; k = k + 1) begin
-      uc_view = uc_data[k*2*HALF_W+:2*HALF_W];
-      for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
-        position = {1'b0, f2_offset} + h[HW_W:0];
-        uc_window[k*WIN_W+h*16+:16] = uc_view[position[HW_W-1:0]*16+:16];
-      end
-      pb_view = pb_data[k*2*HALF_W+:2*HALF_W];
-      for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
-        position = {1'b0, f2_offset} + h[HW_W:0];
-        pb_window[k*WIN_W+h*16+:16] = pb_view[position[HW_W-1:0]*16+:16];
-      end
-    end
-    window_lo = pb_lo ? pb_window[0+:WIN_W] :
-        uc_lo ? uc_window[(uc_match_lo[0] ? 0 : 1)*WIN_W+:WIN_W] :
-        f2_window_reg[way_lo*WIN_W+:WIN_W];
-    window_hi = pb_hi ? pb_window[WIN_W+:WIN_W] :
-        uc_hi ? uc_window[(uc_match_hi[0] ? 0 : 1)*WIN_W+:WIN_W] :
-        f2_window_reg[way_hi*WIN_W+:WIN_W];
-    for (h = 0; h < `DMI_BLOCK_HW; h = h + 1) begin
-      position = {1'b0, f2_offset} + h[HW_W:0];
-      if (f2_cross_line && position[HW_W]) begin
-        pkt_data[h*16+:16] = window_hi[h*16+:16];
-      end else begin
-        pkt_data[h*16+:16] = window_lo[h*16+:16];
-      end
-    end
-  end
+  dmi_ic_window u_window (
+      .f2_offset    (f2_offset),
+      .f2_cross_line(f2_cross_line),
+      .f2_window_reg(f2_window_reg),
+      .way_lo       (way_lo),
+      .way_hi       (way_hi),
+      .pb_lo        (pb_lo),
+      .pb_hi        (pb_hi),
+      .pb_data      (pb_data),
+      .uc_lo        (uc_lo),
+      .uc_hi        (uc_hi),
+      .uc_first_lo  (uc_match_lo[0]),
+      .uc_first_hi  (uc_match_hi[0]),
+      .uc_data      (uc_data),
+      .pkt_data     (pkt_data)
+  );
 
   assign ic_pkt_valid = pkt_valid;
   assign ic_pkt_ptr = f2_ptr_reg;
@@ -489,12 +456,12 @@ module dmi_icache #(
 
   // F0 READ
   wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
-  wire normal_read = !rst && !redirect_take && !flush_any && !park_active_reg && f1_room &&
+  assign normal_read = !rst && !redirect_take && !flush_any && !park_active_reg && f1_room &&
       (unread || push) && !fill_busy;
   wire read_en = redirect_take || normal_read;
   wire from_port = redirect_take || !unread;
-  wire [VA_W-1:0] read_start = from_port ? ftq_f0_start : fifo_start_reg[rd_reg[FIFO_W-1:0]];
-  wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : fifo_ptr_reg[rd_reg[FIFO_W-1:0]];
+  wire [VA_W-1:0] read_start = from_port ? ftq_f0_start : buffer_start;
+  wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
   wire [SET_W-1:0] read_set = read_start[13:6];
   wire [SET_W-1:0] read_set_next = read_set + 1'b1;
   wire [WAYS-1:0] read_valid_a;
@@ -581,133 +548,47 @@ module dmi_icache #(
     end
   end
 
-  // FETCH BUFFER UPDATE
-  wire [FIFO_W:0] rd_kept = (issued < keep) ? head_reg + issued : head_reg + keep;
-
-  always @(*) begin
-    head_next = head_reg;
-    tail_next = tail_reg;
-    rd_next   = rd_reg;
-    if (redirect_take) begin
-      head_next = tail_reg;
-      tail_next = tail_reg + 1'b1;
-      rd_next   = tail_reg + 1'b1;
-    end else begin
-      tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
-      head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
-      if (f2_park || fn_fencei) begin
-        rd_next = head_reg;
-      end else begin
-        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read};
-      end
-    end
-  end
-
-  wire [FIFO_W-1:0] write_slot = redirect_take ? tail_reg[FIFO_W-1:0] :
-      head_reg[FIFO_W-1:0] + keep[FIFO_W-1:0];
-
-  always @(posedge clk) begin
-    if (redirect_take || push) begin
-      fifo_ptr_reg[write_slot]   <= ftq_f0_ptr;
-      fifo_start_reg[write_slot] <= ftq_f0_start;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      head_reg <= {(FIFO_W + 1) {1'b0}};
-      tail_reg <= {(FIFO_W + 1) {1'b0}};
-      rd_reg   <= {(FIFO_W + 1) {1'b0}};
-    end else begin
-      head_reg <= head_next;
-      tail_reg <= tail_next;
-      rd_reg   <= rd_next;
-    end
-  end
-
   // PARK AND REPLAY
-  // The miss unit registers the abandon before it converts the MSHRs
-  wire abandon = park_active_reg && (head_dropped || fn_fencei);
-  wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
-      (park_free_reg == {MSHR_COUNT{1'b0}}) && !park_move_reg &&
-      (!park_any_reg || park_seen_free_reg) &&
-      (!park_walk_reg || park_walk_seen_reg);
-  wire head_leaves = pkt_fire || head_dropped || fn_fencei;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      park_active_reg <= 1'b0;
-      park_walk_reg <= 1'b0;
-      park_walk_seen_reg <= 1'b0;
-      park_any_reg <= 1'b0;
-      park_seen_free_reg <= 1'b0;
-      park_move_reg <= 1'b0;
-      park_own_reg <= {MSHR_COUNT{1'b0}};
-      park_free_reg <= {MSHR_COUNT{1'b0}};
-      park_owner_valid_reg <= 2'b00;
-      park_owner_idx_reg <= {2 * IDX_W{1'b0}};
-    end else if (abandon || redirect_take || fn_fencei) begin
-      park_active_reg <= 1'b0;
-      park_move_reg <= 1'b0;
-      park_own_reg <= {MSHR_COUNT{1'b0}};
-      park_free_reg <= {MSHR_COUNT{1'b0}};
-      park_owner_valid_reg <= 2'b00;
-    end else if (f2_park) begin
-      park_active_reg <= 1'b1;
-      park_walk_reg <= tlb_miss_any;
-      park_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
-      park_any_reg <= lk_fire && (|lk_no_room);
-      park_seen_free_reg <= 1'b0;
-      park_move_reg <= lk_fire && (|(lk_need & lk_move));
-      park_own_reg <= lk_fire ? own_mask : {MSHR_COUNT{1'b0}};
-      park_free_reg <= lk_fire ? wait_mask : {MSHR_COUNT{1'b0}};
-      park_owner_valid_reg <= lk_fire ? lk_own : 2'b00;
-      park_owner_idx_reg <= lk_idx;
-    end else if (park_active_reg && park_wake) begin
-      park_active_reg <= 1'b0;
-      park_owner_valid_reg <= 2'b00;
-    end else begin
-      park_own_reg <= park_own_reg & mshr_busy;
-      park_free_reg <= park_free_reg & mshr_live;
-      park_move_reg <= park_move_reg && move_live;
-      park_seen_free_reg <= park_seen_free_reg || any_freed;
-      park_walk_seen_reg <= park_walk_seen_reg || tlb_walk_done;
-    end
-  end
-
-  // STICKY FAULTS OF THE HEAD BLOCK
-  wire error_lo = park_active_reg && park_owner_valid_reg[0] &&
-      done_error[park_owner_idx_reg[0+:IDX_W]];
-  wire error_hi = park_active_reg && park_owner_valid_reg[1] &&
-      done_error[park_owner_idx_reg[IDX_W+:IDX_W]];
-
-  always @(posedge clk) begin
-    if (rst || head_leaves) begin
-      sticky_lo_reg <= `DMI_FAULT_NONE;
-      sticky_hi_reg <= `DMI_FAULT_NONE;
-    end else begin
-      if ((prot_alloc_reg[0] && prot_deny_reg[0]) || error_lo) begin
-        sticky_lo_reg <= `DMI_FAULT_ACCESS;
-      end
-      if ((prot_alloc_reg[1] && prot_deny_reg[1]) || error_hi) begin
-        sticky_hi_reg <= `DMI_FAULT_ACCESS;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      prot_deny_reg <= 2'b00;
-      prot_uncached_reg <= 2'b00;
-      prot_alloc_reg <= 2'b00;
-      demand_miss_reg <= 1'b0;
-    end else begin
-      prot_deny_reg <= {deny_hi, deny_lo};
-      prot_uncached_reg <= {pma_exec_hi && !pma_cache_hi, pma_exec_lo && !pma_cache_lo};
-      prot_alloc_reg <= lk_fire ? lk_alloc : 2'b00;
-      demand_miss_reg <= lk_fire && (|lk_own);
-    end
-  end
+  dmi_ic_park #(
+      .MSHR_COUNT(MSHR_COUNT),
+      .IDX_W     (IDX_W)
+  ) u_park (
+      .clk              (clk),
+      .rst              (rst),
+      .redirect_take    (redirect_take),
+      .fn_fencei        (fn_fencei),
+      .head_dropped     (head_dropped),
+      .pkt_fire         (pkt_fire),
+      .f2_park          (f2_park),
+      .tlb_miss_any     (tlb_miss_any),
+      .f2_walk_seen_reg (f2_walk_seen_reg),
+      .tlb_walk_done    (tlb_walk_done),
+      .lk_fire          (lk_fire),
+      .lk_need          (lk_need),
+      .lk_alloc         (lk_alloc),
+      .lk_own           (lk_own),
+      .lk_move          (lk_move),
+      .lk_no_room       (lk_no_room),
+      .lk_idx           (lk_idx),
+      .own_mask         (own_mask),
+      .wait_mask        (wait_mask),
+      .deny             ({deny_hi, deny_lo}),
+      .uncached         ({pma_exec_hi && !pma_cache_hi, pma_exec_lo && !pma_cache_lo}),
+      .mshr_live        (mshr_live),
+      .mshr_busy        (mshr_busy),
+      .done_error       (done_error),
+      .any_freed        (any_freed),
+      .move_live        (move_live),
+      .park_active_reg  (park_active_reg),
+      .park_any_reg     (park_any_reg),
+      .park_own_reg     (park_own_reg),
+      .abandon          (abandon),
+      .sticky_lo_reg    (sticky_lo_reg),
+      .sticky_hi_reg    (sticky_hi_reg),
+      .prot_deny_reg    (prot_deny_reg),
+      .prot_uncached_reg(prot_uncached_reg),
+      .demand_miss_reg  (demand_miss_reg)
+  );
 
   assign ic_demand_miss = demand_miss_reg;
   assign ic_miss_parked = park_active_reg;
@@ -955,91 +836,40 @@ module dmi_icache #(
 
   assign pf_accept = pf_req_accept;
 
-  // PREFETCHED MARKS
-  // Only variant F fills prefetches into the L1I, so only it marks lines.
-  wire [WAYS-1:0] mark_lo;
-  wire [WAYS-1:0] mark_hi;
-  wire evict_marked;
-  wire [10:0] marked_count;
-  wire [1:0] pf_use = touch_valid & {|(mark_hi & hit_hi), |(mark_lo & hit_lo)};
-  wire mark_en = (VARIANT == 0) && fill_valid_set && fill_prefetch;
-
-  dmi_ic_mark u_mark (
-      .clk         (clk),
-      .rst         (rst),
-      .fencei      (fn_fencei),
-      .rd_set_a    (f2_set_lo),
-      .rd_set_b    (f2_set_hi),
-      .rd_mark_a   (mark_lo),
-      .rd_mark_b   (mark_hi),
-      .use_valid   (pf_use),
-      .use_set     ({f2_set_hi, f2_set_lo}),
-      .use_way     ({way_hi, way_lo}),
-      .evict_en    (fill_valid_clr),
-      .evict_set   (fill_set),
-      .evict_way   (fill_way),
-      .evict_marked(evict_marked),
-      .mark_en     (mark_en),
-      .mark_set    (fill_set),
-      .mark_way    (fill_way),
-      .marked_count(marked_count)
-  );
-
   // PREFETCH EVENTS
-  // At fence.i every marked line counts as unused, and an eviction in the
-  // same cycle is already among them.
-  wire [1:0] late_lines = lk_fire ? pf_req_late : 2'b00;
-  wire [1:0] used_lines = pf_use | pb_first_use;
-  wire [10:0] unused_lines = (fn_fencei ? marked_count : {10'd0, evict_marked}) +
-      {6'd0, pb_unused_count};
-  reg pf_issued_reg;
-  reg pf_done_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pf_issued_reg <= 1'b0;
-      pf_done_reg   <= 1'b0;
-    end else begin
-      pf_issued_reg <= pf_req_valid && pf_req_accept;
-      pf_done_reg   <= pf_req_done;
-    end
-  end
-
-  dmi_event_backlog #(
-      .IN_W (2),
-      .WIDTH(4)
-  ) u_used_backlog (
-      .clk        (clk),
-      .rst        (rst),
-      .amount     ({used_lines[1] && used_lines[0], used_lines[1] ^ used_lines[0]}),
-      .event_pulse(ic_pf_used)
+  dmi_ic_events #(
+      .VARIANT(VARIANT)
+  ) u_events (
+      .clk            (clk),
+      .rst            (rst),
+      .fn_fencei      (fn_fencei),
+      .touch_valid    (touch_valid),
+      .touch_set      ({f2_set_hi, f2_set_lo}),
+      .touch_way      ({way_hi, way_lo}),
+      .hit_lo         (hit_lo),
+      .hit_hi         (hit_hi),
+      .fill_valid_clr (fill_valid_clr),
+      .fill_valid_set (fill_valid_set),
+      .fill_prefetch  (fill_prefetch),
+      .fill_set       (fill_set),
+      .fill_way       (fill_way),
+      .lk_fire        (lk_fire),
+      .pf_req_late    (pf_req_late),
+      .pf_req_valid   (pf_req_valid),
+      .pf_req_accept  (pf_req_accept),
+      .pf_req_done    (pf_req_done),
+      .pb_first_use   (pb_first_use),
+      .pb_unused_count(pb_unused_count),
+      .ic_pf_issued   (ic_pf_issued),
+      .ic_pf_used     (ic_pf_used),
+      .ic_pf_late     (ic_pf_late),
+      .ic_pf_unused   (ic_pf_unused),
+      .ic_pf_done     (ic_pf_done)
   );
 
-  dmi_event_backlog #(
-      .IN_W (2),
-      .WIDTH(4)
-  ) u_late_backlog (
-      .clk        (clk),
-      .rst        (rst),
-      .amount     ({late_lines[1] && late_lines[0], late_lines[1] ^ late_lines[0]}),
-      .event_pulse(ic_pf_late)
-  );
-
-  dmi_event_backlog #(
-      .IN_W (11),
-      .WIDTH(12)
-  ) u_unused_backlog (
-      .clk        (clk),
-      .rst        (rst),
-      .amount     (unused_lines),
-      .event_pulse(ic_pf_unused)
-  );
-
-  assign ic_pf_issued = pf_issued_reg;
-  assign ic_pf_done   = pf_done_reg;
-
-  // Class and stale status are for the checkers
-  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id, lk_merge, fill_move, mv_start};
+  // Class and stale status, the buffer counts and the park cause are for the checkers
+  wire unused_status = |{mshr_prefetch, mshr_stale, fill_id, lk_merge, fill_move, mv_start, count, issued,
+      park_any_reg};
   wire unused_vaddr_top = |{f2_start_reg[VA_W-1:14]};
 
 endmodule

@@ -12,4 +12,8 @@ rtl/icache/dmi_miss_move.v
 rtl/icache/dmi_miss_origin.v
 rtl/icache/dmi_miss_uncached.v
 rtl/icache/dmi_miss.v
+rtl/icache/dmi_ic_fetch_buf.v
+rtl/icache/dmi_ic_park.v
+rtl/icache/dmi_ic_window.v
+rtl/icache/dmi_ic_events.v
 rtl/icache/dmi_icache.v

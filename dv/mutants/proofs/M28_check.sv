@@ -33,4 +33,4 @@ module m28_check (
   end
 endmodule
 
-bind dmi_icache m28_check u_m28_check (.*);
+bind dmi_ic_park m28_check u_m28_check (.*);

@@ -1,0 +1,128 @@
+// Prefetched marks of the L1I lines and the prefetch event pulses.
+`include "dmi_defs.vh"
+
+module dmi_ic_events #(
+    parameter VARIANT = 0
+) (
+    input wire clk,
+    input wire rst,
+    input wire fn_fencei,
+
+    // HITS IN F2
+    input wire [             1:0] touch_valid,
+    input wire [2*`DMI_SET_W-1:0] touch_set,
+    input wire [2*`DMI_WAY_W-1:0] touch_way,
+    input wire [   `DMI_WAYS-1:0] hit_lo,
+    input wire [   `DMI_WAYS-1:0] hit_hi,
+
+    // REFILL WRITES
+    input wire                  fill_valid_clr,
+    input wire                  fill_valid_set,
+    input wire                  fill_prefetch,
+    input wire [`DMI_SET_W-1:0] fill_set,
+    input wire [`DMI_WAY_W-1:0] fill_way,
+
+    // MISS UNIT AND PREFETCH BUFFER
+    input wire       lk_fire,
+    input wire [1:0] pf_req_late,
+    input wire       pf_req_valid,
+    input wire       pf_req_accept,
+    input wire       pf_req_done,
+    input wire [1:0] pb_first_use,
+    input wire [4:0] pb_unused_count,
+
+    // EVENTS
+    output wire ic_pf_issued,
+    output wire ic_pf_used,
+    output wire ic_pf_late,
+    output wire ic_pf_unused,
+    output wire ic_pf_done
+);
+
+  localparam SET_W = `DMI_SET_W;
+  localparam WAYS = `DMI_WAYS;
+
+  // PREFETCHED MARKS
+  // Only variant F fills prefetches into the L1I, so only it marks lines.
+  wire [WAYS-1:0] mark_lo;
+  wire [WAYS-1:0] mark_hi;
+  wire evict_marked;
+  wire [10:0] marked_count;
+  wire [1:0] pf_use = touch_valid & {|(mark_hi & hit_hi), |(mark_lo & hit_lo)};
+  wire mark_en = (VARIANT == 0) && fill_valid_set && fill_prefetch;
+
+  dmi_ic_mark u_mark (
+      .clk         (clk),
+      .rst         (rst),
+      .fencei      (fn_fencei),
+      .rd_set_a    (touch_set[0+:SET_W]),
+      .rd_set_b    (touch_set[SET_W+:SET_W]),
+      .rd_mark_a   (mark_lo),
+      .rd_mark_b   (mark_hi),
+      .use_valid   (pf_use),
+      .use_set     (touch_set),
+      .use_way     (touch_way),
+      .evict_en    (fill_valid_clr),
+      .evict_set   (fill_set),
+      .evict_way   (fill_way),
+      .evict_marked(evict_marked),
+      .mark_en     (mark_en),
+      .mark_set    (fill_set),
+      .mark_way    (fill_way),
+      .marked_count(marked_count)
+  );
+
+  // PREFETCH EVENTS
+  // At fence.i every marked line counts as unused, and an eviction in the
+  // same cycle is already among them.
+  wire [1:0] late_lines = lk_fire ? pf_req_late : 2'b00;
+  wire [1:0] used_lines = pf_use | pb_first_use;
+  wire [10:0] unused_lines = (fn_fencei ? marked_count : {10'd0, evict_marked}) +
+      {6'd0, pb_unused_count};
+  reg pf_issued_reg;
+  reg pf_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_issued_reg <= 1'b0;
+      pf_done_reg   <= 1'b0;
+    end else begin
+      pf_issued_reg <= pf_req_valid && pf_req_accept;
+      pf_done_reg   <= pf_req_done;
+    end
+  end
+
+  dmi_event_backlog #(
+      .IN_W (2),
+      .WIDTH(4)
+  ) u_used_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     ({used_lines[1] && used_lines[0], used_lines[1] ^ used_lines[0]}),
+      .event_pulse(ic_pf_used)
+  );
+
+  dmi_event_backlog #(
+      .IN_W (2),
+      .WIDTH(4)
+  ) u_late_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     ({late_lines[1] && late_lines[0], late_lines[1] ^ late_lines[0]}),
+      .event_pulse(ic_pf_late)
+  );
+
+  dmi_event_backlog #(
+      .IN_W (11),
+      .WIDTH(12)
+  ) u_unused_backlog (
+      .clk        (clk),
+      .rst        (rst),
+      .amount     (unused_lines),
+      .event_pulse(ic_pf_unused)
+  );
+
+  assign ic_pf_issued = pf_issued_reg;
+  assign ic_pf_done   = pf_done_reg;
+
+endmodule

@@ -1,0 +1,156 @@
+// Fetch buffer that holds accepted blocks until F2 hands them to predecode.
+`include "dmi_defs.vh"
+
+module dmi_ic_fetch_buf #(
+    parameter FTQ_ENTRIES = 64,
+    parameter FTQ_IDX_W = 6,
+    parameter FIFO_DEPTH = 4,
+    parameter FIFO_W = 2
+) (
+    input wire clk,
+    input wire rst,
+
+    // FETCH REQUESTS
+    input  wire                 ftq_f0_valid,
+    output wire                 ic_f0_ready,
+    input  wire [  FTQ_IDX_W:0] ftq_f0_ptr,
+    input  wire [`DMI_VA_W-1:0] ftq_f0_start,
+    input  wire                 ftq_f0_redirect,
+    output wire                 push,
+
+    // FLUSHES
+    input wire               ftq_flush_all,
+    input wire               ftq_flush_valid,
+    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               redirect_take,
+    input wire               fn_fencei,
+
+    // PIPELINE
+    input  wire                 normal_read,
+    input  wire                 pkt_fire,
+    input  wire                 f2_park,
+    output wire                 unread,
+    output wire [  FTQ_IDX_W:0] rd_ptr,
+    output wire [`DMI_VA_W-1:0] rd_start,
+    output wire                 head_dropped,
+    output wire [     FIFO_W:0] count,
+    output wire [     FIFO_W:0] issued
+);
+
+  localparam PTR_W = FTQ_IDX_W + 1;
+  localparam VA_W = `DMI_VA_W;
+
+  // A pointer is younger than the flush pointer when the flush index is below
+  // its own index, inverted when the wrap bits differ. The mask of lower
+  // indices is decoded from the pointer register, so the late flush pointer
+  // only selects a bit of it.
+  function [FTQ_ENTRIES-1:0] below;
+    input [FTQ_IDX_W-1:0] index;
+    begin
+      below = ~({FTQ_ENTRIES{1'b1}} << index);
+    end
+  endfunction
+
+  function flushed_by;
+    input [FTQ_ENTRIES-1:0] below_ptr;
+    input wrap;
+    input flush_valid;
+    input [PTR_W-1:0] flush_ptr;
+    begin
+      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
+    end
+  endfunction
+
+  reg [PTR_W-1:0] fifo_ptr_reg  [0:FIFO_DEPTH-1];
+  reg [ VA_W-1:0] fifo_start_reg[0:FIFO_DEPTH-1];
+  reg [ FIFO_W:0] head_reg;
+  reg [ FIFO_W:0] tail_reg;
+  reg [ FIFO_W:0] rd_reg;
+  reg [ FIFO_W:0] head_next;
+  reg [ FIFO_W:0] tail_next;
+  reg [ FIFO_W:0] rd_next;
+
+  assign count = tail_reg - head_reg;
+  assign issued = rd_reg - head_reg;
+  assign unread = (rd_reg != tail_reg);
+  assign ic_f0_ready = !rst && (count != FIFO_DEPTH);
+  assign push = ftq_f0_valid && !ftq_f0_redirect && ic_f0_ready;
+  assign rd_ptr = fifo_ptr_reg[rd_reg[FIFO_W-1:0]];
+  assign rd_start = fifo_start_reg[rd_reg[FIFO_W-1:0]];
+
+  // FLUSH SEARCH
+  // entries kept by a flush, oldest first
+  reg [FIFO_W:0] keep;
+  reg [FIFO_DEPTH-1:0] slot_flushed;  // by buffer slot
+  reg [FIFO_DEPTH-1:0] flushed;  // by position from the head
+  integer j;
+
+  always @(*) begin
+    for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
+      slot_flushed[j] = flushed_by(
+        below(
+          fifo_ptr_reg[j][FTQ_IDX_W-1:0]
+        ),
+        fifo_ptr_reg[j][FTQ_IDX_W],
+        ftq_flush_valid,
+        ftq_flush_ptr
+      );
+    end
+    keep = count;
+    for (j = FIFO_DEPTH - 1; j >= 0; j = j - 1) begin
+      flushed[j] = ftq_flush_all || slot_flushed[head_reg[FIFO_W-1:0]+j[FIFO_W-1:0]];
+      if ((j < count) && flushed[j]) begin
+        keep = j[FIFO_W:0];
+      end
+    end
+  end
+
+  // The head's flush is its own compare, so the buffer search feeds only the
+  // tail and read pointers and stays off the park and the miss unit.
+  assign head_dropped = redirect_take || (count == {(FIFO_W + 1) {1'b0}}) || flushed[0];
+
+  // POINTER UPDATE
+  wire [FIFO_W:0] rd_kept = (issued < keep) ? head_reg + issued : head_reg + keep;
+
+  always @(*) begin
+    head_next = head_reg;
+    tail_next = tail_reg;
+    rd_next   = rd_reg;
+    if (redirect_take) begin
+      head_next = tail_reg;
+      tail_next = tail_reg + 1'b1;
+      rd_next   = tail_reg + 1'b1;
+    end else begin
+      tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
+      head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
+      if (f2_park || fn_fencei) begin
+        rd_next = head_reg;
+      end else begin
+        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read};
+      end
+    end
+  end
+
+  wire [FIFO_W-1:0] write_slot = redirect_take ? tail_reg[FIFO_W-1:0] :
+      head_reg[FIFO_W-1:0] + keep[FIFO_W-1:0];
+
+  always @(posedge clk) begin
+    if (redirect_take || push) begin
+      fifo_ptr_reg[write_slot]   <= ftq_f0_ptr;
+      fifo_start_reg[write_slot] <= ftq_f0_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= {(FIFO_W + 1) {1'b0}};
+      tail_reg <= {(FIFO_W + 1) {1'b0}};
+      rd_reg   <= {(FIFO_W + 1) {1'b0}};
+    end else begin
+      head_reg <= head_next;
+      tail_reg <= tail_next;
+      rd_reg   <= rd_next;
+    end
+  end
+
+endmodule

@@ -200,8 +200,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   tables or an ITTAGE epoch change.
 - The L1I reference model has no variant B buffer or moves, and it observes
   the F0 read cycle of each block instead of predicting it.
-- `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
-  logic at which a module should be split.
+- `dmi_bpu.v` is past the 600 lines of logic at which a module should be
+  split.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
