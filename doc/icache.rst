@@ -291,7 +291,10 @@ updated tree, and the replacement is the same as with an immediate write.
      - none until its packet is accepted
 
 The two lines of a block lie in different sets, and F2 either delivers or
-parks, so no set takes two touches in one cycle.
+parks, so two demand touches never meet in one set. A prefetch allocation
+(variant F) can meet a hit on a block's first line in the same set and cycle.
+The tree of that set then takes the prefetch victim's touch only, and the hit's
+touch is lost.
 
 Refill timing
 -------------
