@@ -70,11 +70,13 @@ module dmi_ic_fetch_buf #(
   reg [ FIFO_W:0] tail_next;
   reg [ FIFO_W:0] rd_next;
 
-  assign count = tail_reg - head_reg;
+  assign count  = tail_reg - head_reg;
   assign issued = rd_reg - head_reg;
   assign unread = (rd_reg != tail_reg);
-  assign ic_f0_ready = !rst && (count != FIFO_DEPTH);
-  assign push = ftq_f0_valid && !ftq_f0_redirect && ic_f0_ready;
+  wire room = (count != FIFO_DEPTH);
+
+  assign ic_f0_ready = room && !rst;
+  assign push = ftq_f0_valid && !ftq_f0_redirect && room;
   assign rd_ptr = fifo_ptr_reg[rd_reg[FIFO_W-1:0]];
   assign rd_start = fifo_start_reg[rd_reg[FIFO_W-1:0]];
 

@@ -142,7 +142,12 @@ module dmi_icache #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire             redirect_take = ftq_f0_valid && ftq_f0_redirect && !rst;
+  // RESET AT THE PORTS
+  // The reset reaches the logic only through the flop reset pins and the
+  // gates on the valid and ready outputs, so it stays off the F2 and
+  // allocation paths. Whatever the pipeline computes in a reset cycle is
+  // overwritten by the reset of every control flop.
+  wire             redirect_take = ftq_f0_valid && ftq_f0_redirect;
   wire             flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
 
   // FETCH BUFFER
@@ -382,7 +387,7 @@ module dmi_icache #(
   );
   wire f2_live = f2_valid_reg && !f2_flushed;
   wire f2_ready = lo_ok && hi_ok;
-  wire pkt_valid = f2_live && f2_ready && !rst;
+  wire pkt_valid = f2_live && f2_ready;
   assign pkt_fire = pkt_valid && dl_pkt_ready;
   assign f2_park  = f2_live && !f2_ready;
   wire tlb_miss_any = lo_tlb_miss || hi_tlb_miss;
@@ -425,7 +430,7 @@ module dmi_icache #(
       .pkt_data     (pkt_data)
   );
 
-  assign ic_pkt_valid = pkt_valid;
+  assign ic_pkt_valid = pkt_valid && !rst;
   assign ic_pkt_ptr = f2_ptr_reg;
   assign ic_pkt_start = f2_start_reg;
   assign ic_pkt_data = pkt_data;
@@ -456,7 +461,7 @@ module dmi_icache #(
 
   // F0 READ
   wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
-  assign normal_read = !rst && !redirect_take && !flush_any && !park_active_reg && f1_room &&
+  assign normal_read = !redirect_take && !flush_any && !park_active_reg && f1_room &&
       (unread || push) && !fill_busy;
   wire read_en = redirect_take || normal_read;
   wire from_port = redirect_take || !unread;

@@ -328,9 +328,11 @@ module dmi_miss #(
   // a buffer line that no record holds, and it waits for any buffer use.
   wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  assign pf_accept = pf_valid && !rst && !lk_fire && !touch_valid[1] && !pb_use_any && !fencei &&
+  wire pf_take = pf_valid && !lk_fire && !touch_valid[1] && !pb_use_any && !fencei &&
       !abandon_reg && !pf_match && pf_room;
-  assign pb_alloc = BUFFERED && pf_accept;
+
+  assign pf_accept = pf_take && !rst;
+  assign pb_alloc  = BUFFERED && pf_take;
 
   // BUFFER LINES HELD BY RECORDS
   reg [PB_LINES-1:0] held_buffer;
@@ -375,7 +377,7 @@ module dmi_miss #(
       .alloc_hi     (alloc_hi),
       .mv_start_lo  (mv_start_lo),
       .mv_start_hi  (mv_start_hi),
-      .pf_accept    (pf_accept),
+      .pf_accept    (pf_take),
       .touch_valid  (touch_valid),
       .touch_set    (touch_set),
       .touch_way    (touch_way)
@@ -404,10 +406,10 @@ module dmi_miss #(
   end
 
   wire [IDX_W-1:0] ar_sel = lock_reg ? lock_idx_reg : any_demand ? pick_demand : pick_prefetch;
-  wire ar_valid = !rst && (lock_reg || (|eligible));
+  wire ar_valid = lock_reg || (|eligible);
   wire ar_fire = ar_valid && m_axi_arready;
 
-  assign m_axi_arvalid = ar_valid;
+  assign m_axi_arvalid = ar_valid && !rst;
   assign m_axi_arid = {{(`DMI_AXI_ID_W - IDX_W) {1'b0}}, ar_sel};
   assign m_axi_araddr = {line_reg[ar_sel*LINE_W+:LINE_W], crit_reg[ar_sel], 5'd0};
   assign m_axi_arlen = 8'd1;
@@ -420,9 +422,9 @@ module dmi_miss #(
   wire beat_full;
   wire head_valid;
   wire [BEAT_W-1:0] head_beat;
-  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_fire = m_axi_rvalid && !beat_full;
 
-  assign m_axi_rready = !rst && !beat_full;
+  assign m_axi_rready = !beat_full && !rst;
 
   // REFILL WRITE
   wire [IDX_W-1:0] head_id = head_beat[BEAT_W-1-:IDX_W];
@@ -609,7 +611,7 @@ module dmi_miss #(
         to_buffer_next[i] = 1'b0;
       end
 
-      if (pf_accept && (first_free == i[IDX_W-1:0])) begin
+      if (pf_take && (first_free == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = ST_AR;
         line_next[i*LINE_W+:LINE_W] = pf_line;
         set_next[i*SET_W+:SET_W] = pf_set;
@@ -687,7 +689,7 @@ module dmi_miss #(
       .own_now       (own_now),
       .match_lo      (match_lo),
       .match_hi      (match_hi),
-      .pf_accept     (pf_accept),
+      .pf_accept     (pf_take),
       .first_free    (first_free),
       .alloc_lo      (alloc_lo),
       .alloc_lo_idx  (alloc_lo_idx),

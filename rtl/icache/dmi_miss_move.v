@@ -82,7 +82,7 @@ module dmi_miss_move #(
   // buffer line must not be the victim of a prefetch refill.
   wire [PB_ENTRY_W-1:0] mv_req_lo = mv_req_entry[0+:PB_ENTRY_W];
   wire [PB_ENTRY_W-1:0] mv_req_hi = mv_req_entry[PB_ENTRY_W+:PB_ENTRY_W];
-  wire mv_open = BUFFERED && !rst && !fencei && !mv_live;
+  wire mv_open = BUFFERED && !fencei && !mv_live;
 
   assign mv_start_lo = mv_open && mv_req[0] && !lo_blocked && !held_buffer[mv_req_lo];
   assign mv_start_hi = mv_open && mv_req[1] && !mv_start_lo && !hi_blocked &&
