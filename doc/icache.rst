@@ -316,6 +316,13 @@ writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
 that cycle. A beat with an error response writes no data.
 
+The valid bit clear and set of a beat are registered and written into the bit
+array in the next cycle, because the beat's write enable comes late from the
+redirect check. Every read of the valid bits (F0 and the probe) applies the
+registered clear or set of its set first, so it sees the bits of an immediate
+write. A ``fence.i`` clears every bit, a registered write included, at the end
+of its own cycle.
+
 An MSHR whose last beat is written in cycle w is in the done state in cycles
 w+1 and w+2, where lookups still match it and its way stays held. It is free,
 with its way and its AXI ID, from cycle w+3, so at the earliest four cycles
