@@ -674,3 +674,6 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   an untouched MSHR, including a merge in that cycle.
 - ``dmi_ic_mark`` holds the prefetched mark of every line and the number of
   marked lines. The events built from it are listed in the prefetch note.
+  Like the valid bits, its mark and clears are written into the array one
+  cycle late, and every read applies the registered writes of its line, so
+  the marks and the count read the same as with an immediate write.

@@ -36,36 +36,82 @@ module dmi_ic_mark #(
   localparam SET_W = `DMI_SET_W;
   localparam WAY_W = `DMI_WAY_W;
 
-  reg [   BITS-1:0] mark_reg;
-  reg [   BITS-1:0] mark_next;
-  reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] count_next;
+  localparam BIT_W = SET_W + WAY_W;
+  localparam READS = 2 * `DMI_WAYS + 3;
 
-  wire [SET_W+WAY_W-1:0] use_lo = {use_set[0+:SET_W], use_way[0+:WAY_W]};
-  wire [SET_W+WAY_W-1:0] use_hi = {use_set[SET_W+:SET_W], use_way[WAY_W+:WAY_W]};
-  wire [SET_W+WAY_W-1:0] evict_bit = {evict_set, evict_way};
-  wire clear_lo = use_valid[0] && mark_reg[use_lo];
-  wire clear_hi = use_valid[1] && mark_reg[use_hi];
-  wire clear_evict = evict_en && mark_reg[evict_bit];
+  reg     [       BITS-1:0] mark_reg;
+  reg     [       BITS-1:0] mark_next;
+  reg     [    COUNT_W-1:0] count_reg;
+  reg     [    COUNT_W-1:0] count_next;
 
-  assign rd_mark_a = mark_reg[rd_set_a*`DMI_WAYS+:`DMI_WAYS];
-  assign rd_mark_b = mark_reg[rd_set_b*`DMI_WAYS+:`DMI_WAYS];
+  // PENDING WRITES
+  // The use clears, the eviction clear and the mark are registered and
+  // written into the array in the next cycle, so their late enables do not
+  // fan out to every bit. Every read applies them first, in the order of the
+  // array write, and fence.i drops them.
+  reg     [            1:0] pend_use_valid_reg;
+  reg     [    2*BIT_W-1:0] pend_use_bit_reg;
+  reg                       pend_evict_valid_reg;
+  reg     [      BIT_W-1:0] pend_evict_bit_reg;
+  reg                       pend_mark_valid_reg;
+  reg     [      BIT_W-1:0] pend_mark_bit_reg;
+
+  wire    [      BIT_W-1:0] use_lo = {use_set[0+:SET_W], use_way[0+:WAY_W]};
+  wire    [      BIT_W-1:0] use_hi = {use_set[SET_W+:SET_W], use_way[WAY_W+:WAY_W]};
+  wire    [      BIT_W-1:0] evict_bit = {evict_set, evict_way};
+  wire    [      BIT_W-1:0] mark_bit = {mark_set, mark_way};
+
+  // READS WITH THE PENDING WRITES
+  // Reads 0 to 7 are the ways of the two F2 sets, then the two used lines and the evicted line
+  reg     [READS*BIT_W-1:0] read_bit;
+  reg     [      READS-1:0] read_mark;
+  integer                   r;
+  integer                   w;
+
+  always @(*) begin
+    for (w = 0; w < `DMI_WAYS; w = w + 1) begin
+      read_bit[w*BIT_W+:BIT_W] = {rd_set_a, w[WAY_W-1:0]};
+      read_bit[(`DMI_WAYS+w)*BIT_W+:BIT_W] = {rd_set_b, w[WAY_W-1:0]};
+    end
+    read_bit[(2*`DMI_WAYS)*BIT_W+:BIT_W]   = use_lo;
+    read_bit[(2*`DMI_WAYS+1)*BIT_W+:BIT_W] = use_hi;
+    read_bit[(2*`DMI_WAYS+2)*BIT_W+:BIT_W] = evict_bit;
+    for (r = 0; r < READS; r = r + 1) begin
+      read_mark[r] = mark_reg[read_bit[r*BIT_W+:BIT_W]];
+      if ((pend_use_valid_reg[0] && (pend_use_bit_reg[0+:BIT_W] == read_bit[r*BIT_W+:BIT_W])) ||
+          (pend_use_valid_reg[1] && (pend_use_bit_reg[BIT_W+:BIT_W] == read_bit[r*BIT_W+:BIT_W])) ||
+          (pend_evict_valid_reg && (pend_evict_bit_reg == read_bit[r*BIT_W+:BIT_W]))) begin
+        read_mark[r] = 1'b0;
+      end
+      if (pend_mark_valid_reg && (pend_mark_bit_reg == read_bit[r*BIT_W+:BIT_W])) begin
+        read_mark[r] = 1'b1;
+      end
+    end
+  end
+
+  wire clear_lo = use_valid[0] && read_mark[2*`DMI_WAYS];
+  wire clear_hi = use_valid[1] && read_mark[2*`DMI_WAYS+1];
+  wire clear_evict = evict_en && read_mark[2*`DMI_WAYS+2];
+
+  assign rd_mark_a = read_mark[0+:`DMI_WAYS];
+  assign rd_mark_b = read_mark[`DMI_WAYS+:`DMI_WAYS];
   assign evict_marked = clear_evict;
 
+  // ARRAY WRITE
   // fence.i wins over every other update
   always @(*) begin
     mark_next = mark_reg;
-    if (use_valid[0]) begin
-      mark_next[use_lo] = 1'b0;
+    if (pend_use_valid_reg[0]) begin
+      mark_next[pend_use_bit_reg[0+:BIT_W]] = 1'b0;
     end
-    if (use_valid[1]) begin
-      mark_next[use_hi] = 1'b0;
+    if (pend_use_valid_reg[1]) begin
+      mark_next[pend_use_bit_reg[BIT_W+:BIT_W]] = 1'b0;
     end
-    if (evict_en) begin
-      mark_next[evict_bit] = 1'b0;
+    if (pend_evict_valid_reg) begin
+      mark_next[pend_evict_bit_reg] = 1'b0;
     end
-    if (mark_en) begin
-      mark_next[{mark_set, mark_way}] = 1'b1;
+    if (pend_mark_valid_reg) begin
+      mark_next[pend_mark_bit_reg] = 1'b1;
     end
     if (fencei) begin
       mark_next = {BITS{1'b0}};
@@ -81,12 +127,25 @@ module dmi_ic_mark #(
 
   always @(posedge clk) begin
     if (rst) begin
-      mark_reg  <= {BITS{1'b0}};
+      mark_reg <= {BITS{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
+      pend_use_valid_reg <= 2'b00;
+      pend_evict_valid_reg <= 1'b0;
+      pend_mark_valid_reg <= 1'b0;
     end else begin
-      mark_reg  <= mark_next;
+      mark_reg <= mark_next;
       count_reg <= count_next;
+      pend_use_valid_reg <= use_valid & {2{!fencei}};
+      pend_evict_valid_reg <= evict_en && !fencei;
+      pend_mark_valid_reg <= mark_en && !fencei;
     end
+  end
+
+  // The line addresses are read only while their valid bits are set
+  always @(posedge clk) begin
+    pend_use_bit_reg   <= {use_hi, use_lo};
+    pend_evict_bit_reg <= evict_bit;
+    pend_mark_bit_reg  <= mark_bit;
   end
 
   assign marked_count = count_reg;
