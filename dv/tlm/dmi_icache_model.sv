@@ -24,6 +24,9 @@ module dmi_icache_model #(
     input logic [2*`DMI_PPN_W-1:0]   tlb_ppn,
     input logic [2*`DMI_FAULT_W-1:0] tlb_fault,
 
+    input logic [                     `DMI_PRIV_W-1:0] csr_priv,
+    input logic [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
     input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
     input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
     input logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
@@ -306,6 +309,41 @@ module dmi_icache_model #(
     return 0;
   endfunction
 
+  // PMP EXECUTE CHECK
+  // Privileged specification rules at a 64-byte grain: a NAPOT or NA4 entry
+  // below 64 bytes stands for the 64-byte region that holds it.
+  function automatic bit pmp_allows(input line_t line);
+    logic [63:0] address;
+    logic [63:0] bottom;
+    logic [63:0] top;
+    logic [63:0] size;
+    logic [7:0] cfg;
+    bit allow;
+    int ones;
+    address = {8'd0, line, 6'd0};
+    allow = csr_priv == `DMI_PRIV_M;
+    for (int e = `DMI_PMP_ENTRIES - 1; e >= 0; e--) begin
+      bit hit;
+      cfg = csr_pmpcfg[e*`DMI_PMP_CFG_W+:`DMI_PMP_CFG_W];
+      top = {8'd0, csr_pmpaddr[e*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
+      hit = 1'b0;
+      if (cfg[4:3] == 2'd1) begin
+        bottom = (e == 0) ? 64'd0 : {8'd0, csr_pmpaddr[(e-1)*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
+        hit = {bottom[63:6], 6'd0} <= address && address < {top[63:6], 6'd0};
+      end else if (cfg[4:3] != 2'd0) begin
+        ones = 0;
+        if (cfg[4:3] == 2'd3)
+          while (ones < `DMI_PMP_ADDR_W && csr_pmpaddr[e*`DMI_PMP_ADDR_W+ones]) ones++;
+        size = (cfg[4:3] == 2'd3) ? (64'd8 << ones) : 64'd4;
+        if (size < 64'd64) size = 64'd64;
+        bottom = top & ~(size - 64'd1);
+        hit = bottom <= address && address < bottom + size;
+      end
+      if (hit) allow = cfg[2] || (csr_priv == `DMI_PRIV_M && !cfg[7]);
+    end
+    return allow;
+  endfunction
+
   // The set comes from the virtual address, which the AR does not carry, so a miss that was not
   // seen at allocation takes it from the latest lookup that translated to the line's page.
   function automatic int line_set(input line_t line);
@@ -370,7 +408,7 @@ module dmi_icache_model #(
     miss.way         = way;
     miss.id          = -1;
     miss.cacheable   = kind == 2;
-    miss.denied      = kind == 0;
+    miss.denied      = kind == 0 || !pmp_allows(line);
     miss.stale       = 1'b0;
     miss.error       = 1'b0;
     miss.critical    = 1'b0;
