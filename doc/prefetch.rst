@@ -45,6 +45,15 @@ the next block once the last line of the block has gone to T, or has been
 merged. Every stage holds one candidate, and a stage holds its candidate
 while the one ahead of it is held.
 
+The advance and the stop leave the engine from flops (``pf_advance``,
+``pf_stop_valid``, ``pf_stop_ptr``), one cycle after W or Q0/Q1 decided
+them, so the FTQ's prefetch pointer never waits on the miss unit's answer
+to Q1 in the same cycle. The FTQ therefore moves its pointer one cycle
+after the engine. In the cycle after an advance the engine walks from the
+block after the one it advanced from (the walk pointer), not from
+``ftq_pf_ptr``, which still names that block. The walk keeps one block per
+cycle.
+
 The Q0 read uses only the copy of the tags (``probe_*`` ports of
 ``dmi_ic_tags``), so fetch never loses a cycle to it. The copy is written
 together with the fetch tags by every refill tag write. In a cycle with a
@@ -95,15 +104,21 @@ priority order:
      - the new fetch pointer
    * - P2 or P3 override, pointer younger than the overriding entry
      - the new fetch pointer
-   * - engine stop at block b (``pf_stop_valid``, b still live)
+   * - engine stop at block b (``pf_stop_valid``, b between fetch and the
+       pointer)
      - b
-   * - engine advance (``pf_advance``)
+   * - engine advance (``pf_advance``), not in the cycle after a push by
+       fetch
      - pointer plus one
    * - fetch pointer younger than the result
-     - the new fetch pointer
+     - the new fetch pointer (a push)
 
 The last row keeps fetch <= prefetch, so fetch pushes the pointer along when
-it catches up. After a redirect the fetch pointer can be one past predict
+it catches up. The engine decided an advance that arrives in the cycle after
+a push from the block that fetch took, and the push has already moved the
+pointer past it, so that advance is dropped. The override row compares the
+overriding entry with the pointer after the engine's advance or stop of that
+cycle, because the engine may already have read the overridden block. After a redirect the fetch pointer can be one past predict
 (the target is fetched straight from the port before P1 writes its entry),
 and the prefetch pointer then equals it and waits until predict passes it.
 
@@ -141,10 +156,12 @@ is denied or not cacheable:
   executable attribute or a non-cacheable region found at Q1, stops the
   engine at the candidate's block b.
 - A stop empties the stages behind the candidate and sends
-  ``pf_stop_valid`` with b to the FTQ, which puts the prefetch pointer back
-  to b if b is still live. The engine then waits, walking nothing, until the
-  prefetch pointer is no longer b (fetch passed b and pushed it) or the
-  engine is flushed.
+  ``pf_stop_valid`` with b to the FTQ in the next cycle, which puts the
+  prefetch pointer back to b if b is still between fetch and the pointer.
+  The engine then waits, walking nothing, until the prefetch pointer is no
+  longer b (fetch passed b and pushed it) or the engine is flushed. When
+  fetch has passed b before the stop arrives, the pointer stays and the
+  engine goes on from it at once.
 - Candidates of older blocks already in later stages go on.
 
 sfence.vma, a ``satp`` change or a privilege change empties every stage and
@@ -309,7 +326,7 @@ Engine ports
      - FTQ read port of W, same cycle
    * - ``pf_advance``, ``pf_stop_valid``, ``pf_stop_ptr``
      - out
-     - pointer moves to the FTQ
+     - pointer moves to the FTQ, registered, one cycle after the decision
    * - ``pf_tlb_valid``, ``pf_tlb_vaddr``; ``pf_tlb_hit``, ``pf_tlb_ppn``, ``pf_tlb_fault``
      - out; in
      - ITLB port 2, same cycle

@@ -380,25 +380,32 @@ module dmi_ftq #(
   reg  [PTR_W-1:0] pf_ptr_reg;
   reg  [PTR_W-1:0] pf_ptr_next;
   reg  [PTR_W-1:0] pf_base;
+  reg              pf_push;
+  reg              pf_pushed_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
-  wire             pf_cut = override_win && is_younger(pf_ptr_reg, override_ptr);
+  wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
   wire [PTR_W-1:0] pf_distance = pf_ptr_reg - fetch_ptr_reg;
   wire             stop_in_range = stop_distance <= pf_distance;
 
+  // The engine's advance and stop arrive one cycle after its decision. An
+  // advance in the cycle after fetch pushed the pointer names the block that
+  // fetch took, so it is dropped to avoid skipping the next one.
   always @(*) begin
     if (pf_stop_valid && stop_in_range) begin
       pf_base = pf_stop_ptr;
-    end else if (pf_advance && pf_walkable) begin
+    end else if (pf_advance && pf_walkable && !pf_pushed_reg) begin
       pf_base = pf_ptr_reg + PTR_ONE;
     end else begin
       pf_base = pf_ptr_reg;
     end
 
+    pf_push = 1'b0;
     if (restart || pf_cut) begin
       pf_ptr_next = fetch_ptr_next;
     end else if (f0_advance && (pf_base == fetch_ptr_reg)) begin
       pf_ptr_next = fetch_ptr_next;
+      pf_push = 1'b1;
     end else begin
       pf_ptr_next = pf_base;
     end
@@ -407,8 +414,10 @@ module dmi_ftq #(
   always @(posedge clk) begin
     if (rst) begin
       pf_ptr_reg <= {PTR_W{1'b0}};
+      pf_pushed_reg <= 1'b0;
     end else begin
       pf_ptr_reg <= pf_ptr_next;
+      pf_pushed_reg <= pf_push;
     end
   end
 

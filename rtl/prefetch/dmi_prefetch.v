@@ -126,6 +126,9 @@ module dmi_prefetch #(
   // STAGE REGISTERS
   reg stop_reg;
   reg [PTR_W-1:0] stop_ptr_reg;
+  reg stop_valid_reg;  // stop on its way to the FTQ
+  reg advance_reg;  // advance on its way to the FTQ
+  reg [PTR_W-1:0] advance_ptr_reg;
   reg second_reg;  // the block's second line is next
   reg second_hint_reg;
   reg prev_valid_reg;
@@ -160,13 +163,17 @@ module dmi_prefetch #(
   reg [WAYS-1:0] q1_way_valid_reg;
 
   // W: BLOCK SELECT
+  // The FTQ moves its pointer one cycle after the advance, so the walk runs
+  // on from the pointer the advance names until then.
+  wire [PTR_W-1:0] walk_ptr = advance_reg ? advance_ptr_reg : ftq_pf_ptr;
+
   // The lead is compared at a width that holds both it and a pointer
   // distance, and a lead past the queue size is cut to the queue size.
   wire [CMP_W-1:0] lead_wide = {{PTR_W{1'b0}}, lead};
   wire [CMP_W-1:0] lead_cut = (lead_wide > FTQ_ENTRIES) ? FTQ_ENTRIES : lead_wide;
-  wire [PTR_W-1:0] pf_ahead = ftq_pf_ptr - ftq_fetch_ptr;
+  wire [PTR_W-1:0] pf_ahead = walk_ptr - ftq_fetch_ptr;
   wire pf_walk = enable && !stop_reg && is_younger(
-      ftq_predict_ptr, ftq_pf_ptr
+      ftq_predict_ptr, walk_ptr
   ) && ({{LEAD_W{1'b0}}, pf_ahead} < lead_wide);
 
   wire [PTR_W-1:0] hint_floor = ftq_fetch_ptr + lead_cut[PTR_W-1:0];
@@ -180,7 +187,7 @@ module dmi_prefetch #(
   wire w_hint = second_reg ? second_hint_reg : !pf_walk;
   wire w_active = !flush && (second_reg || pf_walk || hint_walk);
 
-  assign pf_rd_ptr = w_hint ? hint_ptr : ftq_pf_ptr;
+  assign pf_rd_ptr = w_hint ? hint_ptr : walk_ptr;
 
   // W: LINES OF THE BLOCK
   wire [HW_W-1:0] exit_last = (ftq_pf_offset == LAST_HW) ? LAST_HW : ftq_pf_offset + 1'b1;
@@ -283,8 +290,8 @@ module dmi_prefetch #(
   // A stop at Q1 is older than one at Q0 and takes its place.
   wire stop_now = q1_stop || q0_stop;
   wire [PTR_W-1:0] stop_ptr = q1_stop ? q1_ptr_reg : q0_ptr_reg;
-  assign pf_stop_valid = stop_now && !flush;
-  assign pf_stop_ptr   = stop_ptr;
+  assign pf_stop_valid = stop_valid_reg;
+  assign pf_stop_ptr   = stop_ptr_reg;
 
   // STAGE MOVES
   wire q0_hint_move = q0_valid_reg && q0_hint_reg && q1_free;
@@ -295,22 +302,28 @@ module dmi_prefetch #(
   wire t_free = !t_valid_reg || t_leaves;
   assign t_load = t_free && !stop_now;
 
-  assign pf_advance = w_step && w_last && !w_hint && !flush && !stop_now;
+  wire advance_now = w_step && w_last && !w_hint && !flush && !stop_now;
+  assign pf_advance = advance_reg;
   wire hint_advance = w_step && w_last && w_hint && !flush;
 
   // W STATE
   always @(posedge clk) begin
     if (rst || flush) begin
       stop_reg <= 1'b0;
+      stop_valid_reg <= 1'b0;
+      advance_reg <= 1'b0;
       second_reg <= 1'b0;
       second_hint_reg <= 1'b0;
       prev_valid_reg <= 1'b0;
       prev_hint_valid_reg <= 1'b0;
       hint_ptr_valid_reg <= 1'b0;
     end else begin
+      stop_valid_reg <= stop_now;
+      advance_reg <= advance_now;
+
       if (stop_now) begin
         stop_reg <= 1'b1;
-      end else if (stop_reg && (ftq_pf_ptr != stop_ptr_reg)) begin
+      end else if (stop_reg && !stop_valid_reg && (walk_ptr != stop_ptr_reg)) begin
         stop_reg <= 1'b0;
       end
 
@@ -338,6 +351,9 @@ module dmi_prefetch #(
   always @(posedge clk) begin
     if (stop_now) begin
       stop_ptr_reg <= stop_ptr;
+    end
+    if (advance_now) begin
+      advance_ptr_reg <= walk_ptr + PTR_ONE;
     end
     if (w_step && w_hint) begin
       prev_hint_line_reg <= w_line;

@@ -565,6 +565,7 @@ module tb_prefetch;
   end
 
   // pointer moves of one cycle, applied at the edge
+  bit pf_pushed = 1'b0;
   always @(posedge clk) begin
     logic [PTR_W-1:0] next_pf;
     logic [PTR_W-1:0] next_fetch;
@@ -579,6 +580,7 @@ module tb_prefetch;
       ftq_predict_ptr <= '0;
       commit_ptr <= '0;
       ftq_pf_flush <= 1'b0;
+      pf_pushed <= 1'b0;
       ftq_f0_valid <= 1'b0;
       ftq_f0_redirect <= 1'b0;
     end else begin
@@ -631,12 +633,14 @@ module tb_prefetch;
         if (pf_stop_valid && younger(pf_stop_ptr, commit_ptr - 1'b1) &&
             !younger(pf_stop_ptr, ftq_predict_ptr - 1'b1))
           next_pf = pf_stop_ptr;
-        else if (pf_advance) next_pf = ftq_pf_ptr + 1'b1;
+        else if (pf_advance && !pf_pushed) next_pf = ftq_pf_ptr + 1'b1;
         if (younger(next_fetch, next_pf)) begin
           next_pf = next_fetch;
           push = 1'b1;
         end
       end
+      // an advance in the cycle after a push names the block that fetch took
+      pf_pushed <= push;
       ftq_pf_flush <= flush || push;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
