@@ -541,7 +541,11 @@ L2 prefetch hint port
 Variant B passes line addresses of predicted blocks beyond the L1 prefetch
 lead, up to the predict pointer, to the L2 prefetcher. ``m_hint_valid`` is
 held with ``m_hint_addr`` (a 64-byte aligned physical address) until
-``m_hint_ready``. There is no response. Only lines whose page hits in the
+``m_hint_ready``. There is no response. fence.i, sfence.vma, a ``satp``
+change and a privilege change empty the hint queue, so a hint can be
+withdrawn in the cycle after one of them, and from that cycle on every hint
+presented was translated and checked after the event. A hint presented in
+the cycle of the event is ordered before it. Only lines whose page hits in the
 ITLB without fault and that PMP allows and PMA marks executable and cacheable
 are hinted. Hints wait in a queue of 4 lines, and a new hint that finds it
 full is dropped, so prediction and fetch never wait on ``m_hint_ready``. The

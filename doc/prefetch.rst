@@ -178,9 +178,9 @@ Flushes and fences
    * - backend redirect, predecode correction, override that moves the pointer
      - stages emptied, stop cleared; the filter is kept
    * - fence.i
-     - stages emptied, stop cleared, filter emptied
+     - stages emptied, stop cleared, filter emptied, hint queue emptied
    * - sfence.vma, ``satp`` change, privilege change
-     - stages emptied, stop cleared
+     - stages emptied, stop cleared, hint queue emptied
    * - prefetch enable low
      - stages emptied, stop cleared, filter emptied, lead reloaded, hint
        walk stopped; nothing is requested or hinted
@@ -275,8 +275,13 @@ the lines of blocks beyond its lead to the L2 prefetcher:
   walk goes on while the queue stays full.
 - The head of the queue drives ``m_hint_valid`` and ``m_hint_addr`` (the
   line's physical address, bits 5:0 zero). Both are held until
-  ``m_hint_ready``. The queue is not emptied by flushes or fences, because a
-  presented hint cannot be withdrawn and hints are advisory.
+  ``m_hint_ready``. Redirects and other flushes leave the queue alone,
+  because hints are advisory.
+- fence.i, sfence.vma, a ``satp`` change and a privilege change empty the
+  queue at the end of their cycle and drop a hint that reaches Q1 in that
+  cycle, so from the next cycle on only lines translated after the event
+  are hinted. A hint presented in the cycle of the event is ordered before
+  it, and one that was waiting for ``m_hint_ready`` is withdrawn.
 
 In variant F, or with ``CTRL`` bit 1 clear, ``m_hint_valid`` stays low.
 

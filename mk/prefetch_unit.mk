@@ -24,3 +24,25 @@ $(PF_UNIT_BUILD)/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) 
 
 test-prefetch_unit: $(PF_UNIT_BUILD)/Vtb_prefetch
 	$< +seed=$(PF_UNIT_SEED)
+
+# Engine alone in variant B: fence, context and protection events
+PF_EVENTS_BUILD := $(BUILD_DIR)/prefetch_events
+PF_EVENTS_RTL := $(shell cat rtl/prefetch/prefetch.f 2>/dev/null) rtl/itlb/dmi_pmp_check.v \
+  rtl/itlb/dmi_pma_check.v
+PF_EVENTS_CHECKERS := $(shell cat dv/checkers/prefetch.f)
+
+TESTS += prefetch_events
+
+.PHONY: test-prefetch_events
+
+$(PF_EVENTS_BUILD)/Vtb_pf_events: $(PF_EVENTS_RTL) $(PF_EVENTS_CHECKERS) \
+    dv/unit/prefetch/tb_pf_events.sv mk/prefetch_unit.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Irtl/include \
+	  --top-module tb_pf_events -Mdir $(@D) -o Vtb_pf_events \
+	  $(PF_EVENTS_RTL) dv/unit/prefetch/tb_pf_events.sv $(PF_EVENTS_CHECKERS) > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; echo "FAIL prefetch_events: build failed, see $(@D)/build.log"; exit 1; }
+
+test-prefetch_events: $(PF_EVENTS_BUILD)/Vtb_pf_events
+	$<

@@ -124,11 +124,16 @@ module dmi_prefetch_checker #(
   ) - 6'd2 || pf_lead == ctrl_lead_min || pf_lead == ctrl_lead_max || pf_lead == ctrl_lead_init);
 
   // HINT PORT
+  // fence.i, sfence.vma and a satp or privilege change empty the hint queue,
+  // so no hint translated before one is presented after it.
+  a_hint_cleared :
+  assert property (@(posedge clk) disable iff (rst) fn_fencei || context_change |=> !m_hint_valid);
   a_hint_variant :
   assert property (@(posedge clk) (VARIANT == 0) |-> !m_hint_valid);
   a_hint_hold :
   assert property (@(posedge clk) disable iff (rst)
-                   m_hint_valid && !m_hint_ready |=> m_hint_valid && $stable(
+                   m_hint_valid && !m_hint_ready && !fn_fencei && !context_change |=>
+                   m_hint_valid && $stable(
       m_hint_addr
   ));
   a_hint_aligned :

@@ -6,6 +6,7 @@ module dmi_pf_hint #(
 ) (
     input wire clk,
     input wire rst,
+    input wire clear,
 
     input  wire              push,
     input  wire [LINE_W-1:0] push_line,
@@ -34,7 +35,7 @@ module dmi_pf_hint #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       head_reg <= {(DEPTH_W + 1) {1'b0}};
       tail_reg <= {(DEPTH_W + 1) {1'b0}};
     end else begin

@@ -116,7 +116,8 @@ module dmi_prefetch #(
   wire enable = ctrl_pf_enable;
   wire hint_enable = (VARIANT == 1) && ctrl_pf_enable && ctrl_hint_enable;
   wire context_flush = fn_sfence_valid || fn_satp_change || priv_change;
-  wire flush = !enable || ftq_pf_flush || fn_fencei || context_flush;
+  wire hint_clear = fn_fencei || context_flush;
+  wire flush = !enable || ftq_pf_flush || hint_clear;
   wire [LEAD_W-1:0] lead;
 
   always @(posedge clk) begin
@@ -276,7 +277,7 @@ module dmi_prefetch #(
   wire q1_skip = (|q1_way_hit) || (|filter_hit_way) || pf_buffer_hit;
   wire q1_request = q1_pf && q1_prot_ok_reg && !q1_skip;
   wire q1_retry = q1_request && !pf_accept && !pf_match;
-  wire q1_hint_push = q1_compare && q1_hint_reg && q1_prot_ok_reg;
+  wire q1_hint_push = q1_compare && q1_hint_reg && q1_prot_ok_reg && !hint_clear;
   wire q1_reread_done = q1_reread_reg && ic_probe_done;
   wire q1_free = !q1_valid_reg || (q1_compare && !q1_retry);
 
@@ -483,6 +484,7 @@ module dmi_prefetch #(
       ) u_hint (
           .clk         (clk),
           .rst         (rst),
+          .clear       (hint_clear),
           .push        (q1_hint_push && hint_enable),
           .push_line   (q1_line_reg),
           .dropped     (unused_hint_dropped),
