@@ -312,6 +312,13 @@ bits 3:0 of TOR entries and treats a NAPOT entry smaller than 64 bytes as a
 region that is executable but not cacheable is fetched uncached and never
 filled into the L1I.
 
+The prefetch engine checks its lines against the PMP and PMA inputs of the
+cycle before. After a change of ``csr_pmpcfg``, ``csr_pmpaddr``,
+``csr_pma_base``, ``csr_pma_limit`` or ``csr_pma_attr`` in cycle t, no
+prefetch reaches the miss unit and no hint is presented in cycle t + 1, and
+every prefetch or hint candidate checked before the change is dropped. A
+hint waiting for ``m_hint_ready`` is withdrawn in cycle t + 1.
+
 Decode port
 -----------
 

@@ -167,6 +167,15 @@ is denied or not cacheable:
 sfence.vma, a ``satp`` change or a privilege change empties every stage and
 the stop, because a translation taken before it may no longer hold.
 
+Q0 checks PMP and PMA against a copy of ``csr_pmpcfg``, ``csr_pmpaddr``,
+``csr_pma_base``, ``csr_pma_limit`` and ``csr_pma_attr`` registered one
+cycle earlier, which keeps the CSR inputs off the Q0 path. A change of any
+of them in cycle t is seen in cycle t + 1. In that cycle no request
+(``pf_valid``) and no hint is presented, and at its end every stage, the
+stop and the hint queue are emptied, so every candidate checked under the
+old configuration is dropped. A request presented in cycle t itself is
+ordered before the change.
+
 Flushes and fences
 ------------------
 
@@ -181,6 +190,9 @@ Flushes and fences
      - stages emptied, stop cleared, filter emptied, hint queue emptied
    * - sfence.vma, ``satp`` change, privilege change
      - stages emptied, stop cleared, hint queue emptied
+   * - change of a PMP or PMA input, seen one cycle later
+     - no request or hint in that cycle, then stages emptied, stop cleared,
+       hint queue emptied
    * - prefetch enable low
      - stages emptied, stop cleared, filter emptied, lead reloaded, hint
        walk stopped; nothing is requested or hinted
@@ -374,7 +386,8 @@ Verification
   depth 20: no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
   change, and every request is allowed by PMP and executable and cacheable in
-  PMA. The protection registers are held fixed in the proof, PMP and PMA are
+  PMA under the configuration of the cycle before. The protection registers
+  may change in any cycle of the proof, PMP and PMA are
   replaced there by small checks of the same ports (one denied line, one
   page without execute and one uncached page), and page numbers take four
   values, because the engine moves them without looking into them. The same

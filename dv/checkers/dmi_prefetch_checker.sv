@@ -65,6 +65,22 @@ module dmi_prefetch_checker #(
     return good_page.exists(ppn);
   endfunction
 
+  // PROTECTION CONFIGURATION OF THE CYCLE BEFORE
+  // A request is checked against the configuration one cycle old, and a
+  // change of it stops requests and hints for the next cycle.
+  localparam int PROT_W = `DMI_PMP_ENTRIES * (`DMI_PMP_CFG_W + `DMI_PMP_ADDR_W) +
+      `DMI_PMA_REGIONS * (2 * `DMI_PMA_PAGE_W + `DMI_PMA_ATTR_W);
+  wire [PROT_W-1:0] prot = {csr_pmpcfg, csr_pmpaddr, csr_pma_base, csr_pma_limit, csr_pma_attr};
+  logic [PROT_W-1:0] prot_reg;
+  logic prot_known_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    prot_reg <= prot;
+    prot_known_reg <= !rst;
+  end
+
+  wire prot_change = prot_known_reg && (prot != prot_reg);
+
   // PROTECTION OF THE REQUESTED LINE, CHECKED AGAIN HERE
   logic pmp_allow;
   logic pma_exec;
@@ -73,16 +89,16 @@ module dmi_prefetch_checker #(
   dmi_pmp_check u_pmp (
       .paddr      ({pf_line, 6'd0}),
       .priv       (csr_priv),
-      .csr_pmpcfg (csr_pmpcfg),
-      .csr_pmpaddr(csr_pmpaddr),
+      .csr_pmpcfg (prot_reg[PROT_W-1-:`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W]),
+      .csr_pmpaddr(prot_reg[PROT_W-1-`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-:`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W]),
       .allow      (pmp_allow)
   );
 
   dmi_pma_check u_pma (
       .paddr        ({pf_line, 6'd0}),
-      .csr_pma_base (csr_pma_base),
-      .csr_pma_limit(csr_pma_limit),
-      .csr_pma_attr (csr_pma_attr),
+      .csr_pma_base (prot_reg[`DMI_PMA_REGIONS*(`DMI_PMA_PAGE_W+`DMI_PMA_ATTR_W)+:`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W]),
+      .csr_pma_limit(prot_reg[`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W+:`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W]),
+      .csr_pma_attr (prot_reg[`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0]),
       .executable   (pma_exec),
       .cacheable    (pma_cache)
   );
@@ -93,7 +109,10 @@ module dmi_prefetch_checker #(
       pf_line[LINE_W-1-:PPN_W]
   ));
   a_request_allowed :
-  assert property (@(posedge clk) disable iff (rst) pf_valid |-> pmp_allow && pma_exec && pma_cache);
+  assert property (@(posedge clk) disable iff (rst)
+                   pf_valid && prot_known_reg |-> pmp_allow && pma_exec && pma_cache);
+  a_protection_change_quiet :
+  assert property (@(posedge clk) disable iff (rst) prot_change |=> !pf_valid && !m_hint_valid);
   a_request_set :
   assert property (@(posedge clk) disable iff (rst) pf_valid |-> !$isunknown({pf_line, pf_set}));
 
@@ -132,8 +151,8 @@ module dmi_prefetch_checker #(
   assert property (@(posedge clk) (VARIANT == 0) |-> !m_hint_valid);
   a_hint_hold :
   assert property (@(posedge clk) disable iff (rst)
-                   m_hint_valid && !m_hint_ready && !fn_fencei && !context_change |=>
-                   m_hint_valid && $stable(
+                   m_hint_valid && !m_hint_ready && !fn_fencei && !context_change &&
+                   !prot_change |=> m_hint_valid && $stable(
       m_hint_addr
   ));
   a_hint_aligned :

@@ -98,6 +98,11 @@ module dmi_prefetch #(
   localparam CMP_W = PTR_W + LEAD_W;
   localparam LINE_HW_W = 5;  // halfword offset in a line
   localparam INDEX_W = 8;  // VA bits 13:6 that Q0 still needs
+  localparam PMP_CFG_W = `DMI_PMP_ENTRIES * `DMI_PMP_CFG_W;
+  localparam PMP_ADDR_W = `DMI_PMP_ENTRIES * `DMI_PMP_ADDR_W;
+  localparam PMA_PAGES_W = `DMI_PMA_REGIONS * `DMI_PMA_PAGE_W;
+  localparam PMA_ATTR_W = `DMI_PMA_REGIONS * `DMI_PMA_ATTR_W;
+  localparam PROT_W = PMP_CFG_W + PMP_ADDR_W + 2 * PMA_PAGES_W + PMA_ATTR_W;
 
   // a is younger than b
   function automatic is_younger;
@@ -110,13 +115,39 @@ module dmi_prefetch #(
     end
   endfunction
 
+  // PROTECTION CONFIGURATION
+  // Q0 checks against a copy of the configuration taken one cycle earlier, so
+  // the CSR inputs stay off the check. A change is seen one cycle late, and in
+  // that cycle no request or hint leaves before the flush.
+  wire [PROT_W-1:0] prot = {csr_pmpcfg, csr_pmpaddr, csr_pma_base, csr_pma_limit, csr_pma_attr};
+  reg [PROT_W-1:0] prot_reg;
+  reg prot_change_reg;
+
+  always @(posedge clk) begin
+    prot_reg <= prot;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prot_change_reg <= 1'b0;
+    end else begin
+      prot_change_reg <= prot != prot_reg;
+    end
+  end
+
+  wire [PMP_CFG_W-1:0] pmpcfg_reg = prot_reg[PROT_W-1-:PMP_CFG_W];
+  wire [PMP_ADDR_W-1:0] pmpaddr_reg = prot_reg[PROT_W-PMP_CFG_W-1-:PMP_ADDR_W];
+  wire [PMA_PAGES_W-1:0] pma_base_reg = prot_reg[PMA_ATTR_W+PMA_PAGES_W+:PMA_PAGES_W];
+  wire [PMA_PAGES_W-1:0] pma_limit_reg = prot_reg[PMA_ATTR_W+:PMA_PAGES_W];
+  wire [PMA_ATTR_W-1:0] pma_attr_reg = prot_reg[PMA_ATTR_W-1:0];
+
   // ENABLES AND FLUSHES
   reg [`DMI_PRIV_W-1:0] priv_reg;
   wire priv_change = csr_priv != priv_reg;
   wire enable = ctrl_pf_enable;
   wire hint_enable = (VARIANT == 1) && ctrl_pf_enable && ctrl_hint_enable;
   wire context_flush = fn_sfence_valid || fn_satp_change || priv_change;
-  wire hint_clear = fn_fencei || context_flush;
+  wire hint_clear = fn_fencei || context_flush || prot_change_reg;
   wire flush = !enable || ftq_pf_flush || hint_clear;
   wire [LEAD_W-1:0] lead;
 
@@ -225,17 +256,17 @@ module dmi_prefetch #(
 
   dmi_pmp_check u_pmp (
       .paddr      ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
-      .priv       (csr_priv),
-      .csr_pmpcfg (csr_pmpcfg),
-      .csr_pmpaddr(csr_pmpaddr),
+      .priv       (priv_reg),
+      .csr_pmpcfg (pmpcfg_reg),
+      .csr_pmpaddr(pmpaddr_reg),
       .allow      (pmp_allow)
   );
 
   dmi_pma_check u_pma (
       .paddr        ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
-      .csr_pma_base (csr_pma_base),
-      .csr_pma_limit(csr_pma_limit),
-      .csr_pma_attr (csr_pma_attr),
+      .csr_pma_base (pma_base_reg),
+      .csr_pma_limit(pma_limit_reg),
+      .csr_pma_attr (pma_attr_reg),
       .executable   (pma_exec),
       .cacheable    (pma_cache)
   );
@@ -281,7 +312,7 @@ module dmi_prefetch #(
   wire q1_reread_done = q1_reread_reg && ic_probe_done;
   wire q1_free = !q1_valid_reg || (q1_compare && !q1_retry);
 
-  assign pf_valid = q1_request && !rst && enable && !context_flush;
+  assign pf_valid = q1_request && !rst && enable && !context_flush && !prot_change_reg;
   assign pf_line = q1_line_reg;
   assign pf_set = q1_set_reg;
   assign pf_crit = q1_crit_reg;
@@ -476,6 +507,7 @@ module dmi_prefetch #(
   // Fetch blocks start on halfwords
   wire unused_start_bit = ftq_pf_start[0];
   wire unused_hint_dropped;
+  wire hint_valid;
 
   generate
     if (VARIANT == 1) begin : g_hint
@@ -488,18 +520,19 @@ module dmi_prefetch #(
           .push        (q1_hint_push && hint_enable),
           .push_line   (q1_line_reg),
           .dropped     (unused_hint_dropped),
-          .m_hint_valid(m_hint_valid),
+          .m_hint_valid(hint_valid),
           .m_hint_ready(m_hint_ready),
           .m_hint_line (hint_line)
       );
     end else begin : g_no_hint
-      assign m_hint_valid = 1'b0;
+      assign hint_valid = 1'b0;
       assign hint_line = {LINE_W{1'b0}};
       assign unused_hint_dropped = 1'b0;
       wire unused_hint_ready = |{m_hint_ready, q1_hint_push};
     end
   endgenerate
 
+  assign m_hint_valid = hint_valid && !prot_change_reg;
   assign m_hint_addr = {hint_line, {`DMI_LINE_OFF_W{1'b0}}};
 
 endmodule

@@ -78,8 +78,8 @@ module prefetch_formal (
   always_comb if (init_reg) assume (rst);
 
   // ENVIRONMENT
-  // Protection registers and the watched page are fixed for a run. A change
-  // of the protection registers is followed by sfence.vma in software.
+  // The watched page is fixed for a run. The protection registers may change
+  // in any cycle, and a request is checked against those of the cycle before.
   logic [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] pmpcfg_reg;
   logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] pmpaddr_reg;
   logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] pma_base_reg;
@@ -102,9 +102,7 @@ module prefetch_formal (
 
   always_comb begin
     if (!init_reg) begin
-      assume (csr_pmpcfg == pmpcfg_reg && csr_pmpaddr == pmpaddr_reg);
-      assume (csr_pma_base == pma_base_reg && csr_pma_limit == pma_limit_reg);
-      assume (csr_pma_attr == pma_attr_reg && watched_ppn == watched_reg);
+      assume (watched_ppn == watched_reg);
     end
   end
 
@@ -134,16 +132,16 @@ module prefetch_formal (
   dmi_pmp_check u_pmp (
       .paddr      ({pf_line, 6'd0}),
       .priv       (csr_priv),
-      .csr_pmpcfg (csr_pmpcfg),
-      .csr_pmpaddr(csr_pmpaddr),
+      .csr_pmpcfg (pmpcfg_reg),
+      .csr_pmpaddr(pmpaddr_reg),
       .allow      (pmp_allow)
   );
 
   dmi_pma_check u_pma (
       .paddr        ({pf_line, 6'd0}),
-      .csr_pma_base (csr_pma_base),
-      .csr_pma_limit(csr_pma_limit),
-      .csr_pma_attr (csr_pma_attr),
+      .csr_pma_base (pma_base_reg),
+      .csr_pma_limit(pma_limit_reg),
+      .csr_pma_attr (pma_attr_reg),
       .executable   (pma_exec),
       .cacheable    (pma_cache)
   );

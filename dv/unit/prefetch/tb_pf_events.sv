@@ -232,7 +232,40 @@ module tb_pf_events;
     $display("%s: hint queue emptied", name);
   endtask
 
+  // A protection change while candidates are in flight: nothing checked
+  // before it is presented after it.
+  task automatic test_protection(input int kind);
+    string name;
+    restart_walk();
+    m_hint_ready = 1'b1;
+    accept_random = 1'b0;
+    do @(negedge clk); while (!(u_pf.q1_valid_reg && (u_pf.q0_valid_reg || u_pf.t_valid_reg)));
+    case (kind)
+      0: begin
+        name = "PMP execute removed";
+        csr_pmpcfg[0+:8] = PMP_TOR_LOCKED_NOX;
+      end
+      1: begin
+        name = "PMA not cacheable";
+        csr_pma_attr[0+:3] = 3'b011;
+      end
+      default: begin
+        name = "PMP address moved";
+        csr_pmpaddr[0+:54] = 54'(CODE_BASE >> 2);
+      end
+    endcase
+    denied = 1'b1;
+    denied_from = cycle + 1;
+    step(60);
+    denied = 1'b0;
+    allow_all();
+    accept_random = 1'b1;
+    step(20);
+    $display("%s: nothing requested after the change", name);
+  endtask
+
   initial begin
+    int count_before;
     allow_all();
     rst = 1'b1;
     step(4);
@@ -242,6 +275,13 @@ module tb_pf_events;
     test_hint_clear(0);
     test_hint_clear(1);
     test_hint_clear(2);
+    test_protection(0);
+    test_protection(1);
+    test_protection(2);
+    count_before = requests;
+    restart_walk();
+    step(60);
+    if (requests == count_before) fail("no request once the configuration allows the code again");
     $display("requests %0d, hints %0d", requests, hints);
     if (errors == 0) $display("PASS prefetch_events");
     else $display("FAIL prefetch_events: %0d errors", errors);

@@ -184,7 +184,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
-- The prefetch engine does not watch writes to the PMP and PMA registers.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
 - `top_ras_wrongpath` and `top_b_ras_wrongpath` fail: 13 mispredicted
