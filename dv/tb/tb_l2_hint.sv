@@ -4,6 +4,7 @@ module tb_l2_hint
 (
     input wire clk,
     input wire rst,
+    input wire withdraw_ok,  // a clearing event in the cycle before
 
     input  wire        m_hint_valid,
     output logic       m_hint_ready,
@@ -54,8 +55,8 @@ module tb_l2_hint
       hold_now = 0;
       m_hint_ready <= 0;
     end else begin
-      // valid held until ready, address stable
-      if (waiting) begin
+      // valid held until ready, address stable, unless the queue was emptied
+      if (waiting && !withdraw_ok) begin
         if (!m_hint_valid)
           tb_error($sformatf("hint valid dropped before ready (address %h)", held_addr));
         else if (m_hint_addr != held_addr)

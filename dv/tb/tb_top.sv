@@ -283,9 +283,27 @@ module tb_top #(
       .redirect_valid(s_redirect_valid)
   );
 
+  // A fence, a satp or privilege change and a change of the PMP or PMA
+  // inputs empty the hint queue, so a waiting hint may be withdrawn in the
+  // next cycle.
+  logic [63:0] hint_satp_reg;
+  logic [1:0] hint_priv_reg;
+  logic [1719:0] hint_prot_reg;
+  logic hint_withdraw_ok;
+  wire [1719:0] hint_prot = {csr_pmpcfg, csr_pmpaddr, csr_pma_base, csr_pma_limit, csr_pma_attr};
+
+  always @(posedge clk) begin
+    hint_satp_reg <= csr_satp;
+    hint_priv_reg <= csr_priv;
+    hint_prot_reg <= hint_prot;
+    hint_withdraw_ok <= (s_fence_valid && s_fence_ready) || csr_satp != hint_satp_reg ||
+        csr_priv != hint_priv_reg || hint_prot != hint_prot_reg;
+  end
+
   tb_l2_hint l2_hint (
       .clk(clk),
       .rst(rst),
+      .withdraw_ok(hint_withdraw_ok),
       .m_hint_valid(m_hint_valid),
       .m_hint_ready(m_hint_ready),
       .m_hint_addr(m_hint_addr)
