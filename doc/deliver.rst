@@ -151,8 +151,11 @@ Flushes and reset
 the buffer and the decode register. ``ftq_flush_valid`` drops D1, the incoming
 packet and D2 when they are younger than ``ftq_flush_ptr``, and the pending
 half and a waiting correction of a younger block. The buffer is not touched,
-because an override always reaches a block before its D2. During ``rst``
-every ready and valid output is low.
+because an override always reaches a block before its D2. ``rst`` gates no
+ready or valid. The valid outputs come from registers that reset clears, so
+they are low from the second reset cycle on, and ``dl_pkt_ready`` may be high
+in reset because D1 is reset in the same cycle. The top level holds
+``m_dec_valid`` low in every reset cycle.
 
 Decisions left open by the interface
 ------------------------------------

@@ -9,8 +9,11 @@ port or a register, and none of it is on a critical path.
 Fences
 ------
 
-The fence port is ready in every cycle except during reset. An accepted fence
-drives its pulses in the same cycle:
+The unit's fence and register readies are always high, and ``rst`` does not
+gate its pulses, because every register that a fence or an access in a reset
+cycle would touch is reset in that cycle. The top level holds the block's
+ports low during reset. An accepted fence drives its pulses in the same
+cycle:
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +27,10 @@ drives its pulses in the same cycle:
 
 ``fn_satp_change`` is high in the first cycle in which ``csr_satp`` differs
 from its value in the previous cycle. The previous value is also loaded
-during reset, so leaving reset never looks like a change, and the pulse is
-held low while ``rst`` is high.
+during reset, so leaving reset never looks like a change. A change during
+reset pulses like any other and meets units that are in reset.
+``s_reg_resp_valid`` comes from a register and is low from the second reset
+cycle on.
 
 Registers
 ---------

@@ -231,8 +231,11 @@ cycle:
 The contracts assumed in the proof, and asserted in the checker, are that the
 backend commits the oldest entry, and that backend redirects and predecode
 corrections name live entries that have been handed to F0. The checker also
-asserts reset behaviour, the commit-stage hold, and that an F0 request is held
-until taken unless a flush or fence withdraws it.
+asserts that the commit output is low from the second reset cycle, the
+commit-stage hold, and that an F0 request is held until taken unless a flush
+or fence withdraws it. ``rst`` gates none of the FTQ's readies or valids,
+because every register behind them is reset in the same cycle. The top level
+holds ``s_redirect_ready`` and ``s_commit_ready`` low during reset.
 
 Not covered: the top-level run with the real BPU, icache and delivery, and
 random runs longer than the CI length (set ``FTQ_CYCLES`` and ``FTQ_SEEDS``).

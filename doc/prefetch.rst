@@ -165,7 +165,9 @@ is denied or not cacheable:
 - Candidates of older blocks already in later stages go on.
 
 sfence.vma, a ``satp`` change or a privilege change empties every stage and
-the stop, because a translation taken before it may no longer hold.
+the stop, because a translation taken before it may no longer hold. A request
+presented in the cycle of the event is ordered before it, so the fence port
+and the CSR compares stay off the request.
 
 Q0 checks PMP and PMA against a copy of ``csr_pmpcfg``, ``csr_pmpaddr``,
 ``csr_pma_base``, ``csr_pma_limit`` and ``csr_pma_attr`` registered one
@@ -379,9 +381,16 @@ Verification
 
 - ``dmi_prefetch_checker`` (bound) checks that every request and hint comes
   from a candidate whose translation hit without fault and whose line was
-  allowed and cacheable, with no sfence.vma, ``satp`` or privilege change
-  since, that the engine is idle while disabled, and that the lead stays
-  within its bounds.
+  allowed and cacheable under the protection inputs of the cycle before,
+  with no sfence.vma, ``satp`` or privilege change since, that no request or
+  hint follows a protection change by one cycle, that the hint port is empty
+  after every clearing event, that the engine is idle while disabled, and
+  that the lead stays within its bounds.
+- ``make test-prefetch_events`` runs the engine alone in variant B. It fills
+  the hint queue with ready low before fence.i, sfence.vma and a ``satp``
+  change and checks that the port is empty in the next cycle, and it changes
+  PMP and PMA with candidates in flight and checks that nothing is requested
+  or hinted from the next cycle on.
 - ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
   depth 20: no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context

@@ -31,8 +31,12 @@ module dmi_deliver_checker #(
 );
 
   // RESET
-  assert property (@(posedge clk) rst |-> !m_dec_valid && !dl_pkt_ready && !dl_pdr_valid && !dl_pd_valid)
-  else $error("delivery offers or accepts a transfer in reset");
+  // The valid outputs are registered, so they are low once a reset edge has passed.
+  logic reset_edge_reg = 1'b0;
+  always_ff @(posedge clk) reset_edge_reg <= rst;
+
+  assert property (@(posedge clk) rst && reset_edge_reg |-> !m_dec_valid && !dl_pdr_valid && !dl_pd_valid)
+  else $error("delivery offers a transfer after the first reset cycle");
 
   // DECODE PORT
   assert property (@(posedge clk) disable iff (rst)

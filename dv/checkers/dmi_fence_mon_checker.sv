@@ -28,10 +28,11 @@ module dmi_fence_mon_checker #(
   wire reg_accept = s_reg_req_valid && s_reg_req_ready;
 
   // RESET
+  logic reset_edge_reg = 1'b0;
+  always_ff @(posedge clk) reset_edge_reg <= rst;
+
   a_reset_quiet :
-  assert property (@(posedge clk) rst |->
-      !s_fence_ready && !s_reg_req_ready && !s_reg_resp_valid && !fn_flush && !fn_fencei &&
-      !fn_sfence_valid && !fn_satp_change);
+  assert property (@(posedge clk) rst && reset_edge_reg |-> !s_reg_resp_valid);
   a_ready_after_reset :
   assert property (@(posedge clk) !rst |-> s_fence_ready && s_reg_req_ready);
 

@@ -138,11 +138,13 @@ module dmi_ftq_checker #(
   end
 
   // RESET
-  a_reset_ready :
-  assert property (@(posedge clk) rst |-> !s_redirect_ready && !s_commit_ready &&
-                   !ftq_alloc_ready && !ftq_pdr_ready);
+  // Readies are not gated by reset, and the registered commit output is low
+  // from the second reset cycle on.
+  logic reset_edge_reg = 1'b0;
+  always_ff @(posedge clk) reset_edge_reg <= rst;
+
   a_reset_valid :
-  assert property (@(posedge clk) rst |-> !ftq_f0_valid && !ftq_rec_valid && !ftq_cm_valid);
+  assert property (@(posedge clk) rst && reset_edge_reg |-> !ftq_cm_valid);
 
   // BACKEND, PREDICTION AND DELIVERY CONTRACTS
   a_commit_oldest :

@@ -81,6 +81,9 @@ module dmi_prefetch_checker #(
 
   wire prot_change = prot_known_reg && (prot != prot_reg);
 
+  logic reset_edge_reg = 1'b0;
+  always_ff @(posedge clk) reset_edge_reg <= rst;
+
   // PROTECTION OF THE REQUESTED LINE, CHECKED AGAIN HERE
   logic pmp_allow;
   logic pma_exec;
@@ -88,7 +91,7 @@ module dmi_prefetch_checker #(
 
   dmi_pmp_check u_pmp (
       .paddr      ({pf_line, 6'd0}),
-      .priv       (csr_priv),
+      .priv       (priv_reg),
       .csr_pmpcfg (prot_reg[PROT_W-1-:`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W]),
       .csr_pmpaddr(prot_reg[PROT_W-1-`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-:`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W]),
       .allow      (pmp_allow)
@@ -123,7 +126,7 @@ module dmi_prefetch_checker #(
   a_no_accept_at_fence :
   assert property (@(posedge clk) disable iff (rst) fn_fencei |-> !(pf_valid && pf_accept));
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !pf_valid && !m_hint_valid);
+  assert property (@(posedge clk) rst && reset_edge_reg |-> !pf_valid && !m_hint_valid);
 
   // LEAD
   a_lead_limit :

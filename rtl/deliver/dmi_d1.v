@@ -89,7 +89,7 @@ module dmi_d1 #(
   reg  [     `DMI_FAULT_W-1:0] fault_lo_reg;
   reg  [     `DMI_FAULT_W-1:0] fault_hi_reg;
 
-  wire                         pkt_ready = !rst && !d2_hold && (!valid_reg || d2_ready);
+  wire                         pkt_ready = !d2_hold && (!valid_reg || d2_ready);
   wire                         pkt_fire = ic_pkt_valid && pkt_ready;
   wire                         pkt_flushed = ftq_flush_valid && younger(ic_pkt_ptr, ftq_flush_ptr);
   wire                         held_flushed = ftq_flush_valid && younger(ptr_reg, ftq_flush_ptr);

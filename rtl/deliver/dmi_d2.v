@@ -456,7 +456,7 @@ module dmi_d2 #(
     end
   end
 
-  assign dl_pdr_valid = pdr_valid_reg && !rst;
+  assign dl_pdr_valid = pdr_valid_reg;
   assign dl_pdr_ptr = pdr_ptr_reg;
   assign dl_pdr_taken = pdr_taken_reg;
   assign dl_pdr_offset = pdr_offset_reg;
@@ -521,7 +521,7 @@ module dmi_d2 #(
     end
   end
 
-  assign dl_pd_valid = pd_valid_reg && !rst;
+  assign dl_pd_valid = pd_valid_reg;
   assign dl_pd_ptr = pd_ptr_reg;
   assign dl_pd_br_valid = pd_br_valid_reg;
   assign dl_pd_br_offset = pd_br_offset_reg;

@@ -227,6 +227,6 @@ module dmi_ibuf #(
     end
   endgenerate
 
-  assign m_dec_valid = dec_valid_reg && !rst;
+  assign m_dec_valid = dec_valid_reg;
 
 endmodule

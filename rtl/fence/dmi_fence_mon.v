@@ -85,9 +85,11 @@ module dmi_fence_mon #(
   localparam RAS_DROP = 6;
 
   // FENCES
-  wire fence_accept = s_fence_valid && !rst;
+  // A fence or register access in a reset cycle meets registers that reset
+  // in the same cycle, so the ports are held low only at the top level.
+  wire fence_accept = s_fence_valid;
 
-  assign s_fence_ready = !rst;
+  assign s_fence_ready = 1'b1;
   assign fn_fencei = fence_accept && (s_fence_kind == `DMI_FENCE_I);
   assign fn_sfence_valid = fence_accept && (s_fence_kind == `DMI_FENCE_SFENCE_VMA);
   assign fn_sfence_vaddr = s_fence_vaddr;
@@ -105,10 +107,10 @@ module dmi_fence_mon #(
     satp_reg <= csr_satp;
   end
 
-  assign fn_satp_change = !rst && (csr_satp != satp_reg);
+  assign fn_satp_change = csr_satp != satp_reg;
 
   // REGISTER DECODE
-  wire reg_accept = s_reg_req_valid && !rst;
+  wire reg_accept = s_reg_req_valid;
   wire reg_write = reg_accept && s_reg_req_write;
   wire select_ctrl = (s_reg_req_addr == `DMI_REG_CTRL);
   wire select_lead = (s_reg_req_addr == `DMI_REG_LEAD);
@@ -266,8 +268,8 @@ module dmi_fence_mon #(
     end
   end
 
-  assign s_reg_req_ready  = !rst;
-  assign s_reg_resp_valid = resp_valid_reg && !rst;
+  assign s_reg_req_ready  = 1'b1;
+  assign s_reg_resp_valid = resp_valid_reg;
   assign s_reg_resp_rdata = resp_rdata_reg;
   assign s_reg_resp_error = resp_error_reg;
 

@@ -198,9 +198,11 @@ module dmi_ftq #(
   // HANDSHAKES
   // The target of a redirect from the youngest entry of a full queue has no
   // entry to go into, so the redirect waits for the next commit.
-  assign s_redirect_ready = !rst && !(queue_full && (s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
-  assign ftq_pdr_ready = !rst && !(queue_full && (dl_pdr_ptr == youngest_ptr));
-  assign ftq_alloc_ready = !rst && !queue_full;
+  // Reset reaches no ready here. Every register behind these ports is reset
+  // in the same cycle, and the top level holds the block's ports low.
+  assign s_redirect_ready = !(queue_full && (s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
+  assign ftq_pdr_ready = !(queue_full && (dl_pdr_ptr == youngest_ptr));
+  assign ftq_alloc_ready = !queue_full;
   assign ftq_alloc_ptr = predict_ptr_reg;
 
   // REDIRECT ARBITRATION
@@ -305,7 +307,7 @@ module dmi_ftq #(
   wire [FTQ_IDX_W-1:0] fetch_idx = fetch_ptr_reg[FTQ_IDX_W-1:0];
   wire fetch_written = !target_pending_reg && (fetch_ptr_reg != predict_ptr_reg);
   wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
-  wire fetch_open = !rst && !fetch_halt_reg && !fn_flush;
+  wire fetch_open = !fetch_halt_reg && !fn_flush;
   wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_ptr);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
   wire f0_normal = fetch_open && !restart && !fetch_squashed && (fetch_written || fetch_bypass);
@@ -550,7 +552,7 @@ module dmi_ftq #(
   reg                     cm_bypass_reg;  // records written in the read cycle
   reg [     RECORD_W-1:0] cm_bypass_data_reg;
 
-  assign s_commit_ready = !rst && (!cm_valid_reg || bp_cm_ready);
+  assign s_commit_ready = !cm_valid_reg || bp_cm_ready;
 
   always @(*) begin
     if (commit_fire) begin
@@ -598,7 +600,7 @@ module dmi_ftq #(
   assign cm_record_kept[1] = cm_recorded_reg && cm_record_valid[1] &&
       (cm_record_offset[`DMI_HW_IDX_W+:`DMI_HW_IDX_W] <= cm_offset_reg);
 
-  assign ftq_cm_valid = cm_valid_reg && !rst;
+  assign ftq_cm_valid = cm_valid_reg;
   assign ftq_cm_ptr = cm_ptr_reg;
   assign ftq_cm_start = cm_start_reg;
   assign ftq_cm_taken = cm_taken_reg;

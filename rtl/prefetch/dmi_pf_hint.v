@@ -51,7 +51,7 @@ module dmi_pf_hint #(
   end
 
   assign dropped = push && full;
-  assign m_hint_valid = not_empty && !rst;
+  assign m_hint_valid = not_empty;
   assign m_hint_line = line_mem[head_reg[DEPTH_W-1:0]];
 
 endmodule

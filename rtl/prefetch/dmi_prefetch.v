@@ -239,7 +239,7 @@ module dmi_prefetch #(
   wire w_emit = w_step && !w_merge;
 
   // T: ITLB PREFETCH PORT
-  assign pf_tlb_valid = t_valid_reg && !rst;
+  assign pf_tlb_valid = t_valid_reg && enable;
   assign pf_tlb_vaddr = {t_line_reg, {`DMI_LINE_OFF_W{1'b0}}};
   wire t_tlb_ok = pf_tlb_hit && (pf_tlb_fault == `DMI_FAULT_NONE);
 
@@ -273,7 +273,7 @@ module dmi_prefetch #(
 
   wire q0_prot_ok = pmp_allow && pma_exec && pma_cache;
 
-  assign pf_probe_en  = !rst && !flush && (q1_reread_reg || q0_read);
+  assign pf_probe_en  = enable && (q1_reread_reg || q0_read);
   assign pf_probe_set = q1_reread_reg ? q1_set_reg : q0_set;
 
   // Q1: TAG COMPARE
@@ -312,7 +312,9 @@ module dmi_prefetch #(
   wire q1_reread_done = q1_reread_reg && ic_probe_done;
   wire q1_free = !q1_valid_reg || (q1_compare && !q1_retry);
 
-  assign pf_valid = q1_request && !rst && enable && !context_flush && !prot_change_reg;
+  // A request in the cycle of sfence.vma or a satp or privilege change is
+  // ordered before it, which keeps the fence and CSR ports off this path.
+  assign pf_valid = q1_request && enable && !prot_change_reg;
   assign pf_line = q1_line_reg;
   assign pf_set = q1_set_reg;
   assign pf_crit = q1_crit_reg;

@@ -106,6 +106,25 @@ module dmi_ifu #(
     output wire                       s_reg_resp_error
 );
 
+  // PORT GATES
+  // Reset holds the block's readies and valids low here and nowhere inside,
+  // so rst reaches no internal handshake. These are port-to-port paths.
+  wire                       redirect_ready;
+  wire                       commit_ready;
+  wire                       fence_ready;
+  wire                       reg_req_ready;
+  wire                       reg_resp_valid;
+  wire                       dec_valid;
+  wire                       hint_valid;
+
+  assign s_redirect_ready = redirect_ready && !rst;
+  assign s_commit_ready   = commit_ready && !rst;
+  assign s_fence_ready    = fence_ready && !rst;
+  assign s_reg_req_ready  = reg_req_ready && !rst;
+  assign s_reg_resp_valid = reg_resp_valid && !rst;
+  assign m_dec_valid      = dec_valid && !rst;
+  assign m_hint_valid     = hint_valid && !rst;
+
   // PREDICTION TO FTQ
   wire                       ftq_alloc_ready;
   wire [FTQ_IDX_W:0]         ftq_alloc_ptr;
@@ -315,7 +334,7 @@ module dmi_ifu #(
       .ic_pf_done        (ic_pf_done),
       .ic_pf_late        (pf_late),
       .ic_pf_unused      (pf_unused),
-      .m_hint_valid      (m_hint_valid),
+      .m_hint_valid      (hint_valid),
       .m_hint_ready      (m_hint_ready),
       .m_hint_addr       (m_hint_addr)
   );
@@ -383,13 +402,13 @@ module dmi_ifu #(
       .clk              (clk),
       .rst              (rst),
       .s_redirect_valid (s_redirect_valid),
-      .s_redirect_ready (s_redirect_ready),
+      .s_redirect_ready (redirect_ready),
       .s_redirect_idx   (s_redirect_idx),
       .s_redirect_offset(s_redirect_offset),
       .s_redirect_kind  (s_redirect_kind),
       .s_redirect_target(s_redirect_target),
       .s_commit_valid   (s_commit_valid),
-      .s_commit_ready   (s_commit_ready),
+      .s_commit_ready   (commit_ready),
       .s_commit_idx     (s_commit_idx),
       .ftq_alloc_ready  (ftq_alloc_ready),
       .ftq_alloc_ptr    (ftq_alloc_ptr),
@@ -627,7 +646,7 @@ module dmi_ifu #(
       .dl_pdr_cfi       (dl_pdr_cfi),
       .dl_pdr_target    (dl_pdr_target),
       .dl_ibuf_empty    (dl_ibuf_empty),
-      .m_dec_valid      (m_dec_valid),
+      .m_dec_valid      (dec_valid),
       .m_dec_ready      (m_dec_ready),
       .m_dec_lane_valid (m_dec_lane_valid),
       .m_dec_inst       (m_dec_inst),
@@ -650,7 +669,7 @@ module dmi_ifu #(
       .clk                  (clk),
       .rst                  (rst),
       .s_fence_valid        (s_fence_valid),
-      .s_fence_ready        (s_fence_ready),
+      .s_fence_ready        (fence_ready),
       .s_fence_kind         (s_fence_kind),
       .s_fence_vaddr        (s_fence_vaddr),
       .s_fence_asid         (s_fence_asid),
@@ -666,11 +685,11 @@ module dmi_ifu #(
       .fn_satp_change       (fn_satp_change),
       .fn_flush             (fn_flush),
       .s_reg_req_valid      (s_reg_req_valid),
-      .s_reg_req_ready      (s_reg_req_ready),
+      .s_reg_req_ready      (reg_req_ready),
       .s_reg_req_write      (s_reg_req_write),
       .s_reg_req_addr       (s_reg_req_addr),
       .s_reg_req_wdata      (s_reg_req_wdata),
-      .s_reg_resp_valid     (s_reg_resp_valid),
+      .s_reg_resp_valid     (reg_resp_valid),
       .s_reg_resp_rdata     (s_reg_resp_rdata),
       .s_reg_resp_error     (s_reg_resp_error),
       .ic_demand_miss       (ic_demand_miss),

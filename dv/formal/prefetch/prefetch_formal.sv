@@ -131,7 +131,7 @@ module prefetch_formal (
 
   dmi_pmp_check u_pmp (
       .paddr      ({pf_line, 6'd0}),
-      .priv       (csr_priv),
+      .priv       (priv_reg),
       .csr_pmpcfg (pmpcfg_reg),
       .csr_pmpaddr(pmpaddr_reg),
       .allow      (pmp_allow)

@@ -697,10 +697,15 @@ module tb_prefetch;
     return 1'b0;
   endfunction
 
+  // The outputs come from registers, so they are low from the second reset cycle.
+  bit rst_before = 1'b0;
+  always @(posedge clk) rst_before <= rst;
+
   always @(posedge clk) begin
     if (rst) begin
-      if (pf_valid || pf_tlb_valid || pf_probe_en || m_hint_valid || pf_stop_valid || pf_advance)
-        fail("an engine output is active during reset");
+      if (rst_before &&
+          (pf_valid || pf_tlb_valid || pf_probe_en || m_hint_valid || pf_stop_valid || pf_advance))
+        fail("an engine output is active after the first reset cycle");
       filter.delete();
       stopped = 1'b0;
     end else begin
