@@ -571,6 +571,36 @@ the second since the first set of fixes. The clock is not met. The best
 figure is -752.9 ps on the design before the new predictors, and -890.3 ps on
 the design with them.
 
+Fixes
+-----
+
+These changes follow the third run and have not been synthesized yet:
+
+* ``rst`` gates no ready or valid inside the FTQ, the delivery unit, the
+  fence monitor or the prefetch engine. Registered outputs are low from the
+  second reset cycle, and every register that a transfer in a reset cycle
+  would write is reset in that cycle. The block's seven ready and valid
+  ports that these units drive are gated with ``rst`` at the top level only,
+  so ``rst`` reaches them on port-to-port paths and otherwise only flop
+  resets. This removes ``rst`` from the FTQ's redirect, prediction and
+  predecode readies (the start of the worst path), from the fence pulses,
+  from ``dl_pkt_ready`` and the D1 load enables behind it, and from the
+  engine's request.
+* The prefetch engine's advance and stop leave it from flops, and the FTQ
+  moves ``ftq_pf_ptr`` from them one cycle later. The FTQ's prefetch pointer
+  no longer waits on the miss unit's acceptance of a prefetch, which was the
+  end of the worst path and of the 7 endpoints of the ``u_bpu`` to
+  ``u_ftq`` group.
+* The engine's request no longer waits on sfence.vma, a ``satp`` change or
+  a privilege change in the same cycle (the fence port and the CSR compares
+  went through the miss unit's acceptance into the engine's stage
+  enables). The engine's PMP and PMA checks read a copy of the protection
+  inputs registered one cycle earlier, so the CSR ports no longer run
+  through the checks into Q1.
+* The engine's tag copy read enable no longer depends on its flush, which
+  carried the FTQ's redirect arbitration into the tag copy macros. A read in
+  a flush cycle is discarded with the stages.
+
 Arrays in flops
 ---------------
 
