@@ -569,7 +569,7 @@ port is active only with ``CTRL`` bits 0 and 1 set. In variant F
    * - ``m_hint_valid``
      - out
      - 1
-     - hint, held until ``m_hint_ready``
+     - hint, held until ``m_hint_ready`` or a clearing event
    * - ``m_hint_ready``
      - in
      - 1
