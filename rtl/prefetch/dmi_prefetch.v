@@ -535,6 +535,6 @@ module dmi_prefetch #(
   endgenerate
 
   assign m_hint_valid = hint_valid && !prot_change_reg;
-  assign m_hint_addr = {hint_line, {`DMI_LINE_OFF_W{1'b0}}};
+  assign m_hint_addr  = {hint_line, {`DMI_LINE_OFF_W{1'b0}}};
 
 endmodule
