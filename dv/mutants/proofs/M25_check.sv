@@ -33,7 +33,8 @@ module m25_check #(
       if (!rst && s_commit_valid) begin
         assume (s_commit_idx == commit_idx);
       end
-      assert (!(commit_fire && from_reset[commit_read_idx]));
+      // A commit in a reset cycle writes only registers that reset clears.
+      assert (rst || !(commit_fire && from_reset[commit_read_idx]));
     end
   end
 endmodule

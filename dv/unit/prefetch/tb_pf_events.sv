@@ -283,6 +283,8 @@ module tb_pf_events;
     step(60);
     if (requests == count_before) fail("no request once the configuration allows the code again");
     $display("requests %0d, hints %0d", requests, hints);
+    // Every restart leaves 26 lines beyond the lead for the hint walk.
+    if (hints < 50) fail($sformatf("only %0d hints taken, the hint walk stalls", hints));
     if (errors == 0) $display("PASS prefetch_events");
     else $display("FAIL prefetch_events: %0d errors", errors);
     if (errors != 0) $fatal(1);
