@@ -312,6 +312,13 @@ bits 3:0 of TOR entries and treats a NAPOT entry smaller than 64 bytes as a
 region that is executable but not cacheable is fetched uncached and never
 filled into the L1I.
 
+The prefetch engine checks its lines against the PMP and PMA inputs of the
+cycle before. After a change of ``csr_pmpcfg``, ``csr_pmpaddr``,
+``csr_pma_base``, ``csr_pma_limit`` or ``csr_pma_attr`` in cycle t, no
+prefetch reaches the miss unit and no hint is presented in cycle t + 1, and
+every prefetch or hint candidate checked before the change is dropped. A
+hint waiting for ``m_hint_ready`` is withdrawn in cycle t + 1.
+
 Decode port
 -----------
 
@@ -541,7 +548,11 @@ L2 prefetch hint port
 Variant B passes line addresses of predicted blocks beyond the L1 prefetch
 lead, up to the predict pointer, to the L2 prefetcher. ``m_hint_valid`` is
 held with ``m_hint_addr`` (a 64-byte aligned physical address) until
-``m_hint_ready``. There is no response. Only lines whose page hits in the
+``m_hint_ready``. There is no response. fence.i, sfence.vma, a ``satp``
+change and a privilege change empty the hint queue, so a hint can be
+withdrawn in the cycle after one of them, and from that cycle on every hint
+presented was translated and checked after the event. A hint presented in
+the cycle of the event is ordered before it. Only lines whose page hits in the
 ITLB without fault and that PMP allows and PMA marks executable and cacheable
 are hinted. Hints wait in a queue of 4 lines, and a new hint that finds it
 full is dropped, so prediction and fetch never wait on ``m_hint_ready``. The
@@ -558,7 +569,7 @@ port is active only with ``CTRL`` bits 0 and 1 set. In variant F
    * - ``m_hint_valid``
      - out
      - 1
-     - hint, held until ``m_hint_ready``
+     - hint, held until ``m_hint_ready`` or a clearing event
    * - ``m_hint_ready``
      - in
      - 1

@@ -45,6 +45,15 @@ the next block once the last line of the block has gone to T, or has been
 merged. Every stage holds one candidate, and a stage holds its candidate
 while the one ahead of it is held.
 
+The advance and the stop leave the engine from flops (``pf_advance``,
+``pf_stop_valid``, ``pf_stop_ptr``), one cycle after W or Q0/Q1 decided
+them, so the FTQ's prefetch pointer never waits on the miss unit's answer
+to Q1 in the same cycle. The FTQ therefore moves its pointer one cycle
+after the engine. In the cycle after an advance the engine walks from the
+block after the one it advanced from (the walk pointer), not from
+``ftq_pf_ptr``, which still names that block. The walk keeps one block per
+cycle.
+
 The Q0 read uses only the copy of the tags (``probe_*`` ports of
 ``dmi_ic_tags``), so fetch never loses a cycle to it. The copy is written
 together with the fetch tags by every refill tag write. In a cycle with a
@@ -95,15 +104,21 @@ priority order:
      - the new fetch pointer
    * - P2 or P3 override, pointer younger than the overriding entry
      - the new fetch pointer
-   * - engine stop at block b (``pf_stop_valid``, b still live)
+   * - engine stop at block b (``pf_stop_valid``, b between fetch and the
+       pointer)
      - b
-   * - engine advance (``pf_advance``)
+   * - engine advance (``pf_advance``), not in the cycle after a push by
+       fetch
      - pointer plus one
    * - fetch pointer younger than the result
-     - the new fetch pointer
+     - the new fetch pointer (a push)
 
 The last row keeps fetch <= prefetch, so fetch pushes the pointer along when
-it catches up. After a redirect the fetch pointer can be one past predict
+it catches up. The engine decided an advance that arrives in the cycle after
+a push from the block that fetch took, and the push has already moved the
+pointer past it, so that advance is dropped. The override row compares the
+overriding entry with the pointer after the engine's advance or stop of that
+cycle, because the engine may already have read the overridden block. After a redirect the fetch pointer can be one past predict
 (the target is fetched straight from the port before P1 writes its entry),
 and the prefetch pointer then equals it and waits until predict passes it.
 
@@ -141,14 +156,27 @@ is denied or not cacheable:
   executable attribute or a non-cacheable region found at Q1, stops the
   engine at the candidate's block b.
 - A stop empties the stages behind the candidate and sends
-  ``pf_stop_valid`` with b to the FTQ, which puts the prefetch pointer back
-  to b if b is still live. The engine then waits, walking nothing, until the
-  prefetch pointer is no longer b (fetch passed b and pushed it) or the
-  engine is flushed.
+  ``pf_stop_valid`` with b to the FTQ in the next cycle, which puts the
+  prefetch pointer back to b if b is still between fetch and the pointer.
+  The engine then waits, walking nothing, until the prefetch pointer is no
+  longer b (fetch passed b and pushed it) or the engine is flushed. When
+  fetch has passed b before the stop arrives, the pointer stays and the
+  engine goes on from it at once.
 - Candidates of older blocks already in later stages go on.
 
 sfence.vma, a ``satp`` change or a privilege change empties every stage and
-the stop, because a translation taken before it may no longer hold.
+the stop, because a translation taken before it may no longer hold. A request
+presented in the cycle of the event is ordered before it, so the fence port
+and the CSR compares stay off the request.
+
+Q0 checks PMP and PMA against a copy of ``csr_pmpcfg``, ``csr_pmpaddr``,
+``csr_pma_base``, ``csr_pma_limit`` and ``csr_pma_attr`` registered one
+cycle earlier, which keeps the CSR inputs off the Q0 path. A change of any
+of them in cycle t is seen in cycle t + 1. In that cycle no request
+(``pf_valid``) and no hint is presented, and at its end every stage, the
+stop and the hint queue are emptied, so every candidate checked under the
+old configuration is dropped. A request presented in cycle t itself is
+ordered before the change.
 
 Flushes and fences
 ------------------
@@ -161,9 +189,12 @@ Flushes and fences
    * - backend redirect, predecode correction, override that moves the pointer
      - stages emptied, stop cleared; the filter is kept
    * - fence.i
-     - stages emptied, stop cleared, filter emptied
+     - stages emptied, stop cleared, filter emptied, hint queue emptied
    * - sfence.vma, ``satp`` change, privilege change
-     - stages emptied, stop cleared
+     - stages emptied, stop cleared, hint queue emptied
+   * - change of a PMP or PMA input, seen one cycle later
+     - no request or hint in that cycle, then stages emptied, stop cleared,
+       hint queue emptied
    * - prefetch enable low
      - stages emptied, stop cleared, filter emptied, lead reloaded, hint
        walk stopped; nothing is requested or hinted
@@ -258,8 +289,13 @@ the lines of blocks beyond its lead to the L2 prefetcher:
   walk goes on while the queue stays full.
 - The head of the queue drives ``m_hint_valid`` and ``m_hint_addr`` (the
   line's physical address, bits 5:0 zero). Both are held until
-  ``m_hint_ready``. The queue is not emptied by flushes or fences, because a
-  presented hint cannot be withdrawn and hints are advisory.
+  ``m_hint_ready``. Redirects and other flushes leave the queue alone,
+  because hints are advisory.
+- fence.i, sfence.vma, a ``satp`` change and a privilege change empty the
+  queue at the end of their cycle and drop a hint that reaches Q1 in that
+  cycle, so from the next cycle on only lines translated after the event
+  are hinted. A hint presented in the cycle of the event is ordered before
+  it, and one that was waiting for ``m_hint_ready`` is withdrawn.
 
 In variant F, or with ``CTRL`` bit 1 clear, ``m_hint_valid`` stays low.
 
@@ -309,7 +345,7 @@ Engine ports
      - FTQ read port of W, same cycle
    * - ``pf_advance``, ``pf_stop_valid``, ``pf_stop_ptr``
      - out
-     - pointer moves to the FTQ
+     - pointer moves to the FTQ, registered, one cycle after the decision
    * - ``pf_tlb_valid``, ``pf_tlb_vaddr``; ``pf_tlb_hit``, ``pf_tlb_ppn``, ``pf_tlb_fault``
      - out; in
      - ITLB port 2, same cycle
@@ -345,14 +381,22 @@ Verification
 
 - ``dmi_prefetch_checker`` (bound) checks that every request and hint comes
   from a candidate whose translation hit without fault and whose line was
-  allowed and cacheable, with no sfence.vma, ``satp`` or privilege change
-  since, that the engine is idle while disabled, and that the lead stays
-  within its bounds.
+  allowed and cacheable under the protection inputs of the cycle before,
+  with no sfence.vma, ``satp`` or privilege change since, that no request or
+  hint follows a protection change by one cycle, that the hint port is empty
+  after every clearing event, that the engine is idle while disabled, and
+  that the lead stays within its bounds.
+- ``make test-prefetch_events`` runs the engine alone in variant B. It fills
+  the hint queue with ready low before fence.i, sfence.vma and a ``satp``
+  change and checks that the port is empty in the next cycle, and it changes
+  PMP and PMA with candidates in flight and checks that nothing is requested
+  or hinted from the next cycle on.
 - ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
   depth 20: no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
   change, and every request is allowed by PMP and executable and cacheable in
-  PMA. The protection registers are held fixed in the proof, PMP and PMA are
+  PMA under the configuration of the cycle before. The protection registers
+  may change in any cycle of the proof, PMP and PMA are
   replaced there by small checks of the same ports (one denied line, one
   page without execute and one uncached page), and page numbers take four
   values, because the engine moves them without looking into them. The same

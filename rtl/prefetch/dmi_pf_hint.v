@@ -6,6 +6,7 @@ module dmi_pf_hint #(
 ) (
     input wire clk,
     input wire rst,
+    input wire clear,
 
     input  wire              push,
     input  wire [LINE_W-1:0] push_line,
@@ -34,7 +35,7 @@ module dmi_pf_hint #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       head_reg <= {(DEPTH_W + 1) {1'b0}};
       tail_reg <= {(DEPTH_W + 1) {1'b0}};
     end else begin
@@ -50,7 +51,7 @@ module dmi_pf_hint #(
   end
 
   assign dropped = push && full;
-  assign m_hint_valid = not_empty && !rst;
+  assign m_hint_valid = not_empty;
   assign m_hint_line = line_mem[head_reg[DEPTH_W-1:0]];
 
 endmodule

@@ -98,6 +98,11 @@ module dmi_prefetch #(
   localparam CMP_W = PTR_W + LEAD_W;
   localparam LINE_HW_W = 5;  // halfword offset in a line
   localparam INDEX_W = 8;  // VA bits 13:6 that Q0 still needs
+  localparam PMP_CFG_W = `DMI_PMP_ENTRIES * `DMI_PMP_CFG_W;
+  localparam PMP_ADDR_W = `DMI_PMP_ENTRIES * `DMI_PMP_ADDR_W;
+  localparam PMA_PAGES_W = `DMI_PMA_REGIONS * `DMI_PMA_PAGE_W;
+  localparam PMA_ATTR_W = `DMI_PMA_REGIONS * `DMI_PMA_ATTR_W;
+  localparam PROT_W = PMP_CFG_W + PMP_ADDR_W + 2 * PMA_PAGES_W + PMA_ATTR_W;
 
   // a is younger than b
   function automatic is_younger;
@@ -110,13 +115,40 @@ module dmi_prefetch #(
     end
   endfunction
 
+  // PROTECTION CONFIGURATION
+  // Q0 checks against a copy of the configuration taken one cycle earlier, so
+  // the CSR inputs stay off the check. A change is seen one cycle late, and in
+  // that cycle no request or hint leaves before the flush.
+  wire [PROT_W-1:0] prot = {csr_pmpcfg, csr_pmpaddr, csr_pma_base, csr_pma_limit, csr_pma_attr};
+  reg [PROT_W-1:0] prot_reg;
+  reg prot_change_reg;
+
+  always @(posedge clk) begin
+    prot_reg <= prot;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prot_change_reg <= 1'b0;
+    end else begin
+      prot_change_reg <= prot != prot_reg;
+    end
+  end
+
+  wire [PMP_CFG_W-1:0] pmpcfg_reg = prot_reg[PROT_W-1-:PMP_CFG_W];
+  wire [PMP_ADDR_W-1:0] pmpaddr_reg = prot_reg[PROT_W-PMP_CFG_W-1-:PMP_ADDR_W];
+  wire [PMA_PAGES_W-1:0] pma_base_reg = prot_reg[PMA_ATTR_W+PMA_PAGES_W+:PMA_PAGES_W];
+  wire [PMA_PAGES_W-1:0] pma_limit_reg = prot_reg[PMA_ATTR_W+:PMA_PAGES_W];
+  wire [PMA_ATTR_W-1:0] pma_attr_reg = prot_reg[PMA_ATTR_W-1:0];
+
   // ENABLES AND FLUSHES
   reg [`DMI_PRIV_W-1:0] priv_reg;
   wire priv_change = csr_priv != priv_reg;
   wire enable = ctrl_pf_enable;
   wire hint_enable = (VARIANT == 1) && ctrl_pf_enable && ctrl_hint_enable;
   wire context_flush = fn_sfence_valid || fn_satp_change || priv_change;
-  wire flush = !enable || ftq_pf_flush || fn_fencei || context_flush;
+  wire hint_clear = fn_fencei || context_flush || prot_change_reg;
+  wire flush = !enable || ftq_pf_flush || hint_clear;
   wire [LEAD_W-1:0] lead;
 
   always @(posedge clk) begin
@@ -126,6 +158,9 @@ module dmi_prefetch #(
   // STAGE REGISTERS
   reg stop_reg;
   reg [PTR_W-1:0] stop_ptr_reg;
+  reg stop_valid_reg;  // stop on its way to the FTQ
+  reg advance_reg;  // advance on its way to the FTQ
+  reg [PTR_W-1:0] advance_ptr_reg;
   reg second_reg;  // the block's second line is next
   reg second_hint_reg;
   reg prev_valid_reg;
@@ -160,13 +195,17 @@ module dmi_prefetch #(
   reg [WAYS-1:0] q1_way_valid_reg;
 
   // W: BLOCK SELECT
+  // The FTQ moves its pointer one cycle after the advance, so the walk runs
+  // on from the pointer the advance names until then.
+  wire [PTR_W-1:0] walk_ptr = advance_reg ? advance_ptr_reg : ftq_pf_ptr;
+
   // The lead is compared at a width that holds both it and a pointer
   // distance, and a lead past the queue size is cut to the queue size.
   wire [CMP_W-1:0] lead_wide = {{PTR_W{1'b0}}, lead};
   wire [CMP_W-1:0] lead_cut = (lead_wide > FTQ_ENTRIES) ? FTQ_ENTRIES : lead_wide;
-  wire [PTR_W-1:0] pf_ahead = ftq_pf_ptr - ftq_fetch_ptr;
+  wire [PTR_W-1:0] pf_ahead = walk_ptr - ftq_fetch_ptr;
   wire pf_walk = enable && !stop_reg && is_younger(
-      ftq_predict_ptr, ftq_pf_ptr
+      ftq_predict_ptr, walk_ptr
   ) && ({{LEAD_W{1'b0}}, pf_ahead} < lead_wide);
 
   wire [PTR_W-1:0] hint_floor = ftq_fetch_ptr + lead_cut[PTR_W-1:0];
@@ -180,7 +219,7 @@ module dmi_prefetch #(
   wire w_hint = second_reg ? second_hint_reg : !pf_walk;
   wire w_active = !flush && (second_reg || pf_walk || hint_walk);
 
-  assign pf_rd_ptr = w_hint ? hint_ptr : ftq_pf_ptr;
+  assign pf_rd_ptr = w_hint ? hint_ptr : walk_ptr;
 
   // W: LINES OF THE BLOCK
   wire [HW_W-1:0] exit_last = (ftq_pf_offset == LAST_HW) ? LAST_HW : ftq_pf_offset + 1'b1;
@@ -200,7 +239,7 @@ module dmi_prefetch #(
   wire w_emit = w_step && !w_merge;
 
   // T: ITLB PREFETCH PORT
-  assign pf_tlb_valid = t_valid_reg && !rst;
+  assign pf_tlb_valid = t_valid_reg && enable;
   assign pf_tlb_vaddr = {t_line_reg, {`DMI_LINE_OFF_W{1'b0}}};
   wire t_tlb_ok = pf_tlb_hit && (pf_tlb_fault == `DMI_FAULT_NONE);
 
@@ -217,24 +256,24 @@ module dmi_prefetch #(
 
   dmi_pmp_check u_pmp (
       .paddr      ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
-      .priv       (csr_priv),
-      .csr_pmpcfg (csr_pmpcfg),
-      .csr_pmpaddr(csr_pmpaddr),
+      .priv       (priv_reg),
+      .csr_pmpcfg (pmpcfg_reg),
+      .csr_pmpaddr(pmpaddr_reg),
       .allow      (pmp_allow)
   );
 
   dmi_pma_check u_pma (
       .paddr        ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
-      .csr_pma_base (csr_pma_base),
-      .csr_pma_limit(csr_pma_limit),
-      .csr_pma_attr (csr_pma_attr),
+      .csr_pma_base (pma_base_reg),
+      .csr_pma_limit(pma_limit_reg),
+      .csr_pma_attr (pma_attr_reg),
       .executable   (pma_exec),
       .cacheable    (pma_cache)
   );
 
   wire q0_prot_ok = pmp_allow && pma_exec && pma_cache;
 
-  assign pf_probe_en  = !rst && !flush && (q1_reread_reg || q0_read);
+  assign pf_probe_en  = enable && (q1_reread_reg || q0_read);
   assign pf_probe_set = q1_reread_reg ? q1_set_reg : q0_set;
 
   // Q1: TAG COMPARE
@@ -269,11 +308,13 @@ module dmi_prefetch #(
   wire q1_skip = (|q1_way_hit) || (|filter_hit_way) || pf_buffer_hit;
   wire q1_request = q1_pf && q1_prot_ok_reg && !q1_skip;
   wire q1_retry = q1_request && !pf_accept && !pf_match;
-  wire q1_hint_push = q1_compare && q1_hint_reg && q1_prot_ok_reg;
+  wire q1_hint_push = q1_compare && q1_hint_reg && q1_prot_ok_reg && !hint_clear;
   wire q1_reread_done = q1_reread_reg && ic_probe_done;
   wire q1_free = !q1_valid_reg || (q1_compare && !q1_retry);
 
-  assign pf_valid = q1_request && !rst && enable && !context_flush;
+  // A request in the cycle of sfence.vma or a satp or privilege change is
+  // ordered before it, which keeps the fence and CSR ports off this path.
+  assign pf_valid = q1_request && enable && !prot_change_reg;
   assign pf_line = q1_line_reg;
   assign pf_set = q1_set_reg;
   assign pf_crit = q1_crit_reg;
@@ -283,8 +324,8 @@ module dmi_prefetch #(
   // A stop at Q1 is older than one at Q0 and takes its place.
   wire stop_now = q1_stop || q0_stop;
   wire [PTR_W-1:0] stop_ptr = q1_stop ? q1_ptr_reg : q0_ptr_reg;
-  assign pf_stop_valid = stop_now && !flush;
-  assign pf_stop_ptr   = stop_ptr;
+  assign pf_stop_valid = stop_valid_reg;
+  assign pf_stop_ptr   = stop_ptr_reg;
 
   // STAGE MOVES
   wire q0_hint_move = q0_valid_reg && q0_hint_reg && q1_free;
@@ -295,22 +336,28 @@ module dmi_prefetch #(
   wire t_free = !t_valid_reg || t_leaves;
   assign t_load = t_free && !stop_now;
 
-  assign pf_advance = w_step && w_last && !w_hint && !flush && !stop_now;
+  wire advance_now = w_step && w_last && !w_hint && !flush && !stop_now;
+  assign pf_advance = advance_reg;
   wire hint_advance = w_step && w_last && w_hint && !flush;
 
   // W STATE
   always @(posedge clk) begin
     if (rst || flush) begin
       stop_reg <= 1'b0;
+      stop_valid_reg <= 1'b0;
+      advance_reg <= 1'b0;
       second_reg <= 1'b0;
       second_hint_reg <= 1'b0;
       prev_valid_reg <= 1'b0;
       prev_hint_valid_reg <= 1'b0;
       hint_ptr_valid_reg <= 1'b0;
     end else begin
+      stop_valid_reg <= stop_now;
+      advance_reg <= advance_now;
+
       if (stop_now) begin
         stop_reg <= 1'b1;
-      end else if (stop_reg && (ftq_pf_ptr != stop_ptr_reg)) begin
+      end else if (stop_reg && !stop_valid_reg && (walk_ptr != stop_ptr_reg)) begin
         stop_reg <= 1'b0;
       end
 
@@ -338,6 +385,9 @@ module dmi_prefetch #(
   always @(posedge clk) begin
     if (stop_now) begin
       stop_ptr_reg <= stop_ptr;
+    end
+    if (advance_now) begin
+      advance_ptr_reg <= walk_ptr + PTR_ONE;
     end
     if (w_step && w_hint) begin
       prev_hint_line_reg <= w_line;
@@ -459,6 +509,7 @@ module dmi_prefetch #(
   // Fetch blocks start on halfwords
   wire unused_start_bit = ftq_pf_start[0];
   wire unused_hint_dropped;
+  wire hint_valid;
 
   generate
     if (VARIANT == 1) begin : g_hint
@@ -467,21 +518,23 @@ module dmi_prefetch #(
       ) u_hint (
           .clk         (clk),
           .rst         (rst),
+          .clear       (hint_clear),
           .push        (q1_hint_push && hint_enable),
           .push_line   (q1_line_reg),
           .dropped     (unused_hint_dropped),
-          .m_hint_valid(m_hint_valid),
+          .m_hint_valid(hint_valid),
           .m_hint_ready(m_hint_ready),
           .m_hint_line (hint_line)
       );
     end else begin : g_no_hint
-      assign m_hint_valid = 1'b0;
+      assign hint_valid = 1'b0;
       assign hint_line = {LINE_W{1'b0}};
       assign unused_hint_dropped = 1'b0;
       wire unused_hint_ready = |{m_hint_ready, q1_hint_push};
     end
   endgenerate
 
-  assign m_hint_addr = {hint_line, {`DMI_LINE_OFF_W{1'b0}}};
+  assign m_hint_valid = hint_valid && !prot_change_reg;
+  assign m_hint_addr  = {hint_line, {`DMI_LINE_OFF_W{1'b0}}};
 
 endmodule
