@@ -1278,9 +1278,30 @@ retired).
 
 ``top_ras_wrongpath`` recurses to a random depth of 1 to 16, so the base
 case mispredicts and the wrong path keeps calling past the 32 nodes of the
-return stack until the redirect. It fails unless pushes were dropped and at
-most 10 returns mispredict, which shows that the checkpoint restores the
-stack exactly after the overflow.
+return stack until the redirect. The committed nesting never exceeds 18
+calls, so every return is within the stack's reach. The test fails unless
+pushes were dropped and every retired return that was predicted taken went
+to the right address, which shows that the checkpoint restores the stack
+exactly after the overflow.
+
+A return that is not predicted taken is not counted, because its block
+never reached the return stack. Such a block was predicted during the init
+sweep, which predicts fall-through and trains nothing, or it missed in both
+the micro BTB and the main BTB. Every one of them is redirected as a return
+and repaired by the recovery pop. With seed 1 (``make test-top_ras_wrongpath``
+and ``make test-top_b_ras_wrongpath``) 13 of 2,086 retired returns mispredict
+in both variants and none of them was predicted taken:
+
+* ten are in blocks predicted during the sweep
+* two are in the first blocks after the sweep that start at the return
+  address inside the recursion, the second predicted before the commit of
+  the first had written the BTB
+* one is in the first block after the sweep that starts at the return
+  instruction itself (the target of the base case's branch)
+
+How many returns fall inside the sweep depends on how fast the program
+runs, so a limit on all mispredicted returns would measure the memory
+latency rather than the return stack.
 
 An indirect target that the main BTB cannot reach (target code 3) is never a
 taken P2 exit, so ITTAGE cannot override it.

@@ -138,9 +138,12 @@ TOP_NEEDS_ittage_itlb := programs-ittage_itlb
 TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
   +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR)
 
+# Every return predicted taken must go to the right address. Returns not predicted taken
+# are blocks of the init sweep and blocks not yet in the BTB, which the return stack never
+# sees (see the unit note of the prediction pipeline).
 TOP_NEEDS_ras_wrongpath := programs-ras_wrongpath
 TOP_ARGS_ras_wrongpath := +program=$(PROGRAMS_DIR)/ras_wrongpath/ras_wrongpath \
-  +ras_drop_min=1 +ret_redirect_max=10 +max_instr=$(TOP_INSTR)
+  +ras_drop_min=1 +ret_stack_miss_max=0 +max_instr=$(TOP_INSTR)
 
 # Prefetching removes most demand misses, so this test needs three times the
 # usual run to see its 100 redirects to missing lines.

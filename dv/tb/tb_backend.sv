@@ -203,6 +203,7 @@ module tb_backend
   longint unsigned indirect_misses = 0;
   longint unsigned returns = 0;
   longint unsigned return_misses = 0;
+  longint unsigned return_stack_misses = 0;  // predicted taken to a wrong address
 
   // TARGET 1 AND TARGET 4 MEASUREMENT
   bit latency_open;
@@ -649,7 +650,7 @@ module tb_backend
     end else begin
       predicted = lane.pred_taken ? lane.pred_target : lane.pc + record.length;
       if (lane.pred_taken && cfi_type(expected) == CFI_NONE) taken_not_cfi++;
-      count_prediction(cfi_type(expected), predicted != next_pc);
+      count_prediction(cfi_type(expected), predicted != next_pc, lane.pred_taken);
       if (predicted != next_pc) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "misprediction");
       end else if (smc_done < smc_count && axi_outstanding > 0 && random.chance(2)) begin
@@ -676,7 +677,7 @@ module tb_backend
     schedule(next);
   endtask
 
-  function automatic void count_prediction(int cfi, bit missed);
+  function automatic void count_prediction(int cfi, bit missed, bit taken);
     case (cfi)
       CFI_BRANCH: begin
         branches++;
@@ -689,6 +690,7 @@ module tb_backend
       CFI_RET, CFI_RETCALL: begin
         returns++;
         if (missed) return_misses++;
+        if (missed && taken) return_stack_misses++;
       end
       default: ;
     endcase

@@ -321,7 +321,7 @@ module tb_top #(
   // behavioural IFU of the self-test has no prediction unit, so it counts none.
   int unsigned override_min_count = 0;
   int unsigned ras_drop_min = 0;
-  int ret_redirect_max = -1;  // mispredicted returns allowed, -1 for any number
+  int ret_stack_miss_max = -1;  // returns predicted to a wrong address, -1 for any number
   longint unsigned override_count = 0;
   longint unsigned override_measured = 0;
   longint unsigned override_wrong = 0;
@@ -398,7 +398,7 @@ module tb_top #(
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
     void'($value$plusargs("override_min_count=%d", override_min_count));
     void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
-    void'($value$plusargs("ret_redirect_max=%d", ret_redirect_max));
+    void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
@@ -732,6 +732,8 @@ module tb_top #(
              backend.indirect_misses, backend.indirects,
              percent(backend.indirect_misses, backend.indirects), backend.return_misses,
              backend.returns, percent(backend.return_misses, backend.returns));
+    $display("  returns predicted taken to a wrong address: %0d, returns not predicted taken: %0d",
+             backend.return_stack_misses, backend.return_misses - backend.return_stack_misses);
     if (complete && (backend.fill_redirects < backend.ftq_fill_count || (backend.ftq_fill_count != 0
         && backend.ready_low_cycles == 0)))
       tb_error($sformatf("FTQ-full test: %0d of %0d episodes, redirect ready low for %0d cycles",
@@ -784,9 +786,11 @@ module tb_top #(
                          backend.latency_qualified, latency_min_count));
     if (complete && latency_cover) check_offset_cover();
 
-    if (complete && ret_redirect_max >= 0 && backend.redirects[6] > ret_redirect_max)
-      tb_error($sformatf("return stack: %0d mispredicted returns, at most %0d expected",
-                         backend.redirects[6], ret_redirect_max));
+    // A return that was not predicted taken missed in the micro BTB and the main BTB (a cold
+    // block, or any block of the init sweep), so only taken returns measure the return stack.
+    if (complete && ret_stack_miss_max >= 0 && backend.return_stack_misses > ret_stack_miss_max)
+      tb_error($sformatf("return stack: %0d returns predicted to a wrong address, at most %0d expected",
+                         backend.return_stack_misses, ret_stack_miss_max));
 
     // ITTAGE override
     line = "  ITTAGE overrides (bubbles:count):";

@@ -189,9 +189,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   a fence can still go out.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
-- `top_ras_wrongpath` and `top_b_ras_wrongpath` fail: 13 mispredicted
-  returns against the test's limit of 10, where the run before the prefetch
-  engine and the P2 next-start check were merged gave 7. Not analysed yet.
 - Four mutants of the new units survive their tests (M36, M39, M41, M44),
   each with its reason in `dv/known_issues.txt`.
 - `tlm_bpu_banks` fails on coverage only: the random program never holds an
