@@ -65,7 +65,7 @@ that trained the entry. Because the tags are partial, a lookup can hit the
 entry of another block, and P1 then predicts that block's fall-through. P2
 overrides such a block (see P2).
 
-``bp_p1_valid`` is high in every cycle outside reset in which neither P2 nor
+``bp_p1_valid`` is high in every cycle in which neither P2 nor
 P3 overrides. It does not depend on ``ftq_alloc_ready`` or ``ftq_rec_valid``. The
 block is written when ``bp_p1_valid`` and ``ftq_alloc_ready`` are both high,
 and it moves to P2 unless ``ftq_rec_valid`` is high in the same cycle.
@@ -86,7 +86,7 @@ register, and its result is unused because the sweep is running.
 
 P1 also launches the main BTB set, the bimodal row and both entries of every
 tagged table into the macros in every cycle after the sweep in which
-``ftq_alloc_ready`` is high and reset is low. The tagged tables are indexed
+``ftq_alloc_ready`` is high. The tagged tables are indexed
 from the block start and the folded histories that P1 sees (see Global
 history). The launch does not wait for ``bp_p1_valid``, so an override
 or redirect cycle still reads, and still occupies a bank. The read data
@@ -169,7 +169,7 @@ Every bit is 0 except the last, which is 1 when the exit is a taken
 ``BRANCH``. The bits of any exit are therefore fixed by its count, its taken
 bit and its type.
 
-P2 overrides (``bp_p2_valid``) when it holds a block, reset is low, and its
+P2 overrides (``bp_p2_valid``) when it holds a block and its
 exit differs from the P1 exit in taken bit, offset, type, history bit count
 or next start (all 64 bits). When both exits are not taken with the same
 offset, the next starts differ exactly when P1's next start is not
@@ -196,7 +196,7 @@ TAGE directions then pick a pair and the matching way selects its precomputed
 bits, so the override decision is a mux and only a 5-bit add follows the
 select.
 
-A P2 block is live when it is held and ``ftq_rec_valid`` and reset are low. A
+A P2 block is live when it is held and ``ftq_rec_valid`` is low. A
 live block pushes or pops the return stack from its P2 exit, whether or not it
 overrides, and writes its recovery checkpoint with the stack state entering
 that push or pop. Only a taken exit acts: ``CALL`` and ``ICALL`` push,
@@ -218,8 +218,16 @@ block's own entering state (see Global history).
 Reset and init sweep
 --------------------
 
-During reset ``bp_p1_valid``, ``bp_p2_valid``, ``bp_cm_ready`` and
-``bp_ras_drop`` are low.
+Reset gates no output and no stage enable, because ``rst`` arrives late in
+the cycle and would otherwise lead the paths through the override into the
+FTQ. It only resets flops. The P2, P3 and recovery stages are empty from the
+second cycle of a reset on, so ``bp_p2_valid``, ``bp_p3_valid`` and
+``bp_ras_drop`` are low then. ``bp_p1_valid`` and ``bp_cm_ready`` can be high
+in any reset cycle, and any output can be high in the first one. Nothing
+written, overridden or committed in a reset cycle survives, because the FTQ
+and every control register of this unit clear at the same clock edge. Data
+written into a regfile or a node then is never read before it is written
+again.
 
 .. list-table::
    :header-rows: 1
@@ -906,7 +914,7 @@ Queues and banks
 
 The BTB, the bimodal table and each tagged table have a queue of 4
 updates, written in commit order. The eight queues run independently of each
-other and of the micro BTB. ``bp_cm_ready`` is high outside reset when each
+other and of the micro BTB. ``bp_cm_ready`` is high when each
 queue's count, plus one when a commit was accepted in the previous cycle, is
 below 4. The extra
 one counts every such commit, whether or not it queues an update (a sweep or
@@ -1095,7 +1103,7 @@ Lookup
 ~~~~~~
 
 P1 launches the five lookups in the cycles in which it launches the main BTB
-lookup (after the sweep, ``ftq_alloc_ready`` high and reset low), one bank of
+lookup (after the sweep and with ``ftq_alloc_ready`` high), one bank of
 every table per cycle. The read data and the tags registered from P1 reach
 P2 in the next cycle. In P2, table ``k`` hits when its entry's valid bit is
 set and entry bits 9:1 equal the block's tag ``k``. A block predicted during
@@ -1116,7 +1124,7 @@ P3 override
 
 P3 overrides (``bp_p3_valid``) when all of these hold:
 
-* reset is low and a block is in P3
+* a block is in P3
 * the block's P3 exit (the P2 exit) is taken and its type is ``IJUMP`` or
   ``ICALL``
 * ITTAGE predicts, and the predicted target differs from the P3 next start

@@ -36,8 +36,10 @@ module dmi_bpu_checker #(
 );
 
   // RESET
-  assert property (@(posedge clk) rst |-> !bp_p1_valid && !bp_p2_valid && !bp_p3_valid &&
-                                          !bp_cm_ready && !bp_ras_drop);
+  // The stages clear at the end of the first reset cycle, and reset gates no output
+  assert property (@(posedge clk) rst && $past(
+      rst
+  ) |-> !bp_p2_valid && !bp_p3_valid && !bp_ras_drop);
 
   // P1 HANDSHAKE
   // A P3 override squashes a waiting P1 block, because the block in P3 was

@@ -968,11 +968,11 @@ module dmi_bpu_model
       for (int i = 0; i < BimRows; i++) bim[i] = '0;
       for (int t = 0; t < TageTables; t++) for (int i = 0; i < TageEntries; i++) tage[t][i] = '0;
       for (int k = 0; k < IttageTables; k++) for (int i = 0; i < IttageEntries; i++) ittage[k][i] = '0;
-      // Outputs come from stage registers, which clear at the end of the first reset cycle
-      if (reset_cycles > 0 && (bp_p1_valid || bp_p2_valid || bp_p3_valid || bp_ras_drop || bp_cm_ready))
-        report("outputs during reset", "every valid and ready low",
-               $sformatf("p1 %0d p2 %0d p3 %0d drop %0d cm_ready %0d", bp_p1_valid, bp_p2_valid,
-                         bp_p3_valid, bp_ras_drop, bp_cm_ready));
+      // Reset gates no output. The stages clear at the end of the first reset cycle, and
+      // bp_p1_valid and bp_cm_ready can stay high because the FTQ clears at the same edge.
+      if (reset_cycles > 0 && (bp_p2_valid || bp_p3_valid || bp_ras_drop))
+        report("outputs during reset", "P2, P3 and drop low",
+               $sformatf("p2 %0d p3 %0d drop %0d", bp_p2_valid, bp_p3_valid, bp_ras_drop));
       reset_cycles++;
     end else begin
       reset_cycles = 0;

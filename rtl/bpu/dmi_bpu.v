@@ -196,7 +196,10 @@ module dmi_bpu #(
   wire [`DMI_VA_W-1:0] p2_next;
   wire [`DMI_VA_W-1:0] p3_next;
 
-  assign bp_p1_valid = !rst && !p2_fire && !p3_fire;
+  // Reset gates no output, because it arrives late in the cycle. The FTQ and
+  // every stage register clear at the same edge, so nothing written in a
+  // reset cycle survives it.
+  assign bp_p1_valid = !p2_fire && !p3_fire;
   assign bp_p1_start = p1_start;
   assign bp_p1_taken = p1_taken;
   assign bp_p1_offset = p1_offset;
@@ -292,7 +295,7 @@ module dmi_bpu #(
   wire [  BTB_SET_W-1:0] p1_btb_set;
   wire [      TAG_W-1:0] p1_btb_tag;
   wire [BIM_INDEX_W-1:0] p1_bim_index;
-  wire                   lookup_en = !rst && !sweeping && ftq_alloc_ready;
+  wire                   lookup_en = !sweeping && ftq_alloc_ready;
 
   dmi_bpu_hash u_hash (
       .start    (p1_start),
@@ -708,7 +711,7 @@ module dmi_bpu #(
   // A redirect in the same cycle wins in the FTQ and reloads P1, so the
   // override is not gated by it. The gating would close a loop through the
   // FTQ's redirect arbitration.
-  assign p2_fire = p2_valid_reg && p2_differs && !p3_fire && !rst;
+  assign p2_fire = p2_valid_reg && p2_differs && !p3_fire;
   assign p2_next = p2_taken ? p2_target : p2_fall_through;
   assign bp_p2_valid = p2_fire;
   assign bp_p2_ptr = p2_ptr_reg;
@@ -719,7 +722,7 @@ module dmi_bpu #(
 
   // P2 RETURN STACK
   wire [RAS_STATE_W-1:0] ras_state;
-  wire p2_live = p2_valid_reg && !ftq_rec_valid && !p3_fire && !rst;
+  wire p2_live = p2_valid_reg && !ftq_rec_valid && !p3_fire;
   wire p2_pop = p2_taken && ((p2_cfi == `DMI_CFI_RET) || (p2_cfi == `DMI_CFI_RETCALL));
   wire p2_push = p2_taken && ((p2_cfi == `DMI_CFI_CALL) || (p2_cfi == `DMI_CFI_ICALL) ||
                               (p2_cfi == `DMI_CFI_RETCALL));
@@ -781,12 +784,12 @@ module dmi_bpu #(
       .rst          (rst),
       .top_addr     (ras_top),
       .state        (ras_state),
-      .spec_valid   (p2_valid_reg && !rst),
+      .spec_valid   (p2_valid_reg),
       .spec_cancel  (ftq_rec_valid || p3_fire),
       .spec_pop     (p2_pop),
       .spec_push    (p2_push),
       .spec_addr    (p2_fall_through),
-      .restore_valid(rec_pending_reg && !rst),
+      .restore_valid(rec_pending_reg),
       .restore_state(ckpt_rdata[RAS_STATE_W-1:0]),
       .restore_pop  (rec_pop),
       .restore_push (rec_push),
@@ -890,7 +893,7 @@ module dmi_bpu #(
   wire p3_indirect = p3_taken_reg && ((p3_cfi_reg == `DMI_CFI_IJUMP) ||
                                       (p3_cfi_reg == `DMI_CFI_ICALL));
   wire p3_use = p3_indirect && itt_predict;
-  assign p3_fire = p3_valid_reg && p3_use && !rst &&
+  assign p3_fire = p3_valid_reg && p3_use &&
       (itt_target[`DMI_VA_W-1:1] != p3_target_reg[`DMI_VA_W-1:1]);
   assign p3_next = p3_use ? itt_target : p3_target_reg;
   assign bp_p3_valid = p3_fire;

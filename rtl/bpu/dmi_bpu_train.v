@@ -131,7 +131,7 @@ module dmi_bpu_train #(
 
   wire              itt_ready;
 
-  assign bp_cm_ready = !rst && itt_ready &&
+  assign bp_cm_ready = itt_ready &&
                        ((btb_count_reg + stage_extra) < QUEUE_DEPTH) &&
                        ((bim_count_reg + stage_extra) < QUEUE_DEPTH) && (&tage_room);
 
