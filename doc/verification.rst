@@ -383,6 +383,12 @@ Checks in every cycle:
        65, both, saturation at 511, the minimum and maximum) and the lead is
        compared with the prefetch note's rule; disabling the engine and a
        ``LEAD`` change reload the initial lead
+   * - lead reload
+     - a ``LEAD`` change or the engine disabled in mid-epoch, after late or
+       unused counts saturated at 511 or after 200 completions; the epoch
+       must start again, so an epoch with no late or unused events leaves the
+       initial lead, late events from before the reload do not count, and the
+       lead moves at the 256th completion after the reload and not before
    * - disabled
      - the engine disabled with fetch holding sends no AR
    * - reset

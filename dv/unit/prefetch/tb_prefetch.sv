@@ -1082,6 +1082,90 @@ module tb_prefetch;
                      late, unused, expected));
   endtask
 
+  // Events of part of an epoch, without its end
+  task automatic lead_events(input int late, input int unused, input int done);
+    lead_events_forced = 1'b1;
+    for (int i = 0; i < late; i++) begin
+      @(negedge clk) forced_late = 1'b1;
+      @(negedge clk) forced_late = 1'b0;
+    end
+    for (int i = 0; i < unused; i++) begin
+      @(negedge clk) forced_unused = 1'b1;
+      @(negedge clk) forced_unused = 1'b0;
+    end
+    for (int i = 0; i < done; i++) begin
+      @(negedge clk) forced_done = 1'b1;
+      @(negedge clk) forced_done = 1'b0;
+    end
+  endtask
+
+  task automatic check_lead(input int expected, input string what);
+    step(4);
+    if (int'(pf_lead) != expected) fail($sformatf("lead %0d %s, expected %0d", pf_lead, what, expected));
+  endtask
+
+  // A reload starts the epoch again, so counts and completions from before it are gone.
+  task automatic test_lead_reload();
+    int expected;
+    lead_init = 6'd10;
+    lead_min = 6'd6;
+    lead_max = 6'd14;
+    check_lead(10, "after a LEAD change");
+
+    // saturated late count, then a field change
+    lead_events(600, 0, 100);
+    @(negedge clk) lead_min = 6'd4;
+    check_lead(10, "after a LEAD change with late counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+    lead_epoch(10, 0, expected);
+
+    // saturated late count, then the engine disabled
+    lead_events(600, 0, 100);
+    @(negedge clk) pf_enable = 1'b0;
+    step(3);
+    @(negedge clk) pf_enable = 1'b1;
+    check_lead(10, "after the engine was disabled with late counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+
+    // late events from before the reload do not add to those after it
+    lead_events(30, 0, 0);
+    @(negedge clk) lead_min = 6'd6;
+    expected = 10;
+    lead_epoch(20, 0, expected);
+
+    // saturated unused count, then a field change
+    lead_events(0, 600, 100);
+    @(negedge clk) lead_min = 6'd4;
+    check_lead(10, "after a LEAD change with unused counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+
+    // completions from before the reload do not shorten the epoch
+    lead_events(40, 0, 200);
+    @(negedge clk) lead_min = 6'd6;
+    lead_events(40, 0, 255);
+    check_lead(10, "one completion before the end of an epoch that began at a reload");
+    lead_events(0, 0, 1);
+    check_lead(12, "at the end of an epoch that began at a reload");
+
+    // disabled in mid-epoch with both counts saturated
+    lead_events(600, 600, 200);
+    @(negedge clk) pf_enable = 1'b0;
+    step(3);
+    @(negedge clk) pf_enable = 1'b1;
+    expected = 10;
+    lead_epoch(0, 0, expected);
+    lead_epoch(0, 70, expected);
+
+    lead_events_forced = 1'b0;
+    lead_init = 6'd16;
+    lead_min = 6'd4;
+    lead_max = 6'd32;
+    step(3);
+  endtask
+
   task automatic test_lead();
     int expected;
     fetch_limit = 1 << 30;
@@ -1194,6 +1278,7 @@ module tb_prefetch;
     test_fence_i();
     test_sfence();
     test_lead();
+    test_lead_reload();
     test_disabled();
     test_reset();
     $display("prefetch requests %0d, accepted %0d, matched %0d, stops %0d, ARs %0d, packets %0d",
