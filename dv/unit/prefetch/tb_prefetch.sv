@@ -570,7 +570,6 @@ module tb_prefetch;
     logic [PTR_W-1:0] next_fetch;
     logic [PTR_W-1:0] next_predict;
     bit flush;
-    bit push;
     bit accepted;
     ftq_flush_all <= 1'b0;
     if (rst) begin
@@ -586,7 +585,6 @@ module tb_prefetch;
       next_fetch = ftq_fetch_ptr;
       next_predict = ftq_predict_ptr;
       flush = 1'b0;
-      push = 1'b0;
       accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
 
       // fetch
@@ -632,12 +630,10 @@ module tb_prefetch;
             !younger(pf_stop_ptr, ftq_predict_ptr - 1'b1))
           next_pf = pf_stop_ptr;
         else if (pf_advance) next_pf = ftq_pf_ptr + 1'b1;
-        if (younger(next_fetch, next_pf)) begin
-          next_pf = next_fetch;
-          push = 1'b1;
-        end
+        // a push by fetch moves the pointer without a flush
+        if (younger(next_fetch, next_pf)) next_pf = next_fetch;
       end
-      ftq_pf_flush <= flush || push;
+      ftq_pf_flush <= flush;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
       ftq_predict_ptr <= next_predict;
