@@ -324,8 +324,8 @@ Prefetch engine unit test
 
 ``make test-prefetch_unit`` runs ``dv/unit/prefetch/tb_prefetch.sv``, which
 connects ``dmi_prefetch`` to ``dmi_icache`` as the top level does, with the
-bound L1I checkers and the L1I reference model (built with
-``DMI_TLM_PREFETCH``). The testbench plays the FTQ: it predicts a planned path
+bound L1I checkers, ``dmi_prefetch_checker`` and the L1I reference model
+(built with ``DMI_TLM_PREFETCH``). The testbench plays the FTQ: it predicts a planned path
 of blocks, fetches them in order only as far as each test allows, and moves
 the prefetch pointer by the rules of the prefetch note (stop, advance, push by
 fetch, and ``ftq_pf_flush`` on every other change). Its ITLB answers the
@@ -396,6 +396,51 @@ Checks in every cycle:
        holds four blocks and fetch offers the first; the engine must request
        the lines of the other three
 
+``make test-prefetch_unit_b`` builds the same testbench with ``VARIANT`` = 1
+and both ``CTRL`` bits set, without the L1I reference model (it has no
+prefetch buffer), and runs the hint tests. The lead is held at 4, so with
+fetch holding after the target the engine prefetches blocks 1 to 4 of a path
+and hints from block 5. The expected hints of a path are the physical lines
+of its blocks from block 5 on, in order, leaving out lines whose page is not
+in the ITLB, faults or is not executable and cacheable, and merging a line
+equal to the one before. Every cycle the testbench also checks that a
+presented hint stays with the same address until ``m_hint_ready``, is line
+aligned, lies on an ordinary page in the ITLB, and never appears in variant F
+(``prefetch_unit`` drives the hint enable high too).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and expected outcome
+   * - hint order
+     - a path of 26 blocks with lines crossing and merging, a block on each
+       bad page after the lead, and a line hinted again after others; the
+       hints must equal the expected list, no bad page may stop the engine,
+       no hinted line may get an AR, and the lines within the lead must be
+       prefetched
+   * - hint backpressure
+     - the same kind of path with ``m_hint_ready`` low for 400 cycles; the
+       first expected line must be held at the port, the lines within the
+       lead prefetched meanwhile, and after ready rises exactly the first 4
+       expected lines are hinted
+   * - hint truncate
+     - a redirect 22 cycles into the walk of a 50-block path with ready high,
+       and 40 cycles in with the queue full; after the redirect at most 5
+       hints of the old path may follow, then exactly the new path's list
+   * - hint random
+     - 16 redirects to paths of 26 to 45 blocks, 20 to 79 cycles apart, fetch
+       holding 0 to 60 blocks, ready high in 10% to 94% of cycles; all hints
+       must form an ordered subsequence of the paths' lists, and at most 5
+       hints of older paths may follow each redirect
+   * - hint enable
+     - a path with ``CTRL`` bit 1 clear, then with bit 0 clear; nothing is
+       hinted
+   * - hint reset
+     - reset with hints queued and ready low; a redirect and ready high in
+       the first cycle after reset, where no hint may be presented; then
+       exactly the new path's list
+
 The variant B build of the L1I unit test (``make test-icache_unit_b``) adds
 the case of the second design review: a line is prefetched into the buffer, a
 demand use starts its move, and ``fence.i`` is raised in the cycle of the
@@ -455,7 +500,9 @@ buffer:
    * - ``top_t4_prefetch_busy``
      - passes: worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
    * - ``prefetch_unit``
-     - passes with seed 1; seeds 2 to 12 fail on the case in the failure list
+     - passes with seeds 1 to 12
+   * - ``prefetch_unit_b``
+     - passes with seeds 1 to 12, 262 hints with seed 1
 
 In the same build ``top_callgraph``, ``top_redirect_latency``,
 ``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.

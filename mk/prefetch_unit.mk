@@ -4,14 +4,14 @@ PF_UNIT_BUILD := $(BUILD_DIR)/prefetch_unit
 PF_UNIT_SEED ?= 1
 PF_UNIT_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f) \
   $(shell cat rtl/prefetch/prefetch.f 2>/dev/null) rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
-PF_UNIT_CHECKERS := $(shell cat dv/checkers/icache.f)
+PF_UNIT_CHECKERS := $(shell cat dv/checkers/icache.f dv/checkers/prefetch.f)
 PF_UNIT_TB := dv/unit/prefetch/tb_prefetch.sv
 # The L1I reference model, with its prefetch marks and events
 PF_UNIT_TLM := dv/tlm/dmi_tlm_pkg.sv dv/tlm/dmi_icache_model.sv dv/tlm/dmi_icache_bind.sv
 
-TESTS += prefetch_unit
+TESTS += prefetch_unit prefetch_unit_b
 
-.PHONY: test-prefetch_unit
+.PHONY: test-prefetch_unit test-prefetch_unit_b
 
 $(PF_UNIT_BUILD)/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) $(PF_UNIT_TLM) \
     mk/prefetch_unit.mk
@@ -23,4 +23,16 @@ $(PF_UNIT_BUILD)/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) 
 	  || { tail -n 30 $(@D)/build.log; echo "FAIL prefetch_unit: build failed, see $(@D)/build.log"; exit 1; }
 
 test-prefetch_unit: $(PF_UNIT_BUILD)/Vtb_prefetch
+	$< +seed=$(PF_UNIT_SEED)
+
+# Variant B with the hint port. The L1I reference model has no prefetch buffer, so it stays out.
+$(PF_UNIT_BUILD)_b/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) mk/prefetch_unit.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-PINCONNECTEMPTY -Irtl/include \
+	  --top-module tb_prefetch -GVARIANT=1 -Mdir $(@D) -o Vtb_prefetch \
+	  $(PF_UNIT_RTL) $(PF_UNIT_TB) $(PF_UNIT_CHECKERS) > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; echo "FAIL prefetch_unit_b: build failed, see $(@D)/build.log"; exit 1; }
+
+test-prefetch_unit_b: $(PF_UNIT_BUILD)_b/Vtb_prefetch
 	$< +seed=$(PF_UNIT_SEED)

@@ -1,6 +1,8 @@
 `include "dmi_defs.vh"
 
-module tb_prefetch;
+module tb_prefetch #(
+    parameter int VARIANT = 0
+);
 
   localparam int FTQ_ENTRIES = 64;
   localparam int FTQ_IDX_W = 6;
@@ -53,6 +55,7 @@ module tb_prefetch;
   logic [5:0] lead_init = 6'd16;
   logic [5:0] lead_min = 6'd4;
   logic [5:0] lead_max = 6'd32;
+  logic hint_enable = 1'b1;
   logic fn_fencei = 1'b0;
   logic fn_sfence_valid = 1'b0;
   logic fn_satp_change = 1'b0;
@@ -112,6 +115,7 @@ module tb_prefetch;
   wire [5:0] pf_lead;
   wire m_hint_valid;
   wire [55:0] m_hint_addr;
+  logic hint_ready = 1'b1;
 
   // Lead events can be taken from the testbench instead of the cache.
   bit lead_events_forced = 1'b0;
@@ -154,14 +158,14 @@ module tb_prefetch;
   logic m_axi_rlast = 1'b0;
 
   dmi_prefetch #(
-      .VARIANT    (0),
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_pf (
       .clk               (clk),
       .rst               (rst),
       .ctrl_pf_enable    (pf_enable),
-      .ctrl_hint_enable  (1'b0),
+      .ctrl_hint_enable  (hint_enable),
       .ctrl_lead_init    (lead_init),
       .ctrl_lead_min     (lead_min),
       .ctrl_lead_max     (lead_max),
@@ -209,12 +213,12 @@ module tb_prefetch;
       .ic_pf_late        (lead_events_forced ? forced_late : ic_pf_late),
       .ic_pf_unused      (lead_events_forced ? forced_unused : ic_pf_unused),
       .m_hint_valid      (m_hint_valid),
-      .m_hint_ready      (1'b1),
+      .m_hint_ready      (hint_ready),
       .m_hint_addr       (m_hint_addr)
   );
 
   dmi_icache #(
-      .VARIANT    (0),
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W),
       .MSHR_COUNT (MSHR_COUNT),
@@ -758,6 +762,40 @@ module tb_prefetch;
     end
   end
 
+  // HINT PORT
+  logic [55:0] hints[$];  // accepted hints in order
+  bit hint_held = 1'b0;
+  logic [55:0] hint_held_addr;
+  int hint_wait = 0;
+  int hint_wait_max = 0;
+
+  function automatic bit good_ppn(input logic [43:0] ppn);
+    for (int page = 0; page < PAGES; page++)
+      if (kind_of(page) == KIND_GOOD && ppn == ppn_of(page)) return 1'b1;
+    return ppn == ppn_of(COLD_PAGE) && present[COLD_PAGE];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_held <= 1'b0;
+      hint_wait <= 0;
+    end else begin
+      if (hint_held && !(m_hint_valid && m_hint_addr == hint_held_addr))
+        fail($sformatf("hint %h withdrawn or changed before m_hint_ready", hint_held_addr));
+      if (m_hint_valid) begin
+        if (VARIANT == 0) fail("hint presented in variant F");
+        if (m_hint_addr[5:0] != 6'd0) fail($sformatf("hint %h is not line aligned", m_hint_addr));
+        if (!good_ppn(m_hint_addr[55:12]))
+          fail($sformatf("hint %h on a page that is not executable, cacheable and present", m_hint_addr));
+        if (hint_ready) hints.push_back(m_hint_addr);
+      end
+      hint_held <= m_hint_valid && !hint_ready;
+      hint_held_addr <= m_hint_addr;
+      hint_wait <= (m_hint_valid && !hint_ready) ? hint_wait + 1 : 0;
+      if (hint_wait > hint_wait_max) hint_wait_max <= hint_wait;
+    end
+  end
+
   // TRACE
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
@@ -1251,8 +1289,304 @@ module tb_prefetch;
     wait_quiet("after reset");
   endtask
 
+  // HINT TESTS
+  // The lead is held at 4, so with fetch held after the target the engine prefetches blocks 1
+  // to 4 of a path and hints the lines of blocks 5 onwards.
+  localparam int HINT_LEAD = 4;
+  bit hint_random = 1'b0;
+  int hint_ready_pct = 50;
+
+  always @(posedge clk) if (hint_random) hint_ready <= ($urandom_range(99) < hint_ready_pct);
+
+  function automatic block_t taken_block(input logic [63:0] start, input int offset);
+    block_t b;
+    b.start = start;
+    b.taken = 1'b1;
+    b.offset = 4'(offset);
+    return b;
+  endfunction
+
+  function automatic bit hintable(input logic [63:0] va);
+    int page = page_of(va);
+    if (page < 0 || !present[page]) return 1'b0;
+    return kind_of(page) == KIND_GOOD || kind_of(page) == KIND_COLD;
+  endfunction
+
+  // Hint lines of the blocks of a path from first on, with a line equal to the one before merged
+  function automatic void path_hints(input block_t path[$], input int first,
+                                     ref logic [55:0] lines[$]);
+    logic [63:0] va[2];
+    int n;
+    lines.delete();
+    for (int i = first; i < path.size(); i++) begin
+      n = block_lines(path[i], va);
+      for (int k = 0; k < n; k++) begin
+        if (!hintable(va[k])) continue;
+        if (lines.size() != 0 && lines[$] == pa_of(va[k])) continue;
+        lines.push_back(pa_of(va[k]));
+      end
+    end
+  endfunction
+
+  // page p: five blocks within the lead, lines crossing and merging, every kind of bad page,
+  // and a line hinted again after other lines
+  function automatic void mixed_path(input int p, input int q, ref block_t path[$]);
+    path.delete();
+    for (int i = 0; i < 4; i++) path.push_back(seq_block(va_at(p, 0, 32 * i)));
+    path.push_back(taken_block(va_at(p, 2, 0), 6));
+    path.push_back(seq_block(va_at(q, 10, 48)));
+    path.push_back(seq_block(va_at(q, 11, 16)));
+    path.push_back(seq_block(va_at(q, 11, 48)));
+    path.push_back(seq_block(va_at(q, 12, 16)));
+    path.push_back(taken_block(va_at(q, 12, 48), 2));
+    path.push_back(seq_block(va_at(NC_PAGE, 5, 0)));
+    path.push_back(seq_block(va_at(NC_PAGE, 5, 32)));
+    path.push_back(seq_block(va_at(DENY_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(FAULT_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(ACCESS_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(NOEXEC_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(COLD_PAGE, 7, 0)));
+    for (int i = 0; i < 8; i++) path.push_back(seq_block(va_at(p, 40, 0) + 64'(32 * i)));
+    path.push_back(seq_block(va_at(q, 12, 0)));
+  endfunction
+
+  function automatic void straight_path(input logic [63:0] start, input int n, ref block_t path[$]);
+    path.delete();
+    for (int i = 0; i < n; i++) path.push_back(seq_block(start + 64'(32 * i)));
+  endfunction
+
+  task automatic redirect_blocks(input block_t path[$]);
+    @(negedge clk);
+    plan.delete();
+    redirect_block = path[0];
+    for (int i = 1; i < path.size(); i++) plan.push_back(path[i]);
+    redirect_pending = 1'b1;
+  endtask
+
+  function automatic string hint_list(input logic [55:0] lines[$], input int from = 0);
+    string text = "";
+    for (int i = from; i < lines.size(); i++) text = {text, $sformatf(" %h", lines[i])};
+    return text;
+  endfunction
+
+  task automatic compare_hints(input string phase, input int mark, input logic [55:0] expected[$]);
+    bit same = (hints.size() - mark == expected.size());
+    for (int i = 0; same && i < expected.size(); i++) same = (hints[mark+i] == expected[i]);
+    if (!same)
+      fail($sformatf("%s: hints%s, expected%s", phase, hint_list(hints, mark), hint_list(expected)));
+  endtask
+
+  // whether seen[from:] is an ordered subsequence of expected
+  function automatic bit subsequence(input logic [55:0] seen[$], input int from,
+                                     input logic [55:0] expected[$]);
+    int j = 0;
+    for (int i = from; i < seen.size(); i++) begin
+      while (j < expected.size() && expected[j] != seen[i]) j++;
+      if (j == expected.size()) return 1'b0;
+      j++;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic hint_setup();
+    for (int i = 0; i < PAGES; i++) present[i] = (i != COLD_PAGE);
+    lead_init = 6'(HINT_LEAD);
+    lead_min = 6'(HINT_LEAD);
+    lead_max = 6'(HINT_LEAD);
+    hint_enable = 1'b1;
+    hint_random = 1'b0;
+    hint_ready = 1'b1;
+    step(3);
+    if (int'(pf_lead) != HINT_LEAD) fail($sformatf("lead %0d, expected %0d", pf_lead, HINT_LEAD));
+  endtask
+
+  // Lines beyond the lead are hinted in path order, and only they.
+  task automatic test_hint_order();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    int stop_mark;
+    hint_setup();
+    mixed_path(3, 4, path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    mark = hints.size();
+    stop_mark = stops;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(300);
+    compare_hints("hint order", mark, expected);
+    if (stops != stop_mark) fail("a hint candidate on a bad page stopped the engine");
+    foreach (expected[i])
+      if (ars_of(expected[i][55:6]) != 0) fail($sformatf("hinted line %h was prefetched", expected[i]));
+    if (ars_of(line_of(path[2].start)) == 0 || ars_of(line_of(path[4].start)) == 0)
+      fail("hint order: the lines within the lead were not prefetched");
+    fetch_limit = 1 << 30;
+    wait_quiet("hint order");
+  endtask
+
+  // With ready held low the first four hints wait in the queue, the rest are dropped, and the
+  // prefetch walk goes on.
+  task automatic test_hint_backpressure();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    hint_setup();
+    mixed_path(5, 7, path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    mark = hints.size();
+    hint_ready = 1'b0;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(400);
+    if (!m_hint_valid || m_hint_addr != expected[0])
+      fail($sformatf("hint backpressure: m_hint_valid %0d addr %h, expected %h held", m_hint_valid,
+                     m_hint_addr, expected[0]));
+    if (ars_of(line_of(path[2].start)) == 0 || ars_of(line_of(path[4].start)) == 0)
+      fail("hint backpressure: the lines within the lead were not prefetched");
+    @(negedge clk) hint_ready = 1'b1;
+    step(50);
+    expected = expected[0:3];
+    compare_hints("hint backpressure", mark, expected);
+    fetch_limit = 1 << 30;
+    wait_quiet("hint backpressure");
+  endtask
+
+  // A redirect in mid-walk: at most the queue and one candidate of the old path are still
+  // hinted, then exactly the lines of the new path.
+  task automatic test_hint_truncate();
+    block_t old_path[$];
+    block_t new_path[$];
+    logic [55:0] old_lines[$];
+    logic [55:0] expected[$];
+    int mark;
+    int old_after;
+    hint_setup();
+    straight_path(va_at(8, 0, 0), 50, old_path);
+    path_hints(old_path, HINT_LEAD + 1, old_lines);
+    mixed_path(9, 10, new_path);
+    for (int round = 0; round < 2; round++) begin
+      // fetch in the round before can have put the cold page in the ITLB
+      path_hints(new_path, HINT_LEAD + 1, expected);
+      // the first round with ready high, the second with the queue full
+      hint_ready = (round == 0);
+      fetch_limit = 0;
+      mark = hints.size();
+      redirect_blocks(old_path);
+      step(round == 0 ? 22 : 40);
+      if (round == 0 && hints.size() == mark) fail("hint truncate: no hint before the redirect");
+      if (round == 0 && hints.size() - mark >= old_lines.size())
+        fail("hint truncate: the old path was hinted to its end before the redirect");
+      redirect_blocks(new_path);
+      mark = hints.size();
+      @(negedge clk) hint_ready = 1'b1;
+      step(300);
+      old_after = 0;
+      while (mark + old_after < hints.size() && hints[mark+old_after][55:12] == ppn_of(8))
+        old_after++;
+      if (old_after > 5) fail($sformatf("hint truncate: %0d old hints after the redirect", old_after));
+      if (!subsequence(hints, mark, {old_lines, expected}))
+        fail($sformatf("hint truncate: hints out of order:%s", hint_list(hints, mark)));
+      compare_hints("hint truncate", mark + old_after, expected);
+      fetch_limit = 1 << 30;
+      wait_quiet("hint truncate");
+    end
+  endtask
+
+  // Random ready and redirects while fetch moves: hints follow the paths beyond the lead in
+  // order, and after a redirect at most the queue and one candidate of older paths remain.
+  task automatic test_hint_random();
+    block_t path[$];
+    logic [55:0] lines[$];
+    logic [55:0] all_lines[$];
+    int first;
+    int mark;
+    int old_after;
+    hint_setup();
+    hint_random = 1'b1;
+    first = hints.size();
+    for (int round = 0; round < 16; round++) begin
+      hint_ready_pct = 10 + (round * 37) % 90;
+      if (round % 4 == 3) mixed_path(11 + round % 3, 14, path);
+      else straight_path(va_at(11 + round % 4, (round * 13) % 40, 32 * (round % 2)), 45, path);
+      mark = hints.size();
+      fetch_limit = (round % 3 == 0) ? 0 : 4 * round;
+      redirect_blocks(path);
+      step(20 + (round * 29) % 60);
+      path_hints(path, HINT_LEAD + 1, lines);
+      all_lines = {all_lines, lines};
+      old_after = 0;
+      for (int i = mark; i < hints.size(); i++) begin
+        bit found = 1'b0;
+        foreach (lines[k]) if (lines[k] == hints[i]) found = 1'b1;
+        if (!found) old_after++;
+      end
+      if (old_after > 5) fail($sformatf("hint random round %0d: %0d old hints", round, old_after));
+    end
+    hint_random = 1'b0;
+    @(negedge clk) hint_ready = 1'b1;
+    fetch_limit = 1 << 30;
+    wait_quiet("hint random");
+    if (!subsequence(hints, first, all_lines))
+      fail($sformatf("hint random: hints out of path order:%s", hint_list(hints, first)));
+  endtask
+
+  // Nothing is hinted with either enable bit clear.
+  task automatic test_hint_enable();
+    block_t path[$];
+    int mark;
+    hint_setup();
+    for (int round = 0; round < 2; round++) begin
+      mixed_path(12, 13, path);
+      mark = hints.size();
+      @(negedge clk);
+      if (round == 0) hint_enable = 1'b0;
+      else pf_enable = 1'b0;
+      fetch_limit = 0;
+      redirect_blocks(path);
+      step(300);
+      if (hints.size() != mark || m_hint_valid)
+        fail($sformatf("%0d hints with %s clear", hints.size() - mark, round == 0 ? "CTRL bit 1" : "CTRL bit 0"));
+      fetch_limit = 1 << 30;
+      wait_quiet("hint enable");
+      @(negedge clk);
+      hint_enable = 1'b1;
+      pf_enable = 1'b1;
+    end
+  endtask
+
+  // Reset with hints queued and ready low, then a redirect and ready high in the first cycle
+  // after reset.
+  task automatic test_hint_reset();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    hint_setup();
+    mixed_path(14, 15, path);
+    hint_ready = 1'b0;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    do step(1); while (!(m_hint_valid && bursts.size() != 0));
+    step(5);
+    rst <= 1'b1;
+    step(3);
+    @(negedge clk);
+    mixed_path(2, 6, path);
+    redirect_blocks(path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    rst = 1'b0;
+    hint_ready = 1'b1;
+    mark = hints.size();
+    @(posedge clk);
+    if (m_hint_valid) fail("hint presented in the first cycle after reset");
+    step(300);
+    compare_hints("hint after reset", mark, expected);
+    fetch_limit = 1 << 30;
+    wait_quiet("hint after reset");
+  endtask
+
   // MAIN
   int seed = 1;
+  string test_name = VARIANT != 0 ? "prefetch_unit_b" : "prefetch_unit";
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1262,29 +1596,40 @@ module tb_prefetch;
     step(4);
     rst <= 1'b0;
     step(2);
-    test_page_rule(COLD_PAGE);
-    test_page_rule(FAULT_PAGE);
-    test_page_rule(ACCESS_PAGE);
-    test_page_rule(DENY_PAGE);
-    test_page_rule(NOEXEC_PAGE);
-    test_page_rule(NC_PAGE);
-    test_merges();
-    test_cap();
-    test_redirect_mid_walk();
-    test_fence_i();
-    test_sfence();
-    test_lead();
-    test_lead_reload();
-    test_disabled();
-    test_reset();
+    if (VARIANT == 0) begin
+      test_page_rule(COLD_PAGE);
+      test_page_rule(FAULT_PAGE);
+      test_page_rule(ACCESS_PAGE);
+      test_page_rule(DENY_PAGE);
+      test_page_rule(NOEXEC_PAGE);
+      test_page_rule(NC_PAGE);
+      test_merges();
+      test_cap();
+      test_redirect_mid_walk();
+      test_fence_i();
+      test_sfence();
+      test_lead();
+      test_lead_reload();
+      test_disabled();
+      test_reset();
+    end else begin
+      test_hint_order();
+      test_hint_backpressure();
+      test_hint_truncate();
+      test_hint_random();
+      test_hint_enable();
+      test_hint_reset();
+    end
     $display("prefetch requests %0d, accepted %0d, matched %0d, stops %0d, ARs %0d, packets %0d",
              requests, accepts, match_count, stops, ar_total, packets);
     $display("demand ARs %0d (over 2 cycles %0d), cycles at the prefetch cap %0d", demand_ars,
              demand_late, cap_cycles);
     foreach (stop_kind_seen[k]) $display("stop on a page of kind %s", k.name());
+    if (VARIANT != 0) $display("hints %0d, longest wait for m_hint_ready %0d cycles", hints.size(), hint_wait_max);
     if (accepts < 50) fail("too few prefetches accepted");
-    if (errors == 0) $display("PASS prefetch_unit seed %0d", seed);
-    else $display("FAIL prefetch_unit seed %0d: %0d errors", seed, errors);
+    if (VARIANT != 0 && hints.size() < 100) fail("too few hints");
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     if (errors != 0) $fatal(1);
     $finish;
   end
@@ -1293,7 +1638,7 @@ module tb_prefetch;
     int limit;
     if (!$value$plusargs("timeout=%d", limit)) limit = 400000;
     repeat (limit) @(posedge clk);
-    $display("FAIL prefetch_unit: time-out");
+    $display("FAIL %s: time-out", test_name);
     $fatal(1);
   end
 
