@@ -136,7 +136,7 @@ says otherwise.
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | line and branch coverage of the RTL | 98.3% of lines (474 of 482 points), 98.6% of branches (1,130 of 1,146), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 10 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, and the prefetch page rules (bounded, depth 20) | all proved | `make formal` |
-| mutants | 41 rows (27 of the first 30, whose other 3 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer); the 14 new rows gave 10 killed and 4 survivors listed in the known issues, and the old rows were last run before this release's merges (24 killed, 5 proved equivalent) | every mutant killed or proved | `make mutants` |
+| mutants | 41 rows (27 of the first 30, whose other 3 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer); the 14 new rows gave 12 killed (M39 and M41 by tests added after the first run, `make mutants MUTANTS="M39 M41"`) and 2 survivors listed in the known issues, and the old rows were last run before this release's merges (24 killed, 5 proved equivalent) | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 890.3 ps (9,922 failing endpoints); BC corner met (+332.5 ps); 607,523 cells and 126 macros | no negative slack | `make synth` |
 
@@ -192,8 +192,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - `top_ras_wrongpath` and `top_b_ras_wrongpath` fail: 13 mispredicted
   returns against the test's limit of 10, where the run before the prefetch
   engine and the P2 next-start check were merged gave 7. Not analysed yet.
-- Four mutants of the new units survive their tests (M36, M39, M41, M44),
-  each with its reason in `dv/known_issues.txt`.
+- Two mutants of the new units survive their tests (M36, M44), each with
+  its reason in `dv/known_issues.txt`.
 - `tlm_bpu_banks` fails on coverage only: the random program never holds an
   update of the longest tagged tables behind a lookup of the same bank on
   some banks. No test reaches the graceful useful-bit reset of the tagged
