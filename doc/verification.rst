@@ -433,6 +433,11 @@ aligned, lies on an ordinary page in the ITLB, and never appears in variant F
        holding 0 to 60 blocks, ready high in 10% to 94% of cycles; all hints
        must form an ordered subsequence of the paths' lists, and at most 5
        hints of older paths may follow each redirect
+   * - hint priority
+     - a path of one line per block with the L2 answering after 150 cycles,
+       and fetch moving by one block four times while the hint walk runs;
+       the block entering the lead must reach T as many cycles after each
+       move as in the same run with ``CTRL`` bit 1 clear
    * - hint enable
      - a path with ``CTRL`` bit 1 clear, then with bit 0 clear; nothing is
        hinted
@@ -502,7 +507,7 @@ buffer:
    * - ``prefetch_unit``
      - passes with seeds 1 to 12
    * - ``prefetch_unit_b``
-     - passes with seeds 1 to 12, 262 hints with seed 1
+     - passes with seeds 1 to 12, 366 hints with seed 1
 
 In the same build ``top_callgraph``, ``top_redirect_latency``,
 ``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.

@@ -1530,6 +1530,75 @@ module tb_prefetch #(
       fail($sformatf("hint random: hints out of path order:%s", hint_list(hints, first)));
   endtask
 
+  // T lookups of the prefetch port, for timing checks
+  bit tlb_logging = 1'b0;
+  longint tlb_cycle[$];
+  logic [63:0] tlb_va[$];
+
+  always @(posedge clk) begin
+    if (tlb_logging && pf_tlb_valid) begin
+      tlb_cycle.push_back(cycle);
+      tlb_va.push_back(pf_tlb_vaddr);
+    end
+  end
+
+  // Cycles from each of four fetch moves to the T lookup of the block that enters the lead,
+  // on a path of one line per block. The L2 answers late, so no tag write holds Q0.
+  task automatic lead_entry_delays(input bit enable, input int page, ref int delays[$],
+                                  output int others);
+    block_t path[$];
+    hint_setup();
+    hint_enable = enable;
+    l2_latency_min = 150;
+    l2_latency_max = 150;
+    for (int i = 0; i < 60; i++) path.push_back(seq_block(va_at(page, i, 0)));
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(12);
+    delays.delete();
+    others = 0;
+    for (int k = 0; k < 4; k++) begin
+      longint moved;
+      int delay = -1;
+      logic [63:0] entering = path[HINT_LEAD+1+k].start;
+      tlb_cycle.delete();
+      tlb_va.delete();
+      tlb_logging = 1'b1;
+      @(negedge clk) fetch_limit = 1;
+      @(posedge clk);
+      moved = cycle;
+      step(8);
+      tlb_logging = 1'b0;
+      foreach (tlb_va[i])
+        if (delay < 0 && tlb_va[i][63:6] == entering[63:6]) delay = int'(tlb_cycle[i] - moved);
+        else if (tlb_va[i][63:6] != entering[63:6]) others++;
+      delays.push_back(delay);
+    end
+    hint_enable = 1'b1;
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+    fetch_limit = 1 << 30;
+    wait_quiet("hint priority");
+  endtask
+
+  // Hints never slow the prefetch walk: a block entering the lead reaches T as early while the
+  // hint walk runs as with hints off.
+  task automatic test_hint_priority();
+    int with_hints[$];
+    int without_hints[$];
+    int hint_lookups;
+    int other_lookups;
+    lead_entry_delays(1'b0, 13, without_hints, other_lookups);
+    lead_entry_delays(1'b1, 15, with_hints, hint_lookups);
+    $display("hint priority: block in the lead at T after %0d %0d %0d %0d cycles, %0d hint lookups beside them",
+             with_hints[0], with_hints[1], with_hints[2], with_hints[3], hint_lookups);
+    if (hint_lookups == 0) fail("hint priority: the hint walk was idle at the fetch moves");
+    foreach (without_hints[k])
+      if (without_hints[k] < 0 || with_hints[k] != without_hints[k])
+        fail($sformatf("hint priority: fetch move %0d, block in the lead at T after %0d cycles with hints and %0d without",
+                       k, with_hints[k], without_hints[k]));
+  endtask
+
   // Nothing is hinted with either enable bit clear.
   task automatic test_hint_enable();
     block_t path[$];
@@ -1617,6 +1686,7 @@ module tb_prefetch #(
       test_hint_backpressure();
       test_hint_truncate();
       test_hint_random();
+      test_hint_priority();
       test_hint_enable();
       test_hint_reset();
     end
