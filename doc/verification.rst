@@ -446,6 +446,32 @@ aligned, lies on an ordinary page in the ITLB, and never appears in variant F
        the first cycle after reset, where no hint may be presented; then
        exactly the new path's list
 
+``make test-prefetch_unit_b_events`` runs the same build with ``+events``
+for the clearing rules of the prefetch note. Every cycle it checks that no
+hint is presented in the two cycles after ``fence.i``, sfence.vma, a ``satp``
+change or a privilege change, that no request and no hint is presented in
+the cycle after a PMP or PMA input changes, and that a page made uncacheable
+or denied by the change gets no request or hint from that cycle on. A hint
+waiting for ``m_hint_ready`` may be withdrawn only at these events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and expected outcome
+   * - hint fences
+     - the hint queue full with ready low, then each of ``fence.i``,
+       sfence.vma, a ``satp`` change and two privilege changes; after
+       sfence.vma and ``satp`` the ITLB is emptied with fetch held, so
+       nothing more may be hinted, and after the others every hint must be a
+       line of the path
+   * - protection change
+     - four paths of one line per block on one page with a lead of 16 and an
+       L2 of 150 cycles, so that a request waits at Q1 for a prefetch MSHR;
+       the page is then made uncacheable in PMA or denied by PMP, with
+       candidates and the waiting request in the stages; two more paths with
+       hints of the page waiting and ready low
+
 The variant B build of the L1I unit test (``make test-icache_unit_b``) adds
 the case of the second design review: a line is prefetched into the buffer, a
 demand use starts its move, and ``fence.i`` is raised in the cycle of the
@@ -508,6 +534,9 @@ buffer:
      - passes with seeds 1 to 12
    * - ``prefetch_unit_b``
      - passes with seeds 1 to 12, 366 hints with seed 1
+   * - ``prefetch_unit_b_events``
+     - fails against an engine without the clearing rules (see the known
+       issues); with them it passes with seeds 1 to 6
 
 In the same build ``top_callgraph``, ``top_redirect_latency``,
 ``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.

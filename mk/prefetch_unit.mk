@@ -9,9 +9,9 @@ PF_UNIT_TB := dv/unit/prefetch/tb_prefetch.sv
 # The L1I reference model, with its prefetch marks and events
 PF_UNIT_TLM := dv/tlm/dmi_tlm_pkg.sv dv/tlm/dmi_icache_model.sv dv/tlm/dmi_icache_bind.sv
 
-TESTS += prefetch_unit prefetch_unit_b
+TESTS += prefetch_unit prefetch_unit_b prefetch_unit_b_events
 
-.PHONY: test-prefetch_unit test-prefetch_unit_b
+.PHONY: test-prefetch_unit test-prefetch_unit_b test-prefetch_unit_b_events
 
 $(PF_UNIT_BUILD)/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) $(PF_UNIT_TLM) \
     mk/prefetch_unit.mk
@@ -36,3 +36,7 @@ $(PF_UNIT_BUILD)_b/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB
 
 test-prefetch_unit_b: $(PF_UNIT_BUILD)_b/Vtb_prefetch
 	$< +seed=$(PF_UNIT_SEED)
+
+# Clearing events and protection changes, on the same build
+test-prefetch_unit_b_events: $(PF_UNIT_BUILD)_b/Vtb_prefetch
+	$< +seed=$(PF_UNIT_SEED) +events

@@ -59,6 +59,9 @@ module tb_prefetch #(
   logic fn_fencei = 1'b0;
   logic fn_sfence_valid = 1'b0;
   logic fn_satp_change = 1'b0;
+  logic [1:0] priv = `DMI_PRIV_S;
+  logic [43:0] barred_ppn = '1;  // a page that a protection change has made uncacheable
+  logic [43:0] stop_barred_ppn = '1;  // kept after the change is undone, for stops in flight
 
   // FTQ SIDE
   logic [PTR_W-1:0] ftq_pf_ptr = '0;
@@ -184,7 +187,7 @@ module tb_prefetch #(
       .fn_fencei         (fn_fencei),
       .fn_sfence_valid   (fn_sfence_valid),
       .fn_satp_change    (fn_satp_change),
-      .csr_priv          (`DMI_PRIV_S),
+      .csr_priv          (priv),
       .pf_tlb_valid      (pf_tlb_valid),
       .pf_tlb_vaddr      (pf_tlb_vaddr),
       .pf_tlb_hit        (pf_tlb_hit),
@@ -240,7 +243,7 @@ module tb_prefetch #(
       .tlb_ppn           (tlb_ppn),
       .tlb_fault         (tlb_fault),
       .tlb_walk_done     (tlb_walk_done),
-      .csr_priv          (`DMI_PRIV_S),
+      .csr_priv          (priv),
       .csr_pmpcfg        (csr_pmpcfg),
       .csr_pmpaddr       (csr_pmpaddr),
       .csr_pma_base      (csr_pma_base),
@@ -746,6 +749,7 @@ module tb_prefetch #(
           page_kind_t k;
           k = kind_of(page_of(va[i]));
           if (k == KIND_COLD && present[COLD_PAGE]) k = KIND_GOOD;
+          if (page_of(va[i]) >= 0 && ppn_of(page_of(va[i])) == stop_barred_ppn) k = KIND_NC;
           if (k == KIND_GOOD && tlb_missed.exists(page_of(va[i])) &&
               tlb_missed[page_of(va[i])] + 8 >= cycle)
             k = KIND_COLD;
@@ -759,6 +763,55 @@ module tb_prefetch #(
       if (fn_fencei || !pf_enable) filter.delete();
       if (ftq_pf_flush || fn_sfence_valid || fn_fencei || !pf_enable) stopped = 1'b0;
       if (stopped && !pf_stop_valid && ftq_pf_ptr != stopped_at) stopped = 1'b0;
+    end
+  end
+
+  // CLEARING EVENTS
+  // fence.i, sfence.vma, satp and privilege changes empty the hint queue at the end of their
+  // cycle. A PMP or PMA change is seen one cycle later, and that cycle presents nothing.
+  logic [1:0] priv_before = `DMI_PRIV_S;
+  logic [127:0] pmpcfg_before;
+  logic [863:0] pmpaddr_before;
+  logic [351:0] pma_base_before;
+  logic [351:0] pma_limit_before;
+  logic [23:0] pma_attr_before;
+  longint clear_cycle = -10;
+  longint fence_cycle = -10;
+  longint prot_seen_cycle = -10;
+
+  always @(posedge clk) begin
+    bit prot_change;
+    prot_change = csr_pmpcfg != pmpcfg_before || csr_pmpaddr != pmpaddr_before ||
+        csr_pma_base != pma_base_before || csr_pma_limit != pma_limit_before ||
+        csr_pma_attr != pma_attr_before;
+    priv_before <= priv;
+    pmpcfg_before <= csr_pmpcfg;
+    pmpaddr_before <= csr_pmpaddr;
+    pma_base_before <= csr_pma_base;
+    pma_limit_before <= csr_pma_limit;
+    pma_attr_before <= csr_pma_attr;
+    if (!rst) begin
+      if (fn_fencei || fn_sfence_valid || fn_satp_change || priv != priv_before) begin
+        clear_cycle = cycle;
+        fence_cycle = cycle;
+      end
+      if (prot_change && cycle > 1) begin
+        clear_cycle = cycle;
+        prot_seen_cycle = cycle + 1;
+      end
+      if (prot_seen_cycle == cycle) begin
+        if (pf_valid) fail("prefetch request in the cycle that sees a PMP or PMA change");
+        if (m_hint_valid) fail("hint presented in the cycle that sees a PMP or PMA change");
+      end
+      if (m_hint_valid && (fence_cycle == cycle - 1 || fence_cycle == cycle - 2))
+        fail($sformatf("hint %h presented %0d cycles after a fence or context change", m_hint_addr,
+                       cycle - fence_cycle));
+      if (cycle >= prot_seen_cycle) begin
+        if (pf_valid && pf_line[LINE_W-1:6] == barred_ppn)
+          fail($sformatf("prefetch request for line %h after its page became uncacheable", {pf_line, 6'd0}));
+        if (m_hint_valid && m_hint_addr[55:12] == barred_ppn)
+          fail($sformatf("hint %h after its page became uncacheable", m_hint_addr));
+      end
     end
   end
 
@@ -780,7 +833,8 @@ module tb_prefetch #(
       hint_held <= 1'b0;
       hint_wait <= 0;
     end else begin
-      if (hint_held && !(m_hint_valid && m_hint_addr == hint_held_addr))
+      if (hint_held && !(m_hint_valid && m_hint_addr == hint_held_addr) &&
+          !(m_hint_valid == 1'b0 && clear_cycle == cycle - 1))
         fail($sformatf("hint %h withdrawn or changed before m_hint_ready", hint_held_addr));
       if (m_hint_valid) begin
         if (VARIANT == 0) fail("hint presented in variant F");
@@ -1653,9 +1707,138 @@ module tb_prefetch #(
     wait_quiet("hint after reset");
   endtask
 
+  // CLEARING EVENT TESTS
+  // Each event comes with the hint queue full and ready low. After a fence or a context change
+  // the port is empty for two cycles; after sfence.vma or a satp change, with the ITLB emptied
+  // and fetch held, nothing more is hinted.
+  task automatic test_hint_fences();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    for (int kind = 0; kind < 5; kind++) begin
+      hint_setup();
+      mixed_path(2 + kind, 6 + kind, path);
+      path_hints(path, HINT_LEAD + 1, expected);
+      hint_ready = 1'b0;
+      fetch_limit = 0;
+      redirect_blocks(path);
+      step(60);
+      if (!m_hint_valid) fail($sformatf("hint fences %0d: no hint waiting before the event", kind));
+      mark = hints.size();
+      @(negedge clk);
+      case (kind)
+        0: fn_fencei = 1'b1;
+        1: fn_sfence_valid = 1'b1;
+        2: fn_satp_change = 1'b1;
+        3: priv = `DMI_PRIV_U;
+        default: priv = `DMI_PRIV_S;
+      endcase
+      if (kind == 1 || kind == 2) for (int i = 0; i < PAGES; i++) present[i] = 1'b0;
+      @(negedge clk);
+      fn_fencei = 1'b0;
+      fn_sfence_valid = 1'b0;
+      fn_satp_change = 1'b0;
+      hint_ready = 1'b1;
+      step(100);
+      if ((kind == 1 || kind == 2) && hints.size() != mark)
+        fail($sformatf("hint fences %0d: %0d hints after the ITLB was emptied:%s", kind,
+                       hints.size() - mark, hint_list(hints, mark)));
+      for (int i = mark; i < hints.size(); i++) begin
+        bit found = 1'b0;
+        foreach (expected[k]) if (expected[k] == hints[i]) found = 1'b1;
+        if (!found) fail($sformatf("hint fences %0d: hint %h is not on the path", kind, hints[i]));
+      end
+      fetch_limit = 1 << 30;
+      wait_quiet("hint fences");
+    end
+  endtask
+
+  // PMA makes page q uncacheable, or PMP denies it, while its candidates are in flight and
+  // its hints wait in the queue; nothing of page q may be requested or hinted from the cycle
+  // that sees the change.
+  task automatic bar_page(input int page, input bit by_pmp);
+    @(negedge clk);
+    barred_ppn = ppn_of(page);
+    stop_barred_ppn = ppn_of(page);
+    if (by_pmp) begin
+      csr_pmpaddr[0*54+:54] = 54'({ppn_of(page), 12'd0} >> 2) | 54'h1ff;
+    end else begin
+      csr_pma_base[3*44+:44] = 44'h40000;
+      csr_pma_limit[3*44+:44] = 44'h80000;
+      csr_pma_attr[3*3+:3] = 3'b111;
+      csr_pma_base[2*44+:44] = ppn_of(page);
+      csr_pma_limit[2*44+:44] = ppn_of(page) + 1;
+      csr_pma_attr[2*3+:3] = 3'b011;
+    end
+  endtask
+
+  task automatic restore_protection();
+    @(negedge clk);
+    barred_ppn = '1;
+    csr_pmpaddr[0*54+:54] = 54'({DENY_PPN, 12'd0} >> 2) | 54'h1ff;
+    csr_pma_base[2*44+:44] = 44'h40000;
+    csr_pma_limit[2*44+:44] = 44'h80000;
+    csr_pma_attr[2*3+:3] = 3'b111;
+    csr_pma_base[3*44+:44] = '0;
+    csr_pma_limit[3*44+:44] = '0;
+    csr_pma_attr[3*3+:3] = 3'b000;
+  endtask
+
+  task automatic test_protection_change();
+    block_t path[$];
+    int waited;
+    int pages[6] = '{11, 12, 13, 14, 15, 1};  // pages the fence test leaves uncached
+    for (int round = 0; round < 6; round++) begin
+      int page = pages[round];
+      bit by_pmp = round % 2;
+      hint_setup();
+      path.delete();
+      if (round < 4) begin
+        // Requests: with a lead of 16, one line per block and a slow L2, the prefetch MSHRs
+        // reach the cap and candidates of page q wait in the stages at the change.
+        lead_init = 6'd16;
+        lead_min = 6'd16;
+        lead_max = 6'd16;
+        l2_latency_min = 150;
+        l2_latency_max = 150;
+        path.push_back(seq_block(va_at(2, 60, 0)));
+        for (int i = 0; i < 39; i++) path.push_back(seq_block(va_at(page, i, 0)));
+        fetch_limit = 0;
+        redirect_blocks(path);
+        waited = 0;
+        do begin
+          step(1);
+          waited++;
+        end while (!(pf_valid && !pf_accept && !pf_match) && waited < 100);
+        if (waited >= 100) fail($sformatf("protection change %0d: no request waiting at Q1", round));
+        step(round / 2);
+        bar_page(page, by_pmp);
+        step(300);
+      end else begin
+        // Hints: fetch idle after the target, hints of page q waiting with ready low.
+        for (int i = 0; i < 30; i++) path.push_back(seq_block(va_at(page, 0, 0) + 64'(32 * i)));
+        hint_ready = 1'b0;
+        fetch_limit = 0;
+        redirect_blocks(path);
+        step(100);
+        if (!m_hint_valid) fail($sformatf("protection change %0d: no hint waiting at the change", round));
+        bar_page(page, by_pmp);
+        step(3);
+        @(negedge clk) hint_ready = 1'b1;
+        step(60);
+      end
+      restore_protection();
+      l2_latency_min = 14;
+      l2_latency_max = 40;
+      fetch_limit = 1 << 30;
+      wait_quiet("protection change");
+    end
+  endtask
+
   // MAIN
   int seed = 1;
-  string test_name = VARIANT != 0 ? "prefetch_unit_b" : "prefetch_unit";
+  string test_name = VARIANT == 0 ? "prefetch_unit" :
+      $test$plusargs("events") ? "prefetch_unit_b_events" : "prefetch_unit_b";
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1681,6 +1864,9 @@ module tb_prefetch #(
       test_lead_reload();
       test_disabled();
       test_reset();
+    end else if ($test$plusargs("events")) begin
+      test_hint_fences();
+      test_protection_change();
     end else begin
       test_hint_order();
       test_hint_backpressure();
@@ -1697,7 +1883,7 @@ module tb_prefetch #(
     foreach (stop_kind_seen[k]) $display("stop on a page of kind %s", k.name());
     if (VARIANT != 0) $display("hints %0d, longest wait for m_hint_ready %0d cycles", hints.size(), hint_wait_max);
     if (accepts < 50) fail("too few prefetches accepted");
-    if (VARIANT != 0 && hints.size() < 100) fail("too few hints");
+    if (test_name == "prefetch_unit_b" && hints.size() < 100) fail("too few hints");
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     if (errors != 0) $fatal(1);
