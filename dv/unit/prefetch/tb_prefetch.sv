@@ -1753,9 +1753,7 @@ module tb_prefetch #(
     end
   endtask
 
-  // PMA makes page q uncacheable, or PMP denies it, while its candidates are in flight and
-  // its hints wait in the queue; nothing of page q may be requested or hinted from the cycle
-  // that sees the change.
+  // page q uncacheable in PMA, or denied by PMP
   task automatic bar_page(input int page, input bit by_pmp);
     @(negedge clk);
     barred_ppn = ppn_of(page);
@@ -1784,6 +1782,9 @@ module tb_prefetch #(
     csr_pma_attr[3*3+:3] = 3'b000;
   endtask
 
+  // PMA makes page q uncacheable, or PMP denies it, while its candidates are in flight and
+  // its hints wait in the queue; nothing of page q may be requested or hinted from the cycle
+  // that sees the change.
   task automatic test_protection_change();
     block_t path[$];
     int waited;
