@@ -1,6 +1,8 @@
 `include "dmi_defs.vh"
 
-module tb_prefetch;
+module tb_prefetch #(
+    parameter int VARIANT = 0
+);
 
   localparam int FTQ_ENTRIES = 64;
   localparam int FTQ_IDX_W = 6;
@@ -53,9 +55,13 @@ module tb_prefetch;
   logic [5:0] lead_init = 6'd16;
   logic [5:0] lead_min = 6'd4;
   logic [5:0] lead_max = 6'd32;
+  logic hint_enable = 1'b1;
   logic fn_fencei = 1'b0;
   logic fn_sfence_valid = 1'b0;
   logic fn_satp_change = 1'b0;
+  logic [1:0] priv = `DMI_PRIV_S;
+  logic [43:0] barred_ppn = '1;  // a page that a protection change has made uncacheable
+  logic [43:0] stop_barred_ppn = '1;  // kept after the change is undone, for stops in flight
 
   // FTQ SIDE
   logic [PTR_W-1:0] ftq_pf_ptr = '0;
@@ -112,6 +118,7 @@ module tb_prefetch;
   wire [5:0] pf_lead;
   wire m_hint_valid;
   wire [55:0] m_hint_addr;
+  logic hint_ready = 1'b1;
 
   // Lead events can be taken from the testbench instead of the cache.
   bit lead_events_forced = 1'b0;
@@ -154,14 +161,14 @@ module tb_prefetch;
   logic m_axi_rlast = 1'b0;
 
   dmi_prefetch #(
-      .VARIANT    (0),
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_pf (
       .clk               (clk),
       .rst               (rst),
       .ctrl_pf_enable    (pf_enable),
-      .ctrl_hint_enable  (1'b0),
+      .ctrl_hint_enable  (hint_enable),
       .ctrl_lead_init    (lead_init),
       .ctrl_lead_min     (lead_min),
       .ctrl_lead_max     (lead_max),
@@ -180,7 +187,7 @@ module tb_prefetch;
       .fn_fencei         (fn_fencei),
       .fn_sfence_valid   (fn_sfence_valid),
       .fn_satp_change    (fn_satp_change),
-      .csr_priv          (`DMI_PRIV_S),
+      .csr_priv          (priv),
       .pf_tlb_valid      (pf_tlb_valid),
       .pf_tlb_vaddr      (pf_tlb_vaddr),
       .pf_tlb_hit        (pf_tlb_hit),
@@ -209,12 +216,12 @@ module tb_prefetch;
       .ic_pf_late        (lead_events_forced ? forced_late : ic_pf_late),
       .ic_pf_unused      (lead_events_forced ? forced_unused : ic_pf_unused),
       .m_hint_valid      (m_hint_valid),
-      .m_hint_ready      (1'b1),
+      .m_hint_ready      (hint_ready),
       .m_hint_addr       (m_hint_addr)
   );
 
   dmi_icache #(
-      .VARIANT    (0),
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W),
       .MSHR_COUNT (MSHR_COUNT),
@@ -236,7 +243,7 @@ module tb_prefetch;
       .tlb_ppn           (tlb_ppn),
       .tlb_fault         (tlb_fault),
       .tlb_walk_done     (tlb_walk_done),
-      .csr_priv          (`DMI_PRIV_S),
+      .csr_priv          (priv),
       .csr_pmpcfg        (csr_pmpcfg),
       .csr_pmpaddr       (csr_pmpaddr),
       .csr_pma_base      (csr_pma_base),
@@ -571,7 +578,6 @@ module tb_prefetch;
     logic [PTR_W-1:0] next_fetch;
     logic [PTR_W-1:0] next_predict;
     bit flush;
-    bit push;
     bit accepted;
     ftq_flush_all <= 1'b0;
     if (rst) begin
@@ -588,7 +594,6 @@ module tb_prefetch;
       next_fetch = ftq_fetch_ptr;
       next_predict = ftq_predict_ptr;
       flush = 1'b0;
-      push = 1'b0;
       accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
 
       // fetch
@@ -641,7 +646,8 @@ module tb_prefetch;
       end
       // an advance in the cycle after a push names the block that fetch took
       pf_pushed <= push;
-      ftq_pf_flush <= flush || push;
+      // a push by fetch moves the pointer without a flush
+      ftq_pf_flush <= flush;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
       ftq_predict_ptr <= next_predict;
@@ -755,6 +761,7 @@ module tb_prefetch;
           page_kind_t k;
           k = kind_of(page_of(va[i]));
           if (k == KIND_COLD && present[COLD_PAGE]) k = KIND_GOOD;
+          if (page_of(va[i]) >= 0 && ppn_of(page_of(va[i])) == stop_barred_ppn) k = KIND_NC;
           if (k == KIND_GOOD && tlb_missed.exists(page_of(va[i])) &&
               tlb_missed[page_of(va[i])] + 8 >= cycle)
             k = KIND_COLD;
@@ -768,6 +775,90 @@ module tb_prefetch;
       if (fn_fencei || !pf_enable) filter.delete();
       if (ftq_pf_flush || fn_sfence_valid || fn_fencei || !pf_enable) stopped = 1'b0;
       if (stopped && !pf_stop_valid && ftq_pf_ptr != stopped_at) stopped = 1'b0;
+    end
+  end
+
+  // CLEARING EVENTS
+  // fence.i, sfence.vma, satp and privilege changes empty the hint queue at the end of their
+  // cycle. A PMP or PMA change is seen one cycle later, and that cycle presents nothing.
+  logic [1:0] priv_before = `DMI_PRIV_S;
+  logic [127:0] pmpcfg_before;
+  logic [863:0] pmpaddr_before;
+  logic [351:0] pma_base_before;
+  logic [351:0] pma_limit_before;
+  logic [23:0] pma_attr_before;
+  longint clear_cycle = -10;
+  longint fence_cycle = -10;
+  longint prot_seen_cycle = -10;
+
+  always @(posedge clk) begin
+    bit prot_change;
+    prot_change = csr_pmpcfg != pmpcfg_before || csr_pmpaddr != pmpaddr_before ||
+        csr_pma_base != pma_base_before || csr_pma_limit != pma_limit_before ||
+        csr_pma_attr != pma_attr_before;
+    priv_before <= priv;
+    pmpcfg_before <= csr_pmpcfg;
+    pmpaddr_before <= csr_pmpaddr;
+    pma_base_before <= csr_pma_base;
+    pma_limit_before <= csr_pma_limit;
+    pma_attr_before <= csr_pma_attr;
+    if (!rst) begin
+      if (fn_fencei || fn_sfence_valid || fn_satp_change || priv != priv_before) begin
+        clear_cycle = cycle;
+        fence_cycle = cycle;
+      end
+      if (prot_change && cycle > 1) begin
+        clear_cycle = cycle;
+        prot_seen_cycle = cycle + 1;
+      end
+      if (prot_seen_cycle == cycle) begin
+        if (pf_valid) fail("prefetch request in the cycle that sees a PMP or PMA change");
+        if (m_hint_valid) fail("hint presented in the cycle that sees a PMP or PMA change");
+      end
+      if (m_hint_valid && (fence_cycle == cycle - 1 || fence_cycle == cycle - 2))
+        fail($sformatf("hint %h presented %0d cycles after a fence or context change", m_hint_addr,
+                       cycle - fence_cycle));
+      if (cycle >= prot_seen_cycle) begin
+        if (pf_valid && pf_line[LINE_W-1:6] == barred_ppn)
+          fail($sformatf("prefetch request for line %h after its page became uncacheable", {pf_line, 6'd0}));
+        if (m_hint_valid && m_hint_addr[55:12] == barred_ppn)
+          fail($sformatf("hint %h after its page became uncacheable", m_hint_addr));
+      end
+    end
+  end
+
+  // HINT PORT
+  logic [55:0] hints[$];  // accepted hints in order
+  bit hint_held = 1'b0;
+  logic [55:0] hint_held_addr;
+  int hint_wait = 0;
+  int hint_wait_max = 0;
+
+  function automatic bit good_ppn(input logic [43:0] ppn);
+    for (int page = 0; page < PAGES; page++)
+      if (kind_of(page) == KIND_GOOD && ppn == ppn_of(page)) return 1'b1;
+    return ppn == ppn_of(COLD_PAGE) && present[COLD_PAGE];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_held <= 1'b0;
+      hint_wait <= 0;
+    end else begin
+      if (hint_held && !(m_hint_valid && m_hint_addr == hint_held_addr) &&
+          !(m_hint_valid == 1'b0 && clear_cycle == cycle - 1))
+        fail($sformatf("hint %h withdrawn or changed before m_hint_ready", hint_held_addr));
+      if (m_hint_valid) begin
+        if (VARIANT == 0) fail("hint presented in variant F");
+        if (m_hint_addr[5:0] != 6'd0) fail($sformatf("hint %h is not line aligned", m_hint_addr));
+        if (!good_ppn(m_hint_addr[55:12]))
+          fail($sformatf("hint %h on a page that is not executable, cacheable and present", m_hint_addr));
+        if (hint_ready) hints.push_back(m_hint_addr);
+      end
+      hint_held <= m_hint_valid && !hint_ready;
+      hint_held_addr <= m_hint_addr;
+      hint_wait <= (m_hint_valid && !hint_ready) ? hint_wait + 1 : 0;
+      if (hint_wait > hint_wait_max) hint_wait_max <= hint_wait;
     end
   end
 
@@ -1091,6 +1182,90 @@ module tb_prefetch;
                      late, unused, expected));
   endtask
 
+  // Events of part of an epoch, without its end
+  task automatic lead_events(input int late, input int unused, input int done);
+    lead_events_forced = 1'b1;
+    for (int i = 0; i < late; i++) begin
+      @(negedge clk) forced_late = 1'b1;
+      @(negedge clk) forced_late = 1'b0;
+    end
+    for (int i = 0; i < unused; i++) begin
+      @(negedge clk) forced_unused = 1'b1;
+      @(negedge clk) forced_unused = 1'b0;
+    end
+    for (int i = 0; i < done; i++) begin
+      @(negedge clk) forced_done = 1'b1;
+      @(negedge clk) forced_done = 1'b0;
+    end
+  endtask
+
+  task automatic check_lead(input int expected, input string what);
+    step(4);
+    if (int'(pf_lead) != expected) fail($sformatf("lead %0d %s, expected %0d", pf_lead, what, expected));
+  endtask
+
+  // A reload starts the epoch again, so counts and completions from before it are gone.
+  task automatic test_lead_reload();
+    int expected;
+    lead_init = 6'd10;
+    lead_min = 6'd6;
+    lead_max = 6'd14;
+    check_lead(10, "after a LEAD change");
+
+    // saturated late count, then a field change
+    lead_events(600, 0, 100);
+    @(negedge clk) lead_min = 6'd4;
+    check_lead(10, "after a LEAD change with late counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+    lead_epoch(10, 0, expected);
+
+    // saturated late count, then the engine disabled
+    lead_events(600, 0, 100);
+    @(negedge clk) pf_enable = 1'b0;
+    step(3);
+    @(negedge clk) pf_enable = 1'b1;
+    check_lead(10, "after the engine was disabled with late counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+
+    // late events from before the reload do not add to those after it
+    lead_events(30, 0, 0);
+    @(negedge clk) lead_min = 6'd6;
+    expected = 10;
+    lead_epoch(20, 0, expected);
+
+    // saturated unused count, then a field change
+    lead_events(0, 600, 100);
+    @(negedge clk) lead_min = 6'd4;
+    check_lead(10, "after a LEAD change with unused counts pending");
+    expected = 10;
+    lead_epoch(0, 0, expected);
+
+    // completions from before the reload do not shorten the epoch
+    lead_events(40, 0, 200);
+    @(negedge clk) lead_min = 6'd6;
+    lead_events(40, 0, 255);
+    check_lead(10, "one completion before the end of an epoch that began at a reload");
+    lead_events(0, 0, 1);
+    check_lead(12, "at the end of an epoch that began at a reload");
+
+    // disabled in mid-epoch with both counts saturated
+    lead_events(600, 600, 200);
+    @(negedge clk) pf_enable = 1'b0;
+    step(3);
+    @(negedge clk) pf_enable = 1'b1;
+    expected = 10;
+    lead_epoch(0, 0, expected);
+    lead_epoch(0, 70, expected);
+
+    lead_events_forced = 1'b0;
+    lead_init = 6'd16;
+    lead_min = 6'd4;
+    lead_max = 6'd32;
+    step(3);
+  endtask
+
   task automatic test_lead();
     int expected;
     fetch_limit = 1 << 30;
@@ -1180,8 +1355,503 @@ module tb_prefetch;
     wait_quiet("after reset");
   endtask
 
+  // HINT TESTS
+  // The lead is held at 4, so with fetch held after the target the engine prefetches blocks 1
+  // to 4 of a path and hints the lines of blocks 5 onwards.
+  localparam int HINT_LEAD = 4;
+  bit hint_random = 1'b0;
+  int hint_ready_pct = 50;
+
+  always @(posedge clk) if (hint_random) hint_ready <= ($urandom_range(99) < hint_ready_pct);
+
+  function automatic block_t taken_block(input logic [63:0] start, input int offset);
+    block_t b;
+    b.start = start;
+    b.taken = 1'b1;
+    b.offset = 4'(offset);
+    return b;
+  endfunction
+
+  function automatic bit hintable(input logic [63:0] va);
+    int page = page_of(va);
+    if (page < 0 || !present[page]) return 1'b0;
+    return kind_of(page) == KIND_GOOD || kind_of(page) == KIND_COLD;
+  endfunction
+
+  // Hint lines of the blocks of a path from first on, with a line equal to the one before merged
+  function automatic void path_hints(input block_t path[$], input int first,
+                                     ref logic [55:0] lines[$]);
+    logic [63:0] va[2];
+    int n;
+    lines.delete();
+    for (int i = first; i < path.size(); i++) begin
+      n = block_lines(path[i], va);
+      for (int k = 0; k < n; k++) begin
+        if (!hintable(va[k])) continue;
+        if (lines.size() != 0 && lines[$] == pa_of(va[k])) continue;
+        lines.push_back(pa_of(va[k]));
+      end
+    end
+  endfunction
+
+  // page p: five blocks within the lead, lines crossing and merging, every kind of bad page,
+  // and a line hinted again after other lines
+  function automatic void mixed_path(input int p, input int q, ref block_t path[$]);
+    path.delete();
+    for (int i = 0; i < 4; i++) path.push_back(seq_block(va_at(p, 0, 32 * i)));
+    path.push_back(taken_block(va_at(p, 2, 0), 6));
+    path.push_back(seq_block(va_at(q, 10, 48)));
+    path.push_back(seq_block(va_at(q, 11, 16)));
+    path.push_back(seq_block(va_at(q, 11, 48)));
+    path.push_back(seq_block(va_at(q, 12, 16)));
+    path.push_back(taken_block(va_at(q, 12, 48), 2));
+    path.push_back(seq_block(va_at(NC_PAGE, 5, 0)));
+    path.push_back(seq_block(va_at(NC_PAGE, 5, 32)));
+    path.push_back(seq_block(va_at(DENY_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(FAULT_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(ACCESS_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(NOEXEC_PAGE, 7, 0)));
+    path.push_back(seq_block(va_at(COLD_PAGE, 7, 0)));
+    for (int i = 0; i < 8; i++) path.push_back(seq_block(va_at(p, 40, 0) + 64'(32 * i)));
+    path.push_back(seq_block(va_at(q, 12, 0)));
+  endfunction
+
+  function automatic void straight_path(input logic [63:0] start, input int n, ref block_t path[$]);
+    path.delete();
+    for (int i = 0; i < n; i++) path.push_back(seq_block(start + 64'(32 * i)));
+  endfunction
+
+  task automatic redirect_blocks(input block_t path[$]);
+    @(negedge clk);
+    plan.delete();
+    redirect_block = path[0];
+    for (int i = 1; i < path.size(); i++) plan.push_back(path[i]);
+    redirect_pending = 1'b1;
+  endtask
+
+  function automatic string hint_list(input logic [55:0] lines[$], input int from = 0);
+    string text = "";
+    for (int i = from; i < lines.size(); i++) text = {text, $sformatf(" %h", lines[i])};
+    return text;
+  endfunction
+
+  task automatic compare_hints(input string phase, input int mark, input logic [55:0] expected[$]);
+    bit same = (hints.size() - mark == expected.size());
+    for (int i = 0; same && i < expected.size(); i++) same = (hints[mark+i] == expected[i]);
+    if (!same)
+      fail($sformatf("%s: hints%s, expected%s", phase, hint_list(hints, mark), hint_list(expected)));
+  endtask
+
+  // whether seen[from:] is an ordered subsequence of expected
+  function automatic bit subsequence(input logic [55:0] seen[$], input int from,
+                                     input logic [55:0] expected[$]);
+    int j = 0;
+    for (int i = from; i < seen.size(); i++) begin
+      while (j < expected.size() && expected[j] != seen[i]) j++;
+      if (j == expected.size()) return 1'b0;
+      j++;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic hint_setup();
+    for (int i = 0; i < PAGES; i++) present[i] = (i != COLD_PAGE);
+    lead_init = 6'(HINT_LEAD);
+    lead_min = 6'(HINT_LEAD);
+    lead_max = 6'(HINT_LEAD);
+    hint_enable = 1'b1;
+    hint_random = 1'b0;
+    hint_ready = 1'b1;
+    step(3);
+    if (int'(pf_lead) != HINT_LEAD) fail($sformatf("lead %0d, expected %0d", pf_lead, HINT_LEAD));
+  endtask
+
+  // Lines beyond the lead are hinted in path order, and only they.
+  task automatic test_hint_order();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    int stop_mark;
+    hint_setup();
+    mixed_path(3, 4, path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    mark = hints.size();
+    stop_mark = stops;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(300);
+    compare_hints("hint order", mark, expected);
+    if (stops != stop_mark) fail("a hint candidate on a bad page stopped the engine");
+    foreach (expected[i])
+      if (ars_of(expected[i][55:6]) != 0) fail($sformatf("hinted line %h was prefetched", expected[i]));
+    if (ars_of(line_of(path[2].start)) == 0 || ars_of(line_of(path[4].start)) == 0)
+      fail("hint order: the lines within the lead were not prefetched");
+    fetch_limit = 1 << 30;
+    wait_quiet("hint order");
+  endtask
+
+  // With ready held low the first four hints wait in the queue, the rest are dropped, and the
+  // prefetch walk goes on.
+  task automatic test_hint_backpressure();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    hint_setup();
+    mixed_path(5, 7, path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    mark = hints.size();
+    hint_ready = 1'b0;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(400);
+    if (!m_hint_valid || m_hint_addr != expected[0])
+      fail($sformatf("hint backpressure: m_hint_valid %0d addr %h, expected %h held", m_hint_valid,
+                     m_hint_addr, expected[0]));
+    if (ars_of(line_of(path[2].start)) == 0 || ars_of(line_of(path[4].start)) == 0)
+      fail("hint backpressure: the lines within the lead were not prefetched");
+    @(negedge clk) hint_ready = 1'b1;
+    step(50);
+    expected = expected[0:3];
+    compare_hints("hint backpressure", mark, expected);
+    fetch_limit = 1 << 30;
+    wait_quiet("hint backpressure");
+  endtask
+
+  // A redirect in mid-walk: at most the queue and one candidate of the old path are still
+  // hinted, then exactly the lines of the new path.
+  task automatic test_hint_truncate();
+    block_t old_path[$];
+    block_t new_path[$];
+    logic [55:0] old_lines[$];
+    logic [55:0] expected[$];
+    int mark;
+    int old_after;
+    hint_setup();
+    straight_path(va_at(8, 0, 0), 50, old_path);
+    path_hints(old_path, HINT_LEAD + 1, old_lines);
+    mixed_path(9, 10, new_path);
+    for (int round = 0; round < 2; round++) begin
+      // fetch in the round before can have put the cold page in the ITLB
+      path_hints(new_path, HINT_LEAD + 1, expected);
+      // the first round with ready high, the second with the queue full
+      hint_ready = (round == 0);
+      fetch_limit = 0;
+      mark = hints.size();
+      redirect_blocks(old_path);
+      step(round == 0 ? 22 : 40);
+      if (round == 0 && hints.size() == mark) fail("hint truncate: no hint before the redirect");
+      if (round == 0 && hints.size() - mark >= old_lines.size())
+        fail("hint truncate: the old path was hinted to its end before the redirect");
+      redirect_blocks(new_path);
+      mark = hints.size();
+      @(negedge clk) hint_ready = 1'b1;
+      step(300);
+      old_after = 0;
+      while (mark + old_after < hints.size() && hints[mark+old_after][55:12] == ppn_of(8))
+        old_after++;
+      if (old_after > 5) fail($sformatf("hint truncate: %0d old hints after the redirect", old_after));
+      if (!subsequence(hints, mark, {old_lines, expected}))
+        fail($sformatf("hint truncate: hints out of order:%s", hint_list(hints, mark)));
+      compare_hints("hint truncate", mark + old_after, expected);
+      fetch_limit = 1 << 30;
+      wait_quiet("hint truncate");
+    end
+  endtask
+
+  // Random ready and redirects while fetch moves: hints follow the paths beyond the lead in
+  // order, and after a redirect at most the queue and one candidate of older paths remain.
+  task automatic test_hint_random();
+    block_t path[$];
+    logic [55:0] lines[$];
+    logic [55:0] all_lines[$];
+    int first;
+    int mark;
+    int old_after;
+    hint_setup();
+    hint_random = 1'b1;
+    first = hints.size();
+    for (int round = 0; round < 16; round++) begin
+      hint_ready_pct = 10 + (round * 37) % 90;
+      if (round % 4 == 3) mixed_path(11 + round % 3, 14, path);
+      else straight_path(va_at(11 + round % 4, (round * 13) % 40, 32 * (round % 2)), 45, path);
+      mark = hints.size();
+      fetch_limit = (round % 3 == 0) ? 0 : 4 * round;
+      redirect_blocks(path);
+      step(20 + (round * 29) % 60);
+      path_hints(path, HINT_LEAD + 1, lines);
+      all_lines = {all_lines, lines};
+      old_after = 0;
+      for (int i = mark; i < hints.size(); i++) begin
+        bit found = 1'b0;
+        foreach (lines[k]) if (lines[k] == hints[i]) found = 1'b1;
+        if (!found) old_after++;
+      end
+      if (old_after > 5) fail($sformatf("hint random round %0d: %0d old hints", round, old_after));
+    end
+    hint_random = 1'b0;
+    @(negedge clk) hint_ready = 1'b1;
+    fetch_limit = 1 << 30;
+    wait_quiet("hint random");
+    if (!subsequence(hints, first, all_lines))
+      fail($sformatf("hint random: hints out of path order:%s", hint_list(hints, first)));
+  endtask
+
+  // T lookups of the prefetch port, for timing checks
+  bit tlb_logging = 1'b0;
+  longint tlb_cycle[$];
+  logic [63:0] tlb_va[$];
+
+  always @(posedge clk) begin
+    if (tlb_logging && pf_tlb_valid) begin
+      tlb_cycle.push_back(cycle);
+      tlb_va.push_back(pf_tlb_vaddr);
+    end
+  end
+
+  // Cycles from each of four fetch moves to the T lookup of the block that enters the lead,
+  // on a path of one line per block. The L2 answers late, so no tag write holds Q0.
+  task automatic lead_entry_delays(input bit enable, input int page, ref int delays[$],
+                                  output int others);
+    block_t path[$];
+    hint_setup();
+    hint_enable = enable;
+    l2_latency_min = 150;
+    l2_latency_max = 150;
+    for (int i = 0; i < 60; i++) path.push_back(seq_block(va_at(page, i, 0)));
+    fetch_limit = 0;
+    redirect_blocks(path);
+    step(12);
+    delays.delete();
+    others = 0;
+    for (int k = 0; k < 4; k++) begin
+      longint moved;
+      int delay = -1;
+      logic [63:0] entering = path[HINT_LEAD+1+k].start;
+      tlb_cycle.delete();
+      tlb_va.delete();
+      tlb_logging = 1'b1;
+      @(negedge clk) fetch_limit = 1;
+      @(posedge clk);
+      moved = cycle;
+      step(8);
+      tlb_logging = 1'b0;
+      foreach (tlb_va[i])
+        if (delay < 0 && tlb_va[i][63:6] == entering[63:6]) delay = int'(tlb_cycle[i] - moved);
+        else if (tlb_va[i][63:6] != entering[63:6]) others++;
+      delays.push_back(delay);
+    end
+    hint_enable = 1'b1;
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+    fetch_limit = 1 << 30;
+    wait_quiet("hint priority");
+  endtask
+
+  // Hints never slow the prefetch walk: a block entering the lead reaches T as early while the
+  // hint walk runs as with hints off.
+  task automatic test_hint_priority();
+    int with_hints[$];
+    int without_hints[$];
+    int hint_lookups;
+    int other_lookups;
+    lead_entry_delays(1'b0, 13, without_hints, other_lookups);
+    lead_entry_delays(1'b1, 15, with_hints, hint_lookups);
+    $display("hint priority: block in the lead at T after %0d %0d %0d %0d cycles, %0d hint lookups beside them",
+             with_hints[0], with_hints[1], with_hints[2], with_hints[3], hint_lookups);
+    if (hint_lookups == 0) fail("hint priority: the hint walk was idle at the fetch moves");
+    foreach (without_hints[k])
+      if (without_hints[k] < 0 || with_hints[k] != without_hints[k])
+        fail($sformatf("hint priority: fetch move %0d, block in the lead at T after %0d cycles with hints and %0d without",
+                       k, with_hints[k], without_hints[k]));
+  endtask
+
+  // Nothing is hinted with either enable bit clear.
+  task automatic test_hint_enable();
+    block_t path[$];
+    int mark;
+    hint_setup();
+    for (int round = 0; round < 2; round++) begin
+      mixed_path(12, 13, path);
+      mark = hints.size();
+      @(negedge clk);
+      if (round == 0) hint_enable = 1'b0;
+      else pf_enable = 1'b0;
+      fetch_limit = 0;
+      redirect_blocks(path);
+      step(300);
+      if (hints.size() != mark || m_hint_valid)
+        fail($sformatf("%0d hints with %s clear", hints.size() - mark, round == 0 ? "CTRL bit 1" : "CTRL bit 0"));
+      fetch_limit = 1 << 30;
+      wait_quiet("hint enable");
+      @(negedge clk);
+      hint_enable = 1'b1;
+      pf_enable = 1'b1;
+    end
+  endtask
+
+  // Reset with hints queued and ready low, then a redirect and ready high in the first cycle
+  // after reset.
+  task automatic test_hint_reset();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    hint_setup();
+    mixed_path(14, 15, path);
+    hint_ready = 1'b0;
+    fetch_limit = 0;
+    redirect_blocks(path);
+    do step(1); while (!(m_hint_valid && bursts.size() != 0));
+    step(5);
+    rst <= 1'b1;
+    step(3);
+    @(negedge clk);
+    mixed_path(2, 6, path);
+    redirect_blocks(path);
+    path_hints(path, HINT_LEAD + 1, expected);
+    rst = 1'b0;
+    hint_ready = 1'b1;
+    mark = hints.size();
+    @(posedge clk);
+    if (m_hint_valid) fail("hint presented in the first cycle after reset");
+    step(300);
+    compare_hints("hint after reset", mark, expected);
+    fetch_limit = 1 << 30;
+    wait_quiet("hint after reset");
+  endtask
+
+  // CLEARING EVENT TESTS
+  // Each event comes with the hint queue full and ready low. After a fence or a context change
+  // the port is empty for two cycles; after sfence.vma or a satp change, with the ITLB emptied
+  // and fetch held, nothing more is hinted.
+  task automatic test_hint_fences();
+    block_t path[$];
+    logic [55:0] expected[$];
+    int mark;
+    for (int kind = 0; kind < 5; kind++) begin
+      hint_setup();
+      mixed_path(2 + kind, 6 + kind, path);
+      path_hints(path, HINT_LEAD + 1, expected);
+      hint_ready = 1'b0;
+      fetch_limit = 0;
+      redirect_blocks(path);
+      step(60);
+      if (!m_hint_valid) fail($sformatf("hint fences %0d: no hint waiting before the event", kind));
+      mark = hints.size();
+      @(negedge clk);
+      case (kind)
+        0: fn_fencei = 1'b1;
+        1: fn_sfence_valid = 1'b1;
+        2: fn_satp_change = 1'b1;
+        3: priv = `DMI_PRIV_U;
+        default: priv = `DMI_PRIV_S;
+      endcase
+      if (kind == 1 || kind == 2) for (int i = 0; i < PAGES; i++) present[i] = 1'b0;
+      @(negedge clk);
+      fn_fencei = 1'b0;
+      fn_sfence_valid = 1'b0;
+      fn_satp_change = 1'b0;
+      hint_ready = 1'b1;
+      step(100);
+      if ((kind == 1 || kind == 2) && hints.size() != mark)
+        fail($sformatf("hint fences %0d: %0d hints after the ITLB was emptied:%s", kind,
+                       hints.size() - mark, hint_list(hints, mark)));
+      for (int i = mark; i < hints.size(); i++) begin
+        bit found = 1'b0;
+        foreach (expected[k]) if (expected[k] == hints[i]) found = 1'b1;
+        if (!found) fail($sformatf("hint fences %0d: hint %h is not on the path", kind, hints[i]));
+      end
+      fetch_limit = 1 << 30;
+      wait_quiet("hint fences");
+    end
+  endtask
+
+  // page q uncacheable in PMA, or denied by PMP
+  task automatic bar_page(input int page, input bit by_pmp);
+    @(negedge clk);
+    barred_ppn = ppn_of(page);
+    stop_barred_ppn = ppn_of(page);
+    if (by_pmp) begin
+      csr_pmpaddr[0*54+:54] = 54'({ppn_of(page), 12'd0} >> 2) | 54'h1ff;
+    end else begin
+      csr_pma_base[3*44+:44] = 44'h40000;
+      csr_pma_limit[3*44+:44] = 44'h80000;
+      csr_pma_attr[3*3+:3] = 3'b111;
+      csr_pma_base[2*44+:44] = ppn_of(page);
+      csr_pma_limit[2*44+:44] = ppn_of(page) + 1;
+      csr_pma_attr[2*3+:3] = 3'b011;
+    end
+  endtask
+
+  task automatic restore_protection();
+    @(negedge clk);
+    barred_ppn = '1;
+    csr_pmpaddr[0*54+:54] = 54'({DENY_PPN, 12'd0} >> 2) | 54'h1ff;
+    csr_pma_base[2*44+:44] = 44'h40000;
+    csr_pma_limit[2*44+:44] = 44'h80000;
+    csr_pma_attr[2*3+:3] = 3'b111;
+    csr_pma_base[3*44+:44] = '0;
+    csr_pma_limit[3*44+:44] = '0;
+    csr_pma_attr[3*3+:3] = 3'b000;
+  endtask
+
+  // PMA makes page q uncacheable, or PMP denies it, while its candidates are in flight and
+  // its hints wait in the queue; nothing of page q may be requested or hinted from the cycle
+  // that sees the change.
+  task automatic test_protection_change();
+    block_t path[$];
+    int waited;
+    int pages[6] = '{11, 12, 13, 14, 15, 1};  // pages the fence test leaves uncached
+    for (int round = 0; round < 6; round++) begin
+      int page = pages[round];
+      bit by_pmp = round % 2;
+      hint_setup();
+      path.delete();
+      if (round < 4) begin
+        // Requests: with a lead of 16, one line per block and a slow L2, the prefetch MSHRs
+        // reach the cap and candidates of page q wait in the stages at the change.
+        lead_init = 6'd16;
+        lead_min = 6'd16;
+        lead_max = 6'd16;
+        l2_latency_min = 150;
+        l2_latency_max = 150;
+        path.push_back(seq_block(va_at(2, 60, 0)));
+        for (int i = 0; i < 39; i++) path.push_back(seq_block(va_at(page, i, 0)));
+        fetch_limit = 0;
+        redirect_blocks(path);
+        waited = 0;
+        do begin
+          step(1);
+          waited++;
+        end while (!(pf_valid && !pf_accept && !pf_match) && waited < 100);
+        if (waited >= 100) fail($sformatf("protection change %0d: no request waiting at Q1", round));
+        step(round / 2);
+        bar_page(page, by_pmp);
+        step(300);
+      end else begin
+        // Hints: fetch idle after the target, hints of page q waiting with ready low.
+        for (int i = 0; i < 30; i++) path.push_back(seq_block(va_at(page, 0, 0) + 64'(32 * i)));
+        hint_ready = 1'b0;
+        fetch_limit = 0;
+        redirect_blocks(path);
+        step(100);
+        if (!m_hint_valid) fail($sformatf("protection change %0d: no hint waiting at the change", round));
+        bar_page(page, by_pmp);
+        step(3);
+        @(negedge clk) hint_ready = 1'b1;
+        step(60);
+      end
+      restore_protection();
+      l2_latency_min = 14;
+      l2_latency_max = 40;
+      fetch_limit = 1 << 30;
+      wait_quiet("protection change");
+    end
+  endtask
+
   // MAIN
   int seed = 1;
+  string test_name = VARIANT == 0 ? "prefetch_unit" :
+      $test$plusargs("events") ? "prefetch_unit_b_events" : "prefetch_unit_b";
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1191,28 +1861,44 @@ module tb_prefetch;
     step(4);
     rst <= 1'b0;
     step(2);
-    test_page_rule(COLD_PAGE);
-    test_page_rule(FAULT_PAGE);
-    test_page_rule(ACCESS_PAGE);
-    test_page_rule(DENY_PAGE);
-    test_page_rule(NOEXEC_PAGE);
-    test_page_rule(NC_PAGE);
-    test_merges();
-    test_cap();
-    test_redirect_mid_walk();
-    test_fence_i();
-    test_sfence();
-    test_lead();
-    test_disabled();
-    test_reset();
+    if (VARIANT == 0) begin
+      test_page_rule(COLD_PAGE);
+      test_page_rule(FAULT_PAGE);
+      test_page_rule(ACCESS_PAGE);
+      test_page_rule(DENY_PAGE);
+      test_page_rule(NOEXEC_PAGE);
+      test_page_rule(NC_PAGE);
+      test_merges();
+      test_cap();
+      test_redirect_mid_walk();
+      test_fence_i();
+      test_sfence();
+      test_lead();
+      test_lead_reload();
+      test_disabled();
+      test_reset();
+    end else if ($test$plusargs("events")) begin
+      test_hint_fences();
+      test_protection_change();
+    end else begin
+      test_hint_order();
+      test_hint_backpressure();
+      test_hint_truncate();
+      test_hint_random();
+      test_hint_priority();
+      test_hint_enable();
+      test_hint_reset();
+    end
     $display("prefetch requests %0d, accepted %0d, matched %0d, stops %0d, ARs %0d, packets %0d",
              requests, accepts, match_count, stops, ar_total, packets);
     $display("demand ARs %0d (over 2 cycles %0d), cycles at the prefetch cap %0d", demand_ars,
              demand_late, cap_cycles);
     foreach (stop_kind_seen[k]) $display("stop on a page of kind %s", k.name());
+    if (VARIANT != 0) $display("hints %0d, longest wait for m_hint_ready %0d cycles", hints.size(), hint_wait_max);
     if (accepts < 50) fail("too few prefetches accepted");
-    if (errors == 0) $display("PASS prefetch_unit seed %0d", seed);
-    else $display("FAIL prefetch_unit seed %0d: %0d errors", seed, errors);
+    if (test_name == "prefetch_unit_b" && hints.size() < 100) fail("too few hints");
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     if (errors != 0) $fatal(1);
     $finish;
   end
@@ -1221,7 +1907,7 @@ module tb_prefetch;
     int limit;
     if (!$value$plusargs("timeout=%d", limit)) limit = 400000;
     repeat (limit) @(posedge clk);
-    $display("FAIL prefetch_unit: time-out");
+    $display("FAIL %s: time-out", test_name);
     $fatal(1);
   end
 

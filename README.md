@@ -186,8 +186,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   code 3) is never predicted.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
-- Three mutants of the new units survive their tests (M36, M39, M44),
-  each with its reason in `dv/known_issues.txt`.
+- Two mutants of the new units survive their tests (M36, M44), each with
+  its reason in `dv/known_issues.txt`.
 - `tlm_bpu_banks` fails on coverage only: the random program never holds an
   update of the longest tagged tables behind a lookup of the same bank on
   some banks. No test reaches the graceful useful-bit reset of the tagged
