@@ -6,32 +6,36 @@ ICACHE_CYCLES ?= 20000
 ICACHE_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f)
 ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
 ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
+# The L1I reference model, bound in both variants. Its prefetches come from the testbench, which
+# may ask for a line the L1I holds.
+ICACHE_TLM := dv/tlm/dmi_tlm_pkg.sv dv/tlm/dmi_icache_model.sv dv/tlm/dmi_icache_bind.sv
+ICACHE_TLM_ARGS := +tlm_icache_forced_prefetch=1
 
 TESTS += icache_unit icache_unit_b
 FORMAL += mshr mshr_b
 
 .PHONY: test-icache_unit test-icache_unit_b formal-mshr formal-mshr_b
 
-$(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
+$(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB) $(ICACHE_TLM)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
-	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Irtl/include \
-	  --top-module tb_icache -Mdir $(@D) -o Vtb_icache \
-	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS)
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-PINCONNECTEMPTY -Irtl/include \
+	  +define+DMI_TLM_PREFETCH --top-module tb_icache -Mdir $(@D) -o Vtb_icache \
+	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS) $(ICACHE_TLM)
 
 test-icache_unit: $(ICACHE_BUILD)/unit/Vtb_icache
-	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES)
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) $(ICACHE_TLM_ARGS)
 
 # Variant B: forced prefetches fill the prefetch buffer and move on first use
-$(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
+$(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB) $(ICACHE_TLM)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
-	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Irtl/include \
-	  --top-module tb_icache -GVARIANT=1 -Mdir $(@D) -o Vtb_icache \
-	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS)
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-PINCONNECTEMPTY -Irtl/include \
+	  +define+DMI_TLM_PREFETCH --top-module tb_icache -GVARIANT=1 -Mdir $(@D) -o Vtb_icache \
+	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS) $(ICACHE_TLM)
 
 test-icache_unit_b: $(ICACHE_BUILD)/unit_b/Vtb_icache
-	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES)
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) $(ICACHE_TLM_ARGS)
 
 formal-mshr:
 	@mkdir -p $(ICACHE_BUILD)/formal

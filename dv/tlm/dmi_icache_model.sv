@@ -2,6 +2,7 @@
 `include "dmi_defs.vh"
 
 module dmi_icache_model #(
+    parameter VARIANT = 0,
     parameter FTQ_IDX_W = 6,
     parameter MSHR_COUNT = 16,
     parameter SETS = 256
@@ -78,6 +79,8 @@ module dmi_icache_model #(
   localparam int LineBits = 8 * `DMI_LINE_BYTES;
   localparam int LineNumW = `DMI_AXI_ADDR_W - `DMI_LINE_OFF_W;
   localparam int FtqEntries = 1 << FTQ_IDX_W;
+  localparam int BufferLines = 16;
+  localparam bit Buffered = VARIANT != 0;
 
   // An MSHR whose last beat is written in cycle w is done in w+1 and w+2 and free from w+3.
   localparam int DoneCycles = 2;
@@ -100,6 +103,10 @@ module dmi_icache_model #(
     bit                          engine;     // allocated by the prefetch engine
     bit                          merged;     // a demand merged into it
     int                          owner;      // serial of the block that allocated or merged
+    int                          buffer_line;  // prefetch buffer line it fills or moves, or -1
+    bit                          move;       // move record, no AR
+    bit                          released;   // move out of the buffer line finished
+    int                          step_cycle;   // cycle of the latest move write
     int                          owner_cycle;
     int                          beats;
     int                          alloc_cycle;
@@ -122,6 +129,23 @@ module dmi_icache_model #(
   logic [2:0]            plru       [SETS];
   bit                    mark       [SETS][Ways];  // prefetched and not used yet
 
+  int                    move_valid_cycle[SETS][Ways];  // second move write, -1 for a refill
+
+  // PREFETCH BUFFER OF VARIANT B
+  // The current lines, and copies taken at the start of this cycle and of the one before, which
+  // are what F2 read in those cycles.
+  typedef struct {
+    bit                  valid;
+    bit                  used;
+    line_t               line;
+    logic [LineBits-1:0] data;
+  } buffer_entry_t;
+  buffer_entry_t buffer      [BufferLines];
+  buffer_entry_t buffer_now  [BufferLines];
+  buffer_entry_t buffer_prev [BufferLines];
+  logic [BufferLines-2:0] buffer_plru;
+  bit move_started;  // a move started in this cycle
+
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
   logic [LineBits-1:0]   ghost_data [SETS][Ways];
@@ -142,6 +166,9 @@ module dmi_icache_model #(
     int    owner;
     int    owner_cycle;
     line_t line;
+    int    buffer_line;  // prefetch buffer line it writes, or -1
+    bit    first;
+    logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
   beat_t beat_queue[$];
 
@@ -177,6 +204,11 @@ module dmi_icache_model #(
   int uncertain_lines;
   int uncertain_victims;
   int invalid_passed;  // valid victims chosen while an unheld way of the set was invalid
+  int buffer_hits;
+  int buffer_allocations;
+  int uncertain_buffer_victims;
+  int moves_started;
+  int moves_written;
   int fills_seen;
   int way_free_lines;
   int mismatches;
@@ -193,12 +225,25 @@ module dmi_icache_model #(
   longint seen_unused;
   longint prefetch_requests;
   longint prefetch_matches;
+
+  // EVENTS NOT YET SEEN
+  // Each backlog passes one event a cycle, so events the model counted must show within a few
+  // cycles of each other. Stalled cycles count cycles with events owed and none seen.
+  localparam int BacklogStall = 8;
+  longint owed_used;
+  longint owed_late;
+  longint owed_unused;
+  int     stall_used;
+  int     stall_late;
+  int     stall_unused;
   int trace_set = -1;
   int check_replacement = 1;  // 0 checks data against the latest fill, whatever way holds it
+  int forced_prefetch = 0;  // a testbench, not the engine, may ask for a cached line
 
   initial begin
     void'($value$plusargs("tlm_icache_trace_set=%d", trace_set));
     void'($value$plusargs("tlm_icache_replacement=%d", check_replacement));
+    void'($value$plusargs("tlm_icache_forced_prefetch=%d", forced_prefetch));
   end
 
   function automatic void report(input string what, input string expected, input string seen);
@@ -268,7 +313,7 @@ module dmi_icache_model #(
   endfunction
 
   function automatic int pending_miss(input line_t line);
-    foreach (misses[m]) if (misses[m].line == line && misses[m].id < 0) return m;
+    foreach (misses[m]) if (misses[m].line == line && misses[m].id == -1) return m;
     return -1;
   endfunction
 
@@ -284,7 +329,7 @@ module dmi_icache_model #(
 
   function automatic int live_mshrs(input int at);
     int count = 0;
-    foreach (misses[m]) if (!misses[m].done || at <= misses[m].hold_until) count++;
+    foreach (misses[m]) if (!misses[m].move && (!misses[m].done || at <= misses[m].hold_until)) count++;
     return count;
   endfunction
 
@@ -383,6 +428,164 @@ module dmi_icache_model #(
     miss.owner_cycle = at;
     miss.engine      = 1'b0;
     miss.merged      = 1'b0;
+    miss.buffer_line = -1;
+    miss.move        = 1'b0;
+    miss.released    = 1'b0;
+    miss.step_cycle  = 0;
+    misses.push_back(miss);
+  endfunction
+
+  // PREFETCH BUFFER
+  function automatic int buffer_find(input buffer_entry_t lines[BufferLines], input line_t line);
+    for (int e = 0; e < BufferLines; e++) if (lines[e].valid && lines[e].line == line) return e;
+    return -1;
+  endfunction
+
+  function automatic bit buffer_held(input int entry, input int at, input int slack);
+    foreach (misses[m])
+      if (misses[m].buffer_line == entry && (!misses[m].done || at <= misses[m].hold_until + slack))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Tree over 16 lines in heap order (node n has children 2n+1 and 2n+2). A bit of 0 sends the
+  // victim to the lower half of its subtree.
+  function automatic void buffer_touch(input int entry);
+    int node = 0;
+    int low = 0;
+    for (int size = BufferLines; size > 1; size = size / 2) begin
+      if (entry < low + size / 2) begin
+        buffer_plru[node] = 1'b1;
+        node = 2 * node + 1;
+      end else begin
+        buffer_plru[node] = 1'b0;
+        low  = low + size / 2;
+        node = 2 * node + 2;
+      end
+    end
+  endfunction
+
+  function automatic int buffer_victim(input int at, input int slack);
+    bit held[BufferLines];
+    bit lower_free;
+    bit upper_free;
+    bit any_free;
+    int node;
+    int low;
+    any_free = 1'b0;
+    for (int e = 0; e < BufferLines; e++) begin
+      held[e] = buffer_held(e, at, slack);
+      any_free |= !held[e];
+    end
+    if (!any_free) return -1;
+    for (int e = 0; e < BufferLines; e++) if (!buffer_now[e].valid && !held[e]) return e;
+    node = 0;
+    low  = 0;
+    for (int size = BufferLines; size > 1; size = size / 2) begin
+      lower_free = 1'b0;
+      upper_free = 1'b0;
+      for (int e = low; e < low + size / 2; e++) lower_free |= !held[e];
+      for (int e = low + size / 2; e < low + size; e++) upper_free |= !held[e];
+      if (!lower_free || (buffer_plru[node] && upper_free)) begin
+        low  = low + size / 2;
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  function automatic void allocate_buffer(input line_t line, input int at);
+    miss_t miss;
+    int    entry;
+    entry = buffer_victim(at, 0);
+    if (entry != buffer_victim(at, 2)) uncertain_buffer_victims++;
+    if (entry < 0) begin
+      report($sformatf("prefetch of line %s", line_str(line)), "no allocation with every buffer line held",
+             "an allocation");
+      return;
+    end
+    buffer_touch(entry);
+    buffer_allocations++;
+    if (trace_set >= 0)
+      $display("tlm_icache %0d: buffer line %0d allocated to line %s plru %b", cycle, entry,
+               line_str(line), buffer_plru);
+    miss.line        = line;
+    miss.set         = -1;
+    miss.way         = -1;
+    miss.id          = -1;
+    miss.cacheable   = pma_kind(line_tag(line)) == 2;
+    miss.denied      = pma_kind(line_tag(line)) == 0;
+    miss.stale       = 1'b0;
+    miss.error       = 1'b0;
+    miss.critical    = 1'b0;
+    miss.done        = 1'b0;
+    miss.dropped     = 1'b0;
+    miss.beats       = 0;
+    miss.alloc_cycle = at;
+    miss.hold_until  = 0;
+    miss.owner       = -1;
+    miss.owner_cycle = at;
+    miss.engine      = 1'b1;
+    miss.merged      = 1'b0;
+    miss.buffer_line = entry;
+    miss.move        = 1'b0;
+    miss.released    = 1'b0;
+    miss.step_cycle  = 0;
+    misses.push_back(miss);
+  endfunction
+
+  function automatic bit move_live(input int at);
+    foreach (misses[m]) if (misses[m].move && (!misses[m].done || at <= misses[m].hold_until)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A line delivered from the buffer is used, touches its buffer line and may start a move.
+  function automatic void buffer_use(input int entry, input line_t line, input int set);
+    miss_t miss;
+    int    way;
+    buffer_hits++;
+    buffer_touch(entry);
+    if (buffer[entry].valid && buffer[entry].line == line && !buffer_now[entry].used) begin
+      model_used++;
+      owed_used++;
+    end
+    if (buffer[entry].valid && buffer[entry].line == line) buffer[entry].used = 1'b1;
+    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0))
+      return;
+    way = plru_victim(set, cycle, 0);
+    if (way < 0) return;
+    if (set == trace_set)
+      $display("tlm_icache %0d: set %0d move of line %s from buffer line %0d to way %0d", cycle, set,
+               line_str(line), entry, way);
+    plru_touch(set, way, "move");
+    move_started = 1'b1;
+    moves_started++;
+    miss.line        = line;
+    miss.set         = set;
+    miss.way         = way;
+    miss.id          = -2;
+    miss.cacheable   = 1'b1;
+    miss.denied      = 1'b0;
+    miss.stale       = 1'b0;
+    miss.error       = 1'b0;
+    miss.critical    = 1'b0;
+    miss.done        = 1'b0;
+    miss.dropped     = 1'b0;
+    miss.beats       = 0;
+    miss.alloc_cycle = cycle;
+    miss.hold_until  = 0;
+    miss.owner       = -1;
+    miss.owner_cycle = cycle;
+    miss.engine      = 1'b0;
+    miss.merged      = 1'b0;
+    miss.buffer_line = entry;
+    miss.move        = 1'b1;
+    miss.released    = 1'b0;
+    miss.step_cycle  = cycle;
+    miss.half0       = buffer_now[entry].data[0+:`DMI_HALF_LINE_W];
+    miss.half1       = buffer_now[entry].data[`DMI_HALF_LINE_W+:`DMI_HALF_LINE_W];
     misses.push_back(miss);
   endfunction
 
@@ -397,6 +600,7 @@ module dmi_icache_model #(
     int    explained;
     bit    maybe[2];
     bit    fresh[2];
+    int    m;
     string found;
     pulses++;
     found = "";
@@ -416,12 +620,17 @@ module dmi_icache_model #(
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
       if (line_miss(line[i], at) >= 0) begin
-        if (!misses[line_miss(line[i], at)].done) begin
-          misses[line_miss(line[i], at)].owner       = head.serial;
-          misses[line_miss(line[i], at)].owner_cycle = at;
-          if (misses[line_miss(line[i], at)].engine && !misses[line_miss(line[i], at)].merged)
+        m = line_miss(line[i], at);
+        // merge into a live MSHR still receiving data in the lookup cycle, else wait
+        if (!misses[m].move && !misses[m].stale
+            && (!misses[m].done || misses[m].hold_until - DoneCycles >= at)) begin
+          misses[m].owner       = head.serial;
+          misses[m].owner_cycle = at;
+          if (misses[m].engine && !misses[m].merged) begin
             model_late++;
-          misses[line_miss(line[i], at)].merged = 1'b1;
+            owed_late++;
+          end
+          misses[m].merged = 1'b1;
         end
         merges++;
         explained++;
@@ -430,6 +639,11 @@ module dmi_icache_model #(
       if (find_way(set[i], line_tag(line[i])) >= 0) begin
         found = {found, $sformatf(" line %s hits set %0d way %0d", line_str(line[i]), set[i],
                                   find_way(set[i], line_tag(line[i])))};
+        continue;
+      end
+      if (Buffered && buffer_find(buffer_prev, line[i]) >= 0) begin
+        found = {found, $sformatf(" line %s hits buffer line %0d", line_str(line[i]),
+                                  buffer_find(buffer_prev, line[i]))};
         continue;
       end
       if (uncached_data.exists(line[i])) continue;
@@ -471,8 +685,11 @@ module dmi_icache_model #(
           plru_touch(set, way, "denied hit");
           if (mark[set][way]) begin
             model_used++;
+            owed_used++;
             mark[set][way] = 1'b0;
           end
+        end else if (way < 0 && Buffered && buffer_find(buffer_now, line) >= 0) begin
+          buffer_use(buffer_find(buffer_now, line), line, set);
         end
       end
       return;
@@ -485,12 +702,20 @@ module dmi_icache_model #(
     set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
     way = find_way(set, line_tag(line));
     lines_compared++;
-    if (way >= 0) begin
+    // a way that a move made valid after the F0 read was not seen, so the buffer served it
+    if (way >= 0 && move_valid_cycle[set][way] >= read_bound && buffer_find(buffer_now, line) >= 0)
+      way = -1;
+    if (way < 0 && Buffered && buffer_find(buffer_now, line) >= 0
+        && ghost_way(set, line_tag(line), read_bound, 1'b1) < 0) begin
+      expected = buffer_now[buffer_find(buffer_now, line)].data;
+      buffer_use(buffer_find(buffer_now, line), line, set);
+    end else if (way >= 0) begin
       expected = data_array[set][way];
       hits_checked++;
       plru_touch(set, way, "hit");
       if (mark[set][way]) begin
         model_used++;
+        owed_used++;
         mark[set][way] = 1'b0;
       end
     end else if (uncached_data.exists(line)) begin
@@ -527,8 +752,22 @@ module dmi_icache_model #(
         valid_array[s][w] = 1'b0;
         ghost_cycle[s][w] = -1;
         ghost_pending[s][w] = 1'b0;
+        move_valid_cycle[s][w] = -1;
       end
     end
+    for (int e = 0; e < BufferLines; e++) begin
+      buffer[e].valid = 1'b0;
+      buffer[e].used  = 1'b0;
+    end
+    buffer_now   = buffer;
+    buffer_prev  = buffer;
+    buffer_plru  = '0;
+    owed_used    = 0;
+    owed_late    = 0;
+    owed_unused  = 0;
+    stall_used   = 0;
+    stall_late   = 0;
+    stall_unused = 0;
     beat_queue.delete();
     misses.delete();
     blocks.delete();
@@ -556,6 +795,7 @@ module dmi_icache_model #(
     int     m;
     bit     error_lo;
     bit     error_hi;
+    bit     macro_written;
 
     if (rst) begin
       cycle = 0;
@@ -564,12 +804,45 @@ module dmi_icache_model #(
       cycle++;
       head_valid = blocks.size() > 0;
       if (head_valid) head = blocks[0];
+      move_started = 1'b0;
+      macro_written = 1'b0;
+
+      // MOVE RELEASE
+      // A move frees at the end of its second done cycle and takes its line out of the buffer.
+      foreach (misses[i])
+        if (misses[i].move && misses[i].done && !misses[i].released && cycle > misses[i].hold_until) begin
+          misses[i].released = 1'b1;
+          if (!misses[i].stale && buffer[misses[i].buffer_line].line == misses[i].line)
+            buffer[misses[i].buffer_line].valid = 1'b0;
+        end
+      buffer_prev = buffer_now;
+      buffer_now  = buffer;
 
       // BEAT WRITES
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
           && !(beat_queue[0].macro && ftq_f0_valid && ftq_f0_redirect)) begin
         beat_t beat;
         beat = beat_queue.pop_front();
+        macro_written = beat.macro;
+        if (beat.buffer_line >= 0 && !beat.stale) begin
+          if (beat.first) begin
+            if (buffer[beat.buffer_line].valid && !buffer[beat.buffer_line].used) begin
+              model_unused++;
+              owed_unused++;
+            end
+            buffer[beat.buffer_line].valid = 1'b0;
+            buffer[beat.buffer_line].used  = 1'b0;
+            buffer[beat.buffer_line].line  = beat.line;
+          end
+          if (beat.last && !beat.error && !fn_fencei) begin
+            buffer[beat.buffer_line].valid = 1'b1;
+            buffer[beat.buffer_line].data  = beat.data;
+            // a line that a demand merged into counted as late and arrives used
+            foreach (misses[i])
+              if (misses[i].line == beat.line && misses[i].buffer_line == beat.buffer_line && !misses[i].move)
+                buffer[beat.buffer_line].used = misses[i].merged;
+          end
+        end
         if (beat.set >= 0 && ghost_pending[beat.set][beat.way]) begin
           ghost_cycle[beat.set][beat.way]   = cycle;
           ghost_pending[beat.set][beat.way] = 1'b0;
@@ -584,6 +857,42 @@ module dmi_icache_model #(
             head_fault_lines.push_back(beat.line);
         end
       end
+
+      // MOVE WRITES
+      // A live move writes half 0 and then half 1, each in a cycle after its last step without a
+      // redirect read or an L1I refill write. A stale move steps on without the macro port.
+      foreach (misses[i])
+        if (misses[i].move && !misses[i].done && cycle > misses[i].step_cycle
+            && (misses[i].stale || !(macro_written || (ftq_f0_valid && ftq_f0_redirect)))) begin
+          misses[i].step_cycle = cycle;
+          misses[i].beats++;
+          set = misses[i].set;
+          way = misses[i].way;
+          if (!misses[i].stale) moves_written++;
+          if (!misses[i].stale && misses[i].beats == 1) begin
+            if (valid_array[set][way]) begin
+              ghost_tag[set][way]     = tag_array[set][way];
+              ghost_data[set][way]    = data_array[set][way];
+              ghost_cycle[set][way]   = cycle;
+              ghost_pending[set][way] = 1'b0;
+            end
+            valid_array[set][way] = 1'b0;
+            mark[set][way]        = 1'b0;
+            tag_array[set][way]   = line_tag(misses[i].line);
+          end
+          if (!misses[i].stale && misses[i].beats == 2) begin
+            data_array[set][way]       = {misses[i].half1, misses[i].half0};
+            valid_array[set][way]      = !fn_fencei;
+            move_valid_cycle[set][way] = cycle;
+            if (set == trace_set)
+              $display("tlm_icache %0d: set %0d way %0d filled by a move of line %s", cycle, set, way,
+                       line_str(misses[i].line));
+          end
+          if (misses[i].beats == 2) begin
+            misses[i].done       = 1'b1;
+            misses[i].hold_until = cycle + DoneCycles;
+          end
+        end
 
       // F1 LOOKUP, READ IN THE CYCLE BEFORE
       if (ic_tlb_valid[0] && !(f1_before && f1_start_before == ic_tlb_vaddr[`DMI_VA_W-1:0])) begin
@@ -685,10 +994,14 @@ module dmi_icache_model #(
             beat.owner       = misses[m].owner;
             beat.owner_cycle = misses[m].owner_cycle;
             beat.line        = misses[m].line;
+            beat.buffer_line = misses[m].buffer_line;
+            beat.first       = misses[m].beats == 0;
+            beat.data        = {misses[m].half1, misses[m].half0};
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && mark[set][way]) begin
               model_unused++;
+              owed_unused++;
               mark[set][way] = 1'b0;
             end
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
@@ -781,6 +1094,7 @@ module dmi_icache_model #(
             orphan.line = line;
             orphan.set  = -1;
             orphan.way  = -1;
+            orphan.buffer_line = -1;
             misses.push_back(orphan);
             m = misses.size() - 1;
           end
@@ -789,7 +1103,8 @@ module dmi_icache_model #(
           if (!misses[m].cacheable) misses[m].way = -1;
         end
         if (m_axi_arcache == `DMI_AXI_CACHE_WB && misses[m].set >= 0
-            && find_way(misses[m].set, line_tag(line)) >= 0 && check_replacement != 0)
+            && find_way(misses[m].set, line_tag(line)) >= 0 && check_replacement != 0
+            && !(forced_prefetch != 0 && misses[m].engine))
           report($sformatf("AR for line %s set %0d", line_str(line), misses[m].set), "a hit", "a miss");
         misses[m].id       = id;
         misses[m].critical = m_axi_araddr[5];
@@ -806,6 +1121,8 @@ module dmi_icache_model #(
       if (pf_valid) begin
         prefetch_requests++;
         m = line_miss(pf_line, cycle);
+        // in variant B a line valid in the buffer matches like a record
+        if (m < 0 && Buffered && buffer_find(buffer_now, pf_line) >= 0) m = BufferLines;
         if (m >= 0 && pf_accept)
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a match with its record",
                  "an allocation");
@@ -813,14 +1130,19 @@ module dmi_icache_model #(
           report($sformatf("prefetch of line %s", line_str(pf_line)), "no record to match",
                  "pf_match");
         if (pf_match) prefetch_matches++;
-        if (pf_accept && find_way(int'(pf_set), line_tag(pf_line)) >= 0)
+        if (pf_accept && !Buffered && forced_prefetch == 0
+            && find_way(int'(pf_set), line_tag(pf_line)) >= 0)
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a line that is not cached",
                  $sformatf("an allocation beside the valid copy in way %0d",
                            find_way(int'(pf_set), line_tag(pf_line))));
         if (pf_accept) begin
           model_issued++;
-          allocate(pf_line, int'(pf_set), cycle, -1);
-          misses[$].engine = 1'b1;
+          if (Buffered) begin
+            allocate_buffer(pf_line, cycle);
+          end else begin
+            allocate(pf_line, int'(pf_set), cycle, -1);
+            misses[$].engine = 1'b1;
+          end
         end
       end
       seen_issued += longint'(ic_pf_issued);
@@ -835,6 +1157,23 @@ module dmi_icache_model #(
       if (seen_unused > model_unused)
         report("PF_UNUSED events", $sformatf("at most %0d", model_unused),
                $sformatf("%0d", seen_unused));
+      if (seen_late > model_late)
+        report("PF_LATE events", $sformatf("at most %0d", model_late), $sformatf("%0d", seen_late));
+      owed_used   -= longint'(ic_pf_used);
+      owed_late   -= longint'(ic_pf_late);
+      owed_unused -= longint'(ic_pf_unused);
+      stall_used   = (owed_used > 0 && ic_pf_used == 0) ? stall_used + 1 : 0;
+      stall_late   = (owed_late > 0 && ic_pf_late == 0) ? stall_late + 1 : 0;
+      stall_unused = (owed_unused > 0 && ic_pf_unused == 0) ? stall_unused + 1 : 0;
+      if (stall_used == BacklogStall)
+        report("PF_USED events", $sformatf("%0d", model_used), $sformatf("%0d and none for %0d cycles",
+               seen_used, BacklogStall));
+      if (stall_late == BacklogStall)
+        report("PF_LATE events", $sformatf("%0d", model_late), $sformatf("%0d and none for %0d cycles",
+               seen_late, BacklogStall));
+      if (stall_unused == BacklogStall)
+        report("PF_UNUSED events", $sformatf("%0d", model_unused),
+               $sformatf("%0d and none for %0d cycles", seen_unused, BacklogStall));
 `endif
 
       // FENCE.I
@@ -842,7 +1181,10 @@ module dmi_icache_model #(
         if (trace_set >= 0) $display("tlm_icache %0d: fence.i", cycle);
         for (int s = 0; s < SETS; s++)
           for (int w = 0; w < Ways; w++) begin
-            if (mark[s][w]) model_unused++;
+            if (mark[s][w]) begin
+              model_unused++;
+              owed_unused++;
+            end
             mark[s][w] = 1'b0;
             valid_array[s][w] = 1'b0;
             ghost_cycle[s][w] = -1;
@@ -851,6 +1193,13 @@ module dmi_icache_model #(
         foreach (misses[i]) begin
           misses[i].stale   = 1'b1;
           misses[i].dropped = 1'b1;
+        end
+        for (int e = 0; e < BufferLines; e++) begin
+          if (buffer[e].valid && !buffer[e].used) begin
+            model_unused++;
+            owed_unused++;
+          end
+          buffer[e].valid = 1'b0;
         end
         foreach (beat_queue[i]) begin
           beat_queue[i].macro = 1'b0;
@@ -892,9 +1241,12 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
-    $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late on engine prefetches %0d (all %0d), unused %0d/%0d",
+    $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
              prefetch_requests, prefetch_matches, model_issued, seen_issued, model_used, seen_used,
              model_late, seen_late, model_unused, seen_unused);
+    if (Buffered)
+      $display("tlm_icache: prefetch buffer: %0d allocations (%0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
+               buffer_allocations, uncertain_buffer_victims, buffer_hits, moves_started, moves_written);
 `endif
   end
 

@@ -76,6 +76,28 @@ module tb_icache #(
   logic [49:0] pf_line = '0;
   logic [7:0] pf_set = '0;
 
+  // PMA MAP OF THE STUBS
+  // The stubs ignore these registers. They describe the stubs' map to the bound reference model,
+  // which reads the PMP-denied page as a page in no executable region (no AR, access fault).
+  logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] pma_base;
+  logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] pma_limit;
+  logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] pma_attr;
+
+  initial begin
+    pma_base  = '0;
+    pma_limit = '0;
+    pma_attr  = '0;
+    pma_base[0+:`DMI_PMA_PAGE_W] = DENY_PPN;
+    pma_limit[0+:`DMI_PMA_PAGE_W] = DENY_PPN + 44'd1;
+    pma_attr[0+:`DMI_PMA_ATTR_W] = 3'b001;
+    pma_base[`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W] = UNCACHED_PPN;
+    pma_limit[`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W] = UNCACHED_PPN + 44'd1;
+    pma_attr[`DMI_PMA_ATTR_W+:`DMI_PMA_ATTR_W] = 3'b011;
+    pma_base[2*`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W] = '0;
+    pma_limit[2*`DMI_PMA_PAGE_W+:`DMI_PMA_PAGE_W] = '1;
+    pma_attr[2*`DMI_PMA_ATTR_W+:`DMI_PMA_ATTR_W] = 3'b111;
+  end
+
   dmi_icache #(
       .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -102,9 +124,9 @@ module tb_icache #(
       .csr_priv       (`DMI_PRIV_S),
       .csr_pmpcfg     ('0),
       .csr_pmpaddr    ('0),
-      .csr_pma_base   ('0),
-      .csr_pma_limit  ('0),
-      .csr_pma_attr   ('0),
+      .csr_pma_base   (pma_base),
+      .csr_pma_limit  (pma_limit),
+      .csr_pma_attr   (pma_attr),
       .ic_pkt_valid   (ic_pkt_valid),
       .dl_pkt_ready   (dl_pkt_ready),
       .ic_pkt_ptr     (ic_pkt_ptr),
@@ -1226,6 +1248,43 @@ module tb_icache #(
                      offset));
   endtask
 
+  // VARIANT B: FULL PREFETCH BUFFER
+  // Run after a reset, so that the buffer and the L1I start empty. Sixteen prefetches fill every
+  // buffer line, and twelve more replace lines by the tree PLRU, three in flight at a time so that
+  // the walk also steps around held lines. The bound reference model then checks every line as
+  // demand fetches it, a buffer hit where it expects one and a miss where it expects the line gone.
+  task automatic test_buffer_replace();
+    int uses_before;
+    int ars_before;
+    force_ready = 1'b1;
+    present[21] = 1'b1;
+
+    // fill
+    for (int i = 0; i < 16; i++) begin
+      prefetch(50'(pa_of(va_at(21, i, 0)) >> 6), set_of(va_at(21, i, 0)));
+      wait_idle("full buffer fill");
+    end
+
+    // replace
+    for (int i = 16; i < 28; i += 3) begin
+      for (int k = i; k < i + 3 && k < 28; k++)
+        prefetch(50'(pa_of(va_at(21, k, 0)) >> 6), set_of(va_at(21, k, 0)));
+      wait_idle("full buffer replace");
+    end
+
+    // use
+    uses_before = buffer_uses;
+    ars_before  = ar_total;
+    for (int i = 0; i < 28; i++) begin
+      run_block(va_at(21, i, 0), 1);
+      wait_idle("full buffer use");
+    end
+    if (buffer_uses - uses_before != 16)
+      fail($sformatf("full buffer: %0d lines used from the buffer, expected 16", buffer_uses - uses_before));
+    if (ar_total - ars_before != 12)
+      fail($sformatf("full buffer: %0d lines fetched again, expected 12", ar_total - ars_before));
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -1297,6 +1356,7 @@ module tb_icache #(
     test_redirect_storm(1'b1);
     if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
     test_reset();
+    if (VARIANT != 0) test_buffer_replace();
     test_random(random_cycles, 3);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
@@ -1316,6 +1376,7 @@ module tb_icache #(
       if (moves == 0) fail("no line moved from the prefetch buffer");
     end
     if (high_ars == 0) fail("no demand AR measured with ARREADY held high");
+    if (dut.u_tlm_icache.packets_compared == 0) fail("the bound reference model compared no packet");
     if (errors == 0) $display("PASS icache_unit seed %0d", seed);
     else $display("FAIL icache_unit seed %0d: %0d errors", seed, errors);
     if (errors != 0) $fatal(1);
