@@ -9,7 +9,7 @@ TLM_ICACHE_RTL := $(shell cat rtl/common/common.f rtl/icache/icache.f) \
   rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 TLM_SEED ?= 1
 
-TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks icache_data icache_replace
+TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks icache_data icache_replace icache_buffer
 TESTS += $(addprefix tlm_,$(TLM_TESTS))
 
 $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
@@ -21,6 +21,14 @@ $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb
 $(TLM_BUILD)/icache/Vtb_tlm_icache: $(TLM_ICACHE_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TLM_VFLAGS) --top-module tb_tlm_icache --Mdir $(@D) -o Vtb_tlm_icache \
+	  $(TLM_ICACHE_RTL) -f dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; echo "FAIL tlm build: see $(@D)/build.log"; exit 1; }
+
+# Variant B, with forced prefetches into the buffer and the model's prefetch ports
+$(TLM_BUILD)/icache_b/Vtb_tlm_icache: $(TLM_ICACHE_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TLM_VFLAGS) --top-module tb_tlm_icache -GVARIANT=1 +define+DMI_TLM_PREFETCH \
+	  --Mdir $(@D) -o Vtb_tlm_icache \
 	  $(TLM_ICACHE_RTL) -f dv/tlm/tlm.f dv/tlm/tb_tlm_icache.sv > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; echo "FAIL tlm build: see $(@D)/build.log"; exit 1; }
 
@@ -54,3 +62,6 @@ test-tlm_icache_data: $(TLM_BUILD)/icache/Vtb_tlm_icache
 
 test-tlm_icache_replace: $(TLM_BUILD)/icache/Vtb_tlm_icache
 	$(call run_tlm,tlm_icache_replace,$<,+seed=3 +conflict=6 +resets=1 +cycles=20000)
+
+test-tlm_icache_buffer: $(TLM_BUILD)/icache_b/Vtb_tlm_icache
+	$(call run_tlm,tlm_icache_buffer,$<,+seed=$(TLM_SEED) +resets=1 +cycles=20000 +hot_kib=96 +prefetch_permille=40 +tlm_icache_forced_prefetch=1)

@@ -1,7 +1,9 @@
 // Standalone run of the L1I beside its reference model.
 `include "dmi_defs.vh"
 
-module tb_tlm_icache;
+module tb_tlm_icache #(
+    parameter int VARIANT = 0
+);
 
   localparam int FtqEntries = 64;
   localparam int FtqIdxW = 6;
@@ -59,9 +61,14 @@ module tb_tlm_icache;
   logic                           m_axi_rlast;
   wire                            ic_demand_miss;
   wire                            ic_miss_parked;
+  logic                           pf_valid;
+  logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line;
+  logic [`DMI_SET_W-1:0]          pf_set;
+  wire                            pf_accept;
+  wire                            pf_match;
 
   dmi_icache #(
-      .VARIANT    (0),
+      .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FtqEntries),
       .FTQ_IDX_W  (FtqIdxW),
       .MSHR_COUNT (MshrCount),
@@ -120,12 +127,12 @@ module tb_tlm_icache;
       .ic_probe_odd_tags (),
       .ic_probe_valid    (),
       .ic_probe_done     (),
-      .pf_valid          (1'b0),
-      .pf_line           ('0),
-      .pf_set            ('0),
+      .pf_valid          (pf_valid),
+      .pf_line           (pf_line),
+      .pf_set            (pf_set),
       .pf_crit           (1'b0),
-      .pf_accept         (),
-      .pf_match          (),
+      .pf_accept         (pf_accept),
+      .pf_match          (pf_match),
       .ic_pf_issued      (),
       .ic_pf_used        (),
       .ic_pf_late        (),
@@ -141,6 +148,7 @@ module tb_tlm_icache;
   int uncached_permille = 20;
   int fence_permille = 2;
   int error_permille = 5;
+  int prefetch_permille = 0;  // forced prefetches of cacheable code lines
   int arready_pct = 70;
   int pkt_ready_pct = 80;
   int cycle;
@@ -305,6 +313,7 @@ module tb_tlm_icache;
     ftq_flush_all   <= 1'b0;
     ftq_flush_valid <= 1'b0;
     fn_fencei       <= 1'b0;
+    pf_valid        <= 1'b0;
   endtask
 
   // MAIN LOOP
@@ -319,6 +328,7 @@ module tb_tlm_icache;
     void'($value$plusargs("conflict=%d", conflict_regions));
     void'($value$plusargs("fence_permille=%d", fence_permille));
     void'($value$plusargs("error_permille=%d", error_permille));
+    void'($value$plusargs("prefetch_permille=%d", prefetch_permille));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
     for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
@@ -368,6 +378,21 @@ module tb_tlm_icache;
       end
       l2_cycle();
       dl_pkt_ready <= int'($urandom % 100) < pkt_ready_pct;
+
+      // PREFETCHES
+      // A request stays until it is accepted or matched. Its line is one that fetch may ask for,
+      // one to four lines ahead of the next block or anywhere.
+      if (pf_valid && (pf_accept || pf_match)) begin
+        pf_valid <= 1'b0;
+      end else if (!pf_valid && int'($urandom % 1000) < prefetch_permille) begin
+        logic [`DMI_VA_W-1:0] target;
+        target = ($urandom % 2 == 0) ? next_start + 64'(64 * (1 + $urandom % 4)) : random_start();
+        if (target >= CodeBase && target < UncachedBase) begin
+          pf_line  <= `DMI_PA_W'(target ^ 64'h1000) >> `DMI_LINE_OFF_W;
+          pf_set   <= target[`DMI_LINE_OFF_W+:`DMI_SET_W];
+          pf_valid <= 1'b1;
+        end
+      end
 
       if (reset_at.size() > 0 && cycle == reset_at[0]) begin
         void'(reset_at.pop_front());
@@ -442,7 +467,9 @@ module tb_tlm_icache;
     if (harness_errors == 0 && u_icache.u_tlm_icache.mismatches == 0
         && u_icache.u_tlm_icache.packets_compared > 100 && u_icache.u_tlm_icache.requests_compared > 0
         && (u_icache.u_tlm_icache.check_replacement == 0
-            || (u_icache.u_tlm_icache.hits_checked > 0 && u_icache.u_tlm_icache.allocations_matched > 0)))
+            || (u_icache.u_tlm_icache.hits_checked > 0 && u_icache.u_tlm_icache.allocations_matched > 0))
+        && (VARIANT == 0 || prefetch_permille == 0
+            || (u_icache.u_tlm_icache.buffer_hits > 0 && u_icache.u_tlm_icache.moves_started > 0)))
       $display("PASS tlm_icache: %0d packets compared, %0d hits, %0d allocations matched, 0 mismatches",
                u_icache.u_tlm_icache.packets_compared, u_icache.u_tlm_icache.hits_checked,
                u_icache.u_tlm_icache.allocations_matched);
