@@ -487,7 +487,10 @@ random beat with inverted data. Every packet is checked against a memory
 model with a generation per line, which a ``fence.i`` bumps for the rewritten
 lines, and against the fault expected for each line from the address map. An
 access fault on a mapped line is accepted only once per error burst the L2
-sent for that line.
+sent for that line. Both builds also bind the L1I reference model (see the
+reference model note), which checks every packet, allocation, AR and
+prefetch event, and in variant B the buffer contents, its replacement and the
+moves. A model mismatch stops the run.
 
 .. list-table::
    :header-rows: 1
@@ -503,6 +506,12 @@ sent for that line.
        checked redirects to a block crossing them; each redirect is in F2 in
        cycle 2, each line counts one first use, one line moves per use, and
        no AR is sent
+   * - buffer_replace
+     - variant B only, after a reset: 16 prefetches fill every buffer line, 12
+       more replace lines three at a time, and demand fetches of the 28 lines
+       must find in the buffer exactly the lines the reference model holds
+       there (16 first uses and 12 ARs); the model must have seen all 12
+       replacing prefetches find every line valid
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, with interleaved bursts; a demand waits for a free way

@@ -136,7 +136,8 @@ L1I model
 sets of 4 ways, a record for every miss from its allocation to the end of its
 burst, a copy of the fetch buffer, the translations seen on the ITLB lookup
 port, and the data of the latest good fill of every line since the last
-``fence.i``. It follows the replacement rules of the L1I note:
+``fence.i``. In variant B it also holds the prefetch buffer and the move
+record (see below). It follows the replacement rules of the L1I note:
 
 * The PLRU of a set has three bits. Bit 0 chooses the pair (0 for ways 0 and
   1), bit 1 the way of the low pair and bit 2 the way of the high pair, and a
@@ -148,7 +149,9 @@ port, and the data of the latest good fill of every line since the last
   preferred.
 * The PLRU is touched by the victim at allocation and by the hit way of every
   line of a packet at its handshake. A block that is flushed or stalled
-  touches nothing until it is delivered.
+  touches nothing until it is delivered. A prefetch allocation in the set and
+  cycle of a packet's first-line hit picks its victim from the tree before
+  the hit, and the tree keeps only the prefetch touch.
 * The set of a fill is bits 13:6 of the virtual address of the block that
   allocated it.
 
@@ -197,6 +200,44 @@ not checked. A line evicted after that read that no other line explains is
 still allocated and counted as uncertain. The MSHR index and the lowest-first
 and highest-second choice are not checked.
 
+Prefetch buffer and moves (variant B)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bind passes ``VARIANT``, and in variant B the model keeps the 16 buffer
+lines (valid, used, line and data) and their 15-bit tree PLRU. F2 reads the
+buffer live, so the model keeps a copy of it from the start of each cycle and
+of the cycle before, and a packet or a lookup is compared with the copy of
+its F2 cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transaction
+     - model action
+   * - ``pf_valid`` and ``pf_accept``
+     - take the lowest invalid line that no record holds, else the PLRU choice among the lines not held, touch it and open an engine record on it; an allocation with every line held is a mismatch
+   * - ``pf_valid``
+     - a line valid in the buffer must be matched like a line with a record; the set is not checked
+   * - first beat of a buffer refill written
+     - count one unused if the line was valid and unused, then clear it and take the new address
+   * - last beat of a buffer refill written
+     - make the line valid unless a beat had an error, the record went stale or ``fence.i`` arrives, and used when a demand merged into the record
+   * - packet handshake, line not in the L1I but in the buffer
+     - compare the bytes with the buffer line, touch it, count one used on its first use and start a move when the move record is free, the set has an unheld way, no record holds the line and no prefetch record holds the buffer line (first line first, one move a cycle)
+   * - move write
+     - in a cycle after the start or the first write without a redirect read or an L1I refill write; the first clears the victim and keeps the old line, the second installs the line unless ``fence.i`` arrives
+   * - two cycles after the second move write
+     - free the record and clear the buffer line
+   * - ``ic_demand_miss``
+     - a line valid in the buffer in the lookup cycle is not a miss
+   * - ``fence.i``
+     - count one unused for every valid unused line, clear the buffer and make the move stale
+
+A line is taken from the L1I first. A way that a move made valid after the
+block's F0 read was not seen by that read, so the line then comes from the
+buffer. A stale move steps through its writes one per cycle and writes
+nothing.
+
 Prefetch marks and events
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -216,7 +257,7 @@ defines it:
    * - ``pf_valid`` and ``pf_accept``
      - the line must not be valid in its set; allocate a record marked as the engine's, choose and touch its victim, count one issued
    * - demand merge into an engine record that no demand merged before
-     - count one late and mark the record merged
+     - count one late and mark the record merged; a merge needs a record that is not stale and is still receiving data in the lookup cycle, and a line that finds a move or a finished record waits
    * - last R beat of an engine record that no demand merged into
      - set the mark of the way it fills
    * - packet handshake, line taken from a marked way (a PMP or PMA deny included)
@@ -228,12 +269,20 @@ defines it:
 
 Because the counters take their events through backlogs, the model compares
 running totals. ``PF_ISSUED`` events must stay within two of the model's
-count, and ``PF_USED`` and ``PF_UNUSED`` events may lag the model's counts but
-never exceed them. ``PF_LATE`` is printed, not compared, because the model
-counts late only on engine records and not on demand misses that a redirect
-handed to the prefetch class. The define is needed because only the L1I with
-the prefetch port has these ports. ``tb_prefetch`` builds the model with it,
-and the ``tlm_icache`` tests, which drive no prefetch, build it without.
+count, and ``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` events may lag the
+model's counts but never exceed them. A backlog passes one event a cycle, so
+the model also keeps the events it has counted and not yet seen, and 8 cycles
+in a row with events owed and none seen are a mismatch. In variant F this
+holds for ``PF_LATE`` only, because the model installs a fill and its mark at
+the last R beat and can count a use or an unused mark that the unit does not. A demand miss that a
+redirect hands to the prefetch class never counts late, because the late
+rule of the prefetch note needs a record that the engine allocated and that
+no demand merged into before. The define is needed because only the L1I with
+the prefetch port has these ports. ``tb_prefetch`` and ``tb_icache`` build the
+model with it, and the ``tlm_icache`` tests, which drive no prefetch, build it
+without. ``tb_icache`` forces prefetches of lines that the L1I may hold, so
+its runs pass ``+tlm_icache_forced_prefetch=1``, which stops the model from
+requiring that an accepted prefetch misses the L1I.
 
 Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
@@ -265,9 +314,14 @@ What the models leave out
 * A queue head lost to the sweep is modelled but never reached, because the
   testbench FTQ resets with the unit and every block committed in the sweep
   is a sweep block.
-* The prefetch engine itself (the unit test checks it), the prefetch buffer
-  and moves of variant B, and PMP. PMA is read only to tell a cacheable line
-  from an uncached or denied one, and the first matching region wins.
+* The prefetch engine itself (the unit test checks it) and PMP. PMA is read
+  only to tell a cacheable line from an uncached or denied one, and the first
+  matching region wins. ``tb_icache`` therefore gives its PMA registers,
+  which its protection stubs ignore, a map that marks the PMP-denied page as
+  not executable.
+* The wait of a buffer refill's first beat and of a move's release while a
+  packet held by predecode backpressure takes the buffer line. The model
+  writes the beat and releases the line at their earliest cycles.
 * The install of a fill and its prefetched mark happen at the last R beat
   rather than at its write, so a ``fence.i`` between the two counts one
   unused line more in the model than in the unit, which the comparison
@@ -317,7 +371,10 @@ backpressure, backend redirects, predecode corrections, overrides, ``fence.i``
 and resets. It also checks every packet against its own memory image. A run
 passes only when it compared more than 100 packets and at least one AR, and,
 with replacement checked, at least one hit and one allocation matched to its
-AR.
+AR. Built with ``VARIANT`` 1, it can also force prefetches of cacheable lines
+(``+prefetch_permille``), half of them one to four lines ahead of the next
+block, and a run with prefetches must then have delivered a line from the
+buffer and started a move.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +393,8 @@ AR.
      - 20,000 cycles over six regions whose lines share sets, replacement not checked
    * - ``tlm_icache_replace``
      - the same traffic on seed 3 with replacement checked
+   * - ``tlm_icache_buffer``
+     - variant B, 20,000 cycles over 96 KiB of code with a prefetch offered in 4% of cycles, replacement checked
 
 We last ran the prediction tests with seed 1 against the unit with TAGE, the
 history and ITTAGE (``make test-tlm_bpu_random test-tlm_bpu_ras
@@ -389,32 +448,56 @@ The cache tests last passed with these counts:
      - mismatches
    * - ``tlm_icache_data``
      - 1
-     - 1,945
-     - 2,510
-     - 2,482
-     - 1,065
-     - 1,065
+     - 1,887
+     - 2,456
+     - 2,424
+     - 1,052
+     - 1,052
      - not checked
      - not checked
      - 0
    * - ``tlm_icache_replace``
      - 3
-     - 1,962
-     - 2,552
-     - 2,520
-     - 1,038
-     - 1,038
-     - 18
+     - 1,903
+     - 2,448
+     - 2,405
+     - 1,035
+     - 1,035
+     - 30
      - 0
      - 0
+   * - ``tlm_icache_buffer``
+     - 1
+     - 874
+     - 1,116
+     - 1,057
+     - 1,949
+     - 1,949
+     - 7
+     - 0
+     - 0
+
+In ``tlm_icache_buffer`` the model also allocated 735 buffer lines (for 2 of
+them the victim would differ if records held their lines two cycles longer),
+delivered 31 lines from the buffer and started 21 moves, and its events
+(issued 735, used 21, late 4, unused 669) all matched the outputs. Seeds 2
+and 3 also pass.
+
+Bound in ``make test-icache_unit`` and ``make test-icache_unit_b`` (seed 1,
+20,000 cycles of random traffic), the model compared 1,084 and 1,119 packets
+with no mismatch. In variant B it allocated 157 buffer lines, delivered 26
+lines from the buffer, started 24 moves (the testbench counted 24 in the
+unit) and matched used, late and unused events of 23, 1 and 119. Seeds 2 to
+4 of the variant B run without the full-buffer test also passed.
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
 model compared 499 packets with no mismatch, checked 333 allocations, 281 of
 them prefetches, and counted issued, used and unused events of 281, 163 and 76
-against 280, 162 and 76 seen at the outputs. The totals are not compared at
+against 280, 162 and 75 seen at the outputs. The totals are not compared at
 the end, because the test resets the unit in mid-traffic, which drops events
-still in its backlogs. Late
-events were 20 on engine prefetches and 22 in all. With seeds 2 to 12 the
+still in its backlogs. The model counted 22 late events and the unit 22. Before
+the merge rule counted a lookup in the cycle of the last write, the model
+found 20. With seeds 2 to 12 the
 model stops at the ``fence.i`` after the cap test, because the unit counts one
 ``PF_UNUSED`` more than the model. The case is in the failure list of the
 verification note.

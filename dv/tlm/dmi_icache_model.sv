@@ -206,6 +206,7 @@ module dmi_icache_model #(
   int invalid_passed;  // valid victims chosen while an unheld way of the set was invalid
   int buffer_hits;
   int buffer_allocations;
+  int full_buffer_allocations;  // with every buffer line valid
   int uncertain_buffer_victims;
   int moves_started;
   int moves_written;
@@ -499,6 +500,7 @@ module dmi_icache_model #(
   function automatic void allocate_buffer(input line_t line, input int at);
     miss_t miss;
     int    entry;
+    bit    full;
     entry = buffer_victim(at, 0);
     if (entry != buffer_victim(at, 2)) uncertain_buffer_victims++;
     if (entry < 0) begin
@@ -506,6 +508,9 @@ module dmi_icache_model #(
              "an allocation");
       return;
     end
+    full = 1'b1;
+    for (int e = 0; e < BufferLines; e++) full &= buffer_now[e].valid;
+    if (full) full_buffer_allocations++;
     buffer_touch(entry);
     buffer_allocations++;
     if (trace_set >= 0)
@@ -1268,8 +1273,9 @@ module dmi_icache_model #(
              prefetch_requests, prefetch_matches, model_issued, seen_issued, model_used, seen_used,
              model_late, seen_late, model_unused, seen_unused);
     if (Buffered)
-      $display("tlm_icache: prefetch buffer: %0d allocations (%0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
-               buffer_allocations, uncertain_buffer_victims, buffer_hits, moves_started, moves_written);
+      $display("tlm_icache: prefetch buffer: %0d allocations (%0d with every line valid, %0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
+               buffer_allocations, full_buffer_allocations, uncertain_buffer_victims, buffer_hits,
+               moves_started, moves_written);
 `endif
   end
 

@@ -1256,6 +1256,8 @@ module tb_icache #(
   task automatic test_buffer_replace();
     int uses_before;
     int ars_before;
+    int full_before;
+    full_before = dut.u_tlm_icache.full_buffer_allocations;
     force_ready = 1'b1;
     present[21] = 1'b1;
 
@@ -1283,6 +1285,9 @@ module tb_icache #(
       fail($sformatf("full buffer: %0d lines used from the buffer, expected 16", buffer_uses - uses_before));
     if (ar_total - ars_before != 12)
       fail($sformatf("full buffer: %0d lines fetched again, expected 12", ar_total - ars_before));
+    if (dut.u_tlm_icache.full_buffer_allocations - full_before != 12)
+      fail($sformatf("full buffer: %0d prefetches found every buffer line valid, expected 12",
+                     dut.u_tlm_icache.full_buffer_allocations - full_before));
   endtask
 
   int prefetch_serial = 0;

@@ -198,8 +198,9 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   update of the longest tagged tables behind a lookup of the same bank on
   some banks. No test reaches the graceful useful-bit reset of the tagged
   tables or an ITTAGE epoch change.
-- The L1I reference model has no variant B buffer or moves, and it observes
-  the F0 read cycle of each block instead of predicting it.
+- The L1I reference model observes the F0 read cycle of each block instead
+  of predicting it, and it takes a buffer refill's first beat and a move's
+  release at their earliest cycles.
 - `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
   logic at which a module should be split.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
