@@ -487,8 +487,10 @@ Bound in ``make test-icache_unit`` and ``make test-icache_unit_b`` (seed 1,
 20,000 cycles of random traffic), the model compared 1,084 and 1,119 packets
 with no mismatch. In variant B it allocated 157 buffer lines, delivered 26
 lines from the buffer, started 24 moves (the testbench counted 24 in the
-unit) and matched used, late and unused events of 23, 1 and 119. Seeds 2 to
-4 of the variant B run without the full-buffer test also passed.
+unit) and matched used, late and unused events of 23, 1 and 119. In its
+full-buffer test 12 prefetches found every buffer line valid, and the 28
+lines fetched afterwards hit or missed in the buffer as the model expected.
+Seeds 2 and 3 of the variant B run also pass.
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
 model compared 499 packets with no mismatch, checked 333 allocations, 281 of
