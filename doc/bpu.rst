@@ -16,7 +16,9 @@ Commits come back through a training unit that queues the table updates.
    * - module
      - contents
    * - ``dmi_bpu``
-     - PC register, init sweep, P1 to P3, override, recovery checkpoint regfile
+     - PC register, init sweep, P1 to P3 registers, overrides, recovery checkpoint regfile
+   * - ``dmi_bpu_p2``
+     - P2 tag match, the exit of every way for each direction pair, way select and the difference from the P1 exit
    * - ``dmi_ubtb``
      - micro BTB, 64 entries in flops
    * - ``dmi_bpu_table``

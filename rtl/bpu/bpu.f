@@ -10,4 +10,5 @@ rtl/bpu/dmi_ras.v
 rtl/bpu/dmi_ittage.v
 rtl/bpu/dmi_ittage_train.v
 rtl/bpu/dmi_bpu_train.v
+rtl/bpu/dmi_bpu_p2.v
 rtl/bpu/dmi_bpu.v
