@@ -9,7 +9,8 @@ ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
 # The L1I reference model, bound in both variants. Its prefetches come from the testbench, which
 # may ask for a line the L1I holds.
 ICACHE_TLM := dv/tlm/dmi_tlm_pkg.sv dv/tlm/dmi_icache_model.sv dv/tlm/dmi_icache_bind.sv
-ICACHE_TLM_ARGS := +tlm_icache_forced_prefetch=1
+# The unit testbench denies lines through its own PMP module, not the CSR inputs
+ICACHE_TLM_ARGS := +tlm_icache_forced_prefetch=1 +tlm_icache_pmp_inputs=0
 
 TESTS += icache_unit icache_unit_b
 FORMAL += mshr mshr_b

@@ -243,11 +243,13 @@ module dmi_icache_model #(
   int trace_set = -1;
   int check_replacement = 1;  // 0 checks data against the latest fill, whatever way holds it
   int forced_prefetch = 0;  // a testbench, not the engine, may ask for a cached line
+  int pmp_inputs = 1;  // 0 when a testbench PMP module, not the CSR inputs, decides
 
   initial begin
     void'($value$plusargs("tlm_icache_trace_set=%d", trace_set));
     void'($value$plusargs("tlm_icache_replacement=%d", check_replacement));
     void'($value$plusargs("tlm_icache_forced_prefetch=%d", forced_prefetch));
+    void'($value$plusargs("tlm_icache_pmp_inputs=%d", pmp_inputs));
   end
 
   function automatic void report(input string what, input string expected, input string seen);
@@ -366,6 +368,7 @@ module dmi_icache_model #(
     logic [7:0] cfg;
     bit allow;
     int ones;
+    if (pmp_inputs == 0) return 1'b1;
     address = {8'd0, line, 6'd0};
     allow = csr_priv == `DMI_PRIV_M;
     for (int e = `DMI_PMP_ENTRIES - 1; e >= 0; e--) begin

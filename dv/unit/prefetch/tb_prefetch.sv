@@ -578,6 +578,7 @@ module tb_prefetch #(
     logic [PTR_W-1:0] next_fetch;
     logic [PTR_W-1:0] next_predict;
     bit flush;
+    bit push;
     bit accepted;
     ftq_flush_all <= 1'b0;
     if (rst) begin
@@ -594,6 +595,7 @@ module tb_prefetch #(
       next_fetch = ftq_fetch_ptr;
       next_predict = ftq_predict_ptr;
       flush = 1'b0;
+      push = 1'b0;
       accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
 
       // fetch
