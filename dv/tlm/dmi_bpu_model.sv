@@ -315,6 +315,12 @@ module dmi_bpu_model
   int itt_writes;
   int itt_allocations;
   int epoch_changes;
+  int alloc_failure_peak;  // highest ITTAGE failure count reached
+  int tage_table_allocations[TageTables];
+  int itt_table_providers[IttageTables];  // ITTAGE predictions by provider table
+  int itt_table_allocations[IttageTables];
+  int itt_provider_writes[IttageTables];
+  bit summary_done;
   int history_restores;
   int stale_btb_skips;  // missed blocks whose snapshot is older than the write log
   int first_cycle_blocks;  // blocks written in the first cycle after a reset
@@ -802,6 +808,7 @@ module dmi_bpu_model
         if (target_table > 0) begin
           entries[target_table-1][k] = '{2'd0, outcome ? 3'd0 : 3'b111, old.hashes.tag[target_table-1], 1'b1};
           tage_allocations++;
+          tage_table_allocations[target_table-1]++;
         end else begin
           for (int t = provider + 1; t <= TageTables; t++) entries[t-1][k].useful--;
           tage_useful_resets++;
@@ -852,6 +859,7 @@ module dmi_bpu_model
           || entry.target != old.itt_entry[provider-1].target || entry.useful != old_useful) begin
         valid[provider-1]   = 1'b1;
         updates[provider-1] = '{old.hashes.itt_index[provider-1], entry};
+        itt_provider_writes[provider-1]++;
       end
     end
 
@@ -865,6 +873,7 @@ module dmi_bpu_model
                                  '{epoch, commit_exit.target[49:1], 1'b0, 2'd1,
                                    old.hashes.itt_tag[candidate-1], 1'b1}};
         itt_allocations++;
+        itt_table_allocations[candidate-1]++;
         if (alloc_failures != 6'd0) alloc_failures--;
       end else if (alloc_failures == 6'd63) begin
         alloc_failures = 6'd0;
@@ -872,6 +881,7 @@ module dmi_bpu_model
         epoch_changes++;
       end else begin
         alloc_failures++;
+        if (int'(alloc_failures) > alloc_failure_peak) alloc_failure_peak = int'(alloc_failures);
       end
     end
   endfunction
@@ -1101,6 +1111,7 @@ module dmi_bpu_model
                                  != (alternate > 0 ? itt_target(entry_start[slot(ptr)], read_itt[alternate-1])
                                                    : {p2_model.target[`DMI_VA_W-1:1], 1'b0});
           itt_predictions++;
+          itt_table_providers[provider-1]++;
         end
 
         if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + trace_len)
@@ -1435,7 +1446,30 @@ module dmi_bpu_model
   end
 
   // SUMMARY
-  final begin
+  function automatic string table_counts(input int counts[], input int tables);
+    string text;
+    text = "";
+    for (int t = 0; t < tables; t++) text = {text, $sformatf("%s%0d", t == 0 ? "" : " ", counts[t])};
+    return text;
+  endfunction
+
+  function automatic void summary();
+    int tage_counts[];
+    int itt_providers[];
+    int itt_allocs[];
+    int itt_writes_by_table[];
+    if (summary_done) return;
+    summary_done = 1'b1;
+    tage_counts         = new[TageTables];
+    itt_providers       = new[IttageTables];
+    itt_allocs          = new[IttageTables];
+    itt_writes_by_table = new[IttageTables];
+    foreach (tage_counts[t]) tage_counts[t] = tage_table_allocations[t];
+    foreach (itt_providers[k]) begin
+      itt_providers[k]       = itt_table_providers[k];
+      itt_allocs[k]          = itt_table_allocations[k];
+      itt_writes_by_table[k] = itt_provider_writes[k];
+    end
     $display("tlm_bpu: %0d blocks compared (%0d taken in P1), %0d P2 exits compared (%0d BTB hits, %0d overrides, %0d returns), %0d commits, %0d drops, %0d mismatches",
              blocks_compared, taken_compared, p2_exits_compared, btb_hits, overrides_compared,
              returns_compared, commits_seen, drops_seen, mismatches);
@@ -1445,6 +1479,14 @@ module dmi_bpu_model
              tage_providers, tage_writes, tage_allocations, tage_useful_resets, tage_conflicts, use_alt,
              itt_predictions, p3_overrides, itt_writes, itt_allocations, epoch_changes, history_restores,
              stale_btb_skips);
+    $display("tlm_bpu: TAGE allocations by table %s; ITTAGE providers by table %s, provider writes by table %s, allocations by table %s, highest failure count %0d",
+             table_counts(tage_counts, TageTables), table_counts(itt_providers, IttageTables),
+             table_counts(itt_writes_by_table, IttageTables), table_counts(itt_allocs, IttageTables),
+             alloc_failure_peak);
+  endfunction
+
+  final begin
+    summary();
     if (blocks_compared == 0) $display("FAIL tlm_bpu: no block was compared");
   end
 

@@ -131,7 +131,20 @@ module tb_tlm_bpu;
   logic [`DMI_VA_W-1:0]  code_target  [CodeHalfwords];
   logic [`DMI_VA_W-1:0]  code_target_b[CodeHalfwords];
   int                    code_bias    [CodeHalfwords];
+  int                    code_trip    [CodeHalfwords];  // iterations of a counted loop, 0 for none
+  int                    code_runs    [CodeHalfwords];
+  int                    code_depth   [CodeHalfwords];  // history bit that picks an indirect target, -1 for none
+  int                    code_copy    [CodeHalfwords];  // branch whose last outcome this one repeats, -1 for none
+  bit                    code_last    [CodeHalfwords];
   int                    regions = 1;
+
+  // Counted loops keep the history identical over hundreds of branches, so tables with the
+  // longest histories are needed to predict their exits.
+  localparam int TripChoices = 9;
+  localparam int Trips[TripChoices] = '{3, 5, 12, 30, 70, 150, 200, 350, 500};
+  localparam int DepthChoices = 7;
+  localparam int Depths[DepthChoices] = '{0, 2, 6, 20, 50, 120, 300};
+  localparam int TrueHistoryMax = 1024;
 
   function automatic int region_halfwords();
     return CodeHalfwords / regions;
@@ -154,6 +167,12 @@ module tb_tlm_bpu;
       code_target[h]   = random_code_addr();
       code_target_b[h] = random_code_addr();
       code_bias[h]     = ($urandom % 2) ? 950 : ((($urandom % 2) != 0) ? 50 : 500);
+      code_trip[h]     = 0;
+      code_runs[h]     = 0;
+      code_depth[h]    = -1;
+      code_copy[h]     = -1;
+      code_last[h]     = 1'b0;
+      if (fixed_branches != 0) code_bias[h] = ($urandom % 2) ? 1000 : 0;
       if (roll < 60) code_cfi[h] = `DMI_CFI_BRANCH;
       else if (roll < 75) code_cfi[h] = `DMI_CFI_JUMP;
       else if (roll < 75 + call_weight) code_cfi[h] = `DMI_CFI_CALL;
@@ -168,6 +187,20 @@ module tb_tlm_bpu;
         code_cfi[h]      = `DMI_CFI_BRANCH;
         code_target[h]   = code_addr(h - back);
         code_bias[h]     = 900;
+        if (counted_permille > 0 && back > 0 && int'($urandom % 1000) < counted_permille) begin
+          code_trip[h] = Trips[$urandom % TripChoices];
+          for (int b = h - back; b < h; b++) begin
+            code_cfi[b]  = `DMI_CFI_NONE;
+            code_trip[b] = 0;
+          end
+        end
+      end
+
+      // INDIRECT JUMPS PICKED BY THE HISTORY
+      if (indirect_permille > 0 && int'($urandom % 1000) < indirect_permille) begin
+        code_cfi[h]   = ($urandom % 4 == 0) ? `DMI_CFI_ICALL : `DMI_CFI_IJUMP;
+        code_trip[h]  = 0;
+        code_depth[h] = Depths[$urandom % DepthChoices];
       end
       if (h % region_halfwords() == region_halfwords() - 1 && code_cfi[h] != `DMI_CFI_JUMP) begin
         code_cfi[h]    = `DMI_CFI_JUMP;
@@ -175,6 +208,47 @@ module tb_tlm_bpu;
       end
     end
   endtask
+
+  // CONTEXT KERNEL
+  // Two pattern branches, each repeated after a spacer loop, are followed by a long counted loop
+  // and an indirect jump that follows the first pattern. When the pairs are kernel_space history
+  // bits apart and that spacing is the width of a table's index fold, every pattern context has
+  // the same index in the table and a different tag, so the contexts evict each other's entries.
+  // Tables shorter than the long loop see one history for every context.
+  task automatic place_kernel();
+    int k;
+    k = 0;
+    for (int h = 0; h < 16; h++) begin
+      code_cfi[k+h]   = `DMI_CFI_NONE;
+      code_trip[k+h]  = 0;
+      code_copy[k+h]  = -1;
+      code_depth[k+h] = -1;
+    end
+    set_branch(k + 0, k + 1, 2, -1);
+    set_branch(k + 2, k + 1, kernel_space - 1, -1);
+    set_branch(k + 3, k + 4, 0, k + 0);
+    set_branch(k + 4, k + 5, 3, -1);
+    set_branch(k + 6, k + 5, kernel_space - 1, -1);
+    set_branch(k + 7, k + 8, 0, k + 4);
+    set_branch(k + 9, k + 8, kernel_trip, -1);
+    code_cfi[k+10]      = `DMI_CFI_IJUMP;
+    code_copy[k+10]     = k + 0;
+    code_target[k+10]   = code_addr(k + 12);
+    code_target_b[k+10] = code_addr(k + 11);
+    code_cfi[k+11]      = `DMI_CFI_CALL;
+    code_target[k+11]   = code_addr(k + 14);
+    set_branch(k + 13, k + 0, kernel_rounds, -1);
+    code_cfi[k+14]      = `DMI_CFI_RET;
+    // The rest of the program comes back to the kernel at its region's end.
+    code_target[region_halfwords()-1] = code_addr(k);
+  endtask
+
+  function automatic void set_branch(input int h, input int target, input int trip, input int copy);
+    code_cfi[h]    = `DMI_CFI_BRANCH;
+    code_target[h] = code_addr(target);
+    code_trip[h]   = trip;
+    code_copy[h]   = copy;
+  endfunction
 
   function automatic int code_index(input logic [`DMI_VA_W-1:0] addr);
     logic [`DMI_VA_W-1:0] rel;
@@ -219,6 +293,7 @@ module tb_tlm_bpu;
   int cycle;
   logic [`DMI_VA_W-1:0] true_pc;
   logic [`DMI_VA_W-1:0] true_stack[$];
+  bit                   true_history[$];  // outcomes of the correct path's branches, newest first
 
   int cycles = 20000;
   int seed = 1;
@@ -234,6 +309,12 @@ module tb_tlm_bpu;
   int wrong_next_starts;  // blocks whose start is not the fall-through of the block before
   int bank_cover = 0;  // every bank of every table must see a held update
   int override_cover = 0;  // the run must reach a P3 override
+  int counted_permille = 0;  // loop branches that run a fixed number of iterations
+  int fixed_branches = 0;  // other branches always or never taken
+  int indirect_permille = 0;  // instructions made indirect jumps whose target follows the history
+  int kernel_trip = 0;  // iterations of the context kernel's long loop, 0 for no kernel
+  int kernel_space = 9;
+  int kernel_rounds = 1000000;
   int source_count[4];
   int reset_at[$];
   int reset_left;
@@ -275,16 +356,32 @@ module tb_tlm_bpu;
     if (h < 0) return;
     case (code_cfi[h])
       `DMI_CFI_BRANCH: begin
-        taken  = int'($urandom % 1000) < code_bias[h];
+        if (code_copy[h] >= 0) begin
+          taken = code_last[code_copy[h]];
+        end else if (code_trip[h] > 0) begin
+          code_runs[h]++;
+          taken = code_runs[h] % code_trip[h] != 0;
+        end else begin
+          taken = int'($urandom % 1000) < code_bias[h];
+        end
         target = taken ? code_target[h] : addr + 2;
+        code_last[h] = taken;
+        true_history.push_front(taken);
+        if (true_history.size() > TrueHistoryMax) void'(true_history.pop_back());
       end
       `DMI_CFI_JUMP, `DMI_CFI_CALL: begin
         taken  = 1'b1;
         target = code_target[h];
       end
       `DMI_CFI_IJUMP, `DMI_CFI_ICALL: begin
-        taken  = 1'b1;
-        target = ($urandom % 4 == 0) ? code_target_b[h] : code_target[h];
+        taken = 1'b1;
+        if (code_copy[h] >= 0)
+          target = code_last[code_copy[h]] ? code_target_b[h] : code_target[h];
+        else if (code_depth[h] >= 0)
+          target = (code_depth[h] < true_history.size() && true_history[code_depth[h]]) ? code_target_b[h]
+                 : code_target[h];
+        else
+          target = ($urandom % 4 == 0) ? code_target_b[h] : code_target[h];
       end
       `DMI_CFI_RET, `DMI_CFI_RETCALL: begin
         taken  = 1'b1;
@@ -408,11 +505,18 @@ module tb_tlm_bpu;
     resolve_ptr = ptr_add(ptr, 1, FtqEntries);
   endtask
 
+  // The records are gathered in variables and driven once, because a nonblocking write to a
+  // variable bit-select that runs twice in one loop keeps only its last write in Verilator.
   task automatic offer_commit();
     int ptr;
     int found;
     logic [`DMI_VA_W-1:0] addr;
     logic [`DMI_CFI_W-1:0] cfi;
+    logic [1:0] br_valid;
+    logic [2*`DMI_HW_IDX_W-1:0] br_offset;
+    logic [2*`DMI_CFI_W-1:0] br_cfi;
+    logic [2*`DMI_VA_W-1:0] br_target;
+    logic br_more;
     ptr = commit_ptr;
     ftq_cm_valid      <= 1'b1;
     ftq_cm_ptr        <= (FtqIdxW + 1)'(ptr);
@@ -424,28 +528,33 @@ module tb_tlm_bpu;
     ftq_cm_redirected <= ent_redirected[slot(ptr)];
     ftq_cm_kind       <= ent_kind[slot(ptr)];
     ftq_cm_sweep      <= ent_sweep[slot(ptr)];
-    found = 0;
-    ftq_cm_br_valid  <= '0;
-    ftq_cm_br_offset <= '0;
-    ftq_cm_br_cfi    <= '0;
-    ftq_cm_br_target <= '0;
-    ftq_cm_br_more   <= 1'b0;
+    found     = 0;
+    br_valid  = '0;
+    br_offset = '0;
+    br_cfi    = '0;
+    br_target = '0;
+    br_more   = 1'b0;
     for (int i = 0; i <= int'(ent_exit[slot(ptr)].offset); i++) begin
       addr = ent_start[slot(ptr)] + 64'(2 * i);
       cfi  = cfi_at(addr);
       if (cfi != `DMI_CFI_NONE) begin
         if (found < 2) begin
-          ftq_cm_br_valid[found] <= 1'b1;
-          ftq_cm_br_offset[found*`DMI_HW_IDX_W+:`DMI_HW_IDX_W] <= 4'(i);
-          ftq_cm_br_cfi[found*`DMI_CFI_W+:`DMI_CFI_W] <= cfi;
+          br_valid[found] = 1'b1;
+          br_offset[found*`DMI_HW_IDX_W+:`DMI_HW_IDX_W] = 4'(i);
+          br_cfi[found*`DMI_CFI_W+:`DMI_CFI_W] = cfi;
           if (cfi inside {`DMI_CFI_BRANCH, `DMI_CFI_JUMP, `DMI_CFI_CALL})
-            ftq_cm_br_target[found*`DMI_VA_W+:`DMI_VA_W] <= code_target[code_index(addr)];
+            br_target[found*`DMI_VA_W+:`DMI_VA_W] = code_target[code_index(addr)];
         end else begin
-          ftq_cm_br_more <= 1'b1;
+          br_more = 1'b1;
         end
         found++;
       end
     end
+    ftq_cm_br_valid  <= br_valid;
+    ftq_cm_br_offset <= br_offset;
+    ftq_cm_br_cfi    <= br_cfi;
+    ftq_cm_br_target <= br_target;
+    ftq_cm_br_more   <= br_more;
   endtask
 
   task automatic reset_state();
@@ -526,12 +635,20 @@ module tb_tlm_bpu;
     void'($value$plusargs("back_to_back=%d", back_to_back_permille));
     void'($value$plusargs("bank_cover=%d", bank_cover));
     void'($value$plusargs("override_cover=%d", override_cover));
+    void'($value$plusargs("counted=%d", counted_permille));
+    void'($value$plusargs("fixed=%d", fixed_branches));
+    void'($value$plusargs("indirect=%d", indirect_permille));
+    void'($value$plusargs("kernel_trip=%d", kernel_trip));
+    void'($value$plusargs("kernel_space=%d", kernel_space));
+    void'($value$plusargs("kernel_rounds=%d", kernel_rounds));
+    void'($value$plusargs("extra_redirects=%d", extra_redirect_permille));
     if (regions < 1 || regions > MaxRegions) begin
       $display("FAIL tlm_bpu: +regions=%0d is outside 1 to %0d", regions, MaxRegions);
       $fatal(1);
     end
     void'($urandom(seed));
     build_program(call_weight, loop_permille);
+    if (kernel_trip > 0) place_kernel();
     for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
     csr_boot_addr = CodeBase;
     ftq_rec_src   = `DMI_SRC_BACKEND;
@@ -602,7 +719,8 @@ module tb_tlm_bpu;
 
     $display("tb_tlm_bpu: %0d cycles, %0d redirects (%0d repeated, %0d for a wrong next start), %0d commits",
              cycles, redirects, second_redirects, wrong_next_starts, commits);
-    #1 check_coverage();
+    #1 u_bpu.u_tlm_bpu.summary();
+    check_coverage();
     $finish;
   end
 
