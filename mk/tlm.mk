@@ -9,7 +9,8 @@ TLM_ICACHE_RTL := $(shell cat rtl/common/common.f rtl/icache/icache.f) \
   rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 TLM_SEED ?= 1
 
-TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks icache_data icache_replace
+TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks bpu_indirect bpu_useful bpu_epoch \
+  icache_data icache_replace
 TESTS += $(addprefix tlm_,$(TLM_TESTS))
 
 $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
@@ -46,8 +47,22 @@ test-tlm_bpu_ras: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 test-tlm_bpu_tables: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_tables,$<,+seed=$(TLM_SEED) +calls=4 +regions=4 +loops=40 +ijump_refetch=300 +burst=50 +resets=1 +cycles=30000)
 
+# Counted loops and the context kernel climb to the long-history tables, so their updates meet
+# lookups of the same bank.
 test-tlm_bpu_banks: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
-	$(call run_tlm,tlm_bpu_banks,$<,+seed=$(TLM_SEED) +calls=2 +loops=60 +burst=30 +resets=1 +bank_cover=1 +cycles=60000)
+	$(call run_tlm,tlm_bpu_banks,$<,+seed=$(TLM_SEED) +calls=2 +loops=60 +burst=30 +resets=1 +bank_cover=1 +cycles=60000 \
+	  +counted=500 +indirect=40 +kernel_trip=300 +kernel_space=10 +kernel_rounds=20 +extra_redirects=2)
+
+# Indirect jumps whose targets follow the history, and the context kernel's jump, train
+# providers in every ITTAGE table, and the P3 overrides show a wrongly trained one.
+test-tlm_bpu_indirect: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_indirect,$<,+seed=$(TLM_SEED) +calls=4 +loops=30 +counted=500 +indirect=60 +kernel_trip=130 +kernel_space=9 +kernel_rounds=8 +ijump_repeat=100 +override_cover=1 +resets=1 +cycles=60000)
+
+test-tlm_bpu_useful: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_useful,$<,+seed=$(TLM_SEED) +calls=4 +kernel_trip=300 +kernel_space=10 +extra_redirects=0 +useful_cover=1 +resets=1 +cycles=60000)
+
+test-tlm_bpu_epoch: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
+	$(call run_tlm,tlm_bpu_epoch,$<,+seed=$(TLM_SEED) +calls=4 +kernel_trip=130 +kernel_space=9 +kernel_pattern=4 +extra_redirects=0 +ijump_repeat=1000 +epoch_cover=1 +resets=0 +cycles=60000)
 
 test-tlm_icache_data: $(TLM_BUILD)/icache/Vtb_tlm_icache
 	$(call run_tlm,tlm_icache_data,$<,+seed=$(TLM_SEED) +conflict=6 +resets=1 +cycles=20000 +tlm_icache_replacement=0)

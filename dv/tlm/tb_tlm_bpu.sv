@@ -214,33 +214,39 @@ module tb_tlm_bpu;
   // and an indirect jump that follows the first pattern. When the pairs are kernel_space history
   // bits apart and that spacing is the width of a table's index fold, every pattern context has
   // the same index in the table and a different tag, so the contexts evict each other's entries.
-  // Tables shorter than the long loop see one history for every context.
+  // Tables shorter than the long loop see one history for every context. The indirect jump
+  // starts its own block, so its BTB entry is not rewritten by the loop's blocks.
+  localparam int KernelHalfwords = 17;
+
   task automatic place_kernel();
-    int k;
-    k = 0;
-    for (int h = 0; h < 16; h++) begin
-      code_cfi[k+h]   = `DMI_CFI_NONE;
-      code_trip[k+h]  = 0;
-      code_copy[k+h]  = -1;
-      code_depth[k+h] = -1;
+    for (int h = 0; h < KernelHalfwords; h++) begin
+      code_cfi[h]   = `DMI_CFI_NONE;
+      code_trip[h]  = 0;
+      code_copy[h]  = -1;
+      code_depth[h] = -1;
     end
-    set_branch(k + 0, k + 1, 2, -1);
-    set_branch(k + 2, k + 1, kernel_space - 1, -1);
-    set_branch(k + 3, k + 4, 0, k + 0);
-    set_branch(k + 4, k + 5, 3, -1);
-    set_branch(k + 6, k + 5, kernel_space - 1, -1);
-    set_branch(k + 7, k + 8, 0, k + 4);
-    set_branch(k + 9, k + 8, kernel_trip, -1);
-    code_cfi[k+10]      = `DMI_CFI_IJUMP;
-    code_copy[k+10]     = k + 0;
-    code_target[k+10]   = code_addr(k + 12);
-    code_target_b[k+10] = code_addr(k + 11);
-    code_cfi[k+11]      = `DMI_CFI_CALL;
-    code_target[k+11]   = code_addr(k + 14);
-    set_branch(k + 13, k + 0, kernel_rounds, -1);
-    code_cfi[k+14]      = `DMI_CFI_RET;
-    // The rest of the program comes back to the kernel at its region's end.
-    code_target[region_halfwords()-1] = code_addr(k);
+    set_branch(0, 1, kernel_pattern, -1);
+    set_branch(2, 1, kernel_space - 1, -1);
+    set_branch(3, 4, 0, 0);
+    set_branch(4, 5, 3, -1);
+    set_branch(6, 5, kernel_space - 1, -1);
+    set_branch(7, 8, 0, 4);
+    set_branch(9, 8, kernel_trip, -1);
+    code_cfi[10]      = `DMI_CFI_JUMP;
+    code_target[10]   = code_addr(12);
+    code_cfi[11]      = `DMI_CFI_RET;
+    code_cfi[12]      = `DMI_CFI_IJUMP;
+    code_copy[12]     = 0;
+    code_target[12]   = code_addr(14);
+    code_target_b[12] = code_addr(13);
+    code_cfi[13]      = `DMI_CFI_CALL;
+    code_target[13]   = code_addr(11);
+    set_branch(15, 0, kernel_rounds, -1);
+    // The rest of the program comes back to the kernel at its region's end and from a quarter of
+    // its jumps.
+    code_target[region_halfwords()-1] = code_addr(0);
+    for (int h = KernelHalfwords; h < region_halfwords(); h++)
+      if (code_cfi[h] == `DMI_CFI_JUMP && $urandom % 4 == 0) code_target[h] = code_addr(0);
   endtask
 
   function automatic void set_branch(input int h, input int target, input int trip, input int copy);
@@ -309,11 +315,15 @@ module tb_tlm_bpu;
   int wrong_next_starts;  // blocks whose start is not the fall-through of the block before
   int bank_cover = 0;  // every bank of every table must see a held update
   int override_cover = 0;  // the run must reach a P3 override
+  int useful_cover = 0;  // the run must reach a graceful useful-bit reset of the tagged tables
+  int epoch_cover = 0;  // the run must reach an ITTAGE epoch change
   int counted_permille = 0;  // loop branches that run a fixed number of iterations
   int fixed_branches = 0;  // other branches always or never taken
   int indirect_permille = 0;  // instructions made indirect jumps whose target follows the history
+  int ijump_repeat_permille = 0;  // correctly predicted indirect exits redirected to the same target
   int kernel_trip = 0;  // iterations of the context kernel's long loop, 0 for no kernel
   int kernel_space = 9;
+  int kernel_pattern = 2;  // the first pattern branch is not taken once in this many runs
   int kernel_rounds = 1000000;
   int source_count[4];
   int reset_at[$];
@@ -497,6 +507,11 @@ module tb_tlm_bpu;
                        target);
         redirected = 1'b1;
         return;
+      end else if (ijump_repeat_permille > 0 && (kind == `DMI_KIND_IJUMP || kind == `DMI_KIND_ICALL)
+                   && int'($urandom % 1000) < ijump_repeat_permille) begin
+        issue_redirect(ptr, i, kind, target);
+        redirected = 1'b1;
+        return;
       end else if (taken) begin
         true_effect(kind, addr + 2);
       end
@@ -603,6 +618,9 @@ module tb_tlm_bpu;
     if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_predictions == 0) missing = {missing, " ITTAGE predictions"};
     if (u_bpu.u_tlm_bpu.ITTAGE != 0 && override_cover != 0 && u_bpu.u_tlm_bpu.p3_overrides == 0) missing = {missing, " P3 overrides"};
     if (u_bpu.u_tlm_bpu.ITTAGE != 0 && u_bpu.u_tlm_bpu.itt_allocations == 0) missing = {missing, " ITTAGE allocations"};
+    if (useful_cover != 0 && u_bpu.u_tlm_bpu.tage_useful_resets == 0) missing = {missing, " graceful useful-bit resets"};
+    if (u_bpu.u_tlm_bpu.ITTAGE != 0 && epoch_cover != 0 && u_bpu.u_tlm_bpu.epoch_changes == 0)
+      missing = {missing, " ITTAGE epoch changes"};
     if (u_bpu.u_tlm_bpu.first_cycle_blocks != resets + 1) missing = {missing, " a block in the first cycle after every reset"};
     if (u_bpu.u_tlm_bpu.sweep_redirects == 0) missing = {missing, " redirects during the sweep"};
     for (int i = 0; i < 4; i++) if (source_count[i] == 0) missing = {missing, $sformatf(" redirects from source %0d", i)};
@@ -635,11 +653,15 @@ module tb_tlm_bpu;
     void'($value$plusargs("back_to_back=%d", back_to_back_permille));
     void'($value$plusargs("bank_cover=%d", bank_cover));
     void'($value$plusargs("override_cover=%d", override_cover));
+    void'($value$plusargs("useful_cover=%d", useful_cover));
+    void'($value$plusargs("epoch_cover=%d", epoch_cover));
     void'($value$plusargs("counted=%d", counted_permille));
     void'($value$plusargs("fixed=%d", fixed_branches));
     void'($value$plusargs("indirect=%d", indirect_permille));
+    void'($value$plusargs("ijump_repeat=%d", ijump_repeat_permille));
     void'($value$plusargs("kernel_trip=%d", kernel_trip));
     void'($value$plusargs("kernel_space=%d", kernel_space));
+    void'($value$plusargs("kernel_pattern=%d", kernel_pattern));
     void'($value$plusargs("kernel_rounds=%d", kernel_rounds));
     void'($value$plusargs("extra_redirects=%d", extra_redirect_permille));
     if (regions < 1 || regions > MaxRegions) begin
