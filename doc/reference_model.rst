@@ -304,6 +304,38 @@ redirects from every source. ``+override_cover`` also requires a P3
 override, and ``+bank_cover`` a held update on every bank of every table (the
 bank pairs of the tagged tables).
 
+The harness has three ways to make the history matter. ``+counted`` turns loop
+branches into loops of a fixed trip count (3 to 500 iterations) with an empty
+body, so their exits can only be predicted by tables whose history is longer
+than the trip count. ``+indirect`` adds indirect jumps and calls whose target
+is chosen by an earlier branch outcome of the correct path, 0 to 300 branches
+back. ``+kernel_trip`` places a context kernel at the start of the first
+region:
+
+#. two pattern branches, each repeated after a spacer loop of
+   ``+kernel_space`` history bits, the first one not taken once in
+   ``+kernel_pattern`` runs and the second once in 3 runs
+#. a counted loop of ``+kernel_trip`` iterations
+#. an indirect jump that starts its own block and whose target follows the
+   first pattern branch, one target through a call and a return
+#. an outer loop of ``+kernel_rounds`` iterations back to the start
+
+When the spacing is a multiple of the index fold width of a table, every
+pattern context has the same row in that table and a different tag, and the
+tables shorter than the counted loop see one history for all of them. A
+quarter of the program's jumps and the jump at the region's end lead back to
+the kernel. ``+extra_redirects`` sets the rate of the added ``REFETCH`` and
+``EXCEPT`` redirects (15 per mille), and ``+ijump_repeat`` redirects that
+share of correctly predicted indirect exits to the same target, which ITTAGE
+takes as a misprediction. ``+useful_cover`` requires a graceful useful-bit
+reset of the tagged tables and ``+epoch_cover`` an ITTAGE epoch change, both
+counted by the model.
+
+The harness gathers a block's two commit records before it drives them. An
+earlier version wrote them with nonblocking writes to a bit-select inside
+the loop, and Verilator kept only the last of them, so a block with two
+control-flow instructions was committed with its second record alone.
+
 ``tb_bpu`` (``dv/unit/bpu``) runs the same unit with its own FTQ and a
 backend that executes a program of 16- and 32-bit instructions. It keeps
 its target 2 measurements and relies on the bound model for every expected
@@ -331,7 +363,13 @@ AR.
    * - ``tlm_bpu_tables``
      - 30,000 cycles over four regions with more loops, refetch redirects after indirect jumps, commits stopped for 50 cycles at a time, one reset
    * - ``tlm_bpu_banks``
-     - 60,000 cycles, one region with many loops, commits stopped for 30 cycles at a time, every bank held at least once
+     - 60,000 cycles, one region with many loops (half of them counted), history-picked indirect jumps, a kernel with a 300-iteration loop and 20 rounds, commits stopped for 30 cycles at a time, every bank held at least once
+   * - ``tlm_bpu_indirect``
+     - 60,000 cycles, counted loops, 6% history-picked indirect jumps, a kernel with a 130-iteration loop and 8 rounds, 10% of correct indirect exits redirected, at least one P3 override
+   * - ``tlm_bpu_useful``
+     - 60,000 cycles in a kernel with a 300-iteration loop and a spacing of 10, no added redirects, at least one graceful useful-bit reset
+   * - ``tlm_bpu_epoch``
+     - 150,000 cycles in a kernel with a 115-iteration loop and a spacing of 18, no added redirects, every indirect exit redirected, no reset, at least one ITTAGE epoch change
    * - ``tlm_icache_data``
      - 20,000 cycles over six regions whose lines share sets, replacement not checked
    * - ``tlm_icache_replace``
@@ -339,14 +377,11 @@ AR.
 
 We last ran the prediction tests with seed 1 against the unit with TAGE, the
 history and ITTAGE (``make test-tlm_bpu_random test-tlm_bpu_ras
-test-tlm_bpu_tables test-tlm_bpu_banks``). ``tlm_bpu_random`` and ``tlm_bpu_ras`` passed
-with no mismatch, and the other two fail for the reasons listed with their
-names in the known issues: a P2 next start and override that differ from the
-note after a micro BTB alias (``tlm_bpu_tables``, which passes against the
-unit that follows the current note, run outside this tree with ITTAGE
-turned off), and banks of the long-history
-tagged and ITTAGE tables that are never held (``tlm_bpu_banks``, which found
-no mismatch in 60,000 cycles). Seeds other than 1 were not run on this unit.
+test-tlm_bpu_tables test-tlm_bpu_banks test-tlm_bpu_indirect
+test-tlm_bpu_useful test-tlm_bpu_epoch``). All seven passed with no mismatch.
+``tlm_bpu_useful`` reached 36 graceful useful-bit resets and
+``tlm_bpu_epoch`` one epoch change, after the failure count had reached 63.
+Seeds other than 1 were not run on this unit.
 
 .. list-table:: ``tlm_bpu_random``, seed 1
    :header-rows: 1
@@ -354,21 +389,21 @@ no mismatch in 60,000 cycles). Seeds other than 1 were not run on this unit.
    * - count
      - value
    * - blocks compared
-     - 24,283
+     - 23,833
    * - P2 exits (BTB hits, overrides)
-     - 24,277 (6,483, 2,782)
+     - 23,829 (6,285, 3,286)
    * - redirects (repeated)
-     - 3,124 (533)
+     - 3,073 (447)
    * - history restores
-     - 3,124
+     - 3,073
    * - tagged providers, writes, allocations
-     - 2,831, 1,811, 1,459
+     - 2,802, 2,026, 1,677
    * - tagged writes held by a lookup
-     - 1,411
+     - 2,231
    * - ITTAGE predictions, writes, P3 overrides
-     - 8, 73, 0
+     - 308, 222, 19
    * - stale BTB snapshots not installed
-     - 112
+     - 67
    * - mismatches
      - 0
 

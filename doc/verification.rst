@@ -684,6 +684,11 @@ return slot, which prediction never reads because returns take the return
 stack. That field is dead state, and removing it from the training unit
 removes the row's line.
 
+M36, which trains the wrong ITTAGE table as the provider, survived
+``tlm_bpu_random`` and now names ``tlm_bpu_indirect``, which kills it with a
+P3 target mismatch (``make mutants MUTANTS=M36``). Since the harness drives
+both commit records of a block, ``tlm_bpu_random`` also stops on it.
+
 Drawing a new unit's share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -58,11 +58,15 @@ test-tlm_bpu_banks: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 test-tlm_bpu_indirect: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_indirect,$<,+seed=$(TLM_SEED) +calls=4 +loops=30 +counted=500 +indirect=60 +kernel_trip=130 +kernel_space=9 +kernel_rounds=8 +ijump_repeat=100 +override_cover=1 +resets=1 +cycles=60000)
 
+# The kernel's long loop leaves only table 6 to predict its exit, and the contexts that share its
+# row wear down the owner's useful field.
 test-tlm_bpu_useful: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_useful,$<,+seed=$(TLM_SEED) +calls=4 +kernel_trip=300 +kernel_space=10 +extra_redirects=0 +useful_cover=1 +resets=1 +cycles=60000)
 
+# Every indirect exit of the kernel is redirected, also a correct one, so the contexts that share
+# the last table's row fail to allocate while its owner stays useful.
 test-tlm_bpu_epoch: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
-	$(call run_tlm,tlm_bpu_epoch,$<,+seed=$(TLM_SEED) +calls=4 +kernel_trip=130 +kernel_space=9 +kernel_pattern=4 +extra_redirects=0 +ijump_repeat=1000 +epoch_cover=1 +resets=0 +cycles=60000)
+	$(call run_tlm,tlm_bpu_epoch,$<,+seed=$(TLM_SEED) +calls=4 +kernel_trip=115 +kernel_space=18 +kernel_pattern=2 +extra_redirects=0 +ijump_repeat=1000 +epoch_cover=1 +resets=0 +cycles=150000)
 
 test-tlm_icache_data: $(TLM_BUILD)/icache/Vtb_tlm_icache
 	$(call run_tlm,tlm_icache_data,$<,+seed=$(TLM_SEED) +conflict=6 +resets=1 +cycles=20000 +tlm_icache_replacement=0)

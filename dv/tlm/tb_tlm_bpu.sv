@@ -212,10 +212,10 @@ module tb_tlm_bpu;
   // CONTEXT KERNEL
   // Two pattern branches, each repeated after a spacer loop, are followed by a long counted loop
   // and an indirect jump that follows the first pattern. When the pairs are kernel_space history
-  // bits apart and that spacing is the width of a table's index fold, every pattern context has
-  // the same index in the table and a different tag, so the contexts evict each other's entries.
-  // Tables shorter than the long loop see one history for every context. The indirect jump
-  // starts its own block, so its BTB entry is not rewritten by the loop's blocks.
+  // bits apart and that spacing is a multiple of a table's index fold width, every pattern
+  // context has the same index in that table and a different tag, so the contexts evict each
+  // other's entries. Tables shorter than the long loop see one history for every context. The
+  // indirect jump starts its own block, so its BTB entry is not rewritten by the loop's blocks.
   localparam int KernelHalfwords = 17;
 
   task automatic place_kernel();

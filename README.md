@@ -192,12 +192,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - `top_ras_wrongpath` and `top_b_ras_wrongpath` fail: 13 mispredicted
   returns against the test's limit of 10, where the run before the prefetch
   engine and the P2 next-start check were merged gave 7. Not analysed yet.
-- Four mutants of the new units survive their tests (M36, M39, M41, M44),
+- Three mutants of the new units survive their tests (M39, M41, M44),
   each with its reason in `dv/known_issues.txt`.
-- `tlm_bpu_banks` fails on coverage only: the random program never holds an
-  update of the longest tagged tables behind a lookup of the same bank on
-  some banks. No test reaches the graceful useful-bit reset of the tagged
-  tables or an ITTAGE epoch change.
 - The L1I reference model has no variant B buffer or moves, and it observes
   the F0 read cycle of each block instead of predicting it.
 - `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
