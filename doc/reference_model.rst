@@ -332,8 +332,9 @@ reset of the tagged tables and ``+epoch_cover`` an ITTAGE epoch change, both
 counted by the model.
 
 The harness gathers a block's two commit records before it drives them. An
-earlier version wrote them with nonblocking writes to a bit-select inside
-the loop, and Verilator kept only the last of them, so a block with two
+earlier version wrote them with nonblocking writes to a part-select inside a
+loop with a variable bound. Verilator 5.052 keeps only the last such write of
+a statement when it does not unroll the loop, so a block with two
 control-flow instructions was committed with its second record alone.
 
 ``tb_bpu`` (``dv/unit/bpu``) runs the same unit with its own FTQ and a

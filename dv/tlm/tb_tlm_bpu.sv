@@ -520,8 +520,8 @@ module tb_tlm_bpu;
     resolve_ptr = ptr_add(ptr, 1, FtqEntries);
   endtask
 
-  // The records are gathered in variables and driven once, because a nonblocking write to a
-  // variable bit-select that runs twice in one loop keeps only its last write in Verilator.
+  // The records are gathered in variables and driven once. In a loop that is not unrolled, the
+  // simulator keeps only the last nonblocking write of a statement to a variable part-select.
   task automatic offer_commit();
     int ptr;
     int found;
