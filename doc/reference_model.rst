@@ -382,7 +382,15 @@ test-tlm_bpu_tables test-tlm_bpu_banks test-tlm_bpu_indirect
 test-tlm_bpu_useful test-tlm_bpu_epoch``). All seven passed with no mismatch.
 ``tlm_bpu_useful`` reached 36 graceful useful-bit resets and
 ``tlm_bpu_epoch`` one epoch change, after the failure count had reached 63.
-Seeds other than 1 were not run on this unit.
+Under ``make test``, whose coverage build runs the same stimulus in a
+different order of random draws, ``tlm_bpu_useful`` passed with 45 resets
+and ``tlm_bpu_epoch`` failed: table 5 provided 520 of the 549 ITTAGE
+predictions and no allocation failed, so the epoch never moved. The RAM
+models' read scramble calls ``$random`` in every cycle, and in Verilator this
+appears to share its stream with the harness's ``$urandom``, so the stimulus
+of every ``tb_tlm_bpu`` test depends on the build. The other
+five tests were not run under the coverage build. Seeds other than 1 were not
+run on this unit.
 
 .. list-table:: ``tlm_bpu_random``, seed 1
    :header-rows: 1
