@@ -388,8 +388,11 @@ and ``tlm_bpu_epoch`` failed: table 5 provided 520 of the 549 ITTAGE
 predictions and no allocation failed, so the epoch never moved. The RAM
 models' read scramble calls ``$random`` in every cycle, and in Verilator this
 appears to share its stream with the harness's ``$urandom``, so the stimulus
-of every ``tb_tlm_bpu`` test depends on the build. The other
-five tests were not run under the coverage build. Seeds other than 1 were not
+of every ``tb_tlm_bpu`` test depends on the build. We also ran the coverage
+build's simulator directly with the arguments of ``tlm_bpu_indirect``, which
+passed, and of ``tlm_bpu_banks``, which failed on coverage only (four banks
+of TAGE table 5 and ITTAGE tables 2 and 5 never held). The other three tests
+were not run under the coverage build. Seeds other than 1 were not
 run on this unit.
 
 .. list-table:: ``tlm_bpu_random``, seed 1
