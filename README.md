@@ -194,6 +194,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   engine and the P2 next-start check were merged gave 7. Not analysed yet.
 - Three mutants of the new units survive their tests (M39, M41, M44),
   each with its reason in `dv/known_issues.txt`.
+- `tlm_bpu_banks` and `tlm_bpu_epoch` fail in the coverage build of `make test`
+  without a mismatch: some banks of the long-history tables are never held,
+  and no ITTAGE epoch change is reached. Both pass with their own make
+  targets, because the harness's random stimulus differs between the builds.
 - The L1I reference model has no variant B buffer or moves, and it observes
   the F0 read cycle of each block instead of predicting it.
 - `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
