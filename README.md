@@ -186,12 +186,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   code 3) is never predicted.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
-- Two mutants of the new units survive their tests (M36, M44), each with
-  its reason in `dv/known_issues.txt`.
-- `tlm_bpu_banks` fails on coverage only: the random program never holds an
-  update of the longest tagged tables behind a lookup of the same bank on
-  some banks. No test reaches the graceful useful-bit reset of the tagged
-  tables or an ITTAGE epoch change.
+- `tlm_bpu_banks` and `tlm_bpu_epoch` fail in the coverage build of `make test`
+  without a mismatch: some banks of the long-history tables are never held,
+  and no ITTAGE epoch change is reached. Both pass with their own make
+  targets, because the harness's random stimulus differs between the builds.
 - The L1I reference model observes the F0 read cycle of each block instead
   of predicting it, and it takes a buffer refill's first beat and a move's
   release at their earliest cycles.
