@@ -219,7 +219,7 @@ its F2 cycle.
    * - ``pf_valid``
      - a line valid in the buffer must be matched like a line with a record; the set is not checked
    * - first beat of a buffer refill written
-     - count one unused if the line was valid and unused, then clear it and take the new address
+     - wait, with the beats behind it, while a packet held by predecode backpressure takes the line; then count one unused if the line was valid and unused, clear it and take the new address
    * - last beat of a buffer refill written
      - make the line valid unless a beat had an error, the record went stale or ``fence.i`` arrives, and used when a demand merged into the record
    * - packet handshake, line not in the L1I but in the buffer
@@ -227,7 +227,7 @@ its F2 cycle.
    * - move write
      - in a cycle after the start or the first write without a redirect read or an L1I refill write; the first clears the victim and keeps the old line, the second installs the line unless ``fence.i`` arrives
    * - two cycles after the second move write
-     - free the record and clear the buffer line
+     - free the record and clear the buffer line, or stay done while a packet held by predecode backpressure takes the line from the buffer
    * - ``ic_demand_miss``
      - a line valid in the buffer in the lookup cycle is not a miss
    * - ``fence.i``
@@ -319,9 +319,10 @@ What the models leave out
   matching region wins. ``tb_icache`` therefore gives its PMA registers,
   which its protection stubs ignore, a map that marks the PMP-denied page as
   not executable.
-* The wait of a buffer refill's first beat and of a move's release while a
-  packet held by predecode backpressure takes the buffer line. The model
-  writes the beat and releases the line at their earliest cycles.
+* The old copy of a line in the L1I when a packet held by predecode
+  backpressure decides whether a buffer refill's first beat or a move's
+  release must wait. The model takes the packet's line as coming from the
+  buffer when no way holds it or a move made it valid after the F0 read.
 * The install of a fill and its prefetched mark happen at the last R beat
   rather than at its write, so a ``fence.i`` between the two counts one
   unused line more in the model than in the unit, which the comparison
@@ -491,6 +492,14 @@ unit) and matched used, late and unused events of 23, 1 and 119. In its
 full-buffer test 12 prefetches found every buffer line valid, and the 28
 lines fetched afterwards hit or missed in the buffer as the model expected.
 Seeds 2 and 3 of the variant B run also pass.
+
+The model is not bound in the top-level tests. Bound by hand into a variant
+B top-level build (with ``DMI_TLM_PREFETCH``), it agreed with
+``top_b_redirect_latency`` and ``top_b_fence_i_inflight`` (seed 1). In the
+second it compared 13,730 packets, 2,030 buffer allocations and 1,044 moves,
+and matched used, late and unused events of 1,033, 187 and 700. That run
+first stopped on one ``PF_UNUSED`` event too many, until the model kept a
+buffer line valid while a packet held by predecode backpressure took it.
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
 model compared 499 packets with no mismatch, checked 333 allocations, 281 of

@@ -546,6 +546,28 @@ module dmi_icache_model #(
     return 1'b0;
   endfunction
 
+  // A packet held by predecode backpressure that takes its line from this buffer line keeps the
+  // line valid, so a first beat into it and a move's release wait.
+  function automatic bit held_packet_uses(input int entry);
+    logic [`DMI_VA_W-1:0] vaddr;
+    line_t line;
+    int    read_bound;
+    int    set;
+    int    way;
+    if (!(ic_pkt_valid && !dl_pkt_ready) || !buffer_now[entry].valid) return 1'b0;
+    read_bound = 0;
+    foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr)) read_bound = blocks[b].read_bound;
+    for (int i = 0; i < 2; i++) begin
+      if (i == 1 && int'(ic_pkt_start[`DMI_LINE_OFF_W-1:0]) <= `DMI_LINE_BYTES - `DMI_BLOCK_BYTES) break;
+      vaddr = {ic_pkt_start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + (`DMI_VA_W-`DMI_LINE_OFF_W)'(i), `DMI_LINE_OFF_W'(0)};
+      if (!translate(vaddr, line) || line != buffer_now[entry].line) continue;
+      set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
+      way = find_way(set, line_tag(line));
+      if (way < 0 || move_valid_cycle[set][way] >= read_bound) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // A line delivered from the buffer is used, touches its buffer line and may start a move.
   function automatic void buffer_use(input int entry, input line_t line, input int set);
     miss_t miss;
@@ -564,7 +586,7 @@ module dmi_icache_model #(
       return;
     way = plru_victim(set, cycle, 0);
     if (way < 0) return;
-    if (set == trace_set)
+    if (trace_set >= 0)
       $display("tlm_icache %0d: set %0d move of line %s from buffer line %0d to way %0d", cycle, set,
                line_str(line), entry, way);
     plru_touch(set, way, "move");
@@ -825,20 +847,14 @@ module dmi_icache_model #(
       macro_written = 1'b0;
       first_set = -1;
 
-      // MOVE RELEASE
-      // A move frees at the end of its second done cycle and takes its line out of the buffer.
-      foreach (misses[i])
-        if (misses[i].move && misses[i].done && !misses[i].released && cycle > misses[i].hold_until) begin
-          misses[i].released = 1'b1;
-          if (!misses[i].stale && buffer[misses[i].buffer_line].line == misses[i].line)
-            buffer[misses[i].buffer_line].valid = 1'b0;
-        end
       buffer_prev = buffer_now;
       buffer_now  = buffer;
 
       // BEAT WRITES
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
-          && !(beat_queue[0].macro && ftq_f0_valid && ftq_f0_redirect)) begin
+          && !(beat_queue[0].macro && ftq_f0_valid && ftq_f0_redirect)
+          && !(beat_queue[0].buffer_line >= 0 && beat_queue[0].first && !beat_queue[0].stale
+               && held_packet_uses(beat_queue[0].buffer_line))) begin
         beat_t beat;
         beat = beat_queue.pop_front();
         macro_written = beat.macro;
@@ -905,7 +921,7 @@ module dmi_icache_model #(
             data_array[set][way]       = {misses[i].half1, misses[i].half0};
             valid_array[set][way]      = !fn_fencei;
             move_valid_cycle[set][way] = cycle;
-            if (set == trace_set)
+            if (trace_set >= 0)
               $display("tlm_icache %0d: set %0d way %0d filled by a move of line %s", cycle, set, way,
                        line_str(misses[i].line));
           end
@@ -1253,6 +1269,23 @@ module dmi_icache_model #(
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
         blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++});
       if (blocks.size() == 0 || !head_valid || blocks[0].serial != head.serial) head_fault_lines.delete();
+
+      // MOVE RELEASE
+      // A move frees at the end of its second done cycle and takes its line out of the buffer.
+      // It stays done while a held packet takes the line.
+      foreach (misses[i])
+        if (misses[i].move && misses[i].done && !misses[i].released && cycle >= misses[i].hold_until) begin
+          if (!misses[i].stale && held_packet_uses(misses[i].buffer_line)) begin
+            misses[i].hold_until = cycle + 1;
+          end else begin
+            misses[i].released = 1'b1;
+            if (trace_set >= 0)
+              $display("tlm_icache %0d: move of line %s releases buffer line %0d", cycle,
+                       line_str(misses[i].line), misses[i].buffer_line);
+            if (!misses[i].stale && buffer[misses[i].buffer_line].line == misses[i].line)
+              buffer[misses[i].buffer_line].valid = 1'b0;
+          end
+        end
     end
   end
 

@@ -199,8 +199,7 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   some banks. No test reaches the graceful useful-bit reset of the tagged
   tables or an ITTAGE epoch change.
 - The L1I reference model observes the F0 read cycle of each block instead
-  of predicting it, and it takes a buffer refill's first beat and a move's
-  release at their earliest cycles.
+  of predicting it, and it is not bound in the top-level tests.
 - `dmi_icache.v`, `dmi_bpu.v` and `dmi_miss.v` are past the 600 lines of
   logic at which a module should be split.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
