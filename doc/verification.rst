@@ -395,9 +395,10 @@ the case of the second design review: a line is prefetched into the buffer, a
 demand use starts its move, and ``fence.i`` is raised in the cycle of the
 first move write, in the cycle after it (with the second write) and two
 cycles after it. Each time the fenced line must be fetched again from the L2
-exactly once and deliver the new code. After a reset it also fills all 16 buffer lines,
-replaces twelve of them with none free, and fetches the 28 lines, and the
-bound L1I reference model checks which of them hit in the buffer.
+exactly once and deliver the new code. After a reset it also fills all 16
+buffer lines, replaces twelve of them with none free, and fetches the 28
+lines, and the bound L1I reference model checks which of them hit in the
+buffer.
 
 Status
 ------
