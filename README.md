@@ -191,10 +191,7 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   and no ITTAGE epoch change is reached. Both pass with their own make
   targets, because the harness's random stimulus differs between the builds.
 - The L1I reference model observes the F0 read cycle of each block instead
-  of predicting it, and it takes a buffer refill's first beat and a move's
-  release at their earliest cycles.
-- `dmi_bpu.v` is past the 600 lines of logic at which a module should be
-  split.
+  of predicting it, and it is not bound in the top-level tests.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
