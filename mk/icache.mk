@@ -8,9 +8,9 @@ ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
 ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
 
 TESTS += icache_unit icache_unit_b
-FORMAL += mshr mshr_b
+FORMAL += mshr mshr_b fencei fencei_b
 
-.PHONY: test-icache_unit test-icache_unit_b formal-mshr formal-mshr_b
+.PHONY: test-icache_unit test-icache_unit_b formal-mshr formal-mshr_b formal-fencei formal-fencei_b
 
 $(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 	@mkdir -p $(@D)
@@ -44,3 +44,17 @@ formal-mshr_b:
 	rm -rf $(ICACHE_BUILD)/formal/mshr_b
 	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr_b mshr.sby variant_b \
 	  && echo "PASS formal-mshr_b" || { echo "FAIL formal-mshr_b"; exit 1; }
+
+# No stale line after fence.i, on the whole L1I: a bounded proof and its covers
+FENCEI_TASKS_fencei := variant_f cover_f
+FENCEI_TASKS_fencei_b := variant_b cover_b
+
+formal-fencei formal-fencei_b: formal-%:
+	@mkdir -p $(ICACHE_BUILD)/formal
+	@status=0; for task in $(FENCEI_TASKS_$*); do \
+	  run=$(abspath $(ICACHE_BUILD))/formal/$*_$$task; rm -rf $$run; \
+	  (cd dv/formal/fencei && TMPDIR=/tmp sby -f -d $$run fencei.sby $$task > $$run.log 2>&1) || status=1; \
+	  grep -E 'summary: .*(returned|failed|reached|unreached)|DONE' $$run.log; \
+	  grep -q 'DONE (PASS' $$run.log || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS formal-$*"; else echo "FAIL formal-$*"; exit 1; fi
