@@ -1,4 +1,4 @@
-// No stale line delivered after fence.i, checked against the data of fresh refills.
+// No stale line delivered after fence.i or reset, checked against the data of fresh refills.
 `include "dmi_defs.vh"
 
 module dmi_fencei_checker (
@@ -6,7 +6,6 @@ module dmi_fencei_checker (
     input logic                                 rst,
     input logic                                 fn_fencei,
     input logic                                 ic_pkt_valid,
-    input logic                                 dl_pkt_ready,
     input logic [                `DMI_VA_W-1:0] ic_pkt_start,
     input logic [        `DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input logic [             `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
@@ -30,54 +29,37 @@ module dmi_fencei_checker (
   localparam HALF_W = `DMI_HALF_LINE_W;
   localparam HW = `DMI_BLOCK_HW;
 
-  // WATCHED LINE
-  // Every fence.i watches the first line of the last packet taken before it,
-  // which is the line most likely to be fetched again.
-  logic [LINE_W-1:0] last_line_reg;
-  logic [LINE_W-1:0] watch_line_reg;
-  logic armed_reg;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      armed_reg <= 1'b0;
-    end else if (fn_fencei) begin
-      armed_reg <= 1'b1;
-      watch_line_reg <= last_line_reg;
-    end
-    if (ic_pkt_valid && dl_pkt_ready) last_line_reg <= line_lo;
-  end
-
-  // FRESH REFILLS OF THE WATCHED LINE
-  // A burst counts when its AR was accepted after the fence and both beats
-  // came back without an error.
+  // FRESH REFILLS
+  // A burst counts when its AR was accepted after the last fence.i or reset
+  // and both beats came back without an error. The L2 changes a line only at
+  // a fence.i, so every fresh burst of a line holds the same data.
   logic [IDS-1:0] fresh_ar_reg;
   logic [IDS-1:0] beat_seen_reg;
   logic [IDS-1:0] beat_error_reg;
   logic [IDS-1:0] crit_half_reg;
+  logic [LINE_W-1:0] ar_line_reg[IDS];
   logic [2*HALF_W-1:0] burst_reg[IDS];
-  logic fresh_valid_reg;
-  logic [2*HALF_W-1:0] fresh_data_reg;
+  logic [2*HALF_W-1:0] fresh_data[logic [LINE_W-1:0]];
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire ar_watched = armed_reg && !fn_fencei && (m_axi_araddr[`DMI_AXI_ADDR_W-1:6] == watch_line_reg);
   wire beat_half = crit_half_reg[m_axi_rid] ^ beat_seen_reg[m_axi_rid];
   wire beat_ok = (m_axi_rresp == `DMI_AXI_RESP_OKAY) && !beat_error_reg[m_axi_rid];
 
   always_ff @(posedge clk) begin
     if (rst || fn_fencei) begin
       fresh_ar_reg <= '0;
-      fresh_valid_reg <= 1'b0;
+      fresh_data.delete();
     end else begin
       if (r_fire && m_axi_rlast) begin
         fresh_ar_reg[m_axi_rid] <= 1'b0;
         if (fresh_ar_reg[m_axi_rid] && beat_ok) begin
-          fresh_valid_reg <= 1'b1;
-          fresh_data_reg <= beat_half ? {m_axi_rdata, burst_reg[m_axi_rid][0+:HALF_W]} :
+          fresh_data[ar_line_reg[m_axi_rid]] = beat_half ?
+              {m_axi_rdata, burst_reg[m_axi_rid][0+:HALF_W]} :
               {burst_reg[m_axi_rid][HALF_W+:HALF_W], m_axi_rdata};
         end
       end
-      if (ar_fire) fresh_ar_reg[m_axi_arid] <= ar_watched;
+      if (ar_fire) fresh_ar_reg[m_axi_arid] <= 1'b1;
     end
   end
 
@@ -90,40 +72,48 @@ module dmi_fencei_checker (
         beat_error_reg[m_axi_rid] <= !m_axi_rlast && (m_axi_rresp != `DMI_AXI_RESP_OKAY);
         burst_reg[m_axi_rid][beat_half*HALF_W+:HALF_W] <= m_axi_rdata;
       end
-      if (ar_fire) crit_half_reg[m_axi_arid] <= m_axi_araddr[5];
+      if (ar_fire) begin
+        crit_half_reg[m_axi_arid] <= m_axi_araddr[5];
+        ar_line_reg[m_axi_arid]   <= m_axi_araddr[`DMI_AXI_ADDR_W-1:6];
+      end
     end
   end
 
-  // PACKET BYTES OF THE WATCHED LINE
+  // PACKET BYTES
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
-  wire check_lo = armed_reg && ic_pkt_valid && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
-      (line_lo == watch_line_reg);
-  wire check_hi = armed_reg && ic_pkt_valid && pkt_cross &&
-      (ic_pkt_fault_lo == `DMI_FAULT_NONE) && (ic_pkt_fault_hi == `DMI_FAULT_NONE) &&
-      (line_hi == watch_line_reg);
+  wire check_lo = ic_pkt_valid && (ic_pkt_fault_lo == `DMI_FAULT_NONE);
+  wire check_hi = ic_pkt_valid && pkt_cross && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+      (ic_pkt_fault_hi == `DMI_FAULT_NONE);
 
+  logic lo_fresh;
+  logic hi_fresh;
+  logic [2*HALF_W-1:0] lo_line_data;
+  logic [2*HALF_W-1:0] hi_line_data;
   logic [HW-1:0] lo_part;
   logic [HW-1:0] same;
   logic [5:0] position;
 
   always_comb begin
+    lo_fresh = fresh_data.exists(line_lo);
+    hi_fresh = fresh_data.exists(line_hi);
+    lo_line_data = lo_fresh ? fresh_data[line_lo] : '0;
+    hi_line_data = hi_fresh ? fresh_data[line_hi] : '0;
     for (int h = 0; h < HW; h++) begin
       position = {1'b0, ic_pkt_start[5:1]} + h[5:0];
       lo_part[h] = !(pkt_cross && position[5]);
-      same[h] = (ic_pkt_data[h*16+:16] == fresh_data_reg[position[4:0]*16+:16]);
+      same[h] = ic_pkt_data[h*16+:16] ==
+          (lo_part[h] ? lo_line_data[position[4:0]*16+:16] : hi_line_data[position[4:0]*16+:16]);
     end
   end
 
   // NO STALE LINE DELIVERED AFTER FENCE.I
   assert property (@(posedge clk) disable iff (rst)
-                   check_lo |-> fresh_valid_reg && ((same | ~lo_part) == {HW{1'b1}}))
-  else $error("first line of a packet not from a refill after fence.i");
+                   check_lo |-> lo_fresh && ((same | ~lo_part) == {HW{1'b1}}))
+  else $error("first line of a packet not from a refill after the last fence.i");
 
   assert property (@(posedge clk) disable iff (rst)
-                   check_hi |-> fresh_valid_reg && ((same | lo_part) == {HW{1'b1}}))
-  else $error("second line of a packet not from a refill after fence.i");
-
-  cover property (@(posedge clk) disable iff (rst) check_lo && fresh_valid_reg);
+                   check_hi |-> hi_fresh && ((same | lo_part) == {HW{1'b1}}))
+  else $error("second line of a packet not from a refill after the last fence.i");
 
 endmodule
 
