@@ -32,8 +32,8 @@ Proofs
    * - ``formal-prefetch``
      - ``dmi_prefetch``, 8 entries, filter of 2, protection registers fixed, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
      - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks; no request while disabled
-     - abc bmc3
-     - bounded at depth 20, covers to depth 12
+     - abc pdr
+     - unbounded, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
@@ -44,6 +44,16 @@ Proofs
      - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
      - abc pdr
      - unbounded
+   * - ``formal-fencei``
+     - ``dmi_icache`` with its miss unit, 8-entry FTQ, 2 MSHRs, prefetch cap 1, four pages in two sets, reduced arrays
+     - no packet byte of a line, from the cycle of a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``
+     - smtbmc, yices
+     - bounded at depth 12, covers to depth 13
+   * - ``formal-fencei_b``
+     - the same in variant B, with the 16-line prefetch buffer and the move record
+     - the property of ``formal-fencei``, with buffer hits and moves included
+     - smtbmc, yices
+     - bounded at depth 10, covers to depth 12
    * - ``formal-itlb_walk``
      - ``dmi_itlb``, 4 entries
      - no request during reset; the L2 TLB request held and stable until ready; one request outstanding; ``tlb_walk_done`` one cycle after each matching response
@@ -80,13 +90,85 @@ base case and of the induction step.
 
 ``formal-prefetch`` proves the page rules on the engine alone. The engine is
 the same in both variants (variant B only sends its accepted lines to the
-prefetch buffer), so the proof stands for variant B as well.
+prefetch buffer), so the proof stands for variant B as well. ``abc pdr``
+takes about 150 s of process time for it. The real PMP and PMA checks are
+not used, because their entry and region counts are fixed by the defines of
+the design and cannot be reduced by a parameter, and the full checks were
+not tried with ``abc pdr``.
 
-One proof that the statement of work lists is not written whole: no stale
-line delivered after ``fence.i``. The MSHR proofs cover only its refill side,
-in variant F and in variant B, where moves and buffer refills are included. The buffer itself is outside them: its emptying on
-``fence.i`` is a bound assertion in ``dmi_pf_buffer_checker`` and is checked
-in simulation only.
+No stale line after ``fence.i``
+-------------------------------
+
+``formal-fencei`` and ``formal-fencei_b`` prove the property on the whole L1I
+(``dmi_icache``) in variant F and variant B: the fetch pipeline, the miss unit
+with its beat buffer and uncached line buffers, the valid bits and, in
+variant B, the prefetch buffer and the move record. The harness is
+``dv/formal/fencei/fencei_formal.sv``.
+
+The harness tracks one physical line, taken from a free input in the first
+cycle, and one ``fence.i``, picked by another free input. Its L2 model
+answers a burst of the tracked line with all ones when the burst's AR was
+accepted after the cycle of the tracked fence, and with all zeros otherwise.
+A burst of any other line carries a free bit, repeated over the beat. The
+proof asserts that every halfword a packet takes from the tracked line, in
+the fence cycle or later, is all ones, unless the packet reports a fault for
+that line. A stale copy, whether held in the data macros, F1 or F2, the beat
+buffer, an MSHR, an uncached line buffer, the prefetch buffer or a move, can
+only hold zeros or a free bit, so it cannot pass. The data path moves bits
+without looking at them, so one repeated bit per line stands for any content.
+
+The problem is kept small as follows:
+
+* Four virtual pages map one to one onto physical pages. An ITLB answer with
+  a hit gives that mapping, and misses, faults and walk completions are free.
+* Fetches, fills and probes use sets 0 and 1 only, and a window that starts
+  in set 1 does not cross into set 2. Each set can therefore hold four
+  different lines, one for each way.
+* ``dv/formal/fencei/fencei_arrays.sv`` replaces the RAM wrapper with a model
+  that holds rows 0 and 1, returns a free value for a read of any other row
+  and drops a write to one (only the miss unit writes there, during reset).
+  Data rows keep one bit, and the harness asserts that every data write after
+  reset is a repeated bit.
+* PMP and PMA results are free in every cycle, which covers every
+  configuration and any change of it. The prefetched marks feed only the
+  event counters and are free as well.
+
+Every other input is free: redirects, flushes, overrides, ``fence.i``,
+predecode backpressure, prefetch requests and probes, ``ARREADY``, and R
+beats of outstanding bursts in any interleaving with any response.
+
+Both proofs are bounded. The depth counts cycles from the first reset cycle:
+12 in variant F and 10 in variant B. Within it a line can be refilled and
+delivered before a fence and refilled and delivered again after it, and in
+variant B a prefetched line can be in the buffer at the fence. The depths are
+set by run time. One more cycle roughly doubles the time of the last one, and
+at these depths each proof takes about 90 s of process time with yices, and
+its covers as much. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
+but only after about ten minutes of Yosys netlist conversion, so it is not
+used. No unbounded engine was tried, because the data registers (F2
+windows, beat and line buffers, prefetch buffer) hold thousands of bits.
+Aliases of one physical line in two sets are not reached, because the pages
+used put zeros in bits 13:12 of the virtual address.
+
+The covers reach a packet of the tracked line with its old content before
+the fence (cycle 9 in variant F, 7 in variant B), a beat of an old burst
+arriving after the fence (cycle 4), a packet with the new content in its
+first line (cycle 10, 8) and one with it in its second line (cycle 12, 10).
+
+``dv/checkers/dmi_fencei_checker.sv`` holds the same property as concurrent
+assertions and is bound into ``dmi_icache`` in the unit tests, where the L2
+returns real data and changes a line only at a ``fence.i``. The checker keeps
+the data of every burst whose AR was accepted after the last ``fence.i`` or
+reset and which returned no error, by line, and asserts that every packet
+byte of a line without a fault equals the data kept for that line. It
+therefore checks every line, not one tracked line.
+
+Three one-line mutants were run by hand on copies of the RTL. Uncached line
+buffers that ``fence.i`` does not empty fail ``formal-fencei`` in cycle 11,
+and a prefetch buffer that ``fence.i`` does not empty fails
+``formal-fencei_b`` in cycle 9. Valid bits that ``fence.i`` does not clear
+fail the checker in ``test-icache_unit`` (seed 1), earlier in the run than
+the testbench's own memory check reports a wrong halfword.
 
 Redirect-to-delivery bound
 --------------------------

@@ -606,6 +606,15 @@ Each is also a concurrent assertion in the bound checker. Two one-line
 mutants (allocation ignoring the line match, beats of stale MSHRs written)
 were run by hand and each fails its property.
 
+``make formal-fencei`` and ``make formal-fencei_b`` prove, on the whole L1I
+with reduced arrays, that no packet delivers data of a line that was held
+anywhere in the L1I at a ``fence.i``: every byte of the line delivered from
+the fence on comes from a burst whose AR was accepted after it. Both are
+bounded (see the formal note for the sizes and depths). The bound checker
+``dmi_fencei_checker`` asserts the same in the unit tests for every line,
+against the data of the bursts requested since the last ``fence.i`` or
+reset.
+
 Prefetch side
 -------------
 

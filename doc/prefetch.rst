@@ -348,8 +348,8 @@ Verification
   allowed and cacheable, with no sfence.vma, ``satp`` or privilege change
   since, that the engine is idle while disabled, and that the lead stays
   within its bounds.
-- ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
-  depth 20: no request reaches the miss unit for a page that the prefetch
+- ``make formal-prefetch`` proves, unbounded, on the engine at 8 FTQ entries:
+  no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
   change, and every request is allowed by PMP and executable and cacheable in
   PMA. The protection registers are held fixed in the proof, PMP and PMA are
@@ -360,5 +360,6 @@ Verification
   ``dmi_prefetch_checker``.
 - The no-stale-line property after fence.i covers demand and prefetch fills
   in ``make formal-mshr`` (2 MSHRs, cap 1), whose prefetch request inputs are
-  free.
+  free, and the delivered data, prefetch buffer included, in
+  ``make formal-fencei`` and ``make formal-fencei_b`` (bounded).
 - ``make formal-ftq`` covers the pointer order with the prefetch pointer.

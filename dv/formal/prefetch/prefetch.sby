@@ -3,13 +3,13 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 20
+timeout 900
+prove: mode prove
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -135,7 +135,7 @@ says otherwise.
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | line and branch coverage of the RTL | 98.3% of lines (474 of 482 points), 98.6% of branches (1,130 of 1,146), 19 of 19 planned cover points | 90% | `make coverage` |
-| proofs | 10 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, and the prefetch page rules (bounded, depth 20) | all proved | `make formal` |
+| proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (unbounded, with simplified PMP and PMA checks) | all proved | `make formal` |
 | mutants | 41 rows (27 of the first 30, whose other 3 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer); the 14 new rows gave 10 killed and 4 survivors listed in the known issues, and the old rows were last run before this release's merges (24 killed, 5 proved equivalent) | every mutant killed or proved | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 890.3 ps (9,922 failing endpoints); BC corner met (+332.5 ps); 607,523 cells and 126 macros | no negative slack | `make synth` |
@@ -177,10 +177,11 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   overrides and cross the FTQ's arbitration into the L1I, the miss unit's
   PLRU and the prefetch pointer. The synthesis note lists them with the fixes
   we plan. Variant B has not been synthesized.
-- Two proofs are partial. No stale line after `fence.i` is proved for the
-  refill side only (both variants, moves included); the prefetch buffer's own
-  emptying is a bound assertion in simulation. The no-prefetch-to-a-faulting-
-  page proof is bounded at depth 20 with simplified PMP and PMA checks.
+- Two proofs are bounded. No stale line after `fence.i` is proved on the
+  whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
+  and 10 in variant B, with four pages in two sets. The
+  no-prefetch-to-a-faulting-page proof is unbounded but uses simplified PMP
+  and PMA checks with fixed protection registers.
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
