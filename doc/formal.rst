@@ -30,8 +30,8 @@ Proofs
      - smtbmc, yices
      - k-induction at depth 12, covers to depth 24
    * - ``formal-prefetch``
-     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers fixed, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
-     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks; no request while disabled
+     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers free in every cycle, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
+     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks under the registers and privilege of the cycle before; no request while disabled
      - abc bmc3
      - bounded at depth 20, covers to depth 12
    * - ``formal-mshr``
