@@ -372,9 +372,11 @@ Timing
 
 Every stage starts from flops. W is a 64-to-1 read of FTQ flops and an add.
 T is the ITLB match of the fetch ports, which fits the cycle. Q0 runs the PMP
-and PMA checks on a registered line, and Q1 runs a 44-bit compare per way,
-eight 50-bit filter compares and the miss unit's parallel MSHR compare into
-the allocation. No stage searches a RAM.
+and PMA checks on a registered line against the registered copy of the
+protection inputs, and Q1 runs a 44-bit compare per way, eight 50-bit filter
+compares and the miss unit's parallel MSHR compare into the allocation. The
+miss unit's answer ends on the engine's own flops and never reaches the FTQ
+in the same cycle. No stage searches a RAM.
 
 Verification
 ------------
