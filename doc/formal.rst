@@ -30,10 +30,10 @@ Proofs
      - smtbmc, yices
      - k-induction at depth 12, covers to depth 24
    * - ``formal-prefetch``
-     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers fixed, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
-     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks; no request while disabled
-     - abc pdr
-     - unbounded, covers to depth 12
+     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers free in every cycle, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
+     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks under the registers and privilege of the cycle before; no request while disabled
+     - abc bmc3
+     - bounded at depth 20, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
@@ -90,8 +90,11 @@ base case and of the induction step.
 
 ``formal-prefetch`` proves the page rules on the engine alone. The engine is
 the same in both variants (variant B only sends its accepted lines to the
-prefetch buffer), so the proof stands for variant B as well. ``abc pdr``
-takes about 150 s of process time for it. The real PMP and PMA checks are
+prefetch buffer), so the proof stands for variant B as well. It is bounded
+because the protection registers may change in every cycle: with them held
+fixed, ``abc pdr`` proves the same properties unbounded in about 150 s, but
+with them free the translated-page property was still undecided after
+600 s. The real PMP and PMA checks are
 not used, because their entry and region counts are fixed by the defines of
 the design and cannot be reduced by a parameter, and the full checks were
 not tried with ``abc pdr``.

@@ -372,9 +372,11 @@ Timing
 
 Every stage starts from flops. W is a 64-to-1 read of FTQ flops and an add.
 T is the ITLB match of the fetch ports, which fits the cycle. Q0 runs the PMP
-and PMA checks on a registered line, and Q1 runs a 44-bit compare per way,
-eight 50-bit filter compares and the miss unit's parallel MSHR compare into
-the allocation. No stage searches a RAM.
+and PMA checks on a registered line against the registered copy of the
+protection inputs, and Q1 runs a 44-bit compare per way, eight 50-bit filter
+compares and the miss unit's parallel MSHR compare into the allocation. The
+miss unit's answer ends on the engine's own flops and never reaches the FTQ
+in the same cycle. No stage searches a RAM.
 
 Verification
 ------------
@@ -391,7 +393,8 @@ Verification
   change and checks that the port is empty in the next cycle, and it changes
   PMP and PMA with candidates in flight and checks that nothing is requested
   or hinted from the next cycle on.
-- ``make formal-prefetch`` proves, unbounded, on the engine at 8 FTQ entries:
+- ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
+  depth 20:
   no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
   change, and every request is allowed by PMP and executable and cacheable in

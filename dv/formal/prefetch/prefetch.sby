@@ -3,13 +3,13 @@ prove
 cover
 
 [options]
-timeout 900
-prove: mode prove
+prove: mode bmc
+prove: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
+prove: abc bmc3
 cover: smtbmc yices
 
 [script]
