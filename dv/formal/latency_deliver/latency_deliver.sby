@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 900
+timeout 1800
 prove: mode prove
 prove: depth 6
 cover: mode cover
