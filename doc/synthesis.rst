@@ -600,6 +600,78 @@ These changes follow the third run and have not been synthesized yet:
 * The engine's tag copy read enable no longer depends on its flush, which
   carried the FTQ's redirect arbitration into the tag copy macros. A read in
   a flush cycle is discarded with the stages.
+* In the prediction unit ``rst`` no longer gates the P1 valid, the P2 and
+  P3 override signals, the P2 live signal, the return stack inputs, the
+  lookup enable or the commit ready. Only flop resets see it.
+* In the L1I and its miss unit ``rst`` reaches only flop resets and one AND
+  gate on each valid and ready output. The PLRU updates of hits and
+  allocations, the valid-bit writes of a refill and the prefetched-mark
+  writes are registered and applied one cycle later, and every read of a set
+  applies the updates still pending for it, so a second allocation to the
+  same set in the next cycle sees the first. F1, F2 and the fetch buffer are
+  checked against the flush pointer with masks decoded from their own
+  pointer registers instead of a subtract.
+
+Variant B before these fixes
+----------------------------
+
+``make synth SYNTH_VARIANT=1`` builds variant B. Its first run was made on
+the design before the fixes above (the same RTL as the third run of variant
+F, plus the P2 check of a not-taken next start and the prefetch mark fix).
+It ended with ``FAIL``. The run took about 81 minutes on two threads on a
+loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - WC
+     - -1,481.6
+     - 27,102 (22,010 of them on paths from registers and macros)
+   * - BC
+     - 111.1
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+   * - ``u_bpu``
+     - 147,698
+     - 99
+   * - ``u_deliver``
+     - 157,427
+     - 0
+   * - ``u_icache``
+     - 209,744
+     - 24
+   * - ``u_ftq``
+     - 106,640
+     - 3
+   * - ``u_itlb``
+     - 44,470
+     - 0
+   * - ``u_prefetch``
+     - 13,692
+     - 0
+   * - ``u_fence_mon``
+     - 3,903
+     - 0
+   * - total
+     - 683,575
+     - 126
+
+The L1I grows by about 74,000 cells over variant F, which holds the
+prefetch buffer with its 32 x 256-bit flop array. Every macro type matches
+its expected count. The worst path starts at ``rst`` as in variant F and
+ends on the PF_UNUSED backlog of the L1I (``u_unused_backlog``). From
+registers, the prediction unit reaches the L1I through 17,617 failing
+endpoints (worst -1,329.6 ps). The summary gives only the end points of the
+worst paths, and the paths were not traced cell by cell in this run.
 
 Arrays in flops
 ---------------
@@ -630,7 +702,5 @@ and 2 writes). The micro BTB target field is 64 x 63 bits (4,032).
 Not run
 -------
 
-* Variant B (``VARIANT=1``) was not synthesized, so the prefetch buffer's
-  F2 path and its flop array are untimed.
 * Hold timing, placement, clock tree and routing (``make pnr``).
 * The gate-level simulation of the synthesized netlist.
