@@ -55,11 +55,11 @@ test-tlm_bpu_ras: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 test-tlm_bpu_tables: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
 	$(call run_tlm,tlm_bpu_tables,$<,+seed=$(TLM_SEED) +calls=4 +regions=4 +loops=40 +ijump_refetch=300 +burst=50 +resets=1 +cycles=30000)
 
-# Counted loops and the context kernel climb to the long-history tables, so their updates meet
-# lookups of the same bank.
+# Counted loops and the context kernel climb to the long-history tables, and repeated indirect
+# exits add ITTAGE updates, so the updates meet lookups of the same bank.
 test-tlm_bpu_banks: $(TLM_BUILD)/bpu/Vtb_tlm_bpu
-	$(call run_tlm,tlm_bpu_banks,$<,+seed=$(TLM_SEED) +calls=2 +loops=60 +burst=30 +resets=1 +bank_cover=1 +cycles=60000 \
-	  +counted=500 +indirect=40 +kernel_trip=300 +kernel_space=10 +kernel_rounds=20 +extra_redirects=2)
+	$(call run_tlm,tlm_bpu_banks,$<,+seed=$(TLM_SEED) +calls=2 +loops=60 +burst=30 +resets=1 +bank_cover=1 +cycles=80000 \
+	  +counted=500 +indirect=60 +ijump_repeat=100 +kernel_trip=130 +kernel_space=10 +kernel_rounds=10 +extra_redirects=2)
 
 # Indirect jumps whose targets follow the history, and the context kernel's jump, train
 # providers in every ITTAGE table, and the P3 overrides show a wrongly trained one.

@@ -116,6 +116,22 @@ module tb_tlm_bpu;
       .bp_ras_drop      (bp_ras_drop)
   );
 
+  // STIMULUS RANDOM STREAM
+  // The stimulus keeps a splitmix64 generator of its own instead of $urandom. The RAM models
+  // draw from $urandom for their read scramble, so the stimulus would otherwise change with the
+  // build.
+  longint unsigned stimulus_state;
+
+  function automatic int unsigned stimulus_random();
+    longint unsigned mixed;
+    stimulus_state = stimulus_state + 64'h9e37_79b9_7f4a_7c15;
+    mixed = stimulus_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
   // SYNTHETIC PROGRAM
   // Every instruction is one halfword, so an offset names exactly one instruction. The program is
   // split evenly over the first +regions= of these bases.
@@ -155,7 +171,7 @@ module tb_tlm_bpu;
   endfunction
 
   function automatic logic [`DMI_VA_W-1:0] random_code_addr();
-    return code_addr($urandom % CodeHalfwords);
+    return code_addr(stimulus_random() % CodeHalfwords);
   endfunction
 
   // A loop branch jumps back by 1 to 24 halfwords without leaving its region.
@@ -163,16 +179,16 @@ module tb_tlm_bpu;
     int roll;
     int back;
     for (int h = 0; h < CodeHalfwords; h++) begin
-      roll = $urandom % 1000;
+      roll = stimulus_random() % 1000;
       code_target[h]   = random_code_addr();
       code_target_b[h] = random_code_addr();
-      code_bias[h]     = ($urandom % 2) ? 950 : ((($urandom % 2) != 0) ? 50 : 500);
+      code_bias[h]     = (stimulus_random() % 2) ? 950 : (((stimulus_random() % 2) != 0) ? 50 : 500);
       code_trip[h]     = 0;
       code_runs[h]     = 0;
       code_depth[h]    = -1;
       code_copy[h]     = -1;
       code_last[h]     = 1'b0;
-      if (fixed_branches != 0) code_bias[h] = ($urandom % 2) ? 1000 : 0;
+      if (fixed_branches != 0) code_bias[h] = (stimulus_random() % 2) ? 1000 : 0;
       if (roll < 60) code_cfi[h] = `DMI_CFI_BRANCH;
       else if (roll < 75) code_cfi[h] = `DMI_CFI_JUMP;
       else if (roll < 75 + call_weight) code_cfi[h] = `DMI_CFI_CALL;
@@ -181,14 +197,14 @@ module tb_tlm_bpu;
       else if (roll < 88 + 2 * call_weight) code_cfi[h] = `DMI_CFI_ICALL;
       else if (roll < 90 + 2 * call_weight) code_cfi[h] = `DMI_CFI_RETCALL;
       else code_cfi[h] = `DMI_CFI_NONE;
-      if (loop_permille > 0 && int'($urandom % 1000) < loop_permille) begin
-        back             = 1 + int'($urandom % 24);
+      if (loop_permille > 0 && int'(stimulus_random() % 1000) < loop_permille) begin
+        back             = 1 + int'(stimulus_random() % 24);
         back             = back > h % region_halfwords() ? h % region_halfwords() : back;
         code_cfi[h]      = `DMI_CFI_BRANCH;
         code_target[h]   = code_addr(h - back);
         code_bias[h]     = 900;
-        if (counted_permille > 0 && back > 0 && int'($urandom % 1000) < counted_permille) begin
-          code_trip[h] = Trips[$urandom % TripChoices];
+        if (counted_permille > 0 && back > 0 && int'(stimulus_random() % 1000) < counted_permille) begin
+          code_trip[h] = Trips[stimulus_random() % TripChoices];
           for (int b = h - back; b < h; b++) begin
             code_cfi[b]  = `DMI_CFI_NONE;
             code_trip[b] = 0;
@@ -197,10 +213,10 @@ module tb_tlm_bpu;
       end
 
       // INDIRECT JUMPS PICKED BY THE HISTORY
-      if (indirect_permille > 0 && int'($urandom % 1000) < indirect_permille) begin
-        code_cfi[h]   = ($urandom % 4 == 0) ? `DMI_CFI_ICALL : `DMI_CFI_IJUMP;
+      if (indirect_permille > 0 && int'(stimulus_random() % 1000) < indirect_permille) begin
+        code_cfi[h]   = (stimulus_random() % 4 == 0) ? `DMI_CFI_ICALL : `DMI_CFI_IJUMP;
         code_trip[h]  = 0;
-        code_depth[h] = Depths[$urandom % DepthChoices];
+        code_depth[h] = Depths[stimulus_random() % DepthChoices];
       end
       if (h % region_halfwords() == region_halfwords() - 1 && code_cfi[h] != `DMI_CFI_JUMP) begin
         code_cfi[h]    = `DMI_CFI_JUMP;
@@ -246,7 +262,7 @@ module tb_tlm_bpu;
     // its jumps.
     code_target[region_halfwords()-1] = code_addr(0);
     for (int h = KernelHalfwords; h < region_halfwords(); h++)
-      if (code_cfi[h] == `DMI_CFI_JUMP && $urandom % 4 == 0) code_target[h] = code_addr(0);
+      if (code_cfi[h] == `DMI_CFI_JUMP && stimulus_random() % 4 == 0) code_target[h] = code_addr(0);
   endtask
 
   function automatic void set_branch(input int h, input int target, input int trip, input int copy);
@@ -372,7 +388,7 @@ module tb_tlm_bpu;
           code_runs[h]++;
           taken = code_runs[h] % code_trip[h] != 0;
         end else begin
-          taken = int'($urandom % 1000) < code_bias[h];
+          taken = int'(stimulus_random() % 1000) < code_bias[h];
         end
         target = taken ? code_target[h] : addr + 2;
         code_last[h] = taken;
@@ -391,7 +407,7 @@ module tb_tlm_bpu;
           target = (code_depth[h] < true_history.size() && true_history[code_depth[h]]) ? code_target_b[h]
                  : code_target[h];
         else
-          target = ($urandom % 4 == 0) ? code_target_b[h] : code_target[h];
+          target = (stimulus_random() % 4 == 0) ? code_target_b[h] : code_target[h];
       end
       `DMI_CFI_RET, `DMI_CFI_RETCALL: begin
         taken  = 1'b1;
@@ -436,7 +452,7 @@ module tb_tlm_bpu;
     ent_kind[slot(ptr)]       = kind;
     ftq_rec_valid  <= 1'b1;
     // Every source repairs the same way, so the source is drawn at random.
-    source = `DMI_SRC_W'($urandom % 4);
+    source = `DMI_SRC_W'(stimulus_random() % 4);
     ftq_rec_src    <= source;
     ftq_rec_ptr    <= (FtqIdxW + 1)'(ptr);
     ftq_rec_offset <= 4'(offset);
@@ -484,14 +500,14 @@ module tb_tlm_bpu;
       addr = ent_start[slot(ptr)] + 64'(2 * i);
       resolve_at(addr, taken, target, kind);
       // A refetch after an indirect jump leaves it as a record that is not the exit.
-      if (kind == `DMI_KIND_IJUMP && int'($urandom % 1000) < ijump_refetch_permille) begin
+      if (kind == `DMI_KIND_IJUMP && int'(stimulus_random() % 1000) < ijump_refetch_permille) begin
         issue_redirect(ptr, i, `DMI_KIND_REFETCH, target);
         redirected = 1'b1;
         return;
       end
-      if (int'($urandom % 1000) < extra_redirect_permille && !taken) begin
-        issue_redirect(ptr, i, ($urandom % 4 == 0) ? `DMI_KIND_EXCEPT : `DMI_KIND_REFETCH,
-                       ($urandom % 4 == 0) ? random_code_addr() : addr + 2);
+      if (int'(stimulus_random() % 1000) < extra_redirect_permille && !taken) begin
+        issue_redirect(ptr, i, (stimulus_random() % 4 == 0) ? `DMI_KIND_EXCEPT : `DMI_KIND_REFETCH,
+                       (stimulus_random() % 4 == 0) ? random_code_addr() : addr + 2);
         redirected = 1'b1;
         return;
       end
@@ -508,7 +524,7 @@ module tb_tlm_bpu;
         redirected = 1'b1;
         return;
       end else if (ijump_repeat_permille > 0 && (kind == `DMI_KIND_IJUMP || kind == `DMI_KIND_ICALL)
-                   && int'($urandom % 1000) < ijump_repeat_permille) begin
+                   && int'(stimulus_random() % 1000) < ijump_repeat_permille) begin
         issue_redirect(ptr, i, kind, target);
         redirected = 1'b1;
         return;
@@ -668,7 +684,7 @@ module tb_tlm_bpu;
       $display("FAIL tlm_bpu: +regions=%0d is outside 1 to %0d", regions, MaxRegions);
       $fatal(1);
     end
-    void'($urandom(seed));
+    stimulus_state = 64'(seed);
     build_program(call_weight, loop_permille);
     if (kernel_trip > 0) place_kernel();
     for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
@@ -706,7 +722,7 @@ module tb_tlm_bpu;
           ent_sweep[slot(predict_ptr)]      = bp_p1_sweep;
           ent_redirected[slot(predict_ptr)] = 1'b0;
           ent_kind[slot(predict_ptr)]       = `DMI_KIND_REFETCH;
-          ent_ready_at[slot(predict_ptr)]   = cycle + 3 + int'($urandom % 10);
+          ent_ready_at[slot(predict_ptr)]   = cycle + 3 + int'(stimulus_random() % 10);
           predict_ptr = ptr_add(predict_ptr, 1, FtqEntries);
         end
       end
@@ -716,7 +732,7 @@ module tb_tlm_bpu;
       if (reset_at.size() > 0 && cycle == reset_at[0]) begin
         void'(reset_at.pop_front());
         rst <= 1'b1;
-        reset_left = int'($urandom % 3);
+        reset_left = int'(stimulus_random() % 3);
         reset_state();
         continue;
       end
@@ -726,11 +742,11 @@ module tb_tlm_bpu;
       if (ftq_cm_valid && !bp_cm_ready) begin
         ftq_cm_valid <= 1'b1;
       end else if (commit_ptr != resolve_ptr && ptr_add(commit_ptr, 1, FtqEntries) != resolve_ptr
-                   && int'($urandom % 100) < commit_pct
+                   && int'(stimulus_random() % 100) < commit_pct
                    && (burst == 0 || (cycle / burst) % 2 == 1)) begin
         offer_commit();
       end
-      if (previous_redirect && int'($urandom % 1000) < back_to_back_permille)
+      if (previous_redirect && int'(stimulus_random() % 1000) < back_to_back_permille)
         second_redirect();
       else if (resolve_ptr != predict_ptr && cycle >= ent_ready_at[slot(resolve_ptr)])
         resolve_block(redirected);

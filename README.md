@@ -186,10 +186,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   code 3) is never predicted.
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
-- `tlm_bpu_banks` and `tlm_bpu_epoch` fail in the coverage build of `make test`
-  without a mismatch: some banks of the long-history tables are never held,
-  and no ITTAGE epoch change is reached. Both pass with their own make
-  targets, because the harness's random stimulus differs between the builds.
 - The L1I reference model observes the F0 read cycle of each block instead
   of predicting it, and it takes a buffer refill's first beat and a move's
   release at their earliest cycles.
