@@ -89,3 +89,73 @@ Second review
      - medium
      - An instruction belongs to the block that holds its last halfword and uses that halfword's offset for decode lanes, redirects, commit, training and history.
      - ``deliver_flow`` (straddles across blocks, lines and pages) and ``top_rvc`` (32-bit instructions straddling 32-byte and 64-byte boundaries against the QEMU trace).
+
+Review of the release changes
+-----------------------------
+
+The changes of this release were reviewed from the requirements and the
+specification alone: the registered advance and stop of the prefetch engine,
+the emptying of the hint queue, the registered copy of the protection inputs,
+the registered PLRU, valid and mark writes of the L1I, the reset that no
+longer gates internal handshakes, and the return stack wrong-path test. The
+faults below were worked through the notes cycle by cycle. The first was also
+seen in ``make test-prefetch_unit`` (seed 1), with a check added to a copy of
+its testbench that reports an advance moving the prefetch pointer past a block
+whose last line never went to the ITLB's prefetch port. That check is not part
+of the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The backend redirects entry ``k`` in cycle t, in which W decides an advance from a block of the old path. The FTQ puts the prefetch pointer at ``k + 2`` with predict at ``k + 1``. In cycle t + 1 the registered ``pf_advance`` arrives, no push happened in cycle t, and the advance row moves the pointer to ``k + 3``. P1 writes ``k + 1`` in that cycle, so predict becomes ``k + 2`` and prefetch is past predict while fetch is not, which the pointer order of the FTQ note forbids, and block ``k + 2`` is never walked. After a P2 override of ``k`` with fetch at f older than ``k``, the same advance moves the pointer from f to f + 1, and the engine, flushed, never walks block f. In ``prefetch_unit`` (seed 1) 20 such advances arrived in the cycle after a redirect, the first in cycle 6134, and each moved the pointer past a block that was never looked up.
+     - medium
+     - Not fixed in this release: drop ``pf_advance`` and ``pf_stop_valid`` in the cycle after any move of the pointer other than by the engine (every cycle after ``ftq_pf_flush``), or clear the engine's registered advance and stop in the cycle of the flush, and state the rule in the pointer table of the prefetch note.
+     - no test yet (``prefetch_unit`` does not check that the pointer passes only walked blocks, and its FTQ stand-in writes a new block in the cycle after a redirect, so the pointer never passes predict there)
+   * - A register read is accepted in cycle c with ``rst`` low, and ``rst`` rises in cycle c + 1. The register port table promises ``s_reg_resp_valid`` one cycle after every accepted access, but the top level holds it low in every reset cycle, so the response is never given. A backend that is not reset with the IFU waits for it. The L2 and the L2 TLB are told to drop their outstanding responses at a reset, but the register port has no such rule.
+     - low
+     - Not fixed in this release: state in the interface note that an access accepted in the cycle before ``rst`` rises gets no response and that the register master drops it at the reset, as the L2 and the L2 TLB do, or let the response of that access through in the first reset cycle.
+     - no test yet
+
+For the other changes we found no fault:
+
+- Hint queue emptying. We worked fence.i, sfence.vma, a ``satp`` change and a
+  privilege change against hints in W, T, Q0, Q1, in the queue and waiting at
+  the port with ``m_hint_ready`` low, and a hint presented in the cycle of the
+  event. Every stage is emptied by the same events, so no hint translated
+  before one of them reaches the port after it.
+- Registered protection copy. We worked a PMP or PMA change in cycle t
+  against candidates in every stage, a Q1 candidate held for an MSHR over
+  many cycles, a hint entering the queue in cycle t and t + 1, and changes in
+  two cycles in a row. Every request or hint after cycle t + 1 was checked
+  against the new values, and a request in cycle t was checked against the
+  values of t - 1 as the note states. We did not review an accepted prefetch
+  whose AR leaves after the change, which the note leaves ordered before it.
+- Registered L1I writes. We worked a second allocation to one set in the
+  next cycle, a probe and an F0 read in the cycle after a first or last beat,
+  fence.i in the cycle after a registered valid set and in the cycle of a
+  last beat, and two packets in a row on one marked line. The only
+  difference from an immediate write is the lost hit touch that the L1I note
+  states, which is already listed as a known weakness.
+- Reset of internal handshakes. Apart from the register response above, we
+  worked a P2 override, a commit taken by training, a predecode record write
+  and a prefetch request in the first reset cycle, and a ``satp`` change
+  during reset. Each touches only state that the same edge resets, or rows
+  that the init sweep or a later write overwrites before any read. We did not
+  work a reset of one cycle against the registered L1I writes of the cycle
+  before it, because the notes do not say whether reset or the write wins at
+  that edge.
+- Prefetch advance after a push. We worked a one-line and a two-line block
+  that fetch takes in the cycle W reads it. The added check in the unit test
+  reported no advance past an unwalked block outside the cycle after a flush.
+  The engine's stop, whose "between fetch and the pointer" condition rejects
+  a stop of a dropped block, was also worked against a flush in the cycle
+  before it arrives, and is safe.
+- Return stack test. A repair that empties the stack still predicts its
+  returns taken, to address zero, so the test catches it. Returns whose block
+  misses both BTBs are outside the test, which is already listed as a known
+  weakness.
