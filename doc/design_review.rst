@@ -119,7 +119,7 @@ of the test.
    * - A register read is accepted in cycle c with ``rst`` low, and ``rst`` rises in cycle c + 1. The register port table promises ``s_reg_resp_valid`` one cycle after every accepted access, but the top level holds it low in every reset cycle, so the response is never given. A backend that is not reset with the IFU waits for it. The L2 and the L2 TLB are told to drop their outstanding responses at a reset, but the register port has no such rule.
      - low
      - Not fixed in this release: state in the interface note that an access accepted in the cycle before ``rst`` rises gets no response and that the register master drops it at the reset, as the L2 and the L2 TLB do, or let the response of that access through in the first reset cycle.
-     - no test yet
+     - no test yet (the response assertion of the top-level checker is disabled while ``rst`` is high, so it does not see this case)
 
 For the other changes we found no fault:
 
