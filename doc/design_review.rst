@@ -114,12 +114,12 @@ of the test.
      - covered by
    * - The backend redirects entry ``k`` in cycle t, in which W decides an advance from a block of the old path. The FTQ puts the prefetch pointer at ``k + 2`` with predict at ``k + 1``. In cycle t + 1 the registered ``pf_advance`` arrives, no push happened in cycle t, and the advance row moves the pointer to ``k + 3``. P1 writes ``k + 1`` in that cycle, so predict becomes ``k + 2`` and prefetch is past predict while fetch is not, which the pointer order of the FTQ note forbids, and block ``k + 2`` is never walked. After a P2 override of ``k`` with fetch at f older than ``k``, the same advance moves the pointer from f to f + 1, and the engine, flushed, never walks block f. In ``prefetch_unit`` (seed 1) 20 such advances arrived in the cycle after a redirect, the first in cycle 6134, and each moved the pointer past a block that was never looked up.
      - medium
-     - Not fixed in this release: drop ``pf_advance`` and ``pf_stop_valid`` in the cycle after any move of the pointer other than by the engine (every cycle after ``ftq_pf_flush``), or clear the engine's registered advance and stop in the cycle of the flush, and state the rule in the pointer table of the prefetch note.
-     - no test yet (``prefetch_unit`` does not check that the pointer passes only walked blocks, and its FTQ stand-in writes a new block in the cycle after a redirect, so the pointer never passes predict there)
+     - The note now states the timing of ``ftq_pf_flush``: it is high in the cycle in which the FTQ decides the move, the engine decides no advance or stop in that cycle and clears the one it registered before, and the flush row overrides an advance or stop arriving in that cycle. A read of ``dmi_prefetch.v`` and ``dmi_ftq.v`` found the RTL built that way, so the case cannot occur in the IFU. The 20 advances came from the unit test's FTQ stand-in, which raises ``ftq_pf_flush`` one cycle after its own pointer move.
+     - no test yet that checks the pointer passes only walked blocks; the FTQ stand-in of ``prefetch_unit`` still raises the flush a cycle late (listed as a weakness)
    * - A register read is accepted in cycle c with ``rst`` low, and ``rst`` rises in cycle c + 1. The register port table promises ``s_reg_resp_valid`` one cycle after every accepted access, but the top level holds it low in every reset cycle, so the response is never given. A backend that is not reset with the IFU waits for it. The L2 and the L2 TLB are told to drop their outstanding responses at a reset, but the register port has no such rule.
      - low
-     - Not fixed in this release: state in the interface note that an access accepted in the cycle before ``rst`` rises gets no response and that the register master drops it at the reset, as the L2 and the L2 TLB do, or let the response of that access through in the first reset cycle.
-     - no test yet (the response assertion of the top-level checker is disabled while ``rst`` is high, so it does not see this case)
+     - The interface note now states that an access accepted in the cycle before ``rst`` rises gets no response and that the register master drops it at the reset, as the L2 and the L2 TLB do.
+     - no test needed for the rule (the response assertion of the top-level checker is disabled while ``rst`` is high)
 
 For the other changes we found no fault:
 

@@ -17,7 +17,9 @@ While ``rst`` is high, every ``ready`` output is low and every ``valid``
 output is low, so no port accepts or offers a transfer. ``rst`` is also the
 reset of the AXI4 read port (ARESETn is its inverse) and of the L2 TLB port.
 The L2 and the L2 TLB must drop every outstanding response when ``rst`` is
-asserted, so no response crosses a reset. A reset may be asserted in any
+asserted, so no response crosses a reset. In the same way, a register access
+accepted in the cycle before ``rst`` rises gets no response, and the register
+master must drop it at the reset. A reset may be asserted in any
 cycle, including in mid-burst and mid-walk, and must be held for at least one
 cycle.
 

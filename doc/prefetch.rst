@@ -124,7 +124,12 @@ and the prefetch pointer then equals it and waits until predict passes it.
 
 A redirect, a correction, or an override that moves the pointer also
 empties the engine's stages (``ftq_pf_flush``), because their candidates
-belong to dropped blocks. A push by fetch does not.
+belong to dropped blocks. A push by fetch does not. ``ftq_pf_flush`` is high
+in the cycle in which the FTQ decides the move, and the pointer takes its new
+value at the end of that cycle. The engine decides no advance or stop in a
+flush cycle and clears the one it registered in the cycle before, which the
+flush row overrides in that cycle, so no advance or stop from before the
+flush reaches the new pointer.
 
 The lead starts at the initial lead of the ``LEAD`` register and moves by 2
 between its minimum and maximum (the register fields, at most 32):
