@@ -180,8 +180,9 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The
-  no-prefetch-to-a-faulting-page proof is unbounded but uses simplified PMP
-  and PMA checks with fixed protection registers.
+  no-prefetch-to-a-faulting-page proof is bounded at depth 20, with
+  simplified PMP and PMA checks and protection registers that may change in
+  any cycle (with the registers held fixed it was proved unbounded).
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
