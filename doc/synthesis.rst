@@ -28,6 +28,7 @@ left in flops without a reason. Otherwise it starts with ``FAIL`` and gives the
 worst slack of each corner. A missing or truncated report is a failure.
 ``make synth-timing`` repeats steps 2 and 3 on the existing netlist.
 ``SYNTH_CORES`` (default 2) sets the flow's thread count.
+``SYNTH_VARIANT=1`` synthesizes variant B, in ``build/syn_b``.
 
 The outputs are in ``build/syn/reports/asap7/dmi_ifu/base``:
 
@@ -574,7 +575,8 @@ the design with them.
 Fixes
 -----
 
-These changes follow the third run and have not been synthesized yet:
+These changes follow the third run. The next section gives the run made with
+them:
 
 * ``rst`` gates no ready or valid inside the FTQ, the delivery unit, the
   fence monitor or the prefetch engine. Registered outputs are low from the
@@ -611,6 +613,103 @@ These changes follow the third run and have not been synthesized yet:
   same set in the next cycle sees the first. F1, F2 and the fetch buffer are
   checked against the flush pointer with masks decoded from their own
   pointer registers instead of a subtract.
+
+Results after the reset and L1I fixes
+-------------------------------------
+
+We ran ``make synth`` (variant F, full size) on the design with every fix of
+the previous section. It ended with ``FAIL``. The run took about 84 minutes
+on two threads on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - WC
+     - -1,108.7
+     - 8,904 (all on paths from registers)
+   * - BC
+     - 329.3
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+   * - ``u_bpu``
+     - 147,333
+     - 99
+   * - ``u_deliver``
+     - 156,773
+     - 0
+   * - ``u_icache``
+     - 147,650
+     - 24
+   * - ``u_ftq``
+     - 106,441
+     - 3
+   * - ``u_itlb``
+     - 43,496
+     - 0
+   * - ``u_prefetch``
+     - 17,035
+     - 0
+   * - ``u_fence_mon``
+     - 3,782
+     - 0
+   * - total
+     - 622,519
+     - 126
+
+Every macro type matches its expected count. No path from an input port
+fails any more: ``rst`` and the redirect port are off every failing path, and
+the failing endpoints fell from 9,922 to 8,904. The failing groups all start
+in the prediction unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - endpoints
+     - worst (ps)
+   * - ``u_bpu``
+     - ``u_icache``
+     - 4,556
+     - -1,108.7
+   * - ``u_bpu``
+     - ``u_prefetch``
+     - 746
+     - -337.2
+   * - ``u_bpu``
+     - ``u_deliver``
+     - 3,602
+     - -152.8
+
+The paths from the prediction unit into the L1I got longer: the worst of
+that group was -535.3 ps in the third run. The worst path starts at a flop of
+the return stack, runs through
+the P2 override of the prediction unit and the FTQ's arbitration into the
+L1I, through the miss unit's refill write decision (a redirect read wins over
+a refill write) and the prefetched-mark read of the evicted line, which now
+also applies the pending mark writes, and ends on the PF_UNUSED backlog
+(``u_events.u_unused_backlog``). We read the cell list of the worst path
+only. Fixes for the next attempt:
+
+* Register the unused event of an eviction before the backlog adds it, so the
+  mark read of the victim no longer sits behind the refill write decision in
+  the same cycle.
+* Take the P2 override into the FTQ from flops of the prediction unit where
+  the return stack's late select feeds it, or move the return target
+  compare a cycle earlier.
+
+This is the fourth synthesis run against the 384 MHz clock. The clock is not
+met. The best figure is -752.9 ps on the design before the new predictors,
+and -890.3 ps on the design with them.
 
 Variant B before these fixes
 ----------------------------

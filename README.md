@@ -107,7 +107,7 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies), with the equivalence proofs of the survivors |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants alone (`MUTANTS="M25"` selects rows) |
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
-| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI) |
+| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI); `SYNTH_VARIANT=1` builds variant B |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 `gcc-riscv64-unknown-elf` and `qemu-system-riscv64`. The statement of work
@@ -138,7 +138,8 @@ says otherwise.
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (bounded, depth 20, with simplified PMP and PMA checks and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 890.3 ps (9,922 failing endpoints); BC corner met (+332.5 ps); 607,523 cells and 126 macros | no negative slack | `make synth` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 1,108.7 ps (8,904 failing endpoints, all from registers of the prediction unit, none from a port); BC corner met (+329.3 ps); 622,519 cells and 126 macros | no negative slack | `make synth` |
+| synthesis at 384 MHz, variant B, on the design before this release's reset and L1I fixes | WC corner fails by 1,481.6 ps (27,102 failing endpoints); BC corner met (+111.1 ps); 683,575 cells and 126 macros | no negative slack | `make synth SYNTH_VARIANT=1` |
 
 Target 3 runs the 512 KiB call-graph program for four passes over its 512
 functions (`callgraph512_long`, about 200,000 instructions) with a fixed
@@ -171,12 +172,15 @@ Layout (`make pnr`) and the gate-level reset check have not been run.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- `make synth` fails at the slow corner. Best figures: -752.9 ps on the design
-  before TAGE, ITTAGE and the prefetch engine, and -890.3 ps with them (this
-  session's second run). The worst paths start at `rst` and the P2 and P3
-  overrides and cross the FTQ's arbitration into the L1I, the miss unit's
-  PLRU and the prefetch pointer. The synthesis note lists them with the fixes
-  we plan. Variant B has not been synthesized.
+- `make synth` fails at the slow corner after four runs. Best figures:
+  -752.9 ps on the design before TAGE, ITTAGE and the prefetch engine, and
+  -890.3 ps with them. The run on this release (variant F) gives -1,108.7 ps:
+  no port path fails any more, and every failing path starts in the
+  prediction unit and crosses the FTQ's arbitration into the L1I, where the
+  worst ends on the PF_UNUSED backlog behind the prefetched-mark read of an
+  evicted line. Variant B was synthesized only before this release's reset
+  and L1I fixes (-1,481.6 ps). The synthesis note lists the paths and the
+  fixes we plan.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The
@@ -194,3 +198,9 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
   `sfence.vma` as a flush of all addresses and ASIDs.
+- Mutant M44 is waived: its mutated loop reads bits past the end of its
+  vectors, which Verilog leaves undefined, so neither a simulation nor an
+  equivalence proof can decide it.
+- A full `.ci/run` took 2,618 s (about 44 minutes) on this machine while two
+  synthesis runs shared it; `make test` alone took 1,433 s, of which the two
+  target 3 runs take about 620 s each.
