@@ -693,5 +693,8 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
 - ``dmi_ic_mark`` holds the prefetched mark of every line and the number of
   marked lines. The events built from it are listed in the prefetch note.
   Like the valid bits, its mark and clears are written into the array one
-  cycle late, and every read applies the registered writes of its line, so
-  the marks and the count read the same as with an immediate write.
+  cycle late, and every read applies the registered writes of its line. The
+  count register also takes the registered mark and clears, and the count is
+  read as the register plus them. The marks and the count therefore read the
+  same as with an immediate write, and the late eviction clear ends on a
+  flop.

@@ -688,9 +688,12 @@ one cycle after the cycle in which its pulse is high, so it first shows in a
 read accepted two cycles after the pulse. A write sets a counter to the
 written value, and an event counted in the cycle of the write is lost.
 ``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` take their events through a
-backlog that passes one a cycle, so they can lag by a few cycles, and
-``PF_UNUSED`` by up to 1,024 cycles after a ``fence.i``. The prefetch note
-gives each event exactly, the marks behind them and the lead rule. ``CTRL``
+backlog that passes one a cycle, so several events in one cycle (up to 1,024
+at a ``fence.i``) are counted over the following cycles. This is intended.
+It keeps every counter and the prefetch engine's lead rule to one event a
+cycle. No event is lost or counted twice, and each is counted within 1,030
+cycles of the cycle in which it happened. The prefetch note gives each event
+exactly, the marks behind them, the bound and the lead rule. ``CTRL``
 bit 0 clear turns the prefetch engine and the hint port off completely, and
 the lead is reloaded from the initial lead while it is clear and whenever a
 ``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the

@@ -254,11 +254,23 @@ The counters of the fence and monitor unit count these events:
 
 Events come at most one a cycle for ``PF_ISSUED``, but up to two a cycle for
 ``PF_USED`` and ``PF_LATE`` and up to 1,024 at once for ``PF_UNUSED`` at a
-fence.i. Each of the three has a backlog count that takes its events and
-passes one a cycle to the counter, so a counter can lag its events by some
-cycles, and by up to 1,024 cycles after a fence.i. Tests read the counters
-after 2,048 quiet cycles or allow for the lag. Every event reaches the
-counter exactly once.
+fence.i. The L1I registers each cycle's events, and in the next cycle a
+backlog count of each of the three takes them and passes one a cycle to the
+counter and to the lead rule. Every event reaches the counter exactly once.
+
+The backlogs never overflow. Every waiting event came from a line that was
+marked or held unused in the buffer (``PF_USED``, ``PF_UNUSED``) or from an
+engine MSHR that no demand had merged into (``PF_LATE``), and at most one such
+line or MSHR is made a cycle. While a backlog holds events it passes one a
+cycle, so the events waiting plus the lines or MSHRs that can still make one
+never grow. When it is empty they are at most 1,024 marks in variant F, 16
+buffer lines in variant B and 16 MSHRs, so no more than 1,025 events ever
+wait. The ``PF_USED`` and ``PF_UNUSED`` backlogs are 11 bits wide and the
+``PF_LATE`` backlog 5 bits, and the backlog checker asserts that none
+overflows. An event is registered in its cycle t, passed to the counter by
+cycle t + 1,027 at the latest, and counted two cycles later, which gives the
+interface's bound of 1,030 cycles. Tests read the counters after 2,048 quiet
+cycles or allow for the lag.
 
 A prefetched line ends in exactly one of these: used (``PF_USED``), late
 (``PF_LATE``, the line is then filled unmarked), unused (``PF_UNUSED``),

@@ -3,3 +3,4 @@ dv/checkers/dmi_miss_checker.sv
 dv/checkers/dmi_icache_cover.sv
 dv/checkers/dmi_pf_buffer_checker.sv
 dv/checkers/dmi_fencei_checker.sv
+dv/checkers/dmi_event_backlog_checker.sv

@@ -73,48 +73,70 @@ module dmi_ic_events #(
   );
 
   // PREFETCH EVENTS
+  // Every event is registered before its backlog adds it, because the hit
+  // and eviction marks come late from F2 and from the refill write decision.
   // At fence.i every marked line counts as unused, and an eviction in the
   // same cycle is already among them.
   wire [1:0] late_lines = lk_fire ? pf_req_late : 2'b00;
   wire [1:0] used_lines = pf_use | pb_first_use;
-  wire [10:0] unused_lines = (fn_fencei ? marked_count : {10'd0, evict_marked}) +
-      {6'd0, pb_unused_count};
+  reg [1:0] used_reg;
+  reg [1:0] late_reg;
+  reg [10:0] fence_unused_reg;
+  reg evict_unused_reg;
+  reg [4:0] buffer_unused_reg;
   reg pf_issued_reg;
   reg pf_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      pf_issued_reg <= 1'b0;
-      pf_done_reg   <= 1'b0;
+      used_reg          <= 2'b00;
+      late_reg          <= 2'b00;
+      fence_unused_reg  <= 11'd0;
+      evict_unused_reg  <= 1'b0;
+      buffer_unused_reg <= 5'd0;
+      pf_issued_reg     <= 1'b0;
+      pf_done_reg       <= 1'b0;
     end else begin
-      pf_issued_reg <= pf_req_valid && pf_req_accept;
-      pf_done_reg   <= pf_req_done;
+      used_reg          <= used_lines;
+      late_reg          <= late_lines;
+      fence_unused_reg  <= fn_fencei ? marked_count : 11'd0;
+      evict_unused_reg  <= evict_marked && !fn_fencei;
+      buffer_unused_reg <= pb_unused_count;
+      pf_issued_reg     <= pf_req_valid && pf_req_accept;
+      pf_done_reg       <= pf_req_done;
     end
   end
 
+  wire [10:0] unused_lines = fence_unused_reg + {10'd0, evict_unused_reg} + {6'd0, buffer_unused_reg};
+
+  // BACKLOGS
+  // Each backlog drains one event a cycle and gains at most one prefetched
+  // line or engine MSHR a cycle, so it never holds more than the lines or
+  // MSHRs that can carry a pending event (1,024 L1I lines, 16 buffer lines,
+  // 16 MSHRs) plus the registered events.
   dmi_event_backlog #(
       .IN_W (2),
-      .WIDTH(4)
+      .WIDTH(11)
   ) u_used_backlog (
       .clk        (clk),
       .rst        (rst),
-      .amount     ({used_lines[1] && used_lines[0], used_lines[1] ^ used_lines[0]}),
+      .amount     ({used_reg[1] && used_reg[0], used_reg[1] ^ used_reg[0]}),
       .event_pulse(ic_pf_used)
   );
 
   dmi_event_backlog #(
       .IN_W (2),
-      .WIDTH(4)
+      .WIDTH(5)
   ) u_late_backlog (
       .clk        (clk),
       .rst        (rst),
-      .amount     ({late_lines[1] && late_lines[0], late_lines[1] ^ late_lines[0]}),
+      .amount     ({late_reg[1] && late_reg[0], late_reg[1] ^ late_reg[0]}),
       .event_pulse(ic_pf_late)
   );
 
   dmi_event_backlog #(
       .IN_W (11),
-      .WIDTH(12)
+      .WIDTH(11)
   ) u_unused_backlog (
       .clk        (clk),
       .rst        (rst),

@@ -97,6 +97,15 @@ module dmi_ic_mark #(
   assign rd_mark_b = read_mark[`DMI_WAYS+:`DMI_WAYS];
   assign evict_marked = clear_evict;
 
+  // MARK COUNT
+  // The count takes the clears and the mark of the previous cycle, because the
+  // eviction clear comes late behind the refill write decision.
+  reg [2:0] pend_clear_reg;
+
+  wire [COUNT_W-1:0] settled_count = count_reg + {{(COUNT_W - 1) {1'b0}}, pend_mark_valid_reg} -
+      {{(COUNT_W - 1) {1'b0}}, pend_clear_reg[0]} - {{(COUNT_W - 1) {1'b0}}, pend_clear_reg[1]} -
+      {{(COUNT_W - 1) {1'b0}}, pend_clear_reg[2]};
+
   // ARRAY WRITE
   // fence.i wins over every other update
   always @(*) begin
@@ -117,9 +126,7 @@ module dmi_ic_mark #(
       mark_next = {BITS{1'b0}};
     end
 
-    count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, mark_en} -
-        {{(COUNT_W - 1) {1'b0}}, clear_lo} - {{(COUNT_W - 1) {1'b0}}, clear_hi} -
-        {{(COUNT_W - 1) {1'b0}}, clear_evict};
+    count_next = settled_count;
     if (fencei) begin
       count_next = {COUNT_W{1'b0}};
     end
@@ -132,12 +139,14 @@ module dmi_ic_mark #(
       pend_use_valid_reg <= 2'b00;
       pend_evict_valid_reg <= 1'b0;
       pend_mark_valid_reg <= 1'b0;
+      pend_clear_reg <= 3'b000;
     end else begin
       mark_reg <= mark_next;
       count_reg <= count_next;
       pend_use_valid_reg <= use_valid & {2{!fencei}};
       pend_evict_valid_reg <= evict_en && !fencei;
       pend_mark_valid_reg <= mark_en && !fencei;
+      pend_clear_reg <= {clear_evict, clear_hi, clear_lo} & {3{!fencei}};
     end
   end
 
@@ -148,6 +157,6 @@ module dmi_ic_mark #(
     pend_mark_bit_reg  <= mark_bit;
   end
 
-  assign marked_count = count_reg;
+  assign marked_count = settled_count;
 
 endmodule
