@@ -293,8 +293,9 @@ updated tree, and the replacement is the same as with an immediate write.
 The two lines of a block lie in different sets, and F2 either delivers or
 parks, so two demand touches never meet in one set. A prefetch allocation
 (variant F) can meet a hit on a block's first line in the same set and cycle.
-The tree of that set then takes the prefetch victim's touch only, and the hit's
-touch is lost.
+Its victim is chosen from the tree before the hit, and both touches apply,
+the hit's first and the victim's on top of it, so the prefetched way ends as
+the most recently used.
 
 Refill timing
 -------------

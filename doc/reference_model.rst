@@ -151,7 +151,7 @@ record (see below). It follows the replacement rules of the L1I note:
   line of a packet at its handshake. A block that is flushed or stalled
   touches nothing until it is delivered. A prefetch allocation in the set and
   cycle of a packet's first-line hit picks its victim from the tree before
-  the hit, and the tree keeps only the prefetch touch.
+  the hit, and the tree takes the hit's touch and then the victim's.
 * The set of a fill is bits 13:6 of the virtual address of the block that
   allocated it.
 

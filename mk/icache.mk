@@ -38,6 +38,19 @@ $(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 test-icache_unit_b: $(ICACHE_BUILD)/unit_b/Vtb_icache
 	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) $(ICACHE_TLM_ARGS)
 
+# PLRU trees alone against the touch rule of the L1I note
+TESTS += icache_plru
+
+.PHONY: test-icache_plru
+
+$(ICACHE_BUILD)/plru/Vtb_ic_plru: rtl/icache/dmi_ic_plru.v dv/unit/icache/tb_ic_plru.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Irtl/include \
+	  --top-module tb_ic_plru -Mdir $(@D) -o Vtb_ic_plru $^
+
+test-icache_plru: $(ICACHE_BUILD)/plru/Vtb_ic_plru
+	$< +seed=$(ICACHE_SEED)
+
 formal-mshr:
 	@mkdir -p $(ICACHE_BUILD)/formal
 	rm -rf $(ICACHE_BUILD)/formal/mshr

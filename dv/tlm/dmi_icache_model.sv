@@ -876,6 +876,7 @@ module dmi_icache_model #(
     bit     macro_written;
     int     first_set;  // set of the first line of this cycle's packet, or -1
     logic [2:0] first_plru;  // its tree before the packet's touches
+    logic [2:0] hit_plru;  // its tree after them
 
     if (rst) begin
       cycle = 0;
@@ -1220,11 +1221,17 @@ module dmi_icache_model #(
           if (Buffered) begin
             allocate_buffer(pf_line, cycle);
           end else begin
-            // A prefetch allocation keeps only its own touch in a set whose first-line hit the
-            // packet of this cycle touched, and its victim comes from the tree before that hit.
+            // A prefetch allocation in a set whose first-line hit the packet of this cycle
+            // touched picks its victim from the tree before that hit, and its touch applies
+            // after the hit's.
+            hit_plru = plru[int'(pf_set)];
             if (int'(pf_set) == first_set) plru[first_set] = first_plru;
             allocate(pf_line, int'(pf_set), cycle, -1);
             misses[$].engine = 1'b1;
+            if (int'(pf_set) == first_set) begin
+              plru[first_set] = hit_plru;
+              plru_touch(first_set, misses[$].way, "prefetch allocation after the hit");
+            end
           end
         end
       end

@@ -53,24 +53,20 @@ module dmi_ic_plru (
     end
   endfunction
 
-  // Port b rewrites the whole tree of its set from the stored value, so a
-  // port a update to the same set in the same cycle is lost. Reads apply the
-  // pending updates by the same rule, so a lookup sees exactly the tree that
-  // an update in the cycle of the allocation would have left.
+  // Two updates to one set in one cycle apply port a first and port b on top
+  // of it. Reads apply the pending updates by the same rule, so a lookup sees
+  // exactly the tree that an update in the cycle of the allocation would have
+  // left.
   function [TREE_W-1:0] settled;
     input [TREE_W-1:0] stored;
     input hit_a;
     input [WAY_W-1:0] way_a;
     input hit_b;
     input [WAY_W-1:0] way_b;
+    reg [TREE_W-1:0] after_a;
     begin
-      if (hit_b) begin
-        settled = touch(stored, way_b);
-      end else if (hit_a) begin
-        settled = touch(stored, way_a);
-      end else begin
-        settled = stored;
-      end
+      after_a = hit_a ? touch(stored, way_a) : stored;
+      settled = hit_b ? touch(after_a, way_b) : after_a;
     end
   endfunction
 
@@ -115,8 +111,13 @@ module dmi_ic_plru (
           touch(tree_reg[pend_a_set_reg*TREE_W+:TREE_W], pend_a_way_reg);
     end
     if (pend_b_valid_reg) begin
-      tree_next[pend_b_set_reg*TREE_W+:TREE_W] =
-          touch(tree_reg[pend_b_set_reg*TREE_W+:TREE_W], pend_b_way_reg);
+      tree_next[pend_b_set_reg*TREE_W+:TREE_W] = settled(
+          tree_reg[pend_b_set_reg*TREE_W+:TREE_W],
+          pend_a_valid_reg && (pend_a_set_reg == pend_b_set_reg),
+          pend_a_way_reg,
+          1'b1,
+          pend_b_way_reg
+      );
     end
   end
 
