@@ -46,8 +46,8 @@ interface leaves open as follows:
   counter read in the cycle of an event or in the cycle after it returns the
   old count.
 * A counter write in the cycle after an event loads the written value and the
-  event is lost. An event in the same cycle as the write is counted on top of
-  the written value.
+  event is lost, because the write wins over the increment. An event in the
+  same cycle as the write is counted on top of the written value.
 * A write to a ``LEAD`` field above 32 stores 32. Nothing checks that the
   minimum is below the maximum. That is left to the prefetch engine.
 * ``CTRL`` bit 1 (hint enable) reads as zero and ignores writes in variant F.

@@ -499,7 +499,10 @@ of the request.
 The buffer's first uses (0 to 2 a cycle) are added to the ``PF_USED``
 events of the prefetched marks, and its valid unused lines cleared by a first
 beat or by ``fence.i`` (0 to 16 a cycle) to the ``PF_UNUSED`` events. Both
-pass through the event backlogs of the L1I like the events of variant F. In
+pass through the event backlogs of the L1I like the events of variant F, and
+a line used in the cycle of a ``fence.i`` counts as used only. A first beat
+never retags a line that a packet uses in its cycle, because the beat waits
+for that use. In
 variant B the marks are never set, so every ``PF_USED`` and ``PF_UNUSED``
 event comes from the buffer.
 

@@ -686,18 +686,24 @@ Register port
 Counters are 64 bits, count up by one per event and wrap. An event is counted
 one cycle after the cycle in which its pulse is high, so it first shows in a
 read accepted two cycles after the pulse. A write sets a counter to the
-written value, and an event counted in the cycle of the write is lost.
+written value, and an event counted in the cycle of the write is lost. This
+is intended, so that a read after a write starts from exactly the written
+value.
+
 ``PF_USED``, ``PF_LATE`` and ``PF_UNUSED`` take their events through a
 backlog that passes one a cycle, so several events in one cycle (up to 1,024
-at a ``fence.i``) are counted over the following cycles. This is intended.
-It keeps every counter and the prefetch engine's lead rule to one event a
-cycle. No event is lost or counted twice, and each is counted within 1,030
-cycles of the cycle in which it happened. The prefetch note gives each event
-exactly, the marks behind them, the bound and the lead rule. ``CTRL``
-bit 0 clear turns the prefetch engine and the hint port off completely, and
-the lead is reloaded from the initial lead while it is clear and whenever a
-``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the
-same map.
+at a ``fence.i``) are counted over the following cycles. This is intended,
+because it keeps every counter and the prefetch engine's lead rule to one
+event a cycle. No event is lost or counted twice, and each is counted within
+1,030 cycles of the cycle in which it happened. A prefetched line that is
+used in the cycle in which it is evicted, or in the cycle of a ``fence.i``,
+counts as used only. The prefetch note gives each event exactly, the marks
+behind them, the bound and the lead rule.
+
+``CTRL`` bit 0 clear turns the prefetch engine and the hint port off
+completely. The lead is reloaded from the initial lead while the bit is
+clear and whenever a ``LEAD`` field changes. The C header
+``sw/dmi_ifu_regs.h`` lists the same map.
 
 Where requests meet
 -------------------

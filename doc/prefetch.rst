@@ -250,7 +250,8 @@ The counters of the fence and monitor unit count these events:
        line
    * - ``PF_UNUSED``
      - a refill's first beat retags a way holding a marked line, and, at a
-       fence.i, every marked line
+       fence.i, every marked line, except a line that a packet uses in the
+       same cycle, which counts as used only
 
 Events come at most one a cycle for ``PF_ISSUED``, but up to two a cycle for
 ``PF_USED`` and ``PF_LATE`` and up to 1,024 at once for ``PF_UNUSED`` at a

@@ -51,6 +51,23 @@ $(ICACHE_BUILD)/plru/Vtb_ic_plru: rtl/icache/dmi_ic_plru.v dv/unit/icache/tb_ic_
 test-icache_plru: $(ICACHE_BUILD)/plru/Vtb_ic_plru
 	$< +seed=$(ICACHE_SEED)
 
+# Prefetched marks, event registers and backlogs against the event rules of the prefetch note
+TESTS += icache_events
+
+.PHONY: test-icache_events
+
+ICACHE_EVENTS_SRCS := rtl/icache/dmi_ic_mark.v rtl/icache/dmi_event_backlog.v \
+  rtl/icache/dmi_ic_events.v dv/checkers/dmi_event_backlog_checker.sv dv/unit/icache/tb_ic_events.sv
+
+$(ICACHE_BUILD)/events/Vtb_ic_events: $(ICACHE_EVENTS_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Irtl/include \
+	  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module tb_ic_events -Mdir $(@D) -o Vtb_ic_events \
+	  $(ICACHE_EVENTS_SRCS)
+
+test-icache_events: $(ICACHE_BUILD)/events/Vtb_ic_events
+	$< +seed=$(ICACHE_SEED)
+
 formal-mshr:
 	@mkdir -p $(ICACHE_BUILD)/formal
 	rm -rf $(ICACHE_BUILD)/formal/mshr

@@ -589,13 +589,13 @@ module dmi_icache_model #(
 
   // A packet held by predecode backpressure that takes its line from this buffer line keeps the
   // line valid, so a first beat into it and a move's release wait.
-  function automatic bit held_packet_uses(input int entry);
+  function automatic bit held_packet_uses(input int entry, input bit accepted = 1'b0);
     logic [`DMI_VA_W-1:0] vaddr;
     line_t line;
     int    read_bound;
     int    set;
     int    way;
-    if (!(ic_pkt_valid && !dl_pkt_ready) || !buffer_now[entry].valid) return 1'b0;
+    if (!(ic_pkt_valid && dl_pkt_ready == accepted) || !buffer_now[entry].valid) return 1'b0;
     read_bound = 0;
     foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr)) read_bound = blocks[b].read_bound;
     for (int i = 0; i < 2; i++) begin
@@ -618,7 +618,7 @@ module dmi_icache_model #(
       $display("tlm_icache %0d: buffer line %0d used by line %s, used before %0d", cycle, entry,
                line_str(line), buffer_now[entry].used);
     buffer_touch(entry);
-    if (buffer[entry].valid && buffer[entry].line == line && !buffer_now[entry].used) begin
+    if (buffer_now[entry].valid && buffer_now[entry].line == line && !buffer_now[entry].used) begin
       model_used++;
       owed_used++;
     end
@@ -902,7 +902,9 @@ module dmi_icache_model #(
         macro_written = beat.macro;
         if (beat.buffer_line >= 0 && !beat.stale) begin
           if (beat.first) begin
-            if (buffer[beat.buffer_line].valid && !buffer[beat.buffer_line].used) begin
+            // a line that the accepted packet of this cycle takes counts as used only
+            if (buffer[beat.buffer_line].valid && !buffer[beat.buffer_line].used
+                && !held_packet_uses(beat.buffer_line, 1'b1)) begin
               model_unused++;
               owed_unused++;
             end

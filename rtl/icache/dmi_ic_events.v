@@ -82,6 +82,7 @@ module dmi_ic_events #(
   reg [1:0] used_reg;
   reg [1:0] late_reg;
   reg [10:0] fence_unused_reg;
+  reg [1:0] fence_used_reg;
   reg evict_unused_reg;
   reg [4:0] buffer_unused_reg;
   reg pf_issued_reg;
@@ -92,6 +93,7 @@ module dmi_ic_events #(
       used_reg          <= 2'b00;
       late_reg          <= 2'b00;
       fence_unused_reg  <= 11'd0;
+      fence_used_reg    <= 2'b00;
       evict_unused_reg  <= 1'b0;
       buffer_unused_reg <= 5'd0;
       pf_issued_reg     <= 1'b0;
@@ -100,6 +102,7 @@ module dmi_ic_events #(
       used_reg          <= used_lines;
       late_reg          <= late_lines;
       fence_unused_reg  <= fn_fencei ? marked_count : 11'd0;
+      fence_used_reg    <= fn_fencei ? used_lines : 2'b00;
       evict_unused_reg  <= evict_marked && !fn_fencei;
       buffer_unused_reg <= pb_unused_count;
       pf_issued_reg     <= pf_req_valid && pf_req_accept;
@@ -107,7 +110,10 @@ module dmi_ic_events #(
     end
   end
 
-  wire [10:0] unused_lines = fence_unused_reg + {10'd0, evict_unused_reg} + {6'd0, buffer_unused_reg};
+  // A marked or buffered line used in the cycle of a fence.i is still in the
+  // fence count, and counts as used only
+  wire [10:0] unused_lines = fence_unused_reg - {10'd0, fence_used_reg[0]} -
+      {10'd0, fence_used_reg[1]} + {10'd0, evict_unused_reg} + {6'd0, buffer_unused_reg};
 
   // BACKLOGS
   // Each backlog drains one event a cycle and gains at most one prefetched

@@ -91,7 +91,9 @@ module dmi_ic_mark #(
 
   wire clear_lo = use_valid[0] && read_mark[2*`DMI_WAYS];
   wire clear_hi = use_valid[1] && read_mark[2*`DMI_WAYS+1];
-  wire clear_evict = evict_en && read_mark[2*`DMI_WAYS+2];
+  // A line used and retagged in one cycle counts as used only
+  wire evict_used = (clear_lo && (use_lo == evict_bit)) || (clear_hi && (use_hi == evict_bit));
+  wire clear_evict = evict_en && read_mark[2*`DMI_WAYS+2] && !evict_used;
 
   assign rd_mark_a = read_mark[0+:`DMI_WAYS];
   assign rd_mark_b = read_mark[`DMI_WAYS+:`DMI_WAYS];

@@ -190,8 +190,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
-- The prefetch counters pass through backlogs and lag their events by up to
-  1,024 cycles after a `fence.i`.
 - The L1I reference model observes the F0 read cycle of each block instead
   of predicting it, and it is not bound in the top-level tests.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
