@@ -557,8 +557,15 @@ presented was translated and checked after the event. A hint presented in
 the cycle of the event is ordered before it. Only lines whose page hits in the
 ITLB without fault and that PMP allows and PMA marks executable and cacheable
 are hinted. Hints wait in a queue of 4 lines, and a new hint that finds it
-full is dropped, so prediction and fetch never wait on ``m_hint_ready``. The
-port is active only with ``CTRL`` bits 0 and 1 set. In variant F
+full is dropped, so prediction and fetch never wait on ``m_hint_ready``.
+
+The port is active only with ``CTRL`` bits 0 and 1 set. From the first cycle
+in which either bit reads clear, ``m_hint_valid`` does not rise and no line
+enters the queue. A hint that was presented in the cycle before and not accepted stays valid
+with its address until ``m_hint_ready`` (or a clearing event above), because
+a valid hint is never withdrawn for a register write. Every other line of the
+queue is dropped at the end of that first cycle. Setting the bits again
+starts from an empty queue, or from the one hint still held. In variant F
 ``m_hint_valid`` is always low.
 
 .. list-table::
@@ -700,10 +707,10 @@ used in the cycle in which it is evicted, or in the cycle of a ``fence.i``,
 counts as used only. The prefetch note gives each event exactly, the marks
 behind them, the bound and the lead rule.
 
-``CTRL`` bit 0 clear turns the prefetch engine and the hint port off
-completely. The lead is reloaded from the initial lead while the bit is
-clear and whenever a ``LEAD`` field changes. The C header
-``sw/dmi_ifu_regs.h`` lists the same map.
+``CTRL`` bit 0 clear turns the prefetch engine off, and with it the hint
+port as the hint port section describes. The lead is reloaded from the
+initial lead while the bit is clear and whenever a ``LEAD`` field changes.
+The C header ``sw/dmi_ifu_regs.h`` lists the same map.
 
 Where requests meet
 -------------------

@@ -315,7 +315,12 @@ the lines of blocks beyond its lead to the L2 prefetcher:
   are hinted. A hint presented in the cycle of the event is ordered before
   it, and one that was waiting for ``m_hint_ready`` is withdrawn.
 
-In variant F, or with ``CTRL`` bit 1 clear, ``m_hint_valid`` stays low.
+``hint_enable`` (variant B with ``CTRL`` bits 0 and 1 set) goes to the
+queue. While it is low no line is written, ``m_hint_valid`` does not rise,
+and the queue keeps only a head that was presented and not taken in the cycle
+before (``presented_reg``). Every line behind it is dropped, and the head
+stays valid until ``m_hint_ready``, as the interface requires of a valid
+hint. In variant F ``m_hint_valid`` stays low.
 
 Variant B connections
 ---------------------

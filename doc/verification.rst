@@ -441,10 +441,20 @@ aligned, lies on an ordinary page in the ITLB, and never appears in variant F
    * - hint enable
      - a path with ``CTRL`` bit 1 clear, then with bit 0 clear; nothing is
        hinted
+   * - hint disable
+     - ``CTRL`` bit 1, then bit 0, cleared with four hints queued and ready
+       low; the presented hint must stay valid with its address until ready
+       rises, then it alone is hinted and ``m_hint_valid`` stays low
    * - hint reset
      - reset with hints queued and ready low; a redirect and ready high in
        the first cycle after reset, where no hint may be presented; then
        exactly the new path's list
+
+``make test-prefetch_unit_b_toggle`` runs the same build with ``+hint_toggle``.
+It makes 12 redirects 60 cycles apart with ``CTRL`` bit 1 toggled at random
+and ready high in 30% of cycles, then the same with bit 0 toggled as well. On
+top of the checks above, ``m_hint_valid`` must not rise in a cycle after one
+in which either bit was clear.
 
 ``make test-prefetch_unit_b_events`` runs the same build with ``+events``
 for the clearing rules of the prefetch note. Every cycle it checks that no

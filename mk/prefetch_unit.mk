@@ -62,3 +62,11 @@ test-prefetch_unit_b: $(PF_UNIT_BUILD)_b/Vtb_prefetch
 # Clearing events and protection changes, on the same build
 test-prefetch_unit_b_events: $(PF_UNIT_BUILD)_b/Vtb_prefetch
 	$< +seed=$(PF_UNIT_SEED) +events
+
+# Random toggles of both CTRL enable bits under random hint ready, on the same build
+TESTS += prefetch_unit_b_toggle
+
+.PHONY: test-prefetch_unit_b_toggle
+
+test-prefetch_unit_b_toggle: $(PF_UNIT_BUILD)_b/Vtb_prefetch
+	$< +seed=$(PF_UNIT_SEED) +hint_toggle

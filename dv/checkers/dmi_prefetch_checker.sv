@@ -8,6 +8,7 @@ module dmi_prefetch_checker #(
     input logic rst,
 
     input logic                   ctrl_pf_enable,
+    input logic                   ctrl_hint_enable,
     input logic [`DMI_LEAD_W-1:0] ctrl_lead_init,
     input logic [`DMI_LEAD_W-1:0] ctrl_lead_min,
     input logic [`DMI_LEAD_W-1:0] ctrl_lead_max,
@@ -158,6 +159,11 @@ module dmi_prefetch_checker #(
                    !prot_change |=> m_hint_valid && $stable(
       m_hint_addr
   ));
+  // With CTRL bit 0 or 1 clear a hint already presented waits for ready, and
+  // no other hint is presented.
+  a_hint_off :
+  assert property (@(posedge clk) disable iff (rst)
+                   !(ctrl_pf_enable && ctrl_hint_enable) && !m_hint_valid |=> !m_hint_valid);
   a_hint_aligned :
   assert property (@(posedge clk) disable iff (rst) m_hint_valid |-> m_hint_addr[5:0] == 6'd0);
 

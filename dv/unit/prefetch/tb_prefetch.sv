@@ -877,6 +877,9 @@ module tb_prefetch #(
                  pf_accept, pf_match);
       if (pf_stop_valid) $display("%0d STOP at %0d", cycle, pf_stop_ptr);
       if (ftq_pf_flush) $display("%0d PF FLUSH", cycle);
+      if (m_hint_valid || !(pf_enable && hint_enable))
+        $display("%0d HINT valid %0d ready %0d addr %h bit 0 %0d bit 1 %0d", cycle, m_hint_valid,
+                 hint_ready, m_hint_addr, pf_enable, hint_enable);
       if (m_axi_arvalid && m_axi_arready) $display("%0d AR id %0d %h", cycle, m_axi_arid, m_axi_araddr);
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
         $display("%0d F0 ptr %0d start %h redirect %0d", cycle, ftq_f0_ptr, ftq_f0_start,
@@ -1691,6 +1694,101 @@ module tb_prefetch #(
     end
   endtask
 
+  // CTRL bit 1, then bit 0, cleared with four hints queued and ready low. The presented hint
+  // stays valid until ready, nothing else is presented while the bit is clear, and the lines
+  // queued behind it are dropped.
+  bit hint_off_check = 1'b0;
+  bit hint_off_prev = 1'b0;
+  bit hint_valid_prev = 1'b0;
+  int hint_off_rises = 0;
+
+  always @(posedge clk) begin
+    if (hint_off_check && !rst && hint_off_prev && !hint_valid_prev && m_hint_valid) begin
+      hint_off_rises++;
+      fail($sformatf("hint %h presented with a CTRL hint bit clear", m_hint_addr));
+    end
+    hint_off_prev <= !(pf_enable && hint_enable);
+    hint_valid_prev <= m_hint_valid;
+  end
+
+  task automatic test_hint_disable_held();
+    block_t path[$];
+    logic [55:0] expected[$];
+    logic [55:0] held;
+    int mark;
+    for (int round = 0; round < 2; round++) begin
+      hint_setup();
+      mixed_path(9 + round, 11 + round, path);
+      path_hints(path, HINT_LEAD + 1, expected);
+      hint_ready = 1'b0;
+      fetch_limit = 0;
+      redirect_blocks(path);
+      step(400);
+      held = m_hint_addr;
+      if (!m_hint_valid || held != expected[0])
+        fail($sformatf("hint disable %0d: m_hint_valid %0d addr %h, expected %h held", round,
+                       m_hint_valid, m_hint_addr, expected[0]));
+      mark = hints.size();
+      hint_off_check = 1'b1;
+      @(negedge clk);
+      if (round == 0) hint_enable = 1'b0;
+      else pf_enable = 1'b0;
+      step(30);
+      if (!m_hint_valid || m_hint_addr != held)
+        fail($sformatf("hint disable %0d: presented hint %h not held with the bit clear", round, held));
+      @(negedge clk) hint_ready = 1'b1;
+      step(100);
+      expected = expected[0:0];
+      compare_hints($sformatf("hint disable %0d", round), mark, expected);
+      if (m_hint_valid) fail($sformatf("hint disable %0d: hint %h presented with the bit clear", round,
+                                      m_hint_addr));
+      fetch_limit = 1 << 30;
+      wait_quiet("hint disable");
+      @(negedge clk);
+      hint_enable = 1'b1;
+      pf_enable = 1'b1;
+      hint_off_check = 1'b0;
+    end
+  endtask
+
+  // Random toggles of CTRL bit 1, and of bit 0 as well when both is set, under random ready,
+  // with a redirect to a new path every 60 cycles.
+  task automatic test_hint_toggle(input bit both);
+    block_t path[$];
+    int toggles = 0;
+    int held_rises = hint_off_rises;
+    hint_setup();
+    hint_off_check = 1'b1;
+    hint_random = 1'b1;
+    hint_ready_pct = 30;
+    for (int trip = 0; trip < 12; trip++) begin
+      mixed_path(2 + trip % 10, 6 + trip % 8, path);
+      redirect_blocks(path);
+      repeat (40) begin
+        @(negedge clk);
+        if ($urandom_range(99) < 15) begin
+          hint_enable = !hint_enable;
+          toggles++;
+        end
+        if (both && $urandom_range(99) < 5) begin
+          pf_enable = !pf_enable;
+          toggles++;
+        end
+      end
+      @(negedge clk);
+      hint_enable = 1'b1;
+      pf_enable = 1'b1;
+      step(20);
+    end
+    hint_random = 1'b0;
+    hint_ready = 1'b1;
+    hint_ready_pct = 50;
+    hint_off_check = 1'b0;
+    wait_quiet("hint toggle");
+    $display("hint toggle: %0d enable toggles (CTRL bit 0 %s), %0d hints presented with a bit clear",
+             toggles, both ? "too" : "held", hint_off_rises - held_rises);
+  endtask
+
   // Reset with hints queued and ready low, then a redirect and ready high in the first cycle
   // after reset.
   task automatic test_hint_reset();
@@ -1853,7 +1951,8 @@ module tb_prefetch #(
   // MAIN
   int seed = 1;
   string test_name = VARIANT == 0 ? "prefetch_unit" :
-      $test$plusargs("events") ? "prefetch_unit_b_events" : "prefetch_unit_b";
+      $test$plusargs("events") ? "prefetch_unit_b_events" :
+      $test$plusargs("hint_toggle") ? "prefetch_unit_b_toggle" : "prefetch_unit_b";
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1882,6 +1981,9 @@ module tb_prefetch #(
     end else if ($test$plusargs("events")) begin
       test_hint_fences();
       test_protection_change();
+    end else if ($test$plusargs("hint_toggle")) begin
+      test_hint_toggle(1'b0);
+      test_hint_toggle(1'b1);
     end else begin
       test_hint_order();
       test_hint_backpressure();
@@ -1889,6 +1991,7 @@ module tb_prefetch #(
       test_hint_random();
       test_hint_priority();
       test_hint_enable();
+      test_hint_disable_held();
       test_hint_reset();
     end
     $display("prefetch requests %0d, accepted %0d, matched %0d, stops %0d, ARs %0d, packets %0d",
