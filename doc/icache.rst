@@ -525,6 +525,23 @@ Decisions left open by the interface
 Tests
 -----
 
+Two small unit tests check parts of the L1I on their own against models
+written from the notes:
+
+- ``make test-icache_plru`` drives both update ports and the three reads of
+  ``dmi_ic_plru`` with random sets from a range of four, so that both touches
+  often name one set in one cycle, and compares every read with trees that
+  take each touch at the end of its cycle, port a's first. A short reset
+  comes in about one cycle in a thousand.
+- ``make test-icache_events`` drives ``dmi_ic_events`` in variant F with
+  F2 uses, first beats, last beats of prefetches, late merges and fence.i,
+  and compares the event pulses and the mark count with marks kept by the
+  rules of the prefetch note. It marks every line before a fence.i, uses two
+  marked lines a cycle for 128 cycles, and retags ways that a packet uses in
+  the same cycle. Pulses must never pass the model's totals, must reach
+  them within the counting bound of the interface, and must equal them after
+  the run. The backlog checker is bound.
+
 ``make test-icache_unit`` builds ``dv/unit/icache/tb_icache.sv`` with the bound
 checkers and runs it in variant F, and ``make test-icache_unit_b`` runs the
 same testbench in variant B (``ICACHE_SEED``, default 1, and ``ICACHE_CYCLES`` of
