@@ -163,11 +163,7 @@ module dmi_pf_buffer #(
   end
 
   // VALID AND USED BITS
-  // A line used by the packet of the cycle in which its first beat retags it
-  // counts as used only.
   reg [COUNT_W-1:0] unused_sum;
-  wire retag_used = (use_valid[0] && (use_entry[0+:ENTRY_W] == wr_entry)) ||
-      (use_valid[1] && (use_entry[ENTRY_W+:ENTRY_W] == wr_entry));
 
   always @(*) begin
     valid_next = valid_reg;
@@ -184,7 +180,7 @@ module dmi_pf_buffer #(
     if (wr_en && wr_first) begin
       valid_next[wr_entry] = 1'b0;
       used_next[wr_entry]  = 1'b0;
-      if (valid_reg[wr_entry] && !used_reg[wr_entry] && !retag_used) begin
+      if (valid_reg[wr_entry] && !used_reg[wr_entry] && !used_now(wr_entry)) begin
         unused_sum = {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end
     end
@@ -204,6 +200,16 @@ module dmi_pf_buffer #(
   end
 
   assign unused_count = unused_sum;
+
+  // A line that the packet of the cycle uses while its first beat retags it
+  // counts as used only
+  function used_now;
+    input [ENTRY_W-1:0] entry;
+    begin
+      used_now = (use_valid[0] && (use_entry[0+:ENTRY_W] == entry)) ||
+          (use_valid[1] && (use_entry[ENTRY_W+:ENTRY_W] == entry));
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
