@@ -561,12 +561,12 @@ full is dropped, so prediction and fetch never wait on ``m_hint_ready``.
 
 The port is active only with ``CTRL`` bits 0 and 1 set. From the first cycle
 in which either bit reads clear, ``m_hint_valid`` does not rise and no line
-enters the queue. A hint that was presented in the cycle before and not accepted stays valid
-with its address until ``m_hint_ready`` (or a clearing event above), because
-a valid hint is never withdrawn for a register write. Every other line of the
-queue is dropped at the end of that first cycle. Setting the bits again
-starts from an empty queue, or from the one hint still held. In variant F
-``m_hint_valid`` is always low.
+enters the queue. A hint that was presented in the cycle before and not
+accepted stays valid with its address until ``m_hint_ready`` (or a clearing
+event above), because a valid hint is never withdrawn for a register write.
+Every other line of the queue is dropped at the end of that first cycle.
+Setting the bits again starts from an empty queue, or from the one hint
+still held. In variant F ``m_hint_valid`` is always low.
 
 .. list-table::
    :header-rows: 1
