@@ -94,13 +94,19 @@ def run_test(tree, row, timeout, jobs):
                                    cwd=tree, stdout=out, stderr=subprocess.STDOUT,
                                    env={**os.environ, "BUILD_DIR": "build"},
                                    start_new_session=True)
-        try:
-            rc = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            rc = "timeout"
-    return rc, log.read_text(errors="replace")
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                rc = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                rc = "timeout"
+                break
+            time.sleep(0.2)
+    return rc, log.read_text(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
 def judge(row, waived, args):
@@ -114,7 +120,9 @@ def judge(row, waived, args):
         if proved:
             return "equivalent", f"equivalent ({note})"
         return "survived", f"not proved ({note})"
-    rc, text = run_test(tree, row, args.timeout, args.build_jobs)
+    start = time.time()
+    rc, text, cpu = run_test(tree, row, args.timeout, args.build_jobs)
+    took = f"{time.time() - start:.0f} s, {cpu:.0f} s of CPU"
     lines = text.splitlines()
     passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in lines)
     if rc == "timeout":
@@ -136,7 +144,7 @@ def judge(row, waived, args):
     if key == "survived" and row["id"] in waived:
         verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
     shutil.rmtree(tree, ignore_errors=True)
-    return key, verdict
+    return key, f"{verdict} ({took})"
 
 
 def main():

@@ -58,17 +58,23 @@ def fingerprint():
     return digest.hexdigest()
 
 
-def run(cmd, log, env, timeout):
+def run(cmd, log, env, timeout, mode="w"):
+    """Exit status and CPU seconds of the command and everything it waited for."""
     # A session of its own, so that a time-out stops the simulator under make as well
-    with open(log, "w") as handle:
+    with open(log, mode) as handle:
         process = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout"
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                return "timeout", usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
 
 
 def prerequisites(make_cmd, names, kind, variables):
@@ -132,34 +138,41 @@ def main():
             run_env["DMI_COVERAGE_DIR"] = str(data.resolve())
         start = time.time()
         if prebuilt_rc != 0:
-            rc = prebuilt_rc
+            rc, cpu = prebuilt_rc, 0.0
             with open(log, "a") as handle:
                 handle.write(f"FAIL {name}: its prerequisites did not build\n")
         else:
-            rc = run(cmd, log, run_env, args.timeout)
-        return rc, time.time() - start
+            rc, cpu = run(cmd, log, run_env, args.timeout)
+        return rc, time.time() - start, cpu
 
     # PREREQUISITES
     # One make builds them all side by side and carries on past a failure. After a failure each
     # target's prerequisites are built again alone, so that only the targets behind it fail.
     built = {name: 0 for name in args.names}
+    total_cpu = 0.0
     if args.jobs > 1:
         needs = prerequisites(make_cmd, args.names, args.kind, variables)
         every = sorted({need for name in args.names for need in needs[name]})
         all_built = 0
         if every:
+            start = time.time()
             cmd = make_cmd + ["--no-print-directory", "-k", f"-j{args.jobs}", *variables, *every]
-            all_built = run(cmd, log_dir / "prerequisites.log", env, args.timeout)
+            all_built, cpu = run(cmd, log_dir / "prerequisites.log", env, args.timeout)
+            total_cpu += cpu
+            print(f"prerequisites built in {time.time() - start:.0f} s, {cpu:.0f} s of CPU")
+            sys.stdout.flush()
         for name in args.names:
             if needs[name] and all_built != 0:
                 log = log_dir / f"{name}.log"
                 cmd = make_cmd + ["--no-print-directory", *variables, *needs[name]]
-                built[name] = run(cmd, log, env, args.timeout)
+                built[name], cpu = run(cmd, log, env, args.timeout)
+                total_cpu += cpu
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(check, name, built[name]) for name in args.names]
         for name, future in zip(args.names, futures):
-            rc, took = future.result()
+            rc, took, cpu = future.result()
+            total_cpu += cpu
             log = log_dir / f"{name}.log"
             text = log.read_text(errors="replace")
             lines = [line.lstrip() for line in text.splitlines()]
@@ -168,15 +181,16 @@ def main():
             if ok:
                 passed.append(name)
                 verdicts[name] = "PASS"
-                print(f"PASS  {name}  ({took:.0f} s)")
+                print(f"PASS  {name}  ({took:.0f} s, {cpu:.0f} s of CPU)")
             elif name in known:
                 known_failed.append(name)
                 verdicts[name] = "KNOWN"
-                print(f"KNOWN {name}  ({took:.0f} s, exit {rc}): {known[name]}")
+                print(f"KNOWN {name}  ({took:.0f} s, {cpu:.0f} s of CPU, exit {rc}): {known[name]}")
             else:
                 failed.append(name)
                 verdicts[name] = "FAIL"
-                print(f"FAIL  {name}  ({took:.0f} s, exit {rc}), log {log.relative_to(ROOT)}")
+                print(f"FAIL  {name}  ({took:.0f} s, {cpu:.0f} s of CPU, exit {rc}), "
+                      f"log {log.relative_to(ROOT)}")
                 for line in text.splitlines()[-25:]:
                     print(f"      {line}")
             sys.stdout.flush()
@@ -186,7 +200,8 @@ def main():
             f"# sources {sources}\n" + "".join(f"{n} {v}\n" for n, v in verdicts.items()))
 
     print(f"{args.kind}: {len(passed)} passed, {len(failed)} failed, "
-          f"{len(known_failed)} failed as listed in the known issues")
+          f"{len(known_failed)} failed as listed in the known issues, "
+          f"{total_cpu / 60:.1f} CPU minutes")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
