@@ -12,6 +12,19 @@ TESTS :=
 FORMAL :=
 MODELS :=
 
+# Verilator's C++ compiles go through ccache where it is installed. Every build of one CI run
+# shares the cache, so the runtime library is compiled once per set of flags and a mutant
+# copy recompiles only the files that its fault changes.
+ifeq ($(origin CCACHE),undefined)
+CCACHE := $(shell command -v ccache 2>/dev/null)
+endif
+ifneq ($(CCACHE),)
+export OBJCACHE ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 .PHONY: all lint test elab model formal coverage mutants mutant-proofs synth pnr clean
 all: lint test elab
 
