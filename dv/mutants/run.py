@@ -189,8 +189,15 @@ def main():
     if args.proof_only and args.only is None:
         selected = [row for row in selected if any(
             (PROOFS / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby"))]
+    # One mutant of each test goes first, so that the object cache holds that test's build
+    # before the other mutants of the test start
+    tests = set()
+    first = [index for index, row in enumerate(selected)
+             if row["test"] not in tests and not tests.add(row["test"])]
+    order = first + [index for index in range(len(selected)) if index not in first]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: judge(row, waived, args), selected))
+        futures = {index: pool.submit(judge, selected[index], waived, args) for index in order}
+        verdicts = [futures[index].result() for index in range(len(selected))]
 
     results = {"killed": 0, "equivalent": 0, "survived": 0, "known": 0, "waived": 0, "broken": 0}
     for row, (key, verdict) in zip(selected, verdicts):
