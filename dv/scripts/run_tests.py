@@ -100,6 +100,8 @@ def main():
     parser.add_argument("--verilator", default="verilator",
                         help="Verilator command of the coverage builds")
     parser.add_argument("--jobs", type=int, default=1, help="targets run at once")
+    parser.add_argument("--first", default="",
+                        help="checks started ahead of the others, in this order")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -169,9 +171,12 @@ def main():
                 total_cpu += cpu
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(check, name, built[name]) for name in args.names]
-        for name, future in zip(args.names, futures):
-            rc, took, cpu = future.result()
+        # Long checks start first, so that none of them runs on alone at the end
+        order = [name for name in args.first.split() if name in built]
+        order += [name for name in args.names if name not in order]
+        futures = {name: pool.submit(check, name, built[name]) for name in order}
+        for name in args.names:
+            rc, took, cpu = futures[name].result()
             total_cpu += cpu
             log = log_dir / f"{name}.log"
             text = log.read_text(errors="replace")
