@@ -82,7 +82,7 @@ Proofs
    * - ``formal-latency_deliver``
      - ``dmi_deliver``, 8-entry FTQ
      - step 3 of the redirect chain below
-     - smtbmc, yices (covers with bitwuzla)
+     - smtbmc, bitwuzla (covers with yices)
      - k-induction at depth 6, covers to depth 8
 
 A k-induction pass is a complete proof. The depth is the length of the

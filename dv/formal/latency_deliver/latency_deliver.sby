@@ -10,8 +10,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I. dmi_defs.vh dmi_rvc_expand.v dmi_predecode.v dmi_item_list.v dmi_d1.v dmi_d2.v dmi_ibuf.v dmi_deliver.v latency_deliver_formal.sv --top latency_deliver_formal
