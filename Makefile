@@ -33,13 +33,20 @@ include $(sort $(wildcard mk/*.mk))
 # TEST_JOBS tests run at once, after the simulators they share have been built
 TEST_JOBS ?= $(shell nproc)
 
+# The longest tests and proofs start first, so that none of them is left running alone at the end
+TESTS_FIRST ?= top_target3 top_b_target3 top_arready_high top_b_arready_high top_t4_prefetch_busy \
+  top_b_t4_prefetch_busy top_cut_loop top_b_cut_loop top_hint_ready_low top_b_hint_ready_low
+FORMAL_FIRST ?= fencei fencei_b mshr mshr_b deliver_ibuf
+
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
-	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
+	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" \
+	  --first "$(TESTS_FIRST)" $(TESTS)
 
 # The proofs write to folders of their own, so they run side by side too
 formal:
-	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) $(FORMAL)
+	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) \
+	  --first "$(FORMAL_FIRST)" $(FORMAL)
 
 model:
 	$(PYTHON) dv/scripts/run_tests.py --kind model --make "$(MAKE)" $(MODELS)
