@@ -7,6 +7,10 @@ export BUILD_DIR ?= build
 JOBS ?= 2
 PYTHON ?= python3
 VERILATOR ?= verilator
+# The unit testbenches run for seconds, so their C++ is compiled without optimization, which
+# makes a build several times faster. Builds whose tests run long (top level, FTQ, prediction
+# reference model) ask for -Os again.
+SIM_VERILATOR = $(VERILATOR) -MAKEFLAGS OPT_FAST=-O0
 
 TESTS :=
 FORMAL :=
@@ -57,7 +61,7 @@ clean:
 # MUTANTS names a subset of the table, MUTANT_JOBS the mutants run at once
 MUTANTS ?=
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(MUTANTS),--only $(MUTANTS))
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) --verilator "$(SIM_VERILATOR)" $(if $(MUTANTS),--only $(MUTANTS))
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)

@@ -86,11 +86,11 @@ def prove(row, timeout):
     return False, f"{cmd[0]} proof fails (exit {rc}) after {took:.0f} s, log {log.relative_to(ROOT)}"
 
 
-def run_test(tree, row, timeout, jobs):
+def run_test(tree, row, timeout, jobs, verilator):
     log = ROOT / "build" / "mutants" / f"{row['id']}.log"
     with open(log, "w") as out:
         process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}",
-                                    f"JOBS={jobs}"],
+                                    f"JOBS={jobs}", f"VERILATOR={verilator}"],
                                    cwd=tree, stdout=out, stderr=subprocess.STDOUT,
                                    env={**os.environ, "BUILD_DIR": "build"},
                                    start_new_session=True)
@@ -121,7 +121,7 @@ def judge(row, waived, args):
             return "equivalent", f"equivalent ({note})"
         return "survived", f"not proved ({note})"
     start = time.time()
-    rc, text, cpu = run_test(tree, row, args.timeout, args.build_jobs)
+    rc, text, cpu = run_test(tree, row, args.timeout, args.build_jobs, args.verilator)
     took = f"{time.time() - start:.0f} s, {cpu:.0f} s of CPU"
     lines = text.splitlines()
     passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in lines)
@@ -156,6 +156,8 @@ def main():
                         help="seconds for one proof; a proof that runs out fails")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="mutants run at once")
+    parser.add_argument("--verilator", default="verilator",
+                        help="Verilator command of the mutant builds")
     parser.add_argument("--proof-only", action="store_true",
                         help="run the proofs of the selected rows without their tests")
     args = parser.parse_args()
