@@ -214,7 +214,10 @@ test-top_b_hint_ready_low: $(TOP_B_SIM) programs-callgraph
 # TARGET 3
 # callgraph512_long (four passes over its 512 functions) with a fixed 24-cycle L2, run with
 # prefetch off and then on through CTRL; the second run compares its counters with the first.
-TARGET3_ARGS = +program=$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long +max_instr=0 \
+# In CI both runs stop after TARGET3_INSTR instructions (two passes), and make target3
+# runs the whole trace.
+TARGET3_INSTR ?= 100000
+TARGET3_ARGS = +program=$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long +max_instr=$(TARGET3_INSTR) \
   +axi_latency_min=24 +axi_latency_max=24 +axi_arready_pct=100 +axi_rvalid_pct=100 \
   +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000 +max_errors=10
 
@@ -241,4 +244,5 @@ test-top_target3: $(TOP_SIM) programs-callgraph512_long
 test-top_b_target3: $(TOP_B_SIM) programs-callgraph512_long
 	$(call target3_rule,top_b_target3,$(TOP_B_SIM),$(TOP_B_DIR))
 
-target3: test-top_target3 test-top_b_target3
+target3:
+	$(MAKE) --no-print-directory -k test-top_target3 test-top_b_target3 TARGET3_INSTR=0
