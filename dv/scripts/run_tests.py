@@ -154,7 +154,12 @@ def main():
     total_cpu = 0.0
     if args.jobs > 1:
         needs = prerequisites(make_cmd, args.names, args.kind, variables)
-        every = sorted({need for name in args.names for need in needs[name]})
+        # The prerequisites of the long checks (the top-level builds) are started first too
+        every = []
+        for name in args.first.split() + sorted(args.names):
+            for need in needs.get(name, []):
+                if need not in every:
+                    every.append(need)
         all_built = 0
         if every:
             start = time.time()
