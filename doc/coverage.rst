@@ -44,6 +44,12 @@ figures. After a FAIL line make returns an error.
 A single test built by hand (``make test-<name>``) uses the plain builds
 under ``build/`` and writes no coverage data.
 
+The coverage builds of the unit testbenches compile their C++ without
+optimization, and those of the top level, the FTQ and the prediction
+reference model with ``-Os``, as described under Checks in CI in the
+top-level verification note. The optimization level changes the run time
+only, not what is counted.
+
 ``programs`` runs in ``make test`` but is left out of ``COVERAGE_TESTS``,
 because it checks the QEMU traces and simulates nothing. The top-level tests
 build the programs they replay.

@@ -203,18 +203,21 @@ for the redirects after which the MSHR class probe shows ``PF_MSHR_CAP`` live
 prefetch MSHRs in some cycle before the demand's ``ARVALID``. ``top_t4_prefetch_busy`` fails unless 20 such redirects are
 measured, and the 4-cycle bound applies to them as to every other.
 
-Target 3. ``make target3`` runs ``top_target3`` and ``top_b_target3``. Each
-runs ``callgraph512_long`` twice to its end with a fixed 24-cycle L2
-(``ARREADY`` and ``RVALID`` always high) and decode always ready, first with
-``CTRL`` written to 0 after reset through the register port and then with it
-written to 1. ``callgraph512_long`` is callgraph512 with 2,048 calls instead
-of 1,024. Its call table holds each of the 512 functions once and is walked
-in order, so every function runs four times, once cold and three more times
-with 529 KiB of code cycling through a 64 KiB L1I. Every line of the hot
-code is therefore fetched from the L2 at least three times over, and a run
-of about 200,000 instructions takes about 35 seconds per run. At the end of
-the trace ``MISS_STALL`` is read, and after 2,048 quiet cycles the prefetch
-counters are read again, because they can lag their events. The run with
+Target 3. ``top_target3`` and ``top_b_target3`` each run ``callgraph512_long``
+twice with a fixed 24-cycle L2 (``ARREADY`` and ``RVALID`` always high) and
+decode always ready, first with ``CTRL`` written to 0 after reset through the
+register port and then with it written to 1. ``callgraph512_long`` is
+callgraph512 with 2,048 calls instead of 1,024. Its call table holds each of
+the 512 functions once and is walked in order, so every function runs four
+times, once cold and three more times with 529 KiB of code cycling through a
+64 KiB L1I. Every line of the hot code is therefore fetched from the L2 at
+least three times over. ``make target3`` runs both tests to the end of the
+trace (about 200,000 instructions per run). In CI both runs stop after
+``TARGET3_INSTR`` instructions (100,000), which is the cold pass and one hot
+pass. That still refetches every hot line from the L2 with and without
+prefetch, so the measurement keeps its purpose at half the run time. At the
+end of the run ``MISS_STALL`` is read, and after 2,048 quiet cycles the
+prefetch counters are read again, because they can lag their events. The run with
 prefetch off must show ``PF_ISSUED``, ``PF_USED`` and ``PF_UNUSED`` at zero.
 ``PF_LATE`` is not checked there, because demand misses that merge into an
 abandoned demand miss of the prefetch class count as late even with the
@@ -287,7 +290,7 @@ Tests
      - callgraph with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
      - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
    * - ``top_target3``
-     - callgraph512_long with prefetch off, then on
+     - the first 100,000 instructions of callgraph512_long (the whole trace under ``make target3``) with prefetch off, then on
      - target 3
 
 Running
@@ -652,49 +655,94 @@ such builds run side by side. The mutants run side by side too, as many at
 once as ``MUTANT_JOBS`` (``nproc`` by default), each with one build job, and
 every equivalence proof is bounded.
 
-The times below were measured on this tree with ``time make <target>``,
-one target at a time, with ``TEST_JOBS=2`` and ``MUTANT_JOBS=2`` on a
-machine shared with other builds (load average given for each).
-``make test`` started from an empty ``build/cov/``.
+Run time
+~~~~~~~~
+
+CI has to finish in about half an hour on a two-core machine. Most of its time
+goes into compiling Verilator models, a few long proofs and the target 3 runs,
+so the run machinery keeps these down:
+
+* Every Verilator build compiles its C++ through ccache, which ``.ci/run``
+  installs. The cache is ``build/ccache`` and starts empty in a clean clone.
+  The runtime library is then compiled once per set of flags, and a mutant
+  copy recompiles only the files that its fault changes. ``make mutants``
+  starts one mutant of each test first, so that the build of that test is in
+  the cache before its other mutants start.
+* The unit testbenches run for seconds, so their C++ is compiled without
+  optimization (``SIM_VERILATOR`` in the Makefile), in ``make test`` and in
+  the mutant copies. The top-level builds, the FTQ testbench and the
+  prediction reference model keep ``-Os``, because their tests run long
+  enough that slower code would cost more than the build saves.
+* The CI runs of target 3 stop after 100,000 instructions (see Target 3).
+  Both variants give the same cut and nearly the same used share there as
+  over the whole trace, which ``make target3`` still runs.
+* ``formal-latency_deliver`` proves on bitwuzla and covers on yices. The
+  depths and results are unchanged (k-induction at depth 6, three covers
+  reached at step 6).
+* ``TESTS_FIRST`` and ``FORMAL_FIRST`` name the longest tests and proofs,
+  which start ahead of the others so that none of them is left running alone
+  at the end.
+
+``make test``, ``make formal`` and ``make mutants`` print the CPU time (user
+plus system) of every check and the total of the run. The table gives CPU
+minutes before and after these changes, measured with those figures while
+other builds kept the load of the shared eight-core machine between 25 and
+50, so every figure is higher than on a quiet machine. The runs used three
+jobs (two for the mutants) under ``nice``.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - wall time
-     - load average
-     - result
-   * - ``make lint``
-     - 17 s
-     - 7
-     - pass
-   * - ``make elab``
-     - 26 s
-     - 7
-     - pass
+   * - part
+     - before
+     - after
+     - how it was measured
    * - ``make formal``
-     - 8 min 58 s
-     - 7 to 9
-     - 8 of 8 proofs pass
-   * - ``make test``
-     - 12 min 50 s
-     - 7 to 13
-     - 45 of 45 tests pass
-   * - ``make coverage``
-     - 2 s
-     - 7
-     - pass, lines 99.7%, branches 99.3%, 19 of 19 cover points
+     - 30.2
+     - 19.5
+     - ``make formal``; after, with ``formal-latency_deliver`` (11.9 before) run alone on the new solvers (1.2)
+   * - simulator builds of ``make test``
+     - 54.7
+     - 40.4
+     - ``make test``; after, ``make test`` of the unit tests alone on an empty build folder (17.3 for their builds), with the two top-level builds (22.5) and the test programs (0.5) taken from before
+   * - unit test runs and ``programs``
+     - 8.9
+     - 10.0
+     - as above, with the builds that unit tests make in their own recipes; after is before ``-Os`` was given back to the PMP and PMA testbench, which is not measured
+   * - top-level tests without target 3
+     - 22.0
+     - 22.0
+     - ``make test``, both variants
+   * - target 3, both variants
+     - 28.3
+     - 14.2
+     - ``make test`` at 100,000 instructions (after), doubled for the whole trace (before)
    * - ``make mutants``
-     - 22 min 8 s
-     - 15 to 17, 5 at the end
-     - 24 killed, 5 equivalent, M19 known
+     - 61.3
+     - 52.8
+     - ``make mutants`` with ccache and the new order, before the mutant builds dropped C++ optimization; before is estimated by costing every mutant as the first mutant of its test, whose build found nothing in the cache
+   * - total
+     - 205.4
+     - 158.9
+     -
 
-The same ``make test`` with its prerequisites built one test after another
-took 21 min 47 s at a load average of 15 to 17. Most of ``make test`` is the
-simulator builds (10 min 30 s before the first test ran), and most of
-``make mutants`` is the 30 testbench builds of the mutated copies. The sum is
-about 45 minutes on this loaded machine. A run of ``.ci/run`` on a clean copy
-with two free cores was not measured.
+In these runs ``make formal`` passed 12 of 12 proofs, ``make test`` 94 of 94
+tests and ``make mutants`` killed 35 mutants, proved 3 equivalent and waived
+1. ``make coverage`` was not run on them.
+
+An earlier clean run of ``.ci/run`` on eight cores, before these changes, was
+reported at 39 minutes and about 163 CPU minutes, so the CPU times above are
+about 1.26 times those of a quiet machine. Scaled by that factor, CI needs
+about 126 CPU minutes after these changes against 163 before. On two cores
+the wall time is close to half of that, because no single check holds one
+core for long at the end (the longest are the two top-level builds and the
+two target 3 tests, about five quiet minutes each, and they start first). The
+estimate is therefore about 82 minutes before and about 63 minutes after,
+which is still about twice the half hour that CI aims at. Most of the rest is
+the two top-level builds, the top-level tests, the mutant builds and the
+``fence.i`` and MSHR proofs. A run pinned to two cores was not made, and
+``make lint`` and ``make elab`` (under a minute together) were not measured
+again.
 
 Mutants
 -------

@@ -129,8 +129,8 @@ says otherwise.
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
 | ITTAGE override | every override exactly two bubbles (1,658 overrides measured) | exactly two bubbles | `make test-top_ittage_override` |
-| target 3, variant F | miss stall cycles 658,024 with prefetch off and 231,879 with it on, cut by 64.8%; 80.6% of prefetched lines used before eviction (36,083 issued, 25,902 used, 3,046 late, 6,974 unused) | half the stall cycles, 70% used | `make test-top_target3` |
-| target 3, variant B | miss stall cycles 658,024 with prefetch off and 240,668 with it on, cut by 63.4%; 80.6% of prefetched lines used before eviction (34,623 issued, 25,013 used, 2,901 late, 6,698 unused) | half the stall cycles, 70% used | `make test-top_b_target3` |
+| target 3, variant F | miss stall cycles 658,024 with prefetch off and 231,879 with it on, cut by 64.8%; 80.6% of prefetched lines used before eviction (36,083 issued, 25,902 used, 3,046 late, 6,974 unused) | half the stall cycles, 70% used | `make target3` |
+| target 3, variant B | miss stall cycles 658,024 with prefetch off and 240,668 with it on, cut by 63.4%; 80.6% of prefetched lines used before eviction (34,623 issued, 25,013 used, 2,901 late, 6,698 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
@@ -146,7 +146,10 @@ functions (`callgraph512_long`, about 200,000 instructions) with a fixed
 24-cycle L2, once with the prefetch enable bit clear and once with it set.
 The used share counts late prefetches as used:
 (PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
-both variants.
+both variants over the whole trace. CI stops both runs after 100,000
+instructions (the cold pass and one hot pass), where seed 1 gave a cut of
+64.6% in both variants and 81.0% (F) and 80.4% (B) used before eviction
+(`make test-top_target3 test-top_b_target3`).
 
 Conditional branches redirected by the backend, per program, in the
 20,000-instruction CI runs (information, not a target; the `conditional
@@ -201,6 +204,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined, so neither a simulation nor an
   equivalence proof can decide it.
-- A full `.ci/run` took 2,618 s (about 44 minutes) on this machine while two
-  synthesis runs shared it; `make test` alone took 1,433 s, of which the two
-  target 3 runs take about 620 s each.
+- CI is estimated at about 63 minutes on two cores, against the half hour it
+  aims at (about 82 minutes before this release's run-time changes). The
+  checks were measured at 205 CPU minutes before and 159 after on a loaded
+  machine (`make formal`, `make test`, `make mutants`), which is about 163 and
+  126 on a quiet one. No run pinned to two cores was made.
