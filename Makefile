@@ -7,10 +7,27 @@ export BUILD_DIR ?= build
 JOBS ?= 2
 PYTHON ?= python3
 VERILATOR ?= verilator
+# The unit testbenches run for seconds, so their C++ is compiled without optimization, which
+# makes a build several times faster. Builds whose tests run long (top level, FTQ, prediction
+# reference model) ask for -Os again.
+SIM_VERILATOR = $(VERILATOR) -MAKEFLAGS OPT_FAST=-O0
 
 TESTS :=
 FORMAL :=
 MODELS :=
+
+# Verilator's C++ compiles go through ccache where it is installed. Every build of one CI run
+# shares the cache, so the runtime library is compiled once per set of flags and a mutant
+# copy recompiles only the files that its fault changes.
+ifeq ($(origin CCACHE),undefined)
+CCACHE := $(shell command -v ccache 2>/dev/null)
+endif
+ifneq ($(CCACHE),)
+export OBJCACHE ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
 
 .PHONY: all lint test elab model formal coverage mutants mutant-proofs synth pnr clean
 all: lint test elab
@@ -20,13 +37,20 @@ include $(sort $(wildcard mk/*.mk))
 # TEST_JOBS tests run at once, after the simulators they share have been built
 TEST_JOBS ?= $(shell nproc)
 
+# The longest tests and proofs start first, so that none of them is left running alone at the end
+TESTS_FIRST ?= top_target3 top_b_target3 top_arready_high top_b_arready_high top_t4_prefetch_busy \
+  top_b_t4_prefetch_busy top_cut_loop top_b_cut_loop top_hint_ready_low top_b_hint_ready_low
+FORMAL_FIRST ?= fencei fencei_b mshr mshr_b deliver_ibuf
+
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
-	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" $(TESTS)
+	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" \
+	  --first "$(TESTS_FIRST)" $(TESTS)
 
 # The proofs write to folders of their own, so they run side by side too
 formal:
-	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) $(FORMAL)
+	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) \
+	  --first "$(FORMAL_FIRST)" $(FORMAL)
 
 model:
 	$(PYTHON) dv/scripts/run_tests.py --kind model --make "$(MAKE)" $(MODELS)
@@ -37,7 +61,7 @@ clean:
 # MUTANTS names a subset of the table, MUTANT_JOBS the mutants run at once
 MUTANTS ?=
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(MUTANTS),--only $(MUTANTS))
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) --verilator "$(SIM_VERILATOR)" $(if $(MUTANTS),--only $(MUTANTS))
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)

@@ -86,21 +86,27 @@ def prove(row, timeout):
     return False, f"{cmd[0]} proof fails (exit {rc}) after {took:.0f} s, log {log.relative_to(ROOT)}"
 
 
-def run_test(tree, row, timeout, jobs):
+def run_test(tree, row, timeout, jobs, verilator):
     log = ROOT / "build" / "mutants" / f"{row['id']}.log"
     with open(log, "w") as out:
         process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}",
-                                    f"JOBS={jobs}"],
+                                    f"JOBS={jobs}", f"VERILATOR={verilator}"],
                                    cwd=tree, stdout=out, stderr=subprocess.STDOUT,
                                    env={**os.environ, "BUILD_DIR": "build"},
                                    start_new_session=True)
-        try:
-            rc = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            rc = "timeout"
-    return rc, log.read_text(errors="replace")
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                rc = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                rc = "timeout"
+                break
+            time.sleep(0.2)
+    return rc, log.read_text(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
 def judge(row, waived, args):
@@ -114,7 +120,9 @@ def judge(row, waived, args):
         if proved:
             return "equivalent", f"equivalent ({note})"
         return "survived", f"not proved ({note})"
-    rc, text = run_test(tree, row, args.timeout, args.build_jobs)
+    start = time.time()
+    rc, text, cpu = run_test(tree, row, args.timeout, args.build_jobs, args.verilator)
+    took = f"{time.time() - start:.0f} s, {cpu:.0f} s of CPU"
     lines = text.splitlines()
     passed = rc == 0 and any(line.lstrip().startswith("PASS") for line in lines)
     if rc == "timeout":
@@ -136,7 +144,7 @@ def judge(row, waived, args):
     if key == "survived" and row["id"] in waived:
         verdict, key = f"survived, waived: {waived[row['id']]}", "waived"
     shutil.rmtree(tree, ignore_errors=True)
-    return key, verdict
+    return key, f"{verdict} ({took})"
 
 
 def main():
@@ -148,6 +156,8 @@ def main():
                         help="seconds for one proof; a proof that runs out fails")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="mutants run at once")
+    parser.add_argument("--verilator", default="verilator",
+                        help="Verilator command of the mutant builds")
     parser.add_argument("--proof-only", action="store_true",
                         help="run the proofs of the selected rows without their tests")
     args = parser.parse_args()
@@ -181,8 +191,15 @@ def main():
     if args.proof_only and args.only is None:
         selected = [row for row in selected if any(
             (PROOFS / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby"))]
+    # One mutant of each test goes first, so that the object cache holds that test's build
+    # before the other mutants of the test start
+    tests = set()
+    first = [index for index, row in enumerate(selected)
+             if row["test"] not in tests and not tests.add(row["test"])]
+    order = first + [index for index in range(len(selected)) if index not in first]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: judge(row, waived, args), selected))
+        futures = {index: pool.submit(judge, selected[index], waived, args) for index in order}
+        verdicts = [futures[index].result() for index in range(len(selected))]
 
     results = {"killed": 0, "equivalent": 0, "survived": 0, "known": 0, "waived": 0, "broken": 0}
     for row, (key, verdict) in zip(selected, verdicts):
