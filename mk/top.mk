@@ -40,13 +40,15 @@ top-build: $(TOP_MAIN_SIM)
 top-build-b: $(TOP_B_SIM)
 
 # top_build(object folder, log, variant)
+# Both reference models are bound, the L1I one with its prefetch ports, because the L1I here
+# has the engine behind it.
 define top_build
 	@mkdir -p $(1)
 	@echo "building $@, log $(2)"
 	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_top -GVARIANT=$(3) -Mdir $(1) -o Vtb_top \
-	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/bpu.f -f dv/tb/tb.f \
+	  --top-module tb_top -GVARIANT=$(3) -Mdir $(1) -o Vtb_top +define+DMI_TLM_PREFETCH \
+	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/tlm.f -f dv/tb/tb.f \
 	  > $(2) 2>&1 || { tail -30 $(2); \
 	  echo "FAIL top-build: Verilator build failed, see $(2)"; exit 1; }
 endef

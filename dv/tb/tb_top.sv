@@ -744,6 +744,10 @@ module tb_top #(
              dmi_tlm_pkg::bpu_blocks_compared, dmi_tlm_pkg::bpu_mismatches);
     if (dmi_tlm_pkg::bpu_blocks_compared == 0) tb_error("prediction model compared no block");
     if (dmi_tlm_pkg::bpu_mismatches != 0) tb_error("prediction model mismatches");
+    $display("  L1I model: %0d packets compared, %0d mismatches",
+             dmi_tlm_pkg::icache_packets_compared, dmi_tlm_pkg::icache_mismatches);
+    if (dmi_tlm_pkg::icache_packets_compared == 0) tb_error("L1I model compared no packet");
+    if (dmi_tlm_pkg::icache_mismatches != 0) tb_error("L1I model mismatches");
 `endif
     $display("  mispredictions: conditional %0d of %0d (%s), indirect %0d of %0d (%s), return %0d of %0d (%s)",
              backend.branch_misses, backend.branches, percent(backend.branch_misses, backend.branches),

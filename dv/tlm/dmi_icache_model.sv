@@ -254,6 +254,7 @@ module dmi_icache_model #(
 
   function automatic void report(input string what, input string expected, input string seen);
     mismatches++;
+    dmi_tlm_pkg::icache_mismatches++;
     $error("tlm_icache mismatch at cycle %0d: %s: expected %s, seen %s", cycle, what, expected, seen);
   endfunction
 
@@ -1016,6 +1017,7 @@ module dmi_icache_model #(
       // DELIVERED PACKETS
       if (ic_pkt_valid && dl_pkt_ready) begin
         packets_compared++;
+        dmi_tlm_pkg::icache_packets_compared++;
         read_bound = 0;
         m = -1;
         foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;

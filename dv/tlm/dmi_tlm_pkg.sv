@@ -4,9 +4,11 @@
 package dmi_tlm_pkg;
 
   // RUN TOTALS
-  // Every bound prediction model adds to these, so a testbench can check that one ran.
+  // Every bound model adds to these, so a testbench can check that one ran.
   int bpu_blocks_compared = 0;
   int bpu_mismatches = 0;
+  int icache_packets_compared = 0;
+  int icache_mismatches = 0;
 
   // EXIT OF A BLOCK
   typedef struct packed {
