@@ -1337,7 +1337,7 @@ return stack properties.
      - traffic
      - checked
    * - ``bpu_random``
-     - random program of 1,500 instructions, 20% allocation and commit stalls, redirects including ``EXCEPT`` and ``REFETCH``, reset in mid-traffic, redirects during the sweep
+     - random program of 1,500 instructions, commits held back in 20% of cycles and, about every 500 cycles, for 40 to 120 cycles so that the FTQ fills and P1 waits, redirects including ``EXCEPT`` and ``REFETCH``, reset in mid-traffic, redirects during the sweep
      - model agreement, overrides, redirects during the sweep, a reset and correctly predicted returns are reached
    * - ``bpu_loop``
      - one-block loop with a taken branch to its own start
@@ -1349,9 +1349,12 @@ return stack properties.
      - shallow calls whose first blocks after a call and a return mispredict, and a guard that sends the wrong path into a recursion of more than 32 calls with redirects 60 to 70 cycles late
      - model agreement, dropped pushes, and no mispredicted return target once the wrong-path overflows have been repaired
 
-The last run of these tests passed with the default seed. With seeds 2 to 13
-(100,000 cycles random, 20,000 cycles return stack) every run agreed with the
-model, and every run passed except random seed 9, whose program calls without
+The testbench FTQ raises ``ftq_alloc_ready`` whenever it has a free entry
+and keeps a commit offered until ``bp_cm_ready`` takes it, as the FTQ does.
+With this FTQ the four tests pass with the default seed, and other seeds
+were not run. With an earlier FTQ that also dropped ready and withdrew commit
+offers at random, seeds 2 to 13 (100,000 cycles random, 20,000 cycles
+return stack) all agreed with the model, and every run passed except random seed 9, whose program calls without
 ever returning, so the run reaches no predicted return and reports a failure.
 ``BPU_SEED`` and ``BPU_RANDOM_CYCLES`` select longer runs.
 

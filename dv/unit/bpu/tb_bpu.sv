@@ -370,6 +370,8 @@ module tb_bpu;
   bit     [63:0] redirect_target;
   longint        redirect_at;
   longint        now;
+  bit            commit_offered;  // offered and not yet taken
+  longint        commit_hold_until;  // no new commit offer before this cycle
 
   // Statistics
   int n_p1_writes, n_p2, n_redirects, n_commits, n_drops, n_btb_taken;
@@ -547,12 +549,18 @@ module tb_bpu;
       rst = (c < 3) || (reset_at >= 0 && c >= reset_at && c < reset_at + 3);
       if (rst) begin
         ftq_reset();
+        commit_offered = 0;
+        commit_hold_until = 0;
         if (c == reset_at) n_resets++;
       end
 
       // STIMULUS
-      ftq_alloc_ready = !rst && (7'(alloc_ptr - commit_ptr) < 7'd64) &&
-          ($urandom_range(0, 99) >= stall_pct);
+      // The FTQ is ready whenever it has a free entry, so P1 waits only on a full queue, which
+      // the commit holds below bring about.
+      ftq_alloc_ready = !rst && (7'(alloc_ptr - commit_ptr) < 7'd64);
+      if (!rst && stall_pct != 0 && now >= commit_hold_until &&
+          $urandom_range(0, 9999) < stall_pct)
+        commit_hold_until = now + $urandom_range(40, 120);
       ftq_alloc_ptr = alloc_ptr;
       ftq_rec_valid = 0;
       if (!rst && redirect_pending && now >= redirect_at &&
@@ -568,11 +576,11 @@ module tb_bpu;
         ftq_rec_start = e.start;
       end
       ftq_cm_valid = 0;
+      // an offer stays until bp_cm_ready takes it
       if (!rst && commit_ptr != resolve_ptr && ftq[commit_ptr[5:0]].final_exit &&
           ftq[commit_ptr[5:0]].born <= now - 4 &&
-          $urandom_range(
-              0, 99
-          ) >= commit_stall_pct) begin
+          (commit_offered || (now >= commit_hold_until &&
+                              $urandom_range(0, 99) >= commit_stall_pct))) begin
         entry_t e;
         e = ftq[commit_ptr[5:0]];
         ftq_cm_valid = 1;
@@ -651,6 +659,7 @@ module tb_bpu;
         end
         if (bp_ras_drop) n_drops++;
         if (ftq_cm_valid && !bp_cm_ready) n_cm_stalls++;
+        commit_offered = ftq_cm_valid && !bp_cm_ready;
 
         // Resolve blocks that P2 and P3 can no longer change
         while (!redirect_pending && resolve_ptr != alloc_ptr &&
