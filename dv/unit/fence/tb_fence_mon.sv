@@ -319,7 +319,8 @@ module tb_fence_mon #(
     pf_used = chance(event_percent);
     pf_late = chance(event_percent);
     pf_unused = chance(event_percent);
-    if (chance(10)) pf_lead = 6'(rand64());
+    // the engine keeps its lead within the LEAD fields, which hold at most 32
+    if (chance(10)) pf_lead = 6'(rand64() % 33);
     s_fence_valid = chance(15);
     s_fence_kind = 1'(rand64());
     s_fence_vaddr = rand64();
