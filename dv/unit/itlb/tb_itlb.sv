@@ -308,9 +308,10 @@ module tb_itlb;
     walk_t result;
     real_resp <= 1'b0;
     if (rst) begin
+      // the L2 TLB shares the reset and accepts nothing in it
       l2_busy <= 1'b0;
       m_tlb_resp_valid <= 1'b0;
-      m_tlb_req_ready <= chance(50);
+      m_tlb_req_ready <= 1'b0;
     end else begin
       m_tlb_resp_valid <= 1'b0;
       m_tlb_req_ready  <= chance(l2_ready_percent);
