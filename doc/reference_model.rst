@@ -14,7 +14,8 @@ or ``dv/tlm/bpu.f`` for the prediction model alone. The bind statements attach
 them by module name, so the unit testbenches and the top-level testbench use
 the same files and there is one prediction model. ``tb_bpu``, ``tb_tlm_bpu``
 and ``tb_top`` all bind it, and each fails a run in which it compared no
-block. Every mismatch stops the simulation. At the end of a run each model
+block. ``tb_top`` binds the L1I model as well and fails a run in which it
+compared no packet. Every mismatch stops the simulation. At the end of a run each model
 prints its comparison counts, and a model that compared nothing prints a
 ``FAIL`` line. ``+tlm_bpu_trace=N`` prints the prediction unit's ports and the
 model's P2 lookups for ``+tlm_bpu_trace_len`` cycles (40) from cycle ``N``.
@@ -237,6 +238,13 @@ A line is taken from the L1I first. A way that a move made valid after the
 block's F0 read was not seen by that read, so the line then comes from the
 buffer. A stale move steps through its writes one per cycle and writes
 nothing.
+
+A first beat does not wait for a packet that is accepted in its own cycle, so
+a packet can take a buffer line in the cycle in which the beat clears it. The
+L1I note does not say which event that line counts. We count it as used and
+take back the unused count of the beat, because the prefetch note ends every
+prefetched line in exactly one event and the packet did deliver the line, and
+would like the note to say so.
 
 Prefetch marks and events
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,25 +548,149 @@ full-buffer test 12 prefetches found every buffer line valid, and the 28
 lines fetched afterwards hit or missed in the buffer as the model expected.
 Seeds 2 and 3 of the variant B run also pass.
 
-The model is not bound in the top-level tests. Bound by hand into a variant
-B top-level build (with ``DMI_TLM_PREFETCH``), it agreed with
-``top_b_redirect_latency`` and ``top_b_fence_i_inflight`` (seed 1). In the
-second it compared 13,730 packets, 2,030 buffer allocations and 1,044 moves,
-and matched used, late and unused events of 1,033, 187 and 700. That run
-first stopped on one ``PF_UNUSED`` event too many, until the model kept a
-buffer line valid while a packet held by predecode backpressure took it.
+Top-level tests
+~~~~~~~~~~~~~~~
 
-Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), the
-model compared 499 packets with no mismatch, checked 333 allocations, 281 of
-them prefetches, and counted issued, used and unused events of 281, 163 and 76
-against 280, 162 and 75 seen at the outputs. The totals are not compared at
-the end, because the test resets the unit in mid-traffic, which drops events
-still in its backlogs. The model counted 22 late events and the unit 22. Before
-the merge rule counted a lookup in the cycle of the last write, the model
-found 20. With seeds 2 to 12 the
-model stops at the ``fence.i`` after the cap test, because the unit counts one
-``PF_UNUSED`` more than the model. The case is in the failure list of the
-verification note.
+The top-level build adds ``dv/tlm/tlm.f`` with ``DMI_TLM_PREFETCH``, so every
+top-level test of both variants runs the L1I model beside the prediction
+model, with replacement checked. ``tb_top`` prints the model's packet and
+mismatch counts in its summary. There the model checks, by the rules above:
+
+* every byte of every delivered packet, against the lines it built from the
+  R beats and placed by the replacement rules;
+* the lines that each ``ic_demand_miss`` allocates or merges, and their
+  victims;
+* the fields of every AR, a free ID, one AR per line, ``ARCACHE`` against
+  the PMA, and that the line misses;
+* the ID and ``RLAST`` of every R beat;
+* every request of the prefetch engine against the records (accept and
+  match), and in variant F that an accepted line is not in the L1I;
+* in variant B the prefetch buffer, its allocations and the moves into the
+  L1I;
+* the prefetch events against its own counts.
+
+It does not check the following at the top level:
+
+* When a block reads the macros. The model takes the F0 read cycle of each
+  block from the ITLB lookup that F1 makes in the next cycle, so it observes
+  the read rule of the L1I note (a redirect's read ahead of every refill
+  write, an ordinary read a cycle behind one) instead of predicting it. A
+  read that slips is seen only through target 1, which the backend model
+  measures.
+* Translation and protection. Pages come from the lookup port as the ITLB
+  answered, and PMP and PMA only tell a cacheable line from an uncached or
+  denied one.
+* Which lines the prefetch engine should request, its lead and its stops.
+  The model checks the requests that are made, not the ones that are
+  missing. The prefetch unit test checks the engine.
+* The MSHR index, the lowest-first choice and the tag copy that the engine
+  probes.
+
+The model adds little to a run. The simulator reported 26.6 s of CPU time
+for ``top_callgraph`` (seed 1, ``TOP_INSTR=20000``, variant F) without the
+model and 26.8 s with it, and 10.9 s for ``top_interp`` in both. The build
+grows more. The generated C++ of the variant F build grows from 37.3 MB to
+39.5 MB (6%). The build took 344 s without the model and 633 s with it, but
+the two ran with ccache at load averages of 9 to 26 and 21 to 31 on a shared
+machine, so most of that difference is load. A clean build comparison was
+started and stopped unfinished for lack of time.
+
+.. list-table:: L1I model in the top-level tests, seed 1, ``TOP_INSTR=20000``
+   :header-rows: 1
+
+   * - test
+     - variant F packets compared
+     - variant B packets compared
+     - result
+   * - ``top_callgraph``
+     - 16,133
+     - 16,164
+     - agree
+   * - ``top_callgraph512``
+     - 16,630
+     - stopped at cycle 68,245
+     - F agrees; B see below
+   * - ``top_interp``
+     - 11,950
+     - 11,925
+     - agree
+   * - ``top_recursion``
+     - 6,940
+     - 6,939
+     - agree
+   * - ``top_rvc``
+     - 8,454
+     - 9,081
+     - agree
+   * - ``top_vm_sv39``
+     - 1,603
+     - 1,612
+     - agree
+   * - ``top_vm_sv48``
+     - 1,542
+     - 1,548
+     - agree
+   * - ``top_pagecross``
+     - 967
+     - 954
+     - agree
+   * - ``top_pmpfault``
+     - 627
+     - 638
+     - agree
+   * - ``top_redirect_latency_traffic``
+     - 22,033
+     - not run
+     - F agrees
+   * - ``top_redirect_flushed_prefetch``
+     - 21,844
+     - not run
+     - F agrees
+   * - ``top_fence_i_inflight``
+     - 14,642
+     - not run
+     - F agrees
+   * - ``top_sfence_inflight``
+     - 14,659
+     - stopped at cycle 7,209
+     - F agrees; B see below
+   * - ``top_l2_errors``
+     - 16,106
+     - 15,933
+     - agree
+   * - ``top_reset_traffic``
+     - 16,002
+     - 15,915
+     - agree
+   * - ``top_t4_prefetch_busy``
+     - not finished
+     - stopped at cycle 86,705
+     - F not finished; B see below
+
+The three variant B runs that stopped did so on one ``PF_USED`` event more
+in the unit than in the model. In ``top_b_sfence_inflight`` a packet took a
+line from buffer line 0 in the same cycle (7,208) as the first beat of the
+prefetch that had taken buffer line 0 as its victim. The model counted the
+line as unused at the beat and not as used, while the unit counted it as
+used. The model now counts such a line as used (see above). The variant B
+tests have not been run again with the changed model.
+
+Before the model was bound in the build, it was bound by hand into a variant
+B top-level build and agreed with ``top_b_redirect_latency`` and
+``top_b_fence_i_inflight``. That run first stopped on one ``PF_UNUSED``
+event too many, until the model kept a buffer line valid while a packet held
+by predecode backpressure took it.
+
+Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), with the
+FTQ stand-in that raises ``ftq_pf_flush`` in the cycle of a redirect and one
+cycle after an override (see the verification note), the model compared 583 packets with no mismatch,
+checked 535 allocations, and counted issued, used, late and unused events of
+475, 192, 22 and 244 against 474, 191, 22 and 244 seen at the outputs. The
+totals are not compared at the end, because the test resets the unit in
+mid-traffic, which drops events still in its backlogs. Seeds 2 and 3 also
+agree. Seeds 4 to 12 were not run with this stand-in. With the earlier
+stand-in, seeds 2 to 12 stopped at the ``fence.i`` after the cap test on one
+``PF_UNUSED`` more in the unit than in the model.
 
 With replacement checked, seeds 1 to 30 at 20,000 cycles agree with the
 unit. So does seed 5 at 200,000 cycles with ``fence.i`` at 4, 8, 12, 16 and 20

@@ -47,6 +47,9 @@ Testbench
    * - prediction model
      - ``dv/tlm/dmi_bpu_model.sv``
      - reference model of the predictor tables, bound to ``dmi_bpu`` (see the reference model note)
+   * - L1I model
+     - ``dv/tlm/dmi_icache_model.sv``
+     - reference model of the L1I contents, bound to ``dmi_icache`` (see the reference model note)
 
 The models run on the clock edge and drive their outputs with nonblocking
 assignments. Every random choice comes from a generator of its own seeded by
@@ -157,6 +160,8 @@ Every test runs every check below. The first error stops the run
      - a cycle with no decode transfer and no commit for ``+watchdog`` cycles (5,000) fails as a hang; the cycle limit (``+max_cycles``) fails the run
    * - prediction unit
      - the bound reference model agrees with every prediction, override, return stack drop and commit ready of ``dmi_bpu``; a mismatch stops the run, and a run in which the model compared no block fails
+   * - L1I
+     - the bound reference model agrees with every delivered byte, demand allocation and victim, AR, R beat, prefetch request and prefetch event of ``dmi_icache``; a mismatch stops the run, and a run in which the model compared no packet fails
 
 An access fault on a correct-path lane is accepted only when an injected L2
 error hit a line of that instruction. The backend then redirects with
@@ -328,7 +333,23 @@ bound L1I checkers, ``dmi_prefetch_checker`` and the L1I reference model
 (built with ``DMI_TLM_PREFETCH``). The testbench plays the FTQ: it predicts a planned path
 of blocks, fetches them in order only as far as each test allows, and moves
 the prefetch pointer by the rules of the prefetch note (stop, advance, push by
-fetch, and ``ftq_pf_flush`` on every other change). Its ITLB answers the
+fetch, redirect and override). Its flushes follow the FTQ's timing:
+
+* A backend redirect puts the target on F0 with ``ftq_flush_all`` and raises
+  ``ftq_pf_flush`` in the same cycle. The pointers take their new values at
+  the end of that cycle, and the engine's advance or stop of that cycle is
+  ignored.
+* A P2 override of the block written in the cycle before, or a P3 override
+  of the block written two cycles before, moves the predict, fetch and
+  prefetch pointers at the end of its own cycle. The overriding entry keeps
+  its start and takes a taken exit, and the P1 write of that cycle is lost.
+  In the next cycle ``ftq_flush_valid`` with the overriding entry goes to the
+  L1I from a register, and ``ftq_pf_flush`` rises from a register when the
+  pointer, after that cycle's advance or stop, was younger than the
+  overriding entry. An F0 request of a dropped block that the L1I has not
+  taken is withdrawn.
+* An advance or stop presented in a cycle with ``ftq_pf_flush`` high is
+  ignored. Its ITLB answers the
 prefetch port from the pages that demand walks have installed and never walks
 for it. The address map holds ordinary pages and one page for each rule the
 engine must not cross: not cacheable, denied by PMP, page fault, access fault
@@ -341,11 +362,13 @@ Checks in every cycle:
 * every request is for a line of a live block under the current mapping, on
   an allowed page, with the block's set, and never for a line of the last 8
   accepted requests since the last ``fence.i``, enable low or reset; a
-  candidate of a dropped block is allowed only in the cycle of the flush;
+  candidate of a dropped block is allowed only in the cycle of the flush,
+  and a line of an overriding entry as it was before the override while the
+  entry is live;
 * no request with the engine disabled, and no accept in a cycle with a demand
   allocation or together with ``pf_match``;
 * a stop names a block that has a bad page (or whose page has just missed on
-  the prefetch port);
+  the prefetch port), except in a flush cycle or at an overriding entry;
 * at most ``PF_MSHR_CAP`` live prefetch MSHRs, and every demand AR within 2
   cycles of its allocation, after the cycles behind a waiting AR;
 * every packet of an ordinary page carries the current code, and every line
@@ -372,6 +395,18 @@ Checks in every cycle:
        the cap while the demand AR bound holds
    * - redirect mid-walk
      - 20 redirects 3 to 11 cycles apart, with fetch holding 0 to 2 blocks
+   * - overrides
+     - run last; 48 paths of 40 blocks, each met 3 to 9 or 24 to 28 cycles
+       after its redirect by a P2 or P3 override to a new path of 20 blocks
+       on other pages, whose first block has a line of its own. Fetch holds
+       after the target, holds after two blocks, or keeps pace with
+       prediction and holds after the overriding entry, so that the new path
+       starts at the fetch pointer; every eighth override is followed by a
+       redirect in the next cycle. Within 150 cycles every line of the new
+       path's blocks inside the lead must have been looked up on the
+       prefetch port, and the overrides must both cut and keep the prefetch
+       pointer. A copy of the stand-in that applied the engine's advance in
+       the cycle of the registered flush failed this test (6 overrides with seed 1)
    * - fence.i, sfence.vma
      - 16 and 40 blocks walked with an L2 of 40 to 60 cycles; ``fence.i``
        rewrites the lines while their prefetches are in flight, and

@@ -148,6 +148,7 @@ module dmi_icache_model #(
   buffer_entry_t buffer_prev [BufferLines];
   logic [BufferLines-2:0] buffer_plru;
   bit move_started;  // a move started in this cycle
+  int first_beat_line;  // buffer line whose first beat counted it unused in this cycle, or -1
 
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
@@ -619,7 +620,15 @@ module dmi_icache_model #(
       $display("tlm_icache %0d: buffer line %0d used by line %s, used before %0d", cycle, entry,
                line_str(line), buffer_now[entry].used);
     buffer_touch(entry);
-    if (buffer[entry].valid && buffer[entry].line == line && !buffer_now[entry].used) begin
+    // A first beat into the line in this cycle does not wait for an accepted packet. The line
+    // was used, so the PF_UNUSED that the beat counted is taken back.
+    if (entry == first_beat_line && !buffer_now[entry].used) begin
+      model_unused--;
+      owed_unused--;
+      first_beat_line = -1;
+      model_used++;
+      owed_used++;
+    end else if (buffer[entry].valid && buffer[entry].line == line && !buffer_now[entry].used) begin
       model_used++;
       owed_used++;
     end
@@ -886,6 +895,7 @@ module dmi_icache_model #(
       head_valid = blocks.size() > 0;
       if (head_valid) head = blocks[0];
       move_started = 1'b0;
+      first_beat_line = -1;
       macro_written = 1'b0;
       first_set = -1;
 
@@ -905,6 +915,7 @@ module dmi_icache_model #(
             if (buffer[beat.buffer_line].valid && !buffer[beat.buffer_line].used) begin
               model_unused++;
               owed_unused++;
+              first_beat_line = beat.buffer_line;
             end
             buffer[beat.buffer_line].valid = 1'b0;
             buffer[beat.buffer_line].used  = 1'b0;

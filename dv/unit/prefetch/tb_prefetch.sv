@@ -133,6 +133,8 @@ module tb_prefetch #(
   logic [63:0] ftq_f0_start = '0;
   logic ftq_f0_redirect = 1'b0;
   logic ftq_flush_all = 1'b0;
+  logic ftq_flush_valid = 1'b0;
+  logic [PTR_W-1:0] ftq_flush_ptr = '0;
   wire ic_pkt_valid;
   logic dl_pkt_ready = 1'b1;
   wire [PTR_W-1:0] ic_pkt_ptr;
@@ -235,8 +237,8 @@ module tb_prefetch #(
       .ftq_f0_start      (ftq_f0_start),
       .ftq_f0_redirect   (ftq_f0_redirect),
       .ftq_flush_all     (ftq_flush_all),
-      .ftq_flush_valid   (1'b0),
-      .ftq_flush_ptr     ('0),
+      .ftq_flush_valid   (ftq_flush_valid),
+      .ftq_flush_ptr     (ftq_flush_ptr),
       .ic_tlb_valid      (ic_tlb_valid),
       .ic_tlb_vaddr      (ic_tlb_vaddr),
       .tlb_hit           (tlb_hit),
@@ -571,16 +573,39 @@ module tb_prefetch #(
     ftq_pf_offset = e.offset;
   end
 
-  // pointer moves of one cycle, applied at the edge
+  // POINTER MOVES
+  // A redirect occupies one cycle: the target is on F0 and ftq_pf_flush is high in it, and the
+  // pointers take their new values at its end, ignoring the engine's advance and stop of that
+  // cycle. An override of entry k moves the pointers at the end of its own cycle, and the
+  // flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
+  // ftq_pf_flush when the override cut the prefetch pointer. The FTQ ignores an advance or stop
+  // in any cycle with ftq_pf_flush high.
   bit pf_pushed = 1'b0;
+  bit redirect_cycle = 1'b0;
+  bit override_pending = 1'b0;
+  bit override_p3 = 1'b0;  // P3 override of predict - 2, else P2 of predict - 1
+  block_t override_exit;  // taken exit written into the overriding entry
+  block_t override_path[$];  // blocks predicted after the override
+  longint written_cycle[FTQ_ENTRIES];
+  block_t previous[FTQ_ENTRIES];  // the entry before an override rewrote it
+  bit previous_valid[FTQ_ENTRIES];
+  logic [PTR_W-1:0] override_entry = '0;  // entry k of the latest override
+  int overrides = 0;
+  int overrides_cut = 0;
+  int overrides_dropped = 0;  // overrides that found no block in P2 or P3
+
   always @(posedge clk) begin
     logic [PTR_W-1:0] next_pf;
     logic [PTR_W-1:0] next_fetch;
     logic [PTR_W-1:0] next_predict;
+    logic [PTR_W-1:0] k;
     bit flush;
     bit push;
     bit accepted;
+    bit cut;
+    bit override;
     ftq_flush_all <= 1'b0;
+    ftq_flush_valid <= 1'b0;
     if (rst) begin
       ftq_pf_ptr <= '0;
       ftq_fetch_ptr <= '0;
@@ -590,34 +615,60 @@ module tb_prefetch #(
       pf_pushed <= 1'b0;
       ftq_f0_valid <= 1'b0;
       ftq_f0_redirect <= 1'b0;
+      redirect_cycle = 1'b0;
+      override_pending = 1'b0;
+      foreach (previous_valid[i]) previous_valid[i] = 1'b0;
     end else begin
       next_pf = ftq_pf_ptr;
       next_fetch = ftq_fetch_ptr;
       next_predict = ftq_predict_ptr;
       flush = 1'b0;
       push = 1'b0;
+      cut = 1'b0;
+      override = 1'b0;
       accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
+
+      // P2 or P3 override of a block written one or two cycles ago; a redirect wins
+      if (override_pending && !redirect_cycle) begin
+        override_pending = 1'b0;
+        k = ftq_predict_ptr - (override_p3 ? 2'd2 : 2'd1);
+        if (ptr_diff(ftq_predict_ptr, commit_ptr) >= (override_p3 ? 2 : 1)
+            && written_cycle[k[FTQ_IDX_W-1:0]] == cycle - (override_p3 ? 2 : 1)
+            && (!override_p3 || written_cycle[ftq_predict_ptr[FTQ_IDX_W-1:0] - 1'b1] == cycle - 1)) begin
+          override = 1'b1;
+          overrides++;
+        end else begin
+          overrides_dropped++;
+        end
+      end
 
       // fetch
       if (accepted) begin
         ftq_f0_valid <= 1'b0;
         ftq_f0_redirect <= 1'b0;
       end
-      if (redirect_pending) begin
-        // the target takes the entry at fetch, everything younger is dropped
-        redirect_pending = 1'b0;
+      if (redirect_cycle) begin
+        // the target took the entry at fetch, everything younger is dropped
+        redirect_cycle = 1'b0;
         entries[ftq_fetch_ptr[FTQ_IDX_W-1:0]] = redirect_block;
+        previous_valid[ftq_fetch_ptr[FTQ_IDX_W-1:0]] = 1'b0;
+        next_fetch = ftq_fetch_ptr + 1'b1;
+        next_predict = next_fetch;
+        next_pf = next_fetch;
+        flush = 1'b1;
+      end else if (redirect_pending) begin
+        redirect_pending = 1'b0;
+        redirect_cycle = 1'b1;
         ftq_f0_valid <= 1'b1;
         ftq_f0_redirect <= 1'b1;
         ftq_f0_ptr <= ftq_fetch_ptr;
         ftq_f0_start <= redirect_block.start;
         ftq_flush_all <= 1'b1;
-        next_fetch = ftq_fetch_ptr + 1'b1;
-        next_predict = next_fetch;
-        next_pf = next_fetch;
-        flush = 1'b1;
+      end else if (override && ftq_f0_valid && !accepted && younger(ftq_f0_ptr, k)) begin
+        // a request of a dropped block that the L1I did not take is withdrawn
+        ftq_f0_valid <= 1'b0;
       end else if ((!ftq_f0_valid || accepted) && ptr_diff(ftq_predict_ptr, ftq_fetch_ptr) > 0 &&
-                   fetch_limit > 0) begin
+                   fetch_limit > 0 && !(override && younger(ftq_fetch_ptr, k))) begin
         ftq_f0_valid <= 1'b1;
         ftq_f0_redirect <= 1'b0;
         ftq_f0_ptr <= ftq_fetch_ptr;
@@ -626,9 +677,12 @@ module tb_prefetch #(
         fetch_limit--;
       end
 
-      // prediction writes the next planned block
-      if (!flush && plan.size() != 0 && ptr_diff(ftq_predict_ptr, commit_ptr) < FTQ_ENTRIES - 1) begin
+      // prediction writes the next planned block; the P1 write of an override cycle is lost
+      if (!flush && !redirect_cycle && !override && plan.size() != 0 &&
+          ptr_diff(ftq_predict_ptr, commit_ptr) < FTQ_ENTRIES - 1) begin
         entries[ftq_predict_ptr[FTQ_IDX_W-1:0]] = plan.pop_front();
+        previous_valid[ftq_predict_ptr[FTQ_IDX_W-1:0]] = 1'b0;
+        written_cycle[ftq_predict_ptr[FTQ_IDX_W-1:0]] = cycle;
         next_predict = ftq_predict_ptr + 1'b1;
       end
 
@@ -637,10 +691,30 @@ module tb_prefetch #(
 
       // prefetch pointer, in the priority order of the note
       if (!flush) begin
-        if (pf_stop_valid && younger(pf_stop_ptr, commit_ptr - 1'b1) &&
-            !younger(pf_stop_ptr, ftq_predict_ptr - 1'b1))
-          next_pf = pf_stop_ptr;
-        else if (pf_advance && !pf_pushed) next_pf = ftq_pf_ptr + 1'b1;
+        if (!ftq_pf_flush) begin
+          if (pf_stop_valid && younger(pf_stop_ptr, commit_ptr - 1'b1) &&
+              !younger(pf_stop_ptr, ftq_predict_ptr - 1'b1))
+            next_pf = pf_stop_ptr;
+          else if (pf_advance && !pf_pushed) next_pf = ftq_pf_ptr + 1'b1;
+        end
+        if (override) begin
+          // entry k keeps its start and takes the new exit, younger entries are dropped
+          previous[k[FTQ_IDX_W-1:0]] = entries[k[FTQ_IDX_W-1:0]];
+          previous_valid[k[FTQ_IDX_W-1:0]] = 1'b1;
+          entries[k[FTQ_IDX_W-1:0]].taken = override_exit.taken;
+          entries[k[FTQ_IDX_W-1:0]].offset = override_exit.offset;
+          plan = override_path;
+          override_entry = k;
+          next_predict = k + 1'b1;
+          if (younger(next_fetch, next_predict)) next_fetch = next_predict;
+          if (younger(next_pf, k)) begin
+            next_pf = next_fetch;
+            cut = 1'b1;
+            overrides_cut++;
+          end
+          ftq_flush_valid <= 1'b1;
+          ftq_flush_ptr <= k;
+        end
         if (younger(next_fetch, next_pf)) begin
           next_pf = next_fetch;
           push = 1'b1;
@@ -649,7 +723,7 @@ module tb_prefetch #(
       // an advance in the cycle after a push names the block that fetch took
       pf_pushed <= push;
       // a push by fetch moves the pointer without a flush
-      ftq_pf_flush <= flush;
+      ftq_pf_flush <= redirect_cycle || cut;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
       ftq_predict_ptr <= next_predict;
@@ -694,14 +768,17 @@ module tb_prefetch #(
                                    output page_kind_t kind);
     logic [63:0] va[2];
     int n;
-    for (logic [PTR_W-1:0] p = commit_ptr; p != ftq_predict_ptr; p++) begin
-      n = block_lines(entries[p[FTQ_IDX_W-1:0]], va);
-      for (int i = 0; i < n; i++)
-        if (line_of(va[i]) == line && va[i][13:6] == set) begin
-          kind = kind_of(page_of(va[i]));
-          return 1'b1;
-        end
-    end
+    for (logic [PTR_W-1:0] p = commit_ptr; p != ftq_predict_ptr; p++)
+      for (int version = 0; version < 2; version++) begin
+        // the engine may have read an entry just before an override rewrote it
+        if (version == 1 && !previous_valid[p[FTQ_IDX_W-1:0]]) continue;
+        n = block_lines(version == 0 ? entries[p[FTQ_IDX_W-1:0]] : previous[p[FTQ_IDX_W-1:0]], va);
+        for (int i = 0; i < n; i++)
+          if (line_of(va[i]) == line && va[i][13:6] == set) begin
+            kind = kind_of(page_of(va[i]));
+            return 1'b1;
+          end
+      end
     return 1'b0;
   endfunction
 
@@ -769,7 +846,9 @@ module tb_prefetch #(
             k = KIND_COLD;
           if (k != KIND_GOOD) worst = k;
         end
-        if (worst == KIND_GOOD && younger(pf_stop_ptr, commit_ptr - 1'b1))
+        // the FTQ ignores a stop in a flush cycle, and it may name a dropped block
+        if (worst == KIND_GOOD && younger(pf_stop_ptr, commit_ptr - 1'b1) && !ftq_pf_flush &&
+            !previous_valid[pf_stop_ptr[FTQ_IDX_W-1:0]])
           fail($sformatf("engine stopped at block %0d (%h), whose pages are all allowed",
                          pf_stop_ptr, b.start));
         stop_kind_seen[worst] = 1'b1;
@@ -899,7 +978,7 @@ module tb_prefetch #(
   task automatic wait_quiet(input string phase, input int limit = 20000);
     int waited = 0;
     while (waited < limit && (bursts.size() != 0 || u_ic.u_miss.mshr_live != 0 ||
-                              ftq_f0_valid || redirect_pending ||
+                              ftq_f0_valid || redirect_pending || redirect_cycle || override_pending ||
                               ((plan.size() != 0 || ptr_diff(ftq_predict_ptr, ftq_fetch_ptr) > 0) &&
                                fetch_limit > 0))) begin
       step(1);
@@ -1107,6 +1186,78 @@ module tb_prefetch #(
     end
     fetch_limit = 1 << 30;
     wait_quiet("redirect mid-walk");
+  endtask
+
+  // P2 and P3 overrides while the engine walks behind prediction, some cutting the prefetch
+  // pointer and some beyond the lead. Fetch holds after the target, holds after two blocks, or
+  // keeps pace with prediction and holds after the overriding entry, so that the first block of
+  // the new path is at the fetch pointer. The engine must then look up every line of the new
+  // path's blocks within the lead, and no line of a dropped block is requested.
+  bit t_track = 1'b0;
+  bit t_seen[logic [57:0]];  // virtual lines looked up on the prefetch port
+
+  always @(posedge clk) if (t_track && pf_tlb_valid) t_seen[pf_tlb_vaddr[63:6]] = 1'b1;
+
+  task automatic override_now(input bit p3, input int offset, input block_t path[$],
+                              input bit then_redirect, input int fetch_after);
+    @(negedge clk);
+    if (fetch_after >= 0) fetch_limit = fetch_after;
+    override_p3 = p3;
+    override_exit = taken_block(64'd0, offset);
+    override_path = path;
+    override_pending = 1'b1;
+    t_seen.delete();
+    if (then_redirect) begin
+      plan.delete();
+      redirect_block = path[0];
+      for (int i = 1; i < path.size(); i++) plan.push_back(path[i]);
+      redirect_pending = 1'b1;
+    end
+  endtask
+
+  task automatic test_override();
+    block_t path[$];
+    logic [63:0] va[2];
+    int applied;
+    int missing;
+    int checked = 0;
+    int n;
+    for (int i = 0; i < PAGES; i++) present[i] = (i != COLD_PAGE);
+    t_track = 1'b1;
+    for (int r = 0; r < 48; r++) begin
+      bit p3 = r % 4 >= 2;
+      int mode = r % 3;
+      fetch_limit = mode == 0 ? 0 : mode == 1 ? 2 : 1 << 30;
+      redirect_path(va_at(r % 8, (r * 7) % 40, 2 * (r % 16)), 40);
+      step(r % 2 == 0 ? 3 + r % 7 : 24 + r % 5);
+      // the first block of the new path has a line of its own
+      straight_path(va_at(8 + r % 8, (r * 11) % 48, 32), 20, path);
+      applied = overrides;
+      override_now(p3, 2 + r % 12, path, r % 8 == 5, mode == 2 ? (p3 ? 0 : 1) : -1);
+      step(150);
+      if (overrides == applied) continue;
+      if (r % 8 == 5) continue;
+      missing = 0;
+      for (int i = 0; i < 8; i++) begin
+        if (ptr_diff(override_entry + 7'(1 + i), ftq_fetch_ptr) >= int'(pf_lead)) break;
+        n = block_lines(path[i], va);
+        for (int j = 0; j < n; j++) begin
+          checked++;
+          if (!t_seen.exists(va[j][63:6])) missing++;
+        end
+      end
+      if (missing != 0)
+        fail($sformatf("override %0d: %0d lines of the new path within the lead were never looked up",
+                       r, missing));
+    end
+    t_track = 1'b0;
+    fetch_limit = 1 << 30;
+    wait_quiet("overrides");
+    $display("overrides %0d (cut the prefetch pointer %0d, not applied %0d), new path lines checked %0d",
+             overrides, overrides_cut, overrides_dropped, checked);
+    if (overrides_cut == 0 || overrides_cut == overrides)
+      fail("the overrides did not both cut and keep the prefetch pointer");
+    if (checked == 0) fail("no line of a path after an override was checked");
   endtask
 
   // fence.i with prefetches in flight: the fenced lines come back new.
@@ -1879,6 +2030,8 @@ module tb_prefetch #(
       test_lead_reload();
       test_disabled();
       test_reset();
+      // last, because its paths cache lines that the tests above expect to miss
+      test_override();
     end else if ($test$plusargs("events")) begin
       test_hint_fences();
       test_protection_change();
