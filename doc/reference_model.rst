@@ -663,11 +663,12 @@ started and stopped unfinished for lack of time.
      - 15,915
      - agree
    * - ``top_t4_prefetch_busy``
-     - not finished
+     - 28,869
      - stopped at cycle 86,705
-     - F not finished; B see below
+     - F agrees; B see below
 
-The three variant B runs that stopped did so on one ``PF_USED`` event more
+The variant F runs used the model before the change described below, which
+touches only the prefetch buffer. The three variant B runs that stopped did so on one ``PF_USED`` event more
 in the unit than in the model. In ``top_b_sfence_inflight`` a packet took a
 line from buffer line 0 in the same cycle (7,208) as the first beat of the
 prefetch that had taken buffer line 0 as its victim. The model counted the
