@@ -684,14 +684,14 @@ by predecode backpressure took it.
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), with the
 FTQ stand-in that raises ``ftq_pf_flush`` in the cycle of a redirect and one
-cycle after an override (see the verification note), the model compared 583 packets with no mismatch,
-checked 535 allocations, and counted issued, used, late and unused events of
-475, 192, 22 and 244 against 474, 191, 22 and 244 seen at the outputs. The
-totals are not compared at the end, because the test resets the unit in
-mid-traffic, which drops events still in its backlogs. Seeds 2 and 3 also
-agree. Seeds 4 to 12 were not run with this stand-in. With the earlier
-stand-in, seeds 2 to 12 stopped at the ``fence.i`` after the cap test on one
-``PF_UNUSED`` more in the unit than in the model.
+cycle after an override (see the verification note), the model compared 667
+packets with no mismatch, checked 799 allocations, and counted issued, used,
+late and unused events of 707, 209, 31 and 71 against 707, 207, 31 and 71
+seen at the outputs. The totals are not compared at the end, because the
+test resets the unit in mid-traffic, which drops events still in its
+backlogs. Seeds 2 and 3 also agree. Seeds 4 to 12 were not run with this stand-in. With the
+earlier stand-in, seeds 2 to 12 stopped at the ``fence.i`` after the cap test
+on one ``PF_UNUSED`` more in the unit than in the model.
 
 With replacement checked, seeds 1 to 30 at 20,000 cycles agree with the
 unit. So does seed 5 at 200,000 cycles with ``fence.i`` at 4, 8, 12, 16 and 20

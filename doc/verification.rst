@@ -569,12 +569,18 @@ buffer:
    * - ``top_t4_prefetch_busy``
      - passes: worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
    * - ``prefetch_unit``
-     - passes with seeds 1 to 12
+     - passes with seeds 1 to 12 with the earlier FTQ stand-in; with the
+       stand-in of the override timing and the override test, seed 1 passes
+       (46 overrides, 11 of them cutting the prefetch pointer, 192 lines of
+       new paths looked up with seed 1), and so do seeds 2 and 3
    * - ``prefetch_unit_b``
-     - passes with seeds 1 to 12, 366 hints with seed 1
+     - passes with seeds 1 to 12, 366 hints with seed 1, with the earlier
+       FTQ stand-in; seed 1 passes with the stand-in of the override timing,
+       whose hint tests drive no override
    * - ``prefetch_unit_b_events``
      - fails against an engine without the clearing rules (see the known
-       issues); with them it passes with seeds 1 to 6
+       issues); with them it passes with seeds 1 to 6, and with seed 1 on
+       the stand-in of the override timing
 
 In the same build ``top_callgraph``, ``top_redirect_latency``,
 ``top_reset_traffic``, ``top_fence_i_inflight`` and ``top_arready_high`` pass.
