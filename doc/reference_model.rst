@@ -595,7 +595,7 @@ the two ran with ccache at load averages of 9 to 26 and 21 to 31 on a shared
 machine, so most of that difference is load. A clean build comparison was
 started and stopped unfinished for lack of time.
 
-.. list-table:: L1I model in the top-level tests, seed 1, ``TOP_INSTR=20000``
+.. list-table:: L1I model in the top-level tests, seed 1, CI run lengths
    :header-rows: 1
 
    * - test
@@ -668,12 +668,13 @@ started and stopped unfinished for lack of time.
      - F agrees; B see below
 
 The variant F runs used the model before the change described below, which
-touches only the prefetch buffer. The three variant B runs that stopped did so on one ``PF_USED`` event more
-in the unit than in the model. In ``top_b_sfence_inflight`` a packet took a
+touches only the prefetch buffer. The three variant B runs that stopped did
+so on one ``PF_USED`` event more in the unit than in the model. In ``top_b_sfence_inflight`` a packet took a
 line from buffer line 0 in the same cycle (7,208) as the first beat of the
 prefetch that had taken buffer line 0 as its victim. The model counted the
 line as unused at the beat and not as used, while the unit counted it as
-used. The model now counts such a line as used (see above). The variant B
+used. Whether the unit also counted it as unused was not seen, because the
+run stopped there. The model now counts such a line as used (see above). The variant B
 tests have not been run again with the changed model.
 
 Before the model was bound in the build, it was bound by hand into a variant
