@@ -193,7 +193,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - The prefetch counters pass through backlogs and lag their events by up to
   1,024 cycles after a `fence.i`.
 - The L1I reference model observes the F0 read cycle of each block instead
-  of predicting it, and it is not bound in the top-level tests.
+  of predicting it, so in the top-level tests the L1I read rule is checked
+  only through target 1.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
