@@ -674,8 +674,9 @@ line from buffer line 0 in the same cycle (7,208) as the first beat of the
 prefetch that had taken buffer line 0 as its victim. The model counted the
 line as unused at the beat and not as used, while the unit counted it as
 used. Whether the unit also counted it as unused was not seen, because the
-run stopped there. The model now counts such a line as used (see above). The variant B
-tests have not been run again with the changed model.
+run stopped there. The model now counts such a line as used (see above).
+With that change ``tlm_icache_buffer`` (seed 1) still passes with the counts
+given below, but the variant B top-level tests have not been run again.
 
 Before the model was bound in the build, it was bound by hand into a variant
 B top-level build and agreed with ``top_b_redirect_latency`` and
