@@ -673,10 +673,13 @@ so on one ``PF_USED`` event more in the unit than in the model. In ``top_b_sfenc
 line from buffer line 0 in the same cycle (7,208) as the first beat of the
 prefetch that had taken buffer line 0 as its victim. The model counted the
 line as unused at the beat and not as used, while the unit counted it as
-used. Whether the unit also counted it as unused was not seen, because the
-run stopped there. The model now counts such a line as used (see above).
-With that change ``tlm_icache_buffer`` (seed 1) still passes with the counts
-given below, but the variant B top-level tests have not been run again.
+used. The model now counts such a line as used (see above), and
+``tlm_icache_buffer`` (seed 1) still passes with the counts given below.
+Run again, ``top_b_sfence_inflight`` stops in the same cycle on one
+``PF_UNUSED`` more in the unit than in the model, so the unit counted that
+line both as used and as unused. The prefetch note ends every prefetched line
+in exactly one event, so we take this as a failure of the L1I, listed in the
+known issues.
 
 Before the model was bound in the build, it was bound by hand into a variant
 B top-level build and agreed with ``top_b_redirect_latency`` and
