@@ -609,7 +609,7 @@ started and stopped unfinished for lack of time.
    * - ``top_callgraph512``
      - 16,630
      - stopped at cycle 68,245
-     - F agrees; B see below
+     - F agrees; B stops on the double count below
    * - ``top_interp``
      - 11,950
      - 11,925
@@ -640,20 +640,20 @@ started and stopped unfinished for lack of time.
      - agree
    * - ``top_redirect_latency_traffic``
      - 22,033
-     - not run
-     - F agrees
+     - stopped at cycle 67,092
+     - F agrees; B stops on the double count below
    * - ``top_redirect_flushed_prefetch``
      - 21,844
-     - not run
-     - F agrees
+     - 21,980
+     - agree
    * - ``top_fence_i_inflight``
      - 14,642
-     - not run
-     - F agrees
+     - 13,729
+     - agree
    * - ``top_sfence_inflight``
      - 14,659
      - stopped at cycle 7,209
-     - F agrees; B see below
+     - F agrees; B stops on the double count below
    * - ``top_l2_errors``
      - 16,106
      - 15,933
@@ -665,11 +665,17 @@ started and stopped unfinished for lack of time.
    * - ``top_t4_prefetch_busy``
      - 28,869
      - stopped at cycle 86,705
-     - F agrees; B see below
+     - F agrees; B stops on the double count below
 
 The variant F runs used the model before the change described below, which
-touches only the prefetch buffer. The three variant B runs that stopped did
-so on one ``PF_USED`` event more in the unit than in the model. In ``top_b_sfence_inflight`` a packet took a
+touches only the prefetch buffer. Before that change the variant B runs of
+``top_b_callgraph512``, ``top_b_sfence_inflight`` and
+``top_b_t4_prefetch_busy`` stopped on one ``PF_USED`` event more in the unit
+than in the model, and the other variant B runs in the table agreed. After
+it, those three and ``top_b_redirect_latency_traffic`` stop in the cycle
+given in the table on one ``PF_UNUSED`` more, and
+``top_b_redirect_flushed_prefetch`` and ``top_b_fence_i_inflight`` agree.
+The runs that agreed before the change were not repeated. In ``top_b_sfence_inflight`` a packet took a
 line from buffer line 0 in the same cycle (7,208) as the first beat of the
 prefetch that had taken buffer line 0 as its victim. The model counted the
 line as unused at the beat and not as used, while the unit counted it as
