@@ -551,6 +551,15 @@ overrides. ``top_reset_traffic``, ``top_reset_one_cycle`` and
 ``top_ftq_full`` also passed with the model in agreement. The misprediction rates of these runs are
 in the README.
 
+The L1I reference model is bound in every top-level run as well. With seed 1
+at the CI lengths it agreed in all sixteen variant F tests that exercise the
+L1I (the nine programs and the seven directed tests listed in the reference
+model note). In variant B, ``top_b_callgraph512``,
+``top_b_redirect_latency_traffic``, ``top_b_sfence_inflight`` and
+``top_b_t4_prefetch_busy``, which passed without the model, stop on a
+prefetch buffer line that the L1I counts both as used and as unused (see the
+known issues).
+
 The prefetch tests were run in variant F with seed 1, with the same results
 before and after the prefetch engine was merged with the variant B prefetch
 buffer:
