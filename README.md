@@ -194,7 +194,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
 - The L1I reference model observes the F0 read cycle of each block instead
-  of predicting it, and it is not bound in the top-level tests.
+  of predicting it, so in the top-level tests the L1I read rule is checked
+  only through target 1.
 - An S-mode fetch fault that software fixes without `sfence.vma`, a privilege
   change or another walk keeps hitting the ITLB fault register.
 - The commit traces carry no register values, so the testbench sends every
