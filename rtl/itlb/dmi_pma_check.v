@@ -1,16 +1,18 @@
-// PMA lookup of one physical address in the eight configured regions.
+// PMA lookup of one physical address in the configured regions.
 `include "dmi_defs.vh"
 
-module dmi_pma_check (
-    input  wire [                       `DMI_PA_W-1:0] paddr,
-    input  wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
-    input  wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
-    input  wire [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
-    output wire                                        executable,
-    output wire                                        cacheable
+module dmi_pma_check #(
+    parameter PMA_REGIONS = `DMI_PMA_REGIONS
+) (
+    input  wire [                  `DMI_PA_W-1:0] paddr,
+    input  wire [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input  wire [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input  wire [PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
+    output wire                                   executable,
+    output wire                                   cacheable
 );
 
-  localparam REGIONS = `DMI_PMA_REGIONS;
+  localparam REGIONS = PMA_REGIONS;
   localparam PAGE_W = `DMI_PMA_PAGE_W;
   localparam ATTR_W = `DMI_PMA_ATTR_W;
 

@@ -1,15 +1,17 @@
 // PMP execute check of one 64-byte line.
 `include "dmi_defs.vh"
 
-module dmi_pmp_check (
-    input  wire [                       `DMI_PA_W-1:0] paddr,
-    input  wire [                     `DMI_PRIV_W-1:0] priv,
-    input  wire [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
-    input  wire [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
-    output wire                                        allow
+module dmi_pmp_check #(
+    parameter PMP_ENTRIES = `DMI_PMP_ENTRIES
+) (
+    input  wire [                  `DMI_PA_W-1:0] paddr,
+    input  wire [                `DMI_PRIV_W-1:0] priv,
+    input  wire [ PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input  wire [PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    output wire                                   allow
 );
 
-  localparam ENTRIES = `DMI_PMP_ENTRIES;
+  localparam ENTRIES = PMP_ENTRIES;
   localparam CFG_W = `DMI_PMP_CFG_W;
   localparam ADDR_W = `DMI_PMP_ADDR_W;
   localparam GRAIN_W = `DMI_LINE_OFF_W - 2;  // pmpaddr bits below the 64-byte grain

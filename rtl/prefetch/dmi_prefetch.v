@@ -6,7 +6,9 @@ module dmi_prefetch #(
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
     parameter FILTER_ENTRIES = 8,
-    parameter FILTER_IDX_W = 3
+    parameter FILTER_IDX_W = 3,
+    parameter PMP_ENTRIES = `DMI_PMP_ENTRIES,
+    parameter PMA_REGIONS = `DMI_PMA_REGIONS
 ) (
     input wire clk,
     input wire rst,
@@ -46,11 +48,11 @@ module dmi_prefetch #(
     input  wire [`DMI_FAULT_W-1:0] pf_tlb_fault,
 
     // PROTECTION CONFIGURATION
-    input wire [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
-    input wire [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
-    input wire [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
+    input wire [ PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input wire [PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    input wire [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input wire [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input wire [PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
 
     // TAG COPY PROBE
     output wire                            pf_probe_en,
@@ -98,10 +100,10 @@ module dmi_prefetch #(
   localparam CMP_W = PTR_W + LEAD_W;
   localparam LINE_HW_W = 5;  // halfword offset in a line
   localparam INDEX_W = 8;  // VA bits 13:6 that Q0 still needs
-  localparam PMP_CFG_W = `DMI_PMP_ENTRIES * `DMI_PMP_CFG_W;
-  localparam PMP_ADDR_W = `DMI_PMP_ENTRIES * `DMI_PMP_ADDR_W;
-  localparam PMA_PAGES_W = `DMI_PMA_REGIONS * `DMI_PMA_PAGE_W;
-  localparam PMA_ATTR_W = `DMI_PMA_REGIONS * `DMI_PMA_ATTR_W;
+  localparam PMP_CFG_W = PMP_ENTRIES * `DMI_PMP_CFG_W;
+  localparam PMP_ADDR_W = PMP_ENTRIES * `DMI_PMP_ADDR_W;
+  localparam PMA_PAGES_W = PMA_REGIONS * `DMI_PMA_PAGE_W;
+  localparam PMA_ATTR_W = PMA_REGIONS * `DMI_PMA_ATTR_W;
   localparam PROT_W = PMP_CFG_W + PMP_ADDR_W + 2 * PMA_PAGES_W + PMA_ATTR_W;
 
   // a is younger than b
@@ -254,7 +256,9 @@ module dmi_prefetch #(
   wire pma_exec;
   wire pma_cache;
 
-  dmi_pmp_check u_pmp (
+  dmi_pmp_check #(
+      .PMP_ENTRIES(PMP_ENTRIES)
+  ) u_pmp (
       .paddr      ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
       .priv       (priv_reg),
       .csr_pmpcfg (pmpcfg_reg),
@@ -262,7 +266,9 @@ module dmi_prefetch #(
       .allow      (pmp_allow)
   );
 
-  dmi_pma_check u_pma (
+  dmi_pma_check #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_pma (
       .paddr        ({q0_phys, {`DMI_LINE_OFF_W{1'b0}}}),
       .csr_pma_base (pma_base_reg),
       .csr_pma_limit(pma_limit_reg),

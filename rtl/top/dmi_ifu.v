@@ -282,7 +282,9 @@ module dmi_ifu #(
   dmi_prefetch #(
       .VARIANT    (VARIANT),
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W  (FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .PMP_ENTRIES(`DMI_PMP_ENTRIES),
+      .PMA_REGIONS(`DMI_PMA_REGIONS)
   ) u_prefetch (
       .clk               (clk),
       .rst               (rst),
