@@ -2,7 +2,11 @@
 `include "dmi_defs.vh"
 
 module dmi_prefetch_checker #(
-    parameter VARIANT = 0
+    parameter VARIANT = 0,
+    parameter PMP_ENTRIES = `DMI_PMP_ENTRIES,
+    parameter PMA_REGIONS = `DMI_PMA_REGIONS,
+    localparam int PROT_W = PMP_ENTRIES * (`DMI_PMP_CFG_W + `DMI_PMP_ADDR_W) +
+        PMA_REGIONS * (2 * `DMI_PMA_PAGE_W + `DMI_PMA_ATTR_W)
 ) (
     input logic clk,
     input logic rst,
@@ -24,11 +28,11 @@ module dmi_prefetch_checker #(
     input logic [  `DMI_PPN_W-1:0] pf_tlb_ppn,
     input logic [`DMI_FAULT_W-1:0] pf_tlb_fault,
 
-    input logic [ `DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
-    input logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
-    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
-    input logic [`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
-    input logic [`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
+    input logic [ PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] csr_pmpcfg,
+    input logic [PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] csr_pmpaddr,
+    input logic [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_base,
+    input logic [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
+    input logic [PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
 
     input logic                                 pf_probe_en,
     input logic                                 pf_valid,
@@ -38,7 +42,20 @@ module dmi_prefetch_checker #(
 
     input logic                       m_hint_valid,
     input logic                       m_hint_ready,
-    input logic [`DMI_AXI_ADDR_W-1:0] m_hint_addr
+    input logic [`DMI_AXI_ADDR_W-1:0] m_hint_addr,
+
+    // ENGINE STATE
+    input logic                                 q0_valid_reg,
+    input logic                                 q0_hint_reg,
+    input logic                                 q0_tlb_ok_reg,
+    input logic [               `DMI_PPN_W-1:0] q0_ppn_reg,
+    input logic                                 q1_valid_reg,
+    input logic                                 q1_hint_reg,
+    input logic                                 q1_prot_ok_reg,
+    input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] q1_line_reg,
+    input logic                                 prot_change_reg,
+    input logic [              `DMI_PRIV_W-1:0] priv_reg,
+    input logic [                   PROT_W-1:0] prot_reg
 );
 
   localparam int LINE_W = `DMI_PA_W - `DMI_LINE_OFF_W;
@@ -48,12 +65,12 @@ module dmi_prefetch_checker #(
   // Every page that the prefetch port saw hit without a fault is recorded,
   // and the record is dropped by sfence.vma, a satp change or a privilege
   // change, after which the engine must translate again.
-  logic [`DMI_PRIV_W-1:0] priv_reg;
+  logic [`DMI_PRIV_W-1:0] priv_last_reg;
   bit good_page[logic [PPN_W-1:0]];
-  wire context_change = fn_sfence_valid || fn_satp_change || (csr_priv != priv_reg);
+  wire context_change = fn_sfence_valid || fn_satp_change || (csr_priv != priv_last_reg);
 
   always_ff @(posedge clk) begin
-    priv_reg <= csr_priv;
+    priv_last_reg <= csr_priv;
     if (rst || context_change) begin
       good_page.delete();
     end else if (pf_tlb_valid && pf_tlb_hit && pf_tlb_fault == `DMI_FAULT_NONE) begin
@@ -68,18 +85,16 @@ module dmi_prefetch_checker #(
   // PROTECTION CONFIGURATION OF THE CYCLE BEFORE
   // A request is checked against the configuration one cycle old, and a
   // change of it stops requests and hints for the next cycle.
-  localparam int PROT_W = `DMI_PMP_ENTRIES * (`DMI_PMP_CFG_W + `DMI_PMP_ADDR_W) +
-      `DMI_PMA_REGIONS * (2 * `DMI_PMA_PAGE_W + `DMI_PMA_ATTR_W);
   wire [PROT_W-1:0] prot = {csr_pmpcfg, csr_pmpaddr, csr_pma_base, csr_pma_limit, csr_pma_attr};
-  logic [PROT_W-1:0] prot_reg;
+  logic [PROT_W-1:0] prot_last_reg;
   logic prot_known_reg = 1'b0;
 
   always_ff @(posedge clk) begin
-    prot_reg <= prot;
+    prot_last_reg <= prot;
     prot_known_reg <= !rst;
   end
 
-  wire prot_change = prot_known_reg && (prot != prot_reg);
+  wire prot_change = prot_known_reg && (prot != prot_last_reg);
 
   logic reset_edge_reg = 1'b0;
   always_ff @(posedge clk) reset_edge_reg <= rst;
@@ -89,19 +104,23 @@ module dmi_prefetch_checker #(
   logic pma_exec;
   logic pma_cache;
 
-  dmi_pmp_check u_pmp (
+  dmi_pmp_check #(
+      .PMP_ENTRIES(PMP_ENTRIES)
+  ) u_pmp (
       .paddr      ({pf_line, 6'd0}),
-      .priv       (priv_reg),
-      .csr_pmpcfg (prot_reg[PROT_W-1-:`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W]),
-      .csr_pmpaddr(prot_reg[PROT_W-1-`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-:`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W]),
+      .priv       (priv_last_reg),
+      .csr_pmpcfg (prot_last_reg[PROT_W-1-:PMP_ENTRIES*`DMI_PMP_CFG_W]),
+      .csr_pmpaddr(prot_last_reg[PROT_W-1-PMP_ENTRIES*`DMI_PMP_CFG_W-:PMP_ENTRIES*`DMI_PMP_ADDR_W]),
       .allow      (pmp_allow)
   );
 
-  dmi_pma_check u_pma (
+  dmi_pma_check #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_pma (
       .paddr        ({pf_line, 6'd0}),
-      .csr_pma_base (prot_reg[`DMI_PMA_REGIONS*(`DMI_PMA_PAGE_W+`DMI_PMA_ATTR_W)+:`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W]),
-      .csr_pma_limit(prot_reg[`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W+:`DMI_PMA_REGIONS*`DMI_PMA_PAGE_W]),
-      .csr_pma_attr (prot_reg[`DMI_PMA_REGIONS*`DMI_PMA_ATTR_W-1:0]),
+      .csr_pma_base (prot_last_reg[PMA_REGIONS*(`DMI_PMA_PAGE_W+`DMI_PMA_ATTR_W)+:PMA_REGIONS*`DMI_PMA_PAGE_W]),
+      .csr_pma_limit(prot_last_reg[PMA_REGIONS*`DMI_PMA_ATTR_W+:PMA_REGIONS*`DMI_PMA_PAGE_W]),
+      .csr_pma_attr (prot_last_reg[PMA_REGIONS*`DMI_PMA_ATTR_W-1:0]),
       .executable   (pma_exec),
       .cacheable    (pma_cache)
   );
@@ -116,8 +135,28 @@ module dmi_prefetch_checker #(
                    pf_valid && prot_known_reg |-> pmp_allow && pma_exec && pma_cache);
   a_protection_change_quiet :
   assert property (@(posedge clk) disable iff (rst) prot_change |=> !pf_valid && !m_hint_valid);
+  a_prot_copy :
+  assert property (@(posedge clk) disable iff (rst)
+                   prot_known_reg |-> prot_reg == prot_last_reg && priv_reg == priv_last_reg);
   a_request_set :
   assert property (@(posedge clk) disable iff (rst) pf_valid |-> !$isunknown({pf_line, pf_set}));
+
+  // PIPELINE INVARIANTS
+  // The same invariants close the induction of the page-rule proof. A line
+  // in Q0 or Q1 that may become a request has passed the checks already.
+  a_q0_translated :
+  assert property (@(posedge clk) disable iff (rst)
+                   q0_valid_reg && !q0_hint_reg && q0_tlb_ok_reg |-> page_good(
+      q0_ppn_reg
+  ));
+  a_q1_translated :
+  assert property (@(posedge clk) disable iff (rst) q1_valid_reg && !q1_hint_reg |-> page_good(
+      q1_line_reg[LINE_W-1-:PPN_W]
+  ));
+  a_q1_allowed :
+  assert property (@(posedge clk) disable iff (rst)
+                   q1_valid_reg && !q1_hint_reg && q1_prot_ok_reg && !prot_change_reg &&
+                   prot_known_reg |-> pmp_allow && pma_exec && pma_cache);
 
   // ENABLE AND FENCES
   a_disabled_idle :
@@ -163,4 +202,8 @@ module dmi_prefetch_checker #(
 
 endmodule
 
-bind dmi_prefetch dmi_prefetch_checker #(.VARIANT(VARIANT)) u_checker (.*);
+bind dmi_prefetch dmi_prefetch_checker #(
+    .VARIANT(VARIANT),
+    .PMP_ENTRIES(PMP_ENTRIES),
+    .PMA_REGIONS(PMA_REGIONS)
+) u_checker (.*);
