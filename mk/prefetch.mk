@@ -3,7 +3,7 @@
 PREFETCH_BUILD := $(BUILD_DIR)/prefetch
 PREFETCH_FORMAL_SRC := dv/formal/prefetch/prefetch.sby dv/formal/prefetch/prefetch_formal.sv \
   rtl/prefetch/dmi_prefetch.v rtl/prefetch/dmi_pf_lead.v rtl/prefetch/dmi_pf_hint.v \
-  dv/formal/prefetch/prefetch_prot_stub.sv rtl/include/dmi_defs.vh
+  rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v rtl/include/dmi_defs.vh
 
 FORMAL += prefetch
 .PHONY: formal-prefetch
