@@ -30,10 +30,10 @@ Proofs
      - smtbmc, yices
      - k-induction at depth 12, covers to depth 24
    * - ``formal-prefetch``
-     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers free in every cycle, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
-     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks under the registers and privilege of the cycle before; no request while disabled
-     - abc bmc3
-     - bounded at depth 20, covers to depth 12
+     - ``dmi_prefetch``, 8 entries, filter of 2, the real ``dmi_pmp_check`` and ``dmi_pma_check`` at 2 PMP entries and 2 PMA regions, protection registers and privilege free in every cycle
+     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed by PMP and executable and cacheable in PMA under the registers and privilege of the cycle before; no request while disabled
+     - smtbmc, bitwuzla (covers with yices)
+     - k-induction at depth 8, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
@@ -88,16 +88,57 @@ Proofs
 A k-induction pass is a complete proof. The depth is the length of the
 base case and of the induction step.
 
-``formal-prefetch`` proves the page rules on the engine alone. The engine is
-the same in both variants (variant B only sends its accepted lines to the
-prefetch buffer), so the proof stands for variant B as well. It is bounded
-because the protection registers may change in every cycle: with them held
-fixed, ``abc pdr`` proves the same properties unbounded in about 150 s, but
-with them free the translated-page property was still undecided after
-600 s. The real PMP and PMA checks are
-not used, because their entry and region counts are fixed by the defines of
-the design and cannot be reduced by a parameter, and the full checks were
-not tried with ``abc pdr``.
+No prefetch to a faulting or non-cacheable page
+-----------------------------------------------
+
+``formal-prefetch`` proves the page rules on the engine alone
+(``dv/formal/prefetch/prefetch_formal.sv``). The engine is the same in both
+variants (variant B only sends its accepted lines to the prefetch buffer), so
+the proof stands for variant B as well.
+
+The harness uses the real ``dmi_pmp_check`` and ``dmi_pma_check``, with the
+``PMP_ENTRIES`` and ``PMA_REGIONS`` parameters of ``dmi_prefetch`` set to 2.
+Every protection register, the privilege and every page number are free in
+every cycle. One watched page, free in the first cycle and then held, stands
+for every page. The harness checks each request against its own copy of the
+registers and privilege of the cycle before, through its own instances of the
+two checks.
+
+The proof is unbounded. Four invariants, asserted in the harness, make the
+step inductive:
+
+* the engine's copy of the protection registers and privilege equals the
+  harness copy;
+* a candidate in Q0 that is not a hint and whose translation hit without a
+  fault on the watched page implies that the page counts as translated;
+* a candidate in Q1 that is not a hint and lies in the watched page implies
+  the same;
+* a candidate in Q1 that is not a hint, passed the checks in Q0 and has seen
+  no protection change passes the checks under the current registers.
+
+With them the induction closes at depth 1. We run it at depth 8 so that a
+fault in the engine ends in a base-case trace instead of a failed step. Three
+faults planted by hand in copies of the engine (requests not held back in the
+cycle after a protection change, Q1 requests without the protection result,
+Q0 tag reads without a translation hit) each fail the base case at step 5.
+
+The engine passes the checks' results along and treats the register copy as
+one word, so nothing in it depends on the counts except that word's width.
+We take the proof at 2 entries and 2 regions to stand for the shipped 16 and
+8 on that argument. The checks themselves are compared with a model at full
+size in ``test-itlb_pmp_pma``.
+
+Bitwuzla decides the induction step in seconds. With yices the step was
+still undecided when we stopped it, after 4 minutes at depth 1 and 14 minutes
+at depth 4, and so was boolector after 40 s at depth 1, on a machine with
+other jobs running. The step has to show that the same check, applied to
+equal inputs in two cycles, gives the same result.
+
+``dmi_prefetch_checker`` holds the three properties and the four invariants as
+concurrent assertions (``a_request_translated``, ``a_request_allowed``,
+``a_disabled_idle``, ``a_prot_copy``, ``a_q0_translated``,
+``a_q1_translated``, ``a_q1_allowed``), with the real checks at full size. It
+is bound into the engine in the prefetch unit tests and the top-level tests.
 
 No stale line after ``fence.i``
 -------------------------------

@@ -129,7 +129,8 @@ PMP
 ---
 
 ``dmi_pmp_check`` checks execute permission for one line (address bits 55:6)
-against 16 entries with a grain of 64 bytes:
+against 16 entries with a grain of 64 bytes. The count is the parameter
+``PMP_ENTRIES``, which only the prefetch proof changes (to 2). The rules are:
 
 * TOR compares line address with ``pmpaddr`` bits 53:4 of both bounds, so the
   low four bits of the entry below are ignored as well as its own.
@@ -148,7 +149,9 @@ PMA
 
 ``dmi_pma_check`` compares the 4 KiB page with each valid region (base <= page
 < limit) and takes the executable and cacheable bits of the lowest matching
-region. A page in no valid region is neither executable nor cacheable.
+region. A page in no valid region is neither executable nor cacheable. There
+are 8 regions, set by the parameter ``PMA_REGIONS``, which only the prefetch
+proof changes (to 2).
 
 Verification
 ------------

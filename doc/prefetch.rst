@@ -398,18 +398,15 @@ Verification
   change and checks that the port is empty in the next cycle, and it changes
   PMP and PMA with candidates in flight and checks that nothing is requested
   or hinted from the next cycle on.
-- ``make formal-prefetch`` checks the engine at 8 FTQ entries, bounded at
-  depth 20:
+- ``make formal-prefetch`` proves by k-induction, at 8 FTQ entries, that
   no request reaches the miss unit for a page that the prefetch
   port has not returned with a hit and no fault since the last context
-  change, and every request is allowed by PMP and executable and cacheable in
-  PMA under the configuration of the cycle before. The protection registers
-  may change in any cycle of the proof, PMP and PMA are
-  replaced there by small checks of the same ports (one denied line, one
-  page without execute and one uncached page), and page numbers take four
-  values, because the engine moves them without looking into them. The same
-  properties, with the real PMP and PMA, are concurrent assertions in
-  ``dmi_prefetch_checker``.
+  change, and that every request is allowed by PMP and executable and
+  cacheable in PMA under the configuration of the cycle before. It uses the
+  real PMP and PMA checks at 2 entries and 2 regions (the ``PMP_ENTRIES`` and
+  ``PMA_REGIONS`` parameters), and the protection registers may change in any
+  cycle. The same properties, with the checks at full size, are concurrent
+  assertions in ``dmi_prefetch_checker``.
 - The no-stale-line property after fence.i covers demand and prefetch fills
   in ``make formal-mshr`` (2 MSHRs, cap 1), whose prefetch request inputs are
   free, and the delivered data, prefetch buffer included, in
