@@ -128,7 +128,9 @@ We take the proof at 2 entries and 2 regions to stand for the shipped 16 and
 8 on that argument. The checks themselves are compared with a model at full
 size in ``test-itlb_pmp_pma``.
 
-Bitwuzla decides the induction step in seconds. With yices the step was
+``make formal-prefetch`` took 15 s of process time (12 s for the proof and
+3 s for the covers) and 157 s of wall time on a machine loaded with other
+jobs. Bitwuzla decides the induction step in seconds. With yices the step was
 still undecided when we stopped it, after 4 minutes at depth 1 and 14 minutes
 at depth 4, and so was boolector after 40 s at depth 1, on a machine with
 other jobs running. The step has to show that the same check, applied to
@@ -189,10 +191,40 @@ set by run time. One more cycle roughly doubles the time of the last one, and
 at these depths each proof takes about 90 s of process time with yices, and
 its covers as much. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
 but only after about ten minutes of Yosys netlist conversion, so it is not
-used. No unbounded engine was tried, because the data registers (F2
-windows, beat and line buffers, prefetch buffer) hold thousands of bits.
+used.
 Aliases of one physical line in two sets are not reached, because the pages
 used put zeros in bits 13:12 of the virtual address.
+
+We tried to make both proofs unbounded, without success:
+
+* k-induction with smtbmc and yices at depth 12 in variant F. The base case
+  passed and the induction step failed, after 16 minutes of wall time and
+  5.4 minutes of process time. The failing step starts from a state that
+  reset cannot reach (for example a packet register holding an address
+  outside the four pages of the harness, with the tracked fence already
+  seen) and ends with a packet of the tracked line with old data eleven
+  cycles later.
+* k-induction at depth 10 in variant B. The base case passed and the step
+  failed on the assertion that data macro writes are repeated bits, again
+  from a state that reset cannot reach, after 37 minutes of wall time and
+  5.6 minutes of process time.
+* ``abc pdr`` in variant F. The SymbiYosys conversion to AIGER ran for 13
+  minutes and stopped on undefined constants left in the netlist. With one
+  more ``setundef -anyseq`` before ``write_aiger`` the conversion took
+  20 minutes and gave 7,173 latches and 162,071 AND gates. PDR then ran for
+  33 minutes of wall time (about 3.5 minutes of process time) and was
+  stopped at that limit, still in frame 4, without a result.
+
+The induction steps can only close with invariants that tie every holder of
+line data to the tracked fence: the valid bits with the tags and data rows,
+F1 and F2, the beat buffer, the MSHRs with their stale marks, the uncached
+line buffers and, in variant B, the prefetch buffer and the move record. We
+have not written them. A deeper bound does not fit either: a run of variant
+F to depth 14 was stopped undecided in step 13 after 57 minutes of wall time
+and 6 minutes of solver time. All these runs shared the machine with other
+jobs at a load of 30 to 50 on 8 cores, so their wall times are long. Because
+none of them finished, there is no longer run behind a make target, and the
+CI proofs keep their depths of 12 and 10.
 
 The covers reach a packet of the tracked line with its old content before
 the fence (cycle 9 in variant F, 7 in variant B), a beat of an old burst

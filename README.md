@@ -135,7 +135,7 @@ says otherwise.
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | line and branch coverage of the RTL | 98.6% of lines (492 of 499 points), 98.9% of branches (1,150 of 1,163), 19 of 19 planned cover points | 90% | `make coverage` |
-| proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (bounded, depth 20, with simplified PMP and PMA checks and protection registers that change in any cycle) | all proved | `make formal` |
+| proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 1,108.7 ps (8,904 failing endpoints, all from registers of the prediction unit, none from a port); BC corner met (+329.3 ps); 622,519 cells and 126 macros | no negative slack | `make synth` |
@@ -183,10 +183,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   fixes we plan.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
-  and 10 in variant B, with four pages in two sets. The
-  no-prefetch-to-a-faulting-page proof is bounded at depth 20, with
-  simplified PMP and PMA checks and protection registers that may change in
-  any cycle (with the registers held fixed it was proved unbounded).
+  and 10 in variant B, with four pages in two sets. The formal note says
+  why k-induction and `abc pdr` do not close them.
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   and an indirect jump whose target is out of the main BTB's reach (target
   code 3) is never predicted.
