@@ -187,9 +187,9 @@ Both proofs are bounded. The depth counts cycles from the first reset cycle:
 12 in variant F and 10 in variant B. Within it a line can be refilled and
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
-set by run time. One more cycle roughly doubles the time of the last one, and
-at these depths each proof takes about 90 s of process time with yices, and
-its covers as much. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
+set by run time. One more cycle roughly doubles the time of the last one.
+On a loaded machine the proofs took 142 s (variant F) and 125 s (variant B)
+of process time with yices, and their covers 140 s and 121 s. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
 but only after about ten minutes of Yosys netlist conversion, so it is not
 used.
 Aliases of one physical line in two sets are not reached, because the pages
