@@ -30,10 +30,10 @@ Proofs
      - smtbmc, yices
      - k-induction at depth 12, covers to depth 24
    * - ``formal-prefetch``
-     - ``dmi_prefetch``, 8 entries, filter of 2, protection registers free in every cycle, PMP and PMA replaced by one denied line, one non-executable and one uncached page taken from the free registers, page numbers limited to four values
-     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed and executable and cacheable by those checks under the registers and privilege of the cycle before; no request while disabled
-     - abc bmc3
-     - bounded at depth 20, covers to depth 12
+     - ``dmi_prefetch``, 8 entries, filter of 2, the real ``dmi_pmp_check`` and ``dmi_pma_check`` at 2 PMP entries and 2 PMA regions, protection registers and privilege free in every cycle
+     - no request to the miss unit for a page that the prefetch port has not returned with a hit and no fault since the last ``sfence.vma``, ``satp`` or privilege change; every request is allowed by PMP and executable and cacheable in PMA under the registers and privilege of the cycle before; no request while disabled
+     - smtbmc, bitwuzla (covers with yices)
+     - k-induction at depth 8, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; no second AR on an ID before its burst ends, and no MSHR freed while its burst is outstanding; no valid bit set by an MSHR that a ``fence.i`` saw
@@ -88,16 +88,59 @@ Proofs
 A k-induction pass is a complete proof. The depth is the length of the
 base case and of the induction step.
 
-``formal-prefetch`` proves the page rules on the engine alone. The engine is
-the same in both variants (variant B only sends its accepted lines to the
-prefetch buffer), so the proof stands for variant B as well. It is bounded
-because the protection registers may change in every cycle: with them held
-fixed, ``abc pdr`` proves the same properties unbounded in about 150 s, but
-with them free the translated-page property was still undecided after
-600 s. The real PMP and PMA checks are
-not used, because their entry and region counts are fixed by the defines of
-the design and cannot be reduced by a parameter, and the full checks were
-not tried with ``abc pdr``.
+No prefetch to a faulting or non-cacheable page
+-----------------------------------------------
+
+``formal-prefetch`` proves the page rules on the engine alone
+(``dv/formal/prefetch/prefetch_formal.sv``). The engine is the same in both
+variants (variant B only sends its accepted lines to the prefetch buffer), so
+the proof stands for variant B as well.
+
+The harness uses the real ``dmi_pmp_check`` and ``dmi_pma_check``, with the
+``PMP_ENTRIES`` and ``PMA_REGIONS`` parameters of ``dmi_prefetch`` set to 2.
+Every protection register, the privilege and every page number are free in
+every cycle. One watched page, free in the first cycle and then held, stands
+for every page. The harness checks each request against its own copy of the
+registers and privilege of the cycle before, through its own instances of the
+two checks.
+
+The proof is unbounded. Four invariants, asserted in the harness, make the
+step inductive:
+
+* the engine's copy of the protection registers and privilege equals the
+  harness copy;
+* a candidate in Q0 that is not a hint and whose translation hit without a
+  fault on the watched page implies that the page counts as translated;
+* a candidate in Q1 that is not a hint and lies in the watched page implies
+  the same;
+* a candidate in Q1 that is not a hint, passed the checks in Q0 and has seen
+  no protection change passes the checks under the current registers.
+
+With them the induction closes at depth 1. We run it at depth 8 so that a
+fault in the engine ends in a base-case trace instead of a failed step. Three
+faults planted by hand in copies of the engine (requests not held back in the
+cycle after a protection change, Q1 requests without the protection result,
+Q0 tag reads without a translation hit) each fail the base case at step 5.
+
+The engine passes the checks' results along and treats the register copy as
+one word, so nothing in it depends on the counts except that word's width.
+We take the proof at 2 entries and 2 regions to stand for the shipped 16 and
+8 on that argument. The checks themselves are compared with a model at full
+size in ``test-itlb_pmp_pma``.
+
+``make formal-prefetch`` took 15 s of process time (12 s for the proof and
+3 s for the covers) and 157 s of wall time on a machine loaded with other
+jobs. Bitwuzla decides the induction step in seconds. With yices the step was
+still undecided when we stopped it, after 4 minutes at depth 1 and 14 minutes
+at depth 4, and so was boolector after 40 s at depth 1, on a machine with
+other jobs running. The step has to show that the same check, applied to
+equal inputs in two cycles, gives the same result.
+
+``dmi_prefetch_checker`` holds the three properties and the four invariants as
+concurrent assertions (``a_request_translated``, ``a_request_allowed``,
+``a_disabled_idle``, ``a_prot_copy``, ``a_q0_translated``,
+``a_q1_translated``, ``a_q1_allowed``), with the real checks at full size. It
+is bound into the engine in the prefetch unit tests and the top-level tests.
 
 No stale line after ``fence.i``
 -------------------------------
@@ -144,14 +187,44 @@ Both proofs are bounded. The depth counts cycles from the first reset cycle:
 12 in variant F and 10 in variant B. Within it a line can be refilled and
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
-set by run time. One more cycle roughly doubles the time of the last one, and
-at these depths each proof takes about 90 s of process time with yices, and
-its covers as much. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
+set by run time. One more cycle roughly doubles the time of the last one.
+On a loaded machine the proofs took 142 s (variant F) and 125 s (variant B)
+of process time with yices, and their covers 140 s and 121 s. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
 but only after about ten minutes of Yosys netlist conversion, so it is not
-used. No unbounded engine was tried, because the data registers (F2
-windows, beat and line buffers, prefetch buffer) hold thousands of bits.
+used.
 Aliases of one physical line in two sets are not reached, because the pages
 used put zeros in bits 13:12 of the virtual address.
+
+We tried to make both proofs unbounded, without success:
+
+* k-induction with smtbmc and yices at depth 12 in variant F. The base case
+  passed and the induction step failed, after 16 minutes of wall time and
+  5.4 minutes of process time. The failing step starts from a state that
+  reset cannot reach (for example a packet register holding an address
+  outside the four pages of the harness, with the tracked fence already
+  seen) and ends with a packet of the tracked line with old data eleven
+  cycles later.
+* k-induction at depth 10 in variant B. The base case passed and the step
+  failed on the assertion that data macro writes are repeated bits, again
+  from a state that reset cannot reach, after 37 minutes of wall time and
+  5.6 minutes of process time.
+* ``abc pdr`` in variant F. The SymbiYosys conversion to AIGER ran for 13
+  minutes and stopped on undefined constants left in the netlist. With one
+  more ``setundef -anyseq`` before ``write_aiger`` the conversion took
+  20 minutes and gave 7,173 latches and 162,071 AND gates. PDR then ran for
+  33 minutes of wall time (about 3.5 minutes of process time) and was
+  stopped at that limit, still in frame 4, without a result.
+
+The induction steps can only close with invariants that tie every holder of
+line data to the tracked fence: the valid bits with the tags and data rows,
+F1 and F2, the beat buffer, the MSHRs with their stale marks, the uncached
+line buffers and, in variant B, the prefetch buffer and the move record. We
+have not written them. A deeper bound does not fit either: a run of variant
+F to depth 14 was stopped undecided in step 13 after 57 minutes of wall time
+and 6 minutes of solver time. All these runs shared the machine with other
+jobs at a load of 30 to 50 on 8 cores, so their wall times are long. Because
+none of them finished, there is no longer run behind a make target, and the
+CI proofs keep their depths of 12 and 10.
 
 The covers reach a packet of the tracked line with its old content before
 the fence (cycle 9 in variant F, 7 in variant B), a beat of an old burst
