@@ -32,7 +32,8 @@ module dmi_bpu_checker #(
     input logic                     p3_valid_reg,
     input logic [      FTQ_IDX_W:0] p3_ptr_reg,
     input logic                     sweeping,
-    input logic                     lookup_en
+    input logic                     lookup_en,
+    input logic                     p1_live
 );
 
   // RESET
@@ -42,23 +43,25 @@ module dmi_bpu_checker #(
   ) |-> !bp_p2_valid && !bp_p3_valid && !bp_ras_drop);
 
   // P1 HANDSHAKE
+  // P1 offers its block in every cycle, and an override of the same cycle
+  // squashes it, because the override must not reach the FTQ's F0 bypass.
   // A P3 override squashes a waiting P1 block, because the block in P3 was
   // written before the queue filled.
+  assert property (@(posedge clk) disable iff (rst) bp_p1_valid);
+  assert property (@(posedge clk) disable iff (rst) p1_live == (!bp_p2_valid && !bp_p3_valid));
   assert property (@(posedge clk) disable iff (rst)
-                   bp_p1_valid && !ftq_alloc_ready && !ftq_rec_valid |=>
-                   bp_p3_valid || (bp_p1_valid && $stable(
+                   p1_live && !ftq_alloc_ready && !ftq_rec_valid |=>
+                   bp_p3_valid || (p1_live && $stable(
       bp_p1_start
   )));
   assert property (@(posedge clk) disable iff (rst)
-                   bp_p1_valid && ftq_alloc_ready && !ftq_rec_valid |=>
+                   p1_live && ftq_alloc_ready && !ftq_rec_valid |=>
                    p2_valid_reg && (p2_ptr_reg == $past(
       ftq_alloc_ptr
   )));
-  assert property (@(posedge clk) disable iff (rst)
-                   !rst |-> bp_p1_valid || bp_p2_valid || bp_p3_valid);
 
   // OVERRIDES
-  assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> p2_valid_reg && !bp_p1_valid);
+  assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> p2_valid_reg && !p1_live);
   // Without an override the FTQ keeps the P1 exit, which must then be the P2 exit
   assert property (@(posedge clk) disable iff (rst)
                    p2_valid_reg && !bp_p2_valid && !bp_p3_valid |->
@@ -112,5 +115,6 @@ bind dmi_bpu dmi_bpu_checker #(
     .p3_valid_reg    (p3_valid_reg),
     .p3_ptr_reg      (p3_ptr_reg),
     .sweeping        (sweeping),
-    .lookup_en       (lookup_en)
+    .lookup_en       (lookup_en),
+    .p1_live         (p1_live)
 );

@@ -55,7 +55,9 @@ module dmi_ftq_checker #(
     input logic               fetch_halt_reg,
     input logic               cm_valid_reg,
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
-    input logic [FTQ_IDX_W:0] pf_ptr_reg
+    input logic [FTQ_IDX_W:0] pf_ptr_reg,
+    input logic               override_win,
+    input logic [FTQ_IDX_W:0] override_ptr
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -82,9 +84,10 @@ module dmi_ftq_checker #(
   endfunction
 
   // SHADOW OF THE ENTRIES
-  wire truncate_event = ftq_rec_valid || ftq_flush_valid;
-  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : ftq_flush_ptr;
-  wire alloc_event = bp_p1_valid && ftq_alloc_ready && !truncate_event;
+  wire truncate_event = ftq_rec_valid || override_win;
+  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : override_ptr;
+  wire p1_offer = bp_p1_valid && ftq_alloc_ready;
+  wire alloc_event = p1_offer && !truncate_event;
   wire handoff_event = ftq_f0_valid && (ftq_f0_redirect || ic_f0_ready);
   wire commit_event = s_commit_valid && s_commit_ready;
   wire cm_event = ftq_cm_valid && bp_cm_ready;
@@ -123,7 +126,7 @@ module dmi_ftq_checker #(
   wire [FTQ_IDX_W-1:0] f0_idx = ftq_f0_ptr[FTQ_IDX_W-1:0];
   wire f0_entry_fresh = alive[f0_idx] && entry_ptr[f0_idx*PTR_W+:PTR_W] == ftq_f0_ptr &&
       !handed[f0_idx];
-  wire f0_bypass = alloc_event && ftq_alloc_ptr == ftq_f0_ptr && !reserved &&
+  wire f0_bypass = p1_offer && ftq_alloc_ptr == ftq_f0_ptr && !reserved &&
       ftq_f0_start == bp_p1_start;
 
   logic cm_seen_reg;
@@ -267,10 +270,26 @@ module dmi_ftq_checker #(
                    ftq_rec_valid && ftq_rec_src == `DMI_SRC_BACKEND |-> !ftq_flush_valid);
   a_f0_hold :
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_f0_valid && !ftq_f0_redirect && !ic_f0_ready |=>
+                   ftq_f0_valid && !ftq_f0_redirect && !ic_f0_ready && !override_win |=>
                    ftq_f0_valid && ftq_f0_ptr == $past(
       ftq_f0_ptr
   ) || truncate_event || fn_flush);
+
+  // OVERRIDE TIMING
+  // F0 takes a block from P1 no earlier than the cycle P1 writes it
+  a_f0_not_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_f0_valid && !ftq_f0_redirect |->
+                   PTR_W'(ftq_f0_ptr - commit_ptr_reg) <= occupancy &&
+                   (ftq_f0_ptr != ftq_alloc_ptr || p1_offer));
+  // the override's flush follows one cycle later, unless a backend redirect
+  // flushes everything or an older predecode redirect takes the port
+  a_override_flush :
+  assert property (@(posedge clk) disable iff (rst)
+                   $past(override_win && !rst) && !ftq_flush_all |-> ftq_flush_valid &&
+                   !is_younger(ftq_flush_ptr, $past(override_ptr)));
+  a_override_no_rec :
+  assert property (@(posedge clk) disable iff (rst) override_win |-> !ftq_rec_valid);
 
   // PREFETCH POINTER ORDER
   wire [PTR_W-1:0] prefetched = pf_ptr_reg - commit_ptr_reg;

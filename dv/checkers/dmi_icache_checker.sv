@@ -10,6 +10,7 @@ module dmi_icache_checker #(
     input logic [          FTQ_IDX_W:0] ftq_f0_ptr,
     input logic                         ftq_flush_all,
     input logic                         ftq_flush_valid,
+    input logic [          FTQ_IDX_W:0] ftq_flush_ptr,
     input logic                         fn_fencei,
     input logic                         ic_f0_ready,
     input logic [                  1:0] ic_tlb_valid,
@@ -24,6 +25,9 @@ module dmi_icache_checker #(
     input logic                         read_en,
     input logic                         fill_busy,
     input logic                         f1_valid_reg,
+    input logic [          FTQ_IDX_W:0] f1_ptr_reg,
+    input logic                         lk_fire,
+    input logic                         pkt_fire,
     input logic                         f2_valid_reg,
     input logic [          FTQ_IDX_W:0] f2_ptr_reg,
     input logic                         park_active_reg,
@@ -34,6 +38,12 @@ module dmi_icache_checker #(
 );
 
   wire flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
+
+  function automatic logic is_younger(logic [FTQ_IDX_W:0] a, logic [FTQ_IDX_W:0] b);
+    logic [FTQ_IDX_W:0] distance;
+    distance = a - b;
+    return distance != '0 && {1'b0, distance} <= (FTQ_IDX_W + 2)'(1 << FTQ_IDX_W);
+  endfunction
 
   // RESET
   assert property (@(posedge clk) rst |-> !ic_pkt_valid && !ic_f0_ready && (ic_tlb_valid == 2'b00))
@@ -71,6 +81,16 @@ module dmi_icache_checker #(
   // MACRO PORT: a fetch read never meets a refill write
   assert property (@(posedge clk) disable iff (rst) !(read_en && fill_busy))
   else $error("fetch read and refill write in one cycle");
+
+  // FLUSHED BLOCKS: no walk, no MSHR allocation, no packet
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_flush_valid && f1_valid_reg && is_younger(f1_ptr_reg, ftq_flush_ptr) |->
+                   ic_tlb_valid == 2'b00)
+  else $error("walk lookup for a block that the flush names");
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_flush_valid && f2_valid_reg && is_younger(f2_ptr_reg, ftq_flush_ptr) |->
+                   !lk_fire && !pkt_fire)
+  else $error("MSHR lookup or packet for a block that the flush names");
 
   // FETCH BUFFER
   assert property (@(posedge clk) disable iff (rst) (count <= 3'd4) && (issued <= count))

@@ -34,7 +34,7 @@ module dmi_ittage_checker #(
 
   // SQUASH OF P1 AND P2
   assert property (@(posedge clk) disable iff (rst)
-                   bp_p3_valid |-> !bp_p1_valid && !bp_p2_valid && !p2_live);
+                   bp_p3_valid |-> !bp_p2_valid && !p2_live);
   assert property (@(posedge clk) disable iff (rst) bp_p3_valid |=> !p2_valid_reg && !p3_valid_reg);
 
   // The squashed P2 block leaves the return stack alone. Only the top-live

@@ -1,1 +1,2 @@
 dv/checkers/dmi_ifu_checker.sv
+dv/checkers/dmi_override_checker.sv

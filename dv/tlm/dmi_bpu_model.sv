@@ -1154,8 +1154,8 @@ module dmi_bpu_model
         report("P2 override", "no block in P2", $sformatf("entry %0d", bp_p2_ptr));
       end
 
-      if (bp_p1_valid === (p2_override || p3_override))
-        report("P1 valid", $sformatf("%0d", !(p2_override || p3_override)), $sformatf("%0d", bp_p1_valid));
+      // P1 offers its block in an override cycle too, and the FTQ drops it
+      if (bp_p1_valid !== 1'b1) report("P1 valid", "1", $sformatf("%0d", bp_p1_valid));
 
       // P3 REGISTERS
       // They load from every block held in P2, one dropped by a redirect or squashed by P3 included,

@@ -186,8 +186,12 @@ module dmi_bpu #(
 
   // Reset gates no output, because it arrives late in the cycle. The FTQ and
   // every stage register clear at the same edge, so nothing written in a
-  // reset cycle survives it.
-  assign bp_p1_valid = !p2_fire && !p3_fire;
+  // reset cycle survives it. The P1 block is offered in an override cycle as
+  // well, because the override must not reach the FTQ's F0 bypass. The FTQ
+  // drops the write, which lands past its new predict pointer.
+  wire p1_live = !p2_fire && !p3_fire;
+
+  assign bp_p1_valid = 1'b1;
   assign bp_p1_start = p1_start;
   assign bp_p1_taken = p1_taken;
   assign bp_p1_offset = p1_offset;
@@ -195,7 +199,7 @@ module dmi_bpu #(
   assign bp_p1_target = p1_next;
   assign bp_p1_sweep = sweeping;
 
-  wire p1_fire = bp_p1_valid && ftq_alloc_ready;
+  wire p1_fire = p1_live && ftq_alloc_ready;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -211,25 +211,23 @@ module dmi_ftq #(
   wire p3_request = bp_p3_valid && p3_live;
   wire p2_request = bp_p2_valid && p2_live;
 
-  wire p3_older_than_pdr = is_younger(dl_pdr_ptr, bp_p3_ptr);
-  wire p2_older_than_pdr = is_younger(dl_pdr_ptr, bp_p2_ptr);
   wire p2_older_than_p3 = is_younger(bp_p3_ptr, bp_p2_ptr);
 
-  wire pdr_win = !backend_fire && pdr_request &&
-      !(p3_request && p3_older_than_pdr) && !(p2_request && p2_older_than_pdr);
-  wire p3_win = !backend_fire && p3_request &&
-      !(pdr_request && !p3_older_than_pdr) && !(p2_request && p2_older_than_p3);
-  wire p2_win = !backend_fire && p2_request &&
-      !(pdr_request && !p2_older_than_pdr) && !(p3_request && !p2_older_than_p3);
-
+  // The block in D2 has passed P3, so a predecode redirect is never younger
+  // than an override of its cycle. Both redirects are arbitrated without the
+  // P2 and P3 terms, which keeps the override off the F0 and flush outputs.
+  wire pdr_win = !backend_fire && pdr_request;
   wire restart = backend_fire || pdr_win;
+  wire p3_win = !restart && p3_request && !(p2_request && p2_older_than_p3);
+  wire p2_win = !restart && p2_request && !(p3_request && !p2_older_than_p3);
+
   wire [PTR_W-1:0] restart_ptr = backend_fire ? redirect_ptr : dl_pdr_ptr;
   wire [`DMI_VA_W-1:0] restart_target = backend_fire ? s_redirect_target : dl_pdr_target;
   wire override_win = p3_win || p2_win;
   wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
   wire truncate = restart || override_win;
-  wire [PTR_W-1:0] truncate_ptr = restart ? restart_ptr : override_ptr;
-  wire [FTQ_IDX_W-1:0] truncate_idx = truncate_ptr[FTQ_IDX_W-1:0];
+  wire [FTQ_IDX_W-1:0] truncate_idx = restart ? restart_ptr[FTQ_IDX_W-1:0] :
+      override_ptr[FTQ_IDX_W-1:0];
 
   // RESOLVED EXIT OF A BACKEND REDIRECT
   reg backend_taken;
@@ -298,7 +296,7 @@ module dmi_ftq #(
   // A P1 block in the cycle of a redirect or an override is younger than the
   // truncated entry. Its write lands in a slot past the new predict pointer
   // and is dropped with it, so the late truncate term stays off the write
-  // enables.
+  // enables and the F0 bypass.
   wire p1_fire = bp_p1_valid && ftq_alloc_ready;
   wire [FTQ_IDX_W-1:0] alloc_idx = predict_ptr_reg[FTQ_IDX_W-1:0];
   wire record_write = dl_pd_valid && record_live;
@@ -310,7 +308,9 @@ module dmi_ftq #(
   wire fetch_open = !fetch_halt_reg && !fn_flush;
   wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_ptr);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
-  wire f0_normal = fetch_open && !restart && !fetch_squashed && (fetch_written || fetch_bypass);
+  // F0 may launch a block that an override of this cycle squashes. The
+  // registered flush of the next cycle drops it in F1.
+  wire f0_normal = fetch_open && !restart && (fetch_written || fetch_bypass);
   wire f0_advance = f0_normal && ic_f0_ready;
 
   assign ftq_f0_valid = f0_redirect || f0_normal;
@@ -328,9 +328,30 @@ module dmi_ftq #(
   assign ftq_rec_target = restart_target;
   assign ftq_rec_start = start_mem[restart_ptr[FTQ_IDX_W-1:0]];
 
+  // An override reaches the other units one cycle late, from these
+  // registers. A predecode redirect of that cycle is never younger than the
+  // override's entry, so it takes the port and its flush covers the override.
+  // A backend redirect of that cycle flushes everything.
+  reg             override_flush_reg;
+  reg [PTR_W-1:0] override_flush_ptr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      override_flush_reg <= 1'b0;
+    end else begin
+      override_flush_reg <= override_win;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (override_win) begin
+      override_flush_ptr_reg <= override_ptr;
+    end
+  end
+
   assign ftq_flush_all = backend_fire || fn_flush;
-  assign ftq_flush_valid = pdr_win || override_win;
-  assign ftq_flush_ptr = truncate_ptr;
+  assign ftq_flush_valid = pdr_win || (override_flush_reg && !backend_fire);
+  assign ftq_flush_ptr = pdr_win ? dl_pdr_ptr : override_flush_ptr_reg;
 
   // D2 EXIT READ
   // Delivery flushes every block that leaves the live range, so the D2 read
@@ -384,6 +405,7 @@ module dmi_ftq #(
   reg  [PTR_W-1:0] pf_base;
   reg              pf_push;
   reg              pf_pushed_reg;
+  reg              pf_cut_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
   wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
@@ -392,9 +414,13 @@ module dmi_ftq #(
 
   // The engine's advance and stop arrive one cycle after its decision. An
   // advance in the cycle after fetch pushed the pointer names the block that
-  // fetch took, so it is dropped to avoid skipping the next one.
+  // fetch took, so it is dropped to avoid skipping the next one. In the cycle
+  // after an override cut the pointer, the engine has not yet seen its flush
+  // and both name blocks of the old path, so they are dropped too.
   always @(*) begin
-    if (pf_stop_valid && stop_in_range) begin
+    if (pf_cut_reg) begin
+      pf_base = pf_ptr_reg;
+    end else if (pf_stop_valid && stop_in_range) begin
       pf_base = pf_stop_ptr;
     end else if (pf_advance && pf_walkable && !pf_pushed_reg) begin
       pf_base = pf_ptr_reg + PTR_ONE;
@@ -417,9 +443,11 @@ module dmi_ftq #(
     if (rst) begin
       pf_ptr_reg <= {PTR_W{1'b0}};
       pf_pushed_reg <= 1'b0;
+      pf_cut_reg <= 1'b0;
     end else begin
       pf_ptr_reg <= pf_ptr_next;
       pf_pushed_reg <= pf_push;
+      pf_cut_reg <= pf_cut;
     end
   end
 
@@ -431,7 +459,7 @@ module dmi_ftq #(
   assign ftq_pf_ptr = pf_ptr_reg;
   assign ftq_fetch_ptr = fetch_ptr_reg;
   assign ftq_predict_ptr = predict_ptr_reg;
-  assign ftq_pf_flush = restart || pf_cut;
+  assign ftq_pf_flush = restart || pf_cut_reg;
   assign ftq_pf_start = start_mem[pf_rd_idx];
   assign ftq_pf_taken = taken_reg[pf_rd_idx];
   assign ftq_pf_offset = offset_mem[pf_rd_idx];

@@ -30,6 +30,7 @@ module dmi_ic_fetch_buf #(
     input  wire                 pkt_fire,
     input  wire                 f2_park,
     output wire                 unread,
+    output wire                 read_flushed,
     output wire [  FTQ_IDX_W:0] rd_ptr,
     output wire [`DMI_VA_W-1:0] rd_start,
     output wire                 head_dropped,
@@ -106,6 +107,9 @@ module dmi_ic_fetch_buf #(
       end
     end
   end
+
+  // next unread entry dropped by this cycle's flush
+  assign read_flushed = unread && (issued >= keep);
 
   // The head's flush is its own compare, so the buffer search feeds only the
   // tail and read pointers and stays off the park and the miss unit.

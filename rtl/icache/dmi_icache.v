@@ -148,13 +148,13 @@ module dmi_icache #(
   // allocation paths. Whatever the pipeline computes in a reset cycle is
   // overwritten by the reset of every control flop.
   wire             redirect_take = ftq_f0_valid && ftq_f0_redirect;
-  wire             flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
 
   // FETCH BUFFER
   // Blocks stay here from acceptance until F2 hands them to predecode, so a
   // parked block and the blocks behind it are read again without the FTQ.
   wire             push;
   wire             unread;
+  wire             read_flushed;
   wire             head_dropped;
   wire [ FIFO_W:0] count;
   wire [ FIFO_W:0] issued;
@@ -187,6 +187,7 @@ module dmi_icache #(
       .pkt_fire       (pkt_fire),
       .f2_park        (f2_park),
       .unread         (unread),
+      .read_flushed   (read_flushed),
       .rd_ptr         (buffer_ptr),
       .rd_start       (buffer_start),
       .head_dropped   (head_dropped),
@@ -461,7 +462,11 @@ module dmi_icache #(
 
   // F0 READ
   wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
-  assign normal_read = !redirect_take && !flush_any && !park_active_reg && f1_room &&
+  // A read goes ahead in the cycle of an override's flush, which names only
+  // older blocks than the one F0 takes from the port, unless the buffer entry
+  // it would read is one of those flushed.
+  assign normal_read = !redirect_take && !ftq_flush_all && !fn_fencei && !read_flushed &&
+      !park_active_reg && f1_room &&
       (unread || push) && !fill_busy;
   wire read_en = redirect_take || normal_read;
   wire from_port = redirect_take || !unread;
@@ -476,12 +481,16 @@ module dmi_icache #(
   wire f1_cross_page = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0) && (&f1_start_reg[11:6]);
   wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
 
-  assign ic_tlb_valid = {f1_valid_reg && f1_cross_page && !rst, f1_valid_reg && !rst};
-  assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
-
-  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || flushed_by(
+  // A block that the flush names starts no walk
+  wire f1_named = flushed_by(
       below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
   );
+  wire f1_lookup = f1_valid_reg && !f1_named && !rst;
+
+  assign ic_tlb_valid = {f1_lookup && f1_cross_page, f1_lookup};
+  assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
+
+  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || f1_named;
   wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;
   wire f1_adv = f1_valid_reg && !f1_flushed && !f2_park && f2_free;
 

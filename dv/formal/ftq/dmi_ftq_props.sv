@@ -56,7 +56,9 @@ module dmi_ftq_props #(
     input logic               fetch_halt_reg,
     input logic               cm_valid_reg,
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
-    input logic [FTQ_IDX_W:0] pf_ptr_reg
+    input logic [FTQ_IDX_W:0] pf_ptr_reg,
+    input logic               override_win,
+    input logic [FTQ_IDX_W:0] override_ptr
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -84,9 +86,10 @@ module dmi_ftq_props #(
   endfunction
 
   // SHADOW OF THE ENTRIES
-  wire truncate_event = ftq_rec_valid || ftq_flush_valid;
-  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : ftq_flush_ptr;
-  wire alloc_event = bp_p1_valid && ftq_alloc_ready && !truncate_event;
+  wire truncate_event = ftq_rec_valid || override_win;
+  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : override_ptr;
+  wire p1_offer = bp_p1_valid && ftq_alloc_ready;
+  wire alloc_event = p1_offer && !truncate_event;
   wire handoff_event = ftq_f0_valid && (ftq_f0_redirect || ic_f0_ready);
   wire commit_event = s_commit_valid && s_commit_ready;
   wire cm_event = ftq_cm_valid && bp_cm_ready;
@@ -125,8 +128,16 @@ module dmi_ftq_props #(
   wire [FTQ_IDX_W-1:0] f0_idx = ftq_f0_ptr[FTQ_IDX_W-1:0];
   wire f0_entry_fresh = alive[f0_idx] && entry_ptr[f0_idx*PTR_W+:PTR_W] == ftq_f0_ptr &&
       !handed[f0_idx];
-  wire f0_bypass = alloc_event && ftq_alloc_ptr == ftq_f0_ptr && !reserved &&
+  wire f0_bypass = p1_offer && ftq_alloc_ptr == ftq_f0_ptr && !reserved &&
       ftq_f0_start == bp_p1_start;
+
+  // override of the previous cycle
+  logic past_override_reg;
+  logic [PTR_W-1:0] past_override_ptr_reg;
+  always_ff @(posedge clk) begin
+    past_override_reg <= override_win && !rst;
+    past_override_ptr_reg <= override_ptr;
+  end
 
   logic cm_seen_reg;
   logic [PTR_W-1:0] cm_last_reg;
@@ -194,6 +205,15 @@ module dmi_ftq_props #(
       p_redirect_ready :
       assert (s_redirect_ready == !(queue_full && s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
       p_pdr_ready : assert (ftq_pdr_ready == !(queue_full && dl_pdr_ptr == youngest_ptr));
+      // override timing
+      p_f0_not_ahead :
+      assert (!ftq_f0_valid || ftq_f0_redirect ||
+              (PTR_W'(ftq_f0_ptr - commit_ptr_reg) <= occupancy &&
+               (ftq_f0_ptr != ftq_alloc_ptr || p1_offer)));
+      p_override_flush :
+      assert (!past_override_reg || ftq_flush_all ||
+              (ftq_flush_valid && !is_younger(ftq_flush_ptr, past_override_ptr_reg)));
+      p_override_no_rec : assert (!override_win || !ftq_rec_valid);
       p_f0_halt :
       assert (!(fetch_halt_reg || fn_flush) || !ftq_f0_valid ||
               (ftq_f0_redirect && ftq_rec_src == `DMI_SRC_BACKEND));
@@ -210,7 +230,8 @@ module dmi_ftq_props #(
       c_pdr_handoff : cover (ftq_f0_redirect && ftq_rec_src == `DMI_SRC_PREDECODE);
       c_override : cover (ftq_flush_valid && !ftq_rec_valid);
       c_commit_full : cover (queue_full && commit_event && s_redirect_valid && s_redirect_ready);
-      c_pending_override : cover (target_pending_reg && ftq_flush_valid && !ftq_rec_valid);
+      c_pending_override : cover (target_pending_reg && override_win);
+      c_override_squash : cover (override_win && ftq_f0_valid && is_younger(ftq_f0_ptr, override_ptr));
       c_prefetch_ahead : cover (pf_ptr_reg == fetch_ptr_reg + PTR_W'(3));
       c_prefetch_cut : cover (ftq_flush_valid && !ftq_rec_valid && ftq_pf_flush);
       c_wrap : cover (cm_event && ftq_cm_ptr == PTR_W'(2 * FTQ_ENTRIES - 1));

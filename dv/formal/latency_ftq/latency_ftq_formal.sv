@@ -120,15 +120,31 @@ module latency_ftq_formal (
   always_comb if (init_reg) assume (rst);
 
   // ENTRY SHADOW
-  wire truncate_event = ftq_rec_valid || ftq_flush_valid;
-  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : ftq_flush_ptr;
+  // An override truncates the queue in its own cycle and reaches the flush
+  // port one cycle later, so its truncation is rebuilt here from the
+  // override inputs: the older live one wins when no redirect does.
+  logic [ENTRIES-1:0] alive;
+  logic [ENTRIES*PTR_W-1:0] entry_ptr;
+
+  function automatic logic is_younger(logic [PTR_W-1:0] a, logic [PTR_W-1:0] b);
+    logic [PTR_W-1:0] distance;
+    distance = a - b;
+    return distance != '0 && {1'b0, distance} <= (PTR_W + 1)'(ENTRIES);
+  endfunction
+
+  wire [IDX_W-1:0] p2_idx = bp_p2_ptr[IDX_W-1:0];
+  wire [IDX_W-1:0] p3_idx = bp_p3_ptr[IDX_W-1:0];
+  wire p2_request = bp_p2_valid && alive[p2_idx] && entry_ptr[p2_idx*PTR_W+:PTR_W] == bp_p2_ptr;
+  wire p3_request = bp_p3_valid && alive[p3_idx] && entry_ptr[p3_idx*PTR_W+:PTR_W] == bp_p3_ptr;
+  wire p2_first = p2_request && !(p3_request && !is_younger(bp_p3_ptr, bp_p2_ptr));
+  wire override_event = !ftq_rec_valid && (p2_request || p3_request);
+  wire truncate_event = ftq_rec_valid || override_event;
+  wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : (p2_first ? bp_p2_ptr : bp_p3_ptr);
   wire alloc_event = bp_p1_valid && ftq_alloc_ready && !truncate_event;
   wire handoff_event = ftq_f0_valid && (ftq_f0_redirect || ic_f0_ready);
   wire commit_event = s_commit_valid && s_commit_ready;
 
-  logic [ENTRIES-1:0] alive;
   logic [ENTRIES-1:0] handed;
-  logic [ENTRIES*PTR_W-1:0] entry_ptr;
   logic reserved;
   logic [PTR_W-1:0] reserved_ptr;
   logic [PTR_W-1:0] oldest_ptr;

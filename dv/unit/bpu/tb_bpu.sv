@@ -677,7 +677,7 @@ module tb_bpu;
   function automatic void measure();
     if (now < cycles / 2 || rst) return;
     window_cycles++;
-    if (bp_p1_valid && ftq_alloc_ready && !ftq_rec_valid) begin
+    if (bp_p1_valid && ftq_alloc_ready && !ftq_rec_valid && !bp_p2_valid && !bp_p3_valid) begin
       window_writes++;
       if (bp_p1_taken) window_taken++;
     end

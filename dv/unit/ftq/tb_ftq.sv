@@ -197,13 +197,17 @@ module tb_ftq;
     nfetched = 0;
     halt = 0;
     cm_valid = 0;
+    prev_override = 0;
   endtask
 
   // Decisions of one cycle
   bit exp_redirect_ready, exp_pdr_ready, exp_alloc_ready, exp_commit_ready;
   int exp_alloc_ptr;
-  bit d_backend, d_pdr, d_p3, d_p2, d_restart, d_override, d_truncate, d_p1, d_commit;
+  bit d_backend, d_pdr, d_p3, d_p2, d_restart, d_override, d_truncate, d_p1, d_p1_offer, d_commit;
+  bit prev_override;  // an override won in the previous cycle
+  int prev_override_ptr;
   int d_trunc_pos;
+  int d_trunc_ptr;
   bit exp_f0_valid, exp_f0_redirect;
   int exp_f0_ptr;
   logic [63:0] exp_f0_start;
@@ -234,7 +238,7 @@ module tb_ftq;
     p3_req = bp_p3_valid && p3_pos < size;
     p2_req = bp_p2_valid && p2_pos < size;
 
-    // oldest wins, ties go to predecode, then P3
+    // backend, then predecode, then the older override, ties to P3
     d_pdr = 0;
     d_p3 = 0;
     d_p2 = 0;
@@ -243,25 +247,26 @@ module tb_ftq;
       if (pdr_req) begin
         d_pdr = 1;
         best_pos = pdr_pos;
-      end
-      if (p3_req && p3_pos < best_pos) begin
-        d_pdr = 0;
-        d_p3 = 1;
-        best_pos = p3_pos;
-      end
-      if (p2_req && p2_pos < best_pos) begin
-        d_pdr = 0;
-        d_p3 = 0;
-        d_p2 = 1;
-        best_pos = p2_pos;
+      end else begin
+        if (p3_req) begin
+          d_p3 = 1;
+          best_pos = p3_pos;
+        end
+        if (p2_req && p2_pos < best_pos) begin
+          d_p3 = 0;
+          d_p2 = 1;
+          best_pos = p2_pos;
+        end
       end
     end
     d_restart = d_backend || d_pdr;
     d_override = d_p3 || d_p2;
     d_truncate = d_restart || d_override;
     d_trunc_pos = d_backend ? redirect_pos : best_pos;
+    d_trunc_ptr = ptr_of(d_trunc_pos);
     d_target = d_backend ? s_redirect_target : dl_pdr_target;
-    d_p1 = bp_p1_valid && exp_alloc_ready && !d_truncate;
+    d_p1_offer = bp_p1_valid && exp_alloc_ready;
+    d_p1 = d_p1_offer && !d_truncate;
     d_commit = s_commit_valid && exp_commit_ready && size > 0;
     d_record_pos = pos_of(int'(dl_pd_ptr));
     d_record = dl_pd_valid && d_record_pos < size;
@@ -280,12 +285,13 @@ module tb_ftq;
       exp_f0_ptr = ptr_of(d_trunc_pos + 1);
       exp_f0_start = d_target;
     end else if (open && !d_restart) begin
+      // a block that this cycle's override squashes is still launched
       d_squashed = d_override && nfetched > d_trunc_pos;
       if (nfetched < size) begin
-        exp_f0_valid = !d_squashed;
+        exp_f0_valid = 1;
         exp_f0_start = q[nfetched].start;
-      end else if (d_p1 && nfetched == size && !reserved) begin
-        exp_f0_valid = !d_squashed;
+      end else if (d_p1_offer && nfetched == size && !reserved) begin
+        exp_f0_valid = 1;
         d_f0_bypass  = 1;
         exp_f0_start = bp_p1_start;
       end
@@ -347,7 +353,7 @@ module tb_ftq;
         nfetched = d_trunc_pos + 2;
       end else begin
         reserved = 0;
-        if (d_f0_advance) begin
+        if (d_f0_advance && !d_squashed) begin
           q[nfetched].fetch_count++;
           nfetched++;
         end
@@ -385,6 +391,9 @@ module tb_ftq;
 
     if (d_backend) halt = 0;
     else if (fn_flush) halt = 1;
+
+    prev_override = d_override;
+    prev_override_ptr = d_trunc_ptr;
   endtask
 
   // COMPARISON WITH THE DESIGN
@@ -427,9 +436,12 @@ module tb_ftq;
     end
 
     if (ftq_flush_all !== (d_backend || fn_flush)) fail("ftq_flush_all");
-    if (ftq_flush_valid !== (d_pdr || d_override)) begin
+    // an override is flushed from registers in the next cycle, and a
+    // predecode redirect of that cycle takes the port
+    if (ftq_flush_valid !== (d_pdr || (prev_override && !d_backend))) begin
       fail("ftq_flush_valid");
-    end else if (ftq_flush_valid && int'(ftq_flush_ptr) != ptr_of(d_trunc_pos)) begin
+    end else if (ftq_flush_valid &&
+                 int'(ftq_flush_ptr) != (d_pdr ? ptr_of(d_trunc_pos) : prev_override_ptr)) begin
       fail("ftq_flush_ptr");
     end
 
@@ -599,6 +611,7 @@ module tb_ftq;
   // FETCH AND DELIVERY STAND-IN
   typedef struct {
     int ptr;
+    int push_cycle;
     int ready_cycle;
   } block_t;
   block_t pipe[$];
@@ -679,11 +692,31 @@ module tb_ftq;
     seen_f0_ptr = ftq_f0_ptr;
     seen_f0_ready = ic_f0_ready;
     seen_pd_valid = dl_pd_valid;
+    seen_override = d_override;
+    seen_override_ptr = d_trunc_ptr;
   endtask
+
+  // A stray override names blocks that the real pipeline holds only in F0
+  // and F1. Blocks launched two or more cycles earlier stand for F2 and
+  // beyond and are dropped here, and the registered flush must drop the rest.
+  bit seen_override;
+  int seen_override_ptr;
 
   task automatic deliver_update();
     bit completed;
     completed = d2_have && seen_pd_valid;
+    if (seen_override && !seen_flush_all) begin
+      block_t kept[$];
+      foreach (pipe[index])
+      if (pipe[index].push_cycle >= cycle - 1 ||
+          !older_than(pipe[index].ptr, seen_override_ptr))
+        kept.push_back(pipe[index]);
+      pipe = kept;
+      if (d2_have && older_than(d2_block.ptr, seen_override_ptr)) begin
+        d2_have   = 0;
+        completed = 0;
+      end
+    end
     // a flush drops blocks in flight, but not the request of the same cycle
     if (seen_flush_all) begin
       pipe.delete();
@@ -708,6 +741,7 @@ module tb_ftq;
     if (seen_f0_valid && (seen_f0_redirect || seen_f0_ready)) begin
       block_t b;
       b.ptr = int'(seen_f0_ptr);
+      b.push_cycle = cycle;
       b.ready_cycle = cycle + 3 + rnd(4);
       pipe.push_back(b);
     end
