@@ -92,10 +92,11 @@ Rewrites and arbitration
 In one cycle at most one entry is rewritten and every younger entry dropped:
 
 * A backend redirect always wins, as the interface note requires.
-* Otherwise the oldest of the predecode correction, P3 and P2 wins, and a tie
-  goes to predecode, then P3. With a legal BPU and delivery this is the fixed
-  order predecode, P3, P2, because the D2 block is always older than the
-  blocks in P2 and P3.
+* Otherwise a predecode correction wins. The block in D2 has passed P3, so it
+  is always older than the blocks in P2 and P3, and the correction is
+  arbitrated without looking at them. The top-level checker asserts the age
+  order.
+* Otherwise the older of P3 and P2 wins, and a tie goes to P3.
 * A request naming an entry outside the live range is ignored. The bound
   checker reports it as a broken contract.
 
@@ -119,7 +120,7 @@ The winner's effect:
    * - P3 or P2 override of ``k``
      - ``k + 1``
      - ``k + 1`` if it was past ``k``
-     - ``ftq_flush_valid``
+     - ``ftq_flush_valid`` in the next cycle, from registers
 
 A backend redirect writes the exit from the kind: taken for ``BRANCH_T``
 through ``RETCALL``, not taken for ``BRANCH_NT``, ``EXCEPT`` and ``REFETCH``.
@@ -133,16 +134,47 @@ A P1 block presented in the cycle of a rewrite is younger than the rewritten
 entry. Its write still lands in the slot at the old predict pointer, which is
 past the new one, so it is lost with the drop. This keeps the late arbitration
 result off the write enables, and ``ftq_alloc_ready`` depends only on the
-pointers.
+pointers. The BPU relies on it and holds ``bp_p1_valid`` high in every cycle,
+override cycles included.
+
+Override flush
+--------------
+
+An override changes, in its own cycle, only the entry fields and the predict,
+fetch and prefetch pointers. No output toward fetch, the L1I, the ITLB, the
+prefetch engine or delivery depends on ``bp_p2_*`` or ``bp_p3_*`` in that
+cycle. An override that wins in cycle t is presented in cycle t+1 from two
+registers:
+
+* ``ftq_flush_valid`` with ``ftq_flush_ptr`` set to the override's entry, so
+  every younger block is flushed in F1, F2, the fetch buffer, D1 and D2;
+* ``ftq_pf_flush`` when the override cut the prefetch pointer. The engine's
+  advance and stop of cycle t+1 were decided before it saw the cut, so the
+  FTQ drops both in that cycle.
+
+A predecode correction in cycle t+1 takes the flush port instead. Its entry
+is never younger than the override's entry of cycle t, so its flush covers the
+override. A backend redirect in cycle t+1 raises ``ftq_flush_all`` and the
+registered flush is not presented.
+
+Backend redirects and predecode corrections still flush, restart F0 and raise
+``ftq_pf_flush`` in their own cycle, as the redirect chain of the interface
+note needs.
 
 Fetch requests
 --------------
 
 F0 is offered, in priority order, the redirect target, the entry at the fetch
 pointer when it has been written, or the P1 block when P1 writes the entry at
-the fetch pointer in the same cycle. A normal request is withdrawn in a cycle
-in which an override drops it, because the icache keeps a request offered in
-the cycle of a flush.
+the fetch pointer in the same cycle. F0 therefore takes a block from P1 at the
+earliest in the cycle P1 writes it, and never from P1's next start, so a
+block in F2 in cycle t was in P1 no later than cycle t-2 and has passed P3.
+The bound checker asserts that F0 never names an entry past the predict
+pointer, and names the entry at it only with a P1 write.
+
+A normal request is not withdrawn by an override of the same cycle. F0 may
+therefore launch a block that the override drops, and the registered flush
+removes it from F1 in the next cycle, before it can start a walk or reach F2.
 
 ``fn_flush`` stops fetch until the next backend redirect. In the cycle of
 ``fn_flush`` and while stopped, a predecode correction is still accepted and
@@ -174,10 +206,12 @@ Timing
 ------
 
 The redirect ready, F0 request and ``ftq_rec_*`` outputs are combinational
-from the ports, as the redirect chain requires. The deepest path runs from
-``s_redirect_idx`` through the 64-to-1 select of the live mask and the
-arbitration to the pointer registers, the flush outputs and ``ftq_f0_valid``. The ``ftq_rec_start``
-and D2 reads are 64-to-1 multiplexers on the entry flops.
+from the redirect and predecode ports, as the redirect chain requires. The
+deepest path runs from ``s_redirect_idx`` through the 64-to-1 select of the
+live mask and the arbitration to the pointer registers, the flush outputs and
+``ftq_f0_valid``. The override inputs reach only the entry fields, the
+pointer registers and the two flush registers. The ``ftq_rec_start`` and D2
+reads are 64-to-1 multiplexers on the entry flops.
 
 Verification
 ------------
@@ -222,6 +256,9 @@ cycle:
 * every normal F0 request names a live entry not yet handed over on its path,
   or the P1 block written in that cycle, and a redirect request names the
   entry after the redirected one;
+* F0 never names an entry past the predict pointer, and an override is
+  followed in the next cycle by a flush that covers its entry unless a backend
+  redirect flushes everything;
 * every live entry older than the fetch pointer has been handed over and no
   younger one has;
 * commits reach training in pointer order;

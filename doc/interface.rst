@@ -696,6 +696,33 @@ the lead is reloaded from the initial lead while it is clear and whenever a
 ``LEAD`` field changes. The C header ``sw/dmi_ifu_regs.h`` lists the
 same map.
 
+Overrides and flushes
+---------------------
+
+An override by P2 or P3 is not seen at the block's ports, but it sets the
+cycle in which the units inside the block learn of it, and the checkers hold
+the following rules. An override that wins in cycle t changes only the
+prediction unit's registers and the FTQ's entry fields and pointers in
+cycle t. In cycle t+1 the FTQ flushes every block younger than the
+override's entry from F1, F2, the fetch buffer, D1 and D2, and the prefetch
+engine's stages when the override cut the prefetch pointer. No unit other
+than the prediction unit and the FTQ reads the override in cycle t.
+
+* A backend redirect or predecode correction flushes in its own cycle and
+  wins over an override of that cycle. A predecode correction in cycle t+1
+  takes the flush in place of the override's (its entry is never younger),
+  and a backend redirect in cycle t+1 flushes everything.
+* F0 takes a block from P1 at the earliest in the cycle P1 writes it. A block
+  in F2, D1, D2 or the instruction buffer is therefore never younger than the
+  block of an override of the same cycle.
+* F0 may launch the L1I read of a block that an override of the same cycle
+  drops. F1 drops it in cycle t+1. A block that the flush names makes no ITLB
+  walk request, MSHR allocation, PLRU update or prefetched-mark write, and no
+  prefetch request is made for it.
+* An override costs the prediction stream one bubble from P2 and two from P3.
+  The registered flush adds none, because F0 takes the new target from P1 in
+  cycle t+1 alongside the flush.
+
 Where requests meet
 -------------------
 
@@ -718,6 +745,8 @@ Where requests meet
      - both are accepted and take effect
    * - predecode correction and backend redirect in one cycle
      - the backend redirect wins and the correction is dropped with the rest of the old path
+   * - P2 or P3 override and a backend redirect or predecode correction in one cycle
+     - the redirect or correction wins and the override is dropped
    * - a predictor training write and a lookup in the same bank
      - the lookup goes first and the write waits; commit stalls only when the training queue is full
    * - a demand and a prefetch for the same line

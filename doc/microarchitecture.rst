@@ -82,19 +82,24 @@ Prediction to FTQ
 ~~~~~~~~~~~~~~~~~
 
 * ``ftq_alloc_ready`` is high while the FTQ has a free entry, and
-  ``ftq_alloc_ptr`` is the predict pointer. The P1 block is written when
-  ``bp_p1_valid`` and ``ftq_alloc_ready`` are both high. The BPU holds its P1
-  block otherwise, unless a P3 override squashes it. ``bp_p1_sweep`` marks a block predicted during the init
-  sweep, which trains nothing at commit.
-* ``bp_p2_valid`` rewrites the exit of the entry at ``bp_p2_ptr``, drops every
-  younger entry (the predict pointer becomes ``bp_p2_ptr + 1``) and flushes
-  younger blocks from fetch. ``bp_p3_valid`` does the same from P3. When both
-  fire in one cycle P3 wins, because its block is older. The BPU fires an
-  override only for a block that P1 has written.
+  ``ftq_alloc_ptr`` is the predict pointer. ``bp_p1_valid`` is high in every
+  cycle, and the P1 block is written when ``ftq_alloc_ready`` is high. The BPU
+  holds its P1 block otherwise, unless an override squashes it. In an override
+  cycle the P1 write lands past the new predict pointer and is dropped, so the
+  override stays off ``bp_p1_valid`` and the FTQ's F0 bypass.
+  ``bp_p1_sweep`` marks a block predicted during the init sweep, which trains
+  nothing at commit.
+* ``bp_p2_valid`` rewrites the exit of the entry at ``bp_p2_ptr`` and drops
+  every younger entry (the predict pointer becomes ``bp_p2_ptr + 1``).
+  ``bp_p3_valid`` does the same from P3. When both fire in one cycle P3 wins,
+  because its block is older. The BPU fires an override only for a block that
+  P1 has written. Other units see the override one cycle later, as the
+  registered flush below.
 * Backend and predecode redirects win over overrides in the same cycle. The
   BPU sees them on ``ftq_rec_valid`` in the same cycle and drops the internal
   effects of its own override. ``bp_p2_valid`` can still be high in that
-  cycle, and the FTQ's arbitration ignores it.
+  cycle, and the FTQ's arbitration ignores it. The FTQ arbitrates the two
+  redirects without the override inputs.
 
 Recovery and training
 ~~~~~~~~~~~~~~~~~~~~~
@@ -120,8 +125,10 @@ Fetch requests and flushes
 
 * ``ftq_f0_valid`` offers the block at the fetch pointer, with its pointer and
   start. The source is the FTQ entry when it has been written, or the P1
-  block in the cycle P1 writes the entry with that pointer. The request moves
-  when ``ic_f0_ready`` is high.
+  block in the cycle P1 writes the entry with that pointer, never P1's next
+  start. The request moves when ``ic_f0_ready`` is high. It may name a block
+  that an override of the same cycle drops, which the registered flush of the
+  next cycle removes from F1.
 * ``ftq_f0_redirect`` marks the target of a backend or predecode redirect. The
   icache takes it in the same cycle whatever ``ic_f0_ready`` says, and its L1I
   read goes ahead of every refill write. The fetch pointer then becomes the
@@ -130,10 +137,23 @@ Fetch requests and flushes
   the instruction buffer and the decode port register. It comes with every
   backend redirect and with ``fn_flush``. After ``fn_flush`` the FTQ issues no
   fetch request until the next backend redirect.
-* ``ftq_flush_valid`` drops every block younger than ``ftq_flush_ptr`` in F0
-  to F2, the parked block and D1. It comes with predecode redirects and
-  overrides. The block at ``ftq_flush_ptr`` itself stays.
-* A request offered in the same cycle as a flush is not dropped by it.
+* ``ftq_flush_valid`` drops every block younger than ``ftq_flush_ptr`` in F1,
+  F2, the fetch buffer, the parked block, D1 and D2. The block at
+  ``ftq_flush_ptr`` itself stays. A predecode redirect raises it in its own
+  cycle. An override in cycle t raises it in cycle t+1 from registers, with
+  ``ftq_flush_ptr`` naming the override's entry, unless a predecode redirect
+  takes the port in t+1 (its entry is never younger, so its flush covers the
+  override) or a backend redirect raises ``ftq_flush_all``.
+* A block that the flush names starts no ITLB walk, allocates no MSHR and
+  touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
+  lookup valid, and F2 neither parks nor delivers it.
+* ``ftq_pf_flush`` empties the prefetch engine's stages. It rises in the cycle
+  of a backend or predecode redirect, and in the cycle after an override that
+  cut the prefetch pointer.
+* A request offered in the same cycle as a flush is not dropped by it. In the
+  cycle of an override's registered flush the icache reads the new request
+  from F0 as usual, unless the fetch buffer entry it would read next is one of
+  those flushed.
 
 Fetch to delivery
 ~~~~~~~~~~~~~~~~~
