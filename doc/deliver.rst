@@ -150,8 +150,13 @@ Flushes and reset
 ``ftq_flush_all`` empties D1, D2, the pending register, a waiting correction,
 the buffer and the decode register. ``ftq_flush_valid`` drops D1, the incoming
 packet and D2 when they are younger than ``ftq_flush_ptr``, and the pending
-half and a waiting correction of a younger block. The buffer is not touched,
-because an override always reaches a block before its D2. ``rst`` gates no
+half and a waiting correction of a younger block. The buffer is not touched.
+An override reaches delivery one cycle late through the FTQ's registered
+flush, and a block in F2 or later is never younger than an override of its
+cycle, so the flush finds nothing to drop in D1 or D2. The compare in D1 is
+kept so that a later change of the fetch start rule cannot deliver a dropped
+block, and the top-level checker asserts that no block younger than an
+override reaches D1 or D2. ``rst`` gates no
 ready or valid. The valid outputs come from registers that reset clears, so
 they are low from the second reset cycle on, and ``dl_pkt_ready`` may be high
 in reset because D1 is reset in the same cycle. The top level holds

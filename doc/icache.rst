@@ -79,9 +79,19 @@ does not depend on anything in F1 or F2. F0 reads the entry at the read
 pointer, or the request on the port when no entry is waiting.
 
 A redirect is read in the cycle it is offered. Any other block is read in the
-first cycle that has no redirect, flush or ``fence.i``, no active park, room in
-F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill write to the
-macros. A block may therefore be read several cycles after it was accepted.
+first cycle that has no redirect, ``ftq_flush_all`` or ``fence.i``, no active
+park, room in F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill
+write to the macros. A block may therefore be read several cycles after it
+was accepted. A read also goes ahead in the cycle of ``ftq_flush_valid``,
+because the FTQ raises it for an override one cycle late, together with the
+request for the override's new target. It waits only when the buffer entry
+it would read next is one of those flushed.
+
+A block in F1 that ``ftq_flush_valid`` names raises no ``ic_tlb_valid``, so it
+starts no ITLB walk. This covers a block that F0 launched in the cycle of an
+override that dropped it, which is still in F1 when the override's
+registered flush arrives. A block in F2 is never younger than an override of
+its cycle, so no MSHR, PLRU update or mark write is made for a dropped block.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
 carries the old copy, which holds the same line.

@@ -124,12 +124,20 @@ and the prefetch pointer then equals it and waits until predict passes it.
 
 A redirect, a correction, or an override that moves the pointer also
 empties the engine's stages (``ftq_pf_flush``), because their candidates
-belong to dropped blocks. A push by fetch does not. ``ftq_pf_flush`` is high
-in the cycle in which the FTQ decides the move, and the pointer takes its new
-value at the end of that cycle. The engine decides no advance or stop in a
-flush cycle and clears the one it registered in the cycle before, which the
-flush row overrides in that cycle, so no advance or stop from before the
-flush reaches the new pointer.
+belong to dropped blocks. A push by fetch does not. For a redirect or a
+correction ``ftq_pf_flush`` is high in the cycle in which the FTQ decides the
+move, and the pointer takes its new value at the end of that cycle. The
+engine decides no advance or stop in a flush cycle and clears the one it
+registered in the cycle before, which the flush row overrides in that cycle,
+so no advance or stop from before the flush reaches the new pointer.
+
+An override moves the pointer in its own cycle t, but ``ftq_pf_flush`` comes
+from a register in cycle t+1, so the override stays off the engine's paths.
+The advance or stop that arrives in cycle t+1 was decided in cycle t on the
+old path, and the FTQ drops it. A request in cycle t+1 comes from a block
+walked in cycle t-2 or earlier, which no override of cycle t drops, because
+every block younger than the overridden one was written in cycle t-1 or
+later. The top-level checker asserts this.
 
 The lead starts at the initial lead of the ``LEAD`` register and moves by 2
 between its minimum and maximum (the register fields, at most 32):
@@ -191,7 +199,8 @@ Flushes and fences
 
    * - event
      - engine
-   * - backend redirect, predecode correction, override that moves the pointer
+   * - backend redirect, predecode correction, override that moved the pointer
+       in the cycle before
      - stages emptied, stop cleared; the filter is kept
    * - fence.i
      - stages emptied, stop cleared, filter emptied, hint queue emptied
@@ -344,7 +353,7 @@ Engine ports
      - FTQ pointers with wrap bits
    * - ``ftq_pf_flush``
      - in
-     - the FTQ moved the prefetch pointer other than by the engine
+     - the FTQ moved the prefetch pointer other than by the engine, in this cycle for a redirect or correction and in the cycle before for an override
    * - ``pf_rd_ptr``; ``ftq_pf_start``, ``ftq_pf_taken``, ``ftq_pf_offset``
      - out; in
      - FTQ read port of W, same cycle
