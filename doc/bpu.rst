@@ -112,11 +112,14 @@ A slot of the hit entry is taken when all of these hold:
 * its valid bit is set
 * it is a conditional branch whose TAGE direction for its slot is taken, or
   its type is anything other than ``BRANCH`` and ``NONE``
-* its target code is not 3, or it is ``RET`` or ``RETCALL``
+* its target code is not 3, or its type is ``RET``, ``RETCALL``, ``IJUMP``
+  or ``ICALL``
 
-A ``RET`` or ``RETCALL`` slot takes its target from the return stack. Any
-other slot rebuilds it as the upper candidate that its code selects, followed
-by its 20 low target bits and a zero bit 0.
+A ``RET`` or ``RETCALL`` slot takes its target from the return stack. An
+``IJUMP`` or ``ICALL`` slot with code 3 (a far indirect slot) takes P1's next
+start of the block, which is ``bp_p1_target`` as P1 offered it one cycle
+earlier. Any other slot rebuilds its target as the upper candidate that its
+code selects, followed by its 20 low target bits and a zero bit 0.
 
 The P2 exit is the first row of this table that applies:
 
@@ -159,6 +162,29 @@ The P2 exit is the first row of this table that applies:
 Note that the cut case reports slot 1's type although the exit is not taken.
 A not-taken P2 exit never takes P1's next start, even without a hit.
 
+A far indirect slot is an indirect jump or call whose target the BTB entry
+cannot hold, either because the target lies outside the block's own 2 MiB
+region and its two neighbours, or because the slot was built from a record
+that was not the exit (see the main BTB under Training). We still predict it
+as a taken exit, so that ITTAGE can supply the target at P3. Its P2 next
+start is P1's next start because:
+
+* the micro BTB stores the whole next start (bits 63:1), so when P1 predicted
+  the same exit, P1's next start is the last committed target of the jump and
+  P2 does not override
+* when P1 predicted another exit, P2 overrides on the exit fields anyway, and
+  the target then matters only until P3
+* P1's next start is a register at P2, so the slot needs no target compare
+  and no adder after the macro read
+
+With P1's exit equal in taken bit, offset, type and history bit count, a far
+indirect exit therefore never overrides at P2, whatever P1's next start is.
+Otherwise P2 overrides and the PC register loads P1's next start again, which
+restarts P1 at the block that P1 had predicted. In both cases P3 overrides
+when ITTAGE predicts a target that differs from P1's next start in bits 63:1
+(see P3 override). A far ``ICALL`` exit pushes its return address like any
+other taken ``ICALL``.
+
 The history bits of the P2 exit are counted from the hit entry. Every valid
 ``BRANCH`` slot at or before the exit gives one bit, so the count ``n2`` is:
 
@@ -187,8 +213,10 @@ the two. The redirect still wins for the PC register.
 
 P2 is the critical stage. A slot target's equality with the P1 target is
 formed from the compare precomputed in P1 for its upper candidate and a
-20-bit compare of the low bits. The next start check of a not-taken P1 exit
-uses no BTB data. P2 forms ``start + 2 * (offset + 1)`` from the registered
+20-bit compare of the low bits. A far indirect slot's target is P1's own, so
+its equality is constant and its target is one more register input of the
+slot's target mux beside the return stack address. The next start check of
+a not-taken P1 exit uses no BTB data. P2 forms ``start + 2 * (offset + 1)`` from the registered
 start and P1's registered offset beside the macro read, compares it with
 P1's registered next start, and adds the result to the difference of the
 no-hit case and of both not-taken rows of every way. Every BTB way's exit,
@@ -370,7 +398,7 @@ and way, so a row holds one entry:
    * - 2
      - ``s[63:21] - 1``
    * - 3
-     - target unknown or out of reach, the slot is never taken unless it is a return
+     - target unknown or out of reach, the slot is never taken unless its type is ``RET``, ``RETCALL``, ``IJUMP`` or ``ICALL``
 
 The upper candidates wrap modulo ``2**43``.
 
@@ -825,6 +853,7 @@ offset and type, and its target is chosen by type:
 A slot with no target gets code 3 and zero low bits. A slot with a target
 gets the first matching code of 0, 1 and 2 for its bits 63:21, and its bits
 20:1 as the low bits. When none matches it gets code 3 and zero low bits. An
+``IJUMP`` or ``ICALL`` slot with code 3 is a far indirect slot at P2. An
 ``IJUMP`` or ``ICALL`` record that is not the exit copies the code and low
 bits of the old entry's slot ``k`` when the block hit at P2 and that slot is
 valid with the same offset and type.
@@ -1036,6 +1065,15 @@ ports:
    * - ``hist_p1_pointer``
      - 10
      - history pointer that P1 sees
+   * - ``itt_wr_fire``
+     - 5
+     - the head of ITTAGE table ``k``'s queue leaves it in this cycle (bit ``k - 1``), written or lost to the sweep
+   * - ``itt_wr_index``
+     - 45
+     - index of that head at ``9 * (k - 1)``, bank at index bit 0 and macro row at bits 8:1
+   * - ``itt_wr_entry``
+     - 320
+     - entry of that head at ``64 * (k - 1)``
 
 ITTAGE
 ------
@@ -1069,10 +1107,16 @@ Entry
      - useful epoch
 
 The predicted target of an entry for block start ``s`` is
-``{s[63:50], entry[61:13], 1'b0}``. A target whose bits 63:50 differ from
-those of its block start is therefore stored but never predicted. Canonical
-Sv39 and Sv48 addresses have equal bits 63:47, so this only loses jumps
-between the two halves of the address space.
+``{s[63:50], entry[61:13], 1'b0}``, so ITTAGE reaches every target within
+the block's 1 PiB region, far beyond the main BTB's reach. A target whose
+bits 63:50 differ from those of its block start is stored (bits 49:1) but
+never predicted. The training never finds such a provider correct, so its
+counter falls to 0, it keeps the same field, and the jump allocates again on
+every mispredict. Once such an entry provides, P3 also overrides a correct
+micro BTB target of that jump with the wrong upper bits. Canonical Sv39 and
+Sv48 addresses have equal bits 63:47, so this only affects jumps between the
+two halves of the address space, and in bare mode jumps across a 2**50
+boundary.
 
 The confidence counter is an unsigned value from 0 to 3 that saturates at
 both ends. The useful bit counts only while the entry's useful epoch equals
@@ -1131,6 +1175,10 @@ P3 overrides (``bp_p3_valid``) when all of these hold:
   ``ICALL``
 * ITTAGE predicts, and the predicted target differs from the P3 next start
   in bits 63:1
+
+A far indirect exit (see P2) follows the same rule, with P1's next start as
+the P3 next start. A far exit for which ITTAGE does not predict goes to P1's
+next start, and the backend redirects it when that is wrong.
 
 ``bp_p3_taken``, ``bp_p3_offset`` and ``bp_p3_cfi`` show the P3 exit.
 ``bp_p3_target`` is the ITTAGE target when the exit is a taken ``IJUMP`` or
@@ -1273,6 +1321,36 @@ block at the new target is offered in the next cycle. ``dmi_ittage_train_checker
 holds the queue bounds, and the formal check ``bpu_queue`` proves them for the
 five ITTAGE queues with the BTB and bimodal queues.
 
+``dmi_ittage_checker`` also observes every ITTAGE table write, so that a
+reference model can compare the writes directly rather than through later
+predictions. In its instance ``u_ittage_checker`` in the ``dmi_bpu`` scope,
+these signals describe the cycle in which a queue head leaves its queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``itt_obs_fire``
+     - 5
+     - table ``k``'s head leaves its queue (bit ``k - 1``)
+   * - ``itt_obs_written``
+     - 5
+     - that head reaches its macro, which is every head that leaves outside sweep cycles ``n`` below 256
+   * - ``itt_obs_bank``
+     - 5
+     - bank of table ``k``'s head (bit ``k - 1``)
+   * - ``itt_obs_row``
+     - 40
+     - macro row of table ``k``'s head at ``8 * (k - 1)``
+   * - ``itt_obs_entry``
+     - 320
+     - written entry of table ``k`` at ``64 * (k - 1)``
+
+The same checker asserts that every written entry is valid and that a head
+never leaves its queue in a cycle in which its bank is read.
+
 The top-level test ``top_ittage_override`` runs the interpreter program and
 times every P3 override that the FTQ takes, from the P1 write of the
 overriding block to the P1 write at its new target. It fails unless every
@@ -1312,9 +1390,6 @@ in both variants and none of them was predicted taken:
 How many returns fall inside the sweep depends on how fast the program
 runs, so a limit on all mispredicted returns would measure the memory
 latency rather than the return stack.
-
-An indirect target that the main BTB cannot reach (target code 3) is never a
-taken P2 exit, so ITTAGE cannot override it.
 
 Verification
 ------------
