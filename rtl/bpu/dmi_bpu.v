@@ -675,6 +675,10 @@ module dmi_bpu #(
       .sweep_row   (sweep_count_reg[SWEEP_W-3:0])
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ITT_TABLES-1:0] itt_wr_fire = itt_wr_valid & itt_wr_ready;  // read by the reference model
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // P3 OVERRIDE
   // The target compare follows the P3 registers, so the override reaches the
   // PC register and the P2 squash late in the cycle. P2 gates on it only at

@@ -130,6 +130,7 @@ module dmi_bpu_p2 #(
       reg     [              1:0] slot_branch;
       reg     [              1:0] slot_fixed;
       reg     [              1:0] slot_return;
+      reg     [              1:0] slot_far;
       reg     [              1:0] slot_eq;
       reg     [              1:0] slot_differs;
       reg     [`DMI_HW_IDX_W-1:0] slot_offset                                         [0:1];
@@ -149,6 +150,8 @@ module dmi_bpu_p2 #(
           slot_cfi[slot] = slot_field[slot][SLOT_CFI_LSB+:`DMI_CFI_W];
           slot_return[slot] = (slot_cfi[slot] == `DMI_CFI_RET) ||
               (slot_cfi[slot] == `DMI_CFI_RETCALL);
+          slot_far[slot] = (slot_field[slot][SLOT_CODE_LSB+:2] == CODE_NONE) &&
+              ((slot_cfi[slot] == `DMI_CFI_IJUMP) || (slot_cfi[slot] == `DMI_CFI_ICALL));
           case (slot_field[slot][SLOT_CODE_LSB+:2])
             CODE_PLUS: begin
               slot_upper = p2_upper_plus;
@@ -167,12 +170,14 @@ module dmi_bpu_p2 #(
               slot_upper_eq = 1'b0;
             end
           endcase
-          slot_target[slot] = slot_return[slot] ? ras_top :
+          // A far indirect slot keeps P1's next start and leaves the target to ITTAGE
+          slot_target[slot] = slot_return[slot] ? ras_top : slot_far[slot] ? p2_p1_target :
               {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0};
-          slot_eq[slot] = slot_return[slot] ? ras_eq :
+          slot_eq[slot] = slot_return[slot] ? ras_eq : slot_far[slot] ||
               (slot_upper_eq &&
                (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target[LOW_W:1]));
-          slot_known = (slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot];
+          slot_known = (slot_field[slot][SLOT_CODE_LSB+:2] != CODE_NONE) || slot_return[slot] ||
+              slot_far[slot];
           slot_branch[slot] = slot_valid[slot] && (slot_cfi[slot] == `DMI_CFI_BRANCH);
           slot_fixed[slot] = slot_valid[slot] && slot_known &&
               (slot_cfi[slot] != `DMI_CFI_BRANCH) && (slot_cfi[slot] != `DMI_CFI_NONE);
