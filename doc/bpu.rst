@@ -183,7 +183,10 @@ Otherwise P2 overrides and the PC register loads P1's next start again, which
 restarts P1 at the block that P1 had predicted. In both cases P3 overrides
 when ITTAGE predicts a target that differs from P1's next start in bits 63:1
 (see P3 override). A far ``ICALL`` exit pushes its return address like any
-other taken ``ICALL``.
+other taken ``ICALL``. Training treats a far exit like any other indirect
+exit. The committed target still gives the slot code 3 and zero low bits,
+and ITTAGE updates its provider and allocates from ``ftq_cm_target`` (see
+ITTAGE), storing bits 49:1 of the target.
 
 The history bits of the P2 exit are counted from the hit entry. Every valid
 ``BRANCH`` slot at or before the exit gives one bit, so the count ``n2`` is:
