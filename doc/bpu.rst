@@ -117,9 +117,11 @@ A slot of the hit entry is taken when all of these hold:
 
 A ``RET`` or ``RETCALL`` slot takes its target from the return stack. An
 ``IJUMP`` or ``ICALL`` slot with code 3 (a far indirect slot) takes P1's next
-start of the block, which is ``bp_p1_target`` as P1 offered it one cycle
-earlier. Any other slot rebuilds its target as the upper candidate that its
-code selects, followed by its 20 low target bits and a zero bit 0.
+start of the block (``bp_p1_target`` as P1 offered it one cycle earlier)
+when P1's exit is taken with the slot's offset and type, and its own
+fall-through ``start + 2 * (offset + 1)`` otherwise. Any other slot rebuilds
+its target as the upper candidate that its code selects, followed by its 20
+low target bits and a zero bit 0.
 
 The P2 exit is the first row of this table that applies:
 
@@ -166,24 +168,28 @@ A far indirect slot is an indirect jump or call whose target the BTB entry
 cannot hold, either because the target lies outside the block's own 2 MiB
 region and its two neighbours, or because the slot was built from a record
 that was not the exit (see the main BTB under Training). We still predict it
-as a taken exit, so that ITTAGE can supply the target at P3. Its P2 next
-start is P1's next start because:
+as a taken exit, so that ITTAGE can supply the target at P3. We chose its
+P2 next start for these reasons:
 
-* the micro BTB stores the whole next start (bits 63:1), so when P1 predicted
-  the same exit, P1's next start is the last committed target of the jump and
-  P2 does not override
-* when P1 predicted another exit, P2 overrides on the exit fields anyway, and
-  the target then matters only until P3
-* P1's next start is a register at P2, so the slot needs no target compare
-  and no adder after the macro read
+* the micro BTB stores the whole next start (bits 63:1), so when P1
+  predicted the same exit, P1's next start is the last committed target of
+  the jump, and keeping it means P2 never overrides on the target
+* when P1 predicted another exit, P2 overrides on the exit fields anyway. The
+  slot's fall-through is then right for the one case the BTB can know about,
+  an indirect jump that has only ever gone to the next instruction (its
+  record was never the exit, as in a dispatch to the handler placed right
+  after the jump)
+* neither choice needs a target compare. The fall-through is a 5-bit add on
+  the slot's offset beside the tag match, like the other slot targets, so
+  nothing is added after the way select
 
 With P1's exit equal in taken bit, offset, type and history bit count, a far
 indirect exit therefore never overrides at P2, whatever P1's next start is.
-Otherwise P2 overrides and the PC register loads P1's next start again, which
-restarts P1 at the block that P1 had predicted. In both cases P3 overrides
-when ITTAGE predicts a target that differs from P1's next start in bits 63:1
-(see P3 override). A far ``ICALL`` exit pushes its return address like any
-other taken ``ICALL``. Training treats a far exit like any other indirect
+Otherwise P2 overrides. Its next start is P1's when only the history bit
+count differs, and the slot's fall-through in every other case. In every
+case P3 overrides when ITTAGE predicts a target that differs from the P2
+next start in bits 63:1 (see P3 override). A far ``ICALL`` exit pushes its
+return address like any other taken ``ICALL``. Training treats a far exit like any other indirect
 exit. The committed target still gives the slot code 3 and zero low bits,
 and ITTAGE updates its provider and allocates from ``ftq_cm_target`` (see
 ITTAGE), storing bits 49:1 of the target.
@@ -216,10 +222,9 @@ the two. The redirect still wins for the PC register.
 
 P2 is the critical stage. A slot target's equality with the P1 target is
 formed from the compare precomputed in P1 for its upper candidate and a
-20-bit compare of the low bits. A far indirect slot's target is P1's own, so
-its equality is constant and its target is one more register input of the
-slot's target mux beside the return stack address. The next start check of
-a not-taken P1 exit uses no BTB data. P2 forms ``start + 2 * (offset + 1)`` from the registered
+20-bit compare of the low bits. A far indirect slot's target equals P1's
+exactly when the slot's exit equals P1's, so it needs no target compare. The
+next start check of a not-taken P1 exit uses no BTB data. P2 forms ``start + 2 * (offset + 1)`` from the registered
 start and P1's registered offset beside the macro read, compares it with
 P1's registered next start, and adds the result to the difference of the
 no-hit case and of both not-taken rows of every way. Every BTB way's exit,
@@ -1179,9 +1184,9 @@ P3 overrides (``bp_p3_valid``) when all of these hold:
 * ITTAGE predicts, and the predicted target differs from the P3 next start
   in bits 63:1
 
-A far indirect exit (see P2) follows the same rule, with P1's next start as
-the P3 next start. A far exit for which ITTAGE does not predict goes to P1's
-next start, and the backend redirects it when that is wrong.
+A far indirect exit (see P2) follows the same rule. A far exit for which
+ITTAGE does not predict goes to its P2 next start, and the backend redirects
+it when that is wrong.
 
 ``bp_p3_taken``, ``bp_p3_offset`` and ``bp_p3_cfi`` show the P3 exit.
 ``bp_p3_target`` is the ITTAGE target when the exit is a taken ``IJUMP`` or
