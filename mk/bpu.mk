@@ -10,7 +10,7 @@ BPU_RANDOM_CYCLES ?= 30000
 BPU_VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Irtl/include \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module tb_bpu
 
-BPU_TESTS := random loop bubble ras
+BPU_TESTS := random loop bubble ras far
 TESTS += $(addprefix bpu_,$(BPU_TESTS))
 
 $(BPU_BUILD)/Vtb_bpu: $(BPU_RTL) $(BPU_CHECKERS) $(BPU_MODEL) $(BPU_TB_SRCS) dv/checkers/bpu.f dv/tlm/bpu.f
@@ -30,6 +30,9 @@ test-bpu_bubble: $(BPU_BUILD)/Vtb_bpu
 
 test-bpu_ras: $(BPU_BUILD)/Vtb_bpu
 	$< +test=ras +seed=$(BPU_SEED) +cycles=8000
+
+test-bpu_far: $(BPU_BUILD)/Vtb_bpu
+	$< +test=far +seed=$(BPU_SEED) +cycles=40000
 
 # Training queue bounds, k-induction at an 8-entry FTQ
 FORMAL += bpu_queue

@@ -131,6 +131,9 @@ module dmi_bpu_p2 #(
       reg     [              1:0] slot_fixed;
       reg     [              1:0] slot_return;
       reg     [              1:0] slot_far;
+      reg     [              1:0] slot_p1_exit;
+      reg     [              5:0] slot_end_low;
+      reg     [    `DMI_VA_W-1:0] slot_fall_through                                   [0:1];
       reg     [              1:0] slot_eq;
       reg     [              1:0] slot_differs;
       reg     [`DMI_HW_IDX_W-1:0] slot_offset                                         [0:1];
@@ -170,9 +173,18 @@ module dmi_bpu_p2 #(
               slot_upper_eq = 1'b0;
             end
           endcase
-          // A far indirect slot keeps P1's next start and leaves the target to ITTAGE
-          slot_target[slot] = slot_return[slot] ? ras_top : slot_far[slot] ? p2_p1_target :
-              {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0};
+
+          // A far indirect slot keeps P1's next start when P1 predicted the same
+          // exit, and otherwise goes to its fall-through until ITTAGE overrides.
+          slot_p1_exit[slot] = p2_p1_taken && (slot_offset[slot] == p2_p1_offset) &&
+              (slot_cfi[slot] == p2_p1_cfi);
+          slot_end_low = {1'b0, p2_start[5:1]} + {2'b00, slot_offset[slot]} + 1'b1;
+          slot_fall_through[slot] = {
+            slot_end_low[5] ? p2_start_upper_plus : p2_start_upper, slot_end_low[4:0], p2_start[0]
+          };
+          slot_target[slot] = slot_return[slot] ? ras_top :
+              !slot_far[slot] ? {slot_upper, slot_field[slot][SLOT_LOW_LSB+:LOW_W], 1'b0} :
+              slot_p1_exit[slot] ? p2_p1_target : slot_fall_through[slot];
           slot_eq[slot] = slot_return[slot] ? ras_eq : slot_far[slot] ||
               (slot_upper_eq &&
                (slot_field[slot][SLOT_LOW_LSB+:LOW_W] == p2_p1_target[LOW_W:1]));

@@ -154,11 +154,14 @@ module tb_bpu;
   int i_param[MAX_INSTR];
   int i_count[MAX_INSTR];
   int end_map[int];  // last halfword address / 2 -> instruction
+  bit [63:0] place_at;  // start of the next emitted instruction when not zero
 
   function automatic int emit(int len, bit [2:0] cfi, int target = -1, mode_e mode = ALWAYS,
                               int param = 0);
     int k = n_instr++;
     i_start[k] = k == 0 ? BOOT : i_start[k-1] + 64'(i_len[k-1]);
+    if (place_at != 0) i_start[k] = place_at;
+    place_at = 0;
     i_len[k] = len;
     i_cfi[k] = cfi;
     i_target[k] = target;
@@ -277,6 +280,64 @@ module tb_bpu;
     first_blocks = '{i_start[1], i_start[s1]};
   endfunction
 
+  // Indirect calls and jumps from a ring near the boot address to handlers
+  // 12 MiB below and 16 MiB above it, out of the main BTB's reach. The ring
+  // holds more blocks than the micro BTB, so some far exits reach P2 with
+  // another P1 exit. Every third site alternates between two targets, which
+  // the history of the handlers' loop branches does not follow.
+  localparam bit [63:0] FAR_ABOVE = 64'h0100_0000;
+  localparam bit [63:0] FAR_BELOW = 64'h00c0_0000;
+  localparam int FAR_HANDLERS = 6;
+
+  function automatic void far_program(int sites);
+    int ring_start[$], site[$], back[$], handler[FAR_HANDLERS];
+    int k;
+    n_instr = 0;
+    for (int b = 0; b < sites; b++) begin
+      ring_start.push_back(emit(4, CFI_NONE));
+      void'(emit(2, CFI_NONE));
+      site.push_back(emit(4, (b % 4 == 3) ? CFI_IJUMP : CFI_ICALL));
+      back.push_back(emit(4, CFI_NONE));
+      void'(emit(4, CFI_JUMP));
+    end
+    for (int b = 0; b < sites; b++) i_target[back[b]+1] = (b == sites - 1) ? 0 : ring_start[b+1];
+
+    // Handlers end in a return
+    for (int h = 0; h < FAR_HANDLERS; h++) begin
+      place_at = (h % 2 == 0) ? BOOT + FAR_ABOVE + 64'(h) * 64'h1_0000 :
+          BOOT - FAR_BELOW + 64'(h) * 64'h1000;
+      handler[h] = emit(4, CFI_NONE);
+      k = emit(4, CFI_BRANCH, -1, LOOP, 3);
+      i_target[k] = k + 2;
+      void'(emit(4, CFI_NONE));
+      void'(emit(4, CFI_RET));
+    end
+
+    // An indirect jump goes to a tail that jumps back indirectly
+    for (int b = 0; b < sites; b++) begin
+      k = site[b];
+      i_alts[k] = (b % 3 == 0) ? 2 : 1;
+      for (int a = 0; a < i_alts[k]; a++) begin
+        if (i_cfi[k] == CFI_ICALL) begin
+          i_alt[k][a] = handler[(b+a)%FAR_HANDLERS];
+        end else begin
+          place_at = BOOT + FAR_ABOVE + 64'h10_0000 + 64'(b) * 64'h200 + 64'(a) * 64'h40;
+          i_alt[k][a] = emit(4, CFI_NONE);
+          void'(emit(2, CFI_NONE));
+          void'(emit(4, CFI_IJUMP));
+          i_alts[n_instr-1] = 1;
+          i_alt[n_instr-1][0] = back[b];
+        end
+      end
+    end
+    finish_program();
+  endfunction
+
+  function automatic bit far_from(bit [63:0] start, bit [63:0] target);
+    bit [42:0] distance = target[63:21] - start[63:21];
+    return distance != 43'd0 && distance != 43'd1 && distance != '1;
+  endfunction
+
   // ARCHITECTURAL EXECUTION
   bit [63:0] arch_stack      [$];
   int        max_depth = 256;
@@ -375,6 +436,7 @@ module tb_bpu;
   int n_p1_writes, n_p2, n_redirects, n_commits, n_drops, n_btb_taken;
   int n_return_wrong, n_return_right, n_resets, n_cm_stalls, n_p3;
   int probe_return_wrong, probe_return_right, n_first_block, n_sweep_redirects;
+  int n_far, n_far_right, n_far_p3;
   bit [63:0] first_blocks[$];
 
   // a is beyond b when it lies 1 to 64 entries after it
@@ -406,6 +468,11 @@ module tb_bpu;
       k = instr_ending(e.start, o);
       if (k < 0) continue;
       taken = execute(k, target);
+      if ((i_cfi[k] == CFI_IJUMP || i_cfi[k] == CFI_ICALL) && far_from(e.start, target) &&
+          !e.sweep) begin
+        n_far++;
+        if (o == e.exit.offset && e.exit.taken && target == e.exit.target) n_far_right++;
+      end
       if (i_cfi[k] == CFI_RET && e.exit.taken && o == e.exit.offset && e.exit.cfi == CFI_RET) begin
         if (target == e.exit.target) n_return_right++;
         else begin
@@ -526,6 +593,10 @@ module tb_bpu;
         delay_min = 60;
         delay_max = 70;
       end
+      "far": begin
+        far_program(40);
+        reset_at = cycles / 2;
+      end
       default: begin
         $display("FAIL unknown test %s", test_name);
         $finish(1);
@@ -620,6 +691,7 @@ module tb_bpu;
           alloc_ptr = bp_p3_ptr + 1;
           if (ptr_after(resolve_ptr, alloc_ptr)) resolve_ptr = alloc_ptr;
           n_p3++;
+          if (far_from(e.start, bp_p3_target)) n_far_p3++;
         end else if (bp_p2_valid) begin
           entry_t e;
           e = ftq[bp_p2_ptr[5:0]];
@@ -719,6 +791,15 @@ module tb_bpu;
             probe_return_right, probe_return_wrong, n_first_block);
         if (n_drops == 0 || probe_return_wrong != 0 || probe_return_right < 50 || n_first_block == 0) begin
           $display("no dropped push, an inexact repair, or too few returns");
+          ok = 0;
+        end
+      end
+      "far": begin
+        $display(
+            "far indirect exits: %0d executed after the sweep, %0d predicted right, %0d P3 overrides to a far target",
+            n_far, n_far_right, n_far_p3);
+        if (n_far < 1000 || n_far_p3 < 100 || 5 * n_far_right < 2 * n_far) begin
+          $display("too few far exits or P3 overrides, or fewer than 40%% predicted right");
           ok = 0;
         end
       end
