@@ -1431,12 +1431,22 @@ return stack properties.
    * - ``bpu_ras``
      - shallow calls whose first blocks after a call and a return mispredict, and a guard that sends the wrong path into a recursion of more than 32 calls with redirects 60 to 70 cycles late
      - model agreement, dropped pushes, and no mispredicted return target once the wrong-path overflows have been repaired
+   * - ``bpu_far``
+     - ring of 40 indirect calls and jumps near the boot address to handlers 12 MiB below and 16 MiB above it, every third with two targets, 20% stalls, reset in mid-traffic
+     - model agreement, at least 1,000 far exits after the sweep, at least 100 P3 overrides to a far target, and at least 40% of far exits predicted right
 
 The last run of these tests passed with the default seed. With seeds 2 to 13
 (100,000 cycles random, 20,000 cycles return stack) every run agreed with the
 model, and every run passed except random seed 9, whose program calls without
 ever returning, so the run reaches no predicted return and reports a failure.
 ``BPU_SEED`` and ``BPU_RANDOM_CYCLES`` select longer runs.
+
+``bpu_far`` fails until the reference model predicts far indirect slots as
+this note states. Run from a copy of the testbench that does not stop at a
+model mismatch, at seeds 1 to 4 it predicted 1,237 of 2,813, 1,289 of 2,823,
+1,389 of 2,879 and 1,305 of 2,851 far exits right, with 1,367 to 1,501 P3
+overrides to a far target. With the earlier P2 rule, seed 1 predicted none of
+2,245 right.
 
 The formal check ``bpu_queue`` proves by k-induction (depth 6) at an 8-entry
 FTQ that each update queue's count plus the update being formed never exceeds
