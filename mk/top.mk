@@ -19,7 +19,7 @@ TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 page
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
-  ittage_override ittage_itlb ras_wrongpath
+  ittage_override ittage_itlb ras_wrongpath override_first
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -137,6 +137,12 @@ TOP_ARGS_ittage_override := +program=$(PROGRAMS_DIR)/interp/interp \
 TOP_NEEDS_ittage_itlb := programs-ittage_itlb
 TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
   +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR)
+
+# The first block after each backend and predecode redirect is overridden at P2 or P3,
+# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss); the whole trace is run
+TOP_NEEDS_override_first := programs-override_first
+TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_first \
+  +first_override_min=20 +max_instr=0
 
 # Every return predicted taken must go to the right address. Returns not predicted taken
 # are blocks of the init sweep and blocks not yet in the BTB, which the return stack never

@@ -349,6 +349,7 @@ module tb_top #(
   longint unsigned override_from;
   logic [63:0] override_target;
   int unsigned override_walk_min_count = 0;
+  int unsigned first_override_min = 0;  // each case of tb_override_pkg at least this often
   longint unsigned override_walks = 0;  // overrides whose target page then missed in the ITLB
   bit override_walk_open;
   longint unsigned override_walk_cycle;
@@ -418,6 +419,7 @@ module tb_top #(
     void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
+    void'($value$plusargs("first_override_min=%d", first_override_min));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
@@ -827,6 +829,7 @@ module tb_top #(
     if (complete && override_measured < override_min_count)
       tb_error($sformatf("ITTAGE override: only %0d measured overrides, the test needs %0d",
                          override_measured, override_min_count));
+    tb_override_pkg::report(complete, first_override_min);
 
     // target 4
     $display("  target 4: %0d redirects to missing lines, redirect to ARVALID worst %0d cycles (bound %0d), cycles behind a waiting AR %0d, no AR seen %0d",
