@@ -159,3 +159,29 @@ For the other changes we found no fault:
   returns taken, to address zero, so the test catches it. Returns whose block
   misses both BTBs are outside the test, which is already listed as a known
   weakness.
+
+Review of the override timing change
+------------------------------------
+
+After the first synthesis runs showed every failing path running from the P2
+and P3 overrides through the FTQ into the L1I, the prefetch engine and
+delivery, the plan was changed so that an override reaches the other units a
+cycle later from registers, and the layout was split unit by unit. The change
+was reviewed from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - F0 takes P1's next start in cycle 1 after a redirect, so fetch runs a cycle ahead of P1. A P3 override in cycle 3 squashes a block that is already in F2, reaches D1 before the registered flush, and is delivered as correct path under an entry that the override's target reuses.
+     - high
+     - F0 takes a block from P1 at the earliest in the cycle P1 writes it, never from P1's next start. The registered flush is applied to D1 as well. The bound checkers assert that no block younger than an override's block reaches D2 and that no block in F2 is younger than an override of the same cycle.
+     - ``top_override_first`` and ``top_b_override_first``: the first block after backend and predecode redirects is overridden at P3 and at P2, with the block behind it taken by F0 from P1 in the cycle P1 writes it, and after ``fence.i`` and ``sfence.vma`` with the first block missing in the L1I and the ITLB. Each case must occur 20 times, and the backend checks every delivered instruction. ``top_ittage_override`` runs the interpreter with the same assertions.
+   * - In the unit-by-unit layout every unit port gets 40% maximum and 5% minimum delays. The override path spans the prediction unit and the FTQ in one cycle, so a correct 2,250 ps path fails the prediction unit's run, while two 1,500 ps halves of a 3,000 ps path pass both runs. The minimum delays credit hold with 260 ps that a flop-to-flop path does not have.
+     - high
+     - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
+     - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement.
