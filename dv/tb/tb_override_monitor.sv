@@ -12,8 +12,8 @@ package tb_override_pkg;
     bit p3;                  // the first block was overridden at P3
     int delay2;              // cycles from the redirect to each override
     int delay3;
-    bit squashed_from_p1;    // the block after it was taken by F0 from P1 before a P3 override
-    bit corrected_from_p1;   // the block after the override was taken by F0 from P1
+    int first_bypass;        // cycles from the redirect to the first and the last time F0
+    int last_bypass;         // took the next entry from P1, 0 for never
   } ftq_record_t;
 
   typedef struct {
@@ -27,12 +27,13 @@ package tb_override_pkg;
   fetch_record_t fetch_records[int];
 
   function automatic void report(bit complete, int unsigned minimum);
-    string names[10] = '{"backend redirect, P3", "backend redirect, P2",
+    string names[11] = '{"backend redirect, P3", "backend redirect, P2",
                          "predecode redirect, P3", "predecode redirect, P2",
                          "L1I miss, P3", "L1I miss, P2", "ITLB miss, P3", "ITLB miss, P2",
                          "P3, squashed block fetched from P1",
-                         "P2, next block fetched from P1"};
-    longint unsigned counts[10];
+                         "P2, next block fetched from P1",
+                         "P2, squashed block fetched from P1"};
+    longint unsigned counts[11];
     longint unsigned redirects[3];
     longint unsigned overridden[3];
     longint unsigned delays[2][8];
@@ -65,8 +66,10 @@ package tb_override_pkg;
       if (fetch.l1i_miss && p2) counts[5]++;
       if (fetch.itlb_miss && p3) counts[6]++;
       if (fetch.itlb_miss && p2) counts[7]++;
-      if (record.squashed_from_p1 && p3) counts[8]++;
-      if (record.corrected_from_p1 && p2) counts[9]++;
+      // A block taken from P1 up to the override's cycle is the one the override squashes.
+      if (p3 && record.first_bypass != 0 && record.first_bypass <= record.delay3) counts[8]++;
+      if (p2 && record.last_bypass > record.delay2) counts[9]++;
+      if (p2 && record.first_bypass != 0 && record.first_bypass <= record.delay2) counts[10]++;
     end
 
     $display("  first block after a redirect: backend %0d (overridden %0d), predecode %0d (overridden %0d), other %0d",
@@ -80,7 +83,8 @@ package tb_override_pkg;
     end
     foreach (names[i]) begin
       $display("  first block case %-36s %0d", {names[i], ":"}, counts[i]);
-      if (complete && counts[i] < minimum)
+      // F0 takes a P1 block in a P2 override's own cycle only where P1 still offers it then
+      if (complete && i < 10 && counts[i] < minimum)
         tb_pkg::tb_error($sformatf("first block override: case '%s' seen %0d times, the test needs %0d",
                                    names[i], counts[i], minimum));
     end
@@ -142,8 +146,8 @@ module tb_override_ftq_tap #(
           record.delay2 = age;
         end
         if (bypass && ftq_f0_ptr[FTQ_IDX_W-1:0] == next) begin
-          if (!record.p2 && !record.p3) record.squashed_from_p1 = 1;
-          else record.corrected_from_p1 = 1;
+          if (record.first_bypass == 0) record.first_bypass = age;
+          record.last_bypass = age;
         end
       end
 
