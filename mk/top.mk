@@ -19,7 +19,7 @@ TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 page
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
-  ittage_override ittage_itlb ras_wrongpath override_first
+  ittage_override ittage_itlb ras_wrongpath override_first far_dispatch
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -143,6 +143,12 @@ TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
 TOP_NEEDS_override_first := programs-override_first
 TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_first \
   +first_override_min=20 +max_instr=0
+
+# Indirect calls from one site to handlers near it and 8 MiB away, beyond the main BTB's
+# reach; ITTAGE must predict far targets once trained
+TOP_NEEDS_far_dispatch := programs-far_dispatch
+TOP_ARGS_far_dispatch := +program=$(PROGRAMS_DIR)/far_dispatch/far_dispatch \
+  +itt_far_min=1 +max_instr=0
 
 # Every return predicted taken must go to the right address. Returns not predicted taken
 # are blocks of the init sweep and blocks not yet in the BTB, which the return stack never

@@ -350,6 +350,7 @@ module tb_top #(
   logic [63:0] override_target;
   int unsigned override_walk_min_count = 0;
   int unsigned first_override_min = 0;  // each case of tb_override_pkg at least this often
+  int unsigned itt_far_min = 0;  // far indirect targets that ITTAGE must predict
   longint unsigned override_walks = 0;  // overrides whose target page then missed in the ITLB
   bit override_walk_open;
   longint unsigned override_walk_cycle;
@@ -420,6 +421,7 @@ module tb_top #(
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("first_override_min=%d", first_override_min));
+    void'($value$plusargs("itt_far_min=%d", itt_far_min));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
@@ -746,6 +748,11 @@ module tb_top #(
              dmi_tlm_pkg::bpu_blocks_compared, dmi_tlm_pkg::bpu_mismatches);
     if (dmi_tlm_pkg::bpu_blocks_compared == 0) tb_error("prediction model compared no block");
     if (dmi_tlm_pkg::bpu_mismatches != 0) tb_error("prediction model mismatches");
+    $display("  indirect targets out of the main BTB's reach: %0d committed, %0d of them predicted by ITTAGE",
+             dut.u_bpu.u_tlm_bpu.itt_far_commits, dut.u_bpu.u_tlm_bpu.itt_far_correct);
+    if (complete && dut.u_bpu.u_tlm_bpu.itt_far_correct < itt_far_min)
+      tb_error($sformatf("ITTAGE predicted %0d far indirect targets, the test needs %0d",
+                         dut.u_bpu.u_tlm_bpu.itt_far_correct, itt_far_min));
 `endif
     $display("  mispredictions: conditional %0d of %0d (%s), indirect %0d of %0d (%s), return %0d of %0d (%s)",
              backend.branch_misses, backend.branches, percent(backend.branch_misses, backend.branches),

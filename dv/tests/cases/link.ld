@@ -4,6 +4,7 @@ ENTRY(_start)
 MEMORY
 {
   RAM (rwx) : ORIGIN = 0x80000000, LENGTH = 4M
+  FAR (rwx) : ORIGIN = 0x80800000, LENGTH = 1M
 }
 
 SECTIONS
@@ -27,6 +28,9 @@ SECTIONS
   .pagetables 0x80180000 : { KEEP(*(.pagetables)) } > RAM
   .pages 0x80190000 : { KEEP(*(.pages)) } > RAM
   .megapage 0x80200000 : { KEEP(*(.megapage)) } > RAM
+
+  /* CODE BEYOND THE MAIN BTB'S REACH FROM THE MAIN PROGRAM */
+  .far 0x80800000 : { KEEP(*(.far)) } > FAR
 
   /DISCARD/ : { *(.comment) *(.note .note.*) *(.riscv.attributes) *(.eh_frame*) }
 }
