@@ -76,7 +76,10 @@ module dmi_bpu_model
     input logic [215:0] tage_wr_entries,
     input logic [  9:0] hist_p1_pointer,
     input logic [197:0] hist_tage_folds,
-    input logic [129:0] hist_ittage_folds
+    input logic [129:0] hist_ittage_folds,
+    input logic [  4:0] itt_wr_fire,
+    input logic [ 44:0] itt_wr_index,
+    input logic [319:0] itt_wr_entry
 );
 
   localparam int PtrMod = 2 * FTQ_ENTRIES;
@@ -233,6 +236,8 @@ module dmi_bpu_model
     itt_entry_t  itt_entry[IttageTables];
     int          itt_provider;
     logic        itt_alt_differs;
+    logic        itt_p3_taken;   // P3 took the ITTAGE target for a taken indirect exit
+    logic [63:0] itt_p3_target;
   } meta_t;
 
   typedef struct {
@@ -313,6 +318,8 @@ module dmi_bpu_model
   int itt_predictions;
   int p3_overrides;
   int itt_writes;
+  int itt_far_commits;  // committed indirect exits out of the main BTB's reach
+  int itt_far_correct;  // of which ITTAGE predicted the target at P3
   int itt_allocations;
   int epoch_changes;
   int alloc_failure_peak;  // highest ITTAGE failure count reached
@@ -588,9 +595,21 @@ module dmi_bpu_model
   endfunction
 
   // P2 EXIT
+  function automatic bit far_indirect(input btb_slot_t slot);
+    return slot.code == 2'd3 && (slot.cfi == `DMI_CFI_IJUMP || slot.cfi == `DMI_CFI_ICALL);
+  endfunction
+
+  // A far indirect slot keeps P1's next start when P1 predicted the same taken exit, and
+  // goes to its own fall-through otherwise, until ITTAGE at P3.
+  function automatic logic [`DMI_VA_W-1:0] far_target(input logic [`DMI_VA_W-1:0] start,
+                                                     input btb_slot_t slot, input exit_t p1_exit);
+    if (p1_exit.taken && p1_exit.offset == slot.offset && p1_exit.cfi == slot.cfi) return p1_exit.target;
+    return after_offset(start, slot.offset);
+  endfunction
+
   function automatic bit slot_taken(input btb_slot_t slot, input logic [1:0] counter);
     if (!slot.valid) return 1'b0;
-    if (slot.code == 2'd3 && !is_return(slot.cfi)) return 1'b0;
+    if (slot.code == 2'd3 && !is_return(slot.cfi) && !far_indirect(slot)) return 1'b0;
     if (slot.cfi == `DMI_CFI_BRANCH) return counter[1];
     return slot.cfi != `DMI_CFI_NONE;
   endfunction
@@ -632,7 +651,8 @@ module dmi_bpu_model
       if (slot.valid && slot.cfi == `DMI_CFI_BRANCH) count++;
       if (slot_taken(slot, {direction[k], 1'b0})) begin
         exit = '{1'b1, slot.offset, slot.cfi,
-                 is_return(slot.cfi) ? return_prediction() : slot_target(start, slot)};
+                 is_return(slot.cfi) ? return_prediction()
+                 : far_indirect(slot) ? far_target(start, slot, p1_exit) : slot_target(start, slot)};
         return exit;
       end
     end
@@ -838,11 +858,22 @@ module dmi_bpu_model
     bit         mispredicted;
     int         provider;
     int         candidate;
+    bit         far;
     for (int k = 0; k < IttageTables; k++) valid[k] = 1'b0;
     if (!commit_exit.taken || !(commit_exit.cfi == `DMI_CFI_IJUMP || commit_exit.cfi == `DMI_CFI_ICALL))
       return;
     provider     = old.itt_provider;
     mispredicted = commit_redirected && (commit_kind == `DMI_KIND_IJUMP || commit_kind == `DMI_KIND_ICALL);
+
+    // far targets that ITTAGE predicted at P3
+    far = 1'b1;
+    for (int code = 0; code < 3; code++)
+      if (commit_exit.target[63:21] == upper_candidate(commit_start, 2'(code))) far = 1'b0;
+    if (far) begin
+      itt_far_commits++;
+      if (old.itt_p3_taken && old.itt_p3_target[`DMI_VA_W-1:1] == commit_exit.target[`DMI_VA_W-1:1])
+        itt_far_correct++;
+    end
 
     if (provider > 0) begin
       entry      = old.itt_entry[provider-1];
@@ -919,6 +950,7 @@ module dmi_bpu_model
     int                   bim_count_start;
     int                   tage_count_start[TageTables];
     int                   itt_count_start[IttageTables];
+    bit                   itt_head_leaves[IttageTables];
     bit                   forming;
     int                   ptr;
     int                   p1_count;
@@ -1038,6 +1070,10 @@ module dmi_bpu_model
             && (p3_exit_expected.cfi == `DMI_CFI_IJUMP || p3_exit_expected.cfi == `DMI_CFI_ICALL)) begin
           p3_target_expected = p3_itt_target;
           p3_override = p3_live && p3_itt_target[`DMI_VA_W-1:1] != p3_exit_expected.target[`DMI_VA_W-1:1];
+          if (p3_live) begin
+            meta[slot(p3_ptr_expected)].itt_p3_taken  = 1'b1;
+            meta[slot(p3_ptr_expected)].itt_p3_target = p3_itt_target;
+          end
         end
         if (int'(bp_p3_ptr) != p3_ptr_expected || p3_exit !== {p3_exit_expected.taken,
             p3_exit_expected.offset, p3_exit_expected.cfi, p3_target_expected})
@@ -1101,6 +1137,8 @@ module dmi_bpu_model
             end
         p2_meta.itt_provider    = provider;
         p2_meta.itt_alt_differs = 1'b0;
+        p2_meta.itt_p3_taken    = 1'b0;
+        p2_meta.itt_p3_target   = '0;
         itt_predicts            = provider > 0;
         itt_predicted           = '0;
         if (provider > 0) begin
@@ -1297,15 +1335,27 @@ module dmi_bpu_model
       end
       for (int k = 0; k < IttageTables; k++) begin
         itt_count_start[k] = itt_queue[k].size();
+        itt_head_leaves[k] = 1'b0;
         if (itt_queue[k].size() > 0) begin
           if (launch && itt_queue[k][0].index[0] == hashes_now.itt_index[k][0]) begin
             tage_conflicts++;
             itt_bank_held[k][itt_queue[k][0].index[0]]++;
           end else begin
+            itt_head_leaves[k] = 1'b1;
             if (cycle >= TageSweepRows) ittage[k][itt_queue[k][0].index] = itt_queue[k][0].entry;
-            itt_writes++;
-            void'(itt_queue[k].pop_front());
           end
+        end
+        if (ITTAGE && itt_wr_fire[k] !== itt_head_leaves[k])
+          report($sformatf("ITTAGE table %0d write", k + 1), $sformatf("%0d (queue %0d)", itt_head_leaves[k],
+                 itt_queue[k].size()), $sformatf("%0d", itt_wr_fire[k]));
+        else if (ITTAGE && itt_head_leaves[k]
+                 && (itt_wr_index[9*k+:9] !== itt_queue[k][0].index || itt_wr_entry[64*k+:64] !== itt_queue[k][0].entry))
+          report($sformatf("ITTAGE table %0d write", k + 1),
+                 $sformatf("index %h entry %h", itt_queue[k][0].index, itt_queue[k][0].entry),
+                 $sformatf("index %h entry %h", itt_wr_index[9*k+:9], itt_wr_entry[64*k+:64]));
+        if (itt_head_leaves[k]) begin
+          itt_writes++;
+          void'(itt_queue[k].pop_front());
         end
       end
 
@@ -1479,6 +1529,8 @@ module dmi_bpu_model
              tage_providers, tage_writes, tage_allocations, tage_useful_resets, tage_conflicts, use_alt,
              itt_predictions, p3_overrides, itt_writes, itt_allocations, epoch_changes, history_restores,
              stale_btb_skips);
+    $display("tlm_bpu: ITTAGE targets out of the main BTB's reach: %0d committed, %0d predicted by ITTAGE",
+             itt_far_commits, itt_far_correct);
     $display("tlm_bpu: TAGE allocations by table %s; ITTAGE providers by table %s, provider writes by table %s, allocations by table %s, highest failure count %0d",
              table_counts(tage_counts, TageTables), table_counts(itt_providers, IttageTables),
              table_counts(itt_writes_by_table, IttageTables), table_counts(itt_allocs, IttageTables),
