@@ -58,8 +58,9 @@ L2 TLB model.
   to ``0x8000_0000 + 8*i + 7``.
 * Gaps are skipped with a new ``@`` line, and words the image does not name
   must read as zero.
-* Every image lies below ``0x8040_0000`` (word index below ``0x8_0000``), so a
-  memory of ``2**19`` words is enough.
+* Every image lies below ``0x8100_0000`` (word index below ``0x20_0000``).
+  Only far_dispatch uses more than the first 4 MiB, so the testbench keeps
+  the image in a sparse memory.
 
 Example::
 
@@ -68,8 +69,8 @@ Example::
     @00030000
     0000000020061001
 
-A memory declared as ``logic [63:0] mem [0:(1<<19)-1]`` is loaded with
-``$readmemh("vm_sv39.hex", mem)``.
+An image below ``0x8040_0000`` fits a memory declared as
+``logic [63:0] mem [0:(1<<19)-1]``, loaded with ``$readmemh("vm_sv39.hex", mem)``.
 
 Commit trace
 ------------
@@ -210,51 +211,67 @@ Programs
 --------
 
 The physical layout is shared. The main program lies from ``0x8000_0000``,
-page tables from ``0x8018_0000``, 4 KiB code pages from ``0x8019_0000`` and
-the 2 MiB page from ``0x8020_0000``.
+page tables from ``0x8018_0000``, 4 KiB code pages from ``0x8019_0000``,
+the 2 MiB page from ``0x8020_0000`` and code out of the main BTB's reach
+from ``0x8080_0000``.
 
-=============  =============================================================
-program        exercises
-=============  =============================================================
-callgraph      176 KiB of generated functions (180 functions and 16 shared
-               leaves), called directly in a fixed pseudo-random order. Taken
-               jumps skip cold code, so each line is touched for a few
-               instructions.
-callgraph512   529 KiB of generated functions (512 functions and 16 leaves),
-               called indirectly through a table in a fixed pseudo-random
-               order, the program of the prefetch target
-interp         three bytecode programs (a loop, a subroutine called four
-               times, and Fibonacci numbers) over 16 opcodes, run by a
-               threaded interpreter with one indirect jump per handler
-               through a label table, and by a ``switch`` compiled to a jump
-               table
-recursion      non-tail recursion to depths 40, 64, 100, 33, 77 and 48,
-               mutual recursion to depth 90 with two return sites, and tree
-               recursion, three times, so the 32-entry RAS overflows
-rvc            in twelve rounds, every RV64C instruction kind, compressed branches and jumps,
-               ``c.ebreak`` with a handler, 32-bit instructions at odd
-               halfwords and across 32-byte and 64-byte boundaries, a jump
-               to the last halfword of a line, and compiled C
-vm_sv39        Sv39 with 4 KiB, 2 MiB and 1 GiB pages and a top-half alias,
-               S and U mode, global kernel pages, ASIDs 1 and 2, satp
-               changes with ``sfence.vma`` by ASID and by address, and page
-               faults (unmapped, no X, U page from S, S page from U, an
-               address that is not canonical) that the handler recovers
-               from, all twice
-vm_sv48        as vm_sv39 in Sv48, where the non-canonical Sv39 address is a
-               512 GiB page that executes
-pagecross      a 32-bit instruction across a page boundary into an unmapped
-               page (skipped once, then mapped by the handler through a new
-               root and retried), one into a page without X, and functions
-               whose last instruction (``c.jr`` or ``jalr``) ends exactly at
-               a page whose next page is unmapped, so no fault may be
-               reported for the bytes after them
-pmpfault       instruction access faults from PMP: a locked entry that
-               denies M mode, NAPOT and TOR regions denied to S and U, and a
-               64-byte region that a 32-bit instruction straddles, each
-               handled and recovered, plus a page that is executable and not
-               cacheable in the PMA
-=============  =============================================================
+================  =============================================================
+program           exercises
+================  =============================================================
+callgraph         176 KiB of generated functions (180 functions and 16 shared
+                  leaves), called directly in a fixed pseudo-random order. Taken
+                  jumps skip cold code, so each line is touched for a few
+                  instructions.
+callgraph512      529 KiB of generated functions (512 functions and 16 leaves),
+                  called indirectly through a table in a fixed pseudo-random
+                  order, the program of the prefetch target
+interp            three bytecode programs (a loop, a subroutine called four
+                  times, and Fibonacci numbers) over 16 opcodes, run by a
+                  threaded interpreter with one indirect jump per handler
+                  through a label table, and by a ``switch`` compiled to a jump
+                  table
+recursion         non-tail recursion to depths 40, 64, 100, 33, 77 and 48,
+                  mutual recursion to depth 90 with two return sites, and tree
+                  recursion, three times, so the 32-entry RAS overflows
+rvc               in twelve rounds, every RV64C instruction kind, compressed branches and jumps,
+                  ``c.ebreak`` with a handler, 32-bit instructions at odd
+                  halfwords and across 32-byte and 64-byte boundaries, a jump
+                  to the last halfword of a line, and compiled C
+vm_sv39           Sv39 with 4 KiB, 2 MiB and 1 GiB pages and a top-half alias,
+                  S and U mode, global kernel pages, ASIDs 1 and 2, satp
+                  changes with ``sfence.vma`` by ASID and by address, and page
+                  faults (unmapped, no X, U page from S, S page from U, an
+                  address that is not canonical) that the handler recovers
+                  from, all twice
+vm_sv48           as vm_sv39 in Sv48, where the non-canonical Sv39 address is a
+                  512 GiB page that executes
+pagecross         a 32-bit instruction across a page boundary into an unmapped
+                  page (skipped once, then mapped by the handler through a new
+                  root and retried), one into a page without X, and functions
+                  whose last instruction (``c.jr`` or ``jalr``) ends exactly at
+                  a page whose next page is unmapped, so no fault may be
+                  reported for the bytes after them
+pmpfault          instruction access faults from PMP: a locked entry that
+                  denies M mode, NAPOT and TOR regions denied to S and U, and a
+                  64-byte region that a 32-bit instruction straddles, each
+                  handled and recovered, plus a page that is executable and not
+                  cacheable in the PMA
+override_first    3,000 passes in S mode over an identity-mapped 2 MiB, each
+                  a direct call that runs once into one of seven shared
+                  entries, chosen at random when the program is assembled.
+                  The call is a BTB miss, so predecode redirects to the entry.
+                  The entries run ``fence.i`` or ``sfence.vma`` before an
+                  indirect jump or a return, so the backend refetches into an
+                  L1I or ITLB miss, or branch on a random bit, so the backend
+                  redirects on a misprediction. Every first block after these
+                  redirects ends in an indirect jump to one of two handlers,
+                  which alternate so that the history names the next target,
+                  or in a return to a call site that runs once.
+far_dispatch      4,000 indirect calls from one site through a table to two
+                  handlers near the call and two at ``0x8080_0000``, 8 MiB
+                  away, in the order 0, 2, 1, 3, so that each handler's two
+                  branches name the next target
+================  =============================================================
 
 Results of the last run of ``make test-programs``:
 

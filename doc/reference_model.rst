@@ -95,6 +95,8 @@ written while its table is being swept is dropped.
      - predict ``bp_p3_valid`` and the P3 target from the ITTAGE provider, and on an override squash P2 and P1 and rewrite the history
    * - every cycle
      - compare ``tage_wr_fire`` of every tagged table with the model's head, and its index, slot enables and written entries
+   * - every cycle
+     - compare ``itt_wr_fire`` of every ITTAGE table with the model's head, and its index and written entry
    * - first offer of a commit
      - check that the entry is live and copy its metadata, because the FTQ may reuse the entry while the commit waits
    * - commit (``ftq_cm_valid`` and ``bp_cm_ready``)
@@ -288,12 +290,28 @@ Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
 it, and allocations and misses are not checked.
 
-The tagged and ITTAGE table writes are compared where the unit shows them:
-the tagged tables through the observation signals of the prediction pipeline
-note, ITTAGE only through its predictions and the P3 override, because the
-note names no ITTAGE write signal. The model's ``ITTAGE`` parameter (1 in the
-bind) can turn off its ITTAGE lookups and updates for a unit built without
-ITTAGE.
+The tagged and ITTAGE table writes are compared where the unit shows them,
+through the observation signals of the prediction pipeline note. A head that
+leaves its ITTAGE queue in a sweep cycle is compared like any other, although
+the model does not write it into its table. The model's ``ITTAGE`` parameter
+(1 in the bind) can turn off its ITTAGE lookups, updates and write compares
+for a unit built without ITTAGE.
+
+A far indirect slot (type ``IJUMP`` or ``ICALL`` with target code 3) is a
+taken P2 exit whose next start is P1's next start of the block, as the note
+states, and P3 then applies the ordinary ITTAGE rule to it. The model keeps,
+in each block's metadata, the target that P3 took from ITTAGE for a taken
+indirect exit. At commit it counts the indirect exits whose target lies
+outside the block's 2 MiB region and its two neighbours, and those among them
+whose P3 target equals the committed target.
+
+With seed 1 on the prediction unit that follows the far indirect rule, the
+model agreed with every block and every ITTAGE write in
+``make test-top_far_dispatch`` (4,074 ITTAGE writes, 1,997 far targets
+committed, 975 of them taken from ITTAGE at P3), ``make test-top_b_far_dispatch``
+(8 of 1,997 taken from ITTAGE), ``make test-top_ittage_override`` and
+``make test-tlm_bpu_tables``. The variant B run was made before the unit's
+last change of the far P2 next start, and the others after it.
 
 The P3 registers load from every block held in P2, also one squashed by a P3
 override, and only a block that was live in P2 is in P3. We read "does not
@@ -304,8 +322,6 @@ say so.
 What the models leave out
 -------------------------
 
-* The ITTAGE writes themselves, which are checked only through later
-  predictions.
 * No test reaches the graceful useful-bit reset of the tagged tables or an
   ITTAGE epoch change, so those rules are modelled but not compared.
 * The contents of the table macros during the sweep and any read launched

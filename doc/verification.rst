@@ -38,6 +38,9 @@ Testbench
    * - MSHR class probe
      - ``dv/tb/tb_miss_probe.sv``
      - bound into the miss unit, reads its ``mshr_live`` and ``mshr_prefetch`` status ports so that the models know which AXI ID serves a prefetch
+   * - override monitor
+     - ``dv/tb/tb_override_monitor.sv``
+     - bound into the FTQ and the L1I, records what happens to the first block after every redirect (see Measurements)
    * - directed programs
      - ``dv/tb/tb_synth.sv``
      - code images for the latency, loop, self-modifying code and remap tests
@@ -225,6 +228,47 @@ first run, and (``PF_USED`` + ``PF_LATE``) / (``PF_USED`` + ``PF_LATE`` +
 also prints ``PF_USED`` / (``PF_USED`` + ``PF_UNUSED``), which leaves late
 lines out of both sides.
 
+First block overrides. A monitor bound into the FTQ and the L1I
+(``dv/tb/tb_override_monitor.sv``) opens a record at every F0 redirect
+request and names its source from the FTQ's ports in that cycle (an accepted
+backend redirect, else an accepted predecode correction). The first block is
+the entry that the request names. The record notes a P2 or P3 override of
+that entry (``bp_p2_valid`` or ``bp_p3_valid`` with its pointer) within 12
+cycles, and whether F0 took the next entry from P1 in the cycle P1 wrote it
+(``bp_p1_valid``, ``ftq_alloc_ready``, and F0 accepting the entry at
+``ftq_alloc_ptr``), before the override for a P3 override and after it for a
+P2 override. On the L1I side it notes a demand miss, or a fetch lookup of the
+first block's page that misses in the ITLB followed by a completed walk,
+before the first block's packet. Every test prints the counts of ten cases:
+backend and predecode redirects each with a P3 and a P2 override, an L1I miss
+and an ITLB miss each with both overrides, a P3 override whose squashed next
+block was taken from P1 (at or before the override's cycle), and a P2
+override whose next block was taken from P1 after it.
+``+first_override_min`` sets the count that each of the ten must reach. An
+eleventh count, a P2 override whose squashed next block was taken from P1 in
+the override's cycle, is printed only, because P1 offers its block in that
+cycle only since overrides reach fetch from registers. The summary also
+gives how many first blocks of each source were overridden and in which
+cycle after the redirect.
+
+With seed 1 on the design with the registered override flush,
+``make test-top_override_first`` overrode the first block after 1,866 of
+2,422 backend redirects and 2,059 of 5,943 predecode corrections, always at
+P2 in cycle 2 or at P3 in cycle 3 after the redirect. Its rarest case, an
+ITLB miss with a P3 override, occurred 111 times, and in 792 P3 overrides
+the squashed block had been taken from P1. The test passed with similar
+counts in both variants before that change.
+
+Far indirect targets. The prediction model counts committed indirect exits
+whose target lies outside the block's 2 MiB region and its two neighbours,
+and among them those for which P3 took the ITTAGE target and that target
+equals the committed one. ``+itt_far_min`` sets the count of the second that
+a test must reach. Every test prints both. With seed 1,
+``make test-top_far_dispatch`` committed 1,997 far targets, 975 of them
+taken from ITTAGE at P3, and mispredicted 75.4% of its indirect calls.
+``make test-top_b_far_dispatch``, run before the prediction unit's last
+change of the far P2 next start, took 8 from ITTAGE and mispredicted 75.5%.
+
 Signature. Every test prints a hash of the cycle and lanes of every decode
 transfer and of the cycle, ID and address of every accepted AR.
 ``top_hint_ready_low`` compares it between two runs.
@@ -289,6 +333,12 @@ Tests
    * - ``top_target3``
      - callgraph512_long with prefetch off, then on
      - target 3
+   * - ``top_override_first``
+     - override_first to its end
+     - the first block after a redirect overridden (review of the override timing change); fails unless each of the ten first block cases occurs 20 times
+   * - ``top_far_dispatch``
+     - far_dispatch to its end
+     - indirect calls to targets out of the main BTB's reach, predicted by ITTAGE; fails unless the prediction model counts at least one far target that P3 took from ITTAGE and the block committed with. The indirect misprediction rate is printed as information
 
 Running
 -------
