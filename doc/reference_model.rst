@@ -309,8 +309,10 @@ With seed 1 on the prediction unit that follows the far indirect rule, the
 model agreed with every block and every ITTAGE write in
 ``make test-top_far_dispatch`` (4,074 ITTAGE writes, 1,997 far targets
 committed, 975 of them taken from ITTAGE at P3), ``make test-top_b_far_dispatch``
-(8 of 1,997 taken from ITTAGE), ``make test-top_ittage_override`` and
-``make test-tlm_bpu_tables``. The variant B run was made before the unit's
+(8 of 1,997 taken from ITTAGE), ``make test-top_ittage_override``,
+``make test-tlm_bpu_tables`` and ``make test-bpu_far`` (2,812 far targets
+committed, 1,237 taken from ITTAGE, the count of right far predictions that
+the unit testbench gives). The variant B run was made before the unit's
 last change of the far P2 next start, and the others after it.
 
 The P3 registers load from every block held in P2, also one squashed by a P3
