@@ -1,8 +1,11 @@
 # OpenROAD flow configuration of dmi_ifu on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = dmi_ifu
-export DESIGN_NICKNAME = dmi_ifu
+
+# DMI_DESIGN is dmi_ifu for the full block, or one unit laid out alone
+DMI_DESIGN ?= dmi_ifu
+export DESIGN_NAME = $(DMI_DESIGN)
+export DESIGN_NICKNAME = $(DMI_DESIGN)
 
 DMI_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 DMI_FLIST := $(shell awk -v root=$(DMI_ROOT) 'function walk(f,  line) { while ((getline line < f) > 0) { if (line ~ /^-f /) walk(root "/" substr(line, 4)); else if (line ~ /^\+incdir/) continue; else if (line != "") print root "/" line } } BEGIN { walk(root "/rtl/dmi_ifu.f") }')
@@ -11,11 +14,12 @@ export VERILOG_FILES = $(DMI_FLIST)
 export VERILOG_INCLUDE_DIRS = $(DMI_ROOT)/rtl/include
 export VERILOG_DEFINES = -DSYNTHESIS -DDMI_ASAP7_MACROS
 DMI_VARIANT ?= 0
-export VERILOG_TOP_PARAMS = VARIANT $(DMI_VARIANT)
+DMI_TOP_PARAMS ?= VARIANT $(DMI_VARIANT)
+export VERILOG_TOP_PARAMS = $(DMI_TOP_PARAMS)
 export SDC_FILE = $(DMI_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_HIERARCHICAL ?= $(if $(filter dmi_ifu,$(DMI_DESIGN)),1,0)
 
 DMI_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram7_256x32 \
              fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46

@@ -1,13 +1,102 @@
 # One core clock at 384 MHz; ASAP7 works in picoseconds
-current_design dmi_ifu
 
 set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# Port budgets: a register on the far side takes at most 40 percent of the cycle
+# BLOCK PORTS
+# A register on the far side takes at most 40 percent of the cycle. The
+# block's ports are named rst, s_*, m_* and csr_*, in the full block and in
+# every unit that carries them.
 set io_max [expr $clk_period * 0.40]
 set io_min [expr $clk_period * 0.05]
-set_input_delay -max $io_max -clock core_clock [all_inputs -no_clocks]
-set_input_delay -min $io_min -clock core_clock [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+proc dmi_block_port { port } {
+  set name [get_full_name $port]
+  foreach pattern {rst s_* m_* csr_*} {
+    if { [string match $pattern $name] } {
+      return 1
+    }
+  }
+  return 0
+}
+
+set block_inputs {}
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [dmi_block_port $port] } {
+    lappend block_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+set block_outputs {}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if { [dmi_block_port $port] } {
+    lappend block_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+if { [llength $block_inputs] > 0 } {
+  set_input_delay -max $io_max -clock core_clock $block_inputs
+  set_input_delay -min $io_min -clock core_clock $block_inputs
+}
+if { [llength $block_outputs] > 0 } {
+  set_output_delay -max $io_max -clock core_clock $block_outputs
+  set_output_delay -min $io_min -clock core_clock $block_outputs
+}
+
+# UNIT PORTS
+# A port between two units of a unit run keeps the 40 percent maximum but no
+# minimum delay, because the far side may be a flop with no logic in front
+# of it and hold must not be credited with delay that the block lacks.
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -max $io_max -clock core_clock $unit_inputs
+  set_input_delay -min 0 -clock core_clock $unit_inputs
+}
+if { [llength $unit_outputs] > 0 } {
+  set_output_delay -max $io_max -clock core_clock $unit_outputs
+  set_output_delay -min 0 -clock core_clock $unit_outputs
+}
+
+# SPLIT BUDGETS
+# A port on a path that crosses two units in one cycle gets a time at which
+# its producer must present it, taken from the full-block synthesis paths.
+# The producer's run sees an output delay of the period less that time, and
+# the consumer's run an input delay of that time plus a wire allowance of 10
+# percent of the period, so the two halves of one path add up to no more
+# than the period less the wires between the units.
+set wire_allowance [expr $clk_period * 0.10]
+
+proc dmi_port_time { patterns arrival } {
+  global clk_period wire_allowance
+  foreach port [get_ports -quiet $patterns] {
+    if { [get_property $port direction] == "input" } {
+      set_input_delay -max [expr $arrival + $wire_allowance] -clock core_clock $port
+    } else {
+      set_output_delay -max [expr $clk_period - $arrival] -clock core_clock $port
+    }
+  }
+}
+
+# Override into the FTQ. The P2 override left the prediction unit 925 ps
+# after the clock before placement, and P1 and P3 write the same entry
+# fields. The prediction unit is given 1,300 ps, the FTQ the rest.
+dmi_port_time {bp_p1_* bp_p2_* bp_p3_*} 1300
+
+# Backend redirect through the FTQ. The redirect port arrives at 40 percent
+# of the period and the FTQ's arbitration took about 600 ps after it in the
+# full block, so F0's request, the flush pointer and the recovery fields
+# leave the FTQ at 1,700 ps. The L1I then has what remains to launch its
+# macro reads, and the prediction unit to load P1 and launch the recovery
+# read. The flush of a backend redirect needs no arbitration.
+dmi_port_time {ftq_f0_* ftq_flush_valid ftq_flush_ptr ftq_rec_*} 1700
+dmi_port_time {ftq_flush_all} 1300
+
+# Predecode redirect into the FTQ and on to F0. D2 presents it from
+# registers, so the FTQ's arbitration and F0's request fit behind it.
+dmi_port_time {dl_pdr_*} 300
+
+# F0 ready from the L1I to the FTQ's fetch pointer
+dmi_port_time {ic_f0_ready} 800
