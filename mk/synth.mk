@@ -66,3 +66,69 @@ pnr-summary:
 pnr: check-flow
 	for unit in $(PNR_DESIGN); do $(MAKE) --no-print-directory pnr-$$unit; done
 	$(MAKE) --no-print-directory pnr-summary
+
+# GATE LEVEL
+# Both runs take the netlist of make synth. They are slow on the full block
+# and are not part of CI.
+GL_DIR = $(BUILD_DIR)/gl
+GL_NETLIST ?= $(SYNTH_RESULTS)/1_2_yosys.v
+GL_VARIANT ?= $(SYNTH_VARIANT)
+GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_LOGIC_CELLS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SIMPLE_RVT_TT_201020,$(GL_CELL_DIR)/asap7sc7p5t_$(group).v)
+GL_MACROS = dv/gl/dmi_gl_sram.v dv/gl/dmi_gl_regfile.v $(sort $(wildcard dv/gl/fake*.v))
+GL_PROGRAM ?= callgraph
+GL_INSTR ?= 2000
+GL_RESET_ARGS ?= +reset_cycles=2 +run_cycles=16
+GL_TIME = /usr/bin/time -f "%e s, %M KB peak"
+
+.PHONY: gl-netlist gl-program gl-reset gl-macros
+
+gl-netlist: check-flow
+	@test -f $(GL_NETLIST) || { echo "FAIL gl: no netlist $(GL_NETLIST), make synth writes it"; exit 1; }
+
+# The top-level testbench runs the netlist in place of its behavioural IFU.
+# The netlist's RTL checkers and the prediction model cannot bind to it.
+gl-program: gl-netlist programs-$(GL_PROGRAM)
+	@mkdir -p $(GL_DIR)/program
+	@echo "building the netlist testbench, log $(GL_DIR)/program/build.log"
+	@$(GL_TIME) -o $(GL_DIR)/program/build.time $(VERILATOR) --binary --timing -j 2 --build-jobs 2 \
+	  -DTB_SELFTEST --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_top -GVARIANT=$(GL_VARIANT) -Mdir $(GL_DIR)/program/obj -o Vtb_top \
+	  +incdir+rtl/include -f dv/tb/tb.f dv/gl/tb_gl_ifu.sv $(GL_NETLIST) $(GL_LOGIC_CELLS) \
+	  $(GL_CELL_DIR)/dff.v dv/gl/dmi_gl_dff.v $(GL_MACROS) > $(GL_DIR)/program/build.log 2>&1 \
+	  || { tail -30 $(GL_DIR)/program/build.log; echo "FAIL gl-program: build failed"; exit 1; }
+	@echo "build: $$(cat $(GL_DIR)/program/build.time)"
+	$(call run_top,gl_$(GL_PROGRAM),+program=$(PROGRAMS_DIR)/$(GL_PROGRAM)/$(GL_PROGRAM) \
+	  +max_instr=$(GL_INSTR),$(GL_TIME) -o $(GL_DIR)/program/run.time $(GL_DIR)/program/obj/Vtb_top,$(GL_DIR)/program)
+	@echo "run: $$(cat $(GL_DIR)/program/run.time)"
+
+# Icarus keeps every flop and macro row unknown until reset or a write sets it
+gl-reset: gl-netlist
+	@command -v iverilog > /dev/null || apt-get install -y iverilog > /dev/null \
+	  || { echo "FAIL gl-reset: iverilog is not installed"; exit 1; }
+	@mkdir -p $(GL_DIR)/reset
+	@echo "building the reset testbench, log $(GL_DIR)/reset/build.log"
+	@$(GL_TIME) -o $(GL_DIR)/reset/build.time iverilog -g2012 -I rtl/include -s tb_gl_reset \
+	  -o $(GL_DIR)/reset/tb_gl_reset.vvp dv/gl/tb_gl_reset.v $(GL_NETLIST) $(GL_LOGIC_CELLS) \
+	  $(GL_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GL_MACROS) > $(GL_DIR)/reset/build.log 2>&1 \
+	  || { tail -30 $(GL_DIR)/reset/build.log; echo "FAIL gl-reset: build failed"; exit 1; }
+	@echo "build: $$(cat $(GL_DIR)/reset/build.time)"
+	@$(GL_TIME) -o $(GL_DIR)/reset/run.time vvp -n $(GL_DIR)/reset/tb_gl_reset.vvp $(GL_RESET_ARGS) \
+	  > $(GL_DIR)/reset/run.log 2>&1; grep -v '^VCD' $(GL_DIR)/reset/run.log | tail -20
+	@echo "run: $$(cat $(GL_DIR)/reset/run.time)"
+	@grep -q '^PASS gl-reset' $(GL_DIR)/reset/run.log || { echo "FAIL gl-reset: no PASS line"; exit 1; }
+
+# The macro models against the RAM wrappers' own model: the RTL with the
+# macro view of the wrappers runs one top-level program with every checker
+gl-macros: programs-$(GL_PROGRAM)
+	@mkdir -p $(GL_DIR)/macros
+	@echo "building the RTL testbench on the macro models, log $(GL_DIR)/macros/build.log"
+	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 -DDMI_ASAP7_MACROS \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_top -GVARIANT=$(GL_VARIANT) -Mdir $(GL_DIR)/macros/obj -o Vtb_top \
+	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/bpu.f -f dv/tb/tb.f $(GL_MACROS) \
+	  > $(GL_DIR)/macros/build.log 2>&1 \
+	  || { tail -30 $(GL_DIR)/macros/build.log; echo "FAIL gl-macros: build failed"; exit 1; }
+	$(call run_top,gl_macros_$(GL_PROGRAM),+program=$(PROGRAMS_DIR)/$(GL_PROGRAM)/$(GL_PROGRAM) \
+	  +max_instr=$(GL_INSTR),$(GL_DIR)/macros/obj/Vtb_top,$(GL_DIR)/macros)

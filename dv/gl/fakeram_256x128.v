@@ -1,0 +1,24 @@
+// Simulation model of the fakeram_256x128 macro, 256 rows of 128 bits.
+module fakeram_256x128 (
+    output wire [127:0] rd_out,
+    input  wire [  7:0] addr_in,
+    input  wire         we_in,
+    input  wire [127:0] wd_in,
+    input  wire         clk,
+    input  wire         ce_in
+);
+
+  dmi_gl_sram #(
+      .DEPTH (256),
+      .WIDTH (128),
+      .ADDR_W(8)
+  ) u_array (
+      .clk  (clk),
+      .ce   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
+  );
+
+endmodule
