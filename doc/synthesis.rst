@@ -4,8 +4,8 @@ Synthesis and timing
 We synthesize the full-size IFU (``dmi_ifu`` with its default parameters,
 variant F) for ASAP7 with the OpenROAD flow scripts and time the synthesized
 netlist at the slow (WC) and fast (BC) corners before placement. The clock is
-the 384 MHz core clock, a period of 2604 ps. Layout (``make pnr``) is a
-release step and is not covered here.
+the 384 MHz core clock, a period of 2604 ps. Layout, unit by unit, and the
+gate-level runs of the synthesized netlist follow the synthesis results.
 
 Running
 -------
@@ -91,7 +91,8 @@ Constraints
 ``syn/constraint.sdc`` has one clock on ``clk`` with a period of 2604 ps. Every
 input and output has a maximum delay of 40% of the period (1041.6 ps) and a
 minimum delay of 5% (130.2 ps), for a register on the far side of the port.
-There are no timing exceptions.
+The full block has no timing exceptions. The unit runs of ``make pnr`` add
+their own port rules, given under Layout.
 
 The reset is synchronous, so every setup check ends on a flop data pin, a
 macro input or an output port, and there are no recovery or removal checks.

@@ -47,7 +47,7 @@ PNR_PARAMS_dmi_deliver = FTQ_ENTRIES 16 FTQ_IDX_W 4
 PNR_PARAMS_dmi_ftq = FTQ_ENTRIES 16 FTQ_IDX_W 4
 PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4
 
-PNR_MAKE = nice $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)"
 
