@@ -173,6 +173,8 @@ module tb_gl_reset;
   // STIMULUS
   // Every input is known from the start, and the flops and macro arrays are
   // left unknown. Valid inputs stay low and ready inputs high throughout.
+  // One PMA region makes all memory executable and cacheable, so the first
+  // fetch misses and waits on the L2, which never answers.
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 2;
     if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = 16;
@@ -198,8 +200,8 @@ module tb_gl_reset;
     csr_pmpcfg = 0;
     csr_pmpaddr = 0;
     csr_pma_base = 0;
-    csr_pma_limit = 0;
-    csr_pma_attr = 0;
+    csr_pma_limit = {`DMI_PMA_PAGE_W{1'b1}};
+    csr_pma_attr = 3'b111;
     csr_boot_addr = 64'h8000_0000;
     m_dec_ready = 1;
     m_axi_arready = 1;
