@@ -799,6 +799,155 @@ exactly 4,096 bits, and so not above the limit, sit the FTQ's start field
 (64 x 64 bits, 4 reads and 1 write), its target field (64 x 64 bits, 2 reads
 and 2 writes). The micro BTB target field is 64 x 63 bits (4,032).
 
+Layout
+------
+
+The full block is about 620,000 cells, far past what the OpenROAD flow routes
+in reasonable time here, so ``make pnr`` lays out each unit as its own top
+level. The flow is the same as for ``make synth`` (the same ``syn/config.mk``
+and ``syn/constraint.sdc``), taken on from synthesis through floorplan,
+placement, clock tree, routing and extraction. ``DMI_DESIGN`` names the top
+module and ``DMI_TOP_PARAMS`` its parameters, and a unit is synthesized flat.
+A unit under about 40,000 cells runs at full size, and a larger one with
+reduced parameters so that it routes in about an hour.
+
+``make pnr`` runs the units one at a time in ``build/pnr/<unit>`` and then
+``syn/pnr_summary.py``. ``make pnr PNR_DESIGN=<unit>`` runs one unit, and
+``make pnr-summary PNR_DESIGN=<unit>`` prints the summary of runs already
+made. After the flow, ``syn/pnr_report.tcl`` loads the routed database with
+its extracted parasitics and writes the worst setup and hold slack of each
+corner, the count of unrouted nets and the cell area to
+``pnr_summary.dat`` in the unit's report folder. The script adds the router
+DRC count from ``5_route_drc.rpt`` and the run time and peak memory from the
+step logs. It prints ``FAIL`` for a unit with a missing report or an
+unparsed line, slack from estimated instead of extracted parasitics,
+negative slack at either corner, an unrouted net or a DRC violation, and
+ends with ``PASS`` only when every unit passes. ``PNR_CORES`` (default 2)
+sets the flow's thread count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - RTL files
+   * - ``dmi_fence_mon``
+     - full size
+     - ``dmi_fence_mon``, ``dmi_event_counter``
+   * - ``dmi_prefetch``
+     - full size, variant B (hint port)
+     - ``dmi_prefetch``, ``dmi_pf_lead``, ``dmi_pf_hint``, ``dmi_pmp_check``,
+       ``dmi_pma_check``
+   * - ``dmi_itlb``
+     - 16 entries
+     - ``dmi_itlb``, ``dmi_itlb_lookup``
+   * - ``dmi_icache``
+     - variant B, 4 MSHRs, a cap of 3
+     - every file of the L1I and the miss unit, the PMP and PMA checks and
+       ``dmi_ram_1rw`` (``dmi_ic_mark`` is empty in variant B)
+   * - ``dmi_deliver``
+     - 16 FTQ entries
+     - every file of the delivery unit
+   * - ``dmi_ftq``
+     - 16 entries
+     - ``dmi_ftq`` and ``dmi_ram_1r1w`` (in flops at 16 entries)
+   * - ``dmi_bpu``
+     - 16 FTQ entries
+     - every file of the prediction unit
+
+Only the FTQ depth, the MSHR count, the prefetch cap and the ITLB size are
+module parameters today. The instruction buffer depth (48), the prefetch
+buffer size (16 lines) and the predictor table sizes are local parameters
+of their units, and the micro BTB size is a parameter of ``dmi_ubtb`` that
+the prediction unit does not pass on, so none of them can be reduced from
+the configuration. The top module ``dmi_ifu`` is only wiring and is not laid
+out.
+
+Port constraints of a unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit port that is also a port of the block (``rst``, ``s_*``, ``m_*`` and
+``csr_*``) keeps the block's 40% maximum and 5% minimum delays. Every other
+port connects two units. It keeps the 40% maximum delay, and its minimum
+delay is zero, because the far side may be a flop with no logic in front of
+it, and hold must not be credited with delay that the block lacks.
+
+A path that crosses two units in one cycle gets a split budget instead.
+Each such port is given the time after the clock edge at which its producer
+must present it. The producer's run sees an output delay of the period less
+that time, and the consumer's run an input delay of that time plus a wire
+allowance of 10% of the period (260.4 ps). The halves of one path therefore
+add up to the period less the wire allowance, and a path through a unit
+between two split ports gets the difference of their times less the
+allowance. The times come from the full-block synthesis paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - producer
+     - time (ps)
+     - basis
+   * - ``bp_p1_*``, ``bp_p2_*``, ``bp_p3_*``
+     - prediction unit to FTQ
+     - 1,300
+     - the P2 override left the prediction unit at 925 ps before placement
+   * - ``ftq_f0_*``, ``ftq_flush_valid``, ``ftq_flush_ptr``, ``ftq_rec_*``
+     - FTQ to L1I, delivery and prediction unit
+     - 1,700
+     - the redirect port at 1,041.6 ps plus about 600 ps of FTQ arbitration
+   * - ``ftq_flush_all``
+     - FTQ to L1I and delivery
+     - 1,300
+     - the backend redirect without arbitration
+   * - ``dl_pdr_*``
+     - delivery to FTQ
+     - 300
+     - D2 registers
+   * - ``ic_f0_ready``
+     - L1I to FTQ
+     - 800
+     - not traced
+
+Other ports between units keep 40% on both sides. The prefetch engine's
+FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back) and D2's FTQ read
+(``dl_d2_ptr`` out, ``ftq_d2_*`` back) are round trips in one cycle that
+have no split yet.
+
+Gate-level simulation
+---------------------
+
+Two targets run the netlist of ``make synth`` (``1_2_yosys.v`` of the
+synthesis results, or ``GL_NETLIST``) with the ASAP7 cell models of the
+platform's ``verilog/stdcell`` folder and our own models of the RAM macros
+in ``dv/gl``. There is one model per macro type the block uses, with the
+macro's port names. The fakeram models have one port, a registered read and
+no write mask, and the fakeregfile model has one read and one write port
+with a mask, as the Liberty views have. A write returns no read data, and
+an unknown enable or address makes the read data and every row it could
+write unknown. Neither target is part of CI. ``GL_VARIANT`` must match the
+variant of the netlist.
+
+* ``make gl-program`` builds the top-level testbench in Verilator with the
+  netlist in place of the testbench's behavioural IFU and runs one program
+  (``GL_PROGRAM``, default ``callgraph``, for ``GL_INSTR`` instructions).
+  The backend model checks every delivered instruction as in the RTL
+  tests. The bound checkers and the prediction model need the RTL's
+  internal signals, so they do not run. Verilator cannot run the UDP tables
+  of the library's flops, so ``dv/gl`` has a flop model of its own for
+  Verilator, next to the platform's ``dff.v``.
+* ``make gl-reset`` builds ``dv/gl/tb_gl_reset.v`` in Icarus with the
+  library's own flop models. No flop, macro row or read port has an initial
+  value. Inputs are driven from time 0, with every valid low and every ready
+  high, and reset is held for 2 cycles. In every reset cycle the decode
+  valid, ARVALID, RREADY, the L2 TLB request valid, the hint valid and the
+  redirect, commit, fence and register request readies and the register
+  response valid must be low. In the 16 cycles after reset they must be
+  known.
+* ``make gl-macros`` checks the macro models: the RTL with the macro view of
+  the RAM wrappers runs one program with every checker and the prediction
+  model.
+
 Not run
 -------
 
