@@ -37,6 +37,8 @@ synth-timing: check-flow
 PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_icache dmi_deliver dmi_ftq dmi_bpu
 PNR_DESIGN ?= $(PNR_UNITS)
 PNR_CORES ?= 2
+# PNR_CLEAN= continues a unit's flow from the results already in its folder
+PNR_CLEAN ?= clean_all
 PNR_WORK = $(abspath $(BUILD_DIR)/pnr)
 
 PNR_PARAMS_dmi_fence_mon = VARIANT 0
@@ -55,7 +57,7 @@ PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 # A unit whose flow stops still goes to the summary, which fails it there
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow
-	$(PNR_MAKE) clean_all
+	$(if $(PNR_CLEAN),$(PNR_MAKE) $(PNR_CLEAN))
 	$(PNR_MAKE) finish || echo "FAIL pnr $*: flow stopped"
 	$(PNR_MAKE) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=6_9_pnr_summary \
 	  > /dev/null || echo "FAIL pnr $*: report stopped"
