@@ -914,6 +914,45 @@ FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back) and D2's FTQ read
 (``dl_d2_ptr`` out, ``ftq_d2_*`` back) are round trips in one cycle that
 have no split yet.
 
+Layout results
+~~~~~~~~~~~~~~
+
+No unit run had finished when this note was written. The runs below were
+made on a machine shared with several synthesis runs and test builds (load
+average about 30 on 8 cores), so their step times are not the flow's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells after synthesis
+     - state
+   * - ``dmi_fence_mon``
+     - full size
+     - 4,008 (590.0 um2)
+     - in detailed routing, 792 violations after the first pass
+   * - ``dmi_prefetch``
+     - full size, variant B
+     - 17,613
+     - in clock tree synthesis
+   * - ``dmi_itlb``
+     - 16 entries
+     - 14,877
+     - synthesized, not yet placed
+
+Before routing, the clock tree step of ``dmi_fence_mon`` met setup and hold
+at both corners (hold repair added 136 buffers on the zero minimum delays
+of its unit inputs). Its worst setup path at WC ran from ``csr_satp`` to
+``fn_satp_change`` through the fence monitor's compare, a port-to-port path
+that enters the L2 TLB request and the prefetch engine in the full block.
+
+The other four units were not run. ``dmi_icache`` (variant B), ``dmi_ftq``,
+``dmi_deliver`` and ``dmi_bpu`` are 100,000 to 210,000 cells at full size, and
+their reductions above were not synthesized. The delivery unit and the
+prediction unit shrink little with the FTQ depth, because the instruction
+buffer and the predictor tables cannot be reduced from the configuration.
+
 Gate-level simulation
 ---------------------
 
@@ -948,8 +987,34 @@ variant of the netlist.
   the RAM wrappers runs one program with every checker and the prediction
   model.
 
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gl-macros`` passed (variant F, ``callgraph``, 2,000 instructions in
+6,573 cycles, no prediction model mismatch), the same cycle count as the
+RTL with the behavioural RAM models.
+
+``make gl-program`` and ``make gl-reset`` were not run on a netlist of the
+full block. We checked both testbenches with the RTL in place of the
+netlist: ``gl-program`` passed ``callgraph`` (2,000 instructions in 6,573
+cycles, a build of 1,230 s on the loaded machine), and the reset testbench
+passed in Icarus with the macro view of the RAM wrappers. To size the full
+runs we built the 17,613-cell netlist of the prefetch engine in Icarus with
+the library's flop models: 54 s and 217 MB to compile and 34 s and 78 MB to
+load and run 30 cycles. Scaled to the 620,000 cells of the block, that is
+about 30 minutes and 7.6 GB to compile and 20 minutes to run, which did not
+fit beside the layouts on this machine. A Verilator build of the full netlist
+is larger still.
+
+When the boot address has no executable PMA region, the RTL from an unknown
+state drives ``m_dec_valid`` unknown 10 cycles after reset in Icarus. The
+faulting block carries the unwritten L1I data into D1, whose item count,
+and the decode valid behind it, depend on those bits. ``make gl-reset``
+gives the block an executable boot region, so it does not test this case.
+
 Not run
 -------
 
-* Hold timing, placement, clock tree and routing (``make pnr``).
-* The gate-level simulation of the synthesized netlist.
+* ``make pnr`` to the end on any unit, and the layouts of ``dmi_icache``,
+  ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
+* ``make gl-program`` and ``make gl-reset`` on the netlist of the full block.
