@@ -50,14 +50,25 @@ if { [llength $block_outputs] > 0 } {
 # UNIT PORTS
 # A port between two units of a unit run keeps the 40 percent maximum but no
 # minimum delay, because the far side may be a flop with no logic in front
-# of it and hold must not be credited with delay that the block lacks.
+# of it and hold must not be credited with delay that the block lacks. The
+# far side's flop is clocked through a tree like this unit's own, so these
+# ports are timed against a virtual clock with that tree's latency, 78 ps
+# early and 161 ps late (the BC minimum and WC maximum of the dmi_fence_mon
+# layout). Against the ideal clock every unit input needed its own hold
+# buffers worth a whole clock tree, and the prefetch engine's clock tree
+# step gave up after 4,150 of them. The full block has no such ports.
+if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
+  create_clock -name unit_clock -period $clk_period
+  set_clock_latency -min 78 unit_clock
+  set_clock_latency -max 161 unit_clock
+}
 if { [llength $unit_inputs] > 0 } {
-  set_input_delay -max $io_max -clock core_clock $unit_inputs
-  set_input_delay -min 0 -clock core_clock $unit_inputs
+  set_input_delay -max $io_max -clock unit_clock $unit_inputs
+  set_input_delay -min 0 -clock unit_clock $unit_inputs
 }
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max $io_max -clock core_clock $unit_outputs
-  set_output_delay -min 0 -clock core_clock $unit_outputs
+  set_output_delay -max $io_max -clock unit_clock $unit_outputs
+  set_output_delay -min 0 -clock unit_clock $unit_outputs
 }
 
 # SPLIT BUDGETS
@@ -73,9 +84,9 @@ proc dmi_port_time { patterns arrival } {
   global clk_period wire_allowance
   foreach port [get_ports -quiet $patterns] {
     if { [get_property $port direction] == "input" } {
-      set_input_delay -max [expr $arrival + $wire_allowance] -clock core_clock $port
+      set_input_delay -max [expr $arrival + $wire_allowance] -clock unit_clock $port
     } else {
-      set_output_delay -max [expr $clk_period - $arrival] -clock core_clock $port
+      set_output_delay -max [expr $clk_period - $arrival] -clock unit_clock $port
     }
   }
 }
