@@ -872,6 +872,16 @@ port connects two units. It keeps the 40% maximum delay, and its minimum
 delay is zero, because the far side may be a flop with no logic in front of
 it, and hold must not be credited with delay that the block lacks.
 
+The far side's flop is clocked through a tree like the unit's own, so the
+ports between units are timed against a virtual clock (``unit_clock``) with
+a latency of 78 ps early and 161 ps late. These are the smallest BC and the
+largest WC insertion delays of the ``dmi_fence_mon`` clock tree. Against the
+ideal clock, every such input needed hold buffers worth a whole clock tree:
+the first ``dmi_prefetch`` run found 2,429 hold endpoints after the clock
+tree, and the flow stopped after inserting 4,150 buffers with the worst
+hold at -137.4 ps (``pf_tlb_hit`` into ``q0_tlb_ok_reg``). The full block
+has no such ports, so ``make synth`` is not affected.
+
 A path that crosses two units in one cycle gets a split budget instead.
 Each such port is given the time after the clock edge at which its producer
 must present it. The producer's run sees an output delay of the period less
@@ -931,21 +941,25 @@ average about 30 on 8 cores), so their step times are not the flow's own.
    * - ``dmi_fence_mon``
      - full size
      - 4,008 (590.0 um2)
-     - in detailed routing, 792 violations after the first pass
+     - in detailed routing (792 violations after the first pass), with the
+       unit ports on the ideal clock
    * - ``dmi_prefetch``
      - full size, variant B
      - 17,613
-     - in clock tree synthesis
+     - first run stopped in the clock tree step on hold repair (above),
+       second run with ``unit_clock`` started
    * - ``dmi_itlb``
      - 16 entries
      - 14,877
-     - synthesized, not yet placed
+     - queued behind ``dmi_prefetch``
 
 Before routing, the clock tree step of ``dmi_fence_mon`` met setup and hold
-at both corners (hold repair added 136 buffers on the zero minimum delays
-of its unit inputs). Its worst setup path at WC ran from ``csr_satp`` to
-``fn_satp_change`` through the fence monitor's compare, a port-to-port path
-that enters the L2 TLB request and the prefetch engine in the full block.
+at both corners, after hold repair added 136 buffers on its unit inputs.
+Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
+through the fence monitor's compare, a port-to-port path that enters the
+ITLB and the prefetch engine in the full block. In the first
+``dmi_prefetch`` run, setup before the clock tree failed by 51.8 ps on
+``pf_rd_ptr``, the start of the engine's FTQ read in the same cycle.
 
 The other four units were not run. ``dmi_icache`` (variant B), ``dmi_ftq``,
 ``dmi_deliver`` and ``dmi_bpu`` are 100,000 to 210,000 cells at full size, and
