@@ -958,8 +958,11 @@ at both corners, after hold repair added 136 buffers on its unit inputs.
 Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
 through the fence monitor's compare, a port-to-port path that enters the
 ITLB and the prefetch engine in the full block. In the first
-``dmi_prefetch`` run, setup before the clock tree failed by 51.8 ps on
-``pf_rd_ptr``, the start of the engine's FTQ read in the same cycle.
+``dmi_prefetch`` run, setup still failed by 21.7 ps at WC after the clock
+tree step's repair (7 endpoints, all on ``pf_rd_ptr``, the pointer of the
+engine's FTQ read in the same cycle). The virtual clock takes its early
+latency for the far side's capture and its late latency for its launch, so
+this output has about 80 ps less in the second run.
 
 The other four units were not run. ``dmi_icache`` (variant B), ``dmi_ftq``,
 ``dmi_deliver`` and ``dmi_bpu`` are 100,000 to 210,000 cells at full size, and
