@@ -927,9 +927,36 @@ have no split yet.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit run had finished when this note was written. The runs below were
-made on a machine shared with several synthesis runs and test builds (load
-average about 30 on 8 cores), so their step times are not the flow's own.
+One unit run has finished. The runs were made on a machine shared with
+several synthesis runs and test builds (load average about 30 on 8 cores),
+so their step times are not the flow's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - unrouted nets
+     - DRC
+     - time (h)
+     - peak memory (GB)
+   * - ``dmi_fence_mon``, full size
+     - 4,008
+     - 590.0
+     - 157.0 / 19.6
+     - 360.9 / 12.6
+     - 0
+     - 0
+     - 1.91
+     - 2.0
+
+``make pnr PNR_DESIGN=dmi_fence_mon`` passes. This run timed its unit ports
+against the ideal clock, before ``unit_clock`` was added, so its hold
+figures include the repair for a far-side clock tree of zero latency. The
+other runs are still going or not started:
 
 .. list-table::
    :header-rows: 1
@@ -938,24 +965,18 @@ average about 30 on 8 cores), so their step times are not the flow's own.
      - parameters
      - cells after synthesis
      - state
-   * - ``dmi_fence_mon``
-     - full size
-     - 4,008 (590.0 um2)
-     - in detailed routing (792 violations after the first pass), with the
-       unit ports on the ideal clock
    * - ``dmi_prefetch``
      - full size, variant B
      - 17,613
      - first run stopped in the clock tree step on hold repair (above),
-       second run with ``unit_clock`` started
+       second run with ``unit_clock`` in placement
    * - ``dmi_itlb``
      - 16 entries
      - 14,877
      - queued behind ``dmi_prefetch``
 
-Before routing, the clock tree step of ``dmi_fence_mon`` met setup and hold
-at both corners, after hold repair added 136 buffers on its unit inputs.
-Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
+In ``dmi_fence_mon`` the hold repair of the clock tree step added 136
+buffers on its unit inputs. Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
 through the fence monitor's compare, a port-to-port path that enters the
 ITLB and the prefetch engine in the full block. In the first
 ``dmi_prefetch`` run, setup still failed by 21.7 ps at WC after the clock
@@ -1032,6 +1053,6 @@ gives the block an executable boot region, so it does not test this case.
 Not run
 -------
 
-* ``make pnr`` to the end on any unit, and the layouts of ``dmi_icache``,
-  ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
+* ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
+  layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
 * ``make gl-program`` and ``make gl-reset`` on the netlist of the full block.
