@@ -4,8 +4,8 @@ Synthesis and timing
 We synthesize the full-size IFU (``dmi_ifu`` with its default parameters,
 variant F) for ASAP7 with the OpenROAD flow scripts and time the synthesized
 netlist at the slow (WC) and fast (BC) corners before placement. The clock is
-the 384 MHz core clock, a period of 2604 ps. Layout (``make pnr``) is a
-release step and is not covered here.
+the 384 MHz core clock, a period of 2604 ps. Layout, unit by unit, and the
+gate-level runs of the synthesized netlist follow the synthesis results.
 
 Running
 -------
@@ -91,7 +91,8 @@ Constraints
 ``syn/constraint.sdc`` has one clock on ``clk`` with a period of 2604 ps. Every
 input and output has a maximum delay of 40% of the period (1041.6 ps) and a
 minimum delay of 5% (130.2 ps), for a register on the far side of the port.
-There are no timing exceptions.
+The full block has no timing exceptions. The unit runs of ``make pnr`` add
+their own port rules, given under Layout.
 
 The reset is synchronous, so every setup check ends on a flop data pin, a
 macro input or an output port, and there are no recovery or removal checks.
@@ -798,8 +799,260 @@ exactly 4,096 bits, and so not above the limit, sit the FTQ's start field
 (64 x 64 bits, 4 reads and 1 write), its target field (64 x 64 bits, 2 reads
 and 2 writes). The micro BTB target field is 64 x 63 bits (4,032).
 
+Layout
+------
+
+The full block is about 620,000 cells, far past what the OpenROAD flow routes
+in reasonable time here, so ``make pnr`` lays out each unit as its own top
+level. The flow is the same as for ``make synth`` (the same ``syn/config.mk``
+and ``syn/constraint.sdc``), taken on from synthesis through floorplan,
+placement, clock tree, routing and extraction. ``DMI_DESIGN`` names the top
+module and ``DMI_TOP_PARAMS`` its parameters, and a unit is synthesized flat.
+A unit under about 40,000 cells runs at full size, and a larger one with
+reduced parameters so that it routes in about an hour.
+
+``make pnr`` runs the units one at a time in ``build/pnr/<unit>`` and then
+``syn/pnr_summary.py``. ``make pnr PNR_DESIGN=<unit>`` runs one unit, and
+``make pnr-summary PNR_DESIGN=<unit>`` prints the summary of runs already
+made. After the flow, ``syn/pnr_report.tcl`` loads the routed database with
+its extracted parasitics and writes the worst setup and hold slack of each
+corner, the count of unrouted nets and the cell area to
+``pnr_summary.dat`` in the unit's report folder. The script adds the router
+DRC count from ``5_route_drc.rpt`` and the run time and peak memory from the
+step logs. It prints ``FAIL`` for a unit with a missing report or an
+unparsed line, slack from estimated instead of extracted parasitics,
+negative slack at either corner, an unrouted net or a DRC violation, and
+ends with ``PASS`` only when every unit passes. ``PNR_CORES`` (default 2)
+sets the flow's thread count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - RTL files
+   * - ``dmi_fence_mon``
+     - full size
+     - ``dmi_fence_mon``, ``dmi_event_counter``
+   * - ``dmi_prefetch``
+     - full size, variant B (hint port)
+     - ``dmi_prefetch``, ``dmi_pf_lead``, ``dmi_pf_hint``, ``dmi_pmp_check``,
+       ``dmi_pma_check``
+   * - ``dmi_itlb``
+     - 16 entries
+     - ``dmi_itlb``, ``dmi_itlb_lookup``
+   * - ``dmi_icache``
+     - variant B, 4 MSHRs, a cap of 3
+     - every file of the L1I and the miss unit, the PMP and PMA checks and
+       ``dmi_ram_1rw`` (``dmi_ic_mark`` is empty in variant B)
+   * - ``dmi_deliver``
+     - 16 FTQ entries
+     - every file of the delivery unit
+   * - ``dmi_ftq``
+     - 16 entries
+     - ``dmi_ftq`` and ``dmi_ram_1r1w`` (in flops at 16 entries)
+   * - ``dmi_bpu``
+     - 16 FTQ entries
+     - every file of the prediction unit
+
+Only the FTQ depth, the MSHR count, the prefetch cap and the ITLB size are
+module parameters today. The instruction buffer depth (48), the prefetch
+buffer size (16 lines) and the predictor table sizes are local parameters
+of their units, and the micro BTB size is a parameter of ``dmi_ubtb`` that
+the prediction unit does not pass on, so none of them can be reduced from
+the configuration. The top module ``dmi_ifu`` is only wiring and is not laid
+out.
+
+Port constraints of a unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit port that is also a port of the block (``rst``, ``s_*``, ``m_*`` and
+``csr_*``) keeps the block's 40% maximum and 5% minimum delays. Every other
+port connects two units. It keeps the 40% maximum delay, and its minimum
+delay is zero, because the far side may be a flop with no logic in front of
+it, and hold must not be credited with delay that the block lacks.
+
+The far side's flop is clocked through a tree like the unit's own, so the
+ports between units are timed against a virtual clock (``unit_clock``) with
+a latency of 78 ps early and 161 ps late. These are the smallest BC and the
+largest WC insertion delays of the ``dmi_fence_mon`` clock tree. Against the
+ideal clock, every such input needed hold buffers worth a whole clock tree:
+the first ``dmi_prefetch`` run found 2,429 hold endpoints after the clock
+tree, and the flow stopped after inserting 4,150 buffers with the worst
+hold at -137.4 ps (``pf_tlb_hit`` into ``q0_tlb_ok_reg``). The full block
+has no such ports, so ``make synth`` is not affected.
+
+A path that crosses two units in one cycle gets a split budget instead.
+Each such port is given the time after the clock edge at which its producer
+must present it. The producer's run sees an output delay of the period less
+that time, and the consumer's run an input delay of that time plus a wire
+allowance of 10% of the period (260.4 ps). The halves of one path therefore
+add up to the period less the wire allowance, and a path through a unit
+between two split ports gets the difference of their times less the
+allowance. The times come from the full-block synthesis paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - producer
+     - time (ps)
+     - basis
+   * - ``bp_p1_*``, ``bp_p2_*``, ``bp_p3_*``
+     - prediction unit to FTQ
+     - 1,300
+     - the P2 override left the prediction unit at 925 ps before placement
+   * - ``ftq_f0_*``, ``ftq_flush_valid``, ``ftq_flush_ptr``, ``ftq_rec_*``
+     - FTQ to L1I, delivery and prediction unit
+     - 1,700
+     - the redirect port at 1,041.6 ps plus about 600 ps of FTQ arbitration
+   * - ``ftq_flush_all``
+     - FTQ to L1I and delivery
+     - 1,300
+     - the backend redirect without arbitration
+   * - ``dl_pdr_*``
+     - delivery to FTQ
+     - 300
+     - D2 registers
+   * - ``ic_f0_ready``
+     - L1I to FTQ
+     - 800
+     - not traced
+
+Other ports between units keep 40% on both sides. The prefetch engine's
+FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back) and D2's FTQ read
+(``dl_d2_ptr`` out, ``ftq_d2_*`` back) are round trips in one cycle that
+have no split yet.
+
+Layout results
+~~~~~~~~~~~~~~
+
+One unit run has finished. The runs were made on a machine shared with
+several synthesis runs and test builds (load average about 30 on 8 cores),
+so their step times are not the flow's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - unrouted nets
+     - DRC
+     - time (h)
+     - peak memory (GB)
+   * - ``dmi_fence_mon``, full size
+     - 4,008
+     - 590.0
+     - 157.0 / 19.6
+     - 360.9 / 12.6
+     - 0
+     - 0
+     - 1.91
+     - 2.0
+
+``make pnr PNR_DESIGN=dmi_fence_mon`` passes. This run timed its unit ports
+against the ideal clock, before ``unit_clock`` was added, so its hold
+figures include the repair for a far-side clock tree of zero latency. The
+other runs are still going or not started:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells after synthesis
+     - state
+   * - ``dmi_prefetch``
+     - full size, variant B
+     - 17,613
+     - first run stopped in the clock tree step on hold repair (above),
+       second run with ``unit_clock`` in placement
+   * - ``dmi_itlb``
+     - 16 entries
+     - 14,877
+     - queued behind ``dmi_prefetch``
+
+In ``dmi_fence_mon`` the hold repair of the clock tree step added 136
+buffers on its unit inputs. Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
+through the fence monitor's compare, a port-to-port path that enters the
+ITLB and the prefetch engine in the full block. In the first
+``dmi_prefetch`` run, setup still failed by 21.7 ps at WC after the clock
+tree step's repair (7 endpoints, all on ``pf_rd_ptr``, the pointer of the
+engine's FTQ read in the same cycle). The virtual clock takes its early
+latency for the far side's capture and its late latency for its launch, so
+this output has about 80 ps less in the second run.
+
+The other four units were not run. ``dmi_icache`` (variant B), ``dmi_ftq``,
+``dmi_deliver`` and ``dmi_bpu`` are 100,000 to 210,000 cells at full size, and
+their reductions above were not synthesized. The delivery unit and the
+prediction unit shrink little with the FTQ depth, because the instruction
+buffer and the predictor tables cannot be reduced from the configuration.
+
+Gate-level simulation
+---------------------
+
+Two targets run the netlist of ``make synth`` (``1_2_yosys.v`` of the
+synthesis results, or ``GL_NETLIST``) with the ASAP7 cell models of the
+platform's ``verilog/stdcell`` folder and our own models of the RAM macros
+in ``dv/gl``. There is one model per macro type the block uses, with the
+macro's port names. The fakeram models have one port, a registered read and
+no write mask, and the fakeregfile model has one read and one write port
+with a mask, as the Liberty views have. A write returns no read data, and
+an unknown enable or address makes the read data and every row it could
+write unknown. Neither target is part of CI. ``GL_VARIANT`` must match the
+variant of the netlist.
+
+* ``make gl-program`` builds the top-level testbench in Verilator with the
+  netlist in place of the testbench's behavioural IFU and runs one program
+  (``GL_PROGRAM``, default ``callgraph``, for ``GL_INSTR`` instructions).
+  The backend model checks every delivered instruction as in the RTL
+  tests. The bound checkers and the prediction model need the RTL's
+  internal signals, so they do not run. Verilator cannot run the UDP tables
+  of the library's flops, so ``dv/gl`` has a flop model of its own for
+  Verilator, next to the platform's ``dff.v``.
+* ``make gl-reset`` builds ``dv/gl/tb_gl_reset.v`` in Icarus with the
+  library's own flop models. No flop, macro row or read port has an initial
+  value. Inputs are driven from time 0, with every valid low and every ready
+  high, and reset is held for 2 cycles. In every reset cycle the decode
+  valid, ARVALID, RREADY, the L2 TLB request valid, the hint valid and the
+  redirect, commit, fence and register request readies and the register
+  response valid must be low. In the 16 cycles after reset they must be
+  known.
+* ``make gl-macros`` checks the macro models: the RTL with the macro view of
+  the RAM wrappers runs one program with every checker and the prediction
+  model.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gl-macros`` passed (variant F, ``callgraph``, 2,000 instructions in
+6,573 cycles, no prediction model mismatch), the same cycle count as the
+RTL with the behavioural RAM models.
+
+``make gl-program`` and ``make gl-reset`` were not run on a netlist of the
+full block. We checked both testbenches with the RTL in place of the
+netlist: ``gl-program`` passed ``callgraph`` (2,000 instructions in 6,573
+cycles, a build of 1,230 s on the loaded machine), and the reset testbench
+passed in Icarus with the macro view of the RAM wrappers. To size the full
+runs we built the 17,613-cell netlist of the prefetch engine in Icarus with
+the library's flop models: 54 s and 217 MB to compile and 34 s and 78 MB to
+load and run 30 cycles. Scaled to the 620,000 cells of the block, that is
+about 30 minutes and 7.6 GB to compile and 20 minutes to run, which did not
+fit beside the layouts on this machine. A Verilator build of the full netlist
+is larger still.
+
+When the boot address has no executable PMA region, the RTL from an unknown
+state drives ``m_dec_valid`` unknown 10 cycles after reset in Icarus. The
+faulting block carries the unwritten L1I data into D1, whose item count,
+and the decode valid behind it, depend on those bits. ``make gl-reset``
+gives the block an executable boot region, so it does not test this case.
+
 Not run
 -------
 
-* Hold timing, placement, clock tree and routing (``make pnr``).
-* The gate-level simulation of the synthesized netlist.
+* ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
+  layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
+* ``make gl-program`` and ``make gl-reset`` on the netlist of the full block.
