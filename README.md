@@ -48,13 +48,18 @@ otherwise:
   block cut after its second branch), 4,096-entry 4-way main BTB with two
   branch slots per block, TAGE with an 8K-counter bimodal base and six tagged
   tables of 2K entries (history lengths 8 to 640), ITTAGE with five tagged
-  tables of 512 entries and its P3 override, a 1,024-bit global history with
+  tables of 512 entries and its P3 override (also for indirect jumps and
+  calls whose target lies outside the main BTB's reach), a 1,024-bit global
+  history with
   folded histories repaired from per-entry checkpoints, a 32-entry
   linked-list return stack with per-entry checkpoints and a committed stack,
   init sweep after reset, banked training with commit queues.
 - FTQ of 64 entries with commit, fetch, prefetch and predict pointers,
   redirect arbitration (backend over predecode over P3 over P2), and the rule
-  for a redirect from the youngest entry of a full queue.
+  for a redirect from the youngest entry of a full queue. A P2 or P3 override
+  changes only the prediction unit and the FTQ in its own cycle, and reaches
+  fetch, the L1I, the prefetch engine and delivery one cycle later as a
+  registered flush.
 - Fetch-directed prefetch engine: walks up to 32 blocks ahead of fetch,
   translates on its own ITLB port without walks, probes a copy of the L1I
   tags, merges duplicates through the MSHRs and a filter of recent lines,
@@ -108,6 +113,10 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants alone (`MUTANTS="M25"` selects rows) |
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI); `SYNTH_VARIANT=1` builds variant B |
+| `make target3` | target 3 over the whole trace of its program in both variants (CI stops it earlier) |
+| `make pnr` | each unit laid out alone through the OpenROAD flow (outside CI); `PNR_DESIGN=<unit>` runs one, `make pnr-summary` prints the figures |
+| `make gl-program`, `make gl-reset` | one top-level program on the synthesized netlist in Verilator, and reset from X in Icarus with every control output known (outside CI) |
+| `make gl-macros` | the simulation models of the RAM macros against the RTL's RAM model on one program |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 `gcc-riscv64-unknown-elf` and `qemu-system-riscv64`. The statement of work
@@ -169,7 +178,18 @@ indirect jumps and calls (returns excluded) were mispredicted at decode
 (41.9%), with 1,696 ITTAGE overrides taken by the FTQ (the `mispredictions`
 line of `make test-top_interp`, information, not a target).
 
-Layout (`make pnr`) and the gate-level reset check have not been run.
+Layout (`make pnr`) has finished on one unit so far. The fence and monitor
+unit (`dmi_fence_mon`, full size, 4,008 cells, 590.0 um2) routed with every
+net, no DRC violation, and setup and hold slack of +157.0 and +19.6 ps at WC
+and +360.9 and +12.6 ps at BC (`make pnr PNR_DESIGN=dmi_fence_mon`, then
+`make pnr-summary PNR_DESIGN=dmi_fence_mon`). That run used the constraint
+file before unit ports were timed against the virtual unit clock, and its
+RTL is unchanged since. The prefetch engine and the ITLB are the next runs,
+and the L1I, FTQ, delivery and prediction units have not been laid out (the
+synthesis note says why). The gate-level program and the reset check from X
+have run only with the RTL standing in for the netlist, and have not run on
+the synthesized netlist of the full block; `make gl-macros` passes with the
+macro simulation models.
 
 ## Known issues
 
