@@ -137,13 +137,16 @@ says otherwise.
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
-| ITTAGE override | every override exactly two bubbles (1,658 overrides measured) | exactly two bubbles | `make test-top_ittage_override` |
-| target 3, variant F | miss stall cycles 658,024 with prefetch off and 231,879 with it on, cut by 64.8%; 80.6% of prefetched lines used before eviction (36,083 issued, 25,902 used, 3,046 late, 6,974 unused) | half the stall cycles, 70% used | `make target3` |
-| target 3, variant B | miss stall cycles 658,024 with prefetch off and 240,668 with it on, cut by 63.4%; 80.6% of prefetched lines used before eviction (34,623 issued, 25,013 used, 2,901 late, 6,698 unused) | half the stall cycles, 70% used | `make target3` |
+| ITTAGE override | every override exactly two bubbles (1,225 overrides measured in variant F, 1,181 in variant B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
+| overrides of the first block after a redirect | every case reached in both variants with no divergence: after backend redirects 266 P3 and 1,637 P2 overrides, after predecode redirects 530 P3 and 1,585 P2, with the first block missing in the L1I (308 P3, 973 P2) and in the ITLB (111 P3, 222 P2) (variant F) | each case at least 20 times | `make test-top_override_first test-top_b_override_first` |
+| target 3, variant F | miss stall cycles 658,215 with prefetch off and 230,068 with it on, cut by 65.0%; 80.4% of prefetched lines used before eviction (36,576 issued, 26,195 used, 3,085 late, 7,131 unused) | half the stall cycles, 70% used | `make target3` |
+| target 3, variant B | miss stall cycles 658,215 with prefetch off and 236,629 with it on, cut by 64.0%; 80.5% of prefetched lines used before eviction (34,966 issued, 25,141 used, 3,003 late, 6,818 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
-| target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2), over 215 redirects to missing lines, 33 of them with every prefetch MSHR busy (variant F) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4 with every prefetch MSHR busy, top level | variant F: worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) over 216 redirects to missing lines, 38 of them with every prefetch MSHR busy. Variant B: missed in 1 of 214 (8 cycles), where two blocks abandoned by redirects held the four demand MSHRs (known issues) | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
-| line and branch coverage of the RTL | 98.6% of lines (492 of 499 points), 98.9% of branches (1,150 of 1,163), 19 of 19 planned cover points | 90% | `make coverage` |
+| L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants | bit for bit | `make test` |
+| indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 75.4% of 4,000 indirect calls mispredicted; ITTAGE predicted 975 of 1,997 far targets in variant F and 8 in variant B | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
+| line and branch coverage of the RTL | 98.6% of lines (493 of 500 points), 99.0% of branches (1,169 of 1,181), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
@@ -157,7 +160,7 @@ The used share counts late prefetches as used:
 (PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
 both variants over the whole trace. CI stops both runs after 100,000
 instructions (the cold pass and one hot pass), where seed 1 gave a cut of
-64.6% in both variants and 81.0% (F) and 80.4% (B) used before eviction
+66.0% (F) and 64.7% (B), with 80.5% (F) and 80.3% (B) used before eviction
 (`make test-top_target3 test-top_b_target3`).
 
 Conditional branches redirected by the backend, per program, in the
@@ -167,16 +170,17 @@ branches` line of `make test-top_<program>`):
 | program | conditional branches | redirected | rate |
 |---|---|---|---|
 | callgraph | 1,948 | 1,066 | 54.7% |
-| callgraph512 | 2,230 | 1,046 | 46.9% |
+| callgraph512 | 2,230 | 1,039 | 46.6% |
 | interp | 165 | 34 | 20.6% |
-| recursion | 1,994 | 124 | 6.2% |
-| rvc | 4,286 | 367 | 8.6% |
+| recursion | 1,994 | 130 | 6.5% |
+| rvc | 4,286 | 313 | 7.3% |
 
 The call-graph programs draw their branch directions at random, so TAGE has
-little to learn there. In the interpreter's dispatch loop, 584 of 1,394
+little to learn there. In the interpreter's dispatch loop, 565 of 1,394
 indirect jumps and calls (returns excluded) were mispredicted at decode
-(41.9%), with 1,696 ITTAGE overrides taken by the FTQ (the `mispredictions`
-line of `make test-top_interp`, information, not a target).
+(40.5%), with 1,262 ITTAGE overrides taken by the FTQ (the `mispredictions`
+and `ITTAGE overrides` lines of `make test-top_interp`, information, not a
+target).
 
 Layout (`make pnr`) has finished on one unit so far. The fence and monitor
 unit (`dmi_fence_mon`, full size, 4,008 cells, 590.0 um2) routed with every
@@ -208,9 +212,24 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
   why k-induction and `abc pdr` do not close them.
+- Target 4 is missed once in `top_b_t4_prefetch_busy` (8 cycles in 1 of
+  214 redirects to missing lines, seed 1), a test that passed before the
+  registered override flush changed the order of its misses. F2 found all 16
+  MSHRs in flight: 12 prefetch MSHRs at the cap and the 4 demand MSHRs of two
+  blocks that redirects had abandoned, which stay demand MSHRs while the cap
+  is full. The rule for this case is still to be settled in the
+  specification.
+- A block in F1 in the cycle of the override that squashes it can still
+  start an ITLB walk, because the registered flush reaches F1 a cycle later.
+  The walk is on the wrong path and holds the one L2 TLB request slot.
+- `prefetch_unit_b_toggle` fails: with the hint and prefetch enable bits
+  toggled at random during the walk, the engine requested one line that no
+  live block touches and stopped twice at a block whose pages are allowed.
+  The cause is not yet found.
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
-  and an indirect jump whose target is out of the main BTB's reach (target
-  code 3) is never predicted.
+  so a target whose bits 63:50 differ from its block's is never predicted.
+  In `top_b_far_dispatch` ITTAGE predicted only 8 of 1,997 far targets,
+  against 975 in variant F, and the cause is not analysed.
 - The L1I reference model observes the F0 read cycle of each block instead
   of predicting it, so in the top-level tests the L1I read rule is checked
   only through target 1.
@@ -225,4 +244,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   aims at (about 82 minutes before this release's run-time changes). The
   checks were measured at 205 CPU minutes before and 159 after on a loaded
   machine (`make formal`, `make test`, `make mutants`), which is about 163 and
-  126 on a quiet one. No run pinned to two cores was made.
+  126 on a quiet one. No run pinned to two cores was made. A whole
+  `.ci/run` took 1,830 s on 8 cores while two synthesis runs shared the
+  machine (formal 304 s, test 997 s, mutants 434 s).
