@@ -184,4 +184,4 @@ was reviewed from the requirements and the plan alone.
    * - In the unit-by-unit layout every unit port gets 40% maximum and 5% minimum delays. The override path spans the prediction unit and the FTQ in one cycle, so a correct 2,250 ps path fails the prediction unit's run, while two 1,500 ps halves of a 3,000 ps path pass both runs. The minimum delays credit hold with 260 ps that a flop-to-flop path does not have.
      - high
      - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
-     - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement.
+     - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement. So far ``make pnr`` has finished on the fence and monitor unit only (the synthesis note lists the other units).
