@@ -773,6 +773,162 @@ registers, the prediction unit reaches the L1I through 17,617 failing
 endpoints (worst -1,329.6 ps). The summary gives only the end points of the
 worst paths, and the paths were not traced cell by cell in this run.
 
+Results after the override timing change
+----------------------------------------
+
+The overrides now stay inside the prediction unit and the FTQ in their own
+cycle and reach the other units from the FTQ's registered flush (see the
+microarchitecture note). The counter events of the L1I are registered before
+the backlogs add them. We ran ``make synth`` (variant F) and
+``make synth SYNTH_VARIANT=1`` (variant B) at full size on this design, with
+the far indirect rule of the prediction unit included. The runs used the
+design before three later changes of the L1I and the prefetch engine (both
+PLRU touches kept in one cycle, the hint port rule with the control bits
+cleared, and a prefetched line counted once when it is used in the cycle of
+its eviction) and before the PMP and PMA counts became parameters, so those
+changes are not timed here. This is the first run of each variant on the new
+override timing. The runs took about 135 and 140 minutes on two threads each,
+on a machine loaded with simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - F
+     - WC
+     - -493.7
+     - 9,028 (none on a path from a register or macro)
+   * - F
+     - BC
+     - 370.0
+     - 0
+   * - B
+     - WC
+     - -585.6
+     - 15,947 (none on a path from a register or macro)
+   * - B
+     - BC
+     - 393.3
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells (F)
+     - cell area (um2, F)
+     - macros
+   * - ``u_bpu``
+     - 147,856
+     - 18,866.2
+     - 99
+   * - ``u_deliver``
+     - 156,309
+     - 19,226.1
+     - 0
+   * - ``u_icache``
+     - 146,862
+     - 16,610.1
+     - 24
+   * - ``u_ftq``
+     - 106,643
+     - 12,072.6
+     - 3
+   * - ``u_itlb``
+     - 44,509
+     - 6,327.7
+     - 0
+   * - ``u_prefetch``
+     - 16,774
+     - 2,521.2
+     - 0
+   * - ``u_fence_mon``
+     - 3,782
+     - 567.4
+     - 0
+   * - total
+     - 622,744
+     - 76,192.0
+     - 126
+
+In variant B the L1I has 210,701 cells (25,161.9 um2) with its prefetch
+buffer, and the block 688,971 cells and 126 macros. The other units are
+within 1,500 cells of variant F.
+
+Every macro type matches its expected count. No path from a register or a
+macro fails in variant F: the 8,904 endpoints from the prediction unit of
+the previous run are gone. Every failing path now starts at the backend
+redirect port, whose input delay is 40% of the period (1,041.6 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - endpoints
+     - worst (ps)
+   * - ports
+     - ``u_icache``
+     - 4,667
+     - -493.7
+   * - ports
+     - ``u_prefetch``
+     - 746
+     - -270.5
+   * - ports
+     - ``u_deliver``
+     - 3,595
+     - -154.4
+   * - ports
+     - ``u_bpu``
+     - 20
+     - -6.2
+
+We read the worst path cell by cell. It starts at ``s_redirect_idx[0]`` at
+1,041.6 ps and goes through the FTQ's live select and redirect fire (eight
+cells, 1,444.8 ps), a buffer tree of six stages on the F0 redirect select
+(1,941.5 ps, the last stage driving 22 loads), the L1I's ``redirect_take``
+(2,146.6 ps), the miss unit's refill write decision, in which a redirect read
+wins over a refill write (2,505.9 ps), and the prefetched-mark read of the
+evicted line with its pending writes (eleven cells), to the registered
+unused event (``u_events.evict_unused_reg``), where it arrives at
+3,077.5 ps against a required time of 2,583.8 ps. The next endpoints are the mark's pending clear, F2's dirty flag
+and the address pins of the tag macros and their probe copies (-316.8 ps),
+all behind the same redirect fire. The timing report keeps only the ten worst
+paths of each corner, all of them into the L1I, so the paths into the
+prefetch engine, delivery and the prediction unit were not traced cell by
+cell.
+
+Fixes for the next attempt, all on the same-cycle redirect chain that target
+1 needs:
+
+* Let a refill write yield to the raw redirect valid of the port rather than
+  to the FTQ's checked fire, so the write decision no longer waits on the
+  live select. A write that yields to a redirect that does not fire only
+  waits a cycle.
+* Launch the redirect read address from ``s_redirect_target`` under the raw
+  valid, and drop the read in F1 when the redirect did not fire, as F1
+  already drops a block that an override squashes.
+* Read the victim's prefetched mark at allocation and keep it in the MSHR,
+  so the eviction's unused event does not wait on the write decision.
+
+Variant B fails on the same redirect chain: 14,501 endpoints in the L1I
+(worst -563.3 ps), 746 in the prefetch engine (worst -585.6 ps) and 700 in
+delivery (worst -11.3 ps). Its worst path leaves the FTQ's redirect fire at
+1,905 ps, passes the L1I's F2 lookup and the miss unit's prefetch acceptance
+(2,762 ps), and ends on the engine's advance pointer at 3,167.9 ps. Nothing
+from the prefetch buffer's F2 lookup (the 16-line compare and the 256-bit
+select) fails, because no path from a register fails. A fourth fix follows
+for variant B: take the engine's acceptance from the miss unit's registered
+state, so that a redirect in the same cycle cancels the request in the next
+one instead of gating its acceptance.
+
+This is the first synthesis run on the override timing change. The clock is
+not met. The best figures are now -493.7 ps (variant F) and -585.6 ps (variant B).
+
 Arrays in flops
 ---------------
 
