@@ -150,8 +150,8 @@ says otherwise.
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 1,108.7 ps (8,904 failing endpoints, all from registers of the prediction unit, none from a port); BC corner met (+329.3 ps); 622,519 cells and 126 macros | no negative slack | `make synth` |
-| synthesis at 384 MHz, variant B, on the design before this release's reset and L1I fixes | WC corner fails by 1,481.6 ps (27,102 failing endpoints); BC corner met (+111.1 ps); 683,575 cells and 126 macros | no negative slack | `make synth SYNTH_VARIANT=1` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 493.7 ps (9,028 failing endpoints, every one on a path from the redirect port, none from a register or macro); BC corner met (+370.0 ps); 622,744 cells and 126 macros | no negative slack | `make synth` |
+| synthesis at 384 MHz, before placement, variant B | WC corner fails by 585.6 ps (15,947 failing endpoints, every one from the redirect port); BC corner met (+393.3 ps); 688,971 cells and 126 macros | no negative slack | `make synth SYNTH_VARIANT=1` |
 
 Target 3 runs the 512 KiB call-graph program for four passes over its 512
 functions (`callgraph512_long`, about 200,000 instructions) with a fixed
@@ -199,15 +199,16 @@ macro simulation models.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- `make synth` fails at the slow corner after four runs. Best figures:
-  -752.9 ps on the design before TAGE, ITTAGE and the prefetch engine, and
-  -890.3 ps with them. The run on this release (variant F) gives -1,108.7 ps:
-  no port path fails any more, and every failing path starts in the
-  prediction unit and crosses the FTQ's arbitration into the L1I, where the
-  worst ends on the PF_UNUSED backlog behind the prefetched-mark read of an
-  evicted line. Variant B was synthesized only before this release's reset
-  and L1I fixes (-1,481.6 ps). The synthesis note lists the paths and the
-  fixes we plan.
+- `make synth` fails at the slow corner. With the override timing change no
+  path from a register or macro fails any more, in either variant. Every
+  failing path runs from the backend redirect port (40% of the period as
+  input delay) through the FTQ's redirect fire into the L1I's refill write
+  decision, the prefetched-mark read and the tag macro addresses, and in
+  variant B on into the prefetch engine. Worst slack -493.7 ps (variant F)
+  and -585.6 ps (variant B) on this first run of the change; the earlier
+  best was -752.9 ps. The synthesis runs used the design before the PLRU,
+  hint port and event counting fixes of this release. The synthesis note
+  traces the worst paths and lists the fixes for the next attempt.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
