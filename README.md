@@ -246,5 +246,5 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   checks were measured at 205 CPU minutes before and 159 after on a loaded
   machine (`make formal`, `make test`, `make mutants`), which is about 163 and
   126 on a quiet one. No run pinned to two cores was made. A whole
-  `.ci/run` took 1,830 s on 8 cores while two synthesis runs shared the
-  machine (formal 304 s, test 997 s, mutants 434 s).
+  `.ci/run` took 1,737 s on 8 cores while two synthesis runs shared the
+  machine for its first half (formal 216 s, test 1,091 s, mutants 360 s).
