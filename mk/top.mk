@@ -147,10 +147,11 @@ TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_firs
   +first_override_min=20 +max_instr=0
 
 # Indirect calls from one site to handlers near it and 8 MiB away, beyond the main BTB's
-# reach; ITTAGE must predict far targets once trained
+# reach. The handlers' history bits tell the targets apart, so once trained ITTAGE must
+# predict at least 90% of the 2,000 far calls.
 TOP_NEEDS_far_dispatch := programs-far_dispatch
 TOP_ARGS_far_dispatch := +program=$(PROGRAMS_DIR)/far_dispatch/far_dispatch \
-  +itt_far_min=1 +max_instr=0
+  +itt_far_min=1800 +max_instr=0
 
 # Every return predicted taken must go to the right address. Returns not predicted taken
 # are blocks of the init sweep and blocks not yet in the BTB, which the return stack never

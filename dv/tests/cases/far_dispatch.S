@@ -9,7 +9,10 @@
   /* DISPATCH LOOP */
   /* The handlers run in the order 0, 2, 1, 3, so every call alternates between
      a near handler and a far one 8 MiB away, beyond the main BTB's reach. The
-     two history bits that each handler leaves name the next target. */
+     two history bits that each handler leaves name the next target. A taken
+     branch skips a nop, because a branch to the next instruction leaves the
+     same next pc in the commit trace as a not-taken one, and the backend
+     model resolves it as not taken. */
   .globl main
   .balign 4
 main:
@@ -53,6 +56,7 @@ near_1:
   bne zero, zero, 1f
 1:
   beq zero, zero, 2f
+  nop
 2:
   addi s0, s0, 2
   ret
@@ -62,6 +66,7 @@ near_1:
   .balign 64
 far_2:
   beq zero, zero, 1f
+  nop
 1:
   bne zero, zero, 2f
 2:
@@ -71,8 +76,10 @@ far_2:
   .balign 64
 far_3:
   beq zero, zero, 1f
+  nop
 1:
   beq zero, zero, 2f
+  nop
 2:
   addi s0, s0, 8
   ret
