@@ -42,26 +42,14 @@
   .globl main
   .balign 4
 main:
-  li t0, PMP_ADDR_ALL
-  csrw pmpaddr0, t0
-  li t0, PMP_NAPOT | PMP_R | PMP_W | PMP_X
-  csrw pmpcfg0, t0
+  pmp_open_all
   li t0, 1 << CAUSE_FETCH_PAGE_FAULT
   csrw medeleg, t0
   la t0, m_trap
   csrw mtvec, t0
   la t0, s_trap
   csrw stvec, t0
-  li t0, SATP(SATP_SV39, ASID_ONE, ROOT_A)
-  csrw satp, t0
-  sfence.vma
-  li t0, MSTATUS_MPP_MASK
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  la t0, s_main
-  csrw mepc, t0
-  mret
+  enter_s_mode SATP(SATP_SV39, ASID_ONE, ROOT_A), s_main
 
   /* MACHINE TRAP */
   .balign 4

@@ -49,4 +49,28 @@
 #define PMP_L 0x80
 #define PMP_ADDR_ALL 0x003fffffffffffff
 
+#ifdef __ASSEMBLER__
+/* MACHINE MODE HELPERS */
+  .macro pmp_open_all
+  li t0, PMP_ADDR_ALL
+  csrw pmpaddr0, t0
+  li t0, PMP_NAPOT | PMP_R | PMP_W | PMP_X
+  csrw pmpcfg0, t0
+  .endm
+
+  /* Switches to the given address space and drops to S-mode at entry */
+  .macro enter_s_mode satp_value, entry
+  li t0, \satp_value
+  csrw satp, t0
+  sfence.vma
+  li t0, MSTATUS_MPP_MASK
+  csrc mstatus, t0
+  li t0, MSTATUS_MPP_S
+  csrs mstatus, t0
+  la t0, \entry
+  csrw mepc, t0
+  mret
+  .endm
+#endif
+
 #endif
