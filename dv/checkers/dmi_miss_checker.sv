@@ -33,7 +33,20 @@ module dmi_miss_checker #(
     input logic                             pb_wr_set_valid,
     input logic                             fill_move,
     input logic [           MSHR_COUNT-1:0] live,
-    input logic [                  IDX_W:0] pf_count,
+    input logic [           MSHR_COUNT-1:0] demand_reg,
+    input logic [           MSHR_COUNT-1:0] convert,
+    input logic                             lk_fire,
+    input logic [                      1:0] lk_need,
+    input logic [           MSHR_COUNT-1:0] match_lo,
+    input logic [           MSHR_COUNT-1:0] match_hi,
+    input logic                             want_lo,
+    input logic                             want_hi,
+    input logic                             abandon_valid,
+    input logic [           MSHR_COUNT-1:0] abandon_mask,
+    input logic                             alloc_lo,
+    input logic                             alloc_hi,
+    input logic [                IDX_W-1:0] alloc_lo_idx,
+    input logic [                IDX_W-1:0] alloc_hi_idx,
     input logic                             lock_reg,
     input logic                             beat_full,
     input logic                             m_axi_arvalid,
@@ -55,6 +68,7 @@ module dmi_miss_checker #(
 
   localparam [2:0] ST_FREE = 3'd0;
   localparam [2:0] ST_DATA = 3'd3;
+  localparam [2:0] ST_DONE = 3'd4;
 
   // OWNERSHIP
   // The move record takes part in every check like an MSHR
@@ -111,8 +125,71 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst) !duplicate_way())
   else $error("two MSHRs fill one way of a set");
 
-  assert property (@(posedge clk) disable iff (rst) pf_count <= PF_MSHR_CAP)
+  // PREFETCH CAP AND DEMAND RESERVE
+  // An abandoned demand MSHR joins the prefetch class even past the cap, so
+  // the cap holds for the MSHRs that the engine allocated and still owns.
+  logic [MSHR_COUNT-1:0] converted;
+  wire [MSHR_COUNT-1:0] demand_alloc = ({MSHR_COUNT{alloc_lo}} & (1 << alloc_lo_idx)) |
+      ({MSHR_COUNT{alloc_hi}} & (1 << alloc_hi_idx));
+
+  // Demand misses allocated or abandoned since the engine last allocated
+  logic [MSHR_COUNT-1:0] recent;
+  logic [MSHR_COUNT-1:0] converting;  // abandoned, converted at the next edge
+
+  always @(posedge clk) begin
+    if (rst) begin
+      converted <= '0;
+      recent <= '0;
+      converting <= '0;
+    end else begin
+      converting <= abandon_valid ? abandon_mask : '0;
+      converted <= live & (converted | convert);
+      recent <= pf_accept ? '0 : (live & recent) | convert | demand_alloc;
+    end
+  end
+
+  function automatic int engine_count();
+    int count = 0;
+    for (int i = 0; i < MSHR_COUNT; i++) if (live[i] && !demand_reg[i] && !converted[i]) count++;
+    return count;
+  endfunction
+
+  function automatic bit owned(int i);
+    return (lk_need[0] && match_lo[i]) || (lk_need[1] && match_hi[i]);
+  endfunction
+
+  function automatic int own_count();
+    int count = 0;
+    for (int i = 0; i < MSHR_COUNT; i++) if (live[i] && owned(i)) count++;
+    return count;
+  endfunction
+
+  // MSHRs of other blocks that the engine could not have counted at its last
+  // allocation: demand misses since then, finished demand misses, and an
+  // abandon still waiting for its conversion
+  function automatic int late_demand_count();
+    int count = 0;
+    for (int i = 0; i < MSHR_COUNT; i++)
+    if (live[i] && !owned(i) &&
+        (recent[i] || (demand_reg[i] && (state_reg[i*3+:3] == ST_DONE || converting[i]))))
+      count++;
+    return count;
+  endfunction
+
+  wire [1:0] wanted = {1'b0, want_lo} + {1'b0, want_hi};
+  wire short_of_mshrs = lk_fire && (int'(wanted) > MSHR_COUNT - $countones(live));
+
+  assert property (@(posedge clk) disable iff (rst) engine_count() <= PF_MSHR_CAP)
   else $error("prefetch MSHRs above the cap");
+
+  // A demand lookup is left short only when demand misses that came after
+  // the engine's last allocation fill the reserve
+  assert property (@(posedge clk) disable iff (rst)
+                   short_of_mshrs |->
+                   late_demand_count() + int'(wanted) + own_count() > MSHR_COUNT - PF_MSHR_CAP)
+  else $error("a demand lookup found no free MSHR with prefetches in the demand reserve");
+
+  cover property (@(posedge clk) disable iff (rst) short_of_mshrs);
 
   // AR CHANNEL
   assert property (@(posedge clk) disable iff (rst)

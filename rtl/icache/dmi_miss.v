@@ -307,9 +307,7 @@ module dmi_miss #(
   wire [MSHR_COUNT-1:0] convert;
 
   dmi_miss_convert #(
-      .MSHR_COUNT (MSHR_COUNT),
-      .PF_MSHR_CAP(PF_MSHR_CAP),
-      .IDX_W      (IDX_W)
+      .MSHR_COUNT(MSHR_COUNT)
   ) u_convert (
       .clk          (clk),
       .rst          (rst),
@@ -317,7 +315,6 @@ module dmi_miss #(
       .abandon_mask (abandon_mask),
       .busy         (busy),
       .demand_reg   (demand_reg),
-      .pf_count     (pf_count),
       .abandon_reg  (abandon_reg),
       .convert      (convert)
   );

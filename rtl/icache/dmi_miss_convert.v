@@ -1,8 +1,6 @@
-// Conversion of abandoned demand MSHRs to prefetch MSHRs within the prefetch cap.
+// Conversion of abandoned demand MSHRs to prefetch MSHRs.
 module dmi_miss_convert #(
-    parameter MSHR_COUNT = 16,
-    parameter PF_MSHR_CAP = 12,
-    parameter IDX_W = 4
+    parameter MSHR_COUNT = 16
 ) (
     input wire clk,
     input wire rst,
@@ -11,18 +9,14 @@ module dmi_miss_convert #(
     input  wire [MSHR_COUNT-1:0] abandon_mask,
     input  wire [MSHR_COUNT-1:0] busy,
     input  wire [MSHR_COUNT-1:0] demand_reg,
-    input  wire [       IDX_W:0] pf_count,
     output reg                   abandon_reg,
-    output reg  [MSHR_COUNT-1:0] convert
+    output wire [MSHR_COUNT-1:0] convert
 );
-
-  localparam COUNT_W = IDX_W + 1;
-  localparam [COUNT_W-1:0] PF_CAP = PF_MSHR_CAP;
 
   // ABANDON REGISTER
   // The abandon comes late from a redirect, so it is registered and the
-  // MSHRs convert one cycle later against the cap of that cycle. A prefetch
-  // waits in the conversion cycle to keep the cap.
+  // MSHRs convert one cycle later. A prefetch waits in the conversion cycle,
+  // because the count it is checked against changes then.
   reg [MSHR_COUNT-1:0] abandon_mask_reg;
 
   always @(posedge clk) begin
@@ -35,31 +29,10 @@ module dmi_miss_convert #(
     end
   end
 
-  // ABANDONED DEMAND BECOMES PREFETCH WITHIN THE CAP
-  wire [MSHR_COUNT-1:0] convert_want = {MSHR_COUNT{abandon_reg}} & abandon_mask_reg & busy & demand_reg;
-  wire [COUNT_W-1:0] convert_room = (pf_count < PF_CAP) ? PF_CAP - pf_count : {COUNT_W{1'b0}};
-
-  // Candidates up to and including each MSHR, as a prefix sum in log2(MSHR_COUNT) steps
-  reg [MSHR_COUNT*COUNT_W-1:0] want_prefix;
-  reg [MSHR_COUNT*COUNT_W-1:0] want_step;
-  integer i;
-  integer span;
-
-  always @(*) begin
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      want_prefix[i*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, convert_want[i]};
-    end
-    for (span = 1; span < MSHR_COUNT; span = span * 2) begin
-      want_step = want_prefix;
-      for (i = span; i < MSHR_COUNT; i = i + 1) begin
-        want_step[i*COUNT_W+:COUNT_W] = want_prefix[i*COUNT_W+:COUNT_W] +
-            want_prefix[(i-span)*COUNT_W+:COUNT_W];
-      end
-      want_prefix = want_step;
-    end
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      convert[i] = convert_want[i] && (want_prefix[i*COUNT_W+:COUNT_W] <= convert_room);
-    end
-  end
+  // ABANDONED DEMAND BECOMES PREFETCH
+  // Every abandoned MSHR converts, also past the cap, so that it counts
+  // against the cap and the engine leaves the demand reserve alone until the
+  // class drains below it.
+  assign convert = {MSHR_COUNT{abandon_reg}} & abandon_mask_reg & busy & demand_reg;
 
 endmodule
