@@ -82,6 +82,8 @@ module dmi_ftq #(
     output wire               ftq_flush_all,
     output wire               ftq_flush_valid,
     output wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    output wire               ftq_override_flush,
+    output wire [FTQ_IDX_W:0] ftq_override_flush_ptr,
 
     // D2 EXIT READ
     input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -352,6 +354,8 @@ module dmi_ftq #(
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_flush_valid = pdr_win || (override_flush_reg && !backend_fire);
   assign ftq_flush_ptr = pdr_win ? dl_pdr_ptr : override_flush_ptr_reg;
+  assign ftq_override_flush = override_flush_reg;
+  assign ftq_override_flush_ptr = override_flush_ptr_reg;
 
   // D2 EXIT READ
   // Delivery flushes every block that leaves the live range, so the D2 read

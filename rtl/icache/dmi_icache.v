@@ -22,10 +22,13 @@ module dmi_icache #(
     input wire               ftq_flush_all,
     input wire               ftq_flush_valid,
     input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               ftq_override_flush,
+    input wire [FTQ_IDX_W:0] ftq_override_flush_ptr,
 
     // ITLB FETCH LOOKUPS
     output wire [               1:0] ic_tlb_valid,
     output wire [   2*`DMI_VA_W-1:0] ic_tlb_vaddr,
+    output wire                      ic_tlb_cancel,
     input  wire [               1:0] tlb_hit,
     input  wire [  2*`DMI_PPN_W-1:0] tlb_ppn,
     input  wire [2*`DMI_FAULT_W-1:0] tlb_fault,
@@ -489,6 +492,35 @@ module dmi_icache #(
 
   assign ic_tlb_valid = {f1_lookup && f1_cross_page, f1_lookup};
   assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
+
+  // WALK CANCEL
+  // A walk set up by an F1 lookup in an override's cycle reaches the port
+  // one cycle later, together with the override's registered flush, so the
+  // ITLB withdraws it then if the flush names the block. Only registers feed
+  // the compare, which keeps it off the redirect path.
+  reg looked_up_reg;
+  reg [PTR_W-1:0] looked_up_ptr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      looked_up_reg <= 1'b0;
+    end else begin
+      looked_up_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    looked_up_ptr_reg <= f1_ptr_reg;
+  end
+
+  assign ic_tlb_cancel = looked_up_reg && flushed_by(
+      below(
+          looked_up_ptr_reg[FTQ_IDX_W-1:0]
+      ),
+      looked_up_ptr_reg[FTQ_IDX_W],
+      ftq_override_flush,
+      ftq_override_flush_ptr
+  );
 
   wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || f1_named;
   wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;

@@ -13,6 +13,7 @@ module dmi_itlb #(
     // FETCH LOOKUPS
     input  wire [               1:0] ic_tlb_valid,
     input  wire [   2*`DMI_VA_W-1:0] ic_tlb_vaddr,
+    input  wire                      ic_tlb_cancel,
     output wire [               1:0] tlb_hit,
     output wire [  2*`DMI_PPN_W-1:0] tlb_ppn,
     output wire [2*`DMI_FAULT_W-1:0] tlb_fault,
@@ -96,6 +97,7 @@ module dmi_itlb #(
   // WALK STATE
   reg req_valid_reg;
   reg req_valid_next;
+  reg req_first_reg;  // set up last cycle, not yet shown at the port
   reg req_wait_reg;  // accepted, response not yet back
   reg req_wait_next;
   reg req_stale_reg;
@@ -192,6 +194,10 @@ module dmi_itlb #(
   wire [VPN_W-1:0] start_vpn = first_miss ? port_vpn[0+:VPN_W] : port_vpn[VPN_W+:VPN_W];
   wire flush = fn_sfence_valid || fn_satp_change;
 
+  // A request whose block the override flush names is dropped before the port sees it
+  wire cancel = req_first_reg && ic_tlb_cancel;
+  wire req_show = req_valid_reg && !cancel;
+
   // RESPONSE CHECKS
   wire resp_take = m_tlb_resp_valid && req_wait_reg && (m_tlb_resp_vpn == req_vpn_reg) &&
       (m_tlb_resp_asid == req_asid_reg);
@@ -238,9 +244,12 @@ module dmi_itlb #(
       req_stale_next = 1'b1;
     end
 
-    if (req_valid_reg && m_tlb_req_ready) begin
+    if (req_show && m_tlb_req_ready) begin
       req_valid_next = 1'b0;
       req_wait_next  = 1'b1;
+    end
+    if (cancel) begin
+      req_valid_next = 1'b0;
     end
     if (resp_take) begin
       req_wait_next = 1'b0;
@@ -310,6 +319,7 @@ module dmi_itlb #(
       entry_valid_reg <= {ENTRIES{1'b0}};
       victim_reg      <= {INDEX_W{1'b0}};
       req_valid_reg   <= 1'b0;
+      req_first_reg   <= 1'b0;
       req_wait_reg    <= 1'b0;
       req_stale_reg   <= 1'b0;
       req_vpn_reg     <= {VPN_W{1'b0}};
@@ -325,6 +335,7 @@ module dmi_itlb #(
       entry_valid_reg <= entry_valid_next;
       victim_reg      <= victim_next;
       req_valid_reg   <= req_valid_next;
+      req_first_reg   <= start;
       req_wait_reg    <= req_wait_next;
       req_stale_reg   <= req_stale_next;
       req_vpn_reg     <= req_vpn_next;
@@ -374,7 +385,7 @@ module dmi_itlb #(
 
   // OUTPUTS
   assign tlb_walk_done   = done_reg && !rst;
-  assign m_tlb_req_valid = req_valid_reg && !rst;
+  assign m_tlb_req_valid = req_show && !rst;
   assign m_tlb_req_vpn   = req_vpn_reg;
   assign m_tlb_req_asid  = req_asid_reg;
   assign m_tlb_req_satp  = req_satp_reg;

@@ -183,6 +183,9 @@ module dmi_ifu #(
   wire                       ftq_flush_all;
   wire                       ftq_flush_valid;
   wire [FTQ_IDX_W:0]         ftq_flush_ptr;
+  wire                       ftq_override_flush;
+  wire [FTQ_IDX_W:0]         ftq_override_flush_ptr;
+  wire                       ic_tlb_cancel;
   wire [1:0]                 ic_tlb_valid;
   wire [2*`DMI_VA_W-1:0]     ic_tlb_vaddr;
   wire [1:0]                 tlb_hit;
@@ -464,6 +467,8 @@ module dmi_ifu #(
       .ftq_flush_all    (ftq_flush_all),
       .ftq_flush_valid  (ftq_flush_valid),
       .ftq_flush_ptr    (ftq_flush_ptr),
+      .ftq_override_flush(ftq_override_flush),
+      .ftq_override_flush_ptr(ftq_override_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
@@ -516,8 +521,11 @@ module dmi_ifu #(
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),
+      .ftq_override_flush(ftq_override_flush),
+      .ftq_override_flush_ptr(ftq_override_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
+      .ic_tlb_cancel  (ic_tlb_cancel),
       .tlb_hit        (tlb_hit),
       .tlb_ppn        (tlb_ppn),
       .tlb_fault      (tlb_fault),
@@ -582,6 +590,7 @@ module dmi_ifu #(
       .csr_satp             (csr_satp),
       .ic_tlb_valid         (ic_tlb_valid),
       .ic_tlb_vaddr         (ic_tlb_vaddr),
+      .ic_tlb_cancel        (ic_tlb_cancel),
       .tlb_hit              (tlb_hit),
       .tlb_ppn              (tlb_ppn),
       .tlb_fault            (tlb_fault),

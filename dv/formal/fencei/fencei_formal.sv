@@ -15,6 +15,8 @@ module fencei_formal #(
     input logic                                        ftq_flush_all,
     input logic                                        ftq_flush_valid,
     input logic [                                 3:0] ftq_flush_ptr,
+    input logic                                        ftq_override_flush,
+    input logic [                                 3:0] ftq_override_flush_ptr,
     input logic [                                 1:0] tlb_hit,
     input logic [                    2*`DMI_PPN_W-1:0] tlb_ppn,
     input logic [                  2*`DMI_FAULT_W-1:0] tlb_fault,
@@ -50,6 +52,7 @@ module fencei_formal #(
   logic                            ic_f0_ready;
   logic [                     1:0] ic_tlb_valid;
   logic [         2*`DMI_VA_W-1:0] ic_tlb_vaddr;
+  logic                            ic_tlb_cancel;
   logic                            ic_pkt_valid;
   logic [                     3:0] ic_pkt_ptr;
   logic [           `DMI_VA_W-1:0] ic_pkt_start;

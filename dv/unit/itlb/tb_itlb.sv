@@ -69,6 +69,7 @@ module tb_itlb;
       .csr_satp             (csr_satp),
       .ic_tlb_valid         (ic_tlb_valid),
       .ic_tlb_vaddr         (ic_tlb_vaddr),
+      .ic_tlb_cancel        (1'b0),
       .tlb_hit              (tlb_hit),
       .tlb_ppn              (tlb_ppn),
       .tlb_fault            (tlb_fault),
