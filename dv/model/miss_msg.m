@@ -34,6 +34,7 @@ type
     state: RecState;
     line: LineT;
     demand: boolean;
+    abandoned: boolean;                    -- demand miss of an abandoned block
     to_buffer: boolean;
     way: WayT;
     slot: SlotT;
@@ -131,6 +132,28 @@ begin
   return count;
 end;
 
+-- prefetch MSHRs that the engine allocated and no demand has taken
+function engine_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & !rec[m].demand & !rec[m].abandoned then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+-- MSHRs held by demand misses, abandoned or not
+function demand_held(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & (rec[m].demand | rec[m].abandoned) then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
 function free_mshr(): CountT;
 begin
   for m: MshrT do
@@ -175,6 +198,7 @@ begin
   rec[r].state := R_FREE;
   undefine rec[r].line;
   undefine rec[r].demand;
+  undefine rec[r].abandoned;
   undefine rec[r].to_buffer;
   undefine rec[r].way;
   undefine rec[r].slot;
@@ -202,6 +226,7 @@ begin
   rec[m].state := R_WAIT_AR;
   rec[m].line := x;
   rec[m].demand := demand;
+  rec[m].abandoned := false;
   rec[m].to_buffer := to_buffer;
   rec[m].stale := false;
   rec[m].failed := false;
@@ -209,14 +234,15 @@ begin
   rec[m].written := 0;
 end;
 
--- A parked block is abandoned, so its MSHR joins the prefetch class when the cap allows.
+-- A parked block is abandoned, so its MSHR joins the prefetch class, also past the cap.
 procedure abandon();
 var r: RecT;
 begin
   if fetch.state = F_PARKED | fetch.state = F_WAIT_FREE then
     r := fetch.owner;
-    if r != MOVE & live(r) & rec[r].demand & prefetch_count() < PREFETCH_CAP then
+    if r != MOVE & live(r) & rec[r].demand then
       rec[r].demand := false;
+      rec[r].abandoned := true;
     endif;
   endif;
 end;
@@ -392,6 +418,7 @@ begin
 
   -- allocate
   m := free_mshr();
+  assert m < MSHRS | demand_held() > MSHRS - PREFETCH_CAP - 1 "prefetches hold the demand reserve";
   if m = MSHRS | unheld_ways() = 0 then
     fetch.state := F_WAIT_ANY;
     return;
@@ -622,7 +649,7 @@ invariant "one valid copy per line"
   endforall endforall;
 
 invariant "prefetch cap"
-  prefetch_count() <= PREFETCH_CAP;
+  engine_count() <= PREFETCH_CAP;
 
 -- DATA
 invariant "valid line is whole and current"

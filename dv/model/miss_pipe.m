@@ -37,6 +37,7 @@ type
     state: RecState;
     line: LineT;
     demand: boolean;
+    abandoned: boolean;                    -- demand miss of an abandoned block
     to_buffer: boolean;
     way: WayT;
     slot: SlotT;
@@ -163,6 +164,28 @@ begin
   return count;
 end;
 
+-- prefetch MSHRs that the engine allocated and no demand has taken
+function engine_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & !rec[m].demand & !rec[m].abandoned then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+-- MSHRs held by demand misses, abandoned or not
+function demand_held(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & (rec[m].demand | rec[m].abandoned) then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
 function free_mshr(): CountT;
 begin
   for m: MshrT do
@@ -215,6 +238,7 @@ begin
   rec[r].state := R_FREE;
   undefine rec[r].line;
   undefine rec[r].demand;
+  undefine rec[r].abandoned;
   undefine rec[r].to_buffer;
   undefine rec[r].way;
   undefine rec[r].slot;
@@ -245,6 +269,7 @@ begin
   rec[m].state := R_WAIT_AR;
   rec[m].line := x;
   rec[m].demand := demand;
+  rec[m].abandoned := false;
   rec[m].to_buffer := to_buffer;
   rec[m].stale := false;
   rec[m].failed := false;
@@ -267,14 +292,15 @@ begin
   rec[MOVE].written := 0;
 end;
 
--- A parked block is abandoned, so its MSHR joins the prefetch class when the cap allows.
+-- A parked block is abandoned, so its MSHR joins the prefetch class, also past the cap.
 procedure abandon();
 var r: RecT;
 begin
   if park.state = P_PARKED | park.state = P_WAIT_FREE then
     r := park.owner;
-    if r != MOVE & live(r) & rec[r].demand & prefetch_count() < PREFETCH_CAP then
+    if r != MOVE & live(r) & rec[r].demand then
       rec[r].demand := false;
+      rec[r].abandoned := true;
     endif;
   endif;
   clear_park();
@@ -517,6 +543,8 @@ do
             park.owner := r;
           else
             m := free_mshr();
+            assert m < MSHRS | demand_held() > MSHRS - PREFETCH_CAP - 1
+              "prefetches hold the demand reserve";
             if m = MSHRS | unheld_ways() = 0 then
               replay := true;
               replay_line := f2.line;
@@ -538,6 +566,7 @@ do
       rec[probe_mshr].state := R_WAIT_AR;
       rec[probe_mshr].line := q1.line;
       rec[probe_mshr].demand := false;
+      rec[probe_mshr].abandoned := false;
       rec[probe_mshr].to_buffer := VARIANT_B;
       if VARIANT_B then
         rec[probe_mshr].slot := probe_slot;
@@ -776,7 +805,7 @@ invariant "one valid copy per line"
   endforall endforall;
 
 invariant "prefetch cap"
-  prefetch_count() <= PREFETCH_CAP;
+  engine_count() <= PREFETCH_CAP;
 
 -- DATA
 invariant "valid line is whole and current"
