@@ -1128,8 +1128,12 @@ module tb_prefetch #(
     end else begin
       int live_pf;
       live_pf = 0;
+      // Abandoned demand misses join the prefetch class past the cap, so the
+      // cap holds for the engine's own MSHRs that no demand has merged into
       for (int i = 0; i < MSHR_COUNT; i++)
-        if (u_ic.u_miss.mshr_live[i] && u_ic.u_miss.mshr_prefetch[i]) live_pf++;
+        if (u_ic.u_miss.mshr_live[i] && u_ic.u_miss.mshr_prefetch[i] &&
+            u_ic.u_miss.untouched_reg[i])
+          live_pf++;
       if (live_pf > PF_MSHR_CAP) fail($sformatf("%0d live prefetch MSHRs", live_pf));
       if (live_pf == PF_MSHR_CAP) cap_cycles++;
       for (int i = 0; i < MSHR_COUNT; i++) begin
