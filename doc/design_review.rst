@@ -55,7 +55,7 @@ First review
      - ``icache_unit`` (a PMP-denied line that misses frees its MSHR without an AR). ``make synth`` times the F2 path and fails at the slow corner on paths from the redirect port into the miss unit's abandon and allocation logic, listed in the synthesis note.
    * - With 2 MSHRs a prefetch cap of 12 lets prefetches hold every MSHR, and redirects that abandon demand misses can use up the demand reserve.
      - medium
-     - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows.
+     - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows. A test later showed that this leaves the reserve to two abandoned blocks, and the MSHRs now join the class even past the cap (see the faults found by tests).
      - ``icache_unit`` (back-to-back redirects during misses with every prefetch MSHR busy, through test-driven prefetch requests) and ``formal-mshr`` at 2 MSHRs with a cap of 1.
    * - Blocks predicted during the init sweep commit after it ends and train tables from metadata that no lookup produced.
      - medium
@@ -185,3 +185,22 @@ was reviewed from the requirements and the plan alone.
      - high
      - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
      - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement. So far ``make pnr`` has finished on the fence and monitor unit only (the synthesis note lists the other units).
+
+Faults found by tests
+---------------------
+
+These faults were found by a test after the design was built. Each row keeps
+the review's columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Every prefetch MSHR is busy (12 at the cap) when a redirect abandons a block parked on two missing lines. Its MSHRs cannot join the prefetch class at the cap, so they stay demand, and the engine refills the cap as prefetches finish. A second abandoned block takes the rest of the reserve, and the next redirect's block finds all 16 MSHRs in flight. In ``top_b_t4_prefetch_busy`` (seed 1) its demand AR came 8 cycles after the redirect, in 1 of 214 redirects to missing lines.
+     - medium
+     - An abandoned block's MSHRs join the prefetch class even past the cap and count against it, so the engine allocates nothing until prefetches and abandoned misses together are below the cap. The interface states the resulting rule: a block finds free MSHRs unless demand misses allocated or abandoned since the engine's last allocation hold more than the reserve less its own lines. Two or more blocks abandoned in a row while their bursts are in flight can still do that, and 16 AXI IDs leave no MSHR to add, so that case is listed as a known weakness.
+     - ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1 and 2) and ``top_t4_prefetch_busy`` (worst 3 cycles at seed 2, while seed 1 misses once with two blocks abandoned after the last prefetch allocation, a known issue), the miss unit's bound checker (engine cap, and the reserve rule at every lookup left short of MSHRs) in every simulation with the miss unit, ``icache_unit`` and ``icache_unit_b`` (row 10's redirect storm), and ``make model``.

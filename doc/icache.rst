@@ -90,8 +90,16 @@ it would read next is one of those flushed.
 A block in F1 that ``ftq_flush_valid`` names raises no ``ic_tlb_valid``, so it
 starts no ITLB walk. This covers a block that F0 launched in the cycle of an
 override that dropped it, which is still in F1 when the override's
-registered flush arrives. A block in F2 is never younger than an override of
-its cycle, so no MSHR, PLRU update or mark write is made for a dropped block.
+registered flush arrives. A block that was already in F1 in the override's
+cycle has looked up the ITLB by then, and a miss has set up a walk whose
+request reaches the port in the flush cycle. The icache therefore keeps the
+pointer of each cycle's F1 block for one cycle and raises ``ic_tlb_cancel``
+when the registered override flush (``ftq_override_flush`` and
+``ftq_override_flush_ptr``) names that block. The ITLB withdraws a request in
+its first cycle on it, before ``m_tlb_req_valid`` rises. The compare reads
+registers only, so it adds nothing to the redirect path. A block in F2 is
+never younger than an override of its cycle, so no MSHR, PLRU update or mark
+write is made for a dropped block.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
 carries the old copy, which holds the same line.
@@ -156,19 +164,19 @@ lowest otherwise, so it needs a second free MSHR only in that case.
 
 A replay is a fresh lookup, so a replay that misses again allocates again. A
 flush that drops the parked block abandons it, and its MSHRs become prefetch
-MSHRs while the cap allows. ``fence.i`` ends every park, drops F1 and F2 and
-rewinds the read pointer to the head, so every block still in the buffer is
-looked up again against the cleared valid bits.
+MSHRs, also when that takes the prefetch class past the cap. ``fence.i``
+ends every park, drops F1 and F2 and rewinds the read pointer to the head, so
+every block still in the buffer is looked up again against the cleared valid
+bits.
 
 A flush drops the head block on a redirect or ``ftq_flush_all``, or when one
 compare finds the head entry younger than ``ftq_flush_ptr``. The search over the whole buffer only sets how many blocks
 the flush keeps, and it feeds the tail and read pointers alone. The miss unit
-registers the abandon with the parked block's MSHR mask and converts the
-MSHRs in the next cycle, against the live prefetch count of that cycle. A
-prefix count of the candidates in MSHR order replaces a serial count against
-the cap. The interface states no cycle for the change of class, and it shows
-at the ports only in the order of ARs, because an abandoned MSHR still
-competes as a demand miss in the cycle between abandon and conversion.
+registers the abandon with the parked block's MSHR mask and converts every
+busy demand MSHR of the mask in the next cycle. The interface states no cycle
+for the change of class, and it shows at the ports only in the order of ARs,
+because an abandoned MSHR still competes as a demand miss in the cycle
+between abandon and conversion.
 
 Faults
 ------
@@ -244,6 +252,40 @@ PLRU on the second port, so it waits in any cycle with a demand lookup, a
 hit on a block's second line or fence.i, and in the cycle that converts
 abandoned MSHRs. A hit on the first line alone does not stop it. Matching and
 victim choice compare all MSHRs in parallel.
+
+Demand reserve
+~~~~~~~~~~~~~~
+
+The live prefetch count covers every MSHR of the prefetch class, converted
+demand misses of abandoned blocks included, and a conversion is never
+refused. The engine therefore allocates only while its own prefetches and
+the abandoned demand misses together hold fewer than ``PF_MSHR_CAP`` MSHRs.
+An MSHR that the engine allocated cannot be taken back, because its AR may
+already be on the channel, so counting abandoned misses here is what keeps
+the ``MSHR_COUNT - PF_MSHR_CAP`` reserve for demand blocks. With the earlier
+rule an abandoned miss stayed demand when the class was at the cap, the
+engine refilled the cap beside it, and a second abandoned block left the
+next miss with no MSHR (seen in ``top_b_t4_prefetch_busy``, 8 cycles from
+redirect to ``ARVALID``).
+
+The rule that follows, and that target 4 relies on, is stated in the
+interface: a lookup finds a free MSHR for every missing line unless demand
+misses of other blocks, allocated or abandoned since the engine's last
+allocation, hold more than the reserve less the lines the block needs. With
+the shipped sizes that takes three such MSHRs for a two-line block, so at
+least two blocks with missing lines must be abandoned while their bursts are
+in flight. The block then waits for any MSHR to free and replays.
+Redirects can abandon blocks faster than bursts return, and the 16 AXI IDs
+allow no more MSHRs, so no rule keeps that case inside the bound short of
+lowering the cap. ``top_t4_prefetch_busy`` reaches it once at seed 1 (15
+cycles from redirect to ``ARVALID``).
+
+The bound checker asserts both halves. At most ``PF_MSHR_CAP`` live MSHRs
+are ones that the engine allocated and no demand has taken over, and a
+lookup left short of MSHRs always finds such demand misses holding more than
+the reserve less the lines it needs or already owns. A demand MSHR that has
+finished writing, and one whose conversion is due at the next edge, count
+among them.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
@@ -632,9 +674,10 @@ its address. Cycles in which another AR waits for ARREADY, or an older demand
 AR is accepted first, are counted separately and subtracted, and the test
 fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
 before its AR leaves the demand class and is no longer timed. Its AR is still
-timed when it goes out in the cycle before the conversion. Results for
-seed 1 with the default length (seeds 1 to 8 at 20,000 cycles and seeds 11
-and 12 at 300,000 cycles also pass with a worst of 2):
+timed when it goes out in the cycle before the conversion. Results of
+``make test-icache_unit`` for seed 1 with the default length (seeds 2 to 8 at
+20,000 cycles and seeds 11 and 12 at 300,000 cycles, run from the same build,
+also pass with a worst of 2):
 
 .. list-table::
    :header-rows: 1
@@ -642,11 +685,10 @@ and 12 at 300,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 654 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 650 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and 1 miss abandoned before its AR
    * - demand ARs, ARREADY held high
-     - 152 ARs, worst 2 cycles (the second line of a block), 1 for a single
-       line
+     - 157 ARs, worst 2 cycles
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 

@@ -474,9 +474,22 @@ AR fields are held until ``ARREADY``, as AXI requires.
 A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
 cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
 earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it). A
-line has at most one outstanding AR. A failed demand fill leaves the line
-invalid and delivers an instruction access fault; a failed prefetch is
-dropped.
+line has at most one outstanding AR.
+
+Prefetches never hold an MSHR that a demand miss needs. The MSHRs of a block
+abandoned by a redirect or ``fence.i`` join the prefetch class and count
+against ``PF_MSHR_CAP``, even past it, and the prefetch engine allocates only
+while the class is below the cap. A block that misses in F2 therefore finds a
+free MSHR for every missing line, unless demand misses of other blocks that
+were allocated or abandoned since the engine's last allocation hold more than
+``MSHR_COUNT - PF_MSHR_CAP - n`` MSHRs, where n is 2 for a block that misses
+on two lines and 1 for one. Only redirects that abandon two or more blocks
+with missing lines before their bursts return can do that. The block then
+waits until an MSHR frees, and its miss is detected at the lookup that
+allocates.
+
+A failed demand fill leaves the line invalid and delivers an instruction
+access fault; a failed prefetch is dropped.
 
 L2 TLB port
 -----------

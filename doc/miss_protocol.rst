@@ -60,6 +60,13 @@ Three lines are needed in ``miss_msg`` so that a demand can find every MSHR
 or every way held by other lines. With two lines every lookup matches a live
 record.
 
+With two MSHRs and a reserve of one, a lookup left without an MSHR always
+finds the reserve held by a demand miss, whether or not abandoned misses
+count against the cap. The models therefore check the cap and the reserve
+of rule 15 but cannot reach the case that led to it, two blocks abandoned
+beside a full cap. That case needs the full-size miss unit and is
+covered by ``top_b_t4_prefetch_busy`` and the miss unit's bound checker.
+
 Properties
 ----------
 
@@ -69,7 +76,9 @@ Kind               Checked
 ownership          at most one record (MSHR or move) per line, stale ones
                    included; one fill per way and per prefetch buffer line;
                    no line valid in two ways; at most the cap of prefetch
-                   MSHRs
+                   MSHRs that the probe allocated and no demand took over;
+                   a demand lookup with no free MSHR finds more than the
+                   reserve less one held by demand misses
 data               a valid L1I or buffer line holds both halves of its own
                    line, current; every delivered block is checked the same
                    way
@@ -90,7 +99,7 @@ Configurations and results
 ``make model`` runs every configuration below. A configuration marked with
 an expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard. Results are from ``make model`` with two checker
-threads.
+threads. The times are wall-clock on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -101,24 +110,24 @@ threads.
      - Time
    * - miss_msg, variant B
      - pass
-     - 327,744
-     - 25 s
+     - 437,484
+     - 73 s
    * - miss_msg, variant F
      - pass
-     - 92,104
-     - 6 s
+     - 115,504
+     - 17 s
    * - miss_msg, move without record
      - fails "valid line is whole and current" or "one fill per way"
      - varies
      - 1 s
    * - miss_pipe, variant B
      - pass
-     - 367,836
-     - 66 s
+     - 262,692
+     - 84 s
    * - miss_pipe, variant F
      - pass
-     - 158,180
-     - 26 s
+     - 132,788
+     - 42 s
    * - miss_pipe, move without record
      - fails "valid line is whole and current"
      - varies
@@ -242,8 +251,13 @@ Wake-up and redirects
     not stale, the block is delivered with an access fault instead, without
     a replay.
 15. A redirect or fence.i abandons a parked block. Its MSHR joins the
-    prefetch class only while the live prefetch MSHRs are below the cap, and
-    otherwise stays demand and drains.
+    prefetch class even when the class is at the cap, and counts against the
+    cap until it frees, so the probe allocates nothing while prefetches and
+    abandoned misses together fill the cap. A demand lookup is then left
+    without an MSHR only when demand misses hold more than the reserve, and
+    never because of the prefetches. (Before this rule, an abandoned miss
+    stayed demand at the cap and the probe refilled the cap beside it, which
+    at full size let two abandoned blocks take the whole reserve.)
 
 Findings
 --------
