@@ -148,6 +148,10 @@ registers:
 
 * ``ftq_flush_valid`` with ``ftq_flush_ptr`` set to the override's entry, so
   every younger block is flushed in F1, F2, the fetch buffer, D1 and D2;
+* ``ftq_override_flush`` and ``ftq_override_flush_ptr``, the same two
+  registers alone, which the icache compares with the block of its last ITLB
+  lookup to withdraw a walk request. They carry no redirect, so that compare
+  stays off the redirect path;
 * ``ftq_pf_flush`` when the override cut the prefetch pointer. The engine's
   advance and stop of cycle t+1 were decided before it saw the cut, so the
   FTQ drops both in that cycle.
@@ -155,7 +159,8 @@ registers:
 A predecode correction in cycle t+1 takes the flush port instead. Its entry
 is never younger than the override's entry of cycle t, so its flush covers the
 override. A backend redirect in cycle t+1 raises ``ftq_flush_all`` and the
-registered flush is not presented.
+registered flush is not presented. ``ftq_override_flush`` is raised in both
+cases, which is safe because either flush drops at least the blocks it names.
 
 Backend redirects and predecode corrections still flush, restart F0 and raise
 ``ftq_pf_flush`` in their own cycle, as the redirect chain of the interface

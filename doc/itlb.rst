@@ -86,6 +86,17 @@ request registers hold VPN, ASID and ``satp`` until ``m_tlb_req_ready``, and
 the walk then waits for a response whose VPN and ASID match. Any other
 response is dropped without effect.
 
+A walk is set up in the cycle of the F1 lookup, and its request reaches the
+port in the next cycle. An override in the lookup cycle can drop the block,
+and its registered flush arrives together with the request. In that first
+cycle the request is withdrawn when ``ic_tlb_cancel`` is high (the icache
+raises it when the override flush names the block of the previous cycle's
+lookup), so ``m_tlb_req_valid`` never rises for it and the walk logic is idle
+again in the cycle after. A request that the port has shown is held until
+``m_tlb_req_ready`` whatever ``ic_tlb_cancel`` says, as the interface
+requires. A backend redirect, ``ftq_flush_all`` or ``fence.i`` in the
+lookup cycle does not stop the walk, which then runs for a dropped block.
+
 ``tlb_walk_done`` is a registered pulse in the cycle after the response. The
 walk logic is idle in that cycle, so a lookup that misses while a walk is in
 flight always sees a later pulse, and a lookup in the pulse cycle sees the new
@@ -194,7 +205,12 @@ Verification
 
 The bound checker ``dmi_itlb_checker`` carries the same handshake properties
 as concurrent assertions, plus the lookup port rules above, in every
-simulation that includes the ITLB.
+simulation that includes the ITLB. In the top-level builds
+``dmi_itlb_walk_checker`` follows the block of each walk from its F1 lookup
+until the request is accepted or the block is dropped, and asserts that no
+request is on the port while the registered override flush names that block.
+``itlb_tlb`` holds ``ic_tlb_cancel`` low, and ``formal-itlb_walk`` leaves it
+free, so the handshake proof covers withdrawn requests.
 
 Not covered: there is no proof of the lookup itself, and the rule that picks
 the lowest entry when two match is not exercised, because the tests never

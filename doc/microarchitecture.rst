@@ -146,7 +146,9 @@ Fetch requests and flushes
   override) or a backend redirect raises ``ftq_flush_all``.
 * A block that the flush names starts no ITLB walk, allocates no MSHR and
   touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
-  lookup valid, and F2 neither parks nor delivers it.
+  lookup valid, the ITLB withdraws a request that the block's lookup of the
+  cycle before set up (``ic_tlb_cancel``), and F2 neither parks nor delivers
+  it.
 * ``ftq_pf_flush`` empties the prefetch engine's stages. It rises in the cycle
   of a backend or predecode redirect, and in the cycle after an override that
   cut the prefetch pointer.
