@@ -422,8 +422,9 @@ Checks in every cycle:
   allocation or together with ``pf_match``;
 * a stop names a block that has a bad page (or whose page has just missed on
   the prefetch port), except in a flush cycle or at an overriding entry;
-* at most ``PF_MSHR_CAP`` live prefetch MSHRs, and every demand AR within 2
-  cycles of its allocation, after the cycles behind a waiting AR;
+* at most ``PF_MSHR_CAP`` live prefetch MSHRs that the engine allocated and
+  no demand merged into, and every demand AR within 2 cycles of its
+  allocation, after the cycles behind a waiting AR;
 * every packet of an ordinary page carries the current code, and every line
   has one AR outstanding at most.
 
@@ -639,7 +640,7 @@ buffer:
    * - ``top_hint_ready_low``
      - passes: the same signature in both runs (variant F presents no hints)
    * - ``top_t4_prefetch_busy``
-     - passes: worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts
+     - passed with worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts. Since abandoned demand misses count against the cap it fails at seed 1 (15 cycles in 1 of 212, listed in the known issues) and passes at seed 2 (worst 3 over 215, 36 with every prefetch MSHR busy)
    * - ``prefetch_unit``
      - passes with seeds 1 to 12 with the earlier FTQ stand-in; with the
        stand-in of the override timing and the override test, seed 1 passes
