@@ -285,7 +285,9 @@ are ones that the engine allocated and no demand has taken over, and a
 lookup left short of MSHRs always finds such demand misses holding more than
 the reserve less the lines it needs or already owns. A demand MSHR that has
 finished writing, and one whose conversion is due at the next edge, count
-among them.
+among them. With the earlier conversion rule restored in a copy of the tree,
+the second assertion failed in ``top_b_t4_prefetch_busy`` (seed 1) at cycle
+97,975, well before the late AR that the test itself reported.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR

@@ -210,7 +210,9 @@ simulation that includes the ITLB. In the top-level builds
 until the request is accepted or the block is dropped, and asserts that no
 request is on the port while the registered override flush names that block.
 ``itlb_tlb`` holds ``ic_tlb_cancel`` low, and ``formal-itlb_walk`` leaves it
-free, so the handshake proof covers withdrawn requests.
+free, so the handshake proof covers withdrawn requests. With the withdrawal
+disabled in a copy of the tree, ``top_ittage_itlb`` (seed 1) failed on this
+assertion at cycle 3,871, and with it in place the test passes.
 
 Not covered: there is no proof of the lookup itself, and the rule that picks
 the lowest entry when two match is not exercised, because the tests never
