@@ -203,4 +203,4 @@ the review's columns.
    * - Every prefetch MSHR is busy (12 at the cap) when a redirect abandons a block parked on two missing lines. Its MSHRs cannot join the prefetch class at the cap, so they stay demand, and the engine refills the cap as prefetches finish. A second abandoned block takes the rest of the reserve, and the next redirect's block finds all 16 MSHRs in flight. In ``top_b_t4_prefetch_busy`` (seed 1) its demand AR came 8 cycles after the redirect, in 1 of 214 redirects to missing lines.
      - medium
      - An abandoned block's MSHRs join the prefetch class even past the cap and count against it, so the engine allocates nothing until prefetches and abandoned misses together are below the cap. The interface states the resulting rule: a block finds free MSHRs unless demand misses allocated or abandoned since the engine's last allocation hold more than the reserve less its own lines. Two or more blocks abandoned in a row while their bursts are in flight can still do that, and 16 AXI IDs leave no MSHR to add, so that case is listed as a known weakness.
-     - ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1 and 2) and ``top_t4_prefetch_busy`` (worst 3 cycles at seed 2, while seed 1 misses once with two blocks abandoned after the last prefetch allocation, a known issue), the miss unit's bound checker (engine cap, and the reserve rule at every lookup left short of MSHRs) in every simulation with the miss unit, ``icache_unit`` and ``icache_unit_b`` (row 10's redirect storm), and ``make model``.
+     - ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1, 2 and 4) and ``top_t4_prefetch_busy`` (worst 3 cycles at seeds 2 and 4, while seed 1 misses once with two blocks abandoned after the last prefetch allocation, a known issue), the miss unit's bound checker (engine cap, and the reserve rule at every lookup left short of MSHRs) in every simulation with the miss unit, ``icache_unit`` and ``icache_unit_b`` (row 10's redirect storm), and ``make model``.
