@@ -9,6 +9,7 @@ module dmi_deliver_checker #(
     input logic                                dl_pkt_ready,
     input logic                                ftq_flush_all,
     input logic                                ftq_flush_valid,
+    input logic                                flush_all_reg,
     input logic [               `DMI_VA_W-1:0] ftq_d2_start,
     input logic                                d2_valid,
     input logic [               `DMI_VA_W-1:0] d2_start,
@@ -91,7 +92,8 @@ module dmi_deliver_checker #(
   else $error("packet accepted while a correction waits");
 
   // FTQ CONTRACT
-  assert property (@(posedge clk) disable iff (rst || ftq_flush_all) d2_valid |-> ftq_d2_start == d2_start)
+  assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
+      d2_valid |-> ftq_d2_start == d2_start)
   else $error("FTQ start differs from the block in D2");
 
 endmodule
@@ -104,6 +106,7 @@ bind dmi_deliver dmi_deliver_checker #(
     .dl_pkt_ready    (dl_pkt_ready),
     .ftq_flush_all   (ftq_flush_all),
     .ftq_flush_valid (ftq_flush_valid),
+    .flush_all_reg   (flush_all_reg),
     .ftq_d2_start    (ftq_d2_start),
     .d2_valid        (u_d2.valid_reg),
     .d2_start        (u_d2.start_reg),

@@ -108,8 +108,10 @@ module dmi_d1 #(
     else valid_reg <= valid_next;
   end
 
+  // The payload is taken whenever D1 can take a packet, so the packet valid,
+  // which waits on the L1I's flushes, reaches only the valid bit.
   always @(posedge clk) begin
-    if (pkt_fire) begin
+    if (pkt_ready) begin
       ptr_reg <= ic_pkt_ptr;
       start_reg <= ic_pkt_start;
       data_reg <= ic_pkt_data;

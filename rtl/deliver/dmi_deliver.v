@@ -71,6 +71,19 @@ module dmi_deliver #(
   localparam VA_W = `DMI_VA_W;
   localparam HW_W = `DMI_HW_IDX_W;
 
+  // FLUSH OF EVERY BLOCK
+  // The flush of a backend redirect arrives late in its cycle, so it is
+  // registered and empties the stages one cycle later. In that cycle the
+  // decode port, the correction and the predecode record are held low, which
+  // keeps the old path off the ports as before. No packet arrives in that
+  // cycle, because the L1I is flushed in the redirect's own cycle.
+  reg flush_all_reg;
+
+  always @(posedge clk) begin
+    if (rst) flush_all_reg <= 1'b0;
+    else flush_all_reg <= ftq_flush_all;
+  end
+
   // D1
   wire                      d2_ready;
   wire                      d2_correct;
@@ -121,7 +134,7 @@ module dmi_deliver #(
       .ic_pkt_data     (ic_pkt_data),
       .ic_pkt_fault_lo (ic_pkt_fault_lo),
       .ic_pkt_fault_hi (ic_pkt_fault_hi),
-      .ftq_flush_all   (ftq_flush_all),
+      .ftq_flush_all   (flush_all_reg),
       .ftq_flush_valid (ftq_flush_valid),
       .ftq_flush_ptr   (ftq_flush_ptr),
       .d2_ready        (d2_ready),
@@ -163,6 +176,8 @@ module dmi_deliver #(
   );
 
   // D2
+  wire                          d2_pd_valid;
+  wire                          d2_pdr_valid;
   wire                          space_ok;
   wire                          lane_write;
   wire [                   3:0] lane_count;
@@ -219,21 +234,21 @@ module dmi_deliver #(
       .straddle_ptr    (straddle_ptr),
       .straddle_end    (straddle_end),
       .straddle_parcel (straddle_parcel),
-      .ftq_flush_all   (ftq_flush_all),
+      .ftq_flush_all   (flush_all_reg),
       .ftq_flush_valid (ftq_flush_valid),
       .ftq_flush_ptr   (ftq_flush_ptr),
       .dl_d2_ptr       (dl_d2_ptr),
       .ftq_d2_taken    (ftq_d2_taken),
       .ftq_d2_offset   (ftq_d2_offset),
       .ftq_d2_target   (ftq_d2_target),
-      .dl_pd_valid     (dl_pd_valid),
+      .dl_pd_valid     (d2_pd_valid),
       .dl_pd_ptr       (dl_pd_ptr),
       .dl_pd_br_valid  (dl_pd_br_valid),
       .dl_pd_br_offset (dl_pd_br_offset),
       .dl_pd_br_cfi    (dl_pd_br_cfi),
       .dl_pd_br_target (dl_pd_br_target),
       .dl_pd_br_more   (dl_pd_br_more),
-      .dl_pdr_valid    (dl_pdr_valid),
+      .dl_pdr_valid    (d2_pdr_valid),
       .ftq_pdr_ready   (ftq_pdr_ready),
       .dl_pdr_ptr      (dl_pdr_ptr),
       .dl_pdr_taken    (dl_pdr_taken),
@@ -257,12 +272,16 @@ module dmi_deliver #(
   );
 
   // BUFFER AND DECODE PORT
+  wire             ibuf_empty;
+  wire             ibuf_dec_valid;
+  wire [LANES-1:0] ibuf_lane_valid;
+
   dmi_ibuf #(
       .FTQ_IDX_W(FTQ_IDX_W)
   ) u_ibuf (
       .clk              (clk),
       .rst              (rst),
-      .flush            (ftq_flush_all),
+      .flush            (flush_all_reg),
       .in_write         (lane_write),
       .in_count         (lane_count),
       .in_inst          (lane_inst),
@@ -277,10 +296,10 @@ module dmi_deliver #(
       .in_fault         (lane_fault),
       .in_fault_upper   (lane_fault_upper),
       .space_ok         (space_ok),
-      .empty            (dl_ibuf_empty),
-      .m_dec_valid      (m_dec_valid),
+      .empty            (ibuf_empty),
+      .m_dec_valid      (ibuf_dec_valid),
       .m_dec_ready      (m_dec_ready),
-      .m_dec_lane_valid (m_dec_lane_valid),
+      .m_dec_lane_valid (ibuf_lane_valid),
       .m_dec_inst       (m_dec_inst),
       .m_dec_rvc        (m_dec_rvc),
       .m_dec_raw        (m_dec_raw),
@@ -293,6 +312,13 @@ module dmi_deliver #(
       .m_dec_fault      (m_dec_fault),
       .m_dec_fault_upper(m_dec_fault_upper)
   );
+
+  // OUTPUTS HELD IN THE LATE FLUSH
+  assign dl_pd_valid = d2_pd_valid && !flush_all_reg;
+  assign dl_pdr_valid = d2_pdr_valid && !flush_all_reg;
+  assign dl_ibuf_empty = ibuf_empty || flush_all_reg;
+  assign m_dec_valid = ibuf_dec_valid && !flush_all_reg;
+  assign m_dec_lane_valid = ibuf_lane_valid & {LANES{!flush_all_reg}};
 
   // The entry's start and type are known locally, so only the exit is read.
   wire unused_d2_fields = &{1'b0, ftq_d2_start, ftq_d2_cfi, FTQ_ENTRIES[0]};
