@@ -82,6 +82,8 @@ module dmi_ftq #(
     output wire               ftq_flush_all,
     output wire               ftq_flush_valid,
     output wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    output wire               ftq_dl_flush_valid,
+    output wire [FTQ_IDX_W:0] ftq_dl_flush_ptr,
 
     // D2 EXIT READ
     input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -352,6 +354,13 @@ module dmi_ftq #(
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_flush_valid = pdr_win || (override_flush_reg && !backend_fire);
   assign ftq_flush_ptr = pdr_win ? dl_pdr_ptr : override_flush_ptr_reg;
+
+  // Delivery registers the flush of a backend redirect and applies it one
+  // cycle later, so its partial flush leaves the backend fire out. A partial
+  // flush in the cycle of a backend redirect drops less than the full flush
+  // that follows.
+  assign ftq_dl_flush_valid = pdr_request || override_flush_reg;
+  assign ftq_dl_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
 
   // D2 EXIT READ
   // Delivery flushes every block that leaves the live range, so the D2 read

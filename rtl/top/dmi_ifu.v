@@ -183,6 +183,8 @@ module dmi_ifu #(
   wire                       ftq_flush_all;
   wire                       ftq_flush_valid;
   wire [FTQ_IDX_W:0]         ftq_flush_ptr;
+  wire                       ftq_dl_flush_valid;
+  wire [FTQ_IDX_W:0]         ftq_dl_flush_ptr;
   wire [1:0]                 ic_tlb_valid;
   wire [2*`DMI_VA_W-1:0]     ic_tlb_vaddr;
   wire [1:0]                 tlb_hit;
@@ -464,6 +466,8 @@ module dmi_ifu #(
       .ftq_flush_all    (ftq_flush_all),
       .ftq_flush_valid  (ftq_flush_valid),
       .ftq_flush_ptr    (ftq_flush_ptr),
+      .ftq_dl_flush_valid(ftq_dl_flush_valid),
+      .ftq_dl_flush_ptr (ftq_dl_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
@@ -625,8 +629,8 @@ module dmi_ifu #(
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
       .ftq_flush_all    (ftq_flush_all),
-      .ftq_flush_valid  (ftq_flush_valid),
-      .ftq_flush_ptr    (ftq_flush_ptr),
+      .ftq_flush_valid  (ftq_dl_flush_valid),
+      .ftq_flush_ptr    (ftq_dl_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
