@@ -415,6 +415,7 @@ module dmi_ftq #(
   reg              pf_push;
   reg              pf_pushed_reg;
   reg              pf_cut_reg;
+  reg              pf_restart_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
   wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
@@ -424,10 +425,11 @@ module dmi_ftq #(
   // The engine's advance and stop arrive one cycle after its decision. An
   // advance in the cycle after fetch pushed the pointer names the block that
   // fetch took, so it is dropped to avoid skipping the next one. In the cycle
-  // after an override cut the pointer, the engine has not yet seen its flush
-  // and both name blocks of the old path, so they are dropped too.
+  // after an override cut the pointer or after a restart, the engine has not
+  // yet seen its flush and both name blocks of the old path, so they are
+  // dropped too.
   always @(*) begin
-    if (pf_cut_reg) begin
+    if (pf_cut_reg || pf_restart_reg) begin
       pf_base = pf_ptr_reg;
     end else if (pf_stop_valid && stop_in_range) begin
       pf_base = pf_stop_ptr;
@@ -453,10 +455,12 @@ module dmi_ftq #(
       pf_ptr_reg <= {PTR_W{1'b0}};
       pf_pushed_reg <= 1'b0;
       pf_cut_reg <= 1'b0;
+      pf_restart_reg <= 1'b0;
     end else begin
       pf_ptr_reg <= pf_ptr_next;
       pf_pushed_reg <= pf_push;
       pf_cut_reg <= pf_cut;
+      pf_restart_reg <= restart;
     end
   end
 
@@ -468,7 +472,9 @@ module dmi_ftq #(
   assign ftq_pf_ptr = pf_ptr_reg;
   assign ftq_fetch_ptr = fetch_ptr_reg;
   assign ftq_predict_ptr = predict_ptr_reg;
-  assign ftq_pf_flush = restart || pf_cut_reg;
+  // The engine is flushed one cycle after a restart, as after an override,
+  // to keep the redirect port off its stage registers.
+  assign ftq_pf_flush = pf_restart_reg || pf_cut_reg;
   assign ftq_pf_start = start_mem[pf_rd_idx];
   assign ftq_pf_taken = taken_reg[pf_rd_idx];
   assign ftq_pf_offset = offset_mem[pf_rd_idx];

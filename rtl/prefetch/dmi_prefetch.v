@@ -320,7 +320,9 @@ module dmi_prefetch #(
 
   // A request in the cycle of sfence.vma or a satp or privilege change is
   // ordered before it, which keeps the fence and CSR ports off this path.
-  assign pf_valid = q1_request && enable && !prot_change_reg;
+  // The FTQ's flush comes one cycle after the redirect or override, so Q1
+  // then holds a block of the old path and its request is held back.
+  assign pf_valid = q1_request && enable && !prot_change_reg && !ftq_pf_flush;
   assign pf_line = q1_line_reg;
   assign pf_set = q1_set_reg;
   assign pf_crit = q1_crit_reg;

@@ -574,10 +574,10 @@ module tb_prefetch #(
   end
 
   // POINTER MOVES
-  // A redirect occupies one cycle: the target is on F0 and ftq_pf_flush is high in it, and the
-  // pointers take their new values at its end, ignoring the engine's advance and stop of that
-  // cycle. An override of entry k moves the pointers at the end of its own cycle, and the
-  // flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
+  // A redirect occupies one cycle: the target is on F0, and the pointers take their new values
+  // at its end, ignoring the engine's advance and stop of that cycle. ftq_pf_flush follows in
+  // the next cycle. An override of entry k moves the pointers at the end of its own cycle, and
+  // the flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
   // ftq_pf_flush when the override cut the prefetch pointer. The FTQ ignores an advance or stop
   // in any cycle with ftq_pf_flush high.
   bit pf_pushed = 1'b0;
@@ -723,7 +723,7 @@ module tb_prefetch #(
       // an advance in the cycle after a push names the block that fetch took
       pf_pushed <= push;
       // a push by fetch moves the pointer without a flush
-      ftq_pf_flush <= redirect_cycle || cut;
+      ftq_pf_flush <= flush || cut;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
       ftq_predict_ptr <= next_predict;
