@@ -451,6 +451,14 @@ module dmi_icache #(
   wire [1:0] pb_use = {pkt_fire && hi_needed && !hi_fault && pb_hi, pkt_fire && !lo_fault && pb_lo};
   wire [2*PB_ENTRY_W-1:0] pb_use_entry;
 
+  // PREFETCH YIELD
+  // A prefetch yields to F2's demand lookup, second line hit and buffer uses
+  // even when a flush drops the block in F2. The terms leave the flushes out
+  // to keep the redirect port off the prefetch acceptance.
+  wire f2_take = f2_valid_reg && f2_ready && dl_pkt_ready;
+  wire pf_yield = (f2_valid_reg && !f2_ready && !tlb_miss_any && !f2_dirty_reg) ||
+      (f2_take && hi_needed && !hi_fault && (cache_hi || pb_hi)) || (f2_take && !lo_fault && pb_lo);
+
   // buffer lines that a waiting packet takes, kept valid until it is accepted
   wire [PB_LINES-1:0] pb_protect = {PB_LINES{f2_valid_reg && !pkt_fire}} &
       ((pb_entry[0+:PB_LINES] & {PB_LINES{pb_lo}}) |
@@ -734,7 +742,7 @@ module dmi_icache #(
       .pb_alloc       (pb_alloc),
       .pb_held        (pb_held),
       .pb_protect     (pb_protect),
-      .pb_use_any     (|pb_use),
+      .pf_yield       (pf_yield),
       .pb_wr_en       (pb_wr_en),
       .pb_wr_first    (pb_wr_first),
       .pb_wr_data_en  (pb_wr_data_en),

@@ -84,7 +84,7 @@ module dmi_miss #(
     output wire                        pb_alloc,
     output wire [        PB_LINES-1:0] pb_held,
     input  wire [        PB_LINES-1:0] pb_protect,
-    input  wire                        pb_use_any,
+    input  wire                        pf_yield,
     output wire                        pb_wr_en,
     output wire                        pb_wr_first,
     output wire                        pb_wr_data_en,
@@ -326,10 +326,11 @@ module dmi_miss #(
   // A prefetch takes the second PLRU port, so it waits for any cycle with a
   // demand lookup or a hit on the second line. In variant B the line goes to
   // a buffer line that no record holds, and it waits for any buffer use.
+  // pf_yield gives these from F2's block before its flushes, so a prefetch
+  // also waits when a redirect drops that block.
   wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  wire pf_take = pf_valid && !lk_fire && !touch_valid[1] && !pb_use_any && !fencei &&
-      !abandon_reg && !pf_match && pf_room;
+  wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !pf_match && pf_room;
 
   assign pf_accept = pf_take && !rst;
   assign pb_alloc  = BUFFERED && pf_take;

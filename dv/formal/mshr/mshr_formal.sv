@@ -164,7 +164,7 @@ module mshr_formal #(
       .pb_alloc      (pb_alloc),
       .pb_held       (pb_held),
       .pb_protect    (pb_protect),
-      .pb_use_any    (pb_use_any),
+      .pf_yield      (lk_fire || touch_valid[1] || pb_use_any),
       .pb_wr_en      (pb_wr_en),
       .pb_wr_first   (pb_wr_first),
       .pb_wr_data_en (pb_wr_data_en),
