@@ -157,9 +157,14 @@ is never younger than the override's entry of cycle t, so its flush covers the
 override. A backend redirect in cycle t+1 raises ``ftq_flush_all`` and the
 registered flush is not presented.
 
-Backend redirects and predecode corrections still flush, restart F0 and raise
-``ftq_pf_flush`` in their own cycle, as the redirect chain of the interface
-note needs.
+Backend redirects and predecode corrections still flush the L1I and restart
+F0 in their own cycle, as the redirect chain of the interface note needs.
+They raise ``ftq_pf_flush`` from a register in the next cycle, and the FTQ
+drops the engine's advance and stop of that cycle as after an override.
+Delivery registers ``ftq_flush_all`` itself, and its partial flush comes from
+``ftq_dl_flush_valid`` and ``ftq_dl_flush_ptr``, which present a predecode
+correction or the registered override flush without the backend fire. The
+L1I keeps ``ftq_flush_valid`` and ``ftq_flush_ptr``.
 
 Fetch requests
 --------------

@@ -728,6 +728,12 @@ than the prediction unit and the FTQ reads the override in cycle t.
   wins over an override of that cycle. A predecode correction in cycle t+1
   takes the flush in place of the override's (its entry is never younger),
   and a backend redirect in cycle t+1 flushes everything.
+* Delivery and the prefetch engine are the exceptions. Delivery empties its
+  stages in the cycle after a backend redirect and holds its decode,
+  correction and record valids low in that cycle. The prefetch engine is
+  flushed in the cycle after a backend redirect or predecode correction, and
+  holds back its request in that cycle. The FTQ drops the engine's advance
+  and stop of that cycle.
 * F0 takes a block from P1 at the earliest in the cycle P1 writes it. A block
   in F2, D1, D2 or the instruction buffer is therefore never younger than the
   block of an override of the same cycle.

@@ -148,8 +148,8 @@ Fetch requests and flushes
   touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
   lookup valid, and F2 neither parks nor delivers it.
 * ``ftq_pf_flush`` empties the prefetch engine's stages. It rises in the cycle
-  of a backend or predecode redirect, and in the cycle after an override that
-  cut the prefetch pointer.
+  after a backend or predecode redirect, and in the cycle after an override
+  that cut the prefetch pointer.
 * A request offered in the same cycle as a flush is not dropped by it. In the
   cycle of an override's registered flush the icache reads the new request
   from F0 as usual, unless the fetch buffer entry it would read next is one of

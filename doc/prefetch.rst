@@ -124,12 +124,17 @@ and the prefetch pointer then equals it and waits until predict passes it.
 
 A redirect, a correction, or an override that moves the pointer also
 empties the engine's stages (``ftq_pf_flush``), because their candidates
-belong to dropped blocks. A push by fetch does not. For a redirect or a
-correction ``ftq_pf_flush`` is high in the cycle in which the FTQ decides the
-move, and the pointer takes its new value at the end of that cycle. The
-engine decides no advance or stop in a flush cycle and clears the one it
-registered in the cycle before, which the flush row overrides in that cycle,
-so no advance or stop from before the flush reaches the new pointer.
+belong to dropped blocks. A push by fetch does not. A redirect or a
+correction moves the pointer at the end of its own cycle t, and
+``ftq_pf_flush`` comes from a register in cycle t+1, which keeps the
+redirect port off the engine's stage registers. The engine's advance or stop
+of cycle t is ignored by the move, and the one arriving in cycle t+1 was
+decided on the old path, so the FTQ drops it. The engine decides no advance
+or stop in a flush cycle and clears the one it registered in the cycle
+before. In cycle t+1 Q1 may hold a block of the old path, so ``pf_valid`` is
+held low in every flush cycle. A request in cycle t itself is not held back
+and may name a dropped block. It costs an MSHR and is never for a page that
+the engine's checks refuse.
 
 An override moves the pointer in its own cycle t, but ``ftq_pf_flush`` comes
 from a register in cycle t+1, so the override stays off the engine's paths.
@@ -371,7 +376,7 @@ Engine ports
      - FTQ pointers with wrap bits
    * - ``ftq_pf_flush``
      - in
-     - the FTQ moved the prefetch pointer other than by the engine, in this cycle for a redirect or correction and in the cycle before for an override
+     - the FTQ moved the prefetch pointer other than by the engine, in the cycle before
    * - ``pf_rd_ptr``; ``ftq_pf_start``, ``ftq_pf_taken``, ``ftq_pf_offset``
      - out; in
      - FTQ read port of W, same cycle

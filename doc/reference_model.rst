@@ -712,7 +712,7 @@ event too many, until the model kept a buffer line valid while a packet held
 by predecode backpressure took it.
 
 Beside the prefetch engine in ``make test-prefetch_unit`` (seed 1), with the
-FTQ stand-in that raises ``ftq_pf_flush`` in the cycle of a redirect and one
+FTQ stand-in that raised ``ftq_pf_flush`` in the cycle of a redirect and one
 cycle after an override (see the verification note), the model compared 667
 packets with no mismatch, checked 799 allocations, and counted issued, used,
 late and unused events of 707, 209, 31 and 71 against 707, 207, 31 and 71

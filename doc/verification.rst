@@ -389,9 +389,9 @@ the prefetch pointer by the rules of the prefetch note (stop, advance, push by
 fetch, redirect and override). Its flushes follow the FTQ's timing:
 
 * A backend redirect puts the target on F0 with ``ftq_flush_all`` and raises
-  ``ftq_pf_flush`` in the same cycle. The pointers take their new values at
-  the end of that cycle, and the engine's advance or stop of that cycle is
-  ignored.
+  ``ftq_pf_flush`` in the next cycle. The pointers take their new values at
+  the end of the redirect's cycle, and the engine's advance or stop of that
+  cycle is ignored.
 * A P2 override of the block written in the cycle before, or a P3 override
   of the block written two cycles before, moves the predict, fetch and
   prefetch pointers at the end of its own cycle. The overriding entry keeps
