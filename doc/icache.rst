@@ -243,7 +243,9 @@ free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
 PLRU on the second port, so it waits in any cycle with a demand lookup, a
 hit on a block's second line or fence.i, and in the cycle that converts
 abandoned MSHRs. A hit on the first line alone does not stop it. Matching and
-victim choice compare all MSHRs in parallel.
+victim choice compare all MSHRs in parallel. The lookup and hit terms are
+taken from the block in F2 before its flushes, to keep the redirect port off
+the acceptance, so a prefetch also waits when a flush drops that block.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
