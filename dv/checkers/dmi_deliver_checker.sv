@@ -10,6 +10,7 @@ module dmi_deliver_checker #(
     input logic                                ftq_flush_all,
     input logic                                ftq_flush_valid,
     input logic                                flush_all_reg,
+    input logic                                ic_pkt_valid,
     input logic [               `DMI_VA_W-1:0] ftq_d2_start,
     input logic                                d2_valid,
     input logic [               `DMI_VA_W-1:0] d2_start,
@@ -91,6 +92,10 @@ module dmi_deliver_checker #(
   assert property (@(posedge clk) disable iff (rst) dl_pdr_valid |-> !dl_pkt_ready)
   else $error("packet accepted while a correction waits");
 
+  // The registered flush drops a packet of its cycle, so none may be offered then
+  assert property (@(posedge clk) disable iff (rst) flush_all_reg |-> !ic_pkt_valid)
+  else $error("packet offered in the cycle of the registered flush");
+
   // FTQ CONTRACT
   assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
       d2_valid |-> ftq_d2_start == d2_start)
@@ -107,6 +112,7 @@ bind dmi_deliver dmi_deliver_checker #(
     .ftq_flush_all   (ftq_flush_all),
     .ftq_flush_valid (ftq_flush_valid),
     .flush_all_reg   (flush_all_reg),
+    .ic_pkt_valid    (ic_pkt_valid),
     .ftq_d2_start    (ftq_d2_start),
     .d2_valid        (u_d2.valid_reg),
     .d2_start        (u_d2.start_reg),
