@@ -136,7 +136,13 @@ Fetch requests and flushes
 * ``ftq_flush_all`` drops every block in F0 to F2, the parked block, D1, D2,
   the instruction buffer and the decode port register. It comes with every
   backend redirect and with ``fn_flush``. After ``fn_flush`` the FTQ issues no
-  fetch request until the next backend redirect.
+  fetch request until the next backend redirect. Delivery registers it and
+  empties D1, D2, the buffer and the decode register one cycle later, with
+  its decode, correction and record valids held low in that cycle.
+* Delivery takes its partial flush from ``ftq_dl_flush_valid`` and
+  ``ftq_dl_flush_ptr``. They carry the same predecode or override flush as
+  ``ftq_flush_valid`` but are not withdrawn by a backend redirect of the
+  same cycle.
 * ``ftq_flush_valid`` drops every block younger than ``ftq_flush_ptr`` in F1,
   F2, the fetch buffer, the parked block, D1 and D2. The block at
   ``ftq_flush_ptr`` itself stays. A predecode redirect raises it in its own
