@@ -73,6 +73,8 @@ module tb_ftq;
   logic                       ftq_flush_all;
   logic                       ftq_flush_valid;
   logic [        FTQ_IDX_W:0] ftq_flush_ptr;
+  logic                       ftq_dl_flush_valid;
+  logic [        FTQ_IDX_W:0] ftq_dl_flush_ptr;
   logic [        FTQ_IDX_W:0] dl_d2_ptr;
   logic [      `DMI_VA_W-1:0] ftq_d2_start;
   logic                       ftq_d2_taken;
