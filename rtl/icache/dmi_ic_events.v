@@ -19,8 +19,14 @@ module dmi_ic_events #(
     input wire                  fill_valid_clr,
     input wire                  fill_valid_set,
     input wire                  fill_prefetch,
+    input wire                  fill_marked,
     input wire [`DMI_SET_W-1:0] fill_set,
     input wire [`DMI_WAY_W-1:0] fill_way,
+
+    // MARKS OF THE VICTIM SETS
+    input  wire [ `DMI_SET_W-1:0] pf_set,
+    output wire [2*`DMI_WAYS-1:0] lk_marks,
+    output wire [  `DMI_WAYS-1:0] pf_marks,
 
     // MISS UNIT AND PREFETCH BUFFER
     input wire       lk_fire,
@@ -46,7 +52,7 @@ module dmi_ic_events #(
   // Only variant F fills prefetches into the L1I, so only it marks lines.
   wire [WAYS-1:0] mark_lo;
   wire [WAYS-1:0] mark_hi;
-  wire evict_marked;
+  wire evict_marked = fill_valid_clr && fill_marked;
   wire [10:0] marked_count;
   wire [1:0] pf_use = touch_valid & {|(mark_hi & hit_hi), |(mark_lo & hit_lo)};
   wire mark_en = (VARIANT == 0) && fill_valid_set && fill_prefetch;
@@ -57,8 +63,10 @@ module dmi_ic_events #(
       .fencei      (fn_fencei),
       .rd_set_a    (touch_set[0+:SET_W]),
       .rd_set_b    (touch_set[SET_W+:SET_W]),
+      .rd_set_c    (pf_set),
       .rd_mark_a   (mark_lo),
       .rd_mark_b   (mark_hi),
+      .rd_mark_c   (pf_marks),
       .use_valid   (pf_use),
       .use_set     (touch_set),
       .use_way     (touch_way),
@@ -72,9 +80,11 @@ module dmi_ic_events #(
       .marked_count(marked_count)
   );
 
+  assign lk_marks = {mark_hi, mark_lo};
+
   // PREFETCH EVENTS
   // Every event is registered before its backlog adds it, because the hit
-  // and eviction marks come late from F2 and from the refill write decision.
+  // marks come late from F2 and the eviction from the refill write decision.
   // At fence.i every marked line counts as unused, and an eviction in the
   // same cycle is already among them.
   wire [1:0] late_lines = lk_fire ? pf_req_late : 2'b00;

@@ -8,11 +8,13 @@ module dmi_ic_mark #(
     input wire rst,
     input wire fencei,
 
-    // F2 READ
+    // F2 AND PREFETCH ALLOCATION READS
     input  wire [`DMI_SET_W-1:0] rd_set_a,
     input  wire [`DMI_SET_W-1:0] rd_set_b,
+    input  wire [`DMI_SET_W-1:0] rd_set_c,
     output wire [ `DMI_WAYS-1:0] rd_mark_a,
     output wire [ `DMI_WAYS-1:0] rd_mark_b,
+    output wire [ `DMI_WAYS-1:0] rd_mark_c,
 
     // FIRST DEMAND USE
     input wire [             1:0] use_valid,
@@ -23,7 +25,7 @@ module dmi_ic_mark #(
     input  wire                  evict_en,
     input  wire [`DMI_SET_W-1:0] evict_set,
     input  wire [`DMI_WAY_W-1:0] evict_way,
-    output wire                  evict_marked,
+    input  wire                  evict_marked,  // mark kept by the MSHR since allocation
     input  wire                  mark_en,
     input  wire [`DMI_SET_W-1:0] mark_set,
     input  wire [`DMI_WAY_W-1:0] mark_way,
@@ -37,7 +39,7 @@ module dmi_ic_mark #(
   localparam WAY_W = `DMI_WAY_W;
 
   localparam BIT_W = SET_W + WAY_W;
-  localparam READS = 2 * `DMI_WAYS + 3;
+  localparam READS = 3 * `DMI_WAYS + 2;
 
   reg     [       BITS-1:0] mark_reg;
   reg     [       BITS-1:0] mark_next;
@@ -62,7 +64,7 @@ module dmi_ic_mark #(
   wire    [      BIT_W-1:0] mark_bit = {mark_set, mark_way};
 
   // READS WITH THE PENDING WRITES
-  // Reads 0 to 7 are the ways of the two F2 sets, then the two used lines and the evicted line
+  // Reads 0 to 11 are the ways of the two F2 sets and of the prefetch set, then the two used lines
   reg     [READS*BIT_W-1:0] read_bit;
   reg     [      READS-1:0] read_mark;
   integer                   r;
@@ -72,10 +74,10 @@ module dmi_ic_mark #(
     for (w = 0; w < `DMI_WAYS; w = w + 1) begin
       read_bit[w*BIT_W+:BIT_W] = {rd_set_a, w[WAY_W-1:0]};
       read_bit[(`DMI_WAYS+w)*BIT_W+:BIT_W] = {rd_set_b, w[WAY_W-1:0]};
+      read_bit[(2*`DMI_WAYS+w)*BIT_W+:BIT_W] = {rd_set_c, w[WAY_W-1:0]};
     end
-    read_bit[(2*`DMI_WAYS)*BIT_W+:BIT_W]   = use_lo;
-    read_bit[(2*`DMI_WAYS+1)*BIT_W+:BIT_W] = use_hi;
-    read_bit[(2*`DMI_WAYS+2)*BIT_W+:BIT_W] = evict_bit;
+    read_bit[(3*`DMI_WAYS)*BIT_W+:BIT_W]   = use_lo;
+    read_bit[(3*`DMI_WAYS+1)*BIT_W+:BIT_W] = use_hi;
     for (r = 0; r < READS; r = r + 1) begin
       read_mark[r] = mark_reg[read_bit[r*BIT_W+:BIT_W]];
       if ((pend_use_valid_reg[0] && (pend_use_bit_reg[0+:BIT_W] == read_bit[r*BIT_W+:BIT_W])) ||
@@ -89,19 +91,18 @@ module dmi_ic_mark #(
     end
   end
 
-  wire clear_lo = use_valid[0] && read_mark[2*`DMI_WAYS];
-  wire clear_hi = use_valid[1] && read_mark[2*`DMI_WAYS+1];
-  // A line used and retagged in one cycle counts as used only
-  wire evict_used = (clear_lo && (use_lo == evict_bit)) || (clear_hi && (use_hi == evict_bit));
-  wire clear_evict = evict_en && read_mark[2*`DMI_WAYS+2] && !evict_used;
+  wire clear_lo = use_valid[0] && read_mark[3*`DMI_WAYS];
+  wire clear_hi = use_valid[1] && read_mark[3*`DMI_WAYS+1];
+  // The MSHR's mark is already clear for a line used in the cycle of its eviction
+  wire clear_evict = evict_en && evict_marked;
 
   assign rd_mark_a = read_mark[0+:`DMI_WAYS];
   assign rd_mark_b = read_mark[`DMI_WAYS+:`DMI_WAYS];
-  assign evict_marked = clear_evict;
+  assign rd_mark_c = read_mark[2*`DMI_WAYS+:`DMI_WAYS];
 
   // MARK COUNT
   // The count takes the clears and the mark of the previous cycle, because the
-  // eviction clear comes late behind the refill write decision.
+  // eviction clear comes behind the refill write decision.
   reg [2:0] pend_clear_reg;
 
   wire [COUNT_W-1:0] settled_count = count_reg + {{(COUNT_W - 1) {1'b0}}, pend_mark_valid_reg} -

@@ -670,6 +670,9 @@ module dmi_icache #(
   wire pf_req_done;
   wire [1:0] pf_req_late;
   wire fill_prefetch;
+  wire fill_marked;
+  wire [2*WAYS-1:0] lk_marks;
+  wire [WAYS-1:0] pf_marks;
 
   dmi_miss #(
       .VARIANT    (VARIANT),
@@ -697,6 +700,8 @@ module dmi_icache #(
       .touch_valid    (touch_valid),
       .touch_set      ({f2_set_hi, f2_set_lo}),
       .touch_way      ({way_hi, way_lo}),
+      .lk_marks       (lk_marks),
+      .pf_marks       (pf_marks),
       .pf_valid       (pf_req_valid),
       .pf_line        (pf_req_line),
       .pf_set         (pf_req_set),
@@ -727,6 +732,7 @@ module dmi_icache #(
       .fill_valid_set (fill_valid_set),
       .fill_id        (fill_id),
       .fill_prefetch  (fill_prefetch),
+      .fill_marked    (fill_marked),
       .fill_move      (fill_move),
       .pb_probe_hit   (pb_probe_hit),
       .pb_room        (pb_room),
@@ -865,8 +871,12 @@ module dmi_icache #(
       .fill_valid_clr (fill_valid_clr),
       .fill_valid_set (fill_valid_set),
       .fill_prefetch  (fill_prefetch),
+      .fill_marked    (fill_marked),
       .fill_set       (fill_set),
       .fill_way       (fill_way),
+      .pf_set         (pf_req_set),
+      .lk_marks       (lk_marks),
+      .pf_marks       (pf_marks),
       .lk_fire        (lk_fire),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),

@@ -38,6 +38,10 @@ module dmi_miss #(
     input wire [2*`DMI_SET_W-1:0] touch_set,
     input wire [2*`DMI_WAY_W-1:0] touch_way,
 
+    // PREFETCHED MARKS OF THE LOOKUP AND PREFETCH SETS
+    input wire [2*`DMI_WAYS-1:0] lk_marks,
+    input wire [  `DMI_WAYS-1:0] pf_marks,
+
     // PREFETCH ALLOCATION
     input  wire                  pf_valid,
     input  wire [    LINE_W-1:0] pf_line,
@@ -75,6 +79,7 @@ module dmi_miss #(
     output wire                       fill_valid_set,
     output wire [          IDX_W-1:0] fill_id,
     output wire                       fill_prefetch,
+    output wire                       fill_marked,
     output wire                       fill_move,
 
     // PREFETCH BUFFER
@@ -708,6 +713,54 @@ module dmi_miss #(
   // A late prefetch is the first demand merge into an MSHR that the engine allocated
   assign pf_late = lk_merge & {|(match_hi & untouched_reg), |(match_lo & untouched_reg)};
   assign fill_prefetch = untouched_next[head_id];
+
+  // VICTIM MARKS
+  // The victim's prefetched mark is read at allocation and kept here, so the
+  // unused event of the eviction does not wait on the refill write decision.
+  // The way is held from allocation on, so no fill can mark it, and a demand
+  // use clears the kept mark as it clears the line's own. A demand allocation
+  // parks its block, so only a prefetch allocation can meet a use.
+  reg [MSHR_COUNT-1:0] marked_reg;
+  reg [MSHR_COUNT-1:0] marked_next;
+  reg [MSHR_COUNT-1:0] used_now;
+  wire [WAYS-1:0] marks_lo = lk_marks[0+:WAYS];
+  wire [WAYS-1:0] marks_hi = lk_marks[WAYS+:WAYS];
+
+  wire pf_victim_used =
+      (touch_valid[0] && ({pf_set, victim_pf} == {touch_set[0+:SET_W], touch_way[0+:WAY_W]})) ||
+      (touch_valid[1] && ({pf_set, victim_pf} == {touch_set[SET_W+:SET_W], touch_way[WAY_W+:WAY_W]}));
+
+  always @(*) begin
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      used_now[i] =
+          (touch_valid[0] && ({set_reg[i*SET_W+:SET_W], way_reg[i*WAY_W+:WAY_W]} ==
+                              {touch_set[0+:SET_W], touch_way[0+:WAY_W]})) ||
+          (touch_valid[1] && ({set_reg[i*SET_W+:SET_W], way_reg[i*WAY_W+:WAY_W]} ==
+                              {touch_set[SET_W+:SET_W], touch_way[WAY_W+:WAY_W]}));
+      marked_next[i] = marked_reg[i] && !used_now[i];
+      if (alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) begin
+        marked_next[i] = marks_lo[victim_lo];
+      end else if (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0])) begin
+        marked_next[i] = marks_hi[victim_hi];
+      end else if (pf_take && (first_free == i[IDX_W-1:0])) begin
+        marked_next[i] = !BUFFERED && pf_marks[victim_pf] && !pf_victim_used;
+      end
+      if (fencei) begin
+        marked_next[i] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      marked_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      marked_reg <= marked_next;
+    end
+  end
+
+  // A line used in the cycle of its eviction counts as used only
+  assign fill_marked = marked_reg[head_id] && !used_now[head_id];
 
   // STATUS
   assign mshr_live = live;

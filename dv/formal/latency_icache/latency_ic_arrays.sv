@@ -47,8 +47,10 @@ module dmi_ic_mark #(
 
     input  wire [`DMI_SET_W-1:0] rd_set_a,
     input  wire [`DMI_SET_W-1:0] rd_set_b,
+    input  wire [`DMI_SET_W-1:0] rd_set_c,
     output wire [ `DMI_WAYS-1:0] rd_mark_a,
     output wire [ `DMI_WAYS-1:0] rd_mark_b,
+    output wire [ `DMI_WAYS-1:0] rd_mark_c,
 
     input wire [             1:0] use_valid,
     input wire [2*`DMI_SET_W-1:0] use_set,
@@ -57,7 +59,7 @@ module dmi_ic_mark #(
     input  wire                  evict_en,
     input  wire [`DMI_SET_W-1:0] evict_set,
     input  wire [`DMI_WAY_W-1:0] evict_way,
-    output wire                  evict_marked,
+    input  wire                  evict_marked,
     input  wire                  mark_en,
     input  wire [`DMI_SET_W-1:0] mark_set,
     input  wire [`DMI_WAY_W-1:0] mark_way,
@@ -67,12 +69,12 @@ module dmi_ic_mark #(
 
   wire [`DMI_WAYS-1:0] free_a;
   wire [`DMI_WAYS-1:0] free_b;
-  wire free_evict;
+  wire [`DMI_WAYS-1:0] free_c;
   wire [COUNT_W-1:0] free_count;
 
   assign rd_mark_a = free_a;
   assign rd_mark_b = free_b;
-  assign evict_marked = free_evict;
+  assign rd_mark_c = free_c;
   assign marked_count = free_count;
 
 endmodule

@@ -31,6 +31,7 @@ module tb_ic_events;
   logic fill_valid_clr = 1'b0;
   logic fill_valid_set = 1'b0;
   logic fill_prefetch = 1'b0;
+  logic fill_marked = 1'b0;
   logic [SET_W-1:0] fill_set = '0;
   logic [WAY_W-1:0] fill_way = '0;
   logic lk_fire = 1'b0;
@@ -58,8 +59,12 @@ module tb_ic_events;
       .fill_valid_clr (fill_valid_clr),
       .fill_valid_set (fill_valid_set),
       .fill_prefetch  (fill_prefetch),
+      .fill_marked    (fill_marked),
       .fill_set       (fill_set),
       .fill_way       (fill_way),
+      .pf_set         (touch_set_lo),
+      .lk_marks       (),
+      .pf_marks       (),
       .lk_fire        (lk_fire),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),
@@ -172,6 +177,7 @@ module tb_ic_events;
     touch_valid = '0;
     fill_valid_clr = 1'b0;
     fill_valid_set = 1'b0;
+    fill_marked = 1'b0;
     fn_fencei = 1'b0;
     lk_fire = 1'b0;
     pf_req_late = '0;
@@ -182,6 +188,17 @@ module tb_ic_events;
     touch_way_lo = WAY_W'($urandom);
     touch_way_hi = WAY_W'($urandom);
     touch_valid = {$urandom_range(99) < pct, $urandom_range(99) < pct};
+  endfunction
+
+  // The miss unit's stand-in: the MSHR keeps its victim's mark from allocation and clears it on
+  // every use, so at the eviction it holds the line's mark unless a use of this cycle took it.
+  function automatic bit kept_mark();
+    logic [SET_W-1:0] set_hi;
+    bit used;
+    set_hi = touch_set_lo + 1'b1;
+    used = (touch_valid[0] && fill_set == touch_set_lo && fill_way == touch_way_lo) ||
+        (touch_valid[1] && fill_set == set_hi && fill_way == touch_way_hi);
+    return mark[fill_set][fill_way] && !used;
   endfunction
 
   // Mark every unmarked line, one a cycle
@@ -227,6 +244,7 @@ module tb_ic_events;
         end
         default: ;
       endcase
+      fill_marked = fill_valid_clr && kept_mark();
       lk_fire = $urandom_range(3) == 0;
       pf_req_late = 2'($urandom);
       fn_fencei = $urandom_range(999) < fence_permille;
