@@ -22,9 +22,12 @@ module dmi_icache_checker #(
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
     input logic                         redirect_take,
+    input logic                         read_good,
+    input logic                         s_redirect_valid,
     input logic                         read_en,
     input logic                         fill_busy,
     input logic                         f1_valid_reg,
+    input logic                         f1_drop_reg,
     input logic [          FTQ_IDX_W:0] f1_ptr_reg,
     input logic                         lk_fire,
     input logic                         pkt_fire,
@@ -72,7 +75,7 @@ module dmi_icache_checker #(
 
   // REDIRECT CHAIN: the target is in F2 two cycles after the redirect
   assert property (@(posedge clk) disable iff (rst)
-                   redirect_take ##1 (!flush_any && !rst && !redirect_take) |=>
+                   redirect_take && read_good ##1 (!flush_any && !rst && !redirect_take) |=>
                    f2_valid_reg && (f2_ptr_reg == $past(
       ftq_f0_ptr, 2
   )))
@@ -81,6 +84,16 @@ module dmi_icache_checker #(
   // MACRO PORT: a fetch read never meets a refill write
   assert property (@(posedge clk) disable iff (rst) !(read_en && fill_busy))
   else $error("fetch read and refill write in one cycle");
+  assert property (@(posedge clk) disable iff (rst) !(s_redirect_valid && fill_busy))
+  else $error("refill write beside the raw redirect valid");
+
+  // DROPPED REDIRECT READS: no walk and no F2 lookup
+  assert property (@(posedge clk) disable iff (rst) f1_valid_reg && f1_drop_reg |->
+                   ic_tlb_valid == 2'b00)
+  else $error("walk lookup for a dropped redirect read");
+  assert property (@(posedge clk) disable iff (rst) f1_valid_reg && f1_drop_reg |=>
+                   !f2_valid_reg || $stable(f2_ptr_reg))
+  else $error("dropped redirect read reached F2");
 
   // FLUSHED BLOCKS: no walk, no MSHR allocation, no packet
   assert property (@(posedge clk) disable iff (rst)
@@ -97,7 +110,8 @@ module dmi_icache_checker #(
   else $error("fetch buffer pointers out of order");
 
   // BLOCKING MISS: nothing is read behind a parked block
-  assert property (@(posedge clk) disable iff (rst) park_active_reg |-> !f1_valid_reg && !f2_valid_reg)
+  assert property (@(posedge clk) disable iff (rst)
+                   park_active_reg |-> !(f1_valid_reg && !f1_drop_reg) && !f2_valid_reg)
   else $error("block in flight behind a parked block");
 
   // ONE COPY OF A LINE PER SET

@@ -15,6 +15,8 @@ module dmi_icache_model #(
     input logic [FTQ_IDX_W:0]   ftq_f0_ptr,
     input logic [`DMI_VA_W-1:0] ftq_f0_start,
     input logic                 ftq_f0_redirect,
+    input logic                 ftq_f0_pdr,
+    input logic                 s_redirect_valid,
     input logic                 ftq_flush_all,
     input logic                 ftq_flush_valid,
     input logic [FTQ_IDX_W:0]   ftq_flush_ptr,
@@ -148,6 +150,7 @@ module dmi_icache_model #(
   buffer_entry_t buffer_prev [BufferLines];
   logic [BufferLines-2:0] buffer_plru;
   bit move_started;  // a move started in this cycle
+  wire redirect_read = s_redirect_valid || ftq_f0_pdr;
 
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
@@ -157,7 +160,9 @@ module dmi_icache_model #(
 
   // BEAT BUFFER
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
-  // without a redirect read. Only the write cycle of an evicting first beat is kept.
+  // without a redirect read. A redirect read is the raw valid of the backend port or a
+  // predecode redirect request, whether or not the redirect is taken. Only the write cycle of an
+  // evicting first beat is kept.
   typedef struct {
     int    arrival;
     int    set;
@@ -895,7 +900,7 @@ module dmi_icache_model #(
 
       // BEAT WRITES
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
-          && !(beat_queue[0].macro && ftq_f0_valid && ftq_f0_redirect)
+          && !(beat_queue[0].macro && redirect_read)
           && !(beat_queue[0].buffer_line >= 0 && beat_queue[0].first && !beat_queue[0].stale
                && held_packet_uses(beat_queue[0].buffer_line))) begin
         beat_t beat;
@@ -945,7 +950,7 @@ module dmi_icache_model #(
       // redirect read or an L1I refill write. A stale move steps on without the macro port.
       foreach (misses[i])
         if (misses[i].move && !misses[i].done && cycle > misses[i].step_cycle
-            && (misses[i].stale || !(macro_written || (ftq_f0_valid && ftq_f0_redirect)))) begin
+            && (misses[i].stale || !(macro_written || redirect_read))) begin
           misses[i].step_cycle = cycle;
           misses[i].beats++;
           set = misses[i].set;

@@ -81,6 +81,11 @@ module tb_tlm_icache #(
       .ftq_f0_ptr     (ftq_f0_ptr),
       .ftq_f0_start   (ftq_f0_start),
       .ftq_f0_redirect(ftq_f0_redirect),
+      // a backend redirect is the one with ftq_flush_all, and it always fires
+      .ftq_f0_pdr       (ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all),
+      .ftq_f0_read_start(ftq_f0_start),
+      .s_redirect_valid (ftq_f0_valid && ftq_f0_redirect && ftq_flush_all),
+      .s_redirect_target(ftq_f0_start),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),

@@ -77,6 +77,8 @@ module dmi_ftq #(
     output wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     output wire [`DMI_VA_W-1:0] ftq_f0_start,
     output wire                 ftq_f0_redirect,
+    output wire                 ftq_f0_pdr,
+    output wire [`DMI_VA_W-1:0] ftq_f0_read_start,
 
     // FLUSHES
     output wire               ftq_flush_all,
@@ -317,6 +319,14 @@ module dmi_ftq #(
   assign ftq_f0_redirect = f0_redirect;
   assign ftq_f0_ptr = f0_redirect ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
   assign ftq_f0_start = f0_redirect ? restart_target :
+      (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
+
+  // L1I read address without the backend redirect. The L1I takes the backend
+  // target straight from the port, so its macro address does not wait on the
+  // live check of the redirect index.
+  wire f0_pdr = pdr_request && fetch_open;
+  assign ftq_f0_pdr = f0_pdr;
+  assign ftq_f0_read_start = f0_pdr ? dl_pdr_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
 
   // RECOVERY AND FLUSHES

@@ -23,6 +23,8 @@ module dmi_ic_fetch_buf #(
     input wire               ftq_flush_valid,
     input wire [FTQ_IDX_W:0] ftq_flush_ptr,
     input wire               redirect_take,
+    input wire               restart_read,   // the redirect's own read went ahead
+    input wire               reread,         // the block in F1 is read again
     input wire               fn_fencei,
 
     // PIPELINE
@@ -125,14 +127,14 @@ module dmi_ic_fetch_buf #(
     if (redirect_take) begin
       head_next = tail_reg;
       tail_next = tail_reg + 1'b1;
-      rd_next   = tail_reg + 1'b1;
+      rd_next   = tail_reg + {{FIFO_W{1'b0}}, restart_read};
     end else begin
       tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
       head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
       if (f2_park || fn_fencei) begin
         rd_next = head_reg;
       end else begin
-        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read};
+        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read} - {{FIFO_W{1'b0}}, reread};
       end
     end
   end

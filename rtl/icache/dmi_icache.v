@@ -17,6 +17,12 @@ module dmi_icache #(
     input  wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     input  wire [`DMI_VA_W-1:0] ftq_f0_start,
     input  wire                 ftq_f0_redirect,
+    input  wire                 ftq_f0_pdr,
+    input  wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+
+    // BACKEND REDIRECT PORT
+    input wire                 s_redirect_valid,
+    input wire [`DMI_VA_W-1:0] s_redirect_target,
 
     // FLUSHES
     input wire               ftq_flush_all,
@@ -149,6 +155,18 @@ module dmi_icache #(
   // overwritten by the reset of every control flop.
   wire             redirect_take = ftq_f0_valid && ftq_f0_redirect;
 
+  // REDIRECT READ
+  // The macros are read for the raw redirect valid of the port, with the
+  // port's target, so the read and the refill write decision do not wait on
+  // the FTQ's live check. A read that turns out wrong is dropped in F1.
+  // A predecode redirect that loses the port to a backend redirect which does
+  // not fire is such a read, and it is read again from the fetch buffer. With
+  // the raw valid high, ftq_flush_all tells a backend redirect from it,
+  // because a fence flush closes F0 to a predecode redirect.
+  wire             redirect_read = s_redirect_valid || ftq_f0_pdr;
+  wire             read_good = redirect_take && (!s_redirect_valid || ftq_flush_all);
+  wire             f1_reread;
+
   // FETCH BUFFER
   // Blocks stay here from acceptance until F2 hands them to predecode, so a
   // parked block and the blocks behind it are read again without the FTQ.
@@ -182,6 +200,8 @@ module dmi_icache #(
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),
       .redirect_take  (redirect_take),
+      .restart_read   (read_good),
+      .reread         (f1_reread),
       .fn_fencei      (fn_fencei),
       .normal_read    (normal_read),
       .pkt_fire       (pkt_fire),
@@ -202,6 +222,7 @@ module dmi_icache #(
   reg [2*WAYS-1:0] f1_lines_valid_reg;  // both sets, sampled with the macro read
   reg f1_walk_seen_reg;
   reg f1_dirty_reg;
+  reg f1_drop_reg;  // redirect read that did not fire
 
   reg f2_valid_reg;
   reg [PTR_W-1:0] f2_ptr_reg;
@@ -461,16 +482,20 @@ module dmi_icache #(
   wire [1:0] uc_consume = {2{pkt_fire}};
 
   // F0 READ
-  wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
+  // F1 leaves in every cycle with room, so the macros may be read whenever
+  // there is room, and only the blocks taken into F1 wait on the flushes.
+  wire f1_room = !f1_valid_reg || f1_drop_reg || !f2_valid_reg || dl_pkt_ready;
+  wire read_open = !fn_fencei && !park_active_reg && f1_room && !fill_busy;
   // A read goes ahead in the cycle of an override's flush, which names only
   // older blocks than the one F0 takes from the port, unless the buffer entry
   // it would read is one of those flushed.
-  assign normal_read = !redirect_take && !ftq_flush_all && !fn_fencei && !read_flushed &&
-      !park_active_reg && f1_room &&
-      (unread || push) && !fill_busy;
-  wire read_en = redirect_take || normal_read;
-  wire from_port = redirect_take || !unread;
-  wire [VA_W-1:0] read_start = from_port ? ftq_f0_start : buffer_start;
+  assign normal_read = !redirect_read && !ftq_flush_all && !read_flushed && read_open &&
+      (unread || push);
+  wire read_en = redirect_read || read_open;
+  wire f1_load = redirect_read || normal_read;
+  wire from_port = redirect_read || !unread;
+  wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
+  wire [VA_W-1:0] read_start = from_port ? port_start : buffer_start;
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
   wire [SET_W-1:0] read_set = read_start[13:6];
   wire [SET_W-1:0] read_set_next = read_set + 1'b1;
@@ -485,14 +510,18 @@ module dmi_icache #(
   wire f1_named = flushed_by(
       below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
   );
-  wire f1_lookup = f1_valid_reg && !f1_named && !rst;
+  wire f1_lookup = f1_valid_reg && !f1_named && !f1_drop_reg && !rst;
 
   assign ic_tlb_valid = {f1_lookup && f1_cross_page, f1_lookup};
   assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
 
-  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || f1_named;
+  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || f1_named || f1_drop_reg;
   wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;
   wire f1_adv = f1_valid_reg && !f1_flushed && !f2_park && f2_free;
+
+  // A redirect read that does not fire overwrites the macro outputs of a
+  // block held in F1, so that block is read again from the fetch buffer.
+  assign f1_reread = redirect_read && !redirect_take && f1_valid_reg && !f1_flushed && !f1_adv;
 
   // a line becoming valid in a set that a block in flight has sampled
   wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
@@ -511,10 +540,12 @@ module dmi_icache #(
       f1_valid_reg <= 1'b0;
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
-    end else if (redirect_take || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
-      f1_valid_reg <= read_en && !(f2_park && !redirect_take);
+      f1_drop_reg <= 1'b0;
+    end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
+      f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
+      f1_drop_reg <= redirect_read && !read_good;
     end else begin
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f1_dirty_reg <= f1_dirty_reg || f1_snoop;
@@ -719,7 +750,7 @@ module dmi_icache #(
       .done_error     (done_error),
       .any_freed      (any_freed),
       .move_live      (move_live),
-      .write_block    (redirect_take),
+      .write_block    (redirect_read),
       .fill_busy      (fill_busy),
       .fill_data_we   (fill_data_we),
       .fill_tag_we    (fill_tag_we),

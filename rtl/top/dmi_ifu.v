@@ -180,6 +180,8 @@ module dmi_ifu #(
   wire [FTQ_IDX_W:0]         ftq_f0_ptr;
   wire [`DMI_VA_W-1:0]       ftq_f0_start;
   wire                       ftq_f0_redirect;
+  wire                       ftq_f0_pdr;
+  wire [`DMI_VA_W-1:0]       ftq_f0_read_start;
   wire                       ftq_flush_all;
   wire                       ftq_flush_valid;
   wire [FTQ_IDX_W:0]         ftq_flush_ptr;
@@ -461,6 +463,8 @@ module dmi_ifu #(
       .ftq_f0_ptr       (ftq_f0_ptr),
       .ftq_f0_start     (ftq_f0_start),
       .ftq_f0_redirect  (ftq_f0_redirect),
+      .ftq_f0_pdr       (ftq_f0_pdr),
+      .ftq_f0_read_start(ftq_f0_read_start),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_flush_valid  (ftq_flush_valid),
       .ftq_flush_ptr    (ftq_flush_ptr),
@@ -513,6 +517,10 @@ module dmi_ifu #(
       .ftq_f0_ptr     (ftq_f0_ptr),
       .ftq_f0_start   (ftq_f0_start),
       .ftq_f0_redirect(ftq_f0_redirect),
+      .ftq_f0_pdr     (ftq_f0_pdr),
+      .ftq_f0_read_start(ftq_f0_read_start),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),

@@ -11,6 +11,7 @@ module latency_icache_formal (
     input logic [                      `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                       ftq_f0_redirect,
     input logic                                       ftq_flush_all,
+    input logic                                       s_redirect_held,  // backend port valid without a fire
     input logic                                       ftq_flush_valid,
     input logic [                                3:0] ftq_flush_ptr,
     input logic [                                1:0] tlb_hit,
@@ -75,6 +76,15 @@ module latency_icache_formal (
   logic                             ic_pf_late;
   logic                             ic_pf_unused;
   logic                             ic_pf_done;
+
+  // BACKEND PORT
+  // A redirect with ftq_flush_all is the backend's, and its target is the F0 start. The port's
+  // valid may also be high without a redirect, as for a redirect that the FTQ holds back.
+  wire                  backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
+  wire                  s_redirect_valid = backend_redirect || s_redirect_held;
+  wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
+  wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
+  wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
 
   dmi_icache #(
       .VARIANT    (0),

@@ -30,6 +30,7 @@ module latency_icache_props #(
 
     // ARRAY READS AND WRITES
     input logic                                redirect_take,
+    input logic                                read_good,
     input logic [               `DMI_WAYS-1:0] read_valid_a,
     input logic [               `DMI_WAYS-1:0] read_valid_b,
     input logic [    `DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -69,7 +70,9 @@ module latency_icache_props #(
   logic fill_seen_reg;
   logic busy_seen_reg;
 
-  wire start = !rst && redirect_take && pick;
+  // A predecode redirect whose read a backend redirect that did not fire
+  // displaced is read again a cycle later, and is not tracked.
+  wire start = !rst && redirect_take && read_good && pick;
   wire beat = m_axi_rvalid && m_axi_rready && (m_axi_rid < MSHR_COUNT) && mshr_busy[m_axi_rid];
 
   always_ff @(posedge clk) begin

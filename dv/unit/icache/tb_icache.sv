@@ -41,6 +41,9 @@ module tb_icache #(
   logic ftq_flush_all = 1'b0;
   logic ftq_flush_valid = 1'b0;
   logic [PTR_W-1:0] ftq_flush_ptr = '0;
+  wire ftq_f0_pdr;
+  wire s_redirect_valid;
+  wire [63:0] s_redirect_target;
   wire [1:0] ic_tlb_valid;
   wire [127:0] ic_tlb_vaddr;
   logic [1:0] tlb_hit;
@@ -112,6 +115,10 @@ module tb_icache #(
       .ftq_f0_ptr     (ftq_f0_ptr),
       .ftq_f0_start   (ftq_f0_start),
       .ftq_f0_redirect(ftq_f0_redirect),
+      .ftq_f0_pdr     (ftq_f0_pdr),
+      .ftq_f0_read_start(ftq_f0_start),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),
@@ -532,6 +539,28 @@ module tb_icache #(
         default: ;
       endcase
     end
+  end
+
+  // BACKEND PORT
+  // A backend redirect is a redirect with ftq_flush_all, and it always fires. In random traffic
+  // the port's valid also rises, with a random target, in cycles in which no backend redirect
+  // fires, as it does for a redirect that the FTQ holds back. The L1I reads that target and
+  // drops the read. Redirects whose latency is checked are left alone.
+  logic raw_valid = 1'b0;
+  logic [63:0] raw_target = '0;
+  int raw_pct = 2;
+  int raw_redirects = 0;
+  int dropped_reads = 0;
+  wire backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
+  assign ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
+  assign s_redirect_valid = backend_redirect || (raw_valid && !latency_flag);
+  assign s_redirect_target = backend_redirect ? ftq_f0_start : raw_target;
+
+  always @(posedge clk) begin
+    raw_valid  <= random_mode && ($urandom_range(99) < raw_pct);
+    raw_target <= random_target();
+    if (!rst && s_redirect_valid && !backend_redirect) raw_redirects++;
+    if (!rst && dut.f1_valid_reg && dut.f1_drop_reg) dropped_reads++;
   end
 
   bit force_ready = 1'b1;
@@ -1374,7 +1403,10 @@ module tb_icache #(
              max_latency_high);
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
+    $display("backend port valid without a backend redirect: %0d cycles, %0d reads dropped in F1",
+             raw_redirects, dropped_reads);
     if (packets < 500) fail("too few packets checked");
+    if (raw_redirects == 0 || dropped_reads == 0) fail("no redirect read was dropped in F1");
     if (VARIANT != 0) begin
       $display("variant B: %0d first uses of buffer lines, %0d unused lines cleared, %0d moves (%0d made stale)",
                buffer_uses, buffer_unused, moves, stale_moves);

@@ -236,6 +236,11 @@ module tb_prefetch #(
       .ftq_f0_ptr        (ftq_f0_ptr),
       .ftq_f0_start      (ftq_f0_start),
       .ftq_f0_redirect   (ftq_f0_redirect),
+      // every redirect here is a backend redirect that fires
+      .ftq_f0_pdr        (1'b0),
+      .ftq_f0_read_start (ftq_f0_start),
+      .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
+      .s_redirect_target (ftq_f0_start),
       .ftq_flush_all     (ftq_flush_all),
       .ftq_flush_valid   (ftq_flush_valid),
       .ftq_flush_ptr     (ftq_flush_ptr),
