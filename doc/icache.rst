@@ -66,6 +66,31 @@ cycle 1 and drives its packet from F2 in cycle 2. Its read goes ahead of any
 refill write, which waits in the beat buffer. An ordinary read waits for every
 refill write.
 
+The redirect read is launched from the port, not from the FTQ's checked
+request. Whenever ``s_redirect_valid`` is high, F0 reads at
+``s_redirect_target`` and every refill and move write waits, whether or not
+the FTQ accepts the redirect. Otherwise a predecode correction
+(``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The macro address and the
+write decision therefore do not wait on the FTQ's live check of
+``s_redirect_idx``. The check arrives later in the cycle and only decides
+what F1 keeps:
+
+- a backend redirect that fires, or a predecode correction without
+  ``s_redirect_valid``, keeps its read and follows the chain above;
+- a backend redirect that does not fire leaves a read that F1 drops in the
+  next cycle, and the block that F0 would have read waits in the fetch
+  buffer for that cycle;
+- a predecode correction that wins the FTQ while ``s_redirect_valid`` is high
+  restarts the fetch buffer with its target unread, and the target is read
+  from the buffer in the next cycle.
+
+A dropped read raises no ``ic_tlb_valid`` and never reaches F2, so it makes
+no MSHR allocation, PLRU touch, mark write or prefetch request. It also
+replaces the macro outputs of a block held in F1, so that block goes back to
+the fetch buffer and is read again. A write that yields to a redirect that
+does not fire waits one cycle, or as long as the backend holds the redirect
+while ``s_redirect_ready`` is low.
+
 F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
 rather than the raw macro outputs (2,048 bits). The line select in F2 then only
 picks, per halfword, the hit way of the first or the second line.
@@ -79,7 +104,7 @@ does not depend on anything in F1 or F2. F0 reads the entry at the read
 pointer, or the request on the port when no entry is waiting.
 
 A redirect is read in the cycle it is offered. Any other block is read in the
-first cycle that has no redirect, ``ftq_flush_all`` or ``fence.i``, no active
+first cycle that has no redirect read, ``ftq_flush_all`` or ``fence.i``, no active
 park, room in F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill
 write to the macros. A block may therefore be read several cycles after it
 was accepted. A read also goes ahead in the cycle of ``ftq_flush_valid``,
@@ -237,6 +262,9 @@ MSHRs
      - uncached fetch and its line buffer
    * - error, first beat
      - refill progress
+   * - marked
+     - the victim's prefetched mark, read at allocation and cleared by a use
+       of the victim line (variant F)
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
@@ -321,7 +349,7 @@ finds the line denied.
 R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle. A beat accepted in cycle r
 is written in cycle r+1 at the earliest. A write to the macros waits in any
-cycle with a redirect read, while a stale or uncached beat never waits. The
+cycle with a redirect read (``s_redirect_valid`` or ``ftq_f0_pdr``), while a stale or uncached beat never waits. The
 first beat writes the tag (both copies), clears the victim's valid bit and
 writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
@@ -729,3 +757,11 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   read as the register plus them. The marks and the count therefore read the
   same as with an immediate write, and the late eviction clear ends on a
   flop.
+- The victim's mark is read when its MSHR is allocated (the F2 sets for a
+  demand miss, ``pf_set`` for a prefetch) and kept in the MSHR. A use of the
+  line clears the kept mark as it clears the line's own, and ``fence.i``
+  clears every kept mark. No fill can mark the victim while the MSHR holds its
+  way, so at the first beat the kept mark equals the line's mark. The
+  eviction takes its ``PF_UNUSED`` event and the count's clear from the kept
+  mark, so neither waits on the refill write decision. A use in the cycle of
+  the eviction clears the kept mark first, and the line counts as used only.

@@ -735,6 +735,13 @@ than the prediction unit and the FTQ reads the override in cycle t.
   drops. F1 drops it in cycle t+1. A block that the flush names makes no ITLB
   walk request, MSHR allocation, PLRU update or prefetched-mark write, and no
   prefetch request is made for it.
+* The L1I reads ``s_redirect_target`` in every cycle in which
+  ``s_redirect_valid`` is high, before the FTQ has checked the redirect. When
+  the redirect is not accepted in that cycle, F1 drops the read in the next
+  cycle with the same rules as a dropped block above. The block that F0 would
+  otherwise have read, and a block held in F1 whose macro outputs the read
+  replaced, are read again from the fetch buffer one cycle later. A predecode
+  correction in such a cycle is read one cycle later in the same way.
 * An override costs the prediction stream one bubble from P2 and two from P3.
   The registered flush adds none, because F0 takes the new target from P1 in
   cycle t+1 alongside the flush.
@@ -749,6 +756,8 @@ Where requests meet
      - outcome
    * - backend redirect and a refill write in the same cycle
      - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
+   * - ``s_redirect_valid`` high while ``s_redirect_ready`` is low, and a refill write
+     - the write waits as for an accepted redirect, in every cycle in which the redirect waits, because the L1I yields to the port's valid alone
    * - a refill and a lookup of the same line
      - the lookup either hits the completed line or waits for the fill; the line gets one AR and one MSHR
    * - a refill and a lookup of the same set, different line

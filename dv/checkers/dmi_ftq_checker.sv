@@ -39,6 +39,8 @@ module dmi_ftq_checker #(
     input logic [      FTQ_IDX_W:0] ftq_f0_ptr,
     input logic [    `DMI_VA_W-1:0] ftq_f0_start,
     input logic                     ftq_f0_redirect,
+    input logic                     ftq_f0_pdr,
+    input logic [    `DMI_VA_W-1:0] ftq_f0_read_start,
     input logic                     ftq_flush_all,
     input logic                     ftq_flush_valid,
     input logic [      FTQ_IDX_W:0] ftq_flush_ptr,
@@ -265,6 +267,16 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    ftq_flush_all == (fn_flush ||
                                      (ftq_rec_valid && ftq_rec_src == `DMI_SRC_BACKEND)));
+  // The L1I reads without the backend term and tells the two redirects apart
+  // by ftq_flush_all while the port's valid is high
+  a_f0_read_start :
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_f0_valid && !(ftq_f0_redirect && ftq_rec_src == `DMI_SRC_BACKEND) |->
+                   ftq_f0_read_start == ftq_f0_start && ftq_f0_pdr == ftq_f0_redirect);
+  a_f0_backend_known :
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_f0_valid && ftq_f0_redirect && s_redirect_valid && ftq_flush_all |->
+                   ftq_rec_src == `DMI_SRC_BACKEND);
   a_flush_one :
   assert property (@(posedge clk) disable iff (rst)
                    ftq_rec_valid && ftq_rec_src == `DMI_SRC_BACKEND |-> !ftq_flush_valid);
