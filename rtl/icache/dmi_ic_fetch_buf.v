@@ -23,8 +23,8 @@ module dmi_ic_fetch_buf #(
     input wire               ftq_flush_valid,
     input wire [FTQ_IDX_W:0] ftq_flush_ptr,
     input wire               redirect_take,
-    input wire               restart_read,   // the redirect's own read went ahead
-    input wire               reread,         // the block in F1 is read again
+    input wire               restart_read,     // the redirect's own read went ahead
+    input wire               reread,           // the block in F1 is read again
     input wire               fn_fencei,
 
     // PIPELINE

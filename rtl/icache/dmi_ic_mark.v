@@ -22,13 +22,13 @@ module dmi_ic_mark #(
     input wire [2*`DMI_WAY_W-1:0] use_way,
 
     // REFILL
-    input  wire                  evict_en,
-    input  wire [`DMI_SET_W-1:0] evict_set,
-    input  wire [`DMI_WAY_W-1:0] evict_way,
-    input  wire                  evict_marked,  // mark kept by the MSHR since allocation
-    input  wire                  mark_en,
-    input  wire [`DMI_SET_W-1:0] mark_set,
-    input  wire [`DMI_WAY_W-1:0] mark_way,
+    input wire                  evict_en,
+    input wire [`DMI_SET_W-1:0] evict_set,
+    input wire [`DMI_WAY_W-1:0] evict_way,
+    input wire                  evict_marked,  // mark kept by the MSHR since allocation
+    input wire                  mark_en,
+    input wire [`DMI_SET_W-1:0] mark_set,
+    input wire [`DMI_WAY_W-1:0] mark_way,
 
     output wire [COUNT_W-1:0] marked_count
 );
