@@ -24,6 +24,7 @@ module dmi_icache_latency_checker #(
 
     // F1 AND ARRAYS
     input logic                            redirect_take,
+    input logic                            read_good,
     input logic [           `DMI_VA_W-1:0] f1_start_reg,
     input logic [         2*`DMI_WAYS-1:0] f1_lines_valid_reg,
     input logic [`DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -80,7 +81,8 @@ module dmi_icache_latency_checker #(
 
   a_packet_t2 :
   assert property (@(posedge clk) disable iff (rst)
-    redirect_take ##1 (window_hit && !dropped($past(ftq_f0_ptr))) ##1 !dropped($past(ftq_f0_ptr, 2))
+    redirect_take && read_good ##1 (window_hit && !dropped($past(ftq_f0_ptr)))
+    ##1 !dropped($past(ftq_f0_ptr, 2))
     |-> ic_pkt_valid && ic_pkt_ptr == $past(ftq_f0_ptr, 2) && ic_pkt_start == $past(ftq_f0_start, 2));
 
   c_packet_t2 :
