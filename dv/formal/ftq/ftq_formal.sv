@@ -86,6 +86,8 @@ module ftq_formal (
   logic [                3:0] ftq_f0_ptr;
   logic [      `DMI_VA_W-1:0] ftq_f0_start;
   logic                       ftq_f0_redirect;
+  logic                       ftq_f0_pdr;
+  logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
   logic                       ftq_flush_all;
   logic                       ftq_flush_valid;
   logic [                3:0] ftq_flush_ptr;

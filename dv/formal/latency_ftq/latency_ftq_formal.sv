@@ -90,6 +90,8 @@ module latency_ftq_formal (
   logic [          PTR_W-1:0] ftq_f0_ptr;
   logic [      `DMI_VA_W-1:0] ftq_f0_start;
   logic                       ftq_f0_redirect;
+  logic                       ftq_f0_pdr;
+  logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
   logic                       ftq_flush_all;
   logic                       ftq_flush_valid;
   logic [          PTR_W-1:0] ftq_flush_ptr;

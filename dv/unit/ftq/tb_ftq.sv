@@ -70,6 +70,8 @@ module tb_ftq;
   logic [        FTQ_IDX_W:0] ftq_f0_ptr;
   logic [      `DMI_VA_W-1:0] ftq_f0_start;
   logic                       ftq_f0_redirect;
+  logic                       ftq_f0_pdr;
+  logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
   logic                       ftq_flush_all;
   logic                       ftq_flush_valid;
   logic [        FTQ_IDX_W:0] ftq_flush_ptr;
