@@ -651,7 +651,9 @@ moves. A model mismatch stops the run.
    * - random
      - redirects, predecode redirects, overrides, ``fence.i`` with rewritten
        lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
-       predecode backpressure; ARREADY held high in the last quarter. In
+       predecode backpressure; ARREADY held high in the last quarter. In 2%
+       of cycles ``s_redirect_valid`` rises with a random target and no
+       redirect fires, and the test fails when no such read is dropped in F1. In
        variant B half of the forced prefetches are lines that demand fetches,
        so lines are used and moved, and the test fails when no line moves
 
