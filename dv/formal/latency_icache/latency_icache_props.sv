@@ -31,6 +31,7 @@ module latency_icache_props #(
     // ARRAY READS AND WRITES
     input logic                                redirect_take,
     input logic                                read_good,
+    input logic                                s_redirect_valid,
     input logic [               `DMI_WAYS-1:0] read_valid_a,
     input logic [               `DMI_WAYS-1:0] read_valid_b,
     input logic [    `DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -69,6 +70,7 @@ module latency_icache_props #(
   logic beat_seen_reg;
   logic fill_seen_reg;
   logic busy_seen_reg;
+  logic held_seen_reg;  // a redirect read dropped in t+1
 
   // A predecode redirect whose read a backend redirect that did not fire
   // displaced is read again a cycle later, and is not tracked.
@@ -94,6 +96,7 @@ module latency_icache_props #(
     end else if (track1_reg) begin
       beat_seen_reg <= beat_seen_reg || beat;
       fill_seen_reg <= fill_data_we;
+      held_seen_reg <= s_redirect_valid && !redirect_take;
     end
   end
 
@@ -156,6 +159,7 @@ module latency_icache_props #(
       c_packet_beats : cover (ic_pkt_valid && beat_seen_reg);
       c_packet_mshrs_busy : cover (ic_pkt_valid && busy_seen_reg && (&mshr_busy));
       c_packet_refill : cover (ic_pkt_valid && beat_seen_reg && fill_seen_reg && busy_seen_reg);
+      c_packet_held_read : cover (ic_pkt_valid && held_seen_reg);
     end
   end
 
