@@ -343,8 +343,8 @@ Results
      - 48 s
    * - ``formal-latency_icache``
      - pass, k-induction at depth 6
-     - 5 of 5 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1)
-     - 34 s
+     - 6 of 6 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1, a redirect read dropped in t+1)
+     - 260 s (a load of about 40 on 8 cores)
    * - ``formal-latency_deliver``
      - pass, k-induction at depth 6
      - 3 of 3 reached (delivery, eight lanes in the first bundle, decode stalled after delivery)
