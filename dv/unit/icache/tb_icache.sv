@@ -551,6 +551,8 @@ module tb_icache #(
   int raw_pct = 2;
   int raw_redirects = 0;
   int dropped_reads = 0;
+  int reread_blocks = 0;  // blocks held in F1 that a dropped read sent back to the buffer
+  int displaced_corrections = 0;  // predecode corrections read again a cycle later
   wire backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
   assign ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   assign s_redirect_valid = backend_redirect || (raw_valid && !latency_flag);
@@ -561,6 +563,8 @@ module tb_icache #(
     raw_target <= random_target();
     if (!rst && s_redirect_valid && !backend_redirect) raw_redirects++;
     if (!rst && dut.f1_valid_reg && dut.f1_drop_reg) dropped_reads++;
+    if (!rst && dut.f1_reread) reread_blocks++;
+    if (!rst && dut.redirect_take && !dut.read_good) displaced_corrections++;
   end
 
   bit force_ready = 1'b1;
@@ -1405,8 +1409,11 @@ module tb_icache #(
              abandoned_ars);
     $display("backend port valid without a backend redirect: %0d cycles, %0d reads dropped in F1",
              raw_redirects, dropped_reads);
+    $display("blocks in F1 read again after a dropped read: %0d, predecode corrections read late: %0d",
+             reread_blocks, displaced_corrections);
     if (packets < 500) fail("too few packets checked");
     if (raw_redirects == 0 || dropped_reads == 0) fail("no redirect read was dropped in F1");
+    if (reread_blocks == 0) fail("no block held in F1 was read again after a dropped read");
     if (VARIANT != 0) begin
       $display("variant B: %0d first uses of buffer lines, %0d unused lines cleared, %0d moves (%0d made stale)",
                buffer_uses, buffer_unused, moves, stale_moves);
