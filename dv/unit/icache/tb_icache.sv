@@ -559,8 +559,12 @@ module tb_icache #(
   assign s_redirect_target = backend_redirect ? ftq_f0_start : raw_target;
 
   always @(posedge clk) begin
-    raw_valid  <= random_mode && ($urandom_range(99) < raw_pct);
-    raw_target <= random_target();
+    // drawn only in random traffic, so that the directed tests keep their random streams
+    raw_valid <= 1'b0;
+    if (random_mode) begin
+      raw_valid  <= $urandom_range(99) < raw_pct;
+      raw_target <= random_target();
+    end
     if (!rst && s_redirect_valid && !backend_redirect) raw_redirects++;
     if (!rst && dut.f1_valid_reg && dut.f1_drop_reg) dropped_reads++;
     if (!rst && dut.f1_reread) reread_blocks++;
