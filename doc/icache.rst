@@ -79,10 +79,10 @@ what F1 keeps:
   ``s_redirect_valid``, keeps its read and follows the chain above;
 - a backend redirect that does not fire leaves a read that F1 drops in the
   next cycle, and the block that F0 would have read waits in the fetch
-  buffer for that cycle;
+  buffer until a cycle without a redirect read;
 - a predecode correction that wins the FTQ while ``s_redirect_valid`` is high
   restarts the fetch buffer with its target unread, and the target is read
-  from the buffer in the next cycle.
+  from the buffer in the same way.
 
 A dropped read raises no ``ic_tlb_valid`` and never reaches F2, so it makes
 no MSHR allocation, PLRU touch, mark write or prefetch request. It also

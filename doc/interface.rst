@@ -740,8 +740,9 @@ than the prediction unit and the FTQ reads the override in cycle t.
   the redirect is not accepted in that cycle, F1 drops the read in the next
   cycle with the same rules as a dropped block above. The block that F0 would
   otherwise have read, and a block held in F1 whose macro outputs the read
-  replaced, are read again from the fetch buffer one cycle later. A predecode
-  correction in such a cycle is read one cycle later in the same way.
+  replaced, are read again from the fetch buffer in the next cycle without
+  ``s_redirect_valid``. A predecode correction in such a cycle waits for its
+  read in the same way.
 * An override costs the prediction stream one bubble from P2 and two from P3.
   The registered flush adds none, because F0 takes the new target from P1 in
   cycle t+1 alongside the flush.
