@@ -66,6 +66,31 @@ cycle 1 and drives its packet from F2 in cycle 2. Its read goes ahead of any
 refill write, which waits in the beat buffer. An ordinary read waits for every
 refill write.
 
+The redirect read is launched from the port, not from the FTQ's checked
+request. Whenever ``s_redirect_valid`` is high, F0 reads at
+``s_redirect_target`` and every refill and move write waits, whether or not
+the FTQ accepts the redirect. Otherwise a predecode correction
+(``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The macro address and the
+write decision therefore do not wait on the FTQ's live check of
+``s_redirect_idx``. The check arrives later in the cycle and only decides
+what F1 keeps:
+
+- a backend redirect that fires, or a predecode correction without
+  ``s_redirect_valid``, keeps its read and follows the chain above;
+- a backend redirect that does not fire leaves a read that F1 drops in the
+  next cycle, and the block that F0 would have read waits in the fetch
+  buffer until a cycle without a redirect read;
+- a predecode correction that wins the FTQ while ``s_redirect_valid`` is high
+  restarts the fetch buffer with its target unread, and the target is read
+  from the buffer in the same way.
+
+A dropped read raises no ``ic_tlb_valid`` and never reaches F2, so it makes
+no MSHR allocation, PLRU touch, mark write or prefetch request. It also
+replaces the macro outputs of a block held in F1, so that block goes back to
+the fetch buffer and is read again. A write that yields to a redirect that
+does not fire waits one cycle, or as long as the backend holds the redirect
+while ``s_redirect_ready`` is low.
+
 F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
 rather than the raw macro outputs (2,048 bits). The line select in F2 then only
 picks, per halfword, the hit way of the first or the second line.
@@ -79,7 +104,7 @@ does not depend on anything in F1 or F2. F0 reads the entry at the read
 pointer, or the request on the port when no entry is waiting.
 
 A redirect is read in the cycle it is offered. Any other block is read in the
-first cycle that has no redirect, ``ftq_flush_all`` or ``fence.i``, no active
+first cycle that has no redirect read, ``ftq_flush_all`` or ``fence.i``, no active
 park, room in F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill
 write to the macros. A block may therefore be read several cycles after it
 was accepted. A read also goes ahead in the cycle of ``ftq_flush_valid``,
@@ -90,8 +115,16 @@ it would read next is one of those flushed.
 A block in F1 that ``ftq_flush_valid`` names raises no ``ic_tlb_valid``, so it
 starts no ITLB walk. This covers a block that F0 launched in the cycle of an
 override that dropped it, which is still in F1 when the override's
-registered flush arrives. A block in F2 is never younger than an override of
-its cycle, so no MSHR, PLRU update or mark write is made for a dropped block.
+registered flush arrives. A block that was already in F1 in the override's
+cycle has looked up the ITLB by then, and a miss has set up a walk whose
+request reaches the port in the flush cycle. The icache therefore keeps the
+pointer of each cycle's F1 block for one cycle and raises ``ic_tlb_cancel``
+when the registered override flush (``ftq_override_flush`` and
+``ftq_override_flush_ptr``) names that block. The ITLB withdraws a request in
+its first cycle on it, before ``m_tlb_req_valid`` rises. The compare reads
+registers only, so it adds nothing to the redirect path. A block in F2 is
+never younger than an override of its cycle, so no MSHR, PLRU update or mark
+write is made for a dropped block.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
 carries the old copy, which holds the same line.
@@ -156,19 +189,19 @@ lowest otherwise, so it needs a second free MSHR only in that case.
 
 A replay is a fresh lookup, so a replay that misses again allocates again. A
 flush that drops the parked block abandons it, and its MSHRs become prefetch
-MSHRs while the cap allows. ``fence.i`` ends every park, drops F1 and F2 and
-rewinds the read pointer to the head, so every block still in the buffer is
-looked up again against the cleared valid bits.
+MSHRs, also when that takes the prefetch class past the cap. ``fence.i``
+ends every park, drops F1 and F2 and rewinds the read pointer to the head, so
+every block still in the buffer is looked up again against the cleared valid
+bits.
 
 A flush drops the head block on a redirect or ``ftq_flush_all``, or when one
 compare finds the head entry younger than ``ftq_flush_ptr``. The search over the whole buffer only sets how many blocks
 the flush keeps, and it feeds the tail and read pointers alone. The miss unit
-registers the abandon with the parked block's MSHR mask and converts the
-MSHRs in the next cycle, against the live prefetch count of that cycle. A
-prefix count of the candidates in MSHR order replaces a serial count against
-the cap. The interface states no cycle for the change of class, and it shows
-at the ports only in the order of ARs, because an abandoned MSHR still
-competes as a demand miss in the cycle between abandon and conversion.
+registers the abandon with the parked block's MSHR mask and converts every
+busy demand MSHR of the mask in the next cycle. The interface states no cycle
+for the change of class, and it shows at the ports only in the order of ARs,
+because an abandoned MSHR still competes as a demand miss in the cycle
+between abandon and conversion.
 
 Faults
 ------
@@ -237,13 +270,54 @@ MSHRs
      - uncached fetch and its line buffer
    * - error, first beat
      - refill progress
+   * - marked
+     - the victim's prefetched mark, read at allocation and cleared by a use
+       of the victim line (variant F)
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
 PLRU on the second port, so it waits in any cycle with a demand lookup, a
 hit on a block's second line or fence.i, and in the cycle that converts
 abandoned MSHRs. A hit on the first line alone does not stop it. Matching and
-victim choice compare all MSHRs in parallel.
+victim choice compare all MSHRs in parallel. The lookup and hit terms are
+taken from the block in F2 before its flushes, to keep the redirect port off
+the acceptance, so a prefetch also waits when a flush drops that block.
+
+Demand reserve
+~~~~~~~~~~~~~~
+
+The live prefetch count covers every MSHR of the prefetch class, converted
+demand misses of abandoned blocks included, and a conversion is never
+refused. The engine therefore allocates only while its own prefetches and
+the abandoned demand misses together hold fewer than ``PF_MSHR_CAP`` MSHRs.
+An MSHR that the engine allocated cannot be taken back, because its AR may
+already be on the channel, so counting abandoned misses here is what keeps
+the ``MSHR_COUNT - PF_MSHR_CAP`` reserve for demand blocks. With the earlier
+rule an abandoned miss stayed demand when the class was at the cap, the
+engine refilled the cap beside it, and a second abandoned block left the
+next miss with no MSHR (seen in ``top_b_t4_prefetch_busy``, 8 cycles from
+redirect to ``ARVALID``).
+
+The rule that follows, and that target 4 relies on, is stated in the
+interface: a lookup finds a free MSHR for every missing line unless demand
+misses of other blocks, allocated or abandoned since the engine's last
+allocation, hold more than the reserve less the lines the block needs. With
+the shipped sizes that takes three such MSHRs for a two-line block, so at
+least two blocks with missing lines must be abandoned while their bursts are
+in flight. The block then waits for any MSHR to free and replays.
+Redirects can abandon blocks faster than bursts return, and the 16 AXI IDs
+allow no more MSHRs, so no rule keeps that case inside the bound short of
+lowering the cap. ``top_t4_prefetch_busy`` reaches it once at seed 1 (15
+cycles from redirect to ``ARVALID``).
+
+The bound checker asserts both halves. At most ``PF_MSHR_CAP`` live MSHRs
+are ones that the engine allocated and no demand has taken over, and a
+lookup left short of MSHRs always finds such demand misses holding more than
+the reserve less the lines it needs or already owns. A demand MSHR that has
+finished writing, and one whose conversion is due at the next edge, count
+among them. With the earlier conversion rule restored in a copy of the tree,
+the second assertion failed in ``top_b_t4_prefetch_busy`` (seed 1) at cycle
+97,975, well before the late AR that the test itself reported.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
@@ -321,7 +395,7 @@ finds the line denied.
 R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle. A beat accepted in cycle r
 is written in cycle r+1 at the earliest. A write to the macros waits in any
-cycle with a redirect read, while a stale or uncached beat never waits. The
+cycle with a redirect read (``s_redirect_valid`` or ``ftq_f0_pdr``), while a stale or uncached beat never waits. The
 first beat writes the tag (both copies), clears the victim's valid bit and
 writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
@@ -623,7 +697,9 @@ moves. A model mismatch stops the run.
    * - random
      - redirects, predecode redirects, overrides, ``fence.i`` with rewritten
        lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
-       predecode backpressure; ARREADY held high in the last quarter. In
+       predecode backpressure; ARREADY held high in the last quarter. In 2%
+       of cycles ``s_redirect_valid`` rises with a random target and no
+       redirect fires, and the test fails when no such read is dropped in F1. In
        variant B half of the forced prefetches are lines that demand fetches,
        so lines are used and moved, and the test fails when no line moves
 
@@ -632,9 +708,10 @@ its address. Cycles in which another AR waits for ARREADY, or an older demand
 AR is accepted first, are counted separately and subtracted, and the test
 fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
 before its AR leaves the demand class and is no longer timed. Its AR is still
-timed when it goes out in the cycle before the conversion. Results for
-seed 1 with the default length (seeds 1 to 8 at 20,000 cycles and seeds 11
-and 12 at 300,000 cycles also pass with a worst of 2):
+timed when it goes out in the cycle before the conversion. Results of
+``make test-icache_unit`` for seed 1 with the default length (seeds 2 to 8 at
+20,000 cycles and seeds 11 and 12 at 300,000 cycles, run from the same build,
+also pass with a worst of 2):
 
 .. list-table::
    :header-rows: 1
@@ -642,11 +719,10 @@ and 12 at 300,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 654 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 650 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and 1 miss abandoned before its AR
    * - demand ARs, ARREADY held high
-     - 152 ARs, worst 2 cycles (the second line of a block), 1 for a single
-       line
+     - 157 ARs, worst 2 cycles
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 
@@ -729,3 +805,11 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   read as the register plus them. The marks and the count therefore read the
   same as with an immediate write, and the late eviction clear ends on a
   flop.
+- The victim's mark is read when its MSHR is allocated (the F2 sets for a
+  demand miss, ``pf_set`` for a prefetch) and kept in the MSHR. A use of the
+  line clears the kept mark as it clears the line's own, and ``fence.i``
+  clears every kept mark. No fill can mark the victim while the MSHR holds its
+  way, so at the first beat the kept mark equals the line's mark. The
+  eviction takes its ``PF_UNUSED`` event and the count's clear from the kept
+  mark, so neither waits on the refill write decision. A use in the cycle of
+  the eviction clears the kept mark first, and the line counts as used only.

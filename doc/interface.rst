@@ -474,9 +474,22 @@ AR fields are held until ``ARREADY``, as AXI requires.
 A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
 cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
 earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it). A
-line has at most one outstanding AR. A failed demand fill leaves the line
-invalid and delivers an instruction access fault; a failed prefetch is
-dropped.
+line has at most one outstanding AR.
+
+Prefetches never hold an MSHR that a demand miss needs. The MSHRs of a block
+abandoned by a redirect or ``fence.i`` join the prefetch class and count
+against ``PF_MSHR_CAP``, even past it, and the prefetch engine allocates only
+while the class is below the cap. A block that misses in F2 therefore finds a
+free MSHR for every missing line, unless demand misses of other blocks that
+were allocated or abandoned since the engine's last allocation hold more than
+``MSHR_COUNT - PF_MSHR_CAP - n`` MSHRs, where n is 2 for a block that misses
+on two lines and 1 for one. Only redirects that abandon two or more blocks
+with missing lines before their bursts return can do that. The block then
+waits until an MSHR frees, and its miss is detected at the lookup that
+allocates.
+
+A failed demand fill leaves the line invalid and delivers an instruction
+access fault; a failed prefetch is dropped.
 
 L2 TLB port
 -----------
@@ -728,6 +741,12 @@ than the prediction unit and the FTQ reads the override in cycle t.
   wins over an override of that cycle. A predecode correction in cycle t+1
   takes the flush in place of the override's (its entry is never younger),
   and a backend redirect in cycle t+1 flushes everything.
+* Delivery and the prefetch engine are the exceptions. Delivery empties its
+  stages in the cycle after a backend redirect and holds its decode,
+  correction and record valids low in that cycle. The prefetch engine is
+  flushed in the cycle after a backend redirect or predecode correction, and
+  holds back its request in that cycle. The FTQ drops the engine's advance
+  and stop of that cycle.
 * F0 takes a block from P1 at the earliest in the cycle P1 writes it. A block
   in F2, D1, D2 or the instruction buffer is therefore never younger than the
   block of an override of the same cycle.
@@ -735,6 +754,14 @@ than the prediction unit and the FTQ reads the override in cycle t.
   drops. F1 drops it in cycle t+1. A block that the flush names makes no ITLB
   walk request, MSHR allocation, PLRU update or prefetched-mark write, and no
   prefetch request is made for it.
+* The L1I reads ``s_redirect_target`` in every cycle in which
+  ``s_redirect_valid`` is high, before the FTQ has checked the redirect. When
+  the redirect is not accepted in that cycle, F1 drops the read in the next
+  cycle with the same rules as a dropped block above. The block that F0 would
+  otherwise have read, and a block held in F1 whose macro outputs the read
+  replaced, are read again from the fetch buffer in the next cycle without
+  ``s_redirect_valid``. A predecode correction in such a cycle waits for its
+  read in the same way.
 * An override costs the prediction stream one bubble from P2 and two from P3.
   The registered flush adds none, because F0 takes the new target from P1 in
   cycle t+1 alongside the flush.
@@ -749,6 +776,8 @@ Where requests meet
      - outcome
    * - backend redirect and a refill write in the same cycle
      - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
+   * - ``s_redirect_valid`` high while ``s_redirect_ready`` is low, and a refill write
+     - the write waits as for an accepted redirect, in every cycle in which the redirect waits, because the L1I yields to the port's valid alone
    * - a refill and a lookup of the same line
      - the lookup either hits the completed line or waits for the fill; the line gets one AR and one MSHR
    * - a refill and a lookup of the same set, different line

@@ -136,7 +136,13 @@ Fetch requests and flushes
 * ``ftq_flush_all`` drops every block in F0 to F2, the parked block, D1, D2,
   the instruction buffer and the decode port register. It comes with every
   backend redirect and with ``fn_flush``. After ``fn_flush`` the FTQ issues no
-  fetch request until the next backend redirect.
+  fetch request until the next backend redirect. Delivery registers it and
+  empties D1, D2, the buffer and the decode register one cycle later, with
+  its decode, correction and record valids held low in that cycle.
+* Delivery takes its partial flush from ``ftq_dl_flush_valid`` and
+  ``ftq_dl_flush_ptr``. They carry the same predecode or override flush as
+  ``ftq_flush_valid`` but are not withdrawn by a backend redirect of the
+  same cycle.
 * ``ftq_flush_valid`` drops every block younger than ``ftq_flush_ptr`` in F1,
   F2, the fetch buffer, the parked block, D1 and D2. The block at
   ``ftq_flush_ptr`` itself stays. A predecode redirect raises it in its own
@@ -146,10 +152,12 @@ Fetch requests and flushes
   override) or a backend redirect raises ``ftq_flush_all``.
 * A block that the flush names starts no ITLB walk, allocates no MSHR and
   touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
-  lookup valid, and F2 neither parks nor delivers it.
+  lookup valid, the ITLB withdraws a request that the block's lookup of the
+  cycle before set up (``ic_tlb_cancel``), and F2 neither parks nor delivers
+  it.
 * ``ftq_pf_flush`` empties the prefetch engine's stages. It rises in the cycle
-  of a backend or predecode redirect, and in the cycle after an override that
-  cut the prefetch pointer.
+  after a backend or predecode redirect, and in the cycle after an override
+  that cut the prefetch pointer.
 * A request offered in the same cycle as a flush is not dropped by it. In the
   cycle of an override's registered flush the icache reads the new request
   from F0 as usual, unless the fetch buffer entry it would read next is one of
