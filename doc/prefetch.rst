@@ -45,6 +45,14 @@ the next block once the last line of the block has gone to T, or has been
 merged. Every stage holds one candidate, and a stage holds its candidate
 while the one ahead of it is held.
 
+The second line of a block is the line after the first one as W registered
+it, and its candidate carries the entry of the first. W does not read the
+FTQ again for it, because fetch can take the block and push the prefetch
+pointer to the next entry while the second line waits for T. When the
+pointer has moved past the block in that way, the engine sends no advance
+for it, since the push has already counted the block, and walks on from the
+pointer.
+
 The advance and the stop leave the engine from flops (``pf_advance``,
 ``pf_stop_valid``, ``pf_stop_ptr``), one cycle after W or Q0/Q1 decided
 them, so the FTQ's prefetch pointer never waits on the miss unit's answer
@@ -423,8 +431,9 @@ Verification
   allowed and cacheable under the protection inputs of the cycle before,
   with no sfence.vma, ``satp`` or privilege change since, that no request or
   hint follows a protection change by one cycle, that the hint port is empty
-  after every clearing event, that the engine is idle while disabled, and
-  that the lead stays within its bounds.
+  after every clearing event, that the engine is idle while disabled, that
+  a block's second line is the line after its first and names the same
+  entry, and that the lead stays within its bounds.
 - ``make test-prefetch_events`` runs the engine alone in variant B. It fills
   the hint queue with ready low before fence.i, sfence.vma and a ``satp``
   change and checks that the port is empty in the next cycle, and it changes

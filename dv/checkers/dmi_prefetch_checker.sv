@@ -3,6 +3,7 @@
 
 module dmi_prefetch_checker #(
     parameter VARIANT = 0,
+    parameter FTQ_IDX_W = 6,
     parameter PMP_ENTRIES = `DMI_PMP_ENTRIES,
     parameter PMA_REGIONS = `DMI_PMA_REGIONS,
     localparam int PROT_W = PMP_ENTRIES * (`DMI_PMP_CFG_W + `DMI_PMP_ADDR_W) +
@@ -46,6 +47,16 @@ module dmi_prefetch_checker #(
     input logic [`DMI_AXI_ADDR_W-1:0] m_hint_addr,
 
     // ENGINE STATE
+    input logic [                  FTQ_IDX_W:0] pf_rd_ptr,
+    input logic [                `DMI_VA_W-1:0] ftq_pf_start,
+    input logic                                 w_step,
+    input logic                                 w_emit,
+    input logic                                 second_reg,
+    input logic                                 w_hint,
+    input logic [                  FTQ_IDX_W:0] walk_ptr,
+    input logic                                 pf_advance,
+    input logic [                  FTQ_IDX_W:0] t_ptr_reg,
+    input logic [`DMI_VA_W-`DMI_LINE_OFF_W-1:0] t_line_reg,
     input logic                                 q0_valid_reg,
     input logic                                 q0_hint_reg,
     input logic                                 q0_tlb_ok_reg,
@@ -159,6 +170,31 @@ module dmi_prefetch_checker #(
                    q1_valid_reg && !q1_hint_reg && q1_prot_ok_reg && !prot_change_reg &&
                    prot_known_reg |-> pmp_allow && pma_exec && pma_cache);
 
+  // SECOND LINE OF A BLOCK
+  // W takes a block's second line a cycle or more after its first, when the
+  // FTQ may have moved the prefetch pointer on. The candidate must still be
+  // the line after the first one, named by the same entry.
+  localparam int VLINE_W = `DMI_VA_W - `DMI_LINE_OFF_W;
+  logic [FTQ_IDX_W:0] first_ptr_reg;
+  logic [VLINE_W-1:0] first_line_reg;
+
+  always_ff @(posedge clk) begin
+    if (w_step && !second_reg) begin
+      first_ptr_reg  <= pf_rd_ptr;
+      first_line_reg <= ftq_pf_start[`DMI_VA_W-1:`DMI_LINE_OFF_W];
+    end
+  end
+
+  a_second_line :
+  assert property (@(posedge clk) disable iff (rst)
+                   w_emit && second_reg |=> t_line_reg == first_line_reg + 1'b1 &&
+                   t_ptr_reg == first_ptr_reg);
+
+  // A block that fetch pushed the pointer past meanwhile is not advanced again
+  a_second_passed :
+  assert property (@(posedge clk) disable iff (rst)
+                   w_step && second_reg && !w_hint && walk_ptr != first_ptr_reg |=> !pf_advance);
+
   // ENABLE AND FENCES
   a_disabled_idle :
   assert property (@(posedge clk) disable iff (rst)
@@ -210,6 +246,7 @@ endmodule
 
 bind dmi_prefetch dmi_prefetch_checker #(
     .VARIANT(VARIANT),
+    .FTQ_IDX_W(FTQ_IDX_W),
     .PMP_ENTRIES(PMP_ENTRIES),
     .PMA_REGIONS(PMA_REGIONS)
 ) u_checker (.*);

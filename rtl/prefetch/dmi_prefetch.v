@@ -164,6 +164,7 @@ module dmi_prefetch #(
   reg advance_reg;  // advance on its way to the FTQ
   reg [PTR_W-1:0] advance_ptr_reg;
   reg second_reg;  // the block's second line is next
+  reg [PTR_W-1:0] second_ptr_reg;
   reg second_hint_reg;
   reg prev_valid_reg;
   reg [VLINE_W-1:0] prev_line_reg;
@@ -229,7 +230,10 @@ module dmi_prefetch #(
   wire [LINE_HW_W:0] end_hw = {1'b0, ftq_pf_start[LINE_HW_W:1]} + {2'b00, last_hw};
   wire cross_line = end_hw[LINE_HW_W];
   wire [VLINE_W-1:0] first_line = ftq_pf_start[VA_W-1:`DMI_LINE_OFF_W];
-  wire [VLINE_W-1:0] w_line = second_reg ? first_line + 1'b1 : first_line;
+  // The second line is formed from the first line's register, because fetch
+  // can push the prefetch pointer past the block between the two cycles.
+  wire [VLINE_W-1:0] prev_block_line = second_hint_reg ? prev_hint_line_reg : prev_line_reg;
+  wire [VLINE_W-1:0] w_line = second_reg ? prev_block_line + 1'b1 : first_line;
   wire w_crit = !second_reg && ftq_pf_start[5];
   wire w_merge = w_hint ? (prev_hint_valid_reg && (prev_hint_line_reg == w_line)) :
       (prev_valid_reg && (prev_line_reg == w_line));
@@ -344,7 +348,10 @@ module dmi_prefetch #(
   wire t_free = !t_valid_reg || t_leaves;
   assign t_load = t_free && !stop_now;
 
-  wire advance_now = w_step && w_last && !w_hint && !flush && !stop_now;
+  // Fetch may push the pointer past a block while W waits for its second
+  // line, and the FTQ must then not count the block again.
+  wire second_passed = second_reg && (walk_ptr != second_ptr_reg);
+  wire advance_now = w_step && w_last && !w_hint && !flush && !stop_now && !second_passed;
   assign pf_advance = advance_reg;
   wire hint_advance = w_step && w_last && w_hint && !flush;
 
@@ -397,6 +404,9 @@ module dmi_prefetch #(
     if (advance_now) begin
       advance_ptr_reg <= walk_ptr + PTR_ONE;
     end
+    if (w_step && !second_reg) begin
+      second_ptr_reg <= pf_rd_ptr;
+    end
     if (w_step && w_hint) begin
       prev_hint_line_reg <= w_line;
     end
@@ -447,7 +457,7 @@ module dmi_prefetch #(
   always @(posedge clk) begin
     if (t_load && w_emit) begin
       t_hint_reg <= w_hint;
-      t_ptr_reg  <= pf_rd_ptr;
+      t_ptr_reg  <= second_reg ? second_ptr_reg : pf_rd_ptr;
       t_line_reg <= w_line;
       t_crit_reg <= w_crit;
     end

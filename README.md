@@ -219,10 +219,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   at seed 1, but two blocks abandoned while 12 prefetch bursts are in flight
   still fill the reserve, and with 16 MSHRs no rule that keeps the cap at 12
   prevents it. The interface states the case.
-- `prefetch_unit_b_toggle` fails: with the hint and prefetch enable bits
-  toggled at random during the walk, the engine requested one line that no
-  live block touches and stopped twice at a block whose pages are allowed.
-  The cause is not yet found.
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   so a target whose bits 63:50 differ from its block's is never predicted.
   In `top_b_far_dispatch` ITTAGE predicted only 8 of 1,997 far targets,
