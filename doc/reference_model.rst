@@ -315,13 +315,12 @@ whose P3 target equals the committed target.
 
 With seed 1 on the prediction unit that follows the far indirect rule, the
 model agreed with every block and every ITTAGE write in
-``make test-top_far_dispatch`` (4,074 ITTAGE writes, 1,997 far targets
-committed, 975 of them taken from ITTAGE at P3), ``make test-top_b_far_dispatch``
-(8 of 1,997 taken from ITTAGE), ``make test-top_ittage_override``,
+``make test-top_far_dispatch`` (30 ITTAGE writes, 1,998 far targets
+committed, 1,994 of them taken from ITTAGE at P3), ``make test-top_b_far_dispatch``
+(19 ITTAGE writes, 1,994 of 1,998 taken from ITTAGE), ``make test-top_ittage_override``,
 ``make test-tlm_bpu_tables`` and ``make test-bpu_far`` (2,812 far targets
 committed, 1,237 taken from ITTAGE, the count of right far predictions that
-the unit testbench gives). The variant B run was made before the unit's
-last change of the far P2 next start, and the others after it.
+the unit testbench gives).
 
 The P3 registers load from every block held in P2, also one squashed by a P3
 override, and only a block that was live in P2 is in P3. We read "does not

@@ -272,10 +272,22 @@ whose target lies outside the block's 2 MiB region and its two neighbours,
 and among them those for which P3 took the ITTAGE target and that target
 equals the committed one. ``+itt_far_min`` sets the count of the second that
 a test must reach. Every test prints both. With seed 1,
-``make test-top_far_dispatch`` committed 1,997 far targets, 975 of them
-taken from ITTAGE at P3, and mispredicted 75.4% of its indirect calls.
-``make test-top_b_far_dispatch``, run before the prediction unit's last
-change of the far P2 next start, took 8 from ITTAGE and mispredicted 75.5%.
+``make test-top_far_dispatch`` committed 1,998 far targets, 1,994 of them
+taken from ITTAGE at P3, and mispredicted 13 (0.33%) of its 4,000 indirect
+calls. ``make test-top_b_far_dispatch`` gave the same three counts.
+
+Before the far_dispatch handlers' taken branches skipped a nop, both tests
+mispredicted about 75% of the calls, and ITTAGE took 975 far targets in
+variant F and 8 in variant B. A branch to the next instruction was resolved
+as not taken by the backend model, so every handler left two zero bits and
+the history before every call was the same. A trace of the prediction
+model's ITTAGE reads at seed 1 showed that all four targets then shared one
+entry in each ITTAGE table. Table 5 provided, and because consecutive
+calls go to different targets its counter was 0 in three calls of four,
+when the alternate in table 4 gave the target. The alternate is not trained
+while it is not the provider, so each of the last 2,000 calls was predicted
+to the target that this entry held after the warm-up, far_3 in variant F
+and near_0 in variant B.
 
 Signature. Every test prints a hash of the cycle and lanes of every decode
 transfer and of the cycle, ID and address of every accepted AR.
@@ -346,7 +358,7 @@ Tests
      - the first block after a redirect overridden (review of the override timing change); fails unless each of the ten first block cases occurs 20 times
    * - ``top_far_dispatch``
      - far_dispatch to its end
-     - indirect calls to targets out of the main BTB's reach, predicted by ITTAGE; fails unless the prediction model counts at least one far target that P3 took from ITTAGE and the block committed with. The indirect misprediction rate is printed as information
+     - indirect calls to targets out of the main BTB's reach, predicted by ITTAGE; fails unless the prediction model counts at least 1,800 far targets (90% of the 2,000 far calls) that P3 took from ITTAGE and the block committed with. The indirect misprediction rate is printed as information
 
 Running
 -------

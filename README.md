@@ -145,7 +145,7 @@ says otherwise.
 | target 4 with every prefetch MSHR busy, top level | variant B: worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) over 215 redirects to missing lines, 29 of them with every prefetch MSHR busy. Variant F: missed in 1 of 212 (15 cycles), where demand misses of two blocks abandoned after the last prefetch allocation held the reserve (known issues); seeds 2 and 4 pass in both variants | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants | bit for bit | `make test` |
-| indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 75.4% of 4,000 indirect calls mispredicted; ITTAGE predicted 975 of 1,997 far targets in variant F and 8 in variant B | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
+| indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
 | line and branch coverage of the RTL | 98.6% of lines (493 of 500 points), 99.0% of branches (1,169 of 1,181), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
@@ -221,8 +221,13 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   prevents it. The interface states the case.
 - ITTAGE stores target bits 49:1 with the upper bits from the block start,
   so a target whose bits 63:50 differ from its block's is never predicted.
-  In `top_b_far_dispatch` ITTAGE predicted only 8 of 1,997 far targets,
-  against 975 in variant F, and the cause is not analysed.
+- ITTAGE trains only its provider. When every context of a jump shares one
+  entry per table, the alternate's target, which is then never trained, is
+  taken for every prediction. far_dispatch did this until its handlers'
+  taken branches skipped a nop, with 75% of its indirect calls mispredicted.
+- The backend model resolves a conditional branch from the next pc of the
+  commit trace, so a taken branch to the next instruction is trained as not
+  taken. The handler h_a of override_first has one.
 - The L1I reference model observes the F0 read cycle of each block instead
   of predicting it, so in the top-level tests the L1I read rule is checked
   only through target 1.
