@@ -3,6 +3,8 @@
 ICACHE_BUILD := $(BUILD_DIR)/icache
 ICACHE_SEED ?= 1
 ICACHE_CYCLES ?= 20000
+# A passing run takes about 25,000 cycles, so a hang ends well before the testbench's own limit
+ICACHE_TIMEOUT ?= 200000
 ICACHE_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f)
 ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
 ICACHE_TB := dv/unit/icache/tb_prot_stub.sv dv/unit/icache/tb_icache.sv
@@ -25,7 +27,7 @@ $(ICACHE_BUILD)/unit/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB) $
 	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS) $(ICACHE_TLM)
 
 test-icache_unit: $(ICACHE_BUILD)/unit/Vtb_icache
-	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) $(ICACHE_TLM_ARGS)
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) +timeout=$(ICACHE_TIMEOUT) $(ICACHE_TLM_ARGS)
 
 # Variant B: forced prefetches fill the prefetch buffer and move on first use
 $(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB) $(ICACHE_TLM)
@@ -36,7 +38,7 @@ $(ICACHE_BUILD)/unit_b/Vtb_icache: $(ICACHE_RTL) $(ICACHE_CHECKERS) $(ICACHE_TB)
 	  $(ICACHE_RTL) $(ICACHE_TB) $(ICACHE_CHECKERS) $(ICACHE_TLM)
 
 test-icache_unit_b: $(ICACHE_BUILD)/unit_b/Vtb_icache
-	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) $(ICACHE_TLM_ARGS)
+	$< +seed=$(ICACHE_SEED) +cycles=$(ICACHE_CYCLES) +timeout=$(ICACHE_TIMEOUT) $(ICACHE_TLM_ARGS)
 
 # PLRU trees alone against the touch rule of the L1I note
 TESTS += icache_plru

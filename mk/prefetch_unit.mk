@@ -2,6 +2,8 @@
 
 PF_UNIT_BUILD := $(BUILD_DIR)/prefetch_unit
 PF_UNIT_SEED ?= 1
+# A passing run takes about 37,000 cycles, so a hang ends well before the testbench's own limit
+PF_UNIT_TIMEOUT ?= 150000
 PF_UNIT_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f) \
   $(shell cat rtl/prefetch/prefetch.f 2>/dev/null) rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 PF_UNIT_CHECKERS := $(shell cat dv/checkers/icache.f dv/checkers/prefetch.f)
@@ -23,7 +25,7 @@ $(PF_UNIT_BUILD)/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB) 
 	  || { tail -n 30 $(@D)/build.log; echo "FAIL prefetch_unit: build failed, see $(@D)/build.log"; exit 1; }
 
 test-prefetch_unit: $(PF_UNIT_BUILD)/Vtb_prefetch
-	$< +seed=$(PF_UNIT_SEED)
+	$< +seed=$(PF_UNIT_SEED) +timeout=$(PF_UNIT_TIMEOUT)
 
 # Engine alone in variant B: fence, context and protection events
 PF_EVENTS_BUILD := $(BUILD_DIR)/prefetch_events
@@ -57,11 +59,11 @@ $(PF_UNIT_BUILD)_b/Vtb_prefetch: $(PF_UNIT_RTL) $(PF_UNIT_CHECKERS) $(PF_UNIT_TB
 	  || { tail -n 30 $(@D)/build.log; echo "FAIL prefetch_unit_b: build failed, see $(@D)/build.log"; exit 1; }
 
 test-prefetch_unit_b: $(PF_UNIT_BUILD)_b/Vtb_prefetch
-	$< +seed=$(PF_UNIT_SEED)
+	$< +seed=$(PF_UNIT_SEED) +timeout=$(PF_UNIT_TIMEOUT)
 
 # Clearing events and protection changes, on the same build
 test-prefetch_unit_b_events: $(PF_UNIT_BUILD)_b/Vtb_prefetch
-	$< +seed=$(PF_UNIT_SEED) +events
+	$< +seed=$(PF_UNIT_SEED) +timeout=$(PF_UNIT_TIMEOUT) +events
 
 # Random toggles of both CTRL enable bits under random hint ready, on the same build
 TESTS += prefetch_unit_b_toggle
@@ -69,4 +71,4 @@ TESTS += prefetch_unit_b_toggle
 .PHONY: test-prefetch_unit_b_toggle
 
 test-prefetch_unit_b_toggle: $(PF_UNIT_BUILD)_b/Vtb_prefetch
-	$< +seed=$(PF_UNIT_SEED) +hint_toggle
+	$< +seed=$(PF_UNIT_SEED) +timeout=$(PF_UNIT_TIMEOUT) +hint_toggle
