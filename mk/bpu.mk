@@ -15,7 +15,7 @@ TESTS += $(addprefix bpu_,$(BPU_TESTS))
 
 $(BPU_BUILD)/Vtb_bpu: $(BPU_RTL) $(BPU_CHECKERS) $(BPU_MODEL) $(BPU_TB_SRCS) dv/checkers/bpu.f dv/tlm/bpu.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(BPU_VFLAGS) --Mdir $(@D) -o Vtb_bpu $(BPU_RTL) $(BPU_CHECKERS) -f dv/tlm/bpu.f $(BPU_TB_SRCS) \
+	$(VERILATOR) $(BPU_VFLAGS) $(SIM_FAST) --Mdir $(@D) -o Vtb_bpu $(BPU_RTL) $(BPU_CHECKERS) -f dv/tlm/bpu.f $(BPU_TB_SRCS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; echo "FAIL bpu build"; exit 1; }
 
 .PHONY: $(addprefix test-bpu_,$(BPU_TESTS))

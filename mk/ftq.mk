@@ -13,7 +13,7 @@ $(FTQ_BUILD)/sim$(1)/tb_ftq: $(FTQ_RTL) $(FTQ_CHECKERS) $(FTQ_TB) rtl/include/dm
     dv/checkers/ftq.f
 	@mkdir -p $(FTQ_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -j $(JOBS) \
-	  --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=-Os --top-module tb_ftq -GFTQ_ENTRIES=$(1) -GFTQ_IDX_W=$(2) \
+	  --build-jobs $(JOBS) $$(SIM_FAST) --top-module tb_ftq -GFTQ_ENTRIES=$(1) -GFTQ_IDX_W=$(2) \
 	  -Mdir $(FTQ_BUILD)/sim$(1) -o tb_ftq $(FTQ_RTL) -f dv/checkers/ftq.f $(FTQ_TB) \
 	  > $(FTQ_BUILD)/sim$(1).log 2>&1 || { cat $(FTQ_BUILD)/sim$(1).log; exit 1; }
 endef

@@ -10,7 +10,7 @@ TESTS += itlb_pmp_pma
 
 test-itlb_pmp_pma:
 	@mkdir -p $(ITLB_BUILD)
-	$(VERILATOR) $(ITLB_VFLAGS) -MAKEFLAGS OPT_FAST=-Os --top-module tb_pmp_pma -Mdir $(ITLB_BUILD)/pmp_pma \
+	$(VERILATOR) $(ITLB_VFLAGS) $(SIM_FAST) --top-module tb_pmp_pma -Mdir $(ITLB_BUILD)/pmp_pma \
 	  dv/unit/itlb/tb_pmp_pma.sv rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 	$(ITLB_BUILD)/pmp_pma/Vtb_pmp_pma +configs=$(ITLB_PMP_CONFIGS)
 

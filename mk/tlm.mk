@@ -15,7 +15,7 @@ TESTS += $(addprefix tlm_,$(TLM_TESTS))
 
 $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TLM_VFLAGS) -MAKEFLAGS OPT_FAST=-Os --top-module tb_tlm_bpu --Mdir $(@D) -o Vtb_tlm_bpu \
+	$(VERILATOR) $(TLM_VFLAGS) $(SIM_FAST) --top-module tb_tlm_bpu --Mdir $(@D) -o Vtb_tlm_bpu \
 	  $(TLM_BPU_RTL) -f dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; echo "FAIL tlm build: see $(@D)/build.log"; exit 1; }
 

@@ -45,7 +45,7 @@ top-build-b: $(TOP_B_SIM)
 define top_build
 	@mkdir -p $(1)
 	@echo "building $@, log $(2)"
-	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 -MAKEFLAGS OPT_FAST=-Os \
+	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 $(SIM_FAST) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_top -GVARIANT=$(3) -Mdir $(1) -o Vtb_top +define+DMI_TLM_PREFETCH \
 	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/tlm.f -f dv/tb/tb.f \
