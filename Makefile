@@ -9,7 +9,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 # The unit testbenches run for seconds, so their C++ is compiled without optimization, which
 # makes a build several times faster. Builds whose tests run long (top level, FTQ, prediction
-# reference model) ask for -Os again.
+# pipeline and its reference model, PMP and PMA) ask for -Os again through SIM_OPT.
 SIM_VERILATOR = $(VERILATOR) -MAKEFLAGS OPT_FAST=-O0
 
 TESTS :=
@@ -38,9 +38,11 @@ include $(sort $(wildcard mk/*.mk))
 TEST_JOBS ?= $(shell nproc)
 
 # The longest tests and proofs start first, so that none of them is left running alone at the end
-TESTS_FIRST ?= top_target3 top_b_target3 top_arready_high top_b_arready_high top_t4_prefetch_busy \
-  top_b_t4_prefetch_busy top_cut_loop top_b_cut_loop top_hint_ready_low top_b_hint_ready_low
-FORMAL_FIRST ?= fencei fencei_b mshr mshr_b deliver_ibuf
+TESTS_FIRST ?= top_target3 top_b_target3 top_b_t4_prefetch_busy top_t4_prefetch_busy \
+  top_b_override_first top_b_far_dispatch itlb_pmp_pma top_override_first top_b_hint_ready_low \
+  itlb_tlb top_b_redirect_latency_traffic top_b_redirect_flushed_prefetch top_hint_ready_low \
+  top_arready_high top_b_arready_high top_far_dispatch
+FORMAL_FIRST ?= fencei fencei_b mshr_b mshr latency_deliver deliver_ibuf latency_ftq latency_icache
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
