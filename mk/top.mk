@@ -33,7 +33,7 @@ TOP_TESTS := $(TOP_PROGRAMS) $(TOP_DIRECTED)
 
 TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_PAIRED)) $(addprefix top_b_,$(TOP_TESTS) $(TOP_PAIRED))
 
-.PHONY: top-build top-build-b top-selftest target3 $(addprefix test-top_,$(TOP_TESTS) $(TOP_PAIRED)) \
+.PHONY: top-build top-build-b top-selftest target3 top-full $(addprefix test-top_,$(TOP_TESTS) $(TOP_PAIRED)) \
   $(addprefix test-top_b_,$(TOP_TESTS) $(TOP_PAIRED))
 
 top-build: $(TOP_MAIN_SIM)
@@ -136,15 +136,19 @@ TOP_NEEDS_ittage_override := programs-interp
 TOP_ARGS_ittage_override := +program=$(PROGRAMS_DIR)/interp/interp \
   +override_min_count=50 +max_instr=$(TOP_INSTR)
 
+# CI stops after 6,000 instructions (about 170 overrides), and make top-full runs TOP_INSTR
+TOP_ITTAGE_ITLB_INSTR ?= 6000
 TOP_NEEDS_ittage_itlb := programs-ittage_itlb
 TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
-  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR)
+  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_ITTAGE_ITLB_INSTR)
 
 # The first block after each backend and predecode redirect is overridden at P2 or P3,
-# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss); the whole trace is run
+# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss). CI stops after 10,000 of
+# the trace's 16,142 instructions, and make top-full runs the whole trace.
+TOP_OVERRIDE_FIRST_INSTR ?= 10000
 TOP_NEEDS_override_first := programs-override_first
 TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_first \
-  +first_override_min=20 +max_instr=0
+  +first_override_min=20 +max_instr=$(TOP_OVERRIDE_FIRST_INSTR)
 
 # Indirect calls from one site to handlers near it and 8 MiB away, beyond the main BTB's
 # reach; ITTAGE must predict far targets once trained
@@ -260,3 +264,9 @@ test-top_b_target3: $(TOP_B_SIM) programs-callgraph512_long
 
 target3:
 	$(MAKE) --no-print-directory -k test-top_target3 test-top_b_target3 TARGET3_INSTR=0
+
+# FULL RUNS
+# The tests that CI runs shorter, at their full length
+top-full:
+	$(MAKE) --no-print-directory -k $(foreach test,override_first ittage_itlb,test-top_$(test) \
+	  test-top_b_$(test)) TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR)
