@@ -86,10 +86,13 @@ TOP_ARGS_redirect_latency := +synth=latency $(TOP_LATENCY_ARGS) \
 TOP_ARGS_redirect_latency_sv39 := +synth=latency_sv39 $(TOP_LATENCY_ARGS) \
   +max_instr=600 +latency_min_count=300 +latency_cover
 
+# The two tests of target 1 under refill traffic measure about 2,200 redirects in 20,000
+# instructions. CI stops them after 5,000, and make top-full runs TOP_INSTR.
+TOP_TRAFFIC_INSTR ?= 5000
 TOP_NEEDS_redirect_latency_traffic := programs-callgraph
 TOP_ARGS_redirect_latency_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
   +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats \
-  +max_instr=$(TOP_INSTR) +latency_min_count=20
+  +max_instr=$(TOP_TRAFFIC_INSTR) +latency_min_count=20
 
 TOP_NEEDS_reset_traffic := programs-callgraph
 TOP_ARGS_reset_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
@@ -173,7 +176,7 @@ TOP_ARGS_arready_high := +synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 
 TOP_NEEDS_redirect_flushed_prefetch := programs-callgraph
 TOP_ARGS_redirect_flushed_prefetch := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
   +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats +axi_align_prefetch \
-  +max_instr=$(TOP_INSTR) +latency_min_count=20 +flushed_prefetch_min=20
+  +max_instr=$(TOP_TRAFFIC_INSTR) +latency_min_count=20 +flushed_prefetch_min=20
 
 # A lead held at 32 blocks and 200 more cycles of L2 latency for the bursts of prefetch
 # MSHRs keep the prefetch cap full for about 40% of the run
@@ -267,6 +270,8 @@ target3:
 
 # FULL RUNS
 # The tests that CI runs shorter, at their full length
+TOP_SHORTENED := override_first ittage_itlb redirect_latency_traffic redirect_flushed_prefetch
+
 top-full:
-	$(MAKE) --no-print-directory -k $(foreach test,override_first ittage_itlb,test-top_$(test) \
-	  test-top_b_$(test)) TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR)
+	$(MAKE) --no-print-directory -k $(foreach test,$(TOP_SHORTENED),test-top_$(test) test-top_b_$(test)) \
+	  TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR) TOP_TRAFFIC_INSTR=$(TOP_INSTR)
