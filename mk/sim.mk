@@ -6,3 +6,10 @@
 SIM_OPT ?= -Os
 SIM_FAST = -MAKEFLAGS OPT_FAST=$(SIM_OPT) --output-split-cfuncs 3000
 
+# MUTANT COPIES
+# A mutant's test mostly stops at its first failure, so the build is most of its time. The
+# copies are compiled without optimization, and every generated file is compiled on its own,
+# so that the object cache serves the files that a mutant leaves unchanged (nearly all of
+# them) from the first mutant of the same test.
+mutants: export SIM_OPT := -O0
+mutants: SIM_VERILATOR += --output-groups 0
