@@ -211,7 +211,10 @@ top-selftest: $(TOP_SELFTEST_SIM)
 # HINT READY LOW
 # The same run with hint ready always high and with long stretches of ready low must give
 # the same decode and AR signature, because nothing in prediction or fetch waits on hints.
-TOP_HINT_ARGS = +program=$(PROGRAMS_DIR)/callgraph/callgraph +ctrl=3 +max_instr=$(TOP_INSTR)
+# CI stops both runs after 10,000 instructions (about 150 hints with ready low in variant B),
+# and make top-full runs TOP_INSTR.
+TOP_HINT_INSTR ?= 10000
+TOP_HINT_ARGS = +program=$(PROGRAMS_DIR)/callgraph/callgraph +ctrl=3 +max_instr=$(TOP_HINT_INSTR)
 TOP_HINT_LOW_ARGS = +hint_ready_pct=50 +hint_low_permille=5 +hint_low_min=500 +hint_low_max=3000
 
 # hint_rule(test name, simulator, log folder, arguments of the low run)
@@ -270,8 +273,10 @@ target3:
 
 # FULL RUNS
 # The tests that CI runs shorter, at their full length
-TOP_SHORTENED := override_first ittage_itlb redirect_latency_traffic redirect_flushed_prefetch
+TOP_SHORTENED := override_first ittage_itlb redirect_latency_traffic redirect_flushed_prefetch \
+  hint_ready_low
 
 top-full:
 	$(MAKE) --no-print-directory -k $(foreach test,$(TOP_SHORTENED),test-top_$(test) test-top_b_$(test)) \
-	  TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR) TOP_TRAFFIC_INSTR=$(TOP_INSTR)
+	  TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR) TOP_TRAFFIC_INSTR=$(TOP_INSTR) \
+	  TOP_HINT_INSTR=$(TOP_INSTR)
