@@ -9,7 +9,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 # The unit testbenches run for seconds, so their C++ is compiled without optimization, which
 # makes a build several times faster. Builds whose tests run long (top level, FTQ, prediction
-# pipeline and its reference model, PMP and PMA) ask for -Os again through SIM_OPT.
+# pipeline and its reference model, PMP and PMA) ask for -O1 through SIM_OPT.
 SIM_VERILATOR = $(VERILATOR) -MAKEFLAGS OPT_FAST=-O0
 
 TESTS :=

@@ -8,9 +8,10 @@ TESTS += itlb_pmp_pma
 
 .PHONY: test-itlb_pmp_pma
 
+# The test makes all its checks even after a failure, so mutant copies are optimized too
 test-itlb_pmp_pma:
 	@mkdir -p $(ITLB_BUILD)
-	$(VERILATOR) $(ITLB_VFLAGS) $(SIM_FAST) --top-module tb_pmp_pma -Mdir $(ITLB_BUILD)/pmp_pma \
+	$(VERILATOR) $(ITLB_VFLAGS) -MAKEFLAGS OPT_FAST=-O1 $(SIM_SPLIT) --top-module tb_pmp_pma -Mdir $(ITLB_BUILD)/pmp_pma \
 	  dv/unit/itlb/tb_pmp_pma.sv rtl/itlb/dmi_pmp_check.v rtl/itlb/dmi_pma_check.v
 	$(ITLB_BUILD)/pmp_pma/Vtb_pmp_pma +configs=$(ITLB_PMP_CONFIGS)
 
