@@ -45,8 +45,9 @@ A single test built by hand (``make test-<name>``) uses the plain builds
 under ``build/`` and writes no coverage data.
 
 The coverage builds of the unit testbenches compile their C++ without
-optimization, and those of the top level, the FTQ and the prediction
-reference model with ``-Os``, as described under Checks in CI in the
+optimization, and those of the top level, the FTQ, the prediction pipeline
+and its reference model, and the PMP and PMA checks with ``-O1``, as
+described under Checks in CI in the
 top-level verification note. The optimization level changes the run time
 only, not what is counted.
 

@@ -260,7 +260,8 @@ gives how many first blocks of each source were overridden and in which
 cycle after the redirect.
 
 With seed 1 on the design with the registered override flush,
-``make test-top_override_first`` overrode the first block after 1,866 of
+``make test-top_override_first TOP_OVERRIDE_FIRST_INSTR=0`` (the whole
+trace, as ``make top-full`` runs it) overrode the first block after 1,866 of
 2,422 backend redirects and 2,059 of 5,943 predecode corrections, always at
 P2 in cycle 2 or at P3 in cycle 3 after the redirect. Its rarest case, an
 ITLB miss with a P3 override, occurred 111 times, and in 792 P3 overrides
@@ -300,7 +301,7 @@ Tests
      - the same in S mode with Sv39 4 KiB pages
      - target 1 with ITLB hits, review row 4
    * - ``top_redirect_latency_traffic``
-     - callgraph with extra refetch redirects and R beats forced into cycles 0 and 1
+     - the first 5,000 instructions of callgraph (``TOP_TRAFFIC_INSTR``) with extra refetch redirects and R beats forced into cycles 0 and 1
      - target 1 under miss traffic, corner case of a redirect in the same cycle as a refill, review row 1
    * - ``top_reset_traffic``, ``top_reset_traffic_vm``
      - four resets of random length, each while bursts (and, with translation, a walk) are in flight; a register read in the first cycle after each
@@ -330,19 +331,19 @@ Tests
      - the 128 KiB loop with ARREADY always high and decode always ready, so that mispredicted branches lead to lines that are neither cached nor prefetched
      - target 4 without ARREADY stalls, review row 8; fails unless 100 cases are measured
    * - ``top_redirect_flushed_prefetch``
-     - callgraph with extra refetch redirects; the L2 holds ready beats until a redirect and then hands over a beat of a prefetch MSHR first
+     - the first 5,000 instructions of callgraph with extra refetch redirects; the L2 holds ready beats until a redirect and then hands over a beat of a prefetch MSHR first
      - corner case of a redirect in the same cycle as a refill for a flushed prefetch, target 1; fails unless 20 beats of prefetch MSHRs meet cycle 0 or 1 of a redirect and 20 redirects qualify
    * - ``top_t4_prefetch_busy``
      - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
      - target 4 with every prefetch MSHR busy, review rows 8 and 10
    * - ``top_hint_ready_low``
-     - callgraph with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
+     - the first 10,000 instructions of callgraph (``TOP_HINT_INSTR``) with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
      - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
    * - ``top_target3``
      - the first 100,000 instructions of callgraph512_long (the whole trace under ``make target3``) with prefetch off, then on
      - target 3
    * - ``top_override_first``
-     - override_first to its end
+     - the first 10,000 of the 16,142 instructions of override_first (``TOP_OVERRIDE_FIRST_INSTR``)
      - the first block after a redirect overridden (review of the override timing change); fails unless each of the ten first block cases occurs 20 times
    * - ``top_far_dispatch``
      - far_dispatch to its end
@@ -780,9 +781,22 @@ so the run machinery keeps these down:
   the cache before its other mutants start.
 * The unit testbenches run for seconds, so their C++ is compiled without
   optimization (``SIM_VERILATOR`` in the Makefile), in ``make test`` and in
-  the mutant copies. The top-level builds, the FTQ testbench and the
-  prediction reference model keep ``-Os``, because their tests run long
-  enough that slower code would cost more than the build saves.
+  the mutant copies. The top-level builds, the FTQ testbench, the prediction
+  pipeline testbench and its reference model, and the PMP and PMA testbench
+  are compiled with ``-O1`` (``SIM_OPT``), because their tests run long
+  enough that slower code would cost more than the build saves. The top
+  level ran its tests in about 55% of the time with ``-O1`` that it took
+  with ``-Os``, and compiled faster. The generated functions of these builds
+  are split at 3,000 statements, which nearly halved the top-level compile.
+* ``make mutants`` compiles its copies without optimization, except the PMP
+  and PMA testbench, whose test makes all its checks even after a failure.
+  Every generated file of a copy is compiled on its own, so that the cache
+  serves the files that a mutant leaves unchanged.
+* ``top_override_first``, ``top_ittage_itlb``,
+  ``top_redirect_latency_traffic``, ``top_redirect_flushed_prefetch`` and
+  ``top_hint_ready_low`` run shorter in CI in both variants, and
+  ``make top-full`` runs them at full length (the whole trace for the first,
+  ``TOP_INSTR`` for the others).
 * The CI runs of target 3 stop after 100,000 instructions (see Target 3).
   Both variants give the same cut and nearly the same used share there as
   over the whole trace, which ``make target3`` still runs.
