@@ -33,7 +33,7 @@ TOP_TESTS := $(TOP_PROGRAMS) $(TOP_DIRECTED)
 
 TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_PAIRED)) $(addprefix top_b_,$(TOP_TESTS) $(TOP_PAIRED))
 
-.PHONY: top-build top-build-b top-selftest target3 $(addprefix test-top_,$(TOP_TESTS) $(TOP_PAIRED)) \
+.PHONY: top-build top-build-b top-selftest target3 top-full $(addprefix test-top_,$(TOP_TESTS) $(TOP_PAIRED)) \
   $(addprefix test-top_b_,$(TOP_TESTS) $(TOP_PAIRED))
 
 top-build: $(TOP_MAIN_SIM)
@@ -45,7 +45,7 @@ top-build-b: $(TOP_B_SIM)
 define top_build
 	@mkdir -p $(1)
 	@echo "building $@, log $(2)"
-	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 -MAKEFLAGS OPT_FAST=-Os \
+	@$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -O2 $(SIM_FAST) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_top -GVARIANT=$(3) -Mdir $(1) -o Vtb_top +define+DMI_TLM_PREFETCH \
 	  -f rtl/dmi_ifu.f $(addprefix -f ,$(TOP_CHECKERS)) -f dv/tlm/tlm.f -f dv/tb/tb.f \
@@ -86,10 +86,13 @@ TOP_ARGS_redirect_latency := +synth=latency $(TOP_LATENCY_ARGS) \
 TOP_ARGS_redirect_latency_sv39 := +synth=latency_sv39 $(TOP_LATENCY_ARGS) \
   +max_instr=600 +latency_min_count=300 +latency_cover
 
+# The two tests of target 1 under refill traffic measure about 2,200 redirects in 20,000
+# instructions. CI stops them after 5,000, and make top-full runs TOP_INSTR.
+TOP_TRAFFIC_INSTR ?= 5000
 TOP_NEEDS_redirect_latency_traffic := programs-callgraph
 TOP_ARGS_redirect_latency_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
   +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats \
-  +max_instr=$(TOP_INSTR) +latency_min_count=20
+  +max_instr=$(TOP_TRAFFIC_INSTR) +latency_min_count=20
 
 TOP_NEEDS_reset_traffic := programs-callgraph
 TOP_ARGS_reset_traffic := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
@@ -136,15 +139,19 @@ TOP_NEEDS_ittage_override := programs-interp
 TOP_ARGS_ittage_override := +program=$(PROGRAMS_DIR)/interp/interp \
   +override_min_count=50 +max_instr=$(TOP_INSTR)
 
+# CI stops after 6,000 instructions (about 170 overrides), and make top-full runs TOP_INSTR
+TOP_ITTAGE_ITLB_INSTR ?= 6000
 TOP_NEEDS_ittage_itlb := programs-ittage_itlb
 TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
-  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_INSTR)
+  +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_ITTAGE_ITLB_INSTR)
 
 # The first block after each backend and predecode redirect is overridden at P2 or P3,
-# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss); the whole trace is run
+# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss). CI stops after 10,000 of
+# the trace's 16,142 instructions, and make top-full runs the whole trace.
+TOP_OVERRIDE_FIRST_INSTR ?= 10000
 TOP_NEEDS_override_first := programs-override_first
 TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_first \
-  +first_override_min=20 +max_instr=0
+  +first_override_min=20 +max_instr=$(TOP_OVERRIDE_FIRST_INSTR)
 
 # Indirect calls from one site to handlers near it and 8 MiB away, beyond the main BTB's
 # reach. The handlers' history bits tell the targets apart, so once trained ITTAGE must
@@ -170,7 +177,7 @@ TOP_ARGS_arready_high := +synth=bigloop +axi_arready_pct=100 +dec_ready_pct=100 
 TOP_NEEDS_redirect_flushed_prefetch := programs-callgraph
 TOP_ARGS_redirect_flushed_prefetch := +program=$(PROGRAMS_DIR)/callgraph/callgraph \
   +refetch_pct=5 +dec_ready_pct=100 +dec_stall_permille=0 +axi_align_beats +axi_align_prefetch \
-  +max_instr=$(TOP_INSTR) +latency_min_count=20 +flushed_prefetch_min=20
+  +max_instr=$(TOP_TRAFFIC_INSTR) +latency_min_count=20 +flushed_prefetch_min=20
 
 # A lead held at 32 blocks and 200 more cycles of L2 latency for the bursts of prefetch
 # MSHRs keep the prefetch cap full for about 40% of the run
@@ -205,7 +212,10 @@ top-selftest: $(TOP_SELFTEST_SIM)
 # HINT READY LOW
 # The same run with hint ready always high and with long stretches of ready low must give
 # the same decode and AR signature, because nothing in prediction or fetch waits on hints.
-TOP_HINT_ARGS = +program=$(PROGRAMS_DIR)/callgraph/callgraph +ctrl=3 +max_instr=$(TOP_INSTR)
+# CI stops both runs after 10,000 instructions (about 150 hints with ready low in variant B),
+# and make top-full runs TOP_INSTR.
+TOP_HINT_INSTR ?= 10000
+TOP_HINT_ARGS = +program=$(PROGRAMS_DIR)/callgraph/callgraph +ctrl=3 +max_instr=$(TOP_HINT_INSTR)
 TOP_HINT_LOW_ARGS = +hint_ready_pct=50 +hint_low_permille=5 +hint_low_min=500 +hint_low_max=3000
 
 # hint_rule(test name, simulator, log folder, arguments of the low run)
@@ -261,3 +271,13 @@ test-top_b_target3: $(TOP_B_SIM) programs-callgraph512_long
 
 target3:
 	$(MAKE) --no-print-directory -k test-top_target3 test-top_b_target3 TARGET3_INSTR=0
+
+# FULL RUNS
+# The tests that CI runs shorter, at their full length
+TOP_SHORTENED := override_first ittage_itlb redirect_latency_traffic redirect_flushed_prefetch \
+  hint_ready_low
+
+top-full:
+	$(MAKE) --no-print-directory -k $(foreach test,$(TOP_SHORTENED),test-top_$(test) test-top_b_$(test)) \
+	  TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR) TOP_TRAFFIC_INSTR=$(TOP_INSTR) \
+	  TOP_HINT_INSTR=$(TOP_INSTR)
