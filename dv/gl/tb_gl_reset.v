@@ -89,6 +89,7 @@ module tb_gl_reset;
   integer run_cycles;
   integer cycle;
   integer errors;
+  integer first_ar;  // cycle after reset of the first ARVALID, -1 before it
 
   dmi_ifu u_netlist (
       .clk(clk),
@@ -181,6 +182,7 @@ module tb_gl_reset;
     clk = 0;
     rst = 1;
     errors = 0;
+    first_ar = -1;
     cycle = 0;
     s_redirect_valid = 0;
     s_redirect_idx = 0;
@@ -254,16 +256,32 @@ module tb_gl_reset;
     check("s_fence_ready", s_fence_ready);
     check("s_reg_req_ready", s_reg_req_ready);
     check("s_reg_resp_valid", s_reg_resp_valid);
+
+    // The boot fetch misses, so ARVALID must rise with a known address
+    if (!rst && first_ar < 0 && m_axi_arvalid === 1'b1) begin
+      first_ar = cycle - reset_cycles;
+      $display("gl-reset: first AR in cycle %0d after reset, ID %h, address %h", first_ar,
+               m_axi_arid, m_axi_araddr);
+      if (^{m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arburst} === 1'bx) begin
+        $display("FAIL gl-reset: the first AR carries unknown bits");
+        errors = errors + 1;
+      end
+    end
+
     cycle = cycle + 1;
     if (cycle == reset_cycles) rst = 0;
     if (cycle == reset_cycles + run_cycles) begin
+      if (first_ar < 0) begin
+        $display("FAIL gl-reset: no AR for the boot fetch in %0d cycles after reset", run_cycles);
+        errors = errors + 1;
+      end
       if (errors == 0)
         $display(
             "PASS gl-reset: controls low in %0d reset cycles and known in %0d cycles after",
             reset_cycles,
             run_cycles
         );
-      else $display("FAIL gl-reset: %0d unknown or high control samples", errors);
+      else $display("FAIL gl-reset: %0d errors", errors);
       $finish;
     end
   end
