@@ -91,11 +91,19 @@ gl-netlist: check-flow
 
 # The top-level testbench runs the netlist in place of its behavioural IFU.
 # The netlist's RTL checkers and the prediction model cannot bind to it.
+# Verilator 5.052 takes hours on the full netlist, because its inlining
+# decision counts the instances of a cell's type again for every instance.
+# An earlier release without that inliner, such as 5.032, can be named here.
+# The model is compiled without optimization, which builds about ten times
+# faster.
+GL_VERILATOR ?= $(VERILATOR)
+GL_CXX_OPT = $(foreach flag,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(flag)=-O0)
+
 gl-program: gl-netlist programs-$(GL_PROGRAM)
 	@mkdir -p $(GL_DIR)/program
 	@echo "building the netlist testbench, log $(GL_DIR)/program/build.log"
-	@$(GL_TIME) -o $(GL_DIR)/program/build.time $(VERILATOR) --binary --timing -j 2 --build-jobs 2 \
-	  -DTB_SELFTEST --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	@$(GL_TIME) -o $(GL_DIR)/program/build.time $(GL_VERILATOR) --binary --timing -j 2 --build-jobs 2 \
+	  $(GL_CXX_OPT) -DTB_SELFTEST --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_top -GVARIANT=$(GL_VARIANT) -Mdir $(GL_DIR)/program/obj -o Vtb_top \
 	  +incdir+rtl/include -f dv/tb/tb.f dv/gl/tb_gl_ifu.sv $(GL_NETLIST) $(GL_LOGIC_CELLS) \
 	  $(GL_CELL_DIR)/dff.v dv/gl/dmi_gl_dff.v $(GL_MACROS) > $(GL_DIR)/program/build.log 2>&1 \
