@@ -1168,7 +1168,8 @@ variant of the netlist.
   tests. The bound checkers and the prediction model need the RTL's
   internal signals, so they do not run. Verilator cannot run the UDP tables
   of the library's flops, so ``dv/gl`` has a flop model of its own for
-  Verilator, next to the platform's ``dff.v``.
+  Verilator, next to the platform's ``dff.v``. The model is compiled
+  without C++ optimization, which builds about ten times faster here.
 * ``make gl-reset`` builds ``dv/gl/tb_gl_reset.v`` in Icarus with the
   library's own flop models. No flop, macro row or read port has an initial
   value. Inputs are driven from time 0, with every valid low and every ready
@@ -1176,10 +1177,22 @@ variant of the netlist.
   valid, ARVALID, RREADY, the L2 TLB request valid, the hint valid and the
   redirect, commit, fence and register request readies and the register
   response valid must be low. In the 16 cycles after reset they must be
-  known.
+  known, and the boot fetch must present its AR with a known ID, address,
+  length and burst.
 * ``make gl-macros`` checks the macro models: the RTL with the macro view of
   the RAM wrappers runs one program with every checker and the prediction
   model.
+
+``GL_VERILATOR`` names the Verilator that builds ``gl-program`` (by default
+the one of the other targets). Verilator 5.052 does not finish on the full
+netlist. Its inlining decision counts all instances of a cell's type once for
+every instance, about 2.9e10 steps for the 620,000 cells of the block, and
+that loop was still running after 25 minutes. At the 2.5 million steps a
+second we sampled, the loop alone would take over three hours. Turning off
+gate optimization (``-fno-gate``) does not avoid it, and keeping the library
+cells as instances (``no_inline``) moves the same count into the scoping
+pass, where we stopped it after 17 minutes. Verilator 5.032, the Debian
+package, has the earlier inliner, and we build the netlist with it.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1188,17 +1201,67 @@ Gate-level results
 6,573 cycles, no prediction model mismatch), the same cycle count as the
 RTL with the behavioural RAM models.
 
-``make gl-program`` and ``make gl-reset`` were not run on a netlist of the
-full block. We checked both testbenches with the RTL in place of the
-netlist: ``gl-program`` passed ``callgraph`` (2,000 instructions in 6,573
-cycles, a build of 1,230 s on the loaded machine), and the reset testbench
-passed in Icarus with the macro view of the RAM wrappers. To size the full
-runs we built the 17,613-cell netlist of the prefetch engine in Icarus with
-the library's flop models: 54 s and 217 MB to compile and 34 s and 78 MB to
-load and run 30 cycles. Scaled to the 620,000 cells of the block, that is
-about 30 minutes and 7.6 GB to compile and 20 minutes to run, which did not
-fit beside the layouts on this machine. A Verilator build of the full netlist
-is larger still.
+``make gl-reset`` and ``make gl-program`` ran on the variant F netlist of the
+full block that ``make synth`` wrote for the design at commit ``eb3e159``
+(``GL_NETLIST`` pointing at a copy, ``GL_VARIANT=0``, and for
+``gl-program`` ``GL_VERILATOR`` naming the Debian package's ``verilator``). Since that commit the
+RTL has changed in the P2 target of a far indirect slot, the PMP and PMA
+count parameters and the prefetch engine. The ports of ``dmi_ifu`` are the
+same, so the harness runs the netlist unchanged, but these runs say nothing
+about the later changes. Times are wall-clock on the shared machine, with
+synthesis and layout runs beside them, and peak memory is the resident set
+of the largest process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - step
+     - wall time
+     - peak resident set
+     - result
+   * - ``make gl-reset`` (Icarus 13)
+     - build
+     - 161 s
+     - 6,250,340 KB
+     -
+   * -
+     - run, 2 reset cycles and 16 after
+     - 134 s
+     - 2,219,000 KB
+     - PASS
+   * - ``make gl-program`` (Verilator 5.032)
+     - build, 2 jobs
+     - 1,656 s
+     - 9,003,892 KB
+     -
+   * -
+     - run, ``callgraph``, 2,000 instructions
+     - 45 s
+     - 48,908 KB
+     - PASS, 6,585 cycles
+
+In ``gl-reset`` every control output was low in both reset cycles and known
+in the 16 cycles after, and the boot fetch presented its AR (ID 0, address
+``0x8000_0000``) in cycle 2 of the testbench's count after reset. An earlier
+run without the AR check also passed, in 119 s and 89 s.
+
+In ``gl-program`` the backend model checked all 2,000 delivered instructions,
+and the worst of the 51 qualified redirects reached decode in 5 cycles. The
+build spent about 10 minutes in Verilator, which sets the peak memory, and
+17 minutes compiling 321 files. The run gives port signature
+``04e66a36c04dbfcf``, a hash of every decode transfer and AR with its cycle.
+We built the RTL of commit ``eb3e159`` with the same command line, the RTL
+file list in place of the netlist and cells, under Verilator 5.032. It gives
+the same signature and 6,585 cycles, so on this program the netlist matches
+its RTL cycle for cycle at those ports. Under Verilator 5.052 the RTL of that
+commit takes 6,573 cycles with the same seed (``make test-top_callgraph
+TOP_INSTR=2000`` at that commit), as the current RTL does in ``gl-macros``.
+We did not trace which part of the testbench runs differently under the two
+releases.
+
+Because the build peaks at about 9 GB, it should not run beside synthesis or
+layout on a 23 GB machine.
 
 When the boot address has no executable PMA region, the RTL from an unknown
 state drives ``m_dec_valid`` unknown 10 cycles after reset in Icarus. The
@@ -1211,4 +1274,7 @@ Not run
 
 * ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
   layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
-* ``make gl-program`` and ``make gl-reset`` on the netlist of the full block.
+* ``make gl-program`` and ``make gl-reset`` on a netlist of the current
+  design (the runs above used the netlist of commit ``eb3e159``) and on a
+  variant B netlist.
+* ``make gl-program`` with Verilator 5.052 to the end.
