@@ -1230,6 +1230,16 @@ of the largest process.
      - 134 s
      - 2,219,000 KB
      - PASS
+   * - ``make gl-reset``, variant B netlist
+     - build
+     - 116 s
+     - 6,880,292 KB
+     -
+   * -
+     - run, 2 reset cycles and 16 after
+     - 86 s
+     - 2,450,624 KB
+     - PASS
    * - ``make gl-program`` (Verilator 5.032)
      - build, 2 jobs
      - 1,656 s
@@ -1244,7 +1254,10 @@ of the largest process.
 In ``gl-reset`` every control output was low in both reset cycles and known
 in the 16 cycles after, and the boot fetch presented its AR (ID 0, address
 ``0x8000_0000``) in cycle 2 of the testbench's count after reset. An earlier
-run without the AR check also passed, in 119 s and 89 s.
+run without the AR check also passed, in 119 s and 89 s. We also ran
+``gl-reset`` on the variant B netlist of the same synthesis round, whose
+design commit is not recorded with it. It passed with the same first AR, and
+its hint valid was low in reset and known after it.
 
 In ``gl-program`` the backend model checked all 2,000 delivered instructions,
 and the worst of the 51 qualified redirects reached decode in 5 cycles. The
@@ -1275,6 +1288,7 @@ Not run
 * ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
   layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
 * ``make gl-program`` and ``make gl-reset`` on a netlist of the current
-  design (the runs above used the netlist of commit ``eb3e159``) and on a
-  variant B netlist.
+  design (the runs above used the netlist of commit ``eb3e159``).
+* ``make gl-program`` on the variant B netlist. Its netlist file is about 10%
+  larger than variant F's, whose build already peaked at 9 GB.
 * ``make gl-program`` with Verilator 5.052 to the end.
