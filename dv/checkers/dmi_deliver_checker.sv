@@ -97,6 +97,21 @@ module dmi_deliver_checker #(
   else $error("packet offered in the cycle of the registered flush");
 
   // FTQ CONTRACT
+  // LATE FLUSH
+  // In the cycle after ftq_flush_all the ports show what the flush would have
+  // shown in its own cycle, and no old-path bundle reaches decode before the
+  // target's, which the redirect chain puts on the port in cycle 5 at the
+  // earliest
+  a_late_flush_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+                   flush_all_reg |-> !m_dec_valid && (m_dec_lane_valid == '0) && !dl_pdr_valid &&
+                   !dl_pd_valid && dl_ibuf_empty)
+  else $error("decode, correction or record valid in the cycle of the registered flush");
+  a_no_old_path :
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_flush_all |=> !m_dec_valid ##1 !m_dec_valid ##1 !m_dec_valid ##1 !m_dec_valid)
+  else $error("decode bundle within four cycles of a flush of every block");
+
   assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
       d2_valid |-> ftq_d2_start == d2_start)
   else $error("FTQ start differs from the block in D2");

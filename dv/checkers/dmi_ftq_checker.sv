@@ -58,6 +58,11 @@ module dmi_ftq_checker #(
     input logic               cm_valid_reg,
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
     input logic [FTQ_IDX_W:0] pf_ptr_reg,
+    input logic               restart,
+    input logic               backend_fire,
+    input logic               ftq_pf_flush,
+    input logic               ftq_dl_flush_valid,
+    input logic [FTQ_IDX_W:0] ftq_dl_flush_ptr,
     input logic               override_win,
     input logic [FTQ_IDX_W:0] override_ptr
 );
@@ -302,6 +307,16 @@ module dmi_ftq_checker #(
                    !is_younger(ftq_flush_ptr, $past(override_ptr)));
   a_override_no_rec :
   assert property (@(posedge clk) disable iff (rst) override_win |-> !ftq_rec_valid);
+
+  // DELAYED FLUSHES
+  // The prefetch engine is flushed in the cycle after every restart
+  a_pf_flush_after_restart :
+  assert property (@(posedge clk) disable iff (rst) restart |=> ftq_pf_flush);
+  // Delivery's partial flush is the L1I's one, with the backend fire left out
+  a_dl_flush :
+  assert property (@(posedge clk) disable iff (rst)
+                   !backend_fire |-> ftq_dl_flush_valid == ftq_flush_valid &&
+                   (!ftq_flush_valid || ftq_dl_flush_ptr == ftq_flush_ptr));
 
   // PREFETCH POINTER ORDER
   wire [PTR_W-1:0] prefetched = pf_ptr_reg - commit_ptr_reg;

@@ -25,6 +25,9 @@ module dmi_icache_checker #(
     input logic                         read_good,
     input logic                         s_redirect_valid,
     input logic                         read_en,
+    input logic                         redirect_read,
+    input logic                         f1_reread,
+    input logic                         unread,
     input logic                         fill_busy,
     input logic                         f1_valid_reg,
     input logic                         f1_drop_reg,
@@ -94,6 +97,17 @@ module dmi_icache_checker #(
   assert property (@(posedge clk) disable iff (rst) f1_valid_reg && f1_drop_reg |=>
                    !f2_valid_reg || $stable(f2_ptr_reg))
   else $error("dropped redirect read reached F2");
+
+  // DISPLACED BLOCKS: a correction read behind the raw redirect valid, and a
+  // block in F1 whose macro outputs that read replaced, wait in the buffer
+  assert property (@(posedge clk) disable iff (rst)
+                   redirect_take && !read_good && !fn_fencei |=> unread)
+  else $error("correction target displaced by a redirect read was not kept for a read");
+  assert property (@(posedge clk) disable iff (rst)
+                   f1_reread && !ftq_flush_valid && !fn_fencei |=> unread)
+  else $error("block displaced from F1 was not kept for a read");
+  assert property (@(posedge clk) disable iff (rst) redirect_read |-> !fill_busy)
+  else $error("refill write beside a redirect read");
 
   // FLUSHED BLOCKS: no walk, no MSHR allocation, no packet
   assert property (@(posedge clk) disable iff (rst)

@@ -35,6 +35,7 @@ module dmi_prefetch_checker #(
     input logic [PMA_REGIONS*`DMI_PMA_PAGE_W-1:0] csr_pma_limit,
     input logic [PMA_REGIONS*`DMI_PMA_ATTR_W-1:0] csr_pma_attr,
 
+    input logic                                 ftq_pf_flush,
     input logic                                 pf_probe_en,
     input logic                                 pf_valid,
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] pf_line,
@@ -167,6 +168,13 @@ module dmi_prefetch_checker #(
   assert property (@(posedge clk) disable iff (rst) fn_fencei |-> !(pf_valid && pf_accept));
   a_reset_quiet :
   assert property (@(posedge clk) rst && reset_edge_reg |-> !pf_valid && !m_hint_valid);
+
+  // FTQ FLUSH
+  // The flush comes a cycle after the redirect or override, so Q1 may hold a
+  // block of the old path and its request is held back
+  a_flush_holds_request :
+  assert property (@(posedge clk) disable iff (rst) ftq_pf_flush |-> !pf_valid)
+  else $error("prefetch request in a cycle of the FTQ's flush");
 
   // LEAD
   a_lead_limit :
