@@ -317,6 +317,9 @@ Tests
    * - ``top_ftq_full``
      - commit held until 64 entries are delivered, then a redirect on the youngest entry; five times
      - redirect ready rule, review row 3
+   * - ``top_ftq_full_refill``
+     - the same in the 512 KiB call graph, fifty times, so that bursts of the target's line return while the redirect waits for a commit
+     - target 1 for a redirect that waits with ``s_redirect_ready`` low while refill writes yield to it
    * - ``top_dec_ready_low``
      - rvc with ``m_dec_ready`` high 15% of the time and frequent long stalls
      - decode hold rules, buffer backpressure

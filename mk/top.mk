@@ -17,7 +17,8 @@ TOP_SEED ?= 1
 TOP_ARGS ?=
 TOP_PROGRAMS := callgraph callgraph512 interp recursion rvc vm_sv39 vm_sv48 pagecross pmpfault
 TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic reset_traffic \
-  reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full dec_ready_low l2_errors \
+  reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full ftq_full_refill \
+  dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch
 # Tests of two runs each, with rules of their own below
@@ -109,6 +110,12 @@ TOP_ARGS_sfence_inflight := +synth=bigloop_sv39 +remap=30 +max_instr=$(TOP_INSTR
 
 TOP_NEEDS_ftq_full := programs-interp
 TOP_ARGS_ftq_full := +program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \
+  +dec_ready_pct=100 +max_instr=$(TOP_INSTR)
+
+# A redirect held for a commit while the bursts of its target line return, in
+# code larger than the L1I
+TOP_NEEDS_ftq_full_refill := programs-callgraph512
+TOP_ARGS_ftq_full_refill := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 +ftq_fill=50 \
   +dec_ready_pct=100 +max_instr=$(TOP_INSTR)
 
 TOP_NEEDS_dec_ready_low := programs-rvc
