@@ -305,6 +305,7 @@ module dmi_icache #(
   wire [HALF_W-1:0] mv_data;
   wire mv_clear;
   wire [4:0] pb_unused_count;
+  wire [1:0] pf_reclaim_unused;
   wire fill_move;
 
   // F2 LOOKUP
@@ -781,6 +782,7 @@ module dmi_icache #(
       .pf_match       (pf_match),
       .pf_done        (pf_req_done),
       .pf_late        (pf_req_late),
+      .pf_reclaim_unused(pf_reclaim_unused),
       .abandon_valid  (abandon),
       .abandon_mask   (park_own_reg),
       .mshr_live      (mshr_live),
@@ -954,7 +956,8 @@ module dmi_icache #(
       .pf_req_accept  (pf_req_accept),
       .pf_req_done    (pf_req_done),
       .pb_first_use   (pb_first_use),
-      .pb_unused_count(pb_unused_count),
+      .pb_unused_count(pb_unused_count + {4'd0, pf_reclaim_unused[0]} +
+                       {4'd0, pf_reclaim_unused[1]}),
       .ic_pf_issued   (ic_pf_issued),
       .ic_pf_used     (ic_pf_used),
       .ic_pf_late     (ic_pf_late),

@@ -10,7 +10,8 @@ module dmi_miss #(
     parameter BEAT_DEPTH = 4,
     parameter BEAT_DEPTH_W = 2,
     parameter PB_LINES = 16,
-    parameter PB_ENTRY_W = 4
+    parameter PB_ENTRY_W = 4,
+    parameter DRAIN_W = 3
 ) (
     input wire clk,
     input wire rst,
@@ -51,6 +52,7 @@ module dmi_miss #(
     output wire                  pf_match,
     output wire                  pf_done,
     output wire [           1:0] pf_late,
+    output wire [           1:0] pf_reclaim_unused,
 
     // ABANDONED DEMAND MISSES
     input wire                  abandon_valid,
@@ -138,10 +140,11 @@ module dmi_miss #(
   localparam WAY_W = `DMI_WAY_W;
   localparam WAYS = `DMI_WAYS;
   localparam ST_W = 3;
-  localparam BEAT_W = IDX_W + 1 + `DMI_AXI_DATA_W;
+  localparam BEAT_W = 1 + IDX_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
   localparam [COUNT_W-1:0] PF_CAP = PF_MSHR_CAP;
   localparam BUFFERED = (VARIANT != 0);
+  localparam [DRAIN_W-1:0] DRAIN_ROOM = {DRAIN_W{1'b1}} - 2'd2;  // most beats owed before a reclaim
 
   // MSHR STATES
   localparam [ST_W-1:0] ST_FREE = 3'd0;
@@ -179,6 +182,14 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] to_buffer_next;
   reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg;  // buffer line it fills
   reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_next;
+  reg [MSHR_COUNT-1:0] rbeat_reg;  // a beat of its own burst accepted
+  reg [MSHR_COUNT-1:0] rbeat_next;
+
+  // RECLAIM AND DRAIN
+  reg [MSHR_COUNT-1:0] reclaim_reg;  // prefetch class, no beat accepted, drain room
+  reg [MSHR_COUNT-1:0] reclaim_next;
+  reg [MSHR_COUNT*DRAIN_W-1:0] drain_reg;  // beats still to arrive and discard, per ID
+  reg [MSHR_COUNT*DRAIN_W-1:0] drain_next;
 
   // MOVE RECORD
   wire mv_live;
@@ -209,6 +220,7 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] free;
   reg [MSHR_COUNT-1:0] check_st;
   reg [MSHR_COUNT-1:0] ar_st;
+  reg [MSHR_COUNT-1:0] data_st;
   reg [MSHR_COUNT-1:0] done_st;
   reg [MSHR_COUNT-1:0] deny;
   reg [MSHR_COUNT-1:0] unc_now;
@@ -220,6 +232,7 @@ module dmi_miss #(
       free[i] = state_reg[i*ST_W+:ST_W] == ST_FREE;
       check_st[i] = state_reg[i*ST_W+:ST_W] == ST_CHECK;
       ar_st[i] = state_reg[i*ST_W+:ST_W] == ST_AR;
+      data_st[i] = state_reg[i*ST_W+:ST_W] == ST_DATA;
       done_st[i] = state_reg[i*ST_W+:ST_W] == ST_DONE;
       busy[i] = live[i] && !done_st[i];
       deny[i] = check_st[i] && prot_deny[slot_reg[i]];
@@ -285,13 +298,60 @@ module dmi_miss #(
   wire free_any = |free;
   wire free_two = free_any && (first_free != last_free);
 
+  // RECLAIM CANDIDATES
+  // The AR on the channel is never reclaimed, because AXI does not let it
+  // be withdrawn, and neither is an MSHR whose first beat is taken in this
+  // cycle, so that a reclaimed burst never writes. The rest comes from
+  // registers and settles while F2 compares its tags.
+  wire ar_valid;
+  wire [IDX_W-1:0] ar_sel;
+  wire r_fire;
+  wire [IDX_W-1:0] r_id;
+  wire [MSHR_COUNT-1:0] presented = {{(MSHR_COUNT - 1) {1'b0}}, ar_valid} << ar_sel;
+  wire [MSHR_COUNT-1:0] r_taking = {{(MSHR_COUNT - 1) {1'b0}}, r_fire} << r_id;
+  wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~r_taking;
+  reg [IDX_W-1:0] first_rec;
+  reg [IDX_W-1:0] last_rec;
+
+  always @(*) begin
+    first_rec = {IDX_W{1'b0}};
+    last_rec  = {IDX_W{1'b0}};
+    for (i = MSHR_COUNT - 1; i >= 0; i = i - 1) begin
+      if (rec_avail[i]) begin
+        first_rec = i[IDX_W-1:0];
+      end
+    end
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      if (rec_avail[i]) begin
+        last_rec = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire rec_any = |rec_avail;
+  wire rec_two = rec_any && (first_rec != last_rec);
+
+  // Free MSHRs go first, then reclaimable ones in index order
+  wire [IDX_W-1:0] cand_a = free_any ? first_free : first_rec;
+  wire [IDX_W-1:0] cand_b = free_two ? last_free : free_any ? first_rec : last_rec;
+  wire cand_a_ok = free_any || rec_any;
+  wire cand_b_ok = free_two || (free_any && rec_any) || rec_two;
+
+  // A candidate that the other lookup line matches is being merged into or
+  // waited for, so it is not taken
+  wire use_a = cand_a_ok && !(lk_need[0] && match_lo[cand_a]) && !(lk_need[1] && match_hi[cand_a]);
+  wire use_b = cand_b_ok && !(lk_need[0] && match_lo[cand_b]) && !(lk_need[1] && match_hi[cand_b]);
+
   // DEMAND ALLOCATION AND MERGE
   wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
   wire want_hi = lk_fire && lk_need[1] && !(|match_hi) && !mv_match_hi;
-  wire alloc_lo = want_lo && free_any && !(&held_lo);
-  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? free_two : free_any);
-  wire [IDX_W-1:0] alloc_lo_idx = first_free;
-  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? last_free : first_free;
+  wire alloc_lo = want_lo && !(&held_lo) && (use_a || use_b);
+  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? (use_a && use_b) : (use_a || use_b));
+  wire [IDX_W-1:0] alloc_lo_idx = use_a ? cand_a : cand_b;
+  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? cand_b : use_a ? cand_a : cand_b;
+  wire [MSHR_COUNT-1:0] alloc_lo_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_lo} << alloc_lo_idx;
+  wire [MSHR_COUNT-1:0] alloc_hi_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_hi} << alloc_hi_idx;
+  wire [MSHR_COUNT-1:0] reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;
   wire [1:0] wait_free_now = {
     mv_match_hi || (|(match_hi & (stale_reg | done_st))),
     mv_match_lo || (|(match_lo & (stale_reg | done_st)))
@@ -408,8 +468,8 @@ module dmi_miss #(
     end
   end
 
-  wire [IDX_W-1:0] ar_sel = lock_reg ? lock_idx_reg : any_demand ? pick_demand : pick_prefetch;
-  wire ar_valid = lock_reg || (|eligible);
+  assign ar_sel = lock_reg ? lock_idx_reg : any_demand ? pick_demand : pick_prefetch;
+  assign ar_valid = lock_reg || (|eligible);
   wire ar_fire = ar_valid && m_axi_arready;
 
   assign m_axi_arvalid = ar_valid && !rst;
@@ -425,24 +485,34 @@ module dmi_miss #(
   wire beat_full;
   wire head_valid;
   wire [BEAT_W-1:0] head_beat;
-  wire r_fire = m_axi_rvalid && !beat_full;
+  assign r_fire = m_axi_rvalid && !beat_full;
+  assign r_id = m_axi_rid[IDX_W-1:0];
+
+  // DRAIN
+  // AXI returns the bursts of one ID in order, so the beats owed to a
+  // reclaimed request arrive before any beat of the MSHR's new request. They
+  // are marked at the R handshake and dropped at the head of the beat buffer.
+  wire r_drop = drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}};
 
   assign m_axi_rready = !beat_full && !rst;
 
   // REFILL WRITE
-  wire [IDX_W-1:0] head_id = head_beat[BEAT_W-1-:IDX_W];
+  wire head_drop = head_beat[BEAT_W-1];
+  wire [IDX_W-1:0] head_id = head_beat[BEAT_W-2-:IDX_W];
   wire head_err = head_beat[`DMI_AXI_DATA_W];
+  wire head_own = head_valid && !head_drop;
+  wire drop_pop = head_valid && head_drop;
   wire wr_stale = stale_reg[head_id];
   wire wr_unc = uncached_reg[head_id];
-  wire wr_buf = head_valid && !wr_stale && to_buffer_reg[head_id];
-  wire wr_macro = head_valid && !wr_stale && !wr_unc && !to_buffer_reg[head_id];
+  wire wr_buf = head_own && !wr_stale && to_buffer_reg[head_id];
+  wire wr_macro = head_own && !wr_stale && !wr_unc && !to_buffer_reg[head_id];
   wire wr_first = !beat_reg[head_id];
   wire wr_err_all = err_reg[head_id] || head_err;
   wire [PB_ENTRY_W-1:0] wr_entry = entry_reg[head_id*PB_ENTRY_W+:PB_ENTRY_W];
 
   // The first beat of a buffer refill clears the line's valid bit, so it
   // waits while a packet that takes that line waits for predecode.
-  wire wr_fire = head_valid && !(wr_macro && write_block) &&
+  wire wr_fire = head_own && !(wr_macro && write_block) &&
       !(wr_buf && wr_first && pb_protect[wr_entry]);
   wire beat_macro = wr_fire && wr_macro;
 
@@ -526,9 +596,9 @@ module dmi_miss #(
       .clk       (clk),
       .rst       (rst),
       .push      (r_fire),
-      .push_data ({m_axi_rid[IDX_W-1:0], m_axi_rresp[1], m_axi_rdata}),
+      .push_data ({r_drop, r_id, m_axi_rresp[1], m_axi_rdata}),
       .full      (beat_full),
-      .pop       (wr_fire),
+      .pop       (wr_fire || drop_pop),
       .head_valid(head_valid),
       .head_data (head_beat)
   );
@@ -550,6 +620,8 @@ module dmi_miss #(
     hold_next = hold_reg;
     to_buffer_next = to_buffer_reg;
     entry_next = entry_reg;
+    rbeat_next = rbeat_reg;
+    drain_next = drain_reg;
 
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       // protection check one cycle after a demand allocation
@@ -560,6 +632,18 @@ module dmi_miss #(
 
       if (ar_fire && (ar_sel == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = ST_DATA;
+      end
+
+      if (r_fire && !r_drop && (r_id == i[IDX_W-1:0])) begin
+        rbeat_next[i] = 1'b1;
+      end
+
+      // owed beats, two more for a reclaimed request whose AR went out
+      if (r_fire && r_drop && (r_id == i[IDX_W-1:0])) begin
+        drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] - 1'b1;
+      end
+      if (reclaim_now[i] && data_st[i]) begin
+        drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] + 2'd2;
       end
 
       if (wr_fire && (head_id == i[IDX_W-1:0])) begin
@@ -612,6 +696,7 @@ module dmi_miss #(
         beat_next[i] = 1'b0;
         hold_next[i] = 1'b0;
         to_buffer_next[i] = 1'b0;
+        rbeat_next[i] = 1'b0;
       end
 
       if (pf_take && (first_free == i[IDX_W-1:0])) begin
@@ -629,7 +714,12 @@ module dmi_miss #(
         hold_next[i] = 1'b0;
         to_buffer_next[i] = BUFFERED;
         entry_next[i*PB_ENTRY_W+:PB_ENTRY_W] = pb_victim;
+        rbeat_next[i] = 1'b0;
       end
+
+      reclaim_next[i] = ((state_next[i*ST_W+:ST_W] == ST_AR) ||
+                         (state_next[i*ST_W+:ST_W] == ST_DATA)) &&
+          !demand_next[i] && !rbeat_next[i] && (drain_next[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
     end
 
     lock_next = ar_valid && !m_axi_arready;
@@ -648,6 +738,9 @@ module dmi_miss #(
       hold_reg <= {MSHR_COUNT{1'b0}};
       to_buffer_reg <= {MSHR_COUNT{1'b0}};
       entry_reg <= {MSHR_COUNT * PB_ENTRY_W{1'b0}};
+      rbeat_reg <= {MSHR_COUNT{1'b0}};
+      reclaim_reg <= {MSHR_COUNT{1'b0}};
+      drain_reg <= {MSHR_COUNT * DRAIN_W{1'b0}};
       way_reg <= {MSHR_COUNT * WAY_W{1'b0}};
       set_reg <= {MSHR_COUNT * SET_W{1'b0}};
       crit_reg <= {MSHR_COUNT{1'b0}};
@@ -664,6 +757,9 @@ module dmi_miss #(
       hold_reg <= hold_next;
       to_buffer_reg <= to_buffer_next;
       entry_reg <= entry_next;
+      rbeat_reg <= rbeat_next;
+      reclaim_reg <= reclaim_next;
+      drain_reg <= drain_next;
       way_reg <= way_next;
       set_reg <= set_next;
       crit_reg <= crit_next;
@@ -711,6 +807,12 @@ module dmi_miss #(
   // A late prefetch is the first demand merge into an MSHR that the engine allocated
   assign pf_late = lk_merge & {|(match_hi & untouched_reg), |(match_lo & untouched_reg)};
   assign fill_prefetch = untouched_next[head_id];
+
+  // A reclaimed engine prefetch ends unused, unless a fence.i already dropped it
+  assign pf_reclaim_unused = {
+    alloc_hi && !free[alloc_hi_idx] && untouched_reg[alloc_hi_idx] && !stale_reg[alloc_hi_idx],
+    alloc_lo && !free[alloc_lo_idx] && untouched_reg[alloc_lo_idx] && !stale_reg[alloc_lo_idx]
+  };
 
   // VICTIM MARKS
   // The victim's prefetched mark is read at allocation and kept here, so the
@@ -765,7 +867,9 @@ module dmi_miss #(
   assign mshr_busy = busy;
   assign mshr_prefetch = live & ~demand_reg;
   assign mshr_stale = live & stale_reg;
-  assign any_freed = (|((done_st & hold_reg) | deny)) || mv_release;
+  // A block left without an MSHR also wakes when one becomes reclaimable
+  assign any_freed = (|((done_st & hold_reg) | deny | (reclaim_next & ~reclaim_reg))) ||
+      mv_release;
   assign move_live = mv_live;
 
   genvar g;
