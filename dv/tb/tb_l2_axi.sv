@@ -34,6 +34,7 @@ module tb_l2_axi
     int beat;
     bit cacheable;
     bit failed;
+    bit reclaimed;  // a later AR reused the ID, so the IFU discards this burst
     logic [255:0] data[2];
     logic [1:0] resp[2];
   } burst_t;
@@ -103,14 +104,21 @@ module tb_l2_axi
     return data;
   endfunction
 
+  // AXI4 returns the bursts of one ID in order, so only the oldest of each ID may go
+  function automatic bit oldest_of_id(int index);
+    for (int i = 0; i < index; i++) if (bursts[i].id == bursts[index].id) return 0;
+    return 1;
+  endfunction
+
   function automatic int find_ready_burst();
     int candidates[$];
     if (align_prefetch && redirect_valid)
       for (int i = 0; i < bursts.size(); i++)
-        if (bursts[i].due <= cycle && mshr_prefetch_live[bursts[i].id]) candidates.push_back(i);
+        if (bursts[i].due <= cycle && mshr_prefetch_live[bursts[i].id] && oldest_of_id(i))
+          candidates.push_back(i);
     if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     for (int i = 0; i < bursts.size(); i++)
-      if (bursts[i].due <= cycle) candidates.push_back(i);
+      if (bursts[i].due <= cycle && oldest_of_id(i)) candidates.push_back(i);
     if (candidates.size() == 0) return -1;
     return candidates[random.range(0, candidates.size() - 1)];
   endfunction
@@ -133,13 +141,12 @@ module tb_l2_axi
     else if (m_axi_arcache != (attr[2] ? 4'b1111 : 4'b0010))
       tb_error($sformatf("AXI ARCACHE %b for %h, region cacheable %0d", m_axi_arcache,
                          m_axi_araddr, attr[2]));
-    foreach (bursts[i])
-      if (bursts[i].id == m_axi_arid)
-        tb_error($sformatf("AXI ARID %0d reused while outstanding (address %h)", m_axi_arid,
-                           m_axi_araddr));
+    // an ID reused while outstanding belongs to a reclaimed request
+    foreach (bursts[i]) if (bursts[i].id == m_axi_arid) bursts[i].reclaimed = 1;
     line = longint'(m_axi_araddr) >> 6;
-    if (line_outstanding.exists(line) && line_outstanding[line] > 0)
-      tb_error($sformatf("AXI second AR for line %h while one is outstanding", line << 6));
+    foreach (bursts[i])
+      if (bursts[i].line == line && !bursts[i].reclaimed)
+        tb_error($sformatf("AXI second AR for line %h while one is outstanding", line << 6));
   endtask
 
   task automatic accept_ar();
@@ -154,6 +161,7 @@ module tb_l2_axi
     burst.beat = 0;
     burst.cacheable = m_axi_arcache == 4'b1111;
     burst.failed = 0;
+    burst.reclaimed = 0;
     // data is taken when the AR is accepted, so a stale miss carries the old code
     burst.data[0] = read_half(burst.addr);
     burst.data[1] = read_half(burst.addr ^ 64'h20);
@@ -186,7 +194,9 @@ module tb_l2_axi
     line_outstanding[burst.line]--;
     // a failed line stays marked, because the block that missed on it may take its fault
     // after a later fill of the same line has succeeded
-    if (burst.failed) line_failed[burst.line] = 1;
+    if (burst.reclaimed) begin
+      // discarded by the IFU, so it leaves neither a fault nor a line
+    end else if (burst.failed) line_failed[burst.line] = 1;
     else if (burst.cacheable && burst.epoch == axi_epoch) line_resident[burst.line] = cycle;
     bursts.delete(index);
     axi_outstanding = bursts.size();

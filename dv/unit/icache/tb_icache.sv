@@ -295,6 +295,7 @@ module tb_icache #(
     logic [1:0] resp[2];
     longint ready_at;
     int sent;
+    bit reclaimed;  // a later AR reused the ID, so the L1I discards this burst
   } burst_t;
 
   burst_t bursts[$];
@@ -338,11 +339,11 @@ module tb_icache #(
           fail($sformatf("ARCACHE %b for %h", m_axi_arcache, m_axi_araddr));
         if (m_axi_araddr[55:12] == DENY_PPN)
           fail($sformatf("AR to a PMP-denied line %h", m_axi_araddr));
-        foreach (bursts[i]) begin
-          if (bursts[i].id == int'(m_axi_arid)) fail($sformatf("second AR on ID %0d", m_axi_arid));
-          if (bursts[i].addr[55:6] == m_axi_araddr[55:6])
+        // an ID reused while outstanding belongs to a reclaimed request
+        foreach (bursts[i]) if (bursts[i].id == int'(m_axi_arid)) bursts[i].reclaimed = 1'b1;
+        foreach (bursts[i])
+          if (bursts[i].addr[55:6] == m_axi_araddr[55:6] && !bursts[i].reclaimed)
             fail($sformatf("second AR for line %h", m_axi_araddr));
-        end
         b.id = int'(m_axi_arid);
         b.addr = m_axi_araddr;
         b.data[0] = mem_half(m_axi_araddr);
@@ -362,6 +363,7 @@ module tb_icache #(
         b.ready_at = cycle +
             longint'($urandom_range(l2_latency_max - l2_latency_min) + l2_latency_min);
         b.sent = 0;
+        b.reclaimed = 1'b0;
         bursts.push_back(b);
         ar_total++;
         ar_count[m_axi_araddr[55:6]] = (ar_count.exists(m_axi_araddr[55:6]) ?
@@ -374,7 +376,8 @@ module tb_icache #(
         beats_total++;
         bursts[presenting].sent++;
         if (bursts[presenting].sent == 2) begin
-          if (bursts[presenting].resp[0][1] || bursts[presenting].resp[1][1]) begin
+          if ((bursts[presenting].resp[0][1] || bursts[presenting].resp[1][1]) &&
+              !bursts[presenting].reclaimed) begin
             logic [49:0] line;
             line = bursts[presenting].addr[55:6];
             error_marks[line] = (error_marks.exists(line) ? error_marks[line] : 0) + 1;
@@ -386,7 +389,13 @@ module tb_icache #(
       if (presenting < 0) begin
         int ready[$];
         ready.delete();
-        foreach (bursts[i]) if (bursts[i].ready_at <= cycle) ready.push_back(i);
+        // AXI4 returns the bursts of one ID in order
+        foreach (bursts[i]) begin
+          bit oldest;
+          oldest = 1'b1;
+          for (int j = 0; j < i; j++) if (bursts[j].id == bursts[i].id) oldest = 1'b0;
+          if (bursts[i].ready_at <= cycle && oldest) ready.push_back(i);
+        end
         if (!l2_hold && ready.size() != 0 && $urandom_range(99) < rvalid_pct) begin
           presenting = ready[$urandom_range(ready.size()-1)];
         end
