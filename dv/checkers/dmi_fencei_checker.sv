@@ -32,34 +32,46 @@ module dmi_fencei_checker (
   // FRESH REFILLS
   // A burst counts when its AR was accepted after the last fence.i or reset
   // and both beats came back without an error. The L2 changes a line only at
-  // a fence.i, so every fresh burst of a line holds the same data.
-  logic [IDS-1:0] fresh_ar_reg;
+  // a fence.i, so every fresh burst of a line holds the same data. An ID can
+  // have several ARs outstanding after a reclaim, and their bursts come back
+  // in order.
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    logic crit;
+    logic fresh;
+  } request_t;
+
+  request_t requests[IDS][$];
   logic [IDS-1:0] beat_seen_reg;
   logic [IDS-1:0] beat_error_reg;
-  logic [IDS-1:0] crit_half_reg;
-  logic [LINE_W-1:0] ar_line_reg[IDS];
   logic [2*HALF_W-1:0] burst_reg[IDS];
   logic [2*HALF_W-1:0] fresh_data[logic [LINE_W-1:0]];
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire beat_half = crit_half_reg[m_axi_rid] ^ beat_seen_reg[m_axi_rid];
+  wire head_crit = (requests[m_axi_rid].size() != 0) && requests[m_axi_rid][0].crit;
+  wire beat_half = head_crit ^ beat_seen_reg[m_axi_rid];
   wire beat_ok = (m_axi_rresp == `DMI_AXI_RESP_OKAY) && !beat_error_reg[m_axi_rid];
 
   always_ff @(posedge clk) begin
-    if (rst || fn_fencei) begin
-      fresh_ar_reg <= '0;
+    if (rst) begin
+      foreach (requests[i]) requests[i].delete();
       fresh_data.delete();
     end else begin
-      if (r_fire && m_axi_rlast) begin
-        fresh_ar_reg[m_axi_rid] <= 1'b0;
-        if (fresh_ar_reg[m_axi_rid] && beat_ok) begin
-          fresh_data[ar_line_reg[m_axi_rid]] = beat_half ?
+      if (fn_fencei) begin
+        foreach (requests[i]) foreach (requests[i][k]) requests[i][k].fresh = 1'b0;
+        fresh_data.delete();
+      end
+      if (r_fire && m_axi_rlast && requests[m_axi_rid].size() != 0) begin
+        if (requests[m_axi_rid][0].fresh && beat_ok && !fn_fencei) begin
+          fresh_data[requests[m_axi_rid][0].line] = beat_half ?
               {m_axi_rdata, burst_reg[m_axi_rid][0+:HALF_W]} :
               {burst_reg[m_axi_rid][HALF_W+:HALF_W], m_axi_rdata};
         end
+        void'(requests[m_axi_rid].pop_front());
       end
-      if (ar_fire) fresh_ar_reg[m_axi_arid] <= 1'b1;
+      if (ar_fire)
+        requests[m_axi_arid].push_back('{m_axi_araddr[`DMI_AXI_ADDR_W-1:6], m_axi_araddr[5], !fn_fencei});
     end
   end
 
@@ -71,10 +83,6 @@ module dmi_fencei_checker (
         beat_seen_reg[m_axi_rid] <= !m_axi_rlast;
         beat_error_reg[m_axi_rid] <= !m_axi_rlast && (m_axi_rresp != `DMI_AXI_RESP_OKAY);
         burst_reg[m_axi_rid][beat_half*HALF_W+:HALF_W] <= m_axi_rdata;
-      end
-      if (ar_fire) begin
-        crit_half_reg[m_axi_arid] <= m_axi_araddr[5];
-        ar_line_reg[m_axi_arid]   <= m_axi_araddr[`DMI_AXI_ADDR_W-1:6];
       end
     end
   end

@@ -6,7 +6,8 @@ module dmi_miss_checker #(
     parameter IDX_W = 4,
     parameter LINE_W = 50,
     parameter PB_LINES = 16,
-    parameter PB_ENTRY_W = 4
+    parameter PB_ENTRY_W = 4,
+    parameter DRAIN_W = 3
 ) (
     input logic                             clk,
     input logic                             rst,
@@ -47,6 +48,16 @@ module dmi_miss_checker #(
     input logic                             alloc_hi,
     input logic [                IDX_W-1:0] alloc_lo_idx,
     input logic [                IDX_W-1:0] alloc_hi_idx,
+    input logic [           MSHR_COUNT-1:0] free,
+    input logic [           MSHR_COUNT-1:0] rec_avail,
+    input logic [           MSHR_COUNT-1:0] reclaim_now,
+    input logic [   MSHR_COUNT*DRAIN_W-1:0] drain_reg,
+    input logic                             drop_pop,
+    input logic                             wr_fire,
+    input logic                             fill_data_we,
+    input logic                             fill_tag_we,
+    input logic [           MSHR_COUNT-1:0] done_error,
+    input logic                             pf_done,
     input logic                             lock_reg,
     input logic                             beat_full,
     input logic                             m_axi_arvalid,
@@ -129,22 +140,12 @@ module dmi_miss_checker #(
   // An abandoned demand MSHR joins the prefetch class even past the cap, so
   // the cap holds for the MSHRs that the engine allocated and still owns.
   logic [MSHR_COUNT-1:0] converted;
-  wire [MSHR_COUNT-1:0] demand_alloc = ({MSHR_COUNT{alloc_lo}} & (1 << alloc_lo_idx)) |
-      ({MSHR_COUNT{alloc_hi}} & (1 << alloc_hi_idx));
-
-  // Demand misses allocated or abandoned since the engine last allocated
-  logic [MSHR_COUNT-1:0] recent;
-  logic [MSHR_COUNT-1:0] converting;  // abandoned, converted at the next edge
 
   always @(posedge clk) begin
     if (rst) begin
       converted <= '0;
-      recent <= '0;
-      converting <= '0;
     end else begin
-      converting <= abandon_valid ? abandon_mask : '0;
-      converted <= live & (converted | convert);
-      recent <= pf_accept ? '0 : (live & recent) | convert | demand_alloc;
+      converted <= live & (converted | convert) & ~reclaim_now;
     end
   end
 
@@ -154,42 +155,26 @@ module dmi_miss_checker #(
     return count;
   endfunction
 
-  function automatic bit owned(int i);
-    return (lk_need[0] && match_lo[i]) || (lk_need[1] && match_hi[i]);
-  endfunction
-
-  function automatic int own_count();
-    int count = 0;
-    for (int i = 0; i < MSHR_COUNT; i++) if (live[i] && owned(i)) count++;
-    return count;
-  endfunction
-
-  // MSHRs of other blocks that the engine could not have counted at its last
-  // allocation: demand misses since then, finished demand misses, and an
-  // abandon still waiting for its conversion
-  function automatic int late_demand_count();
-    int count = 0;
-    for (int i = 0; i < MSHR_COUNT; i++)
-    if (live[i] && !owned(i) &&
-        (recent[i] || (demand_reg[i] && (state_reg[i*3+:3] == ST_DONE || converting[i]))))
-      count++;
-    return count;
-  endfunction
-
-  wire [1:0] wanted = {1'b0, want_lo} + {1'b0, want_hi};
-  wire short_of_mshrs = lk_fire && (int'(wanted) > MSHR_COUNT - $countones(live));
-
   assert property (@(posedge clk) disable iff (rst) engine_count() <= PF_MSHR_CAP)
   else $error("prefetch MSHRs above the cap");
 
-  // A demand lookup is left short only when demand misses that came after
-  // the engine's last allocation fill the reserve
-  assert property (@(posedge clk) disable iff (rst)
-                   short_of_mshrs |->
-                   late_demand_count() + int'(wanted) + own_count() > MSHR_COUNT - PF_MSHR_CAP)
-  else $error("a demand lookup found no free MSHR with prefetches in the demand reserve");
+  // RECLAIM
+  // A demand lookup takes prefetch-class MSHRs when too few are free, so it
+  // is never left without one, whatever the prefetches and abandoned misses
+  wire [1:0] wanted = {1'b0, want_lo} + {1'b0, want_hi};
+  wire [MSHR_COUNT-1:0] usable = free |
+      (rec_avail & ~({MSHR_COUNT{lk_need[0]}} & match_lo) & ~({MSHR_COUNT{lk_need[1]}} & match_hi));
 
-  cover property (@(posedge clk) disable iff (rst) short_of_mshrs);
+  assert property (@(posedge clk) disable iff (rst)
+                   lk_fire |-> int'(wanted) <= $countones(usable))
+  else $error("a demand lookup found neither a free nor a reclaimable MSHR");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   (reclaim_now & (demand_reg | ({MSHR_COUNT{lk_need[0]}} & match_lo) |
+                                   ({MSHR_COUNT{lk_need[1]}} & match_hi))) == '0)
+  else $error("a demand MSHR, or one the lookup matches, was reclaimed");
+
+  cover property (@(posedge clk) disable iff (rst) |reclaim_now);
 
   // AR CHANNEL
   assert property (@(posedge clk) disable iff (rst)
@@ -207,45 +192,60 @@ module dmi_miss_checker #(
   else $error("AR lock without ARVALID");
 
   // ONE BURST PER AR
-  logic [MSHR_COUNT-1:0] outstanding;
+  // An ID can have older bursts outstanding only for reclaimed requests, and
+  // the drain count must cover exactly their beats
+  int outstanding[MSHR_COUNT];
   logic [MSHR_COUNT-1:0] first_seen;
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire [IDX_W-1:0] ar_id = m_axi_arid[IDX_W-1:0];
+  wire [IDX_W-1:0] r_id = m_axi_rid[IDX_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
-      outstanding <= '0;
-      first_seen  <= '0;
+      foreach (outstanding[i]) outstanding[i] <= 0;
+      first_seen <= '0;
     end else begin
-      if (r_fire) begin
-        first_seen[m_axi_rid[IDX_W-1:0]] <= !first_seen[m_axi_rid[IDX_W-1:0]];
-        if (first_seen[m_axi_rid[IDX_W-1:0]]) outstanding[m_axi_rid[IDX_W-1:0]] <= 1'b0;
-      end
-      if (ar_fire) outstanding[m_axi_arid[IDX_W-1:0]] <= 1'b1;
+      for (int i = 0; i < MSHR_COUNT; i++)
+      outstanding[i] <= outstanding[i] + int'(ar_fire && ar_id == i) -
+          int'(r_fire && r_id == i && first_seen[i]);
+      if (r_fire) first_seen[r_id] <= !first_seen[r_id];
     end
   end
 
-  wire ar_busy = outstanding[m_axi_arid[IDX_W-1:0]];
+  function automatic int owed_beats(int id);
+    return 2 * outstanding[id] - int'(first_seen[id]);
+  endfunction
 
-  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !ar_busy)
-  else $error("second AR on an ID with a burst outstanding");
+  function automatic int drain_of(int id);
+    return int'(drain_reg[id*DRAIN_W+:DRAIN_W]);
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst) ar_fire |-> owed_beats(ar_id) == drain_of(ar_id))
+  else $error("AR on an ID with a burst outstanding that is not being drained");
 
   assert property (@(posedge clk) disable iff (rst) ar_fire |-> (m_axi_arid < MSHR_COUNT))
   else $error("ARID is not an MSHR");
 
   // ENVIRONMENT: beats only for an outstanding AR, RLAST on the second
-  wire r_expected = outstanding[m_axi_rid[IDX_W-1:0]];
-  wire r_last_expected = first_seen[m_axi_rid[IDX_W-1:0]];
-
   assert property (@(posedge clk) disable iff (rst)
-                   r_fire |-> r_expected && (m_axi_rlast == r_last_expected))
+                   r_fire |-> outstanding[r_id] > 0 && (m_axi_rlast == first_seen[r_id]))
   else $error("R beat with no AR outstanding, or RLAST misplaced");
 
   for (genvar g = 0; g < MSHR_COUNT; g++) begin : g_mshr
+    assert property (@(posedge clk) disable iff (rst) drain_of(g) <= owed_beats(g))
+    else $error("ID %0d drains more beats than are outstanding", g);
+
     assert property (@(posedge clk) disable iff (rst)
-                     outstanding[g] |-> state_reg[g*3+:3] == ST_DATA)
+                     owed_beats(g) > drain_of(g) |-> state_reg[g*3+:3] == ST_DATA)
     else $error("MSHR %0d left its burst before the last beat", g);
   end
+
+  // DRAIN: a discarded beat writes nothing and reports nothing
+  assert property (@(posedge clk) disable iff (rst)
+                   drop_pop |-> !wr_fire && !pb_wr_en && done_error == '0 && !pf_done &&
+                   (!(fill_data_we || fill_tag_we || fill_valid_set) || fill_move))
+  else $error("a drained beat wrote or reported something");
 
   // BEAT BUFFER
   assert property (@(posedge clk) disable iff (rst) beat_full |-> !m_axi_rready)
@@ -285,5 +285,6 @@ bind dmi_miss dmi_miss_checker #(
     .IDX_W      (IDX_W),
     .LINE_W     (LINE_W),
     .PB_LINES   (PB_LINES),
-    .PB_ENTRY_W (PB_ENTRY_W)
+    .PB_ENTRY_W (PB_ENTRY_W),
+    .DRAIN_W    (DRAIN_W)
 ) u_miss_checker (.*);
