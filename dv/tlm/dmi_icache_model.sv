@@ -90,6 +90,7 @@ module dmi_icache_model #(
   // An MSHR whose last beat is written in cycle w is done in w+1 and w+2 and free from w+3.
   localparam int DoneCycles = 2;
   localparam int WritePending = 32'h3fff_ffff;
+  localparam int DrainRoom = 5;  // most beats an ID may still owe when its MSHR is reclaimed
 
   typedef logic [LineNumW-1:0] line_t;
 
@@ -98,6 +99,8 @@ module dmi_icache_model #(
     int                          set;
     int                          way;        // -1 once the way is released
     int                          id;         // -1 until the AR is accepted
+    int                          slot;       // MSHR index, from the allocation rules
+    int                          demand_until;  // last cycle of the demand class
     bit                          cacheable;
     bit                          denied;
     bit                          stale;
@@ -176,9 +179,26 @@ module dmi_icache_model #(
     line_t line;
     int    buffer_line;  // prefetch buffer line it writes, or -1
     bit    first;
+    bit    drained;  // owed to a reclaimed request, so it writes nothing
+    int    slot;
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
   beat_t beat_queue[$];
+
+  // MSHR INDICES AND DRAIN
+  // A slot is busy until the cycle held here (the second done cycle), and an ID owes the beats
+  // of reclaimed requests. The AR and R handshakes of the previous cycle decide which MSHRs a
+  // lookup of that cycle could reclaim.
+  int slot_busy_until[MSHR_COUNT];
+  int drain[MSHR_COUNT];
+  int drain_before_r[MSHR_COUNT];
+  bit drain_second[MSHR_COUNT];
+  bit ar_valid_prev;
+  int ar_id_prev;
+  bit r_fire_prev;
+  int r_id_prev;
+  int reclaims;
+  int reclaims_drained;
 
   // MISSES AND FETCH BUFFER
   miss_t  misses[$];
@@ -437,6 +457,59 @@ module dmi_icache_model #(
     return 1'b0;
   endfunction
 
+  // MSHR INDICES
+  function automatic int first_free_slot(input int at);
+    for (int i = 0; i < MSHR_COUNT; i++) if (slot_busy_until[i] < at) return i;
+    return -1;
+  endfunction
+
+  function automatic int last_free_slot(input int at);
+    for (int i = MSHR_COUNT - 1; i >= 0; i--) if (slot_busy_until[i] < at) return i;
+    return -1;
+  endfunction
+
+  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that has not had a beat of its
+  // own burst, whose ID owes at most DrainRoom beats, and that is neither on the AR channel nor
+  // taking an R beat in that cycle. Returns its record, or -1.
+  function automatic int reclaimable(input int slot, input int at);
+    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot)
+        || (r_fire_prev && r_id_prev == slot))
+      return -1;
+    foreach (misses[m])
+      if (misses[m].slot == slot && !misses[m].move && !misses[m].done && misses[m].beats == 0
+          && misses[m].demand_until < at && !misses[m].denied)
+        return m;
+    return -1;
+  endfunction
+
+  function automatic int first_reclaimable(input int at);
+    for (int i = 0; i < MSHR_COUNT; i++) if (reclaimable(i, at) >= 0) return i;
+    return -1;
+  endfunction
+
+  function automatic int last_reclaimable(input int at);
+    for (int i = MSHR_COUNT - 1; i >= 0; i--) if (reclaimable(i, at) >= 0) return i;
+    return -1;
+  endfunction
+
+  // A reclaimed request leaves its line and way. Its burst, when its AR went out, is owed by the
+  // ID and discarded, and an engine prefetch ends unused.
+  function automatic void reclaim(input int m);
+    reclaims++;
+    if (trace_set >= 0)
+      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d", cycle, misses[m].slot,
+               line_str(misses[m].line), misses[m].id);
+    if (misses[m].id >= 0) begin
+      drain[misses[m].id] += 2;
+      reclaims_drained++;
+    end
+    if (misses[m].engine && !misses[m].merged && !misses[m].stale) begin
+      model_unused++;
+      owed_unused++;
+    end
+    misses.delete(m);
+  endfunction
+
   // ALLOCATION
   function automatic void allocate(input line_t line, input int set, input int at, input int owner);
     miss_t miss;
@@ -474,6 +547,8 @@ module dmi_icache_model #(
     miss.hold_until  = 0;
     miss.owner       = owner;
     miss.owner_cycle = at;
+    miss.slot        = -1;
+    miss.demand_until = owner >= 0 ? WritePending : -1;
     miss.engine      = 1'b0;
     miss.merged      = 1'b0;
     miss.buffer_line = -1;
@@ -579,6 +654,8 @@ module dmi_icache_model #(
     miss.hold_until  = 0;
     miss.owner       = -1;
     miss.owner_cycle = at;
+    miss.slot        = first_free_slot(at);
+    miss.demand_until = -1;
     miss.engine      = 1'b1;
     miss.merged      = 1'b0;
     miss.buffer_line = entry;
@@ -655,6 +732,8 @@ module dmi_icache_model #(
     miss.hold_until  = 0;
     miss.owner       = -1;
     miss.owner_cycle = cycle;
+    miss.slot        = -1;
+    miss.demand_until = -1;
     miss.engine      = 1'b0;
     miss.merged      = 1'b0;
     miss.buffer_line = entry;
@@ -679,6 +758,18 @@ module dmi_icache_model #(
     bit    fresh[2];
     int    m;
     string found;
+    int    merged_slot[2];
+    int    first_free;
+    int    last_free;
+    int    first_rec;
+    int    last_rec;
+    int    cand_a;
+    int    cand_b;
+    bit    use_a;
+    bit    use_b;
+    int    taken;
+    int    slot;
+    int    reclaimed[$];
     pulses++;
     found = "";
     if (trace_set >= 0)
@@ -691,6 +782,7 @@ module dmi_icache_model #(
     for (int i = 0; i < 2; i++) begin
       maybe[i] = 1'b0;
       fresh[i] = 1'b0;
+      merged_slot[i] = -1;
     end
     for (int i = 0; i < count; i++) begin
       if (!translate(vaddr[i], line[i])) break;
@@ -698,6 +790,7 @@ module dmi_icache_model #(
       if (fault_line(line[i])) break;
       if (line_miss(line[i], at) >= 0) begin
         m = line_miss(line[i], at);
+        merged_slot[i] = misses[m].slot;
         // merge into a live MSHR still receiving data in the lookup cycle, else wait
         if (!misses[m].move && !misses[m].stale
             && (!misses[m].done || misses[m].hold_until - DoneCycles >= at)) begin
@@ -706,6 +799,7 @@ module dmi_icache_model #(
                      cycle, line_str(line[i]), misses[m].alloc_cycle, misses[m].engine, misses[m].merged);
           misses[m].owner       = head.serial;
           misses[m].owner_cycle = at;
+          misses[m].demand_until = WritePending;
           if (misses[m].engine && !misses[m].merged) begin
             model_late++;
             owed_late++;
@@ -734,18 +828,40 @@ module dmi_icache_model #(
       if (ghost_way(set[i], line_tag(line[i]), head.read_bound, 1'b0) >= 0) maybe[i] = 1'b1;
       else fresh[i] = 1'b1;
     end
-    // Fresh lines first, because a line read before its eviction hit on the old copy.
+    // Fresh lines first, because a line read before its eviction hit on the old copy. The
+    // first line takes the first candidate MSHR, the second the other one when both allocate. A
+    // candidate is a free MSHR (lowest first, then highest), else a reclaimable one (lowest
+    // first, then highest), and one that a line of the lookup merges into is passed over.
+    first_free = first_free_slot(at);
+    last_free  = last_free_slot(at);
+    first_rec  = first_reclaimable(at);
+    last_rec   = last_reclaimable(at);
+    cand_a     = first_free >= 0 ? first_free : first_rec;
+    cand_b     = (first_free >= 0 && first_free != last_free) ? last_free :
+                 first_free >= 0 ? first_rec : (first_rec != last_rec ? last_rec : -1);
+    use_a      = cand_a >= 0 && cand_a != merged_slot[0] && cand_a != merged_slot[1];
+    use_b      = cand_b >= 0 && cand_b != merged_slot[0] && cand_b != merged_slot[1];
+    taken      = -1;
     for (int pass = 0; pass < 2; pass++)
       for (int i = 0; i < count; i++) begin
         if (pass == 0 ? !fresh[i] : !(maybe[i] && explained == 0)) continue;
         if (maybe[i]) uncertain_lines++;
-        if (live_mshrs(at) >= MSHR_COUNT || plru_victim(set[i], at, 0) < 0) begin
+        if (taken >= 0) slot = (use_a && use_b) ? cand_b : -1;
+        else slot = use_a ? cand_a : use_b ? cand_b : -1;
+        if (slot < 0 || plru_victim(set[i], at, 0) < 0) begin
           found = {found, $sformatf(" line %s has no free MSHR or way in set %0d", line_str(line[i]), set[i])};
           continue;
         end
+        taken = slot;
+        if (slot_busy_until[slot] >= at) reclaimed.push_back(reclaimable(slot, at));
         allocate(line[i], set[i], at, head.serial);
+        misses[$].slot = slot;
+        slot_busy_until[slot] = WritePending;
         explained++;
       end
+    // the reclaimed records leave after the victims were chosen beside them
+    reclaimed.rsort();
+    foreach (reclaimed[k]) reclaim(reclaimed[k]);
     if (explained == 0 && check_replacement != 0)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
@@ -854,6 +970,14 @@ module dmi_icache_model #(
     stall_unused = 0;
     beat_queue.delete();
     misses.delete();
+    foreach (slot_busy_until[i]) begin
+      slot_busy_until[i] = -10;
+      drain[i] = 0;
+      drain_before_r[i] = 0;
+      drain_second[i] = 1'b0;
+    end
+    ar_valid_prev = 1'b0;
+    r_fire_prev = 1'b0;
     blocks.delete();
     head_fault_lines.delete();
     alloc_head_valid = 1'b0;
@@ -934,6 +1058,7 @@ module dmi_icache_model #(
           ghost_cycle[beat.set][beat.way]   = cycle;
           ghost_pending[beat.set][beat.way] = 1'b0;
         end
+        if (beat.last && beat.slot >= 0) slot_busy_until[beat.slot] = cycle + DoneCycles;
         if (beat.last) begin
           foreach (misses[i])
             if (misses[i].line == beat.line && misses[i].done && misses[i].hold_until == WritePending)
@@ -1009,7 +1134,10 @@ module dmi_icache_model #(
       // RELEASED WAYS
       for (int i = misses.size() - 1; i >= 0; i--) begin
         if (!misses[i].cacheable && misses[i].alloc_cycle < cycle) misses[i].way = -1;
-        if (misses[i].denied && misses[i].alloc_cycle < cycle) misses.delete(i);
+        if (misses[i].denied && misses[i].alloc_cycle < cycle) begin
+          if (misses[i].slot >= 0) slot_busy_until[misses[i].slot] = misses[i].alloc_cycle + 1;
+          misses.delete(i);
+        end
         else if (misses[i].done && cycle > misses[i].hold_until + 2) misses.delete(i);
       end
 
@@ -1060,7 +1188,31 @@ module dmi_icache_model #(
       end
 
       // READ DATA
-      if (m_axi_rvalid && m_axi_rready) begin
+      drain_before_r = drain;
+      if (m_axi_rvalid && m_axi_rready && drain[int'(m_axi_rid)] > 0) begin
+        beat_t beat;
+        id = int'(m_axi_rid);
+        if (m_axi_rlast != drain_second[id])
+          report($sformatf("RLAST on ID %0d drained beat", id), $sformatf("%0d", drain_second[id]),
+                 $sformatf("%0d", m_axi_rlast));
+        drain_second[id] = !drain_second[id];
+        drain[id]--;
+        beat.arrival     = cycle;
+        beat.set         = -1;
+        beat.way         = -1;
+        beat.macro       = 1'b0;
+        beat.last        = 1'b0;
+        beat.error       = 1'b0;
+        beat.stale       = 1'b1;
+        beat.owner       = -1;
+        beat.owner_cycle = 0;
+        beat.line        = '0;
+        beat.buffer_line = -1;
+        beat.first       = 1'b0;
+        beat.drained     = 1'b1;
+        beat.slot        = -1;
+        beat_queue.push_back(beat);
+      end else if (m_axi_rvalid && m_axi_rready) begin
         id = int'(m_axi_rid);
         m  = id_miss(id);
         if (m < 0 || misses[m].id < 0) begin
@@ -1086,6 +1238,8 @@ module dmi_icache_model #(
             beat.line        = misses[m].line;
             beat.buffer_line = misses[m].buffer_line;
             beat.first       = misses[m].beats == 0;
+            beat.drained     = 1'b0;
+            beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
@@ -1165,6 +1319,9 @@ module dmi_icache_model #(
           if (trace_set >= 0)
             $display("tlm_icache %0d: AR ID %0d matches allocation of cycle %0d set %0d way %0d stale %0d",
                      cycle, id, misses[m].alloc_cycle, misses[m].set, misses[m].way, misses[m].stale);
+          if (misses[m].slot >= 0 && misses[m].slot != id)
+            report($sformatf("AR ID for line %s", line_str(line)),
+                   $sformatf("MSHR %0d from the allocation rules", misses[m].slot), $sformatf("%0d", id));
           if (misses[m].cacheable != (m_axi_arcache == `DMI_AXI_CACHE_WB))
             report($sformatf("ARCACHE for line %s", line_str(line)),
                    misses[m].cacheable ? "a cacheable fill" : "an uncached fetch",
@@ -1190,6 +1347,8 @@ module dmi_icache_model #(
           end
           misses[m].cacheable = m_axi_arcache == `DMI_AXI_CACHE_WB;
           misses[m].denied    = 1'b0;
+          misses[m].slot      = id;
+          slot_busy_until[id] = WritePending;
           if (!misses[m].cacheable) misses[m].way = -1;
         end
         if (m_axi_arcache == `DMI_AXI_CACHE_WB && misses[m].set >= 0
@@ -1225,6 +1384,9 @@ module dmi_icache_model #(
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a line that is not cached",
                  $sformatf("an allocation beside the valid copy in way %0d",
                            find_way(int'(pf_set), line_tag(pf_line))));
+        if (pf_accept && first_free_slot(cycle) < 0)
+          report($sformatf("prefetch of line %s", line_str(pf_line)), "no allocation with every MSHR busy",
+                 "an allocation");
         if (pf_accept) begin
           model_issued++;
           if (Buffered) begin
@@ -1237,11 +1399,13 @@ module dmi_icache_model #(
             if (int'(pf_set) == first_set) plru[first_set] = first_plru;
             allocate(pf_line, int'(pf_set), cycle, -1);
             misses[$].engine = 1'b1;
+            misses[$].slot   = first_free_slot(cycle);
             if (int'(pf_set) == first_set) begin
               plru[first_set] = hit_plru;
               plru_touch(first_set, misses[$].way, "prefetch allocation after the hit");
             end
           end
+          if (misses[$].slot >= 0) slot_busy_until[misses[$].slot] = WritePending;
         end
       end
       seen_issued += longint'(ic_pf_issued);
@@ -1318,6 +1482,13 @@ module dmi_icache_model #(
         foreach (misses[i]) misses[i].dropped = 1'b1;
         uncached_data.delete();
       end
+      // A parked head that leaves hands its MSHRs to the prefetch class two edges later
+      if (ic_miss_parked && head_valid
+          && (fn_fencei || ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
+              || (ftq_flush_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))))
+        foreach (misses[i])
+          if (misses[i].owner == head.serial && !misses[i].done && misses[i].demand_until == WritePending)
+            misses[i].demand_until = cycle + 1;
       if (ftq_flush_all) blocks.delete();
       if (ftq_flush_valid)
         for (int i = blocks.size() - 1; i >= 0; i--)
@@ -1343,6 +1514,11 @@ module dmi_icache_model #(
               buffer[misses[i].buffer_line].valid = 1'b0;
           end
         end
+
+      ar_valid_prev = m_axi_arvalid;
+      ar_id_prev    = int'(m_axi_arid);
+      r_fire_prev   = m_axi_rvalid && m_axi_rready;
+      r_id_prev     = int'(m_axi_rid);
     end
   end
 
@@ -1357,6 +1533,8 @@ module dmi_icache_model #(
       $display("tlm_icache: replacement checked on %0d hits (%0d read before eviction), %0d allocations (%0d matched to an AR), %0d merges, %0d miss pulses, uncertain: %0d lines, %0d victims, %0d valid victims beside an invalid way",
                hits_checked, hits_before_eviction, allocations, allocations_matched, merges, pulses,
                uncertain_lines, uncertain_victims, invalid_passed);
+    $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR",
+             reclaims, reclaims_drained);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
