@@ -53,6 +53,7 @@ module mshr_formal #(
   wire [1:0] lk_merge;
   wire [1:0] lk_idx;
   wire pf_accept;
+  wire [1:0] pf_reclaim_unused;
   wire [1:0] mshr_live;
   wire [1:0] mshr_busy;
   wire [1:0] mshr_prefetch;
@@ -140,6 +141,7 @@ module mshr_formal #(
       .pf_crit       (pf_crit),
       .pf_accept     (pf_accept),
       .pf_match    (pf_match),
+      .pf_reclaim_unused(pf_reclaim_unused),
       .abandon_valid (abandon_valid),
       .abandon_mask  (abandon_mask),
       .mshr_live     (mshr_live),
@@ -213,27 +215,33 @@ module mshr_formal #(
   always @(*) if (!started) assume (rst);
 
   // L2 MODEL STATE
-  reg [1:0] outstanding;
+  // Bursts outstanding per ID, those of reclaimed requests included
+  reg [2:0] outstanding[2];
   reg [1:0] first_seen;
   reg [1:0] fenced;  // fence.i seen since the MSHR was allocated
   reg move_fenced;  // fence.i seen since the move started
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire [1:0] live = u_miss.live;
+  wire [1:0] reclaim_now = u_miss.reclaim_now;
+  integer k;
 
   always @(posedge clk) begin
     if (rst) begin
-      outstanding <= 2'b00;
+      outstanding[0] <= 3'd0;
+      outstanding[1] <= 3'd0;
       first_seen <= 2'b00;
       fenced <= 2'b00;
       move_fenced <= 1'b0;
     end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        outstanding[k] <= outstanding[k] + {2'd0, ar_fire && (m_axi_arid[0] == k[0])} -
+            {2'd0, r_fire && (m_axi_rid[0] == k[0]) && first_seen[k]};
+      end
       if (r_fire) begin
         first_seen[m_axi_rid[0]] <= !first_seen[m_axi_rid[0]];
-        if (first_seen[m_axi_rid[0]]) outstanding[m_axi_rid[0]] <= 1'b0;
       end
-      if (ar_fire) outstanding[m_axi_arid[0]] <= 1'b1;
-      fenced <= (fenced | (fencei ? live : 2'b00)) & live;
+      fenced <= (fenced | (fencei ? live : 2'b00)) & live & ~reclaim_now;
       move_fenced <= (move_fenced || (fencei && move_live)) && move_live;
     end
   end
@@ -243,7 +251,7 @@ module mshr_formal #(
   // lines of one lookup are consecutive lines and never equal.
   always @(*) begin
     if (!rst) begin
-      assume (!m_axi_rvalid || (m_axi_rid[3:1] == 3'd0 && outstanding[m_axi_rid[0]] &&
+      assume (!m_axi_rvalid || (m_axi_rid[3:1] == 3'd0 && outstanding[m_axi_rid[0]] != 3'd0 &&
                                 m_axi_rlast == first_seen[m_axi_rid[0]]));
       assume (!(lk_need[0] && lk_need[1]) || (lk_line[49:0] != lk_line[99:50]));
     end
@@ -272,11 +280,29 @@ module mshr_formal #(
   end
 
   // ONE RESPONSE PER REQUEST
+  // Beats an ID still owes, and how many of them belong to reclaimed
+  // requests and are discarded. An AR goes out only on an ID whose older
+  // bursts are all discarded, and an MSHR leaves its burst only by a reclaim.
+  wire [3:0] owed0 = {outstanding[0], 1'b0} - {3'd0, first_seen[0]};
+  wire [3:0] owed1 = {outstanding[1], 1'b0} - {3'd0, first_seen[1]};
+  wire [3:0] drain0 = {1'b0, u_miss.drain_reg[2:0]};
+  wire [3:0] drain1 = {1'b0, u_miss.drain_reg[5:3]};
+
   always @(posedge clk) begin
     if (!rst) begin
-      assert (!ar_fire || (m_axi_arid[3:1] == 3'd0 && !outstanding[m_axi_arid[0]]));
-      assert (!outstanding[0] || u_miss.state_reg[2:0] == ST_DATA);
-      assert (!outstanding[1] || u_miss.state_reg[5:3] == ST_DATA);
+      assert (!ar_fire || (m_axi_arid[3:1] == 3'd0 &&
+                           (m_axi_arid[0] ? owed1 == drain1 : owed0 == drain0)));
+      assert (drain0 <= owed0 && drain1 <= owed1);
+      assert (owed0 == drain0 || u_miss.state_reg[2:0] == ST_DATA);
+      assert (owed1 == drain1 || u_miss.state_reg[5:3] == ST_DATA);
+    end
+  end
+
+  // A DISCARDED BEAT WRITES NOTHING
+  always @(posedge clk) begin
+    if (!rst) begin
+      assert (!(u_miss.drop_pop && (u_miss.wr_fire || pb_wr_en || (|done_error) ||
+                                    ((fill_data_we || fill_tag_we || fill_valid_set) && !fill_move))));
     end
   end
 
