@@ -8,6 +8,7 @@ const
   MOVE: MSHRS;                             -- record index of the move
   VARIANT_B: true;
   MOVE_RECORD: true;                       -- false reproduces the unprotected move
+  DRAIN_OWED: true;                        -- false writes the beats of a reclaimed request
 
 type
   LineT: scalarset(3);                     -- lines of one set
@@ -18,6 +19,7 @@ type
   MatchT: 0..MSHRS+1;                      -- MSHRS+1 means no match
   HalfT: 0..1;
   BeatCount: 0..2;
+  DrainT: 0..2;                            -- beats an ID owes for a reclaimed request
   CountT: 0..MSHRS+1;
 
   -- A half is good when it holds the data of the entry's tag as it is after the last fence.i.
@@ -50,6 +52,7 @@ type
     index: HalfT;
     failed: boolean;
     current: boolean;
+    drop: boolean;                         -- owed to a reclaimed request
   end;
 
   BurstT: record
@@ -72,7 +75,9 @@ var
   buffer: array[SlotT] of EntryT;
   rec: array[RecT] of RecordT;
   beat: BeatT;
-  l2: array[MshrT] of BurstT;
+  l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
+  l2_old: array[MshrT] of BurstT;          -- burst of a reclaimed request, returned first
+  drain: array[MshrT] of DrainT;
   fetch: FetchT;
   quiesce: boolean;                        -- no more blocks, probes, redirects or fences
 
@@ -143,21 +148,26 @@ begin
   return count;
 end;
 
--- MSHRs held by demand misses, abandoned or not
-function demand_held(): CountT;
-var count: CountT;
-begin
-  count := 0;
-  for m: MshrT do
-    if live(m) & (rec[m].demand | rec[m].abandoned) then count := count + 1; endif;
-  endfor;
-  return count;
-end;
-
 function free_mshr(): CountT;
 begin
   for m: MshrT do
     if !live(m) then return m; endif;
+  endfor;
+  return MSHRS;
+end;
+
+-- A demand lookup may take a prefetch-class MSHR that has had no beat of its burst, on an ID
+-- that owes no beats.
+function reclaimable(m: MshrT): boolean;
+begin
+  return live(m) & !rec[m].demand & rec[m].state != R_DONE & rec[m].received = 0
+         & drain[m] = 0;
+end;
+
+function reclaim_mshr(): CountT;
+begin
+  for m: MshrT do
+    if reclaimable(m) then return m; endif;
   endfor;
   return MSHRS;
 end;
@@ -247,6 +257,21 @@ begin
   endif;
 end;
 
+-- The reclaimed request leaves its line and way. When its AR is out, its burst is owed by the
+-- ID and discarded ahead of any burst of the new request.
+procedure reclaim(m: MshrT);
+begin
+  if rec[m].state = R_WAIT_R then
+    l2_old[m].busy := true;
+    l2_old[m].sent := 0;
+    drain[m] := DRAIN_OWED ? 2 : 0;
+    l2[m].busy := false;
+    undefine l2[m].current;
+    undefine l2[m].sent;
+  endif;
+  clear_record(m);
+end;
+
 procedure fetch_idle();
 begin
   fetch.state := F_IDLE;
@@ -326,10 +351,15 @@ begin
   undefine beat.index;
   undefine beat.failed;
   undefine beat.current;
+  undefine beat.drop;
   for m: MshrT do
     l2[m].busy := false;
     undefine l2[m].current;
     undefine l2[m].sent;
+    l2_old[m].busy := false;
+    undefine l2_old[m].current;
+    undefine l2_old[m].sent;
+    drain[m] := 0;
   endfor;
   fetch.state := F_IDLE;
   undefine fetch.line;
@@ -359,6 +389,7 @@ var
   r: MatchT;
   m: CountT;
   s: SlotT;
+  w: WayT;
 begin
   x := fetch.line;
 
@@ -416,14 +447,28 @@ begin
     return;
   endif;
 
-  -- allocate
+  -- allocate, reclaiming a prefetch-class MSHR when none is free
   m := free_mshr();
-  assert m < MSHRS | demand_held() > MSHRS - PREFETCH_CAP - 1 "prefetches hold the demand reserve";
+  if m = MSHRS then
+    m := reclaim_mshr();
+  endif;
+  assert m < MSHRS | forall n: MshrT do
+      rec[n].state = R_DONE | rec[n].received > 0 | drain[n] > 0
+    endforall "a demand lookup found no free MSHR beside one it could reclaim";
   if m = MSHRS | unheld_ways() = 0 then
     fetch.state := F_WAIT_ANY;
     return;
   endif;
-  allocate(m, x, true, false);
+  if live(m) then
+    -- the victim is chosen while the reclaimed request still holds its way
+    w := pick_victim();
+    reclaim(m);
+    allocate(m, x, true, false);
+    rec[m].way := w;
+    plru := 1 - w;
+  else
+    allocate(m, x, true, false);
+  endif;
   fetch.state := F_PARKED;
   fetch.owner := m;
 end;
@@ -466,17 +511,44 @@ ruleset m: MshrT do
 end;
 
 -- R BEAT INTO THE BEAT BUFFER
-ruleset m: MshrT; err: boolean do
-  rule "R beat"
-    l2[m].busy & !beat.full
+-- The bursts of one ID come in order, so an owed burst goes first and is marked to drop. Its
+-- data and response play no part, so they are left undefined.
+ruleset m: MshrT do
+  rule "R beat of a reclaimed request"
+    l2_old[m].busy & !beat.full
   ==>
   begin
-    assert rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent "unexpected R beat";
+    beat.full := true;
+    beat.id := m;
+    beat.index := l2_old[m].sent;
+    beat.failed := false;
+    beat.current := false;
+    beat.drop := DRAIN_OWED;
+    if DRAIN_OWED then
+      drain[m] := drain[m] - 1;
+    endif;
+    if l2_old[m].sent = 1 then
+      l2_old[m].busy := false;
+      undefine l2_old[m].sent;
+    else
+      l2_old[m].sent := 1;
+    endif;
+  end;
+end;
+
+ruleset m: MshrT; err: boolean do
+  rule "R beat"
+    l2[m].busy & !l2_old[m].busy & !beat.full
+  ==>
+  begin
+    assert rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent & drain[m] = 0
+      "unexpected R beat";
     beat.full := true;
     beat.id := m;
     beat.index := l2[m].sent;
     beat.failed := err;
     beat.current := l2[m].current;
+    beat.drop := false;
     rec[m].received := rec[m].received + 1;
     if l2[m].sent = 1 then
       l2[m].busy := false;
@@ -489,8 +561,20 @@ ruleset m: MshrT; err: boolean do
 end;
 
 -- BEAT WRITE
+rule "drop owed beat"
+  beat.full & beat.drop
+==>
+begin
+  beat.full := false;
+  undefine beat.id;
+  undefine beat.index;
+  undefine beat.failed;
+  undefine beat.current;
+  undefine beat.drop;
+end;
+
 rule "beat write"
-  beat.full
+  beat.full & !beat.drop
 ==>
 var
   m: MshrT;
@@ -537,6 +621,7 @@ begin
   undefine beat.index;
   undefine beat.failed;
   undefine beat.current;
+  undefine beat.drop;
   if rec[m].written = 2 then
     complete(m);
   endif;
@@ -675,6 +760,11 @@ invariant "burst belongs to a waiting MSHR"
     l2[m].busy -> (rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent)
   endforall;
 
+invariant "drain count covers the owed beats"
+  forall m: MshrT do
+    DRAIN_OWED -> drain[m] = (l2_old[m].busy ? 2 - l2_old[m].sent : 0)
+  endforall;
+
 invariant "parked block waits on a live record"
   (fetch.state = F_PARKED -> (live(fetch.owner) & rec[fetch.owner].state != R_DONE
                               & !rec[fetch.owner].stale))
@@ -684,4 +774,4 @@ invariant "parked block waits on a live record"
 liveness "drained"
   quiesce & fetch.state = F_IDLE & !beat.full
   & forall r: RecT do rec[r].state = R_FREE endforall
-  & forall m: MshrT do !l2[m].busy endforall;
+  & forall m: MshrT do !l2[m].busy & !l2_old[m].busy endforall;

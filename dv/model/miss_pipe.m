@@ -13,6 +13,7 @@ const
 
 type
   LineT: enum { LINE_A, LINE_B };          -- two lines of one set
+  DrainT: 0..2;                            -- beats an ID owes for a reclaimed request
   WayT: 0..WAYS-1;
   SlotT: 0..SLOTS-1;
   MshrT: 0..MSHRS-1;
@@ -54,6 +55,7 @@ type
     index: HalfT;
     failed: boolean;
     current: boolean;
+    drop: boolean;                         -- owed to a reclaimed request
   end;
 
   BurstT: record
@@ -86,7 +88,9 @@ var
   buffer: array[SlotT] of EntryT;
   rec: array[RecT] of RecordT;
   beat: BeatT;
-  l2: array[MshrT] of BurstT;
+  l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
+  l2_old: array[MshrT] of BurstT;          -- burst of a reclaimed request, returned first
+  drain: array[MshrT] of DrainT;
   f0: StageT;
   f1: StageT;
   f2: StageT;
@@ -175,21 +179,23 @@ begin
   return count;
 end;
 
--- MSHRs held by demand misses, abandoned or not
-function demand_held(): CountT;
-var count: CountT;
-begin
-  count := 0;
-  for m: MshrT do
-    if live(m) & (rec[m].demand | rec[m].abandoned) then count := count + 1; endif;
-  endfor;
-  return count;
-end;
-
 function free_mshr(): CountT;
 begin
   for m: MshrT do
     if !live(m) then return m; endif;
+  endfor;
+  return MSHRS;
+end;
+
+-- A demand lookup may take a prefetch-class MSHR that has had no beat of its burst, on an ID
+-- that owes no beats, unless its AR or an R beat for its ID is on the channel in that cycle.
+function reclaim_mshr(ar_sent: boolean; ar_id: MshrT; rbeat: CountT): CountT;
+begin
+  for m: MshrT do
+    if live(m) & !rec[m].demand & rec[m].state != R_DONE & rec[m].received = 0 & drain[m] = 0
+       & !(ar_sent & ar_id = m) & rbeat != m then
+      return m;
+    endif;
   endfor;
   return MSHRS;
 end;
@@ -377,10 +383,15 @@ begin
   undefine beat.index;
   undefine beat.failed;
   undefine beat.current;
+  undefine beat.drop;
   for m: MshrT do
     l2[m].busy := false;
     undefine l2[m].current;
     undefine l2[m].sent;
+    l2_old[m].busy := false;
+    undefine l2_old[m].current;
+    undefine l2_old[m].sent;
+    drain[m] := 0;
   endfor;
   clear_stage(f0);
   clear_stage(f1);
@@ -405,7 +416,7 @@ do
     & ((front = IN_NONE | front = IN_FENCE) -> x = LINE_A)
     & (probe -> (!q0.valid & !q1.valid))
     & (!probe -> p = LINE_A)
-    & (rbeat < MSHRS -> (l2[rbeat].busy & !beat.full))
+    & (rbeat < MSHRS -> ((l2[rbeat].busy | l2_old[rbeat].busy) & !beat.full))
   ==>
   var
     probe_alloc: boolean;
@@ -421,6 +432,7 @@ do
     move_started: boolean;
     f0_next: StageT;
     f1_next: StageT;
+    drop_now: boolean;
     replay_line: LineT;
     replay: boolean;
     flush: boolean;
@@ -457,8 +469,9 @@ do
     redirect_read := front = IN_REDIRECT;
     write_move := false;
     write_go := false;
+    drop_now := beat.full & beat.drop;     -- an owed beat leaves without the port
     if !redirect_read then
-      if beat.full then
+      if beat.full & !beat.drop then
         write_go := true;
       elsif rec[MOVE].state = R_WAIT_R then
         write_go := true;
@@ -543,13 +556,31 @@ do
             park.owner := r;
           else
             m := free_mshr();
-            assert m < MSHRS | demand_held() > MSHRS - PREFETCH_CAP - 1
-              "prefetches hold the demand reserve";
+            if m = MSHRS then
+              m := reclaim_mshr(ar_sent, ar_id, rbeat);
+            endif;
             if m = MSHRS | unheld_ways() = 0 then
               replay := true;
               replay_line := f2.line;
             else
-              allocate(m, f2.line, true, false);
+              if live(m) then
+                -- the victim is chosen while the reclaimed request still holds its way
+                w := pick_victim();
+                if rec[m].state = R_WAIT_R then
+                  l2_old[m].busy := true;
+                  l2_old[m].sent := 0;
+                  drain[m] := 2;
+                  l2[m].busy := false;
+                  undefine l2[m].current;
+                  undefine l2[m].sent;
+                endif;
+                clear_record(m);
+                allocate(m, f2.line, true, false);
+                rec[m].way := w;
+                plru := 1 - w;
+              else
+                allocate(m, f2.line, true, false);
+              endif;
               demand_alloc := true;
               park.state := P_PARKED;
               park.line := f2.line;
@@ -670,19 +701,47 @@ do
       undefine beat.index;
       undefine beat.failed;
       undefine beat.current;
+      undefine beat.drop;
       if rec[m].written = 2 then
         complete(m);
       endif;
     endif;
 
+    if drop_now then
+      beat.full := false;
+      undefine beat.id;
+      undefine beat.index;
+      undefine beat.failed;
+      undefine beat.current;
+      undefine beat.drop;
+    endif;
+
     -- R BEAT, RREADY IS LOW WHILE THE BUFFER IS FULL
-    if rbeat < MSHRS then
-      assert rec[rbeat].state = R_WAIT_R & rec[rbeat].received = l2[rbeat].sent "unexpected R beat";
+    -- The bursts of one ID come in order, so an owed burst goes first and is marked to drop.
+    if rbeat < MSHRS & l2_old[rbeat].busy then
+      assert drain[rbeat] > 0 "owed beat on an ID with no drain count";
+      beat.full := true;
+      beat.id := rbeat;
+      beat.index := l2_old[rbeat].sent;
+      beat.failed := false;
+      beat.current := false;
+      beat.drop := true;
+      drain[rbeat] := drain[rbeat] - 1;
+      if l2_old[rbeat].sent = 1 then
+        l2_old[rbeat].busy := false;
+        undefine l2_old[rbeat].sent;
+      else
+        l2_old[rbeat].sent := 1;
+      endif;
+    elsif rbeat < MSHRS then
+      assert rec[rbeat].state = R_WAIT_R & rec[rbeat].received = l2[rbeat].sent & drain[rbeat] = 0
+        "unexpected R beat";
       beat.full := true;
       beat.id := rbeat;
       beat.index := l2[rbeat].sent;
       beat.failed := false;
       beat.current := l2[rbeat].current;
+      beat.drop := false;
       rec[rbeat].received := rec[rbeat].received + 1;
       if l2[rbeat].sent = 1 then
         l2[rbeat].busy := false;
@@ -831,6 +890,11 @@ invariant "burst belongs to a waiting MSHR"
     l2[m].busy -> (rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent)
   endforall;
 
+invariant "drain count covers the owed beats"
+  forall m: MshrT do
+    drain[m] = (l2_old[m].busy ? 2 - l2_old[m].sent : 0)
+  endforall;
+
 invariant "parked block waits on a live record"
   (park.state = P_PARKED -> (live(park.owner) & rec[park.owner].state != R_DONE & !rec[park.owner].stale))
   & (park.state = P_WAIT_FREE -> live(park.owner))
@@ -841,4 +905,4 @@ liveness "drained"
   quiesce & park.state = P_NONE & !f0.valid & !f1.valid & !f2.valid & !q0.valid & !q1.valid
   & !beat.full
   & forall r: RecT do rec[r].state = R_FREE endforall
-  & forall m: MshrT do !l2[m].busy endforall;
+  & forall m: MshrT do !l2[m].busy & !l2_old[m].busy endforall;

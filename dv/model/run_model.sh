@@ -16,6 +16,7 @@ case $name in
       "variant_b||pass"
       "variant_f|VARIANT_B=false|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current;one fill per way"
+      "no_drain|DRAIN_OWED=false|beat for an MSHR that does not expect it;valid line is whole and current"
     )
     ;;
   miss_pipe)
@@ -93,7 +94,8 @@ for row in "${configs[@]}"; do
     matched=""
     IFS=';' read -ra alternatives <<< "$expect"
     for alternative in "${alternatives[@]}"; do
-      if grep -q "\"$alternative\"" "$base.log"; then
+      # invariants are quoted in the log, assertions follow their location
+      if grep -q -e "\"$alternative\"" -e ": $alternative\$" "$base.log"; then
         matched=$alternative
       fi
     done
