@@ -148,8 +148,8 @@ without any request to the FTQ being repeated.
      - that MSHR to free
    * - a miss, no MSHR for the line
      - the MSHR it allocates
-   * - a miss, and no free MSHR or no unheld way in the set
-     - any MSHR to free
+   * - a miss, and no free or reclaimable MSHR, or no unheld way in the set
+     - any MSHR to free or become reclaimable
    * - a miss after a line of one of its sets became valid while it was held
        in F1 or F2
      - nothing, it replays at once
@@ -178,14 +178,16 @@ No line allocates while either line waits for an ITLB walk.
      - merge (the MSHR becomes demand)
    * - a stale MSHR, or one that has finished writing
      - wait for it to free, no allocation
-   * - no MSHR, a free MSHR and an unheld way in its set
-     - allocate
-   * - no MSHR, and no free MSHR or no unheld way
+   * - no MSHR, a free or reclaimable MSHR and an unheld way in its set
+     - allocate, reclaiming when no MSHR is free
+   * - no MSHR, and no free or reclaimable MSHR, or no unheld way
      - wait for any MSHR to free
 
 The first line takes the lowest-numbered free MSHR. The second line takes the
 highest-numbered free MSHR when the first allocates in the same cycle, and the
-lowest otherwise, so it needs a second free MSHR only in that case.
+lowest otherwise, so it needs a second free MSHR only in that case. When too
+few are free, reclaimable MSHRs take their place, as the MSHR section
+describes.
 
 A replay is a fresh lookup, so a replay that misses again allocates again. A
 flush that drops the parked block abandons it, and its MSHRs become prefetch
@@ -266,6 +268,10 @@ MSHRs
      - class; cleared when an abandoned block's MSHR joins the prefetch class
    * - stale
      - set by ``fence.i``; a stale MSHR drains its beats and writes nothing
+   * - beat taken
+     - a beat of its own burst accepted; such an MSHR is not reclaimed
+   * - drain count (per ID)
+     - beats owed by reclaimed requests on the ID, 0 to 7
    * - uncached, slot
      - uncached fetch and its line buffer
    * - error, first beat
@@ -283,41 +289,82 @@ victim choice compare all MSHRs in parallel. The lookup and hit terms are
 taken from the block in F2 before its flushes, to keep the redirect port off
 the acceptance, so a prefetch also waits when a flush drops that block.
 
-Demand reserve
-~~~~~~~~~~~~~~
+Reclaim and drain
+~~~~~~~~~~~~~~~~~
 
 The live prefetch count covers every MSHR of the prefetch class, converted
 demand misses of abandoned blocks included, and a conversion is never
-refused. The engine therefore allocates only while its own prefetches and
-the abandoned demand misses together hold fewer than ``PF_MSHR_CAP`` MSHRs.
-An MSHR that the engine allocated cannot be taken back, because its AR may
-already be on the channel, so counting abandoned misses here is what keeps
-the ``MSHR_COUNT - PF_MSHR_CAP`` reserve for demand blocks. With the earlier
-rule an abandoned miss stayed demand when the class was at the cap, the
-engine refilled the cap beside it, and a second abandoned block left the
-next miss with no MSHR (seen in ``top_b_t4_prefetch_busy``, 8 cycles from
-redirect to ``ARVALID``).
+refused, so the engine allocates only while its own prefetches and the
+abandoned misses together hold fewer than ``PF_MSHR_CAP`` MSHRs. That alone
+does not keep the reserve. Twelve prefetches in flight and two blocks
+abandoned in a row fill all 16 MSHRs, and the next demand block used to wait
+for a burst to return (``top_t4_prefetch_busy``, seed 1, 15 cycles from
+redirect to ``ARVALID``). A demand lookup therefore takes MSHRs of the
+prefetch class when too few are free.
 
-The rule that follows, and that target 4 relies on, is stated in the
-interface: a lookup finds a free MSHR for every missing line unless demand
-misses of other blocks, allocated or abandoned since the engine's last
-allocation, hold more than the reserve less the lines the block needs. With
-the shipped sizes that takes three such MSHRs for a two-line block, so at
-least two blocks with missing lines must be abandoned while their bursts are
-in flight. The block then waits for any MSHR to free and replays.
-Redirects can abandon blocks faster than bursts return, and the 16 AXI IDs
-allow no more MSHRs, so no rule keeps that case inside the bound short of
-lowering the cap. ``top_t4_prefetch_busy`` reaches it once at seed 1 (15
-cycles from redirect to ``ARVALID``).
+A registered mask marks every MSHR that a lookup in the next cycle may
+reclaim. It is computed at each edge from the next state:
 
-The bound checker asserts both halves. At most ``PF_MSHR_CAP`` live MSHRs
-are ones that the engine allocated and no demand has taken over, and a
-lookup left short of MSHRs always finds such demand misses holding more than
-the reserve less the lines it needs or already owns. A demand MSHR that has
-finished writing, and one whose conversion is due at the next edge, count
-among them. With the earlier conversion rule restored in a copy of the tree,
-the second assertion failed in ``top_b_t4_prefetch_busy`` (seed 1) at cycle
-97,975, well before the late AR that the test itself reported.
+- AR or data state, prefetch class (``demand`` clear), stale or not;
+- no beat of its own burst accepted (``rbeat`` clear);
+- its ID owes at most 5 beats (``DRAIN_W`` is 3, so a reclaim never
+  overflows the count).
+
+In the lookup cycle two more MSHRs are removed from the mask, the one whose
+AR is on the channel (AXI does not let it be withdrawn) and the one whose ID
+takes an R beat in that cycle. Both terms come from registers and the R
+channel inputs, and neither the tag compare nor ``s_redirect_valid`` reaches
+the candidate choice.
+
+The two allocation candidates are the lowest and the highest free MSHR, or
+when fewer than two are free, the free one and then the lowest reclaimable
+one, or the lowest and the highest reclaimable one. A candidate whose line
+equals a needed line of the same lookup is passed over, because that line
+merges into it or waits for it. The first line takes the first usable
+candidate. The second line takes the second candidate when the first line
+allocates, and the first usable one otherwise. Where the old rule found a
+free MSHR, the new one picks the same MSHR.
+
+A reclaimed MSHR is allocated to the demand line at once, with a new victim
+way chosen while the old request still holds its own. What happens to the
+old request depends on its AR:
+
+.. list-table::
+   :header-rows: 1
+
+   * - the reclaimed MSHR
+     - outcome
+   * - AR not yet accepted
+     - the AR is never sent
+   * - AR accepted, no beat yet
+     - the ID's drain count rises by 2
+   * - buffer line held (variant B)
+     - the line is released without a write and keeps its old contents
+   * - engine prefetch, no demand merged, not stale
+     - one ``PF_UNUSED`` event in the reclaim cycle (``pf_reclaim_unused``)
+
+AXI4 returns the bursts of one ID in order, so the owed beats arrive before
+any beat of the new request on that ID. A beat accepted while its ID owes
+beats is marked in the beat buffer and the count drops by one. At the head
+of the beat buffer a marked beat is popped without the write port and
+without waiting for a redirect read. It writes no data, tag, valid bit,
+prefetched mark or buffer line, and it reports no error, completion or
+uncached data. A block waiting for any MSHR to free also wakes when an MSHR
+becomes reclaimable.
+
+The old request no longer holds its line. A later miss to that line
+allocates again, so the line can have two ARs outstanding at once on
+different IDs, one of them discarded. Its data then comes from the new burst.
+
+At full size a lookup is left short only when at least 15 MSHRs have
+finished writing, are receiving their burst, are presenting an AR or owe
+more than 5 beats. The bound checker asserts that every demand lookup finds
+enough free or reclaimable MSHRs for the lines it wants to allocate, that no
+demand MSHR and no MSHR a needed line matches is ever reclaimed, that a
+discarded beat writes and reports nothing, that an AR goes out only on an ID
+whose outstanding beats all belong to reclaimed requests and equal its drain
+count, and that an MSHR leaves its data state only when its own burst has
+ended.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
@@ -411,7 +458,8 @@ of its own cycle.
 An MSHR whose last beat is written in cycle w is in the done state in cycles
 w+1 and w+2, where lookups still match it and its way stays held. It is free,
 with its way and its AXI ID, from cycle w+3, so at the earliest four cycles
-after the R handshake of its last beat.
+after the R handshake of its last beat. A reclaimed MSHR is reused in the
+cycle after the reclaim, and its ID may still owe a burst then.
 
 Prefetch buffer and moves (variant B)
 -------------------------------------
@@ -719,10 +767,12 @@ also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 650 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 668 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and 1 miss abandoned before its AR
    * - demand ARs, ARREADY held high
-     - 157 ARs, worst 2 cycles
+     - 169 ARs, worst 2 cycles
+   * - MSHRs reclaimed by demand lookups (reference model count)
+     - 1, after its AR (1 to 3 at seeds 2 to 8, all after their AR)
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 
@@ -730,9 +780,10 @@ The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the packet handshake, the redirect
 reaching F2 in cycle 2, no fetch read beside a refill write, the fetch buffer
 order, nothing in flight behind a parked block, one hit way per line, one MSHR
-per line, one fill per way, the prefetch cap, AR stability and the lock, one
-AR per ID until its burst ends, an MSHR kept until its last beat, RREADY low
-with a full beat buffer, and no valid bit set by a stale MSHR. The move record
+per line, one fill per way, the prefetch cap, AR stability and the lock, an AR
+only on an ID whose outstanding beats are all owed by reclaimed requests, an
+MSHR kept until its last beat unless reclaimed, the reclaim rules above,
+RREADY low with a full beat buffer, and no valid bit set by a stale MSHR. The move record
 is included in the line and way checks. For variant B they also assert one
 record per buffer line, no move and prefetch allocation in one cycle, no L1I
 write by a stale move, no buffer line made valid by a stale MSHR, and a move
@@ -746,22 +797,25 @@ Proofs
 ------
 
 ``make formal-mshr`` proves ``dmi_miss`` at 2 MSHRs and a prefetch cap of 1
-with ``abc pdr`` (unbounded, about 90 s). The harness
+with ``abc pdr`` (unbounded, 222 s of process time). The harness
 (``dv/formal/mshr/mshr_formal.sv``) drives every input freely, with an L2 that
-answers only outstanding ARs and lines drawn from four values in two sets. It
-proves:
+answers only outstanding ARs, returns the bursts of one ID in order, and draws
+lines from four values in two sets. Lookups may reclaim, so reclaimed bursts
+and drain counts are part of the proof. It proves:
 
 - at most one MSHR per line;
-- no second AR on an ID before its burst ends, and no MSHR freed or reused
-  while its burst is outstanding;
+- an AR only on an ID whose outstanding beats equal its drain count, no drain
+  count above the beats outstanding, and an MSHR out of its data state only
+  when its own burst has ended;
+- no write, error or completion from a discarded beat;
 - no valid bit set by an MSHR that a ``fence.i`` saw while it was live.
 
 ``make formal-mshr_b`` runs the same harness in variant B, with two buffer
 lines, free move requests and a free buffer victim that is never held. The
 move record counts in the one-record-per-line property, and it also proves
 that no L1I valid bit is set by a move that a ``fence.i`` saw and that no
-buffer line is made valid by an MSHR that a ``fence.i`` saw (unbounded, about
-130 s of process time).
+buffer line is made valid by an MSHR that a ``fence.i`` saw (unbounded, 457 s
+of process time).
 
 Each is also a concurrent assertion in the bound checker. Two one-line
 mutants (allocation ignoring the line match, beats of stale MSHRs written)

@@ -451,7 +451,7 @@ IDs. Every AR is a line request of two 32-byte beats:
    * - field
      - value
    * - ``ARID``
-     - index of the MSHR, so at most one AR per ID is outstanding
+     - index of the MSHR
    * - ``ARADDR``
      - 32-byte aligned address of the half line holding the missed window start (critical half first)
    * - ``ARLEN``
@@ -466,27 +466,39 @@ IDs. Every AR is a line request of two 32-byte beats:
      - 100 (instruction, secure, unprivileged)
 
 The L2 answers every AR with exactly one burst of two beats, the second with
-``RLAST``. Beats of different IDs may interleave, and beats of one ID come in
-order. ``RRESP`` of SLVERR or DECERR on either beat fails the whole line. The
-IFU may hold ``RREADY`` low while its beat buffer is full. ``ARVALID`` and the
-AR fields are held until ``ARREADY``, as AXI requires.
+``RLAST``. Beats of different IDs may interleave, and the bursts of one ID
+come in the order of their ARs, as AXI4 requires. ``RRESP`` of SLVERR or
+DECERR on either beat fails the whole line. The IFU may hold ``RREADY`` low
+while its beat buffer is full. ``ARVALID`` and the AR fields are held until
+``ARREADY``, as AXI requires.
 
 A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
 cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
-earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it). A
-line has at most one outstanding AR.
+earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it).
 
 Prefetches never hold an MSHR that a demand miss needs. The MSHRs of a block
 abandoned by a redirect or ``fence.i`` join the prefetch class and count
 against ``PF_MSHR_CAP``, even past it, and the prefetch engine allocates only
-while the class is below the cap. A block that misses in F2 therefore finds a
-free MSHR for every missing line, unless demand misses of other blocks that
-were allocated or abandoned since the engine's last allocation hold more than
-``MSHR_COUNT - PF_MSHR_CAP - n`` MSHRs, where n is 2 for a block that misses
-on two lines and 1 for one. Only redirects that abandon two or more blocks
-with missing lines before their bursts return can do that. The block then
-waits until an MSHR frees, and its miss is detected at the lookup that
-allocates.
+while the class is below the cap. A demand lookup that finds fewer free MSHRs
+than missing lines reclaims MSHRs of the prefetch class (engine prefetches
+and abandoned demand misses):
+
+- A reclaimed MSHR whose AR has not been accepted is reused, and its AR is
+  never sent.
+- A reclaimed MSHR whose AR was accepted is reused at once. Its ID then owes
+  that burst, which arrives before any burst of the new request on the same
+  ID. The owed beats are accepted and discarded. They write no data, tag,
+  valid bit or prefetched mark and report no error.
+- The reclaimed request no longer holds its line, so a later miss to that
+  line allocates again and sends a new AR, possibly while the discarded burst
+  is still outstanding on the other ID.
+
+An MSHR can be reclaimed while it is of the prefetch class, is not
+presenting its AR, has had no beat of its own burst (nor one in the lookup
+cycle), and its ID owes at most 5 beats. A lookup is therefore left without
+an MSHR only when the other MSHRs have finished writing, are receiving their
+burst, are presenting an AR or owe more beats. Exactly one burst still
+completes every AR.
 
 A failed demand fill leaves the line invalid and delivers an instruction
 access fault; a failed prefetch is dropped.
@@ -681,7 +693,7 @@ Register port
      - ``PF_ISSUED``
      - RW
      - 0
-     - prefetch requests accepted by the miss unit, each sending one AR
+     - prefetch requests accepted by the miss unit, each sending one AR unless a demand lookup reclaims its MSHR first
    * - 0x38
      - ``PF_USED``
      - RW
@@ -796,6 +808,8 @@ Where requests meet
      - the lookup goes first and the write waits; commit stalls only when the training queue is full
    * - a demand and a prefetch for the same line
      - one MSHR serves both; a demand that finds the prefetch in flight merges into it, counts as late and marks the line used
+   * - a demand miss and every MSHR in flight
+     - the demand reclaims a prefetch-class MSHR, and the reclaimed prefetch counts as ``PF_UNUSED``; see the AXI4 read port
    * - a demand and a prefetch for the same way
      - a prefetch never takes the last way of a set that no miss holds, so a demand finds a victim unless misses already hold every way of the set, in which case it waits for one to finish
    * - a fence and a redirect in one cycle

@@ -53,6 +53,7 @@ Demand reserve, prefetch cap   1, 1                1, 1
 Prefetch buffer lines          1                   1
 Move records                   1                   1
 Beat buffer entries            1                   1
+Owed bursts per ID             1                   1
 Fetch and probe pipelines      1 and 1             1 and 1
 =============================  ==================  ==================
 
@@ -60,12 +61,15 @@ Three lines are needed in ``miss_msg`` so that a demand can find every MSHR
 or every way held by other lines. With two lines every lookup matches a live
 record.
 
-With two MSHRs and a reserve of one, a lookup left without an MSHR always
-finds the reserve held by a demand miss, whether or not abandoned misses
-count against the cap. The models therefore check the cap and the reserve
-of rule 15 but cannot reach the case that led to it, two blocks abandoned
-beside a full cap. That case needs the full-size miss unit and is
-covered by ``top_b_t4_prefetch_busy`` and the miss unit's bound checker.
+``miss_msg`` reaches the reclaim of rule 16 in variant B whenever both MSHRs
+are held by a prefetch and an abandoned miss and a third line misses (its
+state count rose from 437,484 to 625,056). In variant F two live MSHRs always
+hold both ways, so a lookup that could reclaim finds no unheld way and
+waits, and the variant F count is unchanged. In ``miss_pipe``
+every record belongs to the other line, so a lookup always finds a free MSHR
+and its reclaim branch is never taken at two lines. Reclaim and drain are
+therefore checked in ``miss_msg``, and ``miss_pipe`` shows only that the
+owed-beat path changes nothing else (its state count is unchanged).
 
 Properties
 ----------
@@ -77,14 +81,16 @@ ownership          at most one record (MSHR or move) per line, stale ones
                    included; one fill per way and per prefetch buffer line;
                    no line valid in two ways; at most the cap of prefetch
                    MSHRs that the probe allocated and no demand took over;
-                   a demand lookup with no free MSHR finds more than the
-                   reserve less one held by demand misses
+                   a demand lookup with no MSHR to take or reclaim finds
+                   every MSHR finished, receiving or owing beats
 data               a valid L1I or buffer line holds both halves of its own
                    line, current; every delivered block is checked the same
                    way
 order              beats written in order and only after they arrive; a
-                   burst only for an MSHR waiting for it; an MSHR frees only
-                   after its whole burst
+                   burst only for an MSHR waiting for it or owed by a
+                   reclaimed request; a drain count equal to the owed
+                   beats; an MSHR frees only after its whole burst or by a
+                   reclaim
 progress           from every state, once redirects, fences, new blocks and
                    probes stop, a state is reachable where fetch is idle,
                    every MSHR is free and no burst is outstanding
@@ -110,24 +116,28 @@ threads. The times are wall-clock on a loaded machine.
      - Time
    * - miss_msg, variant B
      - pass
-     - 437,484
-     - 73 s
+     - 625,056
+     - 90 s
    * - miss_msg, variant F
      - pass
      - 115,504
-     - 17 s
+     - 27 s
    * - miss_msg, move without record
      - fails "valid line is whole and current" or "one fill per way"
+     - varies
+     - 4 s
+   * - miss_msg, owed beats written (``DRAIN_OWED`` false)
+     - fails "beat for an MSHR that does not expect it" or "valid line is whole and current"
      - varies
      - 1 s
    * - miss_pipe, variant B
      - pass
      - 262,692
-     - 84 s
+     - 101 s
    * - miss_pipe, variant F
      - pass
      - 132,788
-     - 42 s
+     - 45 s
    * - miss_pipe, move without record
      - fails "valid line is whole and current"
      - varies
@@ -137,7 +147,8 @@ threads. The times are wall-clock on a loaded machine.
      - varies
      - 1 s
 
-The whole of ``make model`` took under three minutes. The state counts of a
+The whole of ``make model`` took 5.3 minutes of CPU time (191 s of wall time
+for ``miss_msg`` and 211 s for ``miss_pipe``). The state counts of a
 failing configuration vary from run to run, because the two threads stop at
 the first error either finds. For the same reason ``miss_msg`` without the
 move record can stop at either of two invariants: without the record the
@@ -162,8 +173,13 @@ Left out
   pipeline, and squashes the probe pipeline on a redirect. Younger blocks
   behind a block in F2 change no protocol state, and leaving them out kept
   the run under two minutes.
-- ``miss_pipe`` has two lines, so the wait for a free MSHR or way is checked
-  only in ``miss_msg``.
+- ``miss_pipe`` has two lines, so the wait for a free MSHR or way, and the
+  reclaim, are checked only in ``miss_msg``.
+- An ID owes at most one reclaimed burst, where the RTL allows up to 5 owed
+  beats. The data and response of owed beats are left undefined, because
+  nothing reads them. The candidate order and the exclusion of a candidate
+  that another line of the lookup matches are not modelled, because a lookup
+  has one line.
 - PLRU is one bit, updated at allocation and at every hit.
 - The prefetch buffer has one line, so its victim choice (an invalid line
   first, then PLRU) is not modelled.
@@ -233,8 +249,7 @@ Refill
     the record is not stale.
 11. A stale record writes nothing, but it drains its beats, keeps its way,
     its ID and its place in the MSHR and cap counts, and frees only after its
-    last beat. An MSHR, and so its AXI ID, is reused only after its whole
-    burst has arrived.
+    last beat, unless a demand lookup reclaims it (rule 16).
 12. A fence.i in the same cycle as a second write wins, so the line is left
     invalid. A move leaves its line valid in the buffer until the record
     frees, so that a block that read the L1I before the second write still
@@ -253,11 +268,21 @@ Wake-up and redirects
 15. A redirect or fence.i abandons a parked block. Its MSHR joins the
     prefetch class even when the class is at the cap, and counts against the
     cap until it frees, so the probe allocates nothing while prefetches and
-    abandoned misses together fill the cap. A demand lookup is then left
-    without an MSHR only when demand misses hold more than the reserve, and
-    never because of the prefetches. (Before this rule, an abandoned miss
-    stayed demand at the cap and the probe refilled the cap beside it, which
-    at full size let two abandoned blocks take the whole reserve.)
+    abandoned misses together fill the cap.
+
+Reclaim and drain
+
+16. A demand lookup with no free MSHR reclaims a prefetch-class MSHR that has
+    had no beat of its burst and whose ID owes nothing (in the RTL, at most 5
+    beats). The victim way is chosen while the reclaimed request still holds
+    its own. The reclaimed request releases its line, way and buffer line
+    without writing, and a request whose AR is out leaves its burst owed by
+    the ID. In ``miss_pipe`` an MSHR whose AR or R beat is on the channel in
+    that cycle is not reclaimed.
+17. The L2 returns the bursts of an ID in order, so owed beats come first.
+    They are marked when they enter the beat buffer and leave it without the
+    write port, writing nothing. With ``DRAIN_OWED`` false an owed beat is
+    written as a beat of the new request, and ``miss_msg`` fails at once.
 
 Findings
 --------
@@ -358,4 +383,6 @@ model is set to return beats in the order given.
    * - wake_on_resources
      - Both MSHRs live for other lines of the set (one of them an abandoned
        demand), then demand a third line.
-     - The block replays when an MSHR frees, allocates, and is delivered.
+     - The lookup reclaims one of them and allocates at once, or, when both
+       are receiving their bursts, replays when an MSHR frees. The block is
+       delivered with the line's data from its own burst.

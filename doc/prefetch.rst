@@ -255,7 +255,7 @@ The counters of the fence and monitor unit count these events:
      - event
    * - ``PF_ISSUED``
      - the miss unit accepts a prefetch request (an MSHR allocated by the
-       engine, which sends exactly one AR)
+       engine, which sends one AR unless a demand lookup reclaims it first)
    * - ``PF_USED``
      - a delivered F2 packet hits a marked line, one per line
    * - ``PF_LATE``
@@ -263,9 +263,10 @@ The counters of the fence and monitor unit count these events:
        that the engine allocated and no demand merged into before, one per
        line
    * - ``PF_UNUSED``
-     - a refill's first beat retags a way holding a marked line, and, at a
+     - a refill's first beat retags a way holding a marked line; at a
        fence.i, every marked line, except a line that a packet uses in the
-       same cycle, which counts as used only
+       same cycle, which counts as used only; a demand lookup reclaims an
+       engine MSHR that no demand merged into and no fence.i made stale
 
 Events come at most one a cycle for ``PF_ISSUED``, but up to two a cycle for
 ``PF_USED`` and ``PF_LATE`` and up to 1,024 at once for ``PF_UNUSED`` at a
@@ -288,8 +289,12 @@ interface's bound of 1,030 cycles. Tests read the counters after 2,048 quiet
 cycles or allow for the lag.
 
 A prefetched line ends in exactly one of these: used (``PF_USED``), late
-(``PF_LATE``, the line is then filled unmarked), unused (``PF_UNUSED``),
-dropped (stale after fence.i or failed), or still marked. A converted MSHR
+(``PF_LATE``, the line is then filled unmarked), unused (``PF_UNUSED``,
+evicted marked or reclaimed in flight), dropped (stale after fence.i or
+failed), or still marked. A reclaimed prefetch sends no completion to the
+epoch count (``ic_pf_done``), and up to two are reclaimed in one cycle. Each
+turns an engine MSHR that could still make one event into that event, so the
+backlog bound above is unchanged. A converted MSHR
 (an abandoned demand miss moved to the prefetch class) is not counted as
 issued, does not mark its line, and a demand that merges into it is not
 late.

@@ -162,7 +162,7 @@ Allocations are seen through ``ic_demand_miss``. The model keeps its own copy
 of the fetch buffer from the F0 requests, flushes and packets, so in the cycle
 after a pulse it knows the block that was at the head in F2. Each line of that
 block that misses in the model, has no record, is not in an uncached buffer
-and finds a free MSHR and an unheld way is allocated there. Lines that missed
+and finds a free or reclaimable MSHR and an unheld way is allocated there. Lines that missed
 at the block's F0 read are allocated first, because a line read before its
 way was retagged hit on the old copy. A line that has a record counts as a
 merge. A pulse that neither allocates nor merges is a
@@ -200,8 +200,13 @@ The model takes the F0 read cycle of each block from the ITLB lookup that F1
 makes in the next cycle (``ic_tlb_valid[0]`` with the block start) rather than
 predicting it from the read rule of the L1I note, so the read rule itself is
 not checked. A line evicted after that read that no other line explains is
-still allocated and counted as uncertain. The MSHR index and the lowest-first
-and highest-second choice are not checked.
+still allocated and counted as uncertain. The model gives every record the
+MSHR index that the allocation rules of the L1I note pick, from its own free
+cycles (two cycles after the last write, one after a denied check), and an AR
+whose ID differs from that index is a mismatch. A lookup short of free MSHRs
+reclaims by the same candidate order. The reclaimed record leaves, an ID whose
+AR was out owes two beats that the model takes as discarded, and an engine
+prefetch that no demand merged into counts as unused.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -601,8 +606,7 @@ It does not check the following at the top level:
 * Which lines the prefetch engine should request, its lead and its stops.
   The model checks the requests that are made, not the ones that are
   missing. The prefetch unit test checks the engine.
-* The MSHR index, the lowest-first choice and the tag copy that the engine
-  probes.
+* The tag copy that the engine probes.
 
 The model adds little to a run. The simulator reported 26.6 s of CPU time
 for ``top_callgraph`` (seed 1, ``TOP_INSTR=20000``, variant F) without the
