@@ -55,7 +55,7 @@ First review
      - ``icache_unit`` (a PMP-denied line that misses frees its MSHR without an AR). ``make synth`` times the F2 path and fails at the slow corner on paths from the redirect port into the miss unit's abandon and allocation logic, listed in the synthesis note.
    * - With 2 MSHRs a prefetch cap of 12 lets prefetches hold every MSHR, and redirects that abandon demand misses can use up the demand reserve.
      - medium
-     - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows. A test later showed that this leaves the reserve to two abandoned blocks, and the MSHRs now join the class even past the cap (see the faults found by tests).
+     - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows. Tests later showed that this leaves the reserve to two abandoned blocks, and demand lookups now reclaim prefetch-class MSHRs (see the faults found by tests).
      - ``icache_unit`` (back-to-back redirects during misses with every prefetch MSHR busy, through test-driven prefetch requests) and ``formal-mshr`` at 2 MSHRs with a cap of 1.
    * - Blocks predicted during the init sweep commit after it ends and train tables from metadata that no lookup produced.
      - medium
@@ -202,5 +202,5 @@ the review's columns.
      - covered by
    * - Every prefetch MSHR is busy (12 at the cap) when a redirect abandons a block parked on two missing lines. Its MSHRs cannot join the prefetch class at the cap, so they stay demand, and the engine refills the cap as prefetches finish. A second abandoned block takes the rest of the reserve, and the next redirect's block finds all 16 MSHRs in flight. In ``top_b_t4_prefetch_busy`` (seed 1) its demand AR came 8 cycles after the redirect, in 1 of 214 redirects to missing lines.
      - medium
-     - An abandoned block's MSHRs join the prefetch class even past the cap and count against it, so the engine allocates nothing until prefetches and abandoned misses together are below the cap. The interface states the resulting rule: a block finds free MSHRs unless demand misses allocated or abandoned since the engine's last allocation hold more than the reserve less its own lines. Two or more blocks abandoned in a row while their bursts are in flight can still do that, and 16 AXI IDs leave no MSHR to add, so that case is listed as a known weakness.
-     - ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1, 2 and 4) and ``top_t4_prefetch_busy`` (worst 3 cycles at seeds 2 and 4, while seed 1 misses once with two blocks abandoned after the last prefetch allocation, a known issue), the miss unit's bound checker (engine cap, and the reserve rule at every lookup left short of MSHRs) in every simulation with the miss unit, ``icache_unit`` and ``icache_unit_b`` (row 10's redirect storm), and ``make model``.
+     - An abandoned block's MSHRs join the prefetch class even past the cap and count against it. That still let two blocks abandoned in a row beside 12 prefetches fill all 16 MSHRs (``top_t4_prefetch_busy``, seed 1, 15 cycles). A demand lookup short of free MSHRs now reclaims prefetch-class MSHRs chosen from a registered mask. A reclaimed MSHR whose AR is out leaves a drain count on its ID, and the owed burst, which AXI4 returns ahead of the new request's, is accepted and discarded.
+     - ``top_t4_prefetch_busy`` and ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1, 2 and 4 in both variants), ``icache_unit`` and ``icache_unit_b`` (reclaim before and after the AR, and row 10's redirect storm), the miss unit's bound checker (a lookup always finds a free or reclaimable MSHR, owed beats write nothing) in every simulation with the miss unit, ``formal-mshr``, ``formal-mshr_b`` and ``make model``.

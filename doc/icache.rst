@@ -739,6 +739,12 @@ moves. A model mismatch stops the run.
    * - redirect_storm
      - the prefetch cap filled, then 24 back-to-back redirects to missing
        lines, with random and with constant ARREADY (review row 10)
+   * - reclaim
+     - the prefetch cap filled and 10 redirects to missing lines 4 cycles
+       apart, with a 150-cycle L2, first with ARREADY low until all are
+       parked and then with ARREADY high; each line is fetched again and
+       checked, and the test fails unless MSHRs were reclaimed both before
+       and after their AR
    * - reset
      - reset with a burst on the R channel, and a fetch request in the first
        cycle after reset

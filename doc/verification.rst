@@ -640,7 +640,7 @@ buffer:
    * - ``top_hint_ready_low``
      - passes: the same signature in both runs (variant F presents no hints)
    * - ``top_t4_prefetch_busy``
-     - passed with worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts. Since abandoned demand misses count against the cap it fails at seed 1 (15 cycles in 1 of 212, listed in the known issues) and passes at seeds 2 and 4 (worst 3 over 215 and 214 redirects, 36 with every prefetch MSHR busy at seed 2)
+     - passed with worst 3 cycles from redirect to ``ARVALID`` over 214 redirects to missing lines, 37 of them with every prefetch MSHR busy (worst 3); with the plain L2 of 36 to 40 cycles the cap was full in only 3 of 148 cases, which is why the test delays prefetch bursts. Since abandoned demand misses count against the cap it failed at seed 1 (15 cycles in 1 of 212). With demand lookups reclaiming prefetch-class MSHRs it passes at seeds 1, 2 and 4 with worst 3 cycles (210, 214 and 212 redirects to missing lines, 31, 48 and 35 of them with every prefetch MSHR busy), and ``top_b_t4_prefetch_busy`` passes the same seeds with worst 3 (218, 215 and 214 redirects, 30, 29 and 33 with every prefetch MSHR busy)
    * - ``prefetch_unit``
      - passes with seeds 1 to 12 with the earlier FTQ stand-in; with the
        stand-in of the override timing and the override test, seed 1 passes

@@ -142,7 +142,7 @@ says otherwise.
 | target 3, variant F | miss stall cycles 658,215 with prefetch off and 230,068 with it on, cut by 65.0%; 80.4% of prefetched lines used before eviction (36,576 issued, 26,195 used, 3,085 late, 7,131 unused) | half the stall cycles, 70% used | `make target3` |
 | target 3, variant B | miss stall cycles 658,215 with prefetch off and 236,629 with it on, cut by 64.0%; 80.5% of prefetched lines used before eviction (34,966 issued, 25,141 used, 3,003 late, 6,818 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
-| target 4 with every prefetch MSHR busy, top level | variant B: worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) over 215 redirects to missing lines, 29 of them with every prefetch MSHR busy. Variant F: missed in 1 of 212 (15 cycles), where demand misses of two blocks abandoned after the last prefetch allocation held the reserve (known issues); seeds 2 and 4 pass in both variants | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) at seeds 1, 2 and 4 in both variants. Seed 1: variant F over 210 redirects to missing lines, 31 of them with every prefetch MSHR busy; variant B over 218, 30 with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 75.4% of 4,000 indirect calls mispredicted; ITTAGE predicted 975 of 1,997 far targets in variant F and 8 in variant B | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
@@ -213,12 +213,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
   why k-induction and `abc pdr` do not close them.
-- Target 4 is missed once in `top_t4_prefetch_busy` (15 cycles in 1 of
-  212 redirects to missing lines, seed 1). Abandoned demand misses now count
-  against the prefetch cap, after which the same miss in variant B is gone
-  at seed 1, but two blocks abandoned while 12 prefetch bursts are in flight
-  still fill the reserve, and with 16 MSHRs no rule that keeps the cap at 12
-  prevents it. The interface states the case.
 - `prefetch_unit_b_toggle` fails: with the hint and prefetch enable bits
   toggled at random during the walk, the engine requested one line that no
   live block touches and stopped twice at a block whose pages are allowed.
