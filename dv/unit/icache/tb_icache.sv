@@ -738,6 +738,8 @@ module tb_icache #(
   pending_t pending[MSHR_COUNT];
   int demand_ars = 0;
   int abandoned_ars = 0;
+  int reclaims_before_ar = 0;
+  int reclaims_after_ar = 0;
   int max_latency = 0;
   int max_adjusted = 0;
   int blocked_cycles = 0;
@@ -750,6 +752,11 @@ module tb_icache #(
     if (rst) begin
       foreach (pending[i]) pending[i].active = 1'b0;
     end else begin
+      for (int i = 0; i < MSHR_COUNT; i++)
+        if (dut.u_miss.reclaim_now[i]) begin
+          if (dut.u_miss.data_st[i]) reclaims_after_ar++;
+          else reclaims_before_ar++;
+        end
       for (int i = 0; i < MSHR_COUNT; i++) begin
         if (pending[i].active) begin
           if (m_axi_arvalid && int'(m_axi_arid) == i && m_axi_araddr[55:6] == pending[i].line) begin
@@ -1080,6 +1087,39 @@ module tb_icache #(
     wait_idle("row 10 check");
   endtask
 
+  // Every MSHR in flight: prefetches at the cap and abandoned demand misses,
+  // first with no AR accepted and then with every AR out, and a redirect to a
+  // missing line after each abandon
+  task automatic test_reclaim();
+    int before_ar = reclaims_before_ar;
+    int after_ar = reclaims_after_ar;
+    // translate the pages first, so that every redirect below misses at once
+    for (int page = 20; page < 24; page++) run_block(va_at(page, 63, 0), 1);
+    wait_idle("reclaim pages");
+    l2_latency_min = 150;
+    l2_latency_max = 160;
+    for (int round = 0; round < 2; round++) begin
+      arready_pct = round == 0 ? 0 : 100;
+      step(2);
+      for (int i = 0; i < PF_MSHR_CAP; i++) prefetch({PREFETCH_PPN + 44'(6 + round), 6'(i)}, 8'(40 + i));
+      for (int i = 0; i < 10; i++) begin
+        push_cmd(CMD_REDIRECT, va_at(20 + i % 4, 16 * round + i, 0));
+        step(4);
+      end
+      arready_pct = 100;
+      wait_idle("reclaim");
+      for (int i = 0; i < 10; i++) run_block(va_at(20 + i % 4, 16 * round + i, 0), 1);
+      wait_idle("reclaim check");
+    end
+    $display("reclaim: %0d MSHRs reclaimed before their AR, %0d after", reclaims_before_ar - before_ar,
+             reclaims_after_ar - after_ar);
+    if (reclaims_before_ar == before_ar) fail("reclaim: no MSHR was reclaimed before its AR");
+    if (reclaims_after_ar == after_ar) fail("reclaim: no MSHR was reclaimed after its AR");
+    arready_pct = 80;
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
   // A demand that finds a prefetch in flight merges into it
   task automatic test_merge();
     logic [63:0] code = va_at(7, 40, 0);
@@ -1408,6 +1448,7 @@ module tb_icache #(
     test_stalled_lookup();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
+    test_reclaim();
     if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
@@ -1423,6 +1464,7 @@ module tb_icache #(
              max_latency_high);
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
+    $display("reclaims: %0d before the AR, %0d after", reclaims_before_ar, reclaims_after_ar);
     $display("backend port valid without a backend redirect: %0d cycles, %0d reads dropped in F1",
              raw_redirects, dropped_reads);
     $display("blocks in F1 read again after a dropped read: %0d, predecode corrections read late: %0d",
