@@ -773,12 +773,12 @@ also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 668 ARs, worst 2 cycles after subtracting the cycles behind a waiting
-       AR (worst 7 before), and 1 miss abandoned before its AR
+     - 698 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before), and 10 misses abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 169 ARs, worst 2 cycles
-   * - MSHRs reclaimed by demand lookups (reference model count)
-     - 1, after its AR (1 to 3 at seeds 2 to 8, all after their AR)
+     - 175 ARs, worst 2 cycles
+   * - MSHRs reclaimed by demand lookups
+     - 13, 6 before their AR and 7 after (13 to 15 at seeds 2 to 8)
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 

@@ -809,7 +809,7 @@ Where requests meet
    * - a demand and a prefetch for the same line
      - one MSHR serves both; a demand that finds the prefetch in flight merges into it, counts as late and marks the line used
    * - a demand miss and every MSHR in flight
-     - the demand reclaims a prefetch-class MSHR, and the reclaimed prefetch counts as ``PF_UNUSED``; see the AXI4 read port
+     - the demand reclaims a prefetch-class MSHR, and a reclaimed engine prefetch counts as ``PF_UNUSED`` (see the AXI4 read port and the prefetch note)
    * - a demand and a prefetch for the same way
      - a prefetch never takes the last way of a set that no miss holds, so a demand finds a victim unless misses already hold every way of the set, in which case it waits for one to finish
    * - a fence and a redirect in one cycle

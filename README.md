@@ -160,8 +160,9 @@ The used share counts late prefetches as used:
 (PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
 both variants over the whole trace. CI stops both runs after 100,000
 instructions (the cold pass and one hot pass), where seed 1 gave a cut of
-66.0% (F) and 64.7% (B), with 80.5% (F) and 80.3% (B) used before eviction
-(`make test-top_target3 test-top_b_target3`).
+65.3% (F) and 64.7% (B), with 80.5% (F) and 80.3% (B) used before eviction
+(`make test-top_target3 test-top_b_target3`). The variant B figures were
+measured before demand lookups reclaimed prefetch MSHRs.
 
 Conditional branches redirected by the backend, per program, in the
 20,000-instruction CI runs (information, not a target; the `conditional
