@@ -322,8 +322,8 @@ one, or the lowest and the highest reclaimable one. A candidate whose line
 equals a needed line of the same lookup is passed over, because that line
 merges into it or waits for it. The first line takes the first usable
 candidate. The second line takes the second candidate when the first line
-allocates, and the first usable one otherwise. Where the old rule found a
-free MSHR, the new one picks the same MSHR.
+allocates, and the first usable one otherwise. Wherever the rule without
+reclaim allocated, this one picks the same MSHR.
 
 A reclaimed MSHR is allocated to the demand line at once, with a new victim
 way chosen while the old request still holds its own. What happens to the
@@ -356,9 +356,9 @@ The old request no longer holds its line. A later miss to that line
 allocates again, so the line can have two ARs outstanding at once on
 different IDs, one of them discarded. Its data then comes from the new burst.
 
-At full size a lookup is left short only when at least 15 MSHRs have
-finished writing, are receiving their burst, are presenting an AR or owe
-more than 5 beats. The bound checker asserts that every demand lookup finds
+A lookup is therefore left short only when 15 or 16 MSHRs (for two lines or
+one) have finished writing, are receiving their burst, are presenting an AR,
+owe more than 5 beats or hold a line of the lookup. The bound checker asserts that every demand lookup finds
 enough free or reclaimable MSHRs for the lines it wants to allocate, that no
 demand MSHR and no MSHR a needed line matches is ever reclaimed, that a
 discarded beat writes and reports nothing, that an AR goes out only on an ID
