@@ -368,9 +368,9 @@ ended.
 
 Two one-line faults were run by hand in copies of the tree against
 ``make test-icache_unit`` (seed 1). With the reclaim mask forced to zero the
-lookup assertion failed at cycle 23,555, and with a discarded beat treated as
-a beat of the MSHR's own request the drain assertion failed at cycle 23,935,
-both in the reclaim test.
+lookup assertion failed at cycle 2,355, and with a discarded beat treated as
+a beat of the MSHR's own request the drain assertion failed at cycle 2,393,
+both in the redirect storm.
 
 A way is held by every live MSHR of the set (check, AR, data or done state,
 stale or not), except an uncached MSHR after its check cycle. A denied MSHR
