@@ -312,9 +312,11 @@ reclaim. It is computed at each edge from the next state:
 
 In the lookup cycle two more MSHRs are removed from the mask, the one whose
 AR is on the channel (AXI does not let it be withdrawn) and the one whose ID
-takes an R beat in that cycle. Both terms come from registers and the R
-channel inputs, and neither the tag compare nor ``s_redirect_valid`` reaches
-the candidate choice.
+takes an R beat in that cycle. The mask and the candidate order therefore
+come from registers and the R channel inputs, and ``s_redirect_valid`` does
+not reach them. The pass-over below does take ``lk_need`` from the tag
+compare, so the compare now selects the allocated index as well as enabling
+it.
 
 The two allocation candidates are the lowest and the highest free MSHR, or
 when fewer than two are free, the free one and then the lowest reclaimable
