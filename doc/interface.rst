@@ -708,7 +708,7 @@ Register port
      - ``PF_UNUSED``
      - RW
      - 0
-     - prefetched lines evicted unused, and the prefetched lines still marked at a ``fence.i``
+     - prefetched lines evicted unused, the prefetched lines still marked at a ``fence.i``, and engine prefetches that a demand lookup reclaims in flight
    * - 0x50
      - ``RAS_DROP``
      - RW
