@@ -295,6 +295,7 @@ module tb_icache #(
     logic [1:0] resp[2];
     longint ready_at;
     int sent;
+    bit reclaimed;  // a later AR reused the ID, so the L1I discards this burst
   } burst_t;
 
   burst_t bursts[$];
@@ -338,11 +339,11 @@ module tb_icache #(
           fail($sformatf("ARCACHE %b for %h", m_axi_arcache, m_axi_araddr));
         if (m_axi_araddr[55:12] == DENY_PPN)
           fail($sformatf("AR to a PMP-denied line %h", m_axi_araddr));
-        foreach (bursts[i]) begin
-          if (bursts[i].id == int'(m_axi_arid)) fail($sformatf("second AR on ID %0d", m_axi_arid));
-          if (bursts[i].addr[55:6] == m_axi_araddr[55:6])
+        // an ID reused while outstanding belongs to a reclaimed request
+        foreach (bursts[i]) if (bursts[i].id == int'(m_axi_arid)) bursts[i].reclaimed = 1'b1;
+        foreach (bursts[i])
+          if (bursts[i].addr[55:6] == m_axi_araddr[55:6] && !bursts[i].reclaimed)
             fail($sformatf("second AR for line %h", m_axi_araddr));
-        end
         b.id = int'(m_axi_arid);
         b.addr = m_axi_araddr;
         b.data[0] = mem_half(m_axi_araddr);
@@ -362,6 +363,7 @@ module tb_icache #(
         b.ready_at = cycle +
             longint'($urandom_range(l2_latency_max - l2_latency_min) + l2_latency_min);
         b.sent = 0;
+        b.reclaimed = 1'b0;
         bursts.push_back(b);
         ar_total++;
         ar_count[m_axi_araddr[55:6]] = (ar_count.exists(m_axi_araddr[55:6]) ?
@@ -374,7 +376,8 @@ module tb_icache #(
         beats_total++;
         bursts[presenting].sent++;
         if (bursts[presenting].sent == 2) begin
-          if (bursts[presenting].resp[0][1] || bursts[presenting].resp[1][1]) begin
+          if ((bursts[presenting].resp[0][1] || bursts[presenting].resp[1][1]) &&
+              !bursts[presenting].reclaimed) begin
             logic [49:0] line;
             line = bursts[presenting].addr[55:6];
             error_marks[line] = (error_marks.exists(line) ? error_marks[line] : 0) + 1;
@@ -386,7 +389,13 @@ module tb_icache #(
       if (presenting < 0) begin
         int ready[$];
         ready.delete();
-        foreach (bursts[i]) if (bursts[i].ready_at <= cycle) ready.push_back(i);
+        // AXI4 returns the bursts of one ID in order
+        foreach (bursts[i]) begin
+          bit oldest;
+          oldest = 1'b1;
+          for (int j = 0; j < i; j++) if (bursts[j].id == bursts[i].id) oldest = 1'b0;
+          if (bursts[i].ready_at <= cycle && oldest) ready.push_back(i);
+        end
         if (!l2_hold && ready.size() != 0 && $urandom_range(99) < rvalid_pct) begin
           presenting = ready[$urandom_range(ready.size()-1)];
         end
@@ -729,6 +738,8 @@ module tb_icache #(
   pending_t pending[MSHR_COUNT];
   int demand_ars = 0;
   int abandoned_ars = 0;
+  int reclaims_before_ar = 0;
+  int reclaims_after_ar = 0;
   int max_latency = 0;
   int max_adjusted = 0;
   int blocked_cycles = 0;
@@ -741,6 +752,11 @@ module tb_icache #(
     if (rst) begin
       foreach (pending[i]) pending[i].active = 1'b0;
     end else begin
+      for (int i = 0; i < MSHR_COUNT; i++)
+        if (dut.u_miss.reclaim_now[i]) begin
+          if (dut.u_miss.data_st[i]) reclaims_after_ar++;
+          else reclaims_before_ar++;
+        end
       for (int i = 0; i < MSHR_COUNT; i++) begin
         if (pending[i].active) begin
           if (m_axi_arvalid && int'(m_axi_arid) == i && m_axi_araddr[55:6] == pending[i].line) begin
@@ -1071,6 +1087,39 @@ module tb_icache #(
     wait_idle("row 10 check");
   endtask
 
+  // Every MSHR in flight: prefetches at the cap and abandoned demand misses,
+  // first with no AR accepted and then with every AR out, and a redirect to a
+  // missing line after each abandon
+  task automatic test_reclaim();
+    int before_ar = reclaims_before_ar;
+    int after_ar = reclaims_after_ar;
+    // translate the pages first, so that every redirect below misses at once
+    for (int page = 20; page < 24; page++) run_block(va_at(page, 63, 0), 1);
+    wait_idle("reclaim pages");
+    l2_latency_min = 150;
+    l2_latency_max = 160;
+    for (int round = 0; round < 2; round++) begin
+      arready_pct = round == 0 ? 0 : 100;
+      step(2);
+      for (int i = 0; i < PF_MSHR_CAP; i++) prefetch({PREFETCH_PPN + 44'(6 + round), 6'(i)}, 8'(40 + i));
+      for (int i = 0; i < 10; i++) begin
+        push_cmd(CMD_REDIRECT, va_at(20 + i % 4, 16 * round + i, 0));
+        step(4);
+      end
+      arready_pct = 100;
+      wait_idle("reclaim");
+      for (int i = 0; i < 10; i++) run_block(va_at(20 + i % 4, 16 * round + i, 0), 1);
+      wait_idle("reclaim check");
+    end
+    $display("reclaim: %0d MSHRs reclaimed before their AR, %0d after", reclaims_before_ar - before_ar,
+             reclaims_after_ar - after_ar);
+    if (reclaims_before_ar == before_ar) fail("reclaim: no MSHR was reclaimed before its AR");
+    if (reclaims_after_ar == after_ar) fail("reclaim: no MSHR was reclaimed after its AR");
+    arready_pct = 80;
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
   // A demand that finds a prefetch in flight merges into it
   task automatic test_merge();
     logic [63:0] code = va_at(7, 40, 0);
@@ -1399,6 +1448,7 @@ module tb_icache #(
     test_stalled_lookup();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
+    test_reclaim();
     if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
@@ -1414,6 +1464,7 @@ module tb_icache #(
              max_latency_high);
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
+    $display("reclaims: %0d before the AR, %0d after", reclaims_before_ar, reclaims_after_ar);
     $display("backend port valid without a backend redirect: %0d cycles, %0d reads dropped in F1",
              raw_redirects, dropped_reads);
     $display("blocks in F1 read again after a dropped read: %0d, predecode corrections read late: %0d",
