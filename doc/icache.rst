@@ -67,29 +67,30 @@ refill write, which waits in the beat buffer. An ordinary read waits for every
 refill write.
 
 The redirect read is launched from the port, not from the FTQ's checked
-request. Whenever ``s_redirect_valid`` is high, F0 reads at
-``s_redirect_target`` and every refill and move write waits, whether or not
-the FTQ accepts the redirect. Otherwise a predecode correction
+request. Whenever ``s_redirect_valid`` and ``s_redirect_ready`` are high, F0
+reads at ``s_redirect_target`` and every refill and move write waits, whether
+or not the redirect names a live entry. A redirect held with
+``s_redirect_ready`` low is not read, so refills of its target line complete
+while it waits. Otherwise a predecode correction
 (``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The macro address and the
 write decision therefore do not wait on the FTQ's live check of
 ``s_redirect_idx``. The check arrives later in the cycle and only decides
 what F1 keeps:
 
-- a backend redirect that fires, or a predecode correction without
-  ``s_redirect_valid``, keeps its read and follows the chain above;
+- a backend redirect that fires, or a predecode correction without a backend
+  redirect read, keeps its read and follows the chain above;
 - a backend redirect that does not fire leaves a read that F1 drops in the
   next cycle, and the block that F0 would have read waits in the fetch
   buffer until a cycle without a redirect read;
-- a predecode correction that wins the FTQ while ``s_redirect_valid`` is high
-  restarts the fetch buffer with its target unread, and the target is read
+- a predecode correction that wins the FTQ in the cycle of a backend redirect
+  read restarts the fetch buffer with its target unread, and the target is read
   from the buffer in the same way.
 
 A dropped read raises no ``ic_tlb_valid`` and never reaches F2, so it makes
 no MSHR allocation, PLRU touch, mark write or prefetch request. It also
 replaces the macro outputs of a block held in F1, so that block goes back to
 the fetch buffer and is read again. A write that yields to a redirect that
-does not fire waits one cycle, or as long as the backend holds the redirect
-while ``s_redirect_ready`` is low.
+does not fire waits one cycle.
 
 F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
 rather than the raw macro outputs (2,048 bits). The line select in F2 then only
@@ -395,7 +396,7 @@ finds the line denied.
 R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle. A beat accepted in cycle r
 is written in cycle r+1 at the earliest. A write to the macros waits in any
-cycle with a redirect read (``s_redirect_valid`` or ``ftq_f0_pdr``), while a stale or uncached beat never waits. The
+cycle with a redirect read (``s_redirect_valid`` with ``s_redirect_ready``, or ``ftq_f0_pdr``), while a stale or uncached beat never waits. The
 first beat writes the tag (both copies), clears the victim's valid bit and
 writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in

@@ -755,12 +755,13 @@ than the prediction unit and the FTQ reads the override in cycle t.
   walk request, MSHR allocation, PLRU update or prefetched-mark write, and no
   prefetch request is made for it.
 * The L1I reads ``s_redirect_target`` in every cycle in which
-  ``s_redirect_valid`` is high, before the FTQ has checked the redirect. When
-  the redirect is not accepted in that cycle, F1 drops the read in the next
+  ``s_redirect_valid`` and ``s_redirect_ready`` are high, before the FTQ has
+  checked that the redirect names a live entry. When the redirect does not
+  fire in that cycle, F1 drops the read in the next
   cycle with the same rules as a dropped block above. The block that F0 would
   otherwise have read, and a block held in F1 whose macro outputs the read
   replaced, are read again from the fetch buffer in the next cycle without
-  ``s_redirect_valid``. A predecode correction in such a cycle waits for its
+  such a redirect. A predecode correction in such a cycle waits for its
   read in the same way.
 * An override costs the prediction stream one bubble from P2 and two from P3.
   The registered flush adds none, because F0 takes the new target from P1 in
@@ -777,7 +778,7 @@ Where requests meet
    * - backend redirect and a refill write in the same cycle
      - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
    * - ``s_redirect_valid`` high while ``s_redirect_ready`` is low, and a refill write
-     - the write waits as for an accepted redirect, in every cycle in which the redirect waits, because the L1I yields to the port's valid alone
+     - the write goes ahead and ordinary fetch reads continue, because the L1I reads and yields only for a redirect with ``s_redirect_ready`` high
    * - a refill and a lookup of the same line
      - the lookup either hits the completed line or waits for the fill; the line gets one AR and one MSHR
    * - a refill and a lookup of the same set, different line

@@ -159,13 +159,14 @@ module dmi_icache #(
   wire             redirect_take = ftq_f0_valid && ftq_f0_redirect;
 
   // REDIRECT READ
-  // The macros are read for the raw redirect valid of the port, with the
-  // port's target, so the read and the refill write decision do not wait on
-  // the FTQ's live check. A read that turns out wrong is dropped in F1.
-  // A predecode redirect that loses the port to a backend redirect which does
-  // not fire is such a read, and it is read again from the fetch buffer. With
-  // the raw valid high, ftq_flush_all tells a backend redirect from it,
-  // because a fence flush closes F0 to a predecode redirect.
+  // The macros are read for the port's redirect valid, which the top level
+  // gates with the FTQ's ready, with the port's target, so the read and the
+  // refill write decision do not wait on the FTQ's live check. A read that
+  // turns out wrong is dropped in F1. A predecode redirect that loses the
+  // port to a backend redirect which does not fire is such a read, and it is
+  // read again from the fetch buffer. With the valid high, ftq_flush_all
+  // tells a backend redirect from it, because a fence flush closes F0 to a
+  // predecode redirect.
   wire             redirect_read = s_redirect_valid || ftq_f0_pdr;
   wire             read_good = redirect_take && (!s_redirect_valid || ftq_flush_all);
   wire             f1_reread;

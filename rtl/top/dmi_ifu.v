@@ -118,6 +118,12 @@ module dmi_ifu #(
   wire                       hint_valid;
 
   assign s_redirect_ready = redirect_ready && !rst;
+
+  // A redirect held with ready low would stop every refill write while it
+  // waits, so the L1I reads and yields only for a redirect the FTQ can take.
+  // The ready is a compare of the index with the youngest entry, well ahead
+  // of the live check.
+  wire redirect_offer = s_redirect_valid && redirect_ready;
   assign s_commit_ready   = commit_ready && !rst;
   assign s_fence_ready    = fence_ready && !rst;
   assign s_reg_req_ready  = reg_req_ready && !rst;
@@ -528,7 +534,7 @@ module dmi_ifu #(
       .ftq_f0_redirect(ftq_f0_redirect),
       .ftq_f0_pdr     (ftq_f0_pdr),
       .ftq_f0_read_start(ftq_f0_read_start),
-      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_valid(redirect_offer),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
