@@ -204,3 +204,7 @@ the review's columns.
      - medium
      - An abandoned block's MSHRs join the prefetch class even past the cap and count against it. That still let two blocks abandoned in a row beside 12 prefetches fill all 16 MSHRs (``top_t4_prefetch_busy``, seed 1, 15 cycles). A demand lookup short of free MSHRs now reclaims prefetch-class MSHRs chosen from a registered mask. A reclaimed MSHR whose AR is out leaves a drain count on its ID, and the owed burst, which AXI4 returns ahead of the new request's, is accepted and discarded.
      - ``top_t4_prefetch_busy`` and ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1, 2 and 4 in both variants), ``icache_unit`` and ``icache_unit_b`` (reclaim before and after the AR, and row 10's redirect storm), the miss unit's bound checker (a lookup always finds a free or reclaimable MSHR, owed beats write nothing) in every simulation with the miss unit, ``formal-mshr``, ``formal-mshr_b`` and ``make model``.
+   * - A backend redirect on the youngest entry of a full FTQ waits with ``s_redirect_ready`` low for a commit. The L1I read the redirect target and held every refill write for the port's valid alone, so a target line whose last beat arrived during the wait was still in the beat buffer when the accepted redirect read it. In ``top_ftq_full_refill`` (seed 1) the first instruction reached decode 10 cycles after acceptance.
+     - medium
+     - The L1I reads the redirect target and holds refill writes only for a redirect with ``s_redirect_ready`` high. The ready is a compare of the index with the youngest entry, ahead of the live check, so the read still does not wait on it.
+     - ``top_ftq_full_refill`` and ``top_b_ftq_full_refill`` (50 redirects held while their target lines refill, target 1 worst 5 cycles at seeds 1, 4 and 5 in variant F and 1 and 5 in variant B), ``top_ftq_full``, ``top_redirect_latency_traffic``.
