@@ -218,7 +218,7 @@ time and never reads a parcel of a faulting line.
    * - ``deliver_predecode``
      - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
    * - ``deliver_flow``
-     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` stalls, overrides that drop D1 and replay, backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with a packet in the first cycle after reset, decode stalls that fill the buffer, and random initial state; every lane, record and correction is checked, and the run fails if any of these cases is not reached
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; every lane, record and correction is checked, and the run fails if any of these cases is not reached
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
 

@@ -252,11 +252,12 @@ module tb_deliver;
     lane_t lane;
   } expect_t;
 
-  plan_t plan[$];
   packet_t packets[$];
   expect_t expect_lanes[$];
   pd_t expect_pd[$];
   bit waiting_pdr = 0;
+  int pdr_full_left = 0;  // cycles the FTQ stays full behind a correcting youngest entry
+  int pdr_taken_at = -100;
   ptr_t pdr_ptr_expected;
   exit_t pdr_exit_expected;
   logic [63:0] pdr_target_expected;
@@ -265,6 +266,19 @@ module tb_deliver;
   bit pend_state = 0;
   logic [15:0] pend_parcel_state;
   int errors = 0;
+
+  // L1I OFFER STATE
+  bit offered_any = 0;  // a packet of this path has been offered
+  ptr_t youngest_offered;
+  bit offer_held = 0;  // the packet offered in the last cycle was not taken
+  int hold_until = 0;  // no packet younger than hold_ptr before this cycle
+  int override_at = -100;
+  ptr_t hold_ptr;
+
+  function automatic bit is_younger(ptr_t a, ptr_t b);
+    ptr_t distance = a - b;
+    return distance != 0 && distance <= FTQ_ENTRIES;
+  endfunction
 
   // COVERAGE
   int cover_blocks = 0;
@@ -355,8 +369,6 @@ module tb_deliver;
     );
     ftq_exit[next_ptr[IDX_W-1:0]] = b.predicted;
     ftq_start[next_ptr[IDX_W-1:0]] = next_start;
-    plan.push_back(b);
-    if (plan.size() > 16) void'(plan.pop_front());
     packets.push_back(b.packet);
     foreach (b.result.lanes[n]) expect_lanes.push_back('{next_ptr[IDX_W-1:0], b.result.lanes[n]});
     expect_pd.push_back('{next_ptr, b.result.records});
@@ -383,6 +395,9 @@ module tb_deliver;
           next_start + 2 * (b.predicted.offset + 1);
       int fillers = $urandom_range(0, 2);
       waiting_pdr = 1;
+      // The FTQ holds a correction back only when it is full and the corrected
+      // block is its youngest entry, until a commit frees a slot.
+      if (fillers == 0 && $urandom_range(0, 1) == 1) pdr_full_left = $urandom_range(1, 12);
       pdr_ptr_expected = next_ptr;
       pdr_exit_expected = b.result.final_exit;
       if (b.result.final_exit.cfi == CFI_JUMP || b.result.final_exit.cfi == CFI_CALL)
@@ -403,8 +418,10 @@ module tb_deliver;
 
   // Starts a new path, as a backend redirect does.
   function automatic void new_path(logic [63:0] start);
-    plan.delete();
     packets.delete();
+    offered_any = 0;
+    offer_held = 0;
+    hold_until = 0;
     expect_lanes.delete();
     expect_pd.delete();
     waiting_pdr = 0;
@@ -524,10 +541,11 @@ module tb_deliver;
 
   task automatic drive_cycle();
     int since = cycle - redirect_at;
+    bit pdr_take;
     flush_all_now = 0;
     override_now  = 0;
 
-    // Reset in mid-traffic, with a packet offered throughout
+    // Reset in mid-traffic. The L1I offers nothing while it is in reset.
     if (reset_left == 0 && !latency_mode && since > 6 && $urandom_range(0, 599) == 0) begin
       reset_left = $urandom_range(1, 3);
       cover_resets++;
@@ -540,7 +558,9 @@ module tb_deliver;
       ftq_flush_valid = 0;
       ftq_pdr_ready = 1'($urandom_range(0, 1));
       m_dec_ready = 1'($urandom_range(0, 1));
-      ic_pkt_valid = 1;
+      ic_pkt_valid = 0;
+      offer_held = 0;
+      pdr_full_left = 0;
       return;
     end
     rst = 0;
@@ -551,17 +571,28 @@ module tb_deliver;
       next_redirect = cycle + (latency_mode ? 30 : $urandom_range(20, 200));
     end
 
-    // Override of a block in D2 or older, dropping younger blocks in D1
-    if (!flush_all_now && !waiting_pdr && !dl_pdr_valid && $urandom_range(
-            0, 99
-        ) < 3 && since > 6) begin
-      if (u_dut.u_d2.valid_reg) begin
+    // Registered flush of an override. The overriding block was written by P1
+    // at least two cycles ago, after every block that fetch has offered, so the
+    // flush names the youngest offered block or one not yet offered. Only a
+    // P3 override of the block that P2 overrode can follow in the next cycle.
+    if (!flush_all_now && !waiting_pdr && !dl_pdr_valid && offered_any && since > 6 &&
+        cycle - pdr_taken_at > 2) begin
+      if (cycle == override_at + 1) begin
+        if ($urandom_range(0, 99) < 20) begin
+          override_now = 1;
+          override_ptr = hold_ptr;
+        end
+      end else if (cycle > override_at + 1 && $urandom_range(0, 99) < 3) begin
         override_now = 1;
-        override_ptr = u_dut.u_d2.ptr_reg;
-      end else if (u_dut.u_d1.valid_reg) begin
-        override_now = 1;
-        override_ptr = u_dut.u_d1.ptr_reg - 1'b1;
+        override_ptr = youngest_offered;
+        if (packets.size() > 0 && $urandom_range(0, 1) == 1)
+          override_ptr = packets[$urandom_range(0, packets.size() - 1)].ptr;
       end
+    end
+    if (override_now) begin
+      override_at = cycle;
+      hold_until  = cycle + 2;
+      hold_ptr    = override_ptr;
     end
 
     ftq_flush_all   = flush_all_now;
@@ -569,9 +600,15 @@ module tb_deliver;
     ftq_flush_ptr   = 0;
 
     // Correction handshake
-    ftq_pdr_ready   = !flush_all_now && ($urandom_range(0, 99) < 70);
-    if (dl_pdr_valid && !ftq_pdr_ready) cover_pdr_stall++;
-    if (dl_pdr_valid && ftq_pdr_ready) begin
+    if (pdr_full_left > 0 && dl_pdr_valid) begin
+      pdr_full_left--;
+      ftq_pdr_ready = 0;
+      cover_pdr_stall++;
+    end else begin
+      ftq_pdr_ready = !flush_all_now;
+    end
+    pdr_take = dl_pdr_valid && ftq_pdr_ready;
+    if (pdr_take) begin
       ftq_flush_valid = 1;
       ftq_flush_ptr   = dl_pdr_ptr;
     end else if (override_now) begin
@@ -589,23 +626,33 @@ module tb_deliver;
     end
     if (latency_mode || since <= 6) m_dec_ready = 1;
 
-    // Packet offer
+    // Packet offer. F2 holds its first packet two cycles after the F0 read of
+    // a redirect, a correction or the boot block, keeps a packet that waits
+    // for predecode, and withdraws one that the flush of its cycle drops,
+    // which every queued packet is in a correction cycle. The blocks after an
+    // override are read again from F0 in the flush cycle, so they reach F2
+    // two cycles later.
     while (packets.size() < 3 && !waiting_pdr && !flush_all_now && since >= 2) plan_block(0);
     ic_pkt_valid = 0;
-    if (packets.size() > 0 && !flush_all_now && since != 1) begin
-      ic_pkt_valid = (since == 2) || latency_mode || ($urandom_range(0, 99) < 85);
+    if (packets.size() > 0 && !flush_all_now && !pdr_take && since >= 2 &&
+        cycle - pdr_taken_at >= 2 &&
+        !(cycle < hold_until && is_younger(packets[0].ptr, hold_ptr))) begin
+      ic_pkt_valid = offer_held || (since == 2) || latency_mode || ($urandom_range(0, 99) < 85);
       ic_pkt_ptr = packets[0].ptr;
       ic_pkt_start = packets[0].start;
       ic_pkt_data = packets[0].data;
       ic_pkt_fault_lo = 2'(packets[0].fault_lo);
       ic_pkt_fault_hi = 2'(packets[0].fault_hi);
     end
+    if (ic_pkt_valid) begin
+      offered_any = 1;
+      youngest_offered = ic_pkt_ptr;
+    end
   endtask
 
   // HANDSHAKES AT THE COMING EDGE
   task automatic sample_cycle();
     int since = cycle - redirect_at;
-    int first;
     if (trace)
       $display(
           "%0d: fa %0d fv %0d/%0d pkt %0d/%0d ptr %0d start %h | d1 %0d/%0d d2 %0d/%0d %h ftq %h | pdr %0d/%0d wait %0d | dec %0d/%0d %b",
@@ -683,32 +730,23 @@ module tb_deliver;
         waiting_pdr = 0;
         packets.delete();
         next_ptr = pdr_ptr_expected + 1'b1;
+        pdr_taken_at = cycle;
+        youngest_offered = pdr_ptr_expected;
       end
     end
 
     // Packet accepted
     if (ic_pkt_valid && dl_pkt_ready && packets.size() > 0) void'(packets.pop_front());
+    offer_held = ic_pkt_valid && !dl_pkt_ready;
 
     if (!u_dut.u_ibuf.space_ok) cover_full_buffer++;
 
-    // Override: replay every planned block younger than the kept one
-    if (override_now && !(dl_pdr_valid && ftq_pdr_ready)) begin
-      cover_overrides++;
-      first = plan.size();
-      packets.delete();
-      for (int n = plan.size() - 1; n >= 0; n--) begin
-        if (plan[n].packet.ptr == ptr_t'(override_ptr + 1'b1)) begin
-          first = n;
-          break;
-        end
-      end
-      for (int n = first; n < plan.size(); n++) packets.push_back(plan[n].packet);
-    end
+    if (override_now) cover_overrides++;
 
-    // The first packet of a new path is offered in the first cycle after reset
+    // The boot block is read in the first cycle after reset
     if (in_reset) begin
       if (reset_left == 0) begin
-        redirect_at = cycle - 1;
+        redirect_at = cycle + 1;
         redirect_start = BASE + 2 * $urandom_range(0, MEM_BYTES / 2 - 1);
         new_path(redirect_start);
         plan_block(1);
