@@ -216,16 +216,32 @@ reads are 64-to-1 multiplexers on the entry flops.
 Verification
 ------------
 
-The testbench (``dv/unit/ftq``) drives random stand-ins for the BPU (P1 with
-stalls, P2 and P3 overrides, now and then of an arbitrary undelivered entry),
-the icache (random ``ic_f0_ready``), delivery (D2 reads, records, predecode
-corrections held by ``ftq_pdr_ready``) and the backend (redirects to delivered
-entries, often the youngest, fences with their following ``REFETCH``, commit
-stalls that fill the queue, in-order commits). Resets are asserted in
-mid-traffic. A queue model written from the interface notes predicts every
-output every cycle. On top of it, each committed entry must have been fetched
-exactly once on its final path, and the committed blocks must chain through
-their final exits from the boot address.
+The testbench (``dv/unit/ftq``) drives random stand-ins that do only what
+the neighbouring units can do:
+
+* the BPU offers a P1 block in every cycle, P2 overrides only the block that
+  P1 wrote in the cycle before, and P3 overrides only the block that left P2
+  in the cycle before, when its exit is a taken ``IJUMP`` or ``ICALL``,
+  changing the target alone;
+* the icache holds handed-over blocks in a 4-entry fetch buffer, raises
+  ``ic_f0_ready`` while it has room (never in reset), and parks a block now
+  and then for a miss;
+* delivery reads D2 two cycles after F2, writes the records in the next
+  cycle, and raises a correction there (a direct jump at any offset, or a
+  fall-through at offset 15) that it holds until ``ftq_pdr_ready``;
+* the prefetch engine walks written blocks within its lead of fetch, sends
+  advances and stops of walked blocks from flops one cycle later, and decides
+  nothing in a flush cycle;
+* the backend redirects delivered entries, often the youngest, follows fences
+  with a ``REFETCH``, stalls commit until the queue fills, and commits in
+  order.
+
+Resets are asserted in mid-traffic. A queue model written from the interface
+notes predicts every output every cycle. On top of it, each committed entry
+must have been fetched exactly once on its final path, the committed blocks
+must chain through their final exits from the boot address, and no block
+handed to F0 two or more cycles before an override may be younger than the
+override's entry.
 
 .. list-table::
    :header-rows: 1

@@ -120,16 +120,13 @@ module tb_ftq;
   int unsigned seed = 1;
   int cycles = 20000;
   int mode_full = 0;  // directed full-queue scenario first
-  int p1_rate = 85;
-  int f0_ready_rate = 70;
   int cm_ready_rate = 80;
   int commit_rate = 60;
   int redirect_rate = 3;
   int pdr_rate = 8;
-  int p2_rate = 10;
-  int p3_rate = 6;
+  int p2_rate = 20;
+  int p3_rate = 90;  // of blocks with a taken indirect exit
   int fence_rate = 1;
-  int stray_rate = 5;
   int reset_rate = 2;  // per mille
 
   int errors = 0;
@@ -518,66 +515,51 @@ module tb_ftq;
     end
   endtask
 
-  bit p1_restart;  // the target block is written in the cycle after a redirect
-
+  // P1 offers a block in every cycle. P2 can override only the block that P1
+  // wrote in the cycle before, and P3 only the block that was in P2 in the
+  // cycle before, keeping its taken indirect exit and changing the target.
   task automatic bpu_drive();
-    int stray_first;
-    stray_first = q.size();
-    while (stray_first > 0 && !q[stray_first-1].delivered) stray_first--;
-    // reaching back past delivery is safe while the backend holds no redirect
-    if (!redirect_have && !fence_pending && stray_first > 1 && !q[stray_first-1].redirected &&
-        chance(
-            50
-        ))
-      stray_first--;
-    bp_p1_valid = 0;
+    int p3_pos;
+    bit p3_indirect;
     bp_p2_valid = 0;
     bp_p3_valid = 0;
-    if (!p1_have && (p1_restart || chance(p1_rate))) begin
+    if (!p1_have) begin
       p1_block.start = bpu_next;
       random_exit(bpu_next, p1_block.taken, p1_block.offset, p1_block.cfi, p1_block.target);
       p1_block.sweep = chance(10);
       p1_have = 1;
     end
-    bp_p1_valid = p1_have;
+    bp_p1_valid = 1;
     bp_p1_start = p1_block.start;
     bp_p1_taken = p1_block.taken;
     bp_p1_offset = p1_block.offset;
     bp_p1_cfi = p1_block.cfi;
     bp_p1_target = p1_block.target;
     bp_p1_sweep = p1_block.sweep;
-    // An override of any written entry not yet delivered, in any age order
-    if (stray_first < q.size() && rnd(100) < stray_rate) begin
-      bp_p2_valid = 1;
-      bp_p2_ptr   = (FTQ_IDX_W + 1)'(ptr_of(stray_first + rnd(q.size() - stray_first)));
-      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
-    end else if (p2_slot_valid && chance(p2_rate)) begin
+
+    bp_p2_ptr = (FTQ_IDX_W + 1)'($urandom);
+    random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
+    if (p2_slot_valid && chance(p2_rate)) begin
       bp_p2_valid = 1;
       bp_p2_ptr   = (FTQ_IDX_W + 1)'(p2_slot_ptr);
-      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
-    end else begin
-      bp_p2_ptr = (FTQ_IDX_W + 1)'($urandom);
-      random_exit(rnd_addr(), bp_p2_taken, bp_p2_offset, bp_p2_cfi, bp_p2_target);
     end
-    if (stray_first < q.size() && rnd(100) < stray_rate) begin
-      bp_p3_valid = 1;
-      bp_p3_ptr   = (FTQ_IDX_W + 1)'(ptr_of(stray_first + rnd(q.size() - stray_first)));
-      random_exit(rnd_addr(), bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target);
-    end else if (p3_slot_valid && chance(p3_rate)) begin
+
+    bp_p3_ptr = (FTQ_IDX_W + 1)'($urandom);
+    random_exit(rnd_addr(), bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target);
+    p3_pos = pos_of(p3_slot_ptr);
+    p3_indirect = p3_slot_valid && p3_pos < q.size() && q[p3_pos].taken &&
+        q[p3_pos].cfi inside {`DMI_CFI_IJUMP, `DMI_CFI_ICALL};
+    if (p3_indirect && chance(p3_rate)) begin
       bp_p3_valid = 1;
       bp_p3_ptr = (FTQ_IDX_W + 1)'(p3_slot_ptr);
       bp_p3_taken = 1;
-      bp_p3_offset = 4'(rnd(16));
-      bp_p3_cfi = `DMI_CFI_IJUMP;
+      bp_p3_offset = q[p3_pos].offset;
+      bp_p3_cfi = q[p3_pos].cfi;
       bp_p3_target = rnd_addr();
-    end else begin
-      bp_p3_ptr = (FTQ_IDX_W + 1)'($urandom);
-      random_exit(rnd_addr(), bp_p3_taken, bp_p3_offset, bp_p3_cfi, bp_p3_target);
     end
   endtask
 
   task automatic bpu_update();
-    p1_restart = d_restart;
     if (d_restart) begin
       bpu_next = d_target;
       p1_have = 0;
@@ -609,15 +591,21 @@ module tb_ftq;
   endtask
 
   // FETCH AND DELIVERY STAND-IN
+  // The fetch buffer holds a block from its F0 hand-over until F2 passes it to
+  // D1. D2 reads the FTQ, and the next stage (out) writes the block's records
+  // and holds a correction until the FTQ takes it.
+  localparam int FETCH_BUFFER = 4;
+
   typedef struct {
     int ptr;
     int push_cycle;
     int ready_cycle;
   } block_t;
   block_t pipe[$];
-  bit d2_have;
-  block_t d2_block;
-  bit d2_pdr;
+  bit d1_have, d2_have, out_have;
+  block_t d1_block, d2_block, out_block;
+  int d2_cycles;  // D2 cycles left, two for a block of more than 8 instructions
+  bit out_pdr, out_pd_done;
   bit pdr_taken_pick;
   bit [3:0] pdr_offset_pick;
   bit [2:0] pdr_cfi_pick;
@@ -630,7 +618,7 @@ module tb_ftq;
   endfunction
 
   task automatic deliver_drive();
-    ic_f0_ready = chance(f0_ready_rate);
+    ic_f0_ready = !rst && pipe.size() < FETCH_BUFFER;
     dl_pdr_valid = 0;
     dl_pd_valid = 0;
     dl_d2_ptr = (FTQ_IDX_W + 1)'($urandom);
@@ -645,11 +633,11 @@ module tb_ftq;
     dl_pdr_offset = 0;
     dl_pdr_cfi = 0;
     dl_pdr_target = rnd_addr();
-    if (!d2_have) return;
-    dl_d2_ptr  = (FTQ_IDX_W + 1)'(d2_block.ptr);
-    dl_pd_ptr  = dl_d2_ptr;
-    dl_pdr_ptr = dl_d2_ptr;
-    if (d2_pdr) begin
+    if (d2_have) dl_d2_ptr = (FTQ_IDX_W + 1)'(d2_block.ptr);
+    if (!out_have) return;
+    dl_pd_ptr  = (FTQ_IDX_W + 1)'(out_block.ptr);
+    dl_pdr_ptr = dl_pd_ptr;
+    if (out_pdr) begin
       dl_pdr_valid = 1;
       dl_pdr_taken = pdr_taken_pick;
       dl_pdr_offset = pdr_offset_pick;
@@ -658,9 +646,9 @@ module tb_ftq;
     end
   endtask
 
-  // The block completes D2 in the cycle its records are written
+  // Records are written once, in the first cycle after D2
   task automatic deliver_records();
-    dl_pd_valid = d2_have && (!d2_pdr || ftq_pdr_ready);
+    dl_pd_valid = out_have && !out_pd_done;
   endtask
 
   task automatic check_d2();
@@ -680,8 +668,10 @@ module tb_ftq;
 
   // Outputs seen before the clock edge
   bit seen_flush_all, seen_flush_valid, seen_f0_valid, seen_f0_redirect, seen_pd_valid;
-  bit seen_f0_ready;
+  bit seen_f0_ready, seen_pdr_taken;
   logic [FTQ_IDX_W:0] seen_flush_ptr, seen_f0_ptr;
+  bit seen_pf_flush;
+  int seen_pf_ptr, seen_fetch_ptr, seen_predict_ptr;
 
   task automatic sample_outputs();
     seen_flush_all = ftq_flush_all;
@@ -692,82 +682,122 @@ module tb_ftq;
     seen_f0_ptr = ftq_f0_ptr;
     seen_f0_ready = ic_f0_ready;
     seen_pd_valid = dl_pd_valid;
+    seen_pdr_taken = dl_pdr_valid && ftq_pdr_ready;
     seen_override = d_override;
     seen_override_ptr = d_trunc_ptr;
+    seen_pf_flush = ftq_pf_flush;
+    seen_pf_ptr = int'(ftq_pf_ptr);
+    seen_fetch_ptr = int'(ftq_fetch_ptr);
+    seen_predict_ptr = int'(ftq_predict_ptr);
+    engine_hold = 0;
   endtask
 
-  // A stray override names blocks that the real pipeline holds only in F0
-  // and F1. Blocks launched two or more cycles earlier stand for F2 and
-  // beyond and are dropped here, and the registered flush must drop the rest.
+  // F0 never takes a block before P1 writes it, so a block handed over two or
+  // more cycles before an override, which stands for F2 and beyond, is never
+  // younger than the override's entry. The registered flush drops the rest.
   bit seen_override;
   int seen_override_ptr;
 
   task automatic deliver_update();
-    bit completed;
-    completed = d2_have && seen_pd_valid;
     if (seen_override && !seen_flush_all) begin
-      block_t kept[$];
       foreach (pipe[index])
-      if (pipe[index].push_cycle >= cycle - 1 ||
-          !older_than(pipe[index].ptr, seen_override_ptr))
-        kept.push_back(pipe[index]);
-      pipe = kept;
-      if (d2_have && older_than(d2_block.ptr, seen_override_ptr)) begin
-        d2_have   = 0;
-        completed = 0;
+      if (pipe[index].push_cycle < cycle - 1 && older_than(pipe[index].ptr, seen_override_ptr))
+        fail($sformatf("block %0d, fetched in cycle %0d, younger than the override of %0d",
+                       pipe[index].ptr, pipe[index].push_cycle, seen_override_ptr));
+      if (d1_have && older_than(d1_block.ptr, seen_override_ptr))
+        fail($sformatf("block %0d in D1 younger than the override of %0d", d1_block.ptr,
+                       seen_override_ptr));
+      if (d2_have && older_than(d2_block.ptr, seen_override_ptr))
+        fail($sformatf("block %0d in D2 younger than the override of %0d", d2_block.ptr,
+                       seen_override_ptr));
+    end
+
+    // the block after D2 leaves once its records are out and any correction is taken
+    if (out_have) begin
+      if (seen_pd_valid) out_pd_done = 1;
+      if (out_pd_done && (!out_pdr || seen_pdr_taken)) begin
+        int pos;
+        pos = pos_of(out_block.ptr);
+        if (pos < q.size()) q[pos].delivered = 1;
+        out_have = 0;
       end
     end
+
     // a flush drops blocks in flight, but not the request of the same cycle
     if (seen_flush_all) begin
       pipe.delete();
-      d2_have   = 0;
-      completed = 0;
+      d1_have  = 0;
+      d2_have  = 0;
+      out_have = 0;
     end else if (seen_flush_valid) begin
       block_t kept[$];
       foreach (pipe[index])
       if (!older_than(pipe[index].ptr, int'(seen_flush_ptr))) kept.push_back(pipe[index]);
       pipe = kept;
-      if (d2_have && older_than(d2_block.ptr, int'(seen_flush_ptr))) begin
-        d2_have   = 0;
-        completed = 0;
-      end
+      if (d1_have && older_than(d1_block.ptr, int'(seen_flush_ptr))) d1_have = 0;
+      if (d2_have && older_than(d2_block.ptr, int'(seen_flush_ptr))) d2_have = 0;
+      if (out_have && older_than(out_block.ptr, int'(seen_flush_ptr))) out_have = 0;
     end
-    if (completed) begin
-      int pos;
-      pos = pos_of(d2_block.ptr);
-      if (pos < q.size()) q[pos].delivered = 1;
-      d2_have = 0;
-    end
+
+    // a redirect restarts the fetch buffer with its target
     if (seen_f0_valid && (seen_f0_redirect || seen_f0_ready)) begin
       block_t b;
       b.ptr = int'(seen_f0_ptr);
       b.push_cycle = cycle;
-      b.ready_cycle = cycle + 3 + rnd(4);
+      b.ready_cycle = cycle + 2;
+      // a demand miss parks the block in F2 and holds everything behind it
+      if (chance(8)) b.ready_cycle += 6 + rnd(30);
+      if (seen_f0_redirect) pipe.delete();
       pipe.push_back(b);
+    end
+  endtask
+
+  task automatic pick_correction();
+    int pos;
+    pos = pos_of(d2_block.ptr);
+    if (chance(50)) begin
+      // a direct jump or call found, or a direct target fixed
+      pdr_offset_pick = 4'(rnd(16));
+      pdr_taken_pick = 1;
+      pdr_cfi_pick = chance(15) ? `DMI_CFI_BRANCH : chance(50) ? `DMI_CFI_CALL : `DMI_CFI_JUMP;
+      pdr_target_pick = rnd_addr();
+    end else begin
+      // a block extended to its last halfword
+      pdr_offset_pick = 4'd15;
+      pdr_taken_pick = 0;
+      pdr_cfi_pick = chance(50) ? `DMI_CFI_BRANCH : `DMI_CFI_NONE;
+      if (pos < q.size()) pdr_target_pick = q[pos].start + 64'd32;
+      else pdr_target_pick = rnd_addr();
     end
   endtask
 
   // Runs after the model update, so the new D2 block sees the updated queue
   task automatic deliver_advance();
-    if (d2_have || pipe.size() == 0 || pipe[0].ready_cycle > cycle) return;
-    d2_block = pipe.pop_front();
-    d2_have  = 1;
-    d2_pdr   = chance(pdr_rate);
-    if (d2_pdr) begin
-      int pos;
-      pos = pos_of(d2_block.ptr);
-      pdr_offset_pick = 4'(rnd(16));
-      if (chance(50)) begin
-        pdr_taken_pick = 1;
-        pdr_cfi_pick = chance(50) ? `DMI_CFI_CALL : `DMI_CFI_JUMP;
-        pdr_target_pick = rnd_addr();
-      end else begin
-        pdr_taken_pick = 0;
-        pdr_cfi_pick   = chance(50) ? `DMI_CFI_BRANCH : `DMI_CFI_NONE;
-        if (pos < q.size())
-          pdr_target_pick = q[pos].start + ({59'b0, pdr_offset_pick, 1'b0} + 64'd2);
-        else pdr_target_pick = rnd_addr();
+    bit hold;
+    hold = out_have && out_pdr;
+    if (d2_have && !hold && d2_cycles > 1) d2_cycles--;
+    else if (d2_have && !out_have) begin
+      out_block = d2_block;
+      out_have = 1;
+      out_pd_done = 0;
+      out_pdr = chance(pdr_rate);
+      d2_have = 0;
+      if (out_pdr) begin
+        // the correction drops the younger block in D1
+        pick_correction();
+        d1_have = 0;
+        hold = 1;
       end
+    end
+    if (!d2_have && d1_have && !hold) begin
+      d2_block = d1_block;
+      d2_have = 1;
+      d2_cycles = chance(20) ? 2 : 1;
+      d1_have = 0;
+    end
+    if (!d1_have && !hold && pipe.size() > 0 && pipe[0].ready_cycle <= cycle) begin
+      d1_block = pipe.pop_front();
+      d1_have  = 1;
     end
   endtask
 
@@ -797,13 +827,75 @@ module tb_ftq;
 
   int commit_stall;  // cycles left in a commit stall, which fills the queue
 
-  // The prefetch walk advances at random and sometimes stops at a block it
-  // has walked, or at an arbitrary pointer, which the queue must ignore.
+  // The engine walks the block at the prefetch pointer while that block is
+  // written and fewer than the lead ahead of fetch, and sends an advance or a
+  // stop from flops in the cycle after deciding it. A stop names a block walked
+  // two to four cycles before, and the engine then waits until the pointer
+  // leaves that block. A flush empties the engine, which decides nothing in
+  // the flush cycle.
+  localparam int LEAD = (FTQ_ENTRIES < 32) ? FTQ_ENTRIES : 32;
+  bit engine_hold;  // the last cycle was a reset cycle
+  bit engine_advanced;
+  int engine_walk_ptr;
+  bit engine_waiting;
+  int engine_stop_ptr;
+  int engine_stop_cycle;
+  int walked_ptr[$];
+  int walked_cycle[$];
+
+  task automatic engine_reset();
+    engine_hold = 1;
+    engine_advanced = 0;
+    engine_waiting = 0;
+    walked_ptr.delete();
+    walked_cycle.delete();
+  endtask
+
+  function automatic bit walkable(int ptr);
+    int written, ahead;
+    written = (seen_predict_ptr - ptr + PTRS) % PTRS;
+    ahead = (ptr - seen_fetch_ptr + PTRS) % PTRS;
+    return written >= 1 && written <= FTQ_ENTRIES && ahead < LEAD;
+  endfunction
+
   task automatic prefetch_drive();
-    pf_rd_ptr = ftq_pf_ptr;
-    pf_advance = chance(60);
-    pf_stop_valid = chance(3);
-    pf_stop_ptr = chance(80) ? ftq_pf_ptr - (FTQ_IDX_W + 1)'(rnd(4)) : (FTQ_IDX_W + 1)'($urandom);
+    int walk;
+    int stops[$];
+    bit advance, stop;
+    advance = 0;
+    stop = 0;
+    walk = engine_advanced ? (engine_walk_ptr + 1) % PTRS : seen_pf_ptr;
+    if (rst || engine_hold || seen_pf_flush) begin
+      engine_reset();
+    end else begin
+      if (engine_waiting && cycle > engine_stop_cycle && seen_pf_ptr != engine_stop_ptr)
+        engine_waiting = 0;
+      foreach (walked_ptr[index])
+      if (walked_cycle[index] >= cycle - 4 && walked_cycle[index] <= cycle - 2)
+        stops.push_back(walked_ptr[index]);
+      if (!engine_waiting && stops.size() > 0 && chance(3)) begin
+        stop = 1;
+        engine_waiting = 1;
+        engine_stop_ptr = stops[rnd(stops.size())];
+        engine_stop_cycle = cycle + 1;
+        walked_ptr.delete();
+        walked_cycle.delete();
+      end else if (!engine_waiting && walkable(walk) && chance(60)) begin
+        advance = 1;
+        engine_walk_ptr = walk;
+        walked_ptr.push_back(walk);
+        walked_cycle.push_back(cycle);
+        if (walked_ptr.size() > 4) begin
+          void'(walked_ptr.pop_front());
+          void'(walked_cycle.pop_front());
+        end
+      end
+    end
+    engine_advanced = advance;
+    pf_advance = advance;
+    pf_stop_valid = stop;
+    pf_stop_ptr = stop ? (FTQ_IDX_W + 1)'(engine_stop_ptr) : (FTQ_IDX_W + 1)'($urandom);
+    pf_rd_ptr = advance ? (FTQ_IDX_W + 1)'((walk + 1) % PTRS) : ftq_pf_ptr;
   endtask
 
   task automatic backend_drive();
@@ -859,12 +951,14 @@ module tb_ftq;
   task automatic reset_all();
     model_reset();
     p1_have = 0;
-    p1_restart = 1;  // an access in the first cycle after reset
     bpu_next = BOOT_ADDR;
     p2_slot_valid = 0;
     p3_slot_valid = 0;
     pipe.delete();
+    d1_have = 0;
     d2_have = 0;
+    out_have = 0;
+    engine_reset();
     redirect_have = 0;
     redirect_delay = 0;
     commit_stall = 0;
@@ -889,7 +983,8 @@ module tb_ftq;
     if (full_stage == 0) begin
       commit_enable = 0;
       // stalled P1 while the queue is full and fetched; F0 must idle
-      if (q.size() == FTQ_ENTRIES && nfetched == FTQ_ENTRIES && !d2_have && pipe.size() == 0) begin
+      if (q.size() == FTQ_ENTRIES && nfetched == FTQ_ENTRIES && !d1_have && !d2_have && !out_have &&
+          pipe.size() == 0) begin
         full_stage = 1;
         full_youngest = ptr_of(FTQ_ENTRIES - 1);
         redirect_have = 1;
@@ -962,10 +1057,7 @@ module tb_ftq;
       p2_rate = 0;
       p3_rate = 0;
       fence_rate = 0;
-      stray_rate = 0;
       reset_rate = 0;
-      p1_rate = 100;
-      f0_ready_rate = 100;
       full_stage = 0;
     end else begin
       full_stage = 3;
