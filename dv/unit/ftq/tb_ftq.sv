@@ -518,6 +518,10 @@ module tb_ftq;
   // P1 offers a block in every cycle. P2 can override only the block that P1
   // wrote in the cycle before, and P3 only the block that was in P2 in the
   // cycle before, keeping its taken indirect exit and changing the target.
+  // The init sweep runs for 512 cycles after every reset, and the blocks that
+  // P1 predicts then carry the sweep flag
+  int sweep_left;
+
   task automatic bpu_drive();
     int p3_pos;
     bit p3_indirect;
@@ -526,9 +530,10 @@ module tb_ftq;
     if (!p1_have) begin
       p1_block.start = bpu_next;
       random_exit(bpu_next, p1_block.taken, p1_block.offset, p1_block.cfi, p1_block.target);
-      p1_block.sweep = chance(10);
+      p1_block.sweep = sweep_left > 0;
       p1_have = 1;
     end
+    if (!rst && sweep_left > 0) sweep_left--;
     bp_p1_valid = 1;
     bp_p1_start = p1_block.start;
     bp_p1_taken = p1_block.taken;
@@ -952,6 +957,7 @@ module tb_ftq;
     model_reset();
     p1_have = 0;
     bpu_next = BOOT_ADDR;
+    sweep_left = 512;
     p2_slot_valid = 0;
     p3_slot_valid = 0;
     pipe.delete();
