@@ -77,11 +77,17 @@ module dmi_ftq #(
     output wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     output wire [`DMI_VA_W-1:0] ftq_f0_start,
     output wire                 ftq_f0_redirect,
+    output wire                 ftq_f0_pdr,
+    output wire [`DMI_VA_W-1:0] ftq_f0_read_start,
 
     // FLUSHES
     output wire               ftq_flush_all,
     output wire               ftq_flush_valid,
     output wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    output wire               ftq_override_flush,
+    output wire [FTQ_IDX_W:0] ftq_override_flush_ptr,
+    output wire               ftq_dl_flush_valid,
+    output wire [FTQ_IDX_W:0] ftq_dl_flush_ptr,
 
     // D2 EXIT READ
     input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -319,6 +325,14 @@ module dmi_ftq #(
   assign ftq_f0_start = f0_redirect ? restart_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
 
+  // L1I read address without the backend redirect. The L1I takes the backend
+  // target straight from the port, so its macro address does not wait on the
+  // live check of the redirect index.
+  wire f0_pdr = pdr_request && fetch_open;
+  assign ftq_f0_pdr = f0_pdr;
+  assign ftq_f0_read_start = f0_pdr ? dl_pdr_target :
+      (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
+
   // RECOVERY AND FLUSHES
   assign ftq_rec_valid = restart;
   assign ftq_rec_src = backend_fire ? `DMI_SRC_BACKEND : `DMI_SRC_PREDECODE;
@@ -352,6 +366,15 @@ module dmi_ftq #(
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_flush_valid = pdr_win || (override_flush_reg && !backend_fire);
   assign ftq_flush_ptr = pdr_win ? dl_pdr_ptr : override_flush_ptr_reg;
+  assign ftq_override_flush = override_flush_reg;
+  assign ftq_override_flush_ptr = override_flush_ptr_reg;
+
+  // Delivery registers the flush of a backend redirect and applies it one
+  // cycle later, so its partial flush leaves the backend fire out. A partial
+  // flush in the cycle of a backend redirect drops less than the full flush
+  // that follows.
+  assign ftq_dl_flush_valid = pdr_request || override_flush_reg;
+  assign ftq_dl_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
 
   // D2 EXIT READ
   // Delivery flushes every block that leaves the live range, so the D2 read
@@ -406,6 +429,7 @@ module dmi_ftq #(
   reg              pf_push;
   reg              pf_pushed_reg;
   reg              pf_cut_reg;
+  reg              pf_restart_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
   wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
@@ -415,10 +439,11 @@ module dmi_ftq #(
   // The engine's advance and stop arrive one cycle after its decision. An
   // advance in the cycle after fetch pushed the pointer names the block that
   // fetch took, so it is dropped to avoid skipping the next one. In the cycle
-  // after an override cut the pointer, the engine has not yet seen its flush
-  // and both name blocks of the old path, so they are dropped too.
+  // after an override cut the pointer or after a restart, the engine has not
+  // yet seen its flush and both name blocks of the old path, so they are
+  // dropped too.
   always @(*) begin
-    if (pf_cut_reg) begin
+    if (pf_cut_reg || pf_restart_reg) begin
       pf_base = pf_ptr_reg;
     end else if (pf_stop_valid && stop_in_range) begin
       pf_base = pf_stop_ptr;
@@ -444,10 +469,12 @@ module dmi_ftq #(
       pf_ptr_reg <= {PTR_W{1'b0}};
       pf_pushed_reg <= 1'b0;
       pf_cut_reg <= 1'b0;
+      pf_restart_reg <= 1'b0;
     end else begin
       pf_ptr_reg <= pf_ptr_next;
       pf_pushed_reg <= pf_push;
       pf_cut_reg <= pf_cut;
+      pf_restart_reg <= restart;
     end
   end
 
@@ -459,7 +486,9 @@ module dmi_ftq #(
   assign ftq_pf_ptr = pf_ptr_reg;
   assign ftq_fetch_ptr = fetch_ptr_reg;
   assign ftq_predict_ptr = predict_ptr_reg;
-  assign ftq_pf_flush = restart || pf_cut_reg;
+  // The engine is flushed one cycle after a restart, as after an override,
+  // to keep the redirect port off its stage registers.
+  assign ftq_pf_flush = pf_restart_reg || pf_cut_reg;
   assign ftq_pf_start = start_mem[pf_rd_idx];
   assign ftq_pf_taken = taken_reg[pf_rd_idx];
   assign ftq_pf_offset = offset_mem[pf_rd_idx];

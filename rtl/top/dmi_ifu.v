@@ -180,9 +180,16 @@ module dmi_ifu #(
   wire [FTQ_IDX_W:0]         ftq_f0_ptr;
   wire [`DMI_VA_W-1:0]       ftq_f0_start;
   wire                       ftq_f0_redirect;
+  wire                       ftq_f0_pdr;
+  wire [`DMI_VA_W-1:0]       ftq_f0_read_start;
   wire                       ftq_flush_all;
   wire                       ftq_flush_valid;
   wire [FTQ_IDX_W:0]         ftq_flush_ptr;
+  wire                       ftq_override_flush;
+  wire [FTQ_IDX_W:0]         ftq_override_flush_ptr;
+  wire                       ic_tlb_cancel;
+  wire                       ftq_dl_flush_valid;
+  wire [FTQ_IDX_W:0]         ftq_dl_flush_ptr;
   wire [1:0]                 ic_tlb_valid;
   wire [2*`DMI_VA_W-1:0]     ic_tlb_vaddr;
   wire [1:0]                 tlb_hit;
@@ -461,9 +468,15 @@ module dmi_ifu #(
       .ftq_f0_ptr       (ftq_f0_ptr),
       .ftq_f0_start     (ftq_f0_start),
       .ftq_f0_redirect  (ftq_f0_redirect),
+      .ftq_f0_pdr       (ftq_f0_pdr),
+      .ftq_f0_read_start(ftq_f0_read_start),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_flush_valid  (ftq_flush_valid),
       .ftq_flush_ptr    (ftq_flush_ptr),
+      .ftq_override_flush(ftq_override_flush),
+      .ftq_override_flush_ptr(ftq_override_flush_ptr),
+      .ftq_dl_flush_valid(ftq_dl_flush_valid),
+      .ftq_dl_flush_ptr (ftq_dl_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
@@ -513,11 +526,18 @@ module dmi_ifu #(
       .ftq_f0_ptr     (ftq_f0_ptr),
       .ftq_f0_start   (ftq_f0_start),
       .ftq_f0_redirect(ftq_f0_redirect),
+      .ftq_f0_pdr     (ftq_f0_pdr),
+      .ftq_f0_read_start(ftq_f0_read_start),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),
+      .ftq_override_flush(ftq_override_flush),
+      .ftq_override_flush_ptr(ftq_override_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
+      .ic_tlb_cancel  (ic_tlb_cancel),
       .tlb_hit        (tlb_hit),
       .tlb_ppn        (tlb_ppn),
       .tlb_fault      (tlb_fault),
@@ -582,6 +602,7 @@ module dmi_ifu #(
       .csr_satp             (csr_satp),
       .ic_tlb_valid         (ic_tlb_valid),
       .ic_tlb_vaddr         (ic_tlb_vaddr),
+      .ic_tlb_cancel        (ic_tlb_cancel),
       .tlb_hit              (tlb_hit),
       .tlb_ppn              (tlb_ppn),
       .tlb_fault            (tlb_fault),
@@ -625,8 +646,8 @@ module dmi_ifu #(
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
       .ftq_flush_all    (ftq_flush_all),
-      .ftq_flush_valid  (ftq_flush_valid),
-      .ftq_flush_ptr    (ftq_flush_ptr),
+      .ftq_flush_valid  (ftq_dl_flush_valid),
+      .ftq_flush_ptr    (ftq_dl_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),

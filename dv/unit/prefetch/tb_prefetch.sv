@@ -236,11 +236,19 @@ module tb_prefetch #(
       .ftq_f0_ptr        (ftq_f0_ptr),
       .ftq_f0_start      (ftq_f0_start),
       .ftq_f0_redirect   (ftq_f0_redirect),
+      // every redirect here is a backend redirect that fires
+      .ftq_f0_pdr        (1'b0),
+      .ftq_f0_read_start (ftq_f0_start),
+      .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
+      .s_redirect_target (ftq_f0_start),
       .ftq_flush_all     (ftq_flush_all),
       .ftq_flush_valid   (ftq_flush_valid),
       .ftq_flush_ptr     (ftq_flush_ptr),
+      .ftq_override_flush(1'b0),
+      .ftq_override_flush_ptr('0),
       .ic_tlb_valid      (ic_tlb_valid),
       .ic_tlb_vaddr      (ic_tlb_vaddr),
+      .ic_tlb_cancel     (),
       .tlb_hit           (tlb_hit),
       .tlb_ppn           (tlb_ppn),
       .tlb_fault         (tlb_fault),
@@ -574,10 +582,10 @@ module tb_prefetch #(
   end
 
   // POINTER MOVES
-  // A redirect occupies one cycle: the target is on F0 and ftq_pf_flush is high in it, and the
-  // pointers take their new values at its end, ignoring the engine's advance and stop of that
-  // cycle. An override of entry k moves the pointers at the end of its own cycle, and the
-  // flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
+  // A redirect occupies one cycle: the target is on F0, and the pointers take their new values
+  // at its end, ignoring the engine's advance and stop of that cycle. ftq_pf_flush follows in
+  // the next cycle. An override of entry k moves the pointers at the end of its own cycle, and
+  // the flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
   // ftq_pf_flush when the override cut the prefetch pointer. The FTQ ignores an advance or stop
   // in any cycle with ftq_pf_flush high.
   bit pf_pushed = 1'b0;
@@ -723,7 +731,7 @@ module tb_prefetch #(
       // an advance in the cycle after a push names the block that fetch took
       pf_pushed <= push;
       // a push by fetch moves the pointer without a flush
-      ftq_pf_flush <= redirect_cycle || cut;
+      ftq_pf_flush <= flush || cut;
       ftq_pf_ptr <= next_pf;
       ftq_fetch_ptr <= next_fetch;
       ftq_predict_ptr <= next_predict;
@@ -1125,8 +1133,12 @@ module tb_prefetch #(
     end else begin
       int live_pf;
       live_pf = 0;
+      // Abandoned demand misses join the prefetch class past the cap, so the
+      // cap holds for the engine's own MSHRs that no demand has merged into
       for (int i = 0; i < MSHR_COUNT; i++)
-        if (u_ic.u_miss.mshr_live[i] && u_ic.u_miss.mshr_prefetch[i]) live_pf++;
+        if (u_ic.u_miss.mshr_live[i] && u_ic.u_miss.mshr_prefetch[i] &&
+            u_ic.u_miss.untouched_reg[i])
+          live_pf++;
       if (live_pf > PF_MSHR_CAP) fail($sformatf("%0d live prefetch MSHRs", live_pf));
       if (live_pf == PF_MSHR_CAP) cap_cycles++;
       for (int i = 0; i < MSHR_COUNT; i++) begin
