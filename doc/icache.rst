@@ -629,8 +629,22 @@ written from the notes:
 ``make test-icache_unit`` builds ``dv/unit/icache/tb_icache.sv`` with the bound
 checkers and runs it in variant F, and ``make test-icache_unit_b`` runs the
 same testbench in variant B (``ICACHE_SEED``, default 1, and ``ICACHE_CYCLES`` of
-random traffic, default 20,000). The testbench has an ITLB stand-in that walks
-one page at a time, testbench PMP and PMA modules with one denied and one
+random traffic, default 20,000). Its stand-ins do only what the neighbouring
+units can do:
+
+- The ITLB walks one page at a time, port 0 first and port 1 only when port
+  0 hits. A faulting or unmapped page faults through the one-entry fault
+  register after its walk, and an eviction acts as an ``sfence.vma`` that
+  makes a walk in flight stale. Reset empties it.
+- The FTQ presents an override as the registered flush of the next cycle. It
+  names a block handed over two or more cycles before and no older than any
+  block handed over three or more cycles before, and only the same block can
+  be named again in the cycle after. A predecode correction names the block
+  whose packet was taken three cycles before. A backend redirect that the
+  FTQ holds keeps its target until it fires. After reset the first request
+  is entry 0.
+
+The testbench also has PMP and PMA modules with one denied and one
 uncached page, and an AXI L2 model with 14 to 40 cycles of latency, random
 ARREADY and RVALID stalls, interleaved bursts, and SLVERR or DECERR on a
 random beat with inverted data. Every packet is checked against a memory
@@ -649,8 +663,10 @@ moves. A model mismatch stops the run.
      - covers
    * - redirect_beats
      - a redirect to a hitting block in the same cycle as the first R beat, at
-       eight window offsets on a line and on a page crossing; the packet must
-       be in F2 in cycle 2 (design review row 1)
+       eight window offsets on a line and on a page crossing, half of them
+       predecode corrections of a hitting block timed so that the beat meets
+       the correction's read; the packet must be in F2 in cycle 2 (design
+       review row 1)
    * - buffer_hit
      - variant B only: two lines prefetched into the buffer, then three
        checked redirects to a block crossing them; each redirect is in F2 in
@@ -690,16 +706,20 @@ moves. A model mismatch stops the run.
        twice
    * - redirect_storm
      - the prefetch cap filled, then 24 back-to-back redirects to missing
-       lines, with random and with constant ARREADY (review row 10)
+       lines, every third a predecode correction of a hitting block that drops
+       the miss behind it, with random and with constant ARREADY (review row 10)
    * - reset
-     - reset with a burst on the R channel, and a fetch request in the first
-       cycle after reset
+     - reset with a burst on the R channel, and the request of entry 0 in the
+       first cycle after reset
    * - random
-     - redirects, predecode redirects, overrides, ``fence.i`` with rewritten
+     - redirects, predecode corrections of 4% of the packets, override flushes
+       (aimed at cycles in which they drop a block in F1 or F2, and the run
+       fails when none does), ``fence.i`` with rewritten
        lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
-       predecode backpressure; ARREADY held high in the last quarter. In 2%
-       of cycles ``s_redirect_valid`` rises with a random target and no
-       redirect fires, and the test fails when no such read is dropped in F1. In
+       predecode backpressure; ARREADY held high in the last quarter. In 1%
+       of cycles a backend redirect starts to wait for 1 to 4 cycles with
+       ``s_redirect_valid`` high before it fires with the same target, and the
+       test fails when no read is dropped in F1. In
        variant B half of the forced prefetches are lines that demand fetches,
        so lines are used and moved, and the test fails when no line moves
 

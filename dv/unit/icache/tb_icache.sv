@@ -41,11 +41,14 @@ module tb_icache #(
   logic ftq_flush_all = 1'b0;
   logic ftq_flush_valid = 1'b0;
   logic [PTR_W-1:0] ftq_flush_ptr = '0;
+  logic ftq_override_flush = 1'b0;
+  logic [PTR_W-1:0] ftq_override_flush_ptr = '0;
   wire ftq_f0_pdr;
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
   wire [1:0] ic_tlb_valid;
   wire [127:0] ic_tlb_vaddr;
+  wire ic_tlb_cancel;
   logic [1:0] tlb_hit;
   logic [87:0] tlb_ppn;
   logic [3:0] tlb_fault;
@@ -122,11 +125,11 @@ module tb_icache #(
       .ftq_flush_all  (ftq_flush_all),
       .ftq_flush_valid(ftq_flush_valid),
       .ftq_flush_ptr  (ftq_flush_ptr),
-      .ftq_override_flush(1'b0),
-      .ftq_override_flush_ptr('0),
+      .ftq_override_flush(ftq_override_flush),
+      .ftq_override_flush_ptr(ftq_override_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
-      .ic_tlb_cancel  (),
+      .ic_tlb_cancel  (ic_tlb_cancel),
       .tlb_hit        (tlb_hit),
       .tlb_ppn        (tlb_ppn),
       .tlb_fault      (tlb_fault),
@@ -238,12 +241,28 @@ module tb_icache #(
   endfunction
 
   // ITLB STAND-IN
-  // Pages start untranslated. A miss starts one walk at a time, and the walk
-  // pulses tlb_walk_done when it installs the page.
+  // Pages start untranslated. A miss starts one walk at a time, port 0 first
+  // and port 1 only when port 0 hits.
+  // A walk of a faulting or unmapped page loads the one-entry fault register,
+  // which answers that page until the next walk starts. An eviction stands for
+  // an sfence.vma, which also makes a walk in flight stale, so that its page is
+  // not installed. A walk whose block the override flush names is withdrawn in
+  // its first cycle. Reset empties the stand-in.
   bit present[PAGES];
+  bit walk_busy = 1'b0;
   int walk_page = -1;
+  logic [51:0] walk_vpn;
   int walk_timer = 0;
+  bit walk_stale = 1'b0;
+  bit walk_first = 1'b0;
+  int walks_withdrawn = 0;
+  bit fault_held = 1'b0;
+  logic [51:0] fault_vpn;
   bit tlb_random_evict = 1'b0;
+
+  function automatic bit faulting_page(input int page);
+    return page < 0 || page == FAULT_PAGE;
+  endfunction
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -253,8 +272,10 @@ module tb_icache #(
       tlb_ppn[k*44+:44] = '0;
       tlb_fault[k*2+:2] = `DMI_FAULT_NONE;
       if (ic_tlb_valid[k]) begin
-        if (page < 0 || page == FAULT_PAGE) tlb_fault[k*2+:2] = `DMI_FAULT_PAGE;
-        else if (present[page]) begin
+        if (faulting_page(page)) begin
+          if (fault_held && fault_vpn == ic_tlb_vaddr[k*64+12+:52])
+            tlb_fault[k*2+:2] = `DMI_FAULT_PAGE;
+        end else if (present[page]) begin
           tlb_hit[k] = 1'b1;
           tlb_ppn[k*44+:44] = ppn_of(page);
         end
@@ -265,26 +286,46 @@ module tb_icache #(
   always @(posedge clk) begin
     tlb_walk_done <= 1'b0;
     if (rst) begin
-      walk_page <= -1;
-    end else if (walk_page >= 0) begin
-      if (walk_timer <= 1) begin
-        present[walk_page] <= 1'b1;
+      walk_busy  <= 1'b0;
+      walk_stale <= 1'b0;
+      fault_held <= 1'b0;
+      foreach (present[i]) present[i] <= 1'b0;
+    end else if (walk_busy) begin
+      walk_first <= 1'b0;
+      if (walk_first && ic_tlb_cancel) begin
+        walk_busy <= 1'b0;
+        walks_withdrawn++;
+      end else if (walk_timer <= 1) begin
+        if (!walk_stale && faulting_page(walk_page)) begin
+          fault_held <= 1'b1;
+          fault_vpn  <= walk_vpn;
+        end else if (!walk_stale) begin
+          present[walk_page] <= 1'b1;
+        end
         tlb_walk_done <= 1'b1;
-        walk_page <= -1;
+        walk_busy <= 1'b0;
       end else begin
         walk_timer <= walk_timer - 1;
       end
     end else begin
       for (int k = 0; k < 2; k++) begin
-        int page;
-        page = page_of(ic_tlb_vaddr[k*64+:64]);
-        if (ic_tlb_valid[k] && page >= 0 && page != FAULT_PAGE && !present[page] && walk_page < 0) begin
-          walk_page  <= page;
+        if (ic_tlb_valid[k] && !tlb_hit[k] && tlb_fault[k*2+:2] == `DMI_FAULT_NONE &&
+            (k == 0 || tlb_hit[0])) begin
+          walk_busy  <= 1'b1;
+          walk_page  <= page_of(ic_tlb_vaddr[k*64+:64]);
+          walk_vpn   <= ic_tlb_vaddr[k*64+12+:52];
           walk_timer <= 3 + int'($urandom_range(12));
+          walk_stale <= 1'b0;
+          walk_first <= 1'b1;
+          fault_held <= 1'b0;
+          break;
         end
       end
     end
-    if (tlb_random_evict && $urandom_range(999) < 3) present[$urandom_range(PAGES-1)] <= 1'b0;
+    if (tlb_random_evict && $urandom_range(999) < 3) begin
+      present[$urandom_range(PAGES-1)] <= 1'b0;
+      if (walk_busy) walk_stale <= 1'b1;
+    end
   end
 
   // AXI L2 MODEL
@@ -406,6 +447,13 @@ module tb_icache #(
   end
 
   // FTQ DRIVER
+  // The driver does only what the FTQ can do. A predecode correction names
+  // the block whose packet was taken three cycles before (D1, D2, then the
+  // registered correction) and restarts F0 after it. An override reaches the
+  // L1I as the registered flush of the next cycle, which names a block not
+  // older than any block handed over three or more cycles before, because F0
+  // never runs ahead of P1. Only a P3 override of the block that P2 overrode
+  // can follow in the next cycle, and later overrides name younger blocks.
   typedef enum int {
     CMD_REQ,
     CMD_REDIRECT,
@@ -422,14 +470,12 @@ module tb_icache #(
 
   cmd_t cmds[$];
   bit random_mode = 1'b0;
-  int redirect_pct = 3;
-  int pd_redirect_pct = 2;
-  int override_pct = 2;
+  int redirect_pct = 2;
+  int pd_redirect_pct = 4;  // of packets taken in random traffic
+  int override_pct = 4;
   int fence_pct = 0;
   int ready_pct = 85;
   logic [PTR_W-1:0] next_ptr = '0;
-  logic [PTR_W-1:0] last_delivered_ptr = '0;
-  bit delivered_any = 1'b0;
   logic [63:0] seq_start = '0;
   bit fenced = 1'b0;
   bit latency_flag = 1'b0;
@@ -456,17 +502,133 @@ module tb_icache #(
     return va_at(page, $urandom_range(63), 2 * $urandom_range(31));
   endfunction
 
+  // BACKEND REDIRECT HELD BY THE FTQ
+  // The FTQ holds a backend redirect while it is full and the redirect names
+  // its youngest entry, so the port's valid stays high with one target for
+  // some cycles, and the redirect then fires with that target.
+  logic raw_valid = 1'b0;
+  logic [63:0] raw_target = '0;
+  int raw_pct = 1;
+  int raw_left = 0;  // cycles the redirect still waits after the next one
+  longint raw_fire_cycle = -1;
+
+  // HAND-OVER HISTORY OF THE CURRENT PATH
+  logic [PTR_W-1:0] handed_ptr[$];
+  longint handed_cycle[$];
+  logic [PTR_W-1:0] override_floor = '0;
+  longint override_cycle = -10;
+  logic [PTR_W-1:0] override_ptr = '0;
+  int override_flushes = 0;
+  int override_repeats = 0;
+  int override_f1_drops = 0;
+  int override_f2_drops = 0;
+  int corrections = 0;
+  bit override_oldest = 1'b0;
+  bit override_from_p2 = 1'b0;
+
+  // PREDECODE CORRECTION
+  // A directed test arms a correction of the next packet taken. Random traffic
+  // corrects a share of the packets.
+  bit pdr_armed = 1'b0;
+  logic [63:0] pdr_arm_target;
+  bit pdr_arm_check;
+  bit pdr_due = 1'b0;
+  longint pdr_cycle;
+  logic [PTR_W-1:0] pdr_ptr;
+  logic [63:0] pdr_target;
+  bit pdr_check;
+
+  function automatic bit pick_override(input bit oldest, output logic [PTR_W-1:0] ptr);
+    int first;
+    int picks[$];
+    // override_cycle is the cycle of the last registered flush. Only a P2
+    // override leaves its block in P3 for the next cycle.
+    if (cycle == override_cycle) begin
+      ptr = override_ptr;
+      return override_from_p2;
+    end
+    first = -1;
+    foreach (handed_cycle[i]) if (handed_cycle[i] + 2 <= cycle) first = i;
+    if (first < 0) return 1'b0;
+    // the overriding block was written two or more cycles before its flush,
+    // which holds at least for every block handed over by then
+    for (int i = first; i < handed_ptr.size(); i++)
+    if (handed_cycle[i] + 1 <= cycle && !younger(override_floor, handed_ptr[i])) picks.push_back(i);
+    if (picks.size() == 0) return 1'b0;
+    // the oldest allowed block drops the most blocks in F1 and F2
+    ptr = handed_ptr[(oldest || $urandom_range(99) < 70) ? picks[0] :
+                     picks[$urandom_range(picks.size()-1)]];
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     bit   accepted;
     cmd_t cmd;
     accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
+
+    // history: the flushes of this cycle, then the block it handed over
+    if (rst || ftq_flush_all) begin
+      handed_ptr.delete();
+      handed_cycle.delete();
+    end else if (ftq_flush_valid) begin
+      while (handed_ptr.size() != 0 && younger(handed_ptr[$], ftq_flush_ptr)) begin
+        void'(handed_ptr.pop_back());
+        void'(handed_cycle.pop_back());
+      end
+    end
+    if (!rst && accepted) begin
+      if (ftq_f0_redirect) begin
+        handed_ptr.delete();
+        handed_cycle.delete();
+        override_floor = ftq_f0_ptr;
+      end
+      handed_ptr.push_back(ftq_f0_ptr);
+      handed_cycle.push_back(cycle);
+    end
+    if (rst || ftq_flush_all || (ftq_flush_valid && pdr_due && younger(pdr_ptr, ftq_flush_ptr)))
+      pdr_due = 1'b0;
+    if (!rst && ftq_flush_valid && cycle == override_cycle) begin
+      override_f1_drops += int'(dut.f1_valid_reg && younger(dut.f1_ptr_reg, ftq_flush_ptr));
+      override_f2_drops += int'(dut.f2_valid_reg && younger(dut.f2_ptr_reg, ftq_flush_ptr));
+    end
+
     ftq_flush_all <= 1'b0;
     ftq_flush_valid <= 1'b0;
+    ftq_override_flush <= 1'b0;
     fn_fencei <= 1'b0;
     if (rst) begin
       ftq_f0_valid <= 1'b0;
       ftq_f0_redirect <= 1'b0;
       fenced = 1'b0;
+      next_ptr = '0;
+      pdr_armed = 1'b0;
+      override_floor = '0;
+      override_cycle = -10;
+    end else if (cycle + 1 == raw_fire_cycle) begin
+      // the waiting backend redirect fires, and a correction due now is dropped
+      if (accepted) seq_start = ftq_f0_start + 64'd32;
+      ftq_f0_valid <= 1'b1;
+      ftq_f0_redirect <= 1'b1;
+      ftq_f0_ptr <= next_ptr;
+      ftq_f0_start <= raw_target;
+      ftq_flush_all <= 1'b1;
+      latency_flag <= 1'b0;
+      next_ptr = next_ptr + 1'b1;
+      fenced   = 1'b0;
+      pdr_due  = 1'b0;
+    end else if (pdr_due && cycle + 1 == pdr_cycle) begin
+      // the correction takes F0 whatever request is waiting
+      if (accepted) seq_start = ftq_f0_start + 64'd32;
+      ftq_f0_valid <= 1'b1;
+      ftq_f0_redirect <= 1'b1;
+      ftq_f0_ptr <= pdr_ptr + 1'b1;
+      ftq_f0_start <= pdr_target;
+      ftq_flush_valid <= 1'b1;
+      ftq_flush_ptr <= pdr_ptr;
+      latency_flag <= pdr_check;
+      next_ptr = pdr_ptr + 2'd2;
+      pdr_due = 1'b0;
+      corrections++;
     end else if (!ftq_f0_valid || accepted) begin
       if (accepted) seq_start = ftq_f0_start + 64'd32;
       ftq_f0_valid <= 1'b0;
@@ -474,18 +636,24 @@ module tb_icache #(
       latency_flag <= 1'b0;
       cmd.kind = CMD_IDLE;
       cmd.check_latency = 1'b0;
+      override_oldest = 1'b0;
       if (cmds.size() != 0) begin
         cmd = cmds.pop_front();
       end else if (random_mode) begin
         int roll;
+        logic [PTR_W-1:0] oldest_ptr;
         roll = $urandom_range(999);
         cmd.start = random_target();
+        // an override now finds the block in F1 in F2, or the block read in this cycle in F1
+        override_oldest = pick_override(1'b1, oldest_ptr) &&
+            ((dut.f1_valid_reg && younger(dut.f1_ptr_reg, oldest_ptr)) ||
+             (accepted && dut.read_en && younger(ftq_f0_ptr, oldest_ptr) &&
+              $urandom_range(99) < 40));
         if (fenced || roll < redirect_pct * 10) cmd.kind = CMD_REDIRECT;
-        else if (roll < (redirect_pct + pd_redirect_pct) * 10) cmd.kind = CMD_PD_REDIRECT;
-        else if (roll < (redirect_pct + pd_redirect_pct + override_pct) * 10)
-          cmd.kind = CMD_OVERRIDE;
-        else if (roll < (redirect_pct + pd_redirect_pct + override_pct) * 10 + fence_pct)
-          cmd.kind = CMD_FENCE;
+        else if (override_oldest) cmd.kind = CMD_OVERRIDE;
+        else if (cycle == override_cycle && roll < 300) cmd.kind = CMD_OVERRIDE;
+        else if (roll < (redirect_pct + override_pct) * 10) cmd.kind = CMD_OVERRIDE;
+        else if (roll < (redirect_pct + override_pct) * 10 + fence_pct) cmd.kind = CMD_FENCE;
         else if ($urandom_range(99) < 70) begin
           cmd.kind  = CMD_REQ;
           cmd.start = seq_start;
@@ -493,7 +661,9 @@ module tb_icache #(
       end
       if (fenced && cmd.kind != CMD_REDIRECT && cmd.kind != CMD_IDLE && cmd.kind != CMD_FENCE)
         cmd.kind = CMD_REDIRECT;
-      if (cmd.kind == CMD_PD_REDIRECT && !delivered_any) cmd.kind = CMD_REDIRECT;
+      if ((raw_valid || raw_left > 0 || raw_fire_cycle > cycle) &&
+          (cmd.kind == CMD_OVERRIDE || cmd.kind == CMD_FENCE || cmd.kind == CMD_REDIRECT))
+        cmd.kind = CMD_IDLE;
       case (cmd.kind)
         CMD_REQ: begin
           ftq_f0_valid <= 1'b1;
@@ -510,34 +680,38 @@ module tb_icache #(
           latency_flag <= cmd.check_latency;
           next_ptr = next_ptr + 1'b1;
           fenced   = 1'b0;
+          pdr_due  = 1'b0;
         end
         CMD_PD_REDIRECT: begin
-          ftq_f0_valid <= 1'b1;
-          ftq_f0_redirect <= 1'b1;
-          ftq_f0_ptr <= last_delivered_ptr + 1'b1;
-          ftq_f0_start <= cmd.start;
-          ftq_flush_valid <= 1'b1;
-          ftq_flush_ptr <= last_delivered_ptr;
-          latency_flag <= cmd.check_latency;
-          next_ptr = last_delivered_ptr + 2'd2;
+          pdr_armed = 1'b1;
+          pdr_arm_target = cmd.start;
+          pdr_arm_check = cmd.check_latency;
         end
         CMD_OVERRIDE: begin
-          // drop blocks younger than one in flight and continue after it
+          // the blocks after the overridden one restart at the new target
           logic [PTR_W-1:0] keep_ptr;
-          keep_ptr = expected.size() != 0 ? expected[$urandom_range(expected.size()-1)].ptr :
-              last_delivered_ptr;
-          if (expected.size() == 0 && !delivered_any) keep_ptr = next_ptr - 1'b1;
-          ftq_flush_valid <= 1'b1;
-          ftq_flush_ptr <= keep_ptr;
-          ftq_f0_valid <= 1'b1;
-          ftq_f0_ptr <= keep_ptr + 1'b1;
-          ftq_f0_start <= cmd.start;
-          next_ptr = keep_ptr + 2'd2;
+          if (pick_override(override_oldest, keep_ptr)) begin
+            ftq_flush_valid <= 1'b1;
+            ftq_flush_ptr <= keep_ptr;
+            ftq_override_flush <= 1'b1;
+            ftq_override_flush_ptr <= keep_ptr;
+            ftq_f0_valid <= 1'b1;
+            ftq_f0_ptr <= keep_ptr + 1'b1;
+            ftq_f0_start <= cmd.start;
+            next_ptr = keep_ptr + 2'd2;
+            override_flushes++;
+            if (cycle == override_cycle) override_repeats++;
+            override_from_p2 = cycle != override_cycle && $urandom_range(1) == 1;
+            override_cycle = cycle + 1;
+            override_ptr = keep_ptr;
+            override_floor = keep_ptr + 1'b1;
+          end
         end
         CMD_FENCE: begin
           fn_fencei <= 1'b1;
           ftq_flush_all <= 1'b1;
-          fenced = 1'b1;
+          fenced  = 1'b1;
+          pdr_due = 1'b0;
         end
         default: ;
       endcase
@@ -545,13 +719,10 @@ module tb_icache #(
   end
 
   // BACKEND PORT
-  // A backend redirect is a redirect with ftq_flush_all, and it always fires. In random traffic
-  // the port's valid also rises, with a random target, in cycles in which no backend redirect
-  // fires, as it does for a redirect that the FTQ holds back. The L1I reads that target and
-  // drops the read. Redirects whose latency is checked are left alone.
-  logic raw_valid = 1'b0;
-  logic [63:0] raw_target = '0;
-  int raw_pct = 2;
+  // A backend redirect is a redirect with ftq_flush_all. In random traffic a
+  // redirect also waits before it fires, and the L1I reads its target and
+  // drops the read in every cycle of the wait. Redirects whose latency is
+  // checked are left alone.
   int raw_redirects = 0;
   int dropped_reads = 0;
   int reread_blocks = 0;  // blocks held in F1 that a dropped read sent back to the buffer
@@ -564,9 +735,19 @@ module tb_icache #(
   always @(posedge clk) begin
     // drawn only in random traffic, so that the directed tests keep their random streams
     raw_valid <= 1'b0;
-    if (random_mode) begin
-      raw_valid  <= $urandom_range(99) < raw_pct;
+    if (rst) begin
+      raw_left = 0;
+      raw_fire_cycle = -1;
+    end else if (raw_left > 0) begin
+      raw_valid <= 1'b1;
+      raw_left--;
+      if (raw_left == 0) raw_fire_cycle = cycle + 2;
+    end else if (random_mode && raw_fire_cycle < cycle && !latency_flag &&
+                 $urandom_range(99) < raw_pct) begin
+      raw_valid <= 1'b1;
       raw_target <= random_target();
+      raw_left = $urandom_range(3);
+      if (raw_left == 0) raw_fire_cycle = cycle + 2;
     end
     if (!rst && s_redirect_valid && !backend_redirect) raw_redirects++;
     if (!rst && dut.f1_valid_reg && dut.f1_drop_reg) dropped_reads++;
@@ -649,7 +830,6 @@ module tb_icache #(
       if (ic_pkt_valid || m_axi_arvalid || m_axi_rready || ic_f0_ready || (|ic_tlb_valid))
         fail("a valid or ready output is high during reset");
       expected.delete();
-      delivered_any = 1'b0;
       latency_cycle = -1;
     end else begin
       // packet
@@ -677,8 +857,15 @@ module tb_icache #(
               check_line(ic_pkt_start, 1'b1, ic_pkt_fault_hi);
           end
         end
-        last_delivered_ptr = ic_pkt_ptr;
-        delivered_any = 1'b1;
+        // the block reaches D2 two cycles later, and its correction the cycle after
+        if (!pdr_due && (pdr_armed || (random_mode && $urandom_range(99) < pd_redirect_pct))) begin
+          pdr_due = 1'b1;
+          pdr_cycle = cycle + 3;
+          pdr_ptr = ic_pkt_ptr;
+          pdr_target = pdr_armed ? pdr_arm_target : random_target();
+          pdr_check = pdr_armed && pdr_arm_check;
+          pdr_armed = 1'b0;
+        end
       end
 
       // redirect to packet in cycle 2
@@ -851,7 +1038,7 @@ module tb_icache #(
   task automatic wait_idle(input string phase, input int limit = 20000);
     int waited = 0;
     while (waited < limit && (cmds.size() != 0 || ftq_f0_valid || expected.size() != 0 ||
-                              dut.mshr_live != 0 || bursts.size() != 0 || pf_valid)) begin
+                              dut.mshr_live != 0 || bursts.size() != 0 || pf_valid || pdr_due)) begin
       step(1);
       waited++;
     end
@@ -859,6 +1046,7 @@ module tb_icache #(
       fail($sformatf(
            "%s: no progress, %0d blocks and %0d bursts left", phase, expected.size(), bursts.size()
            ));
+    pdr_armed = 1'b0;
     step(4);
   endtask
 
@@ -918,9 +1106,25 @@ module tb_icache #(
           waited++;
         end while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500);
         if (waited >= 500) fail("row 1: the cold miss sent no AR");
-        // beats and the redirect reach the block in the same cycle
-        l2_hold = 1'b0;
-        push_cmd((i % 2) ? CMD_PD_REDIRECT : CMD_REDIRECT, target, 1'b1);
+        if (i % 2) begin
+          // A predecode correction restarts F0 three cycles after its block's
+          // packet, so a hitting block is fetched and the hold is released for
+          // the beat to meet the correction's read.
+          push_cmd(CMD_PD_REDIRECT, target, 1'b1);
+          push_cmd(CMD_REDIRECT, va_at(3, 6, 0));
+          waited = 0;
+          while (!pdr_due && waited < 500) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 500) fail("row 1: the corrected block was not delivered");
+          while (cycle + 1 < pdr_cycle) @(negedge clk);
+          l2_hold = 1'b0;
+        end else begin
+          // beats and the redirect reach the block in the same cycle
+          l2_hold = 1'b0;
+          push_cmd(CMD_REDIRECT, target, 1'b1);
+        end
         step(6);
         wait_idle("row 1");
       end
@@ -1057,11 +1261,21 @@ module tb_icache #(
       arready_pct = 100;
       arready_high_phase = 1'b1;
     end
+    run_block(va_at(3, 6, 0), 1);
+    wait_idle("row 10 warm");
     for (int i = 0; i < PF_MSHR_CAP; i++) prefetch({PREFETCH_PPN + 44'(1 + high), 6'(i)}, 8'(i));
     for (int i = 0; i < 24; i++) begin
-      push_cmd((i % 3 == 2) ? CMD_PD_REDIRECT : CMD_REDIRECT, va_at(
-               8 + i % 8, 30 + i + 2 * high, 2 * i));
-      step(1 + i % 3);
+      logic [63:0] line = va_at(8 + i % 8, 30 + i + 2 * high, 2 * i);
+      if (i % 3 == 2) begin
+        // a predecode correction of a hitting block drops the miss behind it
+        push_cmd(CMD_PD_REDIRECT, line);
+        push_cmd(CMD_REDIRECT, va_at(3, 6, 0));
+        push_cmd(CMD_REQ, va_at(8 + i % 8, 31 + i + 2 * high, 2 * i));
+        step(6);
+      end else begin
+        push_cmd(CMD_REDIRECT, line);
+        step(1 + i % 3);
+      end
     end
     wait_idle("row 10 storm");
     arready_pct = 80;
@@ -1418,7 +1632,11 @@ module tb_icache #(
              raw_redirects, dropped_reads);
     $display("blocks in F1 read again after a dropped read: %0d, predecode corrections read late: %0d",
              reread_blocks, displaced_corrections);
+    $display("overrides %0d (%0d of the block overridden the cycle before), blocks they dropped in F1 %0d and in F2 %0d, predecode corrections %0d",
+             override_flushes, override_repeats, override_f1_drops, override_f2_drops, corrections);
     if (packets < 500) fail("too few packets checked");
+    if (override_f1_drops == 0 || override_f2_drops == 0 || override_repeats == 0 || corrections == 0)
+      fail("an override or correction case was not reached");
     if (raw_redirects == 0 || dropped_reads == 0) fail("no redirect read was dropped in F1");
     if (reread_blocks == 0) fail("no block held in F1 was read again after a dropped read");
     if (VARIANT != 0) begin
