@@ -730,8 +730,9 @@ fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
 before its AR leaves the demand class and is no longer timed. Its AR is still
 timed when it goes out in the cycle before the conversion. Results of
 ``make test-icache_unit`` for seed 1 with the default length (seeds 2 to 8 at
-20,000 cycles and seeds 11 and 12 at 300,000 cycles, run from the same build,
-also pass with a worst of 2):
+20,000 cycles, run from the same build, also pass with a worst of 2; the
+300,000-cycle runs of seeds 11 and 12 were made with the earlier stand-ins and
+not repeated):
 
 .. list-table::
    :header-rows: 1
@@ -739,10 +740,10 @@ also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 650 ARs, worst 2 cycles after subtracting the cycles behind a waiting
-       AR (worst 7 before), and 1 miss abandoned before its AR
+     - 894 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before), and no miss abandoned before its AR
    * - demand ARs, ARREADY held high
-     - 157 ARs, worst 2 cycles
+     - 215 ARs, worst 2 cycles
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 
