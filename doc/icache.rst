@@ -730,9 +730,7 @@ fails when the rest exceeds 2 cycles. A miss whose block a redirect abandons
 before its AR leaves the demand class and is no longer timed. Its AR is still
 timed when it goes out in the cycle before the conversion. Results of
 ``make test-icache_unit`` for seed 1 with the default length (seeds 2 to 8 at
-20,000 cycles, run from the same build, also pass with a worst of 2; the
-300,000-cycle runs of seeds 11 and 12 were made with the earlier stand-ins and
-not repeated):
+20,000 cycles, run from the same build, also pass with a worst of 2):
 
 .. list-table::
    :header-rows: 1
