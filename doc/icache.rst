@@ -705,9 +705,12 @@ moves. A model mismatch stops the run.
        followed by a block in the second line; the second line is requested
        twice
    * - redirect_storm
-     - the prefetch cap filled, then 24 back-to-back redirects to missing
-       lines, every third a predecode correction of a hitting block that drops
-       the miss behind it, with random and with constant ARREADY (review row 10)
+     - the prefetch cap filled, then three redirects to blocks that miss on
+       both lines, of which the third finds every MSHR taken by the
+       prefetches and the two abandoned blocks, then 24 back-to-back
+       redirects to missing lines, every third a predecode correction of a
+       hitting block that drops the miss behind it, with random and with
+       constant ARREADY (review row 10)
    * - reset
      - reset with a burst on the R channel, and the request of entry 0 in the
        first cycle after reset
@@ -738,10 +741,10 @@ timed when it goes out in the cycle before the conversion. Results of
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 894 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 898 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and no miss abandoned before its AR
    * - demand ARs, ARREADY held high
-     - 215 ARs, worst 2 cycles
+     - 216 ARs, worst 2 cycles
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 

@@ -1263,7 +1263,16 @@ module tb_icache #(
     end
     run_block(va_at(3, 6, 0), 1);
     wait_idle("row 10 warm");
+    for (int k = 0; k < 3; k++) present[20+k] = 1'b1;
+    l2_latency_min = 40;
     for (int i = 0; i < PF_MSHR_CAP; i++) prefetch({PREFETCH_PPN + 44'(1 + high), 6'(i)}, 8'(i));
+    // two abandoned blocks that miss on both lines take the demand reserve, so
+    // the third block finds no free MSHR
+    for (int k = 0; k < 3; k++) begin
+      push_cmd(CMD_REDIRECT, va_at(20 + k, 50 + 2 * high, 40));
+      step(3);
+    end
+    l2_latency_min = 30;
     for (int i = 0; i < 24; i++) begin
       logic [63:0] line = va_at(8 + i % 8, 30 + i + 2 * high, 2 * i);
       if (i % 3 == 2) begin
