@@ -804,12 +804,12 @@ timed when it goes out in the cycle before the conversion. Results of
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 698 ARs, worst 2 cycles after subtracting the cycles behind a waiting
-       AR (worst 7 before), and 10 misses abandoned before their AR
+     - 910 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+       AR (worst 7 before), and 9 misses abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 175 ARs, worst 2 cycles
+     - 203 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
-     - 13, 6 before their AR and 7 after (13 to 15 at seeds 2 to 8)
+     - 17, 6 before their AR and 11 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
 
