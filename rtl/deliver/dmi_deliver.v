@@ -3,7 +3,8 @@
 
 module dmi_deliver #(
     parameter FTQ_ENTRIES = 64,
-    parameter FTQ_IDX_W   = 6
+    parameter FTQ_IDX_W   = 6,
+    parameter IBUF_DEPTH  = 48
 ) (
     input wire clk,
     input wire rst,
@@ -258,7 +259,8 @@ module dmi_deliver #(
 
   // BUFFER AND DECODE PORT
   dmi_ibuf #(
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W(FTQ_IDX_W),
+      .DEPTH    (IBUF_DEPTH)
   ) u_ibuf (
       .clk              (clk),
       .rst              (rst),

@@ -1,8 +1,9 @@
-// Instruction buffer of 48 entries and the registered decode port.
+// Instruction buffer and the registered decode port.
 `include "dmi_defs.vh"
 
 module dmi_ibuf #(
-    parameter FTQ_IDX_W = 6
+    parameter FTQ_IDX_W = 6,
+    parameter DEPTH     = 48  // a multiple of the eight lanes, at least 16
 ) (
     input wire clk,
     input wire rst,
@@ -43,10 +44,11 @@ module dmi_ibuf #(
 );
 
   localparam LANES = `DMI_LANES;
-  localparam DEPTH = 48;
   localparam BANKS = 8;
-  localparam PTR_W = 6;
-  localparam [2:0] LAST_ROW = 3'd5;  // six rows of eight banks
+  localparam PTR_W = $clog2(DEPTH);
+  localparam ROW_W = PTR_W - 3;
+  localparam ROWS = DEPTH / BANKS;
+  localparam [ROW_W-1:0] LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
   localparam [PTR_W:0] SPACE_LIMIT = DEPTH - LANES;
   localparam VA_W = `DMI_VA_W;
   localparam INST_W = `DMI_INST_W;
@@ -74,14 +76,14 @@ module dmi_ibuf #(
     input [3:0] amount;
     reg [PTR_W:0] sum;
     begin
-      sum = {1'b0, position} + {3'd0, amount};
+      sum = {1'b0, position} + {{(PTR_W - 3) {1'b0}}, amount};
       advance = (sum >= DEPTH) ? sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] : sum[PTR_W-1:0];
     end
   endfunction
-  function automatic [2:0] next_row;
-    input [2:0] row;
+  function automatic [ROW_W-1:0] next_row;
+    input [ROW_W-1:0] row;
     begin
-      next_row = (row == LAST_ROW) ? 3'd0 : row + 3'd1;
+      next_row = (row == LAST_ROW) ? {ROW_W{1'b0}} : row + 1'b1;
     end
   endfunction
 
@@ -129,10 +131,10 @@ module dmi_ibuf #(
   // WRITE ROTATION
   // Every bank is written at the tail whenever D2 holds a block. Only the lanes
   // that the tail and count update take in become entries, so the flush stays
-  // off the write enables of the 48 entries.
+  // off the write enables of every entry.
   wire [2:0] tail_bank = tail_reg[2:0];
-  wire [2:0] tail_row = tail_reg[5:3];
-  reg [2:0] write_row[0:BANKS-1];
+  wire [ROW_W-1:0] tail_row = tail_reg[PTR_W-1:3];
+  reg [ROW_W-1:0] write_row[0:BANKS-1];
   reg [ENTRY_W-1:0] write_data[0:BANKS-1];
   reg [2:0] write_lane;
   integer write_bank;
@@ -154,10 +156,10 @@ module dmi_ibuf #(
 
   // READ ROTATION
   wire [2:0] head_bank = head_reg[2:0];
-  wire [2:0] head_row = head_reg[5:3];
+  wire [ROW_W-1:0] head_row = head_reg[PTR_W-1:3];
   reg [ENTRY_W-1:0] bank_out[0:BANKS-1];
   reg [ENTRY_W-1:0] read_entry[0:LANES-1];
-  reg [2:0] read_row;
+  reg [ROW_W-1:0] read_row;
   reg [2:0] read_bank;
   integer row_bank;
   integer read_lane;
@@ -182,7 +184,8 @@ module dmi_ibuf #(
     end else begin
       head_reg  <= advance(head_reg, read_count);
       tail_reg  <= advance(tail_reg, write_count);
-      count_reg <= count_reg + {3'd0, write_count} - {3'd0, read_count};
+      count_reg <= count_reg + {{(PTR_W - 3) {1'b0}}, write_count} -
+          {{(PTR_W - 3) {1'b0}}, read_count};
     end
   end
 
