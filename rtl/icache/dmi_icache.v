@@ -6,7 +6,8 @@ module dmi_icache #(
     parameter FTQ_ENTRIES = 64,
     parameter FTQ_IDX_W = 6,
     parameter MSHR_COUNT = 16,
-    parameter PF_MSHR_CAP = 12
+    parameter PF_MSHR_CAP = 12,
+    parameter PB_LINES = 16  // prefetch buffer lines of variant B, a power of two
 ) (
     input wire clk,
     input wire rst,
@@ -107,8 +108,7 @@ module dmi_icache #(
   localparam FIFO_DEPTH = 4;
   localparam FIFO_W = 2;
   localparam HW_W = 5;  // halfword offset in a line
-  localparam PB_LINES = 16;
-  localparam PB_ENTRY_W = 4;
+  localparam PB_ENTRY_W = $clog2(PB_LINES);
   localparam BUFFERED = (VARIANT != 0);
 
   // A pointer is younger than the flush pointer when the flush index is below
@@ -676,7 +676,9 @@ module dmi_icache #(
       .MSHR_COUNT (MSHR_COUNT),
       .PF_MSHR_CAP(PF_MSHR_CAP),
       .IDX_W      (IDX_W),
-      .LINE_W     (LINE_W)
+      .LINE_W     (LINE_W),
+      .PB_LINES   (PB_LINES),
+      .PB_ENTRY_W (PB_ENTRY_W)
   ) u_miss (
       .clk            (clk),
       .rst            (rst),
