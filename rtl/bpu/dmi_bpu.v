@@ -2,8 +2,9 @@
 `include "dmi_defs.vh"
 
 module dmi_bpu #(
-    parameter FTQ_ENTRIES = 64,
-    parameter FTQ_IDX_W   = 6
+    parameter FTQ_ENTRIES  = 64,
+    parameter FTQ_IDX_W    = 6,
+    parameter UBTB_ENTRIES = 64
 ) (
     input wire clk,
     input wire rst,
@@ -145,7 +146,10 @@ module dmi_bpu #(
   wire [              1:0] ubtb_upd_count;
   wire                     ubtb_upd_keep;
 
-  dmi_ubtb u_ubtb (
+  dmi_ubtb #(
+      .ENTRIES(UBTB_ENTRIES),
+      .IDX_W  ($clog2(UBTB_ENTRIES))
+  ) u_ubtb (
       .clk          (clk),
       .rst          (rst),
       .lookup_start (p1_start_reg),
