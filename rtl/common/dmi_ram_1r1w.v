@@ -15,9 +15,10 @@ module dmi_ram_1r1w #(
 
 `ifdef DMI_ASAP7_MACROS
   localparam BITS = DEPTH * WIDTH;
-  localparam MACRO_W = (DEPTH == 64 || DEPTH == 128) ? 64 : (DEPTH == 32) ? 46 : 0;
+  localparam MACRO_W = (DEPTH == 64 || DEPTH == 128) ? 64 : (DEPTH <= 32) ? 46 : 0;
   localparam TILES = (MACRO_W == 0) ? 1 : (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam PAD_W = TILES * MACRO_W;
+  localparam ROW_W = (MACRO_W == 46) ? 5 : ADDR_W;
 
   generate
     if (BITS <= 4096) begin : g_flops
@@ -38,16 +39,28 @@ module dmi_ram_1r1w #(
     end else begin : g_macros
       wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
       wire [PAD_W-1:0] rd_data_pad;
+      wire [ROW_W-1:0] rd_row;
+      wire [ROW_W-1:0] wr_row;
+
+      // Tables of fewer than 32 rows use the low rows of the 32-row macro
+      if (ROW_W > ADDR_W) begin : g_row_pad
+        assign rd_row = {{(ROW_W - ADDR_W) {1'b0}}, rd_addr};
+        assign wr_row = {{(ROW_W - ADDR_W) {1'b0}}, wr_addr};
+      end else begin : g_row
+        assign rd_row = rd_addr;
+        assign wr_row = wr_addr;
+      end
+
       genvar tile;
       for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
         if (DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
-              .raddr_in (rd_addr),
+              .raddr_in (rd_row),
               .ren_in   (rd_en),
               .rclk     (clk),
               .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
-              .waddr_in (wr_addr),
+              .waddr_in (wr_row),
               .wen_in   (wr_en),
               .wmask_in ({MACRO_W{1'b1}}),
               .wclk     (clk)
@@ -55,11 +68,11 @@ module dmi_ram_1r1w #(
         end else if (DEPTH == 128) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
-              .raddr_in (rd_addr),
+              .raddr_in (rd_row),
               .ren_in   (rd_en),
               .rclk     (clk),
               .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
-              .waddr_in (wr_addr),
+              .waddr_in (wr_row),
               .wen_in   (wr_en),
               .wmask_in ({MACRO_W{1'b1}}),
               .wclk     (clk)
@@ -67,11 +80,11 @@ module dmi_ram_1r1w #(
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rdata_out(rd_data_pad[tile*MACRO_W+:MACRO_W]),
-              .raddr_in (rd_addr),
+              .raddr_in (rd_row),
               .ren_in   (rd_en),
               .rclk     (clk),
               .wdata_in (wr_data_pad[tile*MACRO_W+:MACRO_W]),
-              .waddr_in (wr_addr),
+              .waddr_in (wr_row),
               .wen_in   (wr_en),
               .wmask_in ({MACRO_W{1'b1}}),
               .wclk     (clk)
