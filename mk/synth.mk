@@ -33,8 +33,10 @@ synth-timing: check-flow
 
 # UNIT LAYOUT
 # Each unit is laid out as its own top level. Units past about 40,000 cells
-# run with reduced parameters, so that each routes in about an hour.
-PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_icache dmi_deliver dmi_ftq dmi_bpu
+# run with reduced parameters, so that each routes in about an hour. The L1I
+# runs as variant B, where the prefetched marks are unused, so its event
+# block with the marks is laid out alone as variant F.
+PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache dmi_deliver dmi_bpu
 PNR_DESIGN ?= $(PNR_UNITS)
 PNR_CORES ?= 2
 # PNR_CLEAN= continues a unit's flow from the results already in its folder
@@ -44,10 +46,11 @@ PNR_WORK = $(abspath $(BUILD_DIR)/pnr)
 PNR_PARAMS_dmi_fence_mon = VARIANT 0
 PNR_PARAMS_dmi_prefetch = VARIANT 1
 PNR_PARAMS_dmi_itlb = ITLB_ENTRIES 16
-PNR_PARAMS_dmi_icache = VARIANT 1 MSHR_COUNT 4 PF_MSHR_CAP 3
-PNR_PARAMS_dmi_deliver = FTQ_ENTRIES 16 FTQ_IDX_W 4
 PNR_PARAMS_dmi_ftq = FTQ_ENTRIES 16 FTQ_IDX_W 4
-PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4
+PNR_PARAMS_dmi_ic_events = VARIANT 0
+PNR_PARAMS_dmi_icache = VARIANT 1 MSHR_COUNT 4 PF_MSHR_CAP 3 PB_LINES 4
+PNR_PARAMS_dmi_deliver = FTQ_ENTRIES 16 FTQ_IDX_W 4 IBUF_DEPTH 16
+PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4 UBTB_ENTRIES 16
 
 PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
