@@ -45,10 +45,8 @@ module dmi_ibuf #(
 
   localparam LANES = `DMI_LANES;
   localparam BANKS = 8;
-  localparam PTR_W = $clog2(DEPTH);
-  localparam ROW_W = PTR_W - 3;
-  localparam ROWS = DEPTH / BANKS;
-  localparam [ROW_W-1:0] LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
+  localparam PTR_W = $clog2(DEPTH), ROW_W = PTR_W - 3;
+  localparam [ROW_W-1:0] LAST_ROW = DEPTH[PTR_W-1:3] - 1'b1;  // rows of eight banks
   localparam [PTR_W:0] SPACE_LIMIT = DEPTH - LANES;
   localparam VA_W = `DMI_VA_W;
   localparam INST_W = `DMI_INST_W;
@@ -76,14 +74,14 @@ module dmi_ibuf #(
     input [3:0] amount;
     reg [PTR_W:0] sum;
     begin
-      sum = {1'b0, position} + {{(PTR_W - 3) {1'b0}}, amount};
+      sum = {1'b0, position} + {3'd0, amount};
       advance = (sum >= DEPTH) ? sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] : sum[PTR_W-1:0];
     end
   endfunction
   function automatic [ROW_W-1:0] next_row;
     input [ROW_W-1:0] row;
     begin
-      next_row = (row == LAST_ROW) ? {ROW_W{1'b0}} : row + 1'b1;
+      next_row = (row == LAST_ROW) ? 3'd0 : row + 3'd1;
     end
   endfunction
 
@@ -184,8 +182,7 @@ module dmi_ibuf #(
     end else begin
       head_reg  <= advance(head_reg, read_count);
       tail_reg  <= advance(tail_reg, write_count);
-      count_reg <= count_reg + {{(PTR_W - 3) {1'b0}}, write_count} -
-          {{(PTR_W - 3) {1'b0}}, read_count};
+      count_reg <= count_reg + {3'd0, write_count} - {3'd0, read_count};
     end
   end
 
