@@ -997,27 +997,80 @@ sets the flow's thread count.
    * - ``dmi_itlb``
      - 16 entries
      - ``dmi_itlb``, ``dmi_itlb_lookup``
-   * - ``dmi_icache``
-     - variant B, 4 MSHRs, a cap of 3
-     - every file of the L1I and the miss unit, the PMP and PMA checks and
-       ``dmi_ram_1rw`` (``dmi_ic_mark`` is empty in variant B)
-   * - ``dmi_deliver``
-     - 16 FTQ entries
-     - every file of the delivery unit
    * - ``dmi_ftq``
      - 16 entries
-     - ``dmi_ftq`` and ``dmi_ram_1r1w`` (in flops at 16 entries)
+     - ``dmi_ftq`` and ``dmi_ram_1r1w`` (its records, 16 x 145 bits, stay in
+       flops below the 4,096-bit limit)
+   * - ``dmi_ic_events``
+     - variant F
+     - ``dmi_ic_events``, ``dmi_ic_mark``, ``dmi_event_backlog``
+   * - ``dmi_icache``
+     - variant B, 4 MSHRs, a cap of 3, 4 prefetch buffer lines
+     - every other file of the L1I and the miss unit, the PMP and PMA checks
+       and ``dmi_ram_1rw``
+   * - ``dmi_deliver``
+     - 16 FTQ entries, 16 buffer entries
+     - every file of the delivery unit
    * - ``dmi_bpu``
-     - 16 FTQ entries
-     - every file of the prediction unit
+     - 16 FTQ entries, 16 micro BTB entries
+     - every file of the prediction unit, and ``dmi_ram_1r1w`` on macros
 
-Only the FTQ depth, the MSHR count, the prefetch cap and the ITLB size are
-module parameters today. The instruction buffer depth (48), the prefetch
-buffer size (16 lines) and the predictor table sizes are local parameters
-of their units, and the micro BTB size is a parameter of ``dmi_ubtb`` that
-the prediction unit does not pass on, so none of them can be reduced from
-the configuration. The top module ``dmi_ifu`` is only wiring and is not laid
-out.
+The L1I runs as variant B so that the prefetch buffer is laid out. Its
+prefetched marks are written only in variant F, so Yosys empties
+``dmi_ic_mark`` in that run, and the event block that holds the marks is
+laid out alone as variant F. The top module ``dmi_ifu`` is only wiring and is
+not laid out.
+
+The sizes that the unit runs reduce are parameters of the unit's top module.
+Their defaults are the full sizes, which ``dmi_ifu`` keeps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - unit
+     - default
+     - unit run
+   * - ``FTQ_ENTRIES``, ``FTQ_IDX_W``
+     - FTQ, prediction unit, delivery unit
+     - 64, 6
+     - 16, 4
+   * - ``ITLB_ENTRIES``
+     - ITLB
+     - 48
+     - 16
+   * - ``MSHR_COUNT``, ``PF_MSHR_CAP``
+     - L1I
+     - 16, 12
+     - 4, 3
+   * - ``PB_LINES``
+     - L1I (variant B)
+     - 16
+     - 4
+   * - ``IBUF_DEPTH``
+     - delivery unit
+     - 48
+     - 16
+   * - ``UBTB_ENTRIES``
+     - prediction unit
+     - 64
+     - 16
+
+The predictor tables are not reduced. They sit in macros, so their size
+hardly changes the cell count, and a smaller table would need a macro
+shape that the PDK does not have. At 16 FTQ entries the prediction unit's
+recovery checkpoints (333 bits) and training metadata (511 bits) are too
+wide for flops under the 4,096-bit limit, so ``dmi_ram_1r1w`` places a
+table of 32 rows or fewer in the low rows of ``fakeregfile_32x46`` (8 and 12
+macros). The FTQ's own records at 16 entries (2,320 bits) stay in flops,
+like every table under the limit at full size.
+
+The reductions do not bring every unit under 40,000 cells. The delivery
+unit (155,069 cells at full size in ``make synth``) keeps its D1 and D2
+stages, whose width is set by the fetch block and the eight lanes, and the
+prediction unit (268,880 cells) keeps its global history, return stack and
+P2 logic, none of which is a table size. Both would have to be laid out
+stage by stage to route in about an hour.
 
 Port constraints of a unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1037,6 +1090,29 @@ the first ``dmi_prefetch`` run found 2,429 hold endpoints after the clock
 tree, and the flow stopped after inserting 4,150 buffers with the worst
 hold at -137.4 ps (``pf_tlb_hit`` into ``q0_tlb_ok_reg``). The full block
 has no such ports, so ``make synth`` is not affected.
+
+The latency is lost in the flow. The clock tree step marks every clock as
+propagated, and a propagated virtual clock has no latency, so from that step
+on the far side launches and captures at the clock edge itself. The SDC that
+the step writes (``4_cts.sdc``) sets ``unit_clock`` propagated without its
+latency, and the later steps and ``syn/pnr_report.tcl`` read it. The second
+``dmi_prefetch`` run, with ``unit_clock``, therefore found 2,531 hold
+endpoints in its clock tree step and stopped again after 4,136 buffers,
+with the worst hold at -123.1 ps (``q1_way_valid_reg[1]``, loaded from the
+unit input ``ic_probe_valid``). Its clock tree has four levels, with 3 to 4
+buffers from the clock port to a flop. The ``dmi_ic_events`` run repaired
+hold in the same way, against a far side with no latency, and its figures
+below are timed so too. That is pessimistic for hold. For setup from a unit
+input it leaves out the far side's launch latency (161 ps in the
+constraints), so such setup slack is optimistic by that much.
+
+Where the latency is applied (synthesis, floorplan and placement), 78 ps is
+also too early for the larger units. It is the smallest BC insertion delay
+of the ``dmi_fence_mon`` tree, which has two levels with 2 to 3 buffers,
+and each corner's hold check sets it against the unit's own, deeper tree at
+that corner. A latency that follows the unit's own tree at each corner, kept
+through the steps after the clock tree, would model the far side as the
+rule above states. It is not in the constraints yet.
 
 A path that crosses two units in one cycle gets a split budget instead.
 Each such port is given the time after the clock edge at which its producer
@@ -1075,77 +1151,159 @@ allowance. The times come from the full-block synthesis paths:
      - 800
      - not traced
 
-Other ports between units keep 40% on both sides. The prefetch engine's
-FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back) and D2's FTQ read
-(``dl_d2_ptr`` out, ``ftq_d2_*`` back) are round trips in one cycle that
-have no split yet.
+Other ports between units keep 40% on both sides. Three lookups are round
+trips in one cycle that have no split yet, because their full-block paths
+have not been traced:
+
+- the prefetch engine's FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back);
+- D2's FTQ read (``dl_d2_ptr`` out, ``ftq_d2_*`` back);
+- the ITLB's lookups (``ic_tlb_vaddr`` in, ``tlb_hit``, ``tlb_ppn`` and
+  ``tlb_fault`` out, and the same for ``pf_tlb_*``).
+
+In a unit run such a path arrives at 40% of the period and must leave by
+60%, which gives the logic between the ports 520.8 ps, and 437.8 ps where
+the virtual clock's latency applies. The ITLB's associative lookup needs
+more than that, and so does the engine's pointer select (see below).
 
 Layout results
 ~~~~~~~~~~~~~~
 
-One unit run has finished. The runs were made on a machine shared with
-several synthesis runs and test builds (load average about 30 on 8 cores),
-so their step times are not the flow's own.
+The runs were made on a machine shared with synthesis runs and test builds
+(load average 7 to 41 on 8 cores), so their step times are not the flow's
+own. Each row was measured by ``make pnr-<unit>`` and printed by ``make
+pnr-summary``, which fails every unit that has not reached its report. The
+RTL commit is that of the tree the run synthesized.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - unit, parameters
+     - RTL commit
      - cells
      - cell area (um2)
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - unrouted nets
      - DRC
-     - time (h)
-     - peak memory (GB)
+     - result
    * - ``dmi_fence_mon``, full size
+     - not recorded
      - 4,008
      - 590.0
      - 157.0 / 19.6
      - 360.9 / 12.6
      - 0
      - 0
-     - 1.91
-     - 2.0
+     - passes, with the constraints before ``unit_clock``
+   * - ``dmi_ic_events``, variant F
+     - e3dfdfc
+     - 17,423 after synthesis
+     - 
+     - +386.0 / met, estimated after global routing
+     - 
+     - 
+     - 
+     - stopped in detailed routing
+   * - ``dmi_prefetch``, full size, variant B
+     - b70d51a
+     - 17,467 after synthesis
+     - 
+     - -36.3 / -123.1 in the clock tree step
+     - 
+     - 
+     - 
+     - stopped in the clock tree step's hold repair
+   * - ``dmi_itlb``, 16 entries
+     - b70d51a
+     - 14,877 after synthesis
+     - 
+     - -464.0 / not reached
+     - 
+     - 
+     - 
+     - stopped in the clock tree step's setup repair
+   * - ``dmi_ftq``, 16 entries
+     - e3dfdfc
+     - 41,066 after synthesis
+     - 
+     - 
+     - 
+     - 
+     - 
+     - synthesized by the flow, layout not started
+   * - ``dmi_icache``, variant B, 4 MSHRs, a cap of 3, 4 buffer lines
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+   * - ``dmi_deliver``, 16 FTQ and 16 buffer entries
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+   * - ``dmi_bpu``, 16 FTQ and 16 micro BTB entries
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
 
-``make pnr PNR_DESIGN=dmi_fence_mon`` passes. This run timed its unit ports
-against the ideal clock, before ``unit_clock`` was added, so its hold
-figures include the repair for a far-side clock tree of zero latency. The
-other runs are still going or not started:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - parameters
-     - cells after synthesis
-     - state
-   * - ``dmi_prefetch``
-     - full size, variant B
-     - 17,613
-     - first run stopped in the clock tree step on hold repair (above),
-       second run with ``unit_clock`` in placement
-   * - ``dmi_itlb``
-     - 16 entries
-     - 14,877
-     - queued behind ``dmi_prefetch``
-
-In ``dmi_fence_mon`` the hold repair of the clock tree step added 136
-buffers on its unit inputs. Its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
+The ``dmi_fence_mon`` run timed its unit ports against the ideal clock, so
+its hold figures include the repair for a far-side clock tree of zero
+latency. Its clock tree step added 136 hold buffers on the unit inputs, and
+its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
 through the fence monitor's compare, a port-to-port path that enters the
-ITLB and the prefetch engine in the full block. In the first
-``dmi_prefetch`` run, setup still failed by 21.7 ps at WC after the clock
-tree step's repair (7 endpoints, all on ``pf_rd_ptr``, the pointer of the
-engine's FTQ read in the same cycle). The virtual clock takes its early
-latency for the far side's capture and its late latency for its launch, so
-this output has about 80 ps less in the second run.
+ITLB and the prefetch engine in the full block.
 
-The other four units were not run. ``dmi_icache`` (variant B), ``dmi_ftq``,
-``dmi_deliver`` and ``dmi_bpu`` are 100,000 to 210,000 cells at full size, and
-their reductions above were not synthesized. The delivery unit and the
-prediction unit shrink little with the FTQ depth, because the instruction
-buffer and the predictor tables cannot be reduced from the configuration.
+The ``dmi_ic_events`` run met setup and hold through global routing. Its
+clock tree step found 119 hold endpoints and added 374 buffers, and global
+routing left no overflow, with a worst setup slack of +386.0 ps on estimated
+parasitics. Detailed routing was still converging when the run was stopped
+(at 07:15, 60% through its first optimization iteration with 3,708
+violations), so the unit has no routed result and ``make pnr-summary`` fails
+it.
+
+The second ``dmi_prefetch`` run stopped in the clock tree step as described
+under the port constraints. Before its hold repair, its setup repair left
+7 endpoints failing at WC, the worst by 36.3 ps, all on ``pf_rd_ptr``. The
+pointer select compares the FTQ pointers that arrive at the unit's inputs
+with the lead through a 7-bit subtract and compare, and the round trip
+between the units leaves too little time for it. The estimate after the
+floorplan on the same output was -106.1 ps.
+
+The ``dmi_itlb`` run failed setup from its floorplan on. Its 141 failing
+endpoints are lookup outputs (``tlb_ppn`` and ``pf_tlb_ppn``), the worst at
+-299.6 ps after the floorplan's repair and at -464.0 ps in the clock tree
+step, where the unit's own clock became propagated. The lookup compares
+the address with the entries and selects the page number inside one round
+trip between units. The run was stopped after 1,420 iterations of that
+repair, which made no progress, so that the layout slot went to the next
+unit.
+
+Both failures come from the constraints and not from the RTL, so the RTL
+was not changed for them. The ITLB lookup and the engine's FTQ read need
+split budgets from the full-block synthesis paths, and the hold check
+needs a far-side latency that follows the unit's own tree.
+
+The FTQ at 16 entries is 41,066 cells after the flow's synthesis step, just
+above the 40,000-cell guide. Its layout was not started for lack of time.
+
+``dmi_icache``, ``dmi_deliver`` and ``dmi_bpu`` were not run. We elaborated their reduced builds with Yosys and the macro view of the RAM
+wrappers (outside the make targets), which gave the prediction unit 20
+``fakeregfile_32x46`` macros, but the flow did not synthesize them. Of the
+planned runs only ``dmi_fence_mon`` has been routed, so only its two files
+have been placed and routed so far.
 
 Gate-level simulation
 ---------------------
