@@ -1059,9 +1059,9 @@ Their defaults are the full sizes, which ``dmi_ifu`` keeps.
 The predictor tables are not reduced. They sit in macros, so their size
 hardly changes the cell count, and a smaller table would need a macro
 shape that the PDK does not have. At 16 FTQ entries the prediction unit's
-recovery checkpoints (333 bits) and training metadata (511 bits) are too
-wide for flops under the 4,096-bit limit, so ``dmi_ram_1r1w`` places a
-table of 32 rows or fewer in the low rows of ``fakeregfile_32x46`` (8 and 12
+recovery checkpoints (16 x 333 bits) and training metadata (16 x 511 bits)
+are still above the 4,096-bit limit, so ``dmi_ram_1r1w`` places a table of
+32 rows or fewer in the low rows of ``fakeregfile_32x46`` (8 and 12
 macros). The FTQ's own records at 16 entries (2,320 bits) stay in flops,
 like every table under the limit at full size.
 
