@@ -3,7 +3,8 @@
 
 module dmi_deliver #(
     parameter FTQ_ENTRIES = 64,
-    parameter FTQ_IDX_W   = 6
+    parameter FTQ_IDX_W   = 6,
+    parameter IBUF_DEPTH  = 48
 ) (
     input wire clk,
     input wire rst,
@@ -277,7 +278,8 @@ module dmi_deliver #(
   wire [LANES-1:0] ibuf_lane_valid;
 
   dmi_ibuf #(
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W(FTQ_IDX_W),
+      .DEPTH    (IBUF_DEPTH)
   ) u_ibuf (
       .clk              (clk),
       .rst              (rst),
