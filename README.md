@@ -114,8 +114,9 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make model` | Murphi models of the miss protocol (needs `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI); `SYNTH_VARIANT=1` builds variant B |
 | `make target3` | target 3 over the whole trace of its program in both variants (CI stops it earlier) |
+| `make top-full` | the top-level tests that CI runs shorter, at their full length, in both variants |
 | `make pnr` | each unit laid out alone through the OpenROAD flow (outside CI); `PNR_DESIGN=<unit>` runs one, `make pnr-summary` prints the figures |
-| `make gl-program`, `make gl-reset` | one top-level program on the synthesized netlist in Verilator, and reset from X in Icarus with every control output known (outside CI) |
+| `make gl-program`, `make gl-reset` | one top-level program on the synthesized netlist in Verilator, and reset from X in Icarus with every control output known (outside CI); `GL_NETLIST` names the netlist and `GL_VERILATOR` the Verilator, because 5.052 does not finish on the full netlist |
 | `make gl-macros` | the simulation models of the RAM macros against the RTL's RAM model on one program |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
@@ -134,19 +135,20 @@ says otherwise.
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 redirects, every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency` (and `test-top_b_redirect_latency`) |
 | target 1 under refill traffic | worst 5 cycles with R beats forced into cycles 0 and 1 of each redirect, in both variants (prefetch buffer moves included in variant B) | 5 cycles | `make test-top_redirect_latency_traffic test-top_b_redirect_latency_traffic` |
 | target 1 with refills of flushed prefetches in the redirect cycle | worst 5 cycles | 5 cycles | `make test-top_redirect_flushed_prefetch test-top_b_redirect_flushed_prefetch` |
+| target 1 with redirects held by a full FTQ while their target lines refill | 50 redirects held with `s_redirect_ready` low per run, none later than 5 cycles, at seeds 1, 4 and 5 (F) and 1 and 5 (B) | 5 cycles | `make test-top_ftq_full_refill test-top_b_ftq_full_refill` |
 | target 2, micro BTB loop | 1.000 cycles per taken branch | 1 | `make test-top_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch (one bubble) | exactly one bubble | `make test-top_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
 | ITTAGE override | every override exactly two bubbles (1,225 overrides measured in variant F, 1,181 in variant B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
-| overrides of the first block after a redirect | every case reached in both variants with no divergence: after backend redirects 266 P3 and 1,637 P2 overrides, after predecode redirects 530 P3 and 1,585 P2, with the first block missing in the L1I (308 P3, 973 P2) and in the ITLB (111 P3, 222 P2) (variant F) | each case at least 20 times | `make test-top_override_first test-top_b_override_first` |
-| target 3, variant F | miss stall cycles 658,215 with prefetch off and 230,068 with it on, cut by 65.0%; 80.4% of prefetched lines used before eviction (36,576 issued, 26,195 used, 3,085 late, 7,131 unused) | half the stall cycles, 70% used | `make target3` |
-| target 3, variant B | miss stall cycles 658,215 with prefetch off and 236,629 with it on, cut by 64.0%; 80.5% of prefetched lines used before eviction (34,966 issued, 25,141 used, 3,003 late, 6,818 unused) | half the stall cycles, 70% used | `make target3` |
+| overrides of the first block after a redirect | every case reached in both variants with no divergence, over the first 10,000 instructions: after backend redirects 147 P3 and 1,028 P2 overrides, after predecode redirects 320 P3 and 968 P2, with the first block missing in the L1I (173 P3, 629 P2) and in the ITLB (56 P3, 142 P2) (variant F); `make top-full` runs the whole trace | each case at least 20 times | `make test-top_override_first test-top_b_override_first` |
+| target 3, variant F | miss stall cycles 658,215 with prefetch off and 231,864 with it on, cut by 64.8%; 80.0% of prefetched lines used before eviction (36,531 issued, 25,824 used, 3,271 late, 7,287 unused) | half the stall cycles, 70% used | `make target3` |
+| target 3, variant B | miss stall cycles 658,215 with prefetch off and 226,512 with it on, cut by 65.6%; 80.4% of prefetched lines used before eviction (35,740 issued, 25,912 used, 2,802 late, 7,018 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) at seeds 1, 2 and 4 in both variants. Seed 1: variant F over 210 redirects to missing lines, 31 of them with every prefetch MSHR busy; variant B over 218, 30 with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
-| line and branch coverage of the RTL | 98.6% of lines (493 of 500 points), 99.0% of branches (1,169 of 1,181), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 98.9% of branches (1,213 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
@@ -160,9 +162,8 @@ The used share counts late prefetches as used:
 (PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
 both variants over the whole trace. CI stops both runs after 100,000
 instructions (the cold pass and one hot pass), where seed 1 gave a cut of
-65.3% (F) and 64.7% (B), with 80.5% (F) and 80.3% (B) used before eviction
-(`make test-top_target3 test-top_b_target3`). The variant B figures were
-measured before demand lookups reclaimed prefetch MSHRs.
+65.7% (F) and 66.8% (B), with 80.0% (F) and 80.5% (B) used before eviction
+(`make test-top_target3 test-top_b_target3`).
 
 Conditional branches redirected by the backend, per program, in the
 20,000-instruction CI runs (information, not a target; the `conditional
