@@ -929,6 +929,145 @@ one instead of gating its acceptance.
 This is the first synthesis run on the override timing change. The clock is
 not met. The best figures are now -493.7 ps (variant F) and -585.6 ps (variant B).
 
+Second run after the override timing change
+-------------------------------------------
+
+This run times the redirect port fixes planned above. The L1I reads at
+``s_redirect_target`` under the port's valid and drops the read in F1 when
+the redirect does not fire, refill writes yield to that valid, the victim's
+prefetched mark is kept in the MSHR from allocation, delivery and the
+prefetch engine take the backend flush one cycle later, and the miss unit's
+prefetch acceptance yields to F2 terms taken before F2's flushes. The run
+also includes the counting of abandoned demand MSHRs against the prefetch
+cap and the ITLB's withdrawal of a walk that the override flush names. We ran
+``make synth`` and ``make synth SYNTH_VARIANT=1`` on the design at commit
+86d5ac5, on two threads each, on a machine shared with simulations and a
+layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - F
+     - WC
+     - -347.7
+     - 1,401 (all from the ports into ``u_icache``, none from a register or macro)
+   * - F
+     - BC
+     - 399.8
+     - 0
+   * - B
+     - WC
+     - -430.4
+     - 11,801 (335 into ``u_prefetch``, worst -430.4, and 11,466 into ``u_icache``, worst -303.0; none from a register or macro)
+   * - B
+     - BC
+     - 384.9
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells (F)
+     - cell area (um2, F)
+     - cells (B)
+     - cell area (um2, B)
+   * - ``u_bpu``
+     - 150,468
+     - 19,142.2
+     - 149,803
+     - 19,051.2
+   * - ``u_deliver``
+     - 159,929
+     - 19,577.2
+     - 156,278
+     - 19,179.1
+   * - ``u_icache``
+     - 150,626
+     - 16,995.7
+     - 212,447
+     - 25,393.7
+   * - ``u_ftq``
+     - 106,597
+     - 12,036.7
+     - 106,033
+     - 12,014.2
+   * - ``u_itlb``
+     - 45,919
+     - 6,497.3
+     - 44,443
+     - 6,263.5
+   * - ``u_prefetch``
+     - 17,196
+     - 2,561.5
+     - 17,808
+     - 2,659.8
+   * - ``u_fence_mon``
+     - 3,782
+     - 567.4
+     - 3,830
+     - 566.7
+   * - total
+     - 634,540
+     - 77,380.7
+     - 690,665
+     - 85,130.9
+
+Both variants have 126 macros of the expected types. The paths into
+delivery and the prediction unit no longer fail, and in variant F neither do
+those into the prefetch engine. The worst slack improved from -493.7 to
+-347.7 ps (F) and from -585.6 to -430.4 ps (B), and the failing endpoints
+from 9,028 to 1,401 (F) and from 15,947 to 11,801 (B).
+
+We read the worst path of each failing group cell by cell.
+
+* Variant F, into the L1I (-347.7 ps, ending on the mark's pending write
+  ``u_events.u_mark.pend_mark_valid_reg``). It leaves ``s_redirect_idx[1]`` at
+  1,041.6 ps and passes the FTQ's compare with the youngest entry and the
+  live select (ten cells, 1,484.6 ps), the redirect fire and its buffer tree
+  (1,826.2 ps), a carry chain of five MAJ cells in the L1I that compares F2's
+  block with the flush pointer (2,093.8 ps), F2's kill and lookup fire
+  (2,312.5 ps), the miss unit's free mask and allocation (2,877.2 ps) and the
+  refill and mark decision to the register at 2,932.7 ps, against 2,585.1 ps
+  required. The next endpoints are the allocated MSHR's set and way
+  registers (-330.8 ps) on the same path.
+* Variant B, into the prefetch engine (-430.4 ps, ending on
+  ``u_prefetch.hint_ptr_reg``). It takes the same route to F2's lookup fire
+  (2,174.5 ps), then the miss unit's free count after the demand allocation
+  into the prefetch acceptance (2,534.5 ps), and the engine's hint walk that
+  the acceptance advances (3,024.2 ps against 2,593.9 ps required).
+* Variant B, into the L1I (-303.0 ps): the same route as in variant F, with
+  the prefetch buffer's allocation behind the MSHR allocation.
+
+Every failing path therefore runs through one term: the FTQ's partial flush
+(``ftq_flush_valid`` and ``ftq_flush_ptr``) takes the predecode correction
+only when no backend redirect fires, so F2's flush compare, its lookup fire
+and the MSHR allocation behind it wait on the live select of
+``s_redirect_idx``. Fixes for a next attempt:
+
+* Give the L1I the partial flush without the backend term, as delivery
+  already has it (``ftq_dl_flush_valid``). In the cycle of a backend redirect
+  the flush of every block covers what the partial flush leaves.
+* Let F2's lookup allocate for a block that a backend redirect drops in the
+  same cycle and abandon the MSHRs in the next cycle, as a redirect abandons
+  a parked block, so that the allocation no longer waits on the fire.
+* Take the prefetch acceptance's free count from the registered free mask
+  less the previous cycle's allocations.
+
+Main has changed since commit 86d5ac5 in three ways that are not timed here:
+the L1I reads and holds refill writes only for a redirect with
+``s_redirect_ready`` high (a 6-bit compare of the index with the youngest
+entry, which the failing path already passes), demand lookups reclaim
+prefetch MSHRs (a registered candidate mask, with the R channel's ID and
+the lookup's second line on the allocation path), and the prefetch engine
+forms a block's second line from its own register. This is the second run of
+the override timing change, so the clock is listed as missed with the best
+figures of -347.7 ps (variant F) and -430.4 ps (variant B).
+
 Arrays in flops
 ---------------
 

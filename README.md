@@ -152,8 +152,8 @@ says otherwise.
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 493.7 ps (9,028 failing endpoints, every one on a path from the redirect port, none from a register or macro); BC corner met (+370.0 ps); 622,744 cells and 126 macros | no negative slack | `make synth` |
-| synthesis at 384 MHz, before placement, variant B | WC corner fails by 585.6 ps (15,947 failing endpoints, every one from the redirect port); BC corner met (+393.3 ps); 688,971 cells and 126 macros | no negative slack | `make synth SYNTH_VARIANT=1` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 347.7 ps (1,401 failing endpoints, every one on a path from the redirect port into the L1I, none from a register or macro); BC corner met (+399.8 ps); 634,540 cells and 126 macros; second run of the override timing change, on commit 86d5ac5 | no negative slack | `make synth` |
+| synthesis at 384 MHz, before placement, variant B | WC corner fails by 430.4 ps (11,801 failing endpoints, every one from the redirect port, 335 into the prefetch engine and 11,466 into the L1I); BC corner met (+384.9 ps); 690,665 cells and 126 macros; on commit 86d5ac5 | no negative slack | `make synth SYNTH_VARIANT=1` |
 
 Target 3 runs the 512 KiB call-graph program for four passes over its 512
 functions (`callgraph512_long`, about 200,000 instructions) with a fixed
@@ -201,16 +201,15 @@ macro simulation models.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- `make synth` fails at the slow corner. With the override timing change no
-  path from a register or macro fails any more, in either variant. Every
-  failing path runs from the backend redirect port (40% of the period as
-  input delay) through the FTQ's redirect fire into the L1I's refill write
-  decision, the prefetched-mark read and the tag macro addresses, and in
-  variant B on into the prefetch engine. Worst slack -493.7 ps (variant F)
-  and -585.6 ps (variant B) on this first run of the change; the earlier
-  best was -752.9 ps. The synthesis runs used the design before the PLRU,
-  hint port and event counting fixes of this release. The synthesis note
-  traces the worst paths and lists the fixes for the next attempt.
+- `make synth` fails at the slow corner after the two runs of the override
+  timing change, with best figures of -347.7 ps (variant F, 1,401 failing
+  endpoints) and -430.4 ps (variant B, 11,801). No path from a register or
+  macro fails. Every failing path runs from the backend redirect port through
+  the FTQ's live select into the partial flush that F2 compares, and on into
+  the MSHR allocation and, in variant B, the prefetch acceptance. The
+  synthesis note traces the worst paths and lists the next fixes. The
+  reclaim of prefetch MSHRs and the ready-gated redirect read came after
+  these runs and are not timed.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
