@@ -184,18 +184,20 @@ indirect jumps and calls (returns excluded) were mispredicted at decode
 and `ITTAGE overrides` lines of `make test-top_interp`, information, not a
 target).
 
-Layout (`make pnr`) has finished on one unit so far. The fence and monitor
-unit (`dmi_fence_mon`, full size, 4,008 cells, 590.0 um2) routed with every
-net, no DRC violation, and setup and hold slack of +157.0 and +19.6 ps at WC
-and +360.9 and +12.6 ps at BC (`make pnr PNR_DESIGN=dmi_fence_mon`, then
-`make pnr-summary PNR_DESIGN=dmi_fence_mon`). That run used the constraint
-file before unit ports were timed against the virtual unit clock, and its
-RTL is unchanged since. The prefetch engine and the ITLB are the next runs,
-and the L1I, FTQ, delivery and prediction units have not been laid out (the
-synthesis note says why). The gate-level program and the reset check from X
-have run only with the RTL standing in for the netlist, and have not run on
-the synthesized netlist of the full block; `make gl-macros` passes with the
-macro simulation models.
+The synthesized netlist of the full block, from the `make synth` run of
+commit eb3e159 (the first run of the override timing change), passes both
+gate-level checks. `make gl-reset` (Icarus 13, no initial value in any flop
+or macro row) holds every control output low in both reset cycles and known
+for the 16 cycles after, with the boot fetch's AR presented in cycle 2, in
+variant F and variant B. `make gl-program GL_VERILATOR=<Verilator 5.032>`
+runs `callgraph` for 2,000 instructions in 6,585 cycles on the variant F
+netlist with every delivered instruction checked by the backend model and a
+worst redirect latency of 5 cycles; its build took 1,656 s and 9.0 GB.
+Verilator 5.052 does not finish building the netlist (the synthesis note
+says why). `make gl-macros` passes with the macro simulation models. The
+netlists of this release's later RTL have not been run at gate level.
+
+LAYOUT_PLACEHOLDER
 
 ## Known issues
 
@@ -233,10 +235,12 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined, so neither a simulation nor an
   equivalence proof can decide it.
-- CI is estimated at about 63 minutes on two cores, against the half hour it
-  aims at (about 82 minutes before this release's run-time changes). The
-  checks were measured at 205 CPU minutes before and 159 after on a loaded
-  machine (`make formal`, `make test`, `make mutants`), which is about 163 and
-  126 on a quiet one. No run pinned to two cores was made. A whole
-  `.ci/run` took 1,737 s on 8 cores while two synthesis runs shared the
-  machine for its first half (formal 216 s, test 1,091 s, mutants 360 s).
+- CI is estimated at about 46 minutes on two cores, against the half hour it
+  aims at, after the second round of run-time cuts (shorter top-level runs
+  where a test's counts allow, with `make top-full` for the full runs,
+  split and -O1 simulator builds, unoptimized mutant copies that ccache
+  shares, shorter hang watchdogs). The checks measured about 89.5 CPU
+  minutes on a shared machine, against 138 before. No whole run pinned to
+  two cores was made. A whole `.ci/run` took 1,429 s on 8 cores while two
+  synthesis runs and a layout shared the machine (formal 469 s, test 635 s,
+  mutants 284 s).
