@@ -978,6 +978,9 @@ module dmi_icache_model #(
     end
     ar_valid_prev = 1'b0;
     r_fire_prev = 1'b0;
+    // A reset empties the ITLB, and a line can miss only once its page is translated again
+    page_map.delete();
+    reverse_map.delete();
     blocks.delete();
     head_fault_lines.delete();
     alloc_head_valid = 1'b0;
