@@ -212,6 +212,12 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   synthesis note traces the worst paths and lists the next fixes. The
   reclaim of prefetch MSHRs and the ready-gated redirect read came after
   these runs and are not timed.
+- Target 4 is missed in `top_b_fence_i_inflight` (seed 1): a fetch of a
+  line whose buffer-to-L1I move a `fence.i` has just made stale waits, by the
+  L1I note's `fence.i` rule, until the move frees, and its demand AR came 10
+  cycles after the redirect. The test passed before the MSHR reclaim changed
+  its timing. The rule conflicts with target 4, because a stale move or
+  miss writes nothing, and is left for the next release.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
