@@ -1270,9 +1270,9 @@ The ``dmi_ic_events`` run met setup and hold through global routing. Its
 clock tree step found 119 hold endpoints and added 374 buffers, and global
 routing left no overflow, with a worst setup slack of +386.0 ps on estimated
 parasitics. Detailed routing was still converging when the run was stopped
-(at 07:15, 60% through its first optimization iteration with 3,708
-violations), so the unit has no routed result and ``make pnr-summary`` fails
-it.
+(in its fourth optimization pass, with 6,251, 1,018 and 810 violations left
+after the first three), so the unit has no routed result and ``make pnr-
+summary`` fails it.
 
 The second ``dmi_prefetch`` run stopped in the clock tree step as described
 under the port constraints. Before its hold repair, its setup repair left
