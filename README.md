@@ -148,7 +148,7 @@ says otherwise.
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
-| line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 98.9% of branches (1,213 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 99.0% of branches (1,215 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
@@ -262,12 +262,13 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined, so neither a simulation nor an
   equivalence proof can decide it.
-- CI is estimated at about 46 minutes on two cores, against the half hour it
-  aims at, after the second round of run-time cuts (shorter top-level runs
-  where a test's counts allow, with `make top-full` for the full runs,
-  split and -O1 simulator builds, unoptimized mutant copies that ccache
-  shares, shorter hang watchdogs). The checks measured about 89.5 CPU
-  minutes on a shared machine, against 138 before. No whole run pinned to
-  two cores was made. A whole `.ci/run` took 1,429 s on 8 cores while two
-  synthesis runs and a layout shared the machine (formal 469 s, test 635 s,
-  mutants 284 s).
+- CI misses its half hour on two cores after the second round of run-time
+  cuts (shorter top-level runs where a test's counts allow, with `make
+  top-full` for the full runs, split and -O1 simulator builds, unoptimized
+  mutant copies that ccache shares, shorter hang watchdogs). The last whole
+  `.ci/run` took 969 s on 8 cores (lint 20 s, elab 18 s, formal 272 s, test
+  418 s, mutants 237 s) and used about 124 CPU minutes by the run's own
+  counts (formal 20.1, simulator builds 26.0, test runs 51.4, mutants 25.3),
+  which is about 62 minutes on two cores. The test runs in CI use the
+  coverage builds, which the 89.5 CPU minutes measured on the faster builds
+  during the cuts left out. No whole run pinned to two cores was made.
