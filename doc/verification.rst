@@ -890,7 +890,7 @@ mutant copies without C++ optimization so that ccache serves the files a
 mutant leaves unchanged, shortened the hang watchdogs of the L1I and
 prefetch unit tests, ran five top-level tests shorter in CI (with ``make
 top-full`` for their whole runs) and ran ``make lint`` and ``make elab`` for
-both variants side by side. The last whole ``.ci/run`` after it took 969 s
+both variants side by side. A whole ``.ci/run`` after it took 969 s
 on eight cores with little else running (lint 20 s, elab 18 s, formal 272 s,
 test 418 s, mutants 237 s). By the run's own counts it used about 124 CPU
 minutes: formal 20.1, simulator builds 26.0, test runs 51.4 on the coverage

@@ -265,7 +265,7 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - CI misses its half hour on two cores after the second round of run-time
   cuts (shorter top-level runs where a test's counts allow, with `make
   top-full` for the full runs, split and -O1 simulator builds, unoptimized
-  mutant copies that ccache shares, shorter hang watchdogs). The last whole
+  mutant copies that ccache shares, shorter hang watchdogs). A whole
   `.ci/run` took 969 s on 8 cores (lint 20 s, elab 18 s, formal 272 s, test
   418 s, mutants 237 s) and used about 124 CPU minutes by the run's own
   counts (formal 20.1, simulator builds 26.0, test runs 51.4, mutants 25.3),
