@@ -271,24 +271,41 @@ module dmi_miss #(
   wire [WAY_W-1:0] victim_hi;
   wire [WAY_W-1:0] victim_pf;
 
+  // LOWEST AND HIGHEST MSHR OF A MASK
+  function [IDX_W-1:0] lowest;
+    input [MSHR_COUNT-1:0] mask;
+    integer k;
+    begin
+      lowest = {IDX_W{1'b0}};
+      for (k = MSHR_COUNT - 1; k >= 0; k = k - 1) begin
+        if (mask[k]) begin
+          lowest = k[IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [IDX_W-1:0] highest;
+    input [MSHR_COUNT-1:0] mask;
+    integer k;
+    begin
+      highest = {IDX_W{1'b0}};
+      for (k = 0; k < MSHR_COUNT; k = k + 1) begin
+        if (mask[k]) begin
+          highest = k[IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // FREE MSHRS
-  reg [IDX_W-1:0] first_free;
-  reg [IDX_W-1:0] last_free;
+  wire [IDX_W-1:0] first_free = lowest(free);
+  wire [IDX_W-1:0] last_free = highest(free);
   reg [COUNT_W-1:0] pf_count;
 
   always @(*) begin
-    first_free = {IDX_W{1'b0}};
-    last_free  = {IDX_W{1'b0}};
-    pf_count   = {COUNT_W{1'b0}};
-    for (i = MSHR_COUNT - 1; i >= 0; i = i - 1) begin
-      if (free[i]) begin
-        first_free = i[IDX_W-1:0];
-      end
-    end
+    pf_count = {COUNT_W{1'b0}};
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (free[i]) begin
-        last_free = i[IDX_W-1:0];
-      end
       if (live[i] && !demand_reg[i]) begin
         pf_count = pf_count + 1'b1;
       end
@@ -310,23 +327,8 @@ module dmi_miss #(
   wire [MSHR_COUNT-1:0] presented = {{(MSHR_COUNT - 1) {1'b0}}, ar_valid} << ar_sel;
   wire [MSHR_COUNT-1:0] r_taking = {{(MSHR_COUNT - 1) {1'b0}}, r_fire} << r_id;
   wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~r_taking;
-  reg [IDX_W-1:0] first_rec;
-  reg [IDX_W-1:0] last_rec;
-
-  always @(*) begin
-    first_rec = {IDX_W{1'b0}};
-    last_rec  = {IDX_W{1'b0}};
-    for (i = MSHR_COUNT - 1; i >= 0; i = i - 1) begin
-      if (rec_avail[i]) begin
-        first_rec = i[IDX_W-1:0];
-      end
-    end
-    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (rec_avail[i]) begin
-        last_rec = i[IDX_W-1:0];
-      end
-    end
-  end
+  wire [IDX_W-1:0] first_rec = lowest(rec_avail);
+  wire [IDX_W-1:0] last_rec = highest(rec_avail);
 
   wire rec_any = |rec_avail;
   wire rec_two = rec_any && (first_rec != last_rec);
