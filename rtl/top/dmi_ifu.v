@@ -118,18 +118,18 @@ module dmi_ifu #(
   wire                       hint_valid;
 
   assign s_redirect_ready = redirect_ready && !rst;
-
-  // A redirect held with ready low would stop every refill write while it
-  // waits, so the L1I reads and yields only for a redirect the FTQ can take.
-  // The ready is a compare of the index with the youngest entry, well ahead
-  // of the live check.
-  wire redirect_offer = s_redirect_valid && redirect_ready;
   assign s_commit_ready   = commit_ready && !rst;
   assign s_fence_ready    = fence_ready && !rst;
   assign s_reg_req_ready  = reg_req_ready && !rst;
   assign s_reg_resp_valid = reg_resp_valid && !rst;
   assign m_dec_valid      = dec_valid && !rst;
   assign m_hint_valid     = hint_valid && !rst;
+
+  // A redirect held with ready low would stop every refill write while it
+  // waits, so the L1I reads and yields only for a redirect the FTQ can take.
+  // The ready is a compare of the index with the youngest entry, well ahead
+  // of the live check.
+  wire redirect_offer = s_redirect_valid && redirect_ready;
 
   // PREDICTION TO FTQ
   wire                       ftq_alloc_ready;
