@@ -147,11 +147,11 @@ bind dmi_bpu dmi_bpu_hist_checker #(
     .p1_fire        (p1_fire),
     .p1_count       (p1_count),
     .hist_p1_pointer(hist_p1_pointer),
-    .btb_wr_valid   (btb_wr_valid),
-    .btb_wr_ready   (btb_wr_ready),
-    .btb_wr_set     (btb_wr_set),
-    .btb_wr_way     (btb_wr_way),
-    .btb_wr_entry   (btb_wr_entry),
+    .btb_wr_valid   (u_tables.btb_wr_valid),
+    .btb_wr_ready   (u_tables.btb_wr_ready),
+    .btb_wr_set     (u_tables.btb_wr_set),
+    .btb_wr_way     (u_tables.btb_wr_way),
+    .btb_wr_entry   (u_tables.btb_wr_entry),
     .table_sweep    (table_sweep),
     .sweep_count_reg(sweep_count_reg)
 );

@@ -11,4 +11,8 @@ rtl/bpu/dmi_ittage.v
 rtl/bpu/dmi_ittage_train.v
 rtl/bpu/dmi_bpu_train.v
 rtl/bpu/dmi_bpu_p2.v
+rtl/bpu/dmi_bpu_p1.v
+rtl/bpu/dmi_bpu_recover.v
+rtl/bpu/dmi_bpu_p3.v
+rtl/bpu/dmi_bpu_tables.v
 rtl/bpu/dmi_bpu.v

@@ -86,11 +86,8 @@ module dmi_bpu #(
   localparam HIST_W = 305;
   localparam HIST_SPLIT = 22;  // pointer and leaving bits below, folds above
   localparam SLOTS_W = 10;
-  localparam CKPT_W = RAS_STATE_W + HIST_W + SLOTS_W;
   localparam TAGE_SNAP_W = TABLES * 58;
   localparam META_W = BTB_ENTRY_W + 25 + TAGE_SNAP_W + 10;
-  localparam LAST_OFFSET = {`DMI_HW_IDX_W{1'b1}};
-  localparam [`DMI_VA_W-1:0] HALFWORD = 2;
 
   // ITTAGE SIZES
   localparam ITT_TABLES = 5;
@@ -112,75 +109,22 @@ module dmi_bpu #(
     end
   end
 
-  // BOOT CYCLE
-  // The boot address may settle only as reset falls, so the first block after
-  // reset takes it straight from the port. The micro BTB keeps looking up the
-  // register alone, which keeps the select out of its loop, and its result is
-  // unused then because the sweep has just started.
-  reg                  boot_reg;
-  reg  [`DMI_VA_W-1:0] p1_start_reg;
-  wire [`DMI_VA_W-1:0] p1_start = boot_reg ? csr_boot_addr : p1_start_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      boot_reg <= 1'b1;
-    end else begin
-      boot_reg <= 1'b0;
-    end
-  end
-
-  // P1 MICRO BTB
-  wire                     ubtb_hit;
-  wire                     ubtb_use;
-  wire                     ubtb_taken;
-  wire [              1:0] ubtb_count;
-  wire [`DMI_HW_IDX_W-1:0] ubtb_offset;
-  wire [   `DMI_CFI_W-1:0] ubtb_cfi;
-  wire [    `DMI_VA_W-1:0] ubtb_target;
-  wire                     ubtb_upd_valid;
-  wire [    `DMI_VA_W-1:0] ubtb_upd_start;
-  wire                     ubtb_upd_taken;
+  // P1 BLOCK
+  wire [`DMI_VA_W-1:0] p1_start;
+  wire p1_taken;
+  wire [`DMI_HW_IDX_W-1:0] p1_offset;
+  wire [`DMI_CFI_W-1:0] p1_cfi;
+  wire [`DMI_VA_W-1:0] p1_next;
+  wire [1:0] p1_count;
+  wire p1_last;
+  wire ubtb_upd_valid;
+  wire [`DMI_VA_W-1:0] ubtb_upd_start;
+  wire ubtb_upd_taken;
   wire [`DMI_HW_IDX_W-1:0] ubtb_upd_offset;
-  wire [   `DMI_CFI_W-1:0] ubtb_upd_cfi;
-  wire [    `DMI_VA_W-1:0] ubtb_upd_target;
-  wire [              1:0] ubtb_upd_count;
-  wire                     ubtb_upd_keep;
-
-  dmi_ubtb #(
-      .ENTRIES(UBTB_ENTRIES),
-      .IDX_W  ($clog2(UBTB_ENTRIES))
-  ) u_ubtb (
-      .clk          (clk),
-      .rst          (rst),
-      .lookup_start (p1_start_reg),
-      .lookup_hit   (ubtb_hit),
-      .lookup_use   (ubtb_use),
-      .lookup_taken (ubtb_taken),
-      .lookup_count (ubtb_count),
-      .lookup_offset(ubtb_offset),
-      .lookup_cfi   (ubtb_cfi),
-      .lookup_target(ubtb_target),
-      .upd_valid    (ubtb_upd_valid),
-      .upd_start    (ubtb_upd_start),
-      .upd_taken    (ubtb_upd_taken),
-      .upd_offset   (ubtb_upd_offset),
-      .upd_cfi      (ubtb_upd_cfi),
-      .upd_target   (ubtb_upd_target),
-      .upd_count    (ubtb_upd_count),
-      .upd_keep     (ubtb_upd_keep)
-  );
-
-  // P1 EXIT
-  // A used entry gives its whole exit, including a not-taken one whose next
-  // start is stored, so the loop has no adder.
-  wire p1_use = !sweeping && ubtb_hit && ubtb_use;
-  wire p1_taken = p1_use && ubtb_taken;
-  wire [`DMI_VA_W-1:0] p1_fall_through = {p1_start[`DMI_VA_W-1:5] + 1'b1, p1_start[4:0]};
-  wire [`DMI_HW_IDX_W-1:0] p1_offset = p1_use ? ubtb_offset : LAST_OFFSET;
-  wire [`DMI_CFI_W-1:0] p1_cfi = p1_use ? ubtb_cfi : `DMI_CFI_NONE;
-  wire [`DMI_VA_W-1:0] p1_next = p1_use ? ubtb_target : p1_fall_through;
-  wire [1:0] p1_count = p1_use ? ubtb_count : 2'd0;
-  wire p1_last = p1_taken && (ubtb_cfi == `DMI_CFI_BRANCH);
+  wire [`DMI_CFI_W-1:0] ubtb_upd_cfi;
+  wire [`DMI_VA_W-1:0] ubtb_upd_target;
+  wire [1:0] ubtb_upd_count;
+  wire ubtb_upd_keep;
 
   // P1 HANDSHAKE
   wire p2_fire;
@@ -205,44 +149,51 @@ module dmi_bpu #(
 
   wire p1_fire = p1_live && ftq_alloc_ready;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      p1_start_reg <= csr_boot_addr;
-    end else if (ftq_rec_valid) begin
-      p1_start_reg <= ftq_rec_target;
-    end else if (p3_fire) begin
-      p1_start_reg <= p3_next;
-    end else if (p2_fire) begin
-      p1_start_reg <= p2_next;
-    end else if (p1_fire) begin
-      p1_start_reg <= p1_next;
-    end else if (boot_reg) begin
-      p1_start_reg <= csr_boot_addr;
-    end
-  end
+  dmi_bpu_p1 #(
+      .UBTB_ENTRIES(UBTB_ENTRIES)
+  ) u_p1 (
+      .clk            (clk),
+      .rst            (rst),
+      .csr_boot_addr  (csr_boot_addr),
+      .sweeping       (sweeping),
+      .ftq_rec_valid  (ftq_rec_valid),
+      .ftq_rec_target (ftq_rec_target),
+      .p3_fire        (p3_fire),
+      .p3_next        (p3_next),
+      .p2_fire        (p2_fire),
+      .p2_next        (p2_next),
+      .p1_fire        (p1_fire),
+      .p1_start       (p1_start),
+      .p1_taken       (p1_taken),
+      .p1_offset      (p1_offset),
+      .p1_cfi         (p1_cfi),
+      .p1_next        (p1_next),
+      .p1_count       (p1_count),
+      .p1_last        (p1_last),
+      .ubtb_upd_valid (ubtb_upd_valid),
+      .ubtb_upd_start (ubtb_upd_start),
+      .ubtb_upd_taken (ubtb_upd_taken),
+      .ubtb_upd_offset(ubtb_upd_offset),
+      .ubtb_upd_cfi   (ubtb_upd_cfi),
+      .ubtb_upd_target(ubtb_upd_target),
+      .ubtb_upd_count (ubtb_upd_count),
+      .ubtb_upd_keep  (ubtb_upd_keep)
+  );
 
-  // RECOVERY REGISTERS
-  wire [CKPT_W-1:0] ckpt_rdata;
-  reg rec_pending_reg;
-  reg [`DMI_KIND_W-1:0] rec_kind_reg;
-  reg [`DMI_VA_W-1:0] rec_start_reg;
-  reg [`DMI_HW_IDX_W-1:0] rec_offset_reg;
+  // TABLE LOOKUP
+  wire [BTB_WAYS*BTB_ENTRY_W-1:0] btb_ways;
+  wire [BIM_ROW_W-1:0] bim_row;
+  wire [1:0] tage_direction;
+  wire [5:0] tage_provider;
+  wire [1:0] tage_alt_pred;
+  wire [TAGE_SNAP_W-1:0] tage_snapshot;
+  wire table_sweep = sweeping && !sweep_count_reg[SWEEP_W-2];
 
-  // RESTORED BITS
-  // Conditional slots of the checkpoint ahead of the redirecting instruction
-  // give zeros, and the instruction's own direction comes last. A block adds
-  // at most two bits, so a third drops the oldest zero.
-  wire rec_zero0 = ckpt_rdata[RAS_STATE_W+HIST_SPLIT] &&
-                   (ckpt_rdata[RAS_STATE_W+HIST_SPLIT+1+:`DMI_HW_IDX_W] < rec_offset_reg);
-  wire rec_zero1 = ckpt_rdata[RAS_STATE_W+HIST_SPLIT+5] &&
-                   (ckpt_rdata[RAS_STATE_W+HIST_SPLIT+6+:`DMI_HW_IDX_W] < rec_offset_reg);
-  wire rec_branch = (rec_kind_reg == `DMI_KIND_BRANCH_T) || (rec_kind_reg == `DMI_KIND_BRANCH_NT);
-  wire [1:0] rec_bits = {1'b0, rec_zero0} + {1'b0, rec_zero1} + {1'b0, rec_branch};
-  wire [1:0] rec_count = (rec_zero0 && rec_zero1 && rec_branch) ? 2'd2 : rec_bits;
-  wire rec_last = rec_kind_reg == `DMI_KIND_BRANCH_T;
-  wire [HIST_W-1:0] rec_state = {
-    ckpt_rdata[CKPT_W-1:RAS_STATE_W+HIST_SPLIT+SLOTS_W], ckpt_rdata[RAS_STATE_W+:HIST_SPLIT]
-  };
+  // RESTORED STATE
+  wire rec_pending_reg;
+  wire [HIST_W-1:0] rec_state;
+  wire [1:0] rec_count;
+  wire rec_last;
 
   // GLOBAL HISTORY
   wire [HIST_W-1:0] p1_hist;
@@ -252,11 +203,11 @@ module dmi_bpu #(
   wire [197:0] hist_tage_folds;
   wire [129:0] hist_ittage_folds;
   reg [HIST_W-1:0] p2_hist_reg;
-  reg [HIST_W-1:0] p3_hist_reg;
+  wire [HIST_W-1:0] p3_hist_reg;
   wire [1:0] p2_count;
   wire p2_last;
-  reg [1:0] p3_count_reg;
-  reg p3_last_reg;
+  wire [1:0] p3_count_reg;
+  wire p3_last_reg;
 
   dmi_bpu_hist #(
       .STATE_W(HIST_W)
@@ -350,104 +301,15 @@ module dmi_bpu #(
     end
   end
 
-  // TABLE MACROS
-  wire [BTB_WAYS*BTB_ENTRY_W-1:0] btb_ways;
-  wire                            btb_wr_valid;
-  wire                            btb_wr_ready;
-  wire [           BTB_SET_W-1:0] btb_wr_set;
-  wire [                     1:0] btb_wr_way;
-  wire [         BTB_ENTRY_W-1:0] btb_wr_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [           BIM_ROW_W-1:0] bim_row;  // bits 7:4 are always zero
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                            bim_wr_valid;
-  wire                            bim_wr_ready;
-  wire [         BIM_INDEX_W-1:0] bim_wr_index;
-  wire [           BIM_ROW_W-1:0] bim_wr_row;
-  wire                            table_sweep = sweeping && !sweep_count_reg[SWEEP_W-2];
-
-  dmi_bpu_table #(
-      .SET_W  (BTB_SET_W),
-      .BANK_W (2),
-      .WAYS   (BTB_WAYS),
-      .ENTRY_W(BTB_ENTRY_W)
-  ) u_btb (
-      .clk        (clk),
-      .rst        (rst),
-      .lookup_en  (lookup_en),
-      .lookup_set (p1_btb_set),
-      .lookup_ways(btb_ways),
-      .wr_valid   (btb_wr_valid),
-      .wr_ready   (btb_wr_ready),
-      .wr_set     (btb_wr_set),
-      .wr_ways    (4'b0001 << btb_wr_way),
-      .wr_entries ({BTB_WAYS{btb_wr_entry}}),
-      .sweep_valid(table_sweep),
-      .sweep_row  (sweep_count_reg[SWEEP_W-3:0])
-  );
-
-  dmi_bpu_table #(
-      .SET_W  (BIM_INDEX_W),
-      .BANK_W (3),
-      .WAYS   (1),
-      .ENTRY_W(BIM_ROW_W)
-  ) u_bim (
-      .clk        (clk),
-      .rst        (rst),
-      .lookup_en  (lookup_en),
-      .lookup_set (p1_bim_index),
-      .lookup_ways(bim_row),
-      .wr_valid   (bim_wr_valid),
-      .wr_ready   (bim_wr_ready),
-      .wr_set     (bim_wr_index),
-      .wr_ways    (1'b1),
-      .wr_entries (bim_wr_row),
-      .sweep_valid(sweeping),
-      .sweep_row  (sweep_count_reg[SWEEP_W-2:0])
-  );
-
-  // TAGGED TABLES
-  wire                   use_alt;
-  wire [            1:0] tage_direction;
-  wire [            5:0] tage_provider;
-  wire [            1:0] tage_alt_pred;
-  wire [TAGE_SNAP_W-1:0] tage_snapshot;
-  wire [     TABLES-1:0] tage_wr_valid;
-  wire [     TABLES-1:0] tage_wr_ready;
-  wire [  TABLES*10-1:0] tage_wr_index;
-  wire [   2*TABLES-1:0] tage_wr_slots;
-  wire [  TABLES*36-1:0] tage_wr_entries;
-
-  dmi_bpu_tage #(
-      .TABLES(TABLES)
-  ) u_tage (
-      .clk        (clk),
-      .rst        (rst),
-      .lookup_en  (lookup_en),
-      .p1_fire    (p1_fire),
-      .p1_start   (p1_start),
-      .p1_folds   (hist_tage_folds),
-      .bim_row    (bim_row[3:0]),
-      .use_alt    (use_alt),
-      .direction  (tage_direction),
-      .provider   (tage_provider),
-      .alt_pred   (tage_alt_pred),
-      .snapshot   (tage_snapshot),
-      .wr_valid   (tage_wr_valid),
-      .wr_ready   (tage_wr_ready),
-      .wr_index   (tage_wr_index),
-      .wr_slots   (tage_wr_slots),
-      .wr_entries (tage_wr_entries),
-      .sweep_valid(table_sweep),
-      .sweep_row  (sweep_count_reg[SWEEP_W-3:0])
-  );
-
   // OBSERVATION
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     tage_p2_valid = p2_valid_reg;  // read by the reference model
   wire [              5:0] tage_p2_provider = tage_provider;
   wire [              1:0] tage_p2_direction = tage_direction;
-  wire [       TABLES-1:0] tage_wr_fire = tage_wr_valid & tage_wr_ready;
+  wire [       TABLES-1:0] tage_wr_fire;
+  wire [    TABLES*10-1:0] tage_wr_index;
+  wire [     2*TABLES-1:0] tage_wr_slots;
+  wire [    TABLES*36-1:0] tage_wr_entries;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P2 RESOLUTION
@@ -517,58 +379,9 @@ module dmi_bpu #(
   assign bp_p2_cfi = p2_cfi;
   assign bp_p2_target = p2_next;
 
-  // P2 RETURN STACK
+  // RETURN STACK AND RECOVERY
   wire [RAS_STATE_W-1:0] ras_state;
   wire p2_live = p2_valid_reg && !ftq_rec_valid && !p3_fire;
-  wire p2_pop = p2_taken && ((p2_cfi == `DMI_CFI_RET) || (p2_cfi == `DMI_CFI_RETCALL));
-  wire p2_push = p2_taken && ((p2_cfi == `DMI_CFI_CALL) || (p2_cfi == `DMI_CFI_ICALL) ||
-                              (p2_cfi == `DMI_CFI_RETCALL));
-
-  // RECOVERY CHECKPOINT
-  wire [CKPT_W-1:0] ckpt_wdata = {
-    p2_hist_reg[HIST_W-1:HIST_SPLIT], p2_slots, p2_hist_reg[HIST_SPLIT-1:0], ras_state
-  };
-
-  dmi_ram_1r1w #(
-      .DEPTH (FTQ_ENTRIES),
-      .WIDTH (CKPT_W),
-      .ADDR_W(FTQ_IDX_W)
-  ) u_ckpt (
-      .clk    (clk),
-      .rd_en  (ftq_rec_valid),
-      .rd_addr(ftq_rec_ptr[FTQ_IDX_W-1:0]),
-      .rd_data(ckpt_rdata),
-      .wr_en  (p2_live),
-      .wr_addr(p2_ptr_reg[FTQ_IDX_W-1:0]),
-      .wr_data(ckpt_wdata)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rec_pending_reg <= 1'b0;
-    end else begin
-      rec_pending_reg <= ftq_rec_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ftq_rec_valid) begin
-      rec_kind_reg   <= ftq_rec_kind;
-      rec_start_reg  <= ftq_rec_start;
-      rec_offset_reg <= ftq_rec_offset;
-    end
-  end
-
-  // The return address is added after the register because the block start
-  // arrives late from the FTQ read that the redirect index selects.
-  wire [`DMI_VA_W-1:0] rec_return = rec_start_reg +
-      {{(`DMI_VA_W - `DMI_HW_IDX_W - 2) {1'b0}}, rec_offset_reg, 1'b0} + HALFWORD;
-
-  wire rec_pop = (rec_kind_reg == `DMI_KIND_RET) || (rec_kind_reg == `DMI_KIND_RETCALL);
-  wire rec_push = (rec_kind_reg == `DMI_KIND_CALL) || (rec_kind_reg == `DMI_KIND_ICALL) ||
-                  (rec_kind_reg == `DMI_KIND_RETCALL);
-
-  // RETURN STACK
   wire ras_cm_valid;
   wire ras_cm_pop;
   wire ras_cm_push;
@@ -576,111 +389,120 @@ module dmi_bpu #(
   wire ras_cm_free;
   wire [5:0] ras_cm_free_ptr;
 
-  dmi_ras u_ras (
-      .clk          (clk),
-      .rst          (rst),
-      .top_addr     (ras_top),
-      .state        (ras_state),
-      .spec_valid   (p2_valid_reg),
-      .spec_cancel  (ftq_rec_valid || p3_fire),
-      .spec_pop     (p2_pop),
-      .spec_push    (p2_push),
-      .spec_addr    (p2_fall_through),
-      .restore_valid(rec_pending_reg),
-      .restore_state(ckpt_rdata[RAS_STATE_W-1:0]),
-      .restore_pop  (rec_pop),
-      .restore_push (rec_push),
-      .restore_addr (rec_return),
-      .cm_valid     (ras_cm_valid),
-      .cm_pop       (ras_cm_pop),
-      .cm_push      (ras_cm_push),
-      .cm_addr      (ras_cm_addr),
-      .cm_free      (ras_cm_free),
-      .cm_free_ptr  (ras_cm_free_ptr),
-      .drop         (bp_ras_drop)
+  dmi_bpu_recover #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .RAS_STATE_W(RAS_STATE_W),
+      .HIST_W     (HIST_W),
+      .HIST_SPLIT (HIST_SPLIT),
+      .SLOTS_W    (SLOTS_W)
+  ) u_recover (
+      .clk            (clk),
+      .rst            (rst),
+      .ftq_rec_valid  (ftq_rec_valid),
+      .ftq_rec_ptr    (ftq_rec_ptr),
+      .ftq_rec_offset (ftq_rec_offset),
+      .ftq_rec_kind   (ftq_rec_kind),
+      .ftq_rec_start  (ftq_rec_start),
+      .p2_valid       (p2_valid_reg),
+      .p2_live        (p2_live),
+      .p3_fire        (p3_fire),
+      .p2_ptr         (p2_ptr_reg),
+      .p2_hist        (p2_hist_reg),
+      .p2_slots       (p2_slots),
+      .p2_taken       (p2_taken),
+      .p2_cfi         (p2_cfi),
+      .p2_fall_through(p2_fall_through),
+      .ras_top        (ras_top),
+      .ras_state      (ras_state),
+      .ras_cm_valid   (ras_cm_valid),
+      .ras_cm_pop     (ras_cm_pop),
+      .ras_cm_push    (ras_cm_push),
+      .ras_cm_addr    (ras_cm_addr),
+      .ras_cm_free    (ras_cm_free),
+      .ras_cm_free_ptr(ras_cm_free_ptr),
+      .ras_drop       (bp_ras_drop),
+      .rec_pending_reg(rec_pending_reg),
+      .rec_state      (rec_state),
+      .rec_count      (rec_count),
+      .rec_last       (rec_last)
   );
 
-  // P3 REGISTERS
-  reg                     p3_valid_reg;
-  reg [      FTQ_IDX_W:0] p3_ptr_reg;
-  reg                     p3_taken_reg;
-  reg [`DMI_HW_IDX_W-1:0] p3_offset_reg;
-  reg [   `DMI_CFI_W-1:0] p3_cfi_reg;
-  reg [    `DMI_VA_W-1:0] p3_target_reg;
-  reg [       META_W-1:0] p3_meta_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p3_valid_reg <= 1'b0;
-    end else begin
-      p3_valid_reg <= p2_live;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p2_valid_reg) begin
-      p3_ptr_reg <= p2_ptr_reg;
-      p3_taken_reg <= p2_taken;
-      p3_offset_reg <= p2_offset;
-      p3_cfi_reg <= p2_cfi;
-      p3_target_reg <= p2_next;
-      p3_hist_reg <= p2_hist_reg;
-      p3_count_reg <= p2_count;
-      p3_last_reg <= p2_last;
-      p3_meta_reg <= {
-        tage_direction[1],
-        tage_alt_pred[1],
-        tage_provider[5:3],
-        tage_direction[0],
-        tage_alt_pred[0],
-        tage_provider[2:0],
-        tage_snapshot,
-        p2_btb_count_reg,
-        ras_state[12:7],
-        bim_row[3:0],
-        way_valid,
-        hit_way,
-        btb_hit,
-        btb_hit ? hit_entry : {BTB_ENTRY_W{1'b0}}
-      };
-    end
-  end
-
-  // ITTAGE
-  wire                              itt_predict;
-  wire [             `DMI_VA_W-1:0] itt_target;
+  // P3 AND ITTAGE
+  wire                              p3_valid_reg;
+  wire [               FTQ_IDX_W:0] p3_ptr_reg;
+  wire                              p3_taken_reg;
+  wire [         `DMI_HW_IDX_W-1:0] p3_offset_reg;
+  wire [            `DMI_CFI_W-1:0] p3_cfi_reg;
+  wire [                META_W-1:0] p3_meta_reg;
   wire [            ITT_META_W-1:0] itt_meta;
   wire [            ITT_TABLES-1:0] itt_wr_valid;
   wire [            ITT_TABLES-1:0] itt_wr_ready;
   wire [ITT_TABLES*ITT_INDEX_W-1:0] itt_wr_index;
   wire [ITT_TABLES*ITT_ENTRY_W-1:0] itt_wr_entry;
 
-  dmi_ittage #(
-      .TABLES   (ITT_TABLES),
-      .INDEX_W  (ITT_INDEX_W),
-      .ITT_TAG_W(ITT_TAG_W),
-      .ENTRY_W  (ITT_ENTRY_W),
-      .META_W   (ITT_META_W),
-      .FOLD_W   (ITT_FOLD_W)
-  ) u_ittage (
-      .clk         (clk),
-      .rst         (rst),
-      .lookup_en   (lookup_en),
-      .lookup_start(p1_start),
-      .hist_folds  (hist_ittage_folds),
-      .p1_fire     (p1_fire),
-      .p1_sweep    (sweeping),
-      .p2_valid    (p2_valid_reg),
-      .p3_next     (p3_target_reg),
-      .p3_predict  (itt_predict),
-      .p3_target   (itt_target),
-      .p3_meta     (itt_meta),
-      .wr_valid    (itt_wr_valid),
-      .wr_ready    (itt_wr_ready),
-      .wr_index    (itt_wr_index),
-      .wr_entry    (itt_wr_entry),
-      .sweep_valid (table_sweep),
-      .sweep_row   (sweep_count_reg[SWEEP_W-3:0])
+  dmi_bpu_p3 #(
+      .FTQ_IDX_W  (FTQ_IDX_W),
+      .HIST_W     (HIST_W),
+      .META_W     (META_W),
+      .BTB_WAYS   (BTB_WAYS),
+      .BTB_ENTRY_W(BTB_ENTRY_W),
+      .TAGE_SNAP_W(TAGE_SNAP_W),
+      .RAS_STATE_W(RAS_STATE_W),
+      .BIM_ROW_W  (BIM_ROW_W),
+      .ITT_TABLES (ITT_TABLES),
+      .ITT_INDEX_W(ITT_INDEX_W),
+      .ITT_TAG_W  (ITT_TAG_W),
+      .ITT_ENTRY_W(ITT_ENTRY_W),
+      .ITT_META_W (ITT_META_W),
+      .ITT_FOLD_W (ITT_FOLD_W)
+  ) u_p3 (
+      .clk              (clk),
+      .rst              (rst),
+      .lookup_en        (lookup_en),
+      .p1_start         (p1_start),
+      .hist_ittage_folds(hist_ittage_folds),
+      .p1_fire          (p1_fire),
+      .sweeping         (sweeping),
+      .p2_valid         (p2_valid_reg),
+      .p2_live          (p2_live),
+      .p2_ptr           (p2_ptr_reg),
+      .p2_taken         (p2_taken),
+      .p2_offset        (p2_offset),
+      .p2_cfi           (p2_cfi),
+      .p2_next          (p2_next),
+      .p2_hist          (p2_hist_reg),
+      .p2_count         (p2_count),
+      .p2_last          (p2_last),
+      .tage_direction   (tage_direction),
+      .tage_provider    (tage_provider),
+      .tage_alt_pred    (tage_alt_pred),
+      .tage_snapshot    (tage_snapshot),
+      .p2_btb_count     (p2_btb_count_reg),
+      .ras_state        (ras_state),
+      .bim_row          (bim_row),
+      .way_valid        (way_valid),
+      .hit_way          (hit_way),
+      .btb_hit          (btb_hit),
+      .hit_entry        (hit_entry),
+      .p3_valid_reg     (p3_valid_reg),
+      .p3_ptr_reg       (p3_ptr_reg),
+      .p3_taken_reg     (p3_taken_reg),
+      .p3_offset_reg    (p3_offset_reg),
+      .p3_cfi_reg       (p3_cfi_reg),
+      .p3_hist_reg      (p3_hist_reg),
+      .p3_count_reg     (p3_count_reg),
+      .p3_last_reg      (p3_last_reg),
+      .p3_meta_reg      (p3_meta_reg),
+      .itt_meta         (itt_meta),
+      .p3_fire          (p3_fire),
+      .p3_next          (p3_next),
+      .itt_wr_valid     (itt_wr_valid),
+      .itt_wr_ready     (itt_wr_ready),
+      .itt_wr_index     (itt_wr_index),
+      .itt_wr_entry     (itt_wr_entry),
+      .table_sweep      (table_sweep),
+      .sweep_row        (sweep_count_reg[SWEEP_W-3:0])
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -688,15 +510,6 @@ module dmi_bpu #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P3 OVERRIDE
-  // The target compare follows the P3 registers, so the override reaches the
-  // PC register and the P2 squash late in the cycle. P2 gates on it only at
-  // its last AND.
-  wire p3_indirect = p3_taken_reg && ((p3_cfi_reg == `DMI_CFI_IJUMP) ||
-                                      (p3_cfi_reg == `DMI_CFI_ICALL));
-  wire p3_use = p3_indirect && itt_predict;
-  assign p3_fire = p3_valid_reg && p3_use &&
-      (itt_target[`DMI_VA_W-1:1] != p3_target_reg[`DMI_VA_W-1:1]);
-  assign p3_next = p3_use ? itt_target : p3_target_reg;
   assign bp_p3_valid = p3_fire;
   assign bp_p3_ptr = p3_ptr_reg;
   assign bp_p3_taken = p3_taken_reg;
@@ -704,15 +517,39 @@ module dmi_bpu #(
   assign bp_p3_cfi = p3_cfi_reg;
   assign bp_p3_target = p3_next;
 
-  // TRAINING
-  dmi_bpu_train #(
+  // TABLES AND TRAINING
+  dmi_bpu_tables #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W  (FTQ_IDX_W),
       .META_W     (META_W),
-      .BTB_ENTRY_W(BTB_ENTRY_W)
-  ) u_train (
+      .BTB_WAYS   (BTB_WAYS),
+      .BTB_ENTRY_W(BTB_ENTRY_W),
+      .BTB_SET_W  (BTB_SET_W),
+      .BIM_INDEX_W(BIM_INDEX_W),
+      .BIM_ROW_W  (BIM_ROW_W),
+      .TABLES     (TABLES),
+      .TAGE_SNAP_W(TAGE_SNAP_W),
+      .SWEEP_W    (SWEEP_W),
+      .ITT_TABLES (ITT_TABLES),
+      .ITT_INDEX_W(ITT_INDEX_W),
+      .ITT_ENTRY_W(ITT_ENTRY_W),
+      .ITT_META_W (ITT_META_W)
+  ) u_tables (
       .clk              (clk),
       .rst              (rst),
+      .lookup_en        (lookup_en),
+      .p1_fire          (p1_fire),
+      .p1_start         (p1_start),
+      .p1_btb_set       (p1_btb_set),
+      .p1_bim_index     (p1_bim_index),
+      .hist_tage_folds  (hist_tage_folds),
+      .btb_ways         (btb_ways),
+      .bim_row          (bim_row),
+      .tage_direction   (tage_direction),
+      .tage_provider    (tage_provider),
+      .tage_alt_pred    (tage_alt_pred),
+      .tage_snapshot    (tage_snapshot),
+      .btb_write_count  (btb_write_count),
       .meta_wr_valid    (p3_valid_reg),
       .meta_wr_index    (p3_ptr_reg[FTQ_IDX_W-1:0]),
       .meta_wr_data     (p3_meta_reg),
@@ -741,23 +578,6 @@ module dmi_bpu #(
       .ubtb_upd_target  (ubtb_upd_target),
       .ubtb_upd_count   (ubtb_upd_count),
       .ubtb_upd_keep    (ubtb_upd_keep),
-      .btb_wr_valid     (btb_wr_valid),
-      .btb_wr_ready     (btb_wr_ready),
-      .btb_wr_set       (btb_wr_set),
-      .btb_wr_way       (btb_wr_way),
-      .btb_wr_entry     (btb_wr_entry),
-      .btb_sweep        (table_sweep),
-      .btb_write_count  (btb_write_count),
-      .bim_wr_valid     (bim_wr_valid),
-      .bim_wr_ready     (bim_wr_ready),
-      .bim_wr_index     (bim_wr_index),
-      .bim_wr_row       (bim_wr_row),
-      .tage_wr_valid    (tage_wr_valid),
-      .tage_wr_ready    (tage_wr_ready),
-      .tage_wr_index    (tage_wr_index),
-      .tage_wr_slots    (tage_wr_slots),
-      .tage_wr_entries  (tage_wr_entries),
-      .use_alt          (use_alt),
       .itt_wr_valid     (itt_wr_valid),
       .itt_wr_ready     (itt_wr_ready),
       .itt_wr_index     (itt_wr_index),
@@ -767,7 +587,14 @@ module dmi_bpu #(
       .ras_cm_push      (ras_cm_push),
       .ras_cm_addr      (ras_cm_addr),
       .ras_cm_free      (ras_cm_free),
-      .ras_cm_free_ptr  (ras_cm_free_ptr)
+      .ras_cm_free_ptr  (ras_cm_free_ptr),
+      .tage_wr_fire     (tage_wr_fire),
+      .tage_wr_index    (tage_wr_index),
+      .tage_wr_slots    (tage_wr_slots),
+      .tage_wr_entries  (tage_wr_entries),
+      .sweeping         (sweeping),
+      .table_sweep      (table_sweep),
+      .sweep_count      (sweep_count_reg[SWEEP_W-2:0])
   );
 
 endmodule
