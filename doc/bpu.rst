@@ -16,9 +16,17 @@ Commits come back through a training unit that queues the table updates.
    * - module
      - contents
    * - ``dmi_bpu``
-     - PC register, init sweep, P1 to P3 registers, overrides, recovery checkpoint regfile
+     - init sweep, P1 handshake and lookup launch, global history, P2 registers and override, connections between the stages
+   * - ``dmi_bpu_p1``
+     - PC register, boot cycle and the P1 exit from the micro BTB
    * - ``dmi_bpu_p2``
      - P2 tag match, the exit of every way for each direction pair, way select and the difference from the P1 exit
+   * - ``dmi_bpu_p3``
+     - P3 registers, training metadata word, ITTAGE instance and the P3 override
+   * - ``dmi_bpu_recover``
+     - recovery checkpoint regfile, restored history bits, return address of a redirect and the return stack
+   * - ``dmi_bpu_tables``
+     - main BTB, bimodal and tagged tables with the training unit that writes them
    * - ``dmi_ubtb``
      - micro BTB, 64 entries in flops
    * - ``dmi_bpu_table``
