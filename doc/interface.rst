@@ -107,24 +107,42 @@ Backend redirect port
      - 64
      - address of the next correct-path instruction
 
-A redirect names an instruction that the IFU delivered and that the backend
-has not committed past. The IFU truncates the named entry after the
-instruction, records the resolved exit (kind and target) for training, drops
-every younger entry and every instruction of the old path, restores the
-speculative history and return stack from the entry's checkpoint plus the
-named instruction's own effect, and starts fetching at the target in the same
-cycle. The first instruction of the target is on the decode port within 5
-cycles when the target block hits in the L1I and the ITLB (a redirect accepted
-in cycle 0 gives ``m_dec_valid`` with the target in cycle 5 or earlier,
-provided ``m_dec_ready`` is high).
+A redirect transfers in a cycle in which ``s_redirect_valid`` and
+``s_redirect_ready`` are both high, and it takes effect in that cycle. The
+IFU truncates the named entry after the instruction, records the resolved
+exit (kind and target) for training, drops every younger entry and every
+instruction of the old path, restores the speculative history and return
+stack from the entry's checkpoint plus the named instruction's own effect,
+and starts fetching at the target in the same cycle.
 
-``s_redirect_ready`` is low during reset. It is also low while the FTQ holds
-``FTQ_ENTRIES`` entries and ``s_redirect_idx`` names the youngest of them,
-because the target then has no free entry. The redirect is accepted once a
-commit frees the oldest entry, so the backend must keep committing while a
-redirect waits. In every other cycle ``s_redirect_ready`` is high.
+A redirect must name a live entry. ``s_redirect_idx`` and
+``s_redirect_offset`` name an instruction that the decode port transferred in
+a cycle after the previous redirect's transfer, and no commit of that entry
+has been accepted before the redirect's cycle. The backend never sends any
+other redirect, because it drops the same younger instructions as the IFU.
+The IFU does not check the rule, so a redirect that breaks it leaves the
+FTQ's pointers undefined.
 
-A decode bundle transferred in the same cycle as an accepted redirect belongs
+``s_redirect_ready`` is low in exactly two cases:
+
+- during reset;
+- while the FTQ holds ``FTQ_ENTRIES`` entries and ``s_redirect_idx`` names
+  the youngest of them, because the target then has no free entry. The
+  redirect transfers once a commit frees the oldest entry, so the backend
+  must keep committing while a redirect waits.
+
+``s_redirect_ready`` depends only on ``s_redirect_idx`` and the FTQ's state,
+never on ``s_redirect_valid`` or another input of the same cycle. The
+backend may hold a redirect with the ready low and change it, because no
+transfer has taken place.
+
+Target 1 is counted from the transfer. The first instruction of the target
+is on the decode port within 5 cycles when the target block hits in the L1I
+and the ITLB: a redirect transferred in cycle 0 gives ``m_dec_valid`` with
+the target in cycle 5 or earlier, provided ``m_dec_ready`` is high. Cycles in
+which the redirect waited with ``s_redirect_ready`` low are not counted.
+
+A decode bundle transferred in the same cycle as a redirect's transfer belongs
 to the old path, and the backend drops it. From the next cycle on, the decode
 port carries only instructions of the new path.
 
@@ -475,6 +493,8 @@ while its beat buffer is full. ``ARVALID`` and the AR fields are held until
 A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
 cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
 earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it).
+This holds for every block that no redirect or fence drops in cycle t. An
+MSHR presents its AR at the earliest in the cycle after its allocation.
 
 Prefetches never hold an MSHR that a demand miss needs. The MSHRs of a block
 abandoned by a redirect or ``fence.i`` join the prefetch class and count
@@ -494,11 +514,14 @@ and abandoned demand misses):
   is still outstanding on the other ID.
 
 An MSHR can be reclaimed while it is of the prefetch class, is not
-presenting its AR, has had no beat of its own burst (nor one in the lookup
-cycle), and its ID owes at most 5 beats. A lookup is therefore left without
-an MSHR only when the other MSHRs have finished writing, are receiving their
-burst, are presenting an AR or owe more beats. Exactly one burst still
-completes every AR.
+presenting its AR, has taken no beat of its own burst before the lookup
+cycle, its ID owes at most 5 beats, and its line is neither line of the
+lookup. These are known from registers before the lookup's tag compare. A
+beat that arrives on the reclaimed MSHR's ID in the lookup cycle is
+discarded like the owed beats. A lookup is therefore left without an MSHR
+only when the other MSHRs have finished writing, are receiving their burst,
+are presenting an AR, owe more beats or hold a line of the lookup. Exactly
+one burst still completes every AR.
 
 A failed demand fill leaves the line invalid and delivers an instruction
 access fault; a failed prefetch is dropped.
@@ -749,16 +772,10 @@ override's entry from F1, F2, the fetch buffer, D1 and D2, and the prefetch
 engine's stages when the override cut the prefetch pointer. No unit other
 than the prediction unit and the FTQ reads the override in cycle t.
 
-* A backend redirect or predecode correction flushes in its own cycle and
-  wins over an override of that cycle. A predecode correction in cycle t+1
-  takes the flush in place of the override's (its entry is never younger),
-  and a backend redirect in cycle t+1 flushes everything.
-* Delivery and the prefetch engine are the exceptions. Delivery empties its
-  stages in the cycle after a backend redirect and holds its decode,
-  correction and record valids low in that cycle. The prefetch engine is
-  flushed in the cycle after a backend redirect or predecode correction, and
-  holds back its request in that cycle. The FTQ drops the engine's advance
-  and stop of that cycle.
+* A backend redirect or predecode correction wins over an override of its
+  cycle. A predecode correction in cycle t+1 takes the partial flush in
+  place of the override's (its entry is never younger), and a backend
+  redirect in cycle t+1 flushes everything.
 * F0 takes a block from P1 at the earliest in the cycle P1 writes it. A block
   in F2, D1, D2 or the instruction buffer is therefore never younger than the
   block of an override of the same cycle.
@@ -766,18 +783,95 @@ than the prediction unit and the FTQ reads the override in cycle t.
   drops. F1 drops it in cycle t+1. A block that the flush names makes no ITLB
   walk request, MSHR allocation, PLRU update or prefetched-mark write, and no
   prefetch request is made for it.
-* The L1I reads ``s_redirect_target`` in every cycle in which
-  ``s_redirect_valid`` and ``s_redirect_ready`` are high, before the FTQ has
-  checked that the redirect names a live entry. When the redirect does not
-  fire in that cycle, F1 drops the read in the next
-  cycle with the same rules as a dropped block above. The block that F0 would
-  otherwise have read, and a block held in F1 whose macro outputs the read
-  replaced, are read again from the fetch buffer in the next cycle without
-  such a redirect. A predecode correction in such a cycle waits for its
-  read in the same way.
 * An override costs the prediction stream one bubble from P2 and two from P3.
   The registered flush adds none, because F0 takes the new target from P1 in
   cycle t+1 alongside the flush.
+
+The FTQ gives the other units three flushes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - cycle
+     - meaning
+     - taken by
+   * - ``ftq_flush_all``
+     - t
+     - a backend redirect or a fence transferred in cycle t
+     - F0's request, the F1 and F2 valid bits; the L1I and delivery
+       register it for everything else
+   * - ``ftq_partial_flush``, ``ftq_partial_flush_ptr``
+     - t
+     - every block younger than the pointer: a predecode correction of cycle
+       t, or else an override of cycle t-1; never a backend redirect
+     - the L1I and delivery
+   * - ``ftq_pf_flush``
+     - t
+     - a backend redirect or predecode correction of cycle t-1, or an
+       override of cycle t-1 that cut the prefetch pointer
+     - the prefetch engine
+
+A predecode correction comes from D2's registers, so its partial flush
+reaches F2's lookup in its own cycle.
+
+Backend redirect timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A backend redirect that transfers in cycle t drives, in cycle t, only the
+L1I macro read of its target (which goes ahead of every refill and move
+write), F0's request and the fetch buffer behind it, the F1 and F2 valid
+bits, the FTQ's pointers and truncated entry, and the prediction unit's P1
+restart and checkpoint reads. Every other unit takes it from registers in
+cycle t+1:
+
+* Delivery empties its stages and holds its decode, correction and record
+  valids low. This also drops a packet that the L1I handed to predecode in
+  cycle t.
+* The prefetch engine is flushed and holds back its request. The FTQ drops
+  the engine's advance and stop of that cycle.
+* The ITLB withdraws the walk request of a block that F1 looked up in cycle
+  t, in the request's first cycle, so the L2 TLB port never shows it. The
+  same holds for a block that a fence (``fence.i`` included) drops in F1.
+* The miss unit undoes the lookup of the block that the redirect dropped in
+  F2, as below, and abandons a parked block.
+* Counter events that the dropped lookup made in cycle t are not counted
+  (``DEMAND_MISS``, ``PF_LATE``), and a park that the redirect drops counts
+  no ``MISS_STALL`` cycle after cycle t.
+
+A fence other than ``fence.i`` drops F2's block in the same way. A
+``fence.i`` stops F2's lookup in its own cycle.
+
+F2's demand lookup does not wait on the redirect, so a block that a backend
+redirect drops in F2 in cycle t still looks up its lines in cycle t:
+
+* A line that hits is used. Its PLRU touch and the clear of its prefetched
+  mark stand, so ``PF_USED`` counts a prefetched line that the block hits in
+  variant F, and in variant B the block's first use of a prefetch buffer line
+  counts ``PF_USED`` and moves the line into the L1I. We keep them because a
+  hit only refreshes a valid line that the block did read, as for a
+  wrong-path block that leaves F2 one cycle before the redirect, and undoing
+  them would need the PLRU bits and marks of the set as they were before the
+  touch.
+* An MSHR that the lookup allocates in cycle t never presents its AR, gets
+  no response and does not join the prefetch class. It is free from cycle
+  t+2 and holds its victim way until then. The PLRU update made when its
+  victim was chosen stands.
+* A prefetch-class MSHR that the lookup reclaims stays reclaimed. Its
+  prefetch is lost and counts as ``PF_UNUSED`` as for any reclaim, and the
+  beats owed on its ID are discarded.
+* A merge into a prefetch MSHR is undone in cycle t+1. The MSHR returns to
+  the prefetch class and to the state it had before the merge, so it fills
+  its line as an unused prefetch (marked in variant F, not used in variant
+  B), and no ``PF_LATE`` is counted. When the MSHR writes its last beat in
+  cycle t, the line is written as merged (unmarked in variant F, used in
+  variant B) and no ``PF_LATE`` is counted either.
+* The block's park is dropped in cycle t+1. Its MSHRs that are still of the
+  demand class (those of earlier lookups of the same block) join the prefetch
+  class as for any abandoned block.
+
+In cycle t+1 the MSHRs that the lookup allocated still count as taken, for
+prefetch acceptance too, which uses the miss unit's registered free state.
 
 Where requests meet
 -------------------
@@ -790,7 +884,9 @@ Where requests meet
    * - backend redirect and a refill write in the same cycle
      - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
    * - ``s_redirect_valid`` high while ``s_redirect_ready`` is low, and a refill write
-     - the write goes ahead and ordinary fetch reads continue, because the L1I reads and yields only for a redirect with ``s_redirect_ready`` high
+     - the write goes ahead and ordinary fetch reads continue, because the L1I reads and yields only for a redirect that transfers
+   * - backend redirect and F2's demand miss of a block that it drops
+     - the lookup's new MSHRs never present an AR and are free two cycles later, a merge into a prefetch is undone, hits keep their PLRU touch and mark clear (see the backend redirect timing above)
    * - a refill and a lookup of the same line
      - the lookup either hits the completed line or waits for the fill; the line gets one AR and one MSHR
    * - a refill and a lookup of the same set, different line
