@@ -125,7 +125,7 @@ bind dmi_deliver dmi_deliver_checker #(
     .rst             (rst),
     .dl_pkt_ready    (dl_pkt_ready),
     .ftq_flush_all   (ftq_flush_all),
-    .ftq_flush_valid (ftq_flush_valid),
+    .ftq_flush_valid (ftq_partial_flush),
     .flush_all_reg   (flush_all_reg),
     .ic_pkt_valid    (ic_pkt_valid),
     .ftq_d2_start    (ftq_d2_start),

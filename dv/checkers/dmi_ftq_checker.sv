@@ -42,8 +42,8 @@ module dmi_ftq_checker #(
     input logic                     ftq_f0_pdr,
     input logic [    `DMI_VA_W-1:0] ftq_f0_read_start,
     input logic                     ftq_flush_all,
-    input logic                     ftq_flush_valid,
-    input logic [      FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                     ftq_partial_flush,
+    input logic [      FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                     dl_pdr_valid,
     input logic                     ftq_pdr_ready,
     input logic [      FTQ_IDX_W:0] dl_pdr_ptr,
@@ -61,8 +61,6 @@ module dmi_ftq_checker #(
     input logic               restart,
     input logic               backend_fire,
     input logic               ftq_pf_flush,
-    input logic               ftq_dl_flush_valid,
-    input logic [FTQ_IDX_W:0] ftq_dl_flush_ptr,
     input logic               override_win,
     input logic [FTQ_IDX_W:0] override_ptr
 );
@@ -272,8 +270,7 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    ftq_flush_all == (fn_flush ||
                                      (ftq_rec_valid && ftq_rec_src == `DMI_SRC_BACKEND)));
-  // The L1I reads without the backend term and tells the two redirects apart
-  // by ftq_flush_all while the port's valid is high
+  // The L1I reads the backend target from the port
   a_f0_read_start :
   assert property (@(posedge clk) disable iff (rst)
                    ftq_f0_valid && !(ftq_f0_redirect && ftq_rec_src == `DMI_SRC_BACKEND) |->
@@ -282,9 +279,15 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    ftq_f0_valid && ftq_f0_redirect && s_redirect_valid && ftq_flush_all |->
                    ftq_rec_src == `DMI_SRC_BACKEND);
-  a_flush_one :
+  // A backend redirect is a plain transfer
+  a_backend_transfer :
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_rec_valid && ftq_rec_src == `DMI_SRC_BACKEND |-> !ftq_flush_valid);
+                   backend_fire == (s_redirect_valid && s_redirect_ready));
+  // The partial flush never carries the backend redirect
+  a_partial_flush :
+  assert property (@(posedge clk) disable iff (rst)
+                   ftq_partial_flush == (dl_pdr_valid && ftq_pdr_ready && is_live(dl_pdr_ptr) ||
+                                         $past(override_win && !rst)));
   a_f0_hold :
   assert property (@(posedge clk) disable iff (rst)
                    ftq_f0_valid && !ftq_f0_redirect && !ic_f0_ready && !override_win |=>
@@ -299,12 +302,12 @@ module dmi_ftq_checker #(
                    ftq_f0_valid && !ftq_f0_redirect |->
                    PTR_W'(ftq_f0_ptr - commit_ptr_reg) <= occupancy &&
                    (ftq_f0_ptr != ftq_alloc_ptr || p1_offer));
-  // the override's flush follows one cycle later, unless a backend redirect
-  // flushes everything or an older predecode redirect takes the port
+  // the override's flush follows one cycle later, unless an older predecode
+  // redirect takes the partial flush
   a_override_flush :
   assert property (@(posedge clk) disable iff (rst)
-                   $past(override_win && !rst) && !ftq_flush_all |-> ftq_flush_valid &&
-                   !is_younger(ftq_flush_ptr, $past(override_ptr)));
+                   $past(override_win && !rst) |-> ftq_partial_flush &&
+                   !is_younger(ftq_partial_flush_ptr, $past(override_ptr)));
   a_override_no_rec :
   assert property (@(posedge clk) disable iff (rst) override_win |-> !ftq_rec_valid);
 
@@ -312,11 +315,6 @@ module dmi_ftq_checker #(
   // The prefetch engine is flushed in the cycle after every restart
   a_pf_flush_after_restart :
   assert property (@(posedge clk) disable iff (rst) restart |=> ftq_pf_flush);
-  // Delivery's partial flush is the L1I's one, with the backend fire left out
-  a_dl_flush :
-  assert property (@(posedge clk) disable iff (rst)
-                   !backend_fire |-> ftq_dl_flush_valid == ftq_flush_valid &&
-                   (!ftq_flush_valid || ftq_dl_flush_ptr == ftq_flush_ptr));
 
   // PREFETCH POINTER ORDER
   wire [PTR_W-1:0] prefetched = pf_ptr_reg - commit_ptr_reg;

@@ -9,8 +9,8 @@ module dmi_icache_checker #(
     input logic                         ftq_f0_redirect,
     input logic [          FTQ_IDX_W:0] ftq_f0_ptr,
     input logic                         ftq_flush_all,
-    input logic                         ftq_flush_valid,
-    input logic [          FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                         ftq_partial_flush,
+    input logic [          FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                         fn_fencei,
     input logic                         ic_f0_ready,
     input logic [                  1:0] ic_tlb_valid,
@@ -22,28 +22,29 @@ module dmi_icache_checker #(
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
     input logic                         redirect_take,
-    input logic                         read_good,
     input logic                         s_redirect_valid,
     input logic                         read_en,
     input logic                         redirect_read,
-    input logic                         f1_reread,
     input logic                         unread,
     input logic                         fill_busy,
     input logic                         f1_valid_reg,
-    input logic                         f1_drop_reg,
     input logic [          FTQ_IDX_W:0] f1_ptr_reg,
     input logic                         lk_fire,
     input logic                         pkt_fire,
     input logic                         f2_valid_reg,
     input logic [          FTQ_IDX_W:0] f2_ptr_reg,
     input logic                         park_active_reg,
+    input logic                         flush_all_reg,
+    input logic                         fencei_reg,
+    input logic                         looked_up_reg,
+    input logic                         ic_tlb_cancel,
     input logic [        `DMI_WAYS-1:0] hit_lo,
     input logic [        `DMI_WAYS-1:0] hit_hi,
     input logic [                  2:0] count,
     input logic [                  2:0] issued
 );
 
-  wire flush_any = ftq_flush_all || ftq_flush_valid || fn_fencei;
+  wire flush_any = ftq_flush_all || ftq_partial_flush || fn_fencei;
 
   function automatic logic is_younger(logic [FTQ_IDX_W:0] a, logic [FTQ_IDX_W:0] b);
     logic [FTQ_IDX_W:0] distance;
@@ -57,7 +58,7 @@ module dmi_icache_checker #(
 
   // ENVIRONMENT: a redirect flushes everything older in F0 to F2
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_f0_valid && ftq_f0_redirect |-> ftq_flush_all || ftq_flush_valid)
+                   ftq_f0_valid && ftq_f0_redirect |-> ftq_flush_all || ftq_partial_flush)
   else $error("redirect without a flush");
 
   // PACKET HANDSHAKE
@@ -73,12 +74,12 @@ module dmi_icache_checker #(
       ic_pkt_fault_lo
   ) && $stable(
       ic_pkt_fault_hi
-  ) && (ic_pkt_valid || ftq_flush_all || ftq_flush_valid || fn_fencei || redirect_take))
+  ) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
   else $error("packet changed while waiting for predecode");
 
   // REDIRECT CHAIN: the target is in F2 two cycles after the redirect
   assert property (@(posedge clk) disable iff (rst)
-                   redirect_take && read_good ##1 (!flush_any && !rst && !redirect_take) |=>
+                   redirect_take ##1 (!flush_any && !rst && !redirect_take) |=>
                    f2_valid_reg && (f2_ptr_reg == $past(
       ftq_f0_ptr, 2
   )))
@@ -90,32 +91,25 @@ module dmi_icache_checker #(
   assert property (@(posedge clk) disable iff (rst) !(s_redirect_valid && fill_busy))
   else $error("refill write beside the raw redirect valid");
 
-  // DROPPED REDIRECT READS: no walk and no F2 lookup
-  assert property (@(posedge clk) disable iff (rst) f1_valid_reg && f1_drop_reg |->
-                   ic_tlb_valid == 2'b00)
-  else $error("walk lookup for a dropped redirect read");
-  assert property (@(posedge clk) disable iff (rst) f1_valid_reg && f1_drop_reg |=>
-                   !f2_valid_reg || $stable(f2_ptr_reg))
-  else $error("dropped redirect read reached F2");
-
-  // DISPLACED BLOCKS: a correction read behind the raw redirect valid, and a
-  // block in F1 whose macro outputs that read replaced, wait in the buffer
-  assert property (@(posedge clk) disable iff (rst)
-                   redirect_take && !read_good && !fn_fencei |=> unread)
-  else $error("correction target displaced by a redirect read was not kept for a read");
-  assert property (@(posedge clk) disable iff (rst)
-                   f1_reread && !ftq_flush_valid && !fn_fencei |=> unread)
-  else $error("block displaced from F1 was not kept for a read");
+  // REDIRECT READS: every redirect read is the read of a transferred redirect
+  assert property (@(posedge clk) disable iff (rst) redirect_read == redirect_take)
+  else $error("redirect read without its redirect");
   assert property (@(posedge clk) disable iff (rst) redirect_read |-> !fill_busy)
   else $error("refill write beside a redirect read");
 
+  // REGISTERED DROP: a walk set up by a block that the flush of everything or
+  // fence.i dropped in F1 is withdrawn in its first cycle
+  assert property (@(posedge clk) disable iff (rst)
+                   looked_up_reg && (flush_all_reg || fencei_reg) |-> ic_tlb_cancel)
+  else $error("walk of a block dropped in F1 not withdrawn");
+
   // FLUSHED BLOCKS: no walk, no MSHR allocation, no packet
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_flush_valid && f1_valid_reg && is_younger(f1_ptr_reg, ftq_flush_ptr) |->
+                   ftq_partial_flush && f1_valid_reg && is_younger(f1_ptr_reg, ftq_partial_flush_ptr) |->
                    ic_tlb_valid == 2'b00)
   else $error("walk lookup for a block that the flush names");
   assert property (@(posedge clk) disable iff (rst)
-                   ftq_flush_valid && f2_valid_reg && is_younger(f2_ptr_reg, ftq_flush_ptr) |->
+                   ftq_partial_flush && f2_valid_reg && is_younger(f2_ptr_reg, ftq_partial_flush_ptr) |->
                    !lk_fire && !pkt_fire)
   else $error("MSHR lookup or packet for a block that the flush names");
 
@@ -123,9 +117,10 @@ module dmi_icache_checker #(
   assert property (@(posedge clk) disable iff (rst) (count <= 3'd4) && (issued <= count))
   else $error("fetch buffer pointers out of order");
 
-  // BLOCKING MISS: nothing is read behind a parked block
+  // BLOCKING MISS: nothing is read behind a parked block, except the target
+  // of a redirect that drops the park one cycle late
   assert property (@(posedge clk) disable iff (rst)
-                   park_active_reg |-> !(f1_valid_reg && !f1_drop_reg) && !f2_valid_reg)
+                   park_active_reg && !flush_all_reg |-> !f1_valid_reg && !f2_valid_reg)
   else $error("block in flight behind a parked block");
 
   // ONE COPY OF A LINE PER SET

@@ -1,4 +1,4 @@
-// ITLB walk requests against the override flush, bound into dmi_ifu.
+// ITLB walk requests against the override flush and the flushes of everything, bound into dmi_ifu.
 module dmi_itlb_walk_checker #(
     parameter int FTQ_ENTRIES = 64,
     parameter int FTQ_IDX_W   = 6
@@ -12,8 +12,8 @@ module dmi_itlb_walk_checker #(
     input logic               redirect_take,
     input logic               ftq_flush_all,
     input logic               fn_fencei,
-    input logic               ftq_flush_valid,
-    input logic [FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic               ftq_partial_flush,
+    input logic [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // REGISTERED OVERRIDE FLUSH AND THE L2 TLB PORT
     input logic               override_flush_reg,
@@ -37,7 +37,7 @@ module dmi_itlb_walk_checker #(
   logic walk_open;
   logic [PTR_W-1:0] walk_ptr;
   wire walk_dropped = redirect_take || ftq_flush_all || fn_fencei ||
-      (ftq_flush_valid && is_younger(walk_ptr, ftq_flush_ptr));
+      (ftq_partial_flush && is_younger(walk_ptr, ftq_partial_flush_ptr));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -59,6 +59,23 @@ module dmi_itlb_walk_checker #(
   c_walk_withdrawn :
   cover property (@(posedge clk) disable iff (rst) named && req_first_reg);
 
+  // NO WALK REQUEST FOR A BLOCK DROPPED IN F1 IN THE WALK'S START CYCLE
+  logic start_dropped_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_dropped_reg <= 1'b0;
+    end else begin
+      start_dropped_reg <= walk_start && (redirect_take || ftq_flush_all || fn_fencei);
+    end
+  end
+
+  a_walk_not_dropped :
+  assert property (@(posedge clk) disable iff (rst) start_dropped_reg |-> !m_tlb_req_valid);
+
+  c_walk_dropped :
+  cover property (@(posedge clk) disable iff (rst) start_dropped_reg && req_first_reg);
+
 endmodule
 
 bind dmi_ifu dmi_itlb_walk_checker #(
@@ -72,8 +89,8 @@ bind dmi_ifu dmi_itlb_walk_checker #(
     .redirect_take         (u_icache.redirect_take),
     .ftq_flush_all         (ftq_flush_all),
     .fn_fencei             (u_icache.fn_fencei),
-    .ftq_flush_valid       (ftq_flush_valid),
-    .ftq_flush_ptr         (ftq_flush_ptr),
+    .ftq_partial_flush     (ftq_partial_flush),
+    .ftq_partial_flush_ptr (ftq_partial_flush_ptr),
     .override_flush_reg    (u_ftq.override_flush_reg),
     .override_flush_ptr_reg(u_ftq.override_flush_ptr_reg),
     .req_first_reg         (u_itlb.req_first_reg),

@@ -51,6 +51,10 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] free,
     input logic [           MSHR_COUNT-1:0] rec_avail,
     input logic [           MSHR_COUNT-1:0] reclaim_now,
+    input logic                             lk_drop,
+    input logic [           MSHR_COUNT-1:0] lk_alloc_reg,
+    input logic [           MSHR_COUNT-1:0] lk_merged_reg,
+    input logic [           MSHR_COUNT-1:0] dropping,
     input logic [   MSHR_COUNT*DRAIN_W-1:0] drain_reg,
     input logic                             drop_pop,
     input logic                             wr_fire,
@@ -175,6 +179,25 @@ module dmi_miss_checker #(
   else $error("a demand MSHR, or one the lookup matches, was reclaimed");
 
   cover property (@(posedge clk) disable iff (rst) |reclaim_now);
+
+  // DROPPED LOOKUP
+  // The MSHRs that a dropped lookup allocated never present an AR and are
+  // free in the next cycle, and its merges return to the prefetch class.
+  assert property (@(posedge clk) disable iff (rst)
+                   m_axi_arvalid |-> !dropping[m_axi_arid[IDX_W-1:0]])
+  else $error("AR of an MSHR that a dropped lookup allocated");
+
+  for (genvar d = 0; d < MSHR_COUNT; d++) begin : g_drop
+    assert property (@(posedge clk) disable iff (rst)
+                     lk_drop && lk_alloc_reg[d] |=> state_reg[d*3+:3] == ST_FREE)
+    else $error("MSHR %0d of a dropped lookup not freed", d);
+    assert property (@(posedge clk) disable iff (rst)
+                     lk_drop && lk_merged_reg[d] |=> !demand_reg[d])
+    else $error("merge %0d of a dropped lookup not undone", d);
+  end
+
+  cover property (@(posedge clk) disable iff (rst) |dropping);
+  cover property (@(posedge clk) disable iff (rst) lk_drop && (lk_merged_reg != '0));
 
   // AR CHANNEL
   assert property (@(posedge clk) disable iff (rst)

@@ -3,4 +3,8 @@ bind dmi_icache dmi_icache_model #(
     .VARIANT   (VARIANT),
     .FTQ_IDX_W (FTQ_IDX_W),
     .MSHR_COUNT(MSHR_COUNT)
-) u_tlm_icache (.*);
+) u_tlm_icache (
+    .ftq_flush_valid(ftq_partial_flush),
+    .ftq_flush_ptr  (ftq_partial_flush_ptr),
+    .*
+);

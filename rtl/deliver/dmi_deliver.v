@@ -20,8 +20,8 @@ module dmi_deliver #(
 
     // FLUSHES
     input wire               ftq_flush_all,
-    input wire               ftq_flush_valid,
-    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // D2 EXIT READ
     output wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -76,8 +76,8 @@ module dmi_deliver #(
   // The flush of a backend redirect arrives late in its cycle, so it is
   // registered and empties the stages one cycle later. In that cycle the
   // decode port, the correction and the predecode record are held low, which
-  // keeps the old path off the ports as before. No packet arrives in that
-  // cycle, because the L1I is flushed in the redirect's own cycle.
+  // keeps the old path off the ports as before. A packet that the L1I hands
+  // over in the redirect's own cycle is dropped from D1 with the rest.
   reg flush_all_reg;
 
   always @(posedge clk) begin
@@ -136,8 +136,8 @@ module dmi_deliver #(
       .ic_pkt_fault_lo (ic_pkt_fault_lo),
       .ic_pkt_fault_hi (ic_pkt_fault_hi),
       .ftq_flush_all   (flush_all_reg),
-      .ftq_flush_valid (ftq_flush_valid),
-      .ftq_flush_ptr   (ftq_flush_ptr),
+      .ftq_flush_valid (ftq_partial_flush),
+      .ftq_flush_ptr   (ftq_partial_flush_ptr),
       .d2_ready        (d2_ready),
       .d2_correct      (d2_correct),
       .d2_hold         (d2_hold),
@@ -236,8 +236,8 @@ module dmi_deliver #(
       .straddle_end    (straddle_end),
       .straddle_parcel (straddle_parcel),
       .ftq_flush_all   (flush_all_reg),
-      .ftq_flush_valid (ftq_flush_valid),
-      .ftq_flush_ptr   (ftq_flush_ptr),
+      .ftq_flush_valid (ftq_partial_flush),
+      .ftq_flush_ptr   (ftq_partial_flush_ptr),
       .dl_d2_ptr       (dl_d2_ptr),
       .ftq_d2_taken    (ftq_d2_taken),
       .ftq_d2_offset   (ftq_d2_offset),

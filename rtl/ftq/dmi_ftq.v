@@ -82,12 +82,8 @@ module dmi_ftq #(
 
     // FLUSHES
     output wire               ftq_flush_all,
-    output wire               ftq_flush_valid,
-    output wire [FTQ_IDX_W:0] ftq_flush_ptr,
-    output wire               ftq_override_flush,
-    output wire [FTQ_IDX_W:0] ftq_override_flush_ptr,
-    output wire               ftq_dl_flush_valid,
-    output wire [FTQ_IDX_W:0] ftq_dl_flush_ptr,
+    output wire               ftq_partial_flush,
+    output wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // D2 EXIT READ
     input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -195,7 +191,6 @@ module dmi_ftq #(
   wire [PTR_W-1:0] redirect_ptr = {wrap_mask[s_redirect_idx], s_redirect_idx};
   wire [PTR_W-1:0] commit_read_ptr = {wrap_mask[s_commit_idx], s_commit_idx};
 
-  wire redirect_live = live_mask[s_redirect_idx];
   wire pdr_live = live_ptr_mask[dl_pdr_ptr];
   wire p3_live = live_ptr_mask[bp_p3_ptr];
   wire p2_live = live_ptr_mask[bp_p2_ptr];
@@ -203,7 +198,8 @@ module dmi_ftq #(
 
   // HANDSHAKES
   // The target of a redirect from the youngest entry of a full queue has no
-  // entry to go into, so the redirect waits for the next commit.
+  // entry to go into, so the redirect waits for the next commit. A backend
+  // redirect always names a live entry, so its transfer needs no live check.
   // Reset reaches no ready here. Every register behind these ports is reset
   // in the same cycle, and the top level holds the block's ports low.
   assign s_redirect_ready = !(queue_full && (s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
@@ -212,7 +208,7 @@ module dmi_ftq #(
   assign ftq_alloc_ptr = predict_ptr_reg;
 
   // REDIRECT ARBITRATION
-  wire backend_fire = s_redirect_valid && s_redirect_ready && redirect_live;
+  wire backend_fire = s_redirect_valid && s_redirect_ready;
   wire pdr_request = dl_pdr_valid && ftq_pdr_ready && pdr_live;
   wire p3_request = bp_p3_valid && p3_live;
   wire p2_request = bp_p2_valid && p2_live;
@@ -345,7 +341,6 @@ module dmi_ftq #(
   // An override reaches the other units one cycle late, from these
   // registers. A predecode redirect of that cycle is never younger than the
   // override's entry, so it takes the port and its flush covers the override.
-  // A backend redirect of that cycle flushes everything.
   reg             override_flush_reg;
   reg [PTR_W-1:0] override_flush_ptr_reg;
 
@@ -363,18 +358,12 @@ module dmi_ftq #(
     end
   end
 
+  // The partial flush leaves the backend redirect out, so that F2's lookup
+  // and delivery do not wait on the redirect port. In the cycle of a backend
+  // redirect it drops less than the flush of everything.
   assign ftq_flush_all = backend_fire || fn_flush;
-  assign ftq_flush_valid = pdr_win || (override_flush_reg && !backend_fire);
-  assign ftq_flush_ptr = pdr_win ? dl_pdr_ptr : override_flush_ptr_reg;
-  assign ftq_override_flush = override_flush_reg;
-  assign ftq_override_flush_ptr = override_flush_ptr_reg;
-
-  // Delivery registers the flush of a backend redirect and applies it one
-  // cycle later, so its partial flush leaves the backend fire out. A partial
-  // flush in the cycle of a backend redirect drops less than the full flush
-  // that follows.
-  assign ftq_dl_flush_valid = pdr_request || override_flush_reg;
-  assign ftq_dl_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
+  assign ftq_partial_flush = pdr_request || override_flush_reg;
+  assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
 
   // D2 EXIT READ
   // Delivery flushes every block that leaves the live range, so the D2 read

@@ -30,6 +30,7 @@ module dmi_ic_events #(
 
     // MISS UNIT AND PREFETCH BUFFER
     input wire       lk_fire,
+    input wire       lk_drop,  // the previous cycle's lookup was flushed
     input wire [1:0] pf_req_late,
     input wire       pf_req_valid,
     input wire       pf_req_accept,
@@ -125,6 +126,9 @@ module dmi_ic_events #(
   wire [10:0] unused_lines = fence_unused_reg - {10'd0, fence_used_reg[0]} -
       {10'd0, fence_used_reg[1]} + {10'd0, evict_unused_reg} + {6'd0, buffer_unused_reg};
 
+  // A merge of a lookup that the registered flush drops is undone
+  wire [1:0] late_kept = late_reg & {2{!lk_drop}};
+
   // BACKLOGS
   // Each backlog drains one event a cycle and gains at most one prefetched
   // line or engine MSHR a cycle, so it never holds more than the lines or
@@ -146,7 +150,7 @@ module dmi_ic_events #(
   ) u_late_backlog (
       .clk        (clk),
       .rst        (rst),
-      .amount     ({late_reg[1] && late_reg[0], late_reg[1] ^ late_reg[0]}),
+      .amount     ({late_kept[1] && late_kept[0], late_kept[1] ^ late_kept[0]}),
       .event_pulse(ic_pf_late)
   );
 

@@ -23,8 +23,6 @@ module dmi_ic_fetch_buf #(
     input wire               ftq_flush_valid,
     input wire [FTQ_IDX_W:0] ftq_flush_ptr,
     input wire               redirect_take,
-    input wire               restart_read,     // the redirect's own read went ahead
-    input wire               reread,           // the block in F1 is read again
     input wire               fn_fencei,
 
     // PIPELINE
@@ -114,8 +112,10 @@ module dmi_ic_fetch_buf #(
   assign read_flushed = unread && (issued >= keep);
 
   // The head's flush is its own compare, so the buffer search feeds only the
-  // tail and read pointers and stays off the park and the miss unit.
-  assign head_dropped = redirect_take || (count == {(FIFO_W + 1) {1'b0}}) || flushed[0];
+  // tail and read pointers and stays off the park and the miss unit. The
+  // flush of everything reaches the park one cycle later, from the L1I's
+  // register.
+  assign head_dropped = (count == {(FIFO_W + 1) {1'b0}}) || slot_flushed[head_reg[FIFO_W-1:0]];
 
   // POINTER UPDATE
   wire [FIFO_W:0] rd_kept = (issued < keep) ? head_reg + issued : head_reg + keep;
@@ -127,14 +127,14 @@ module dmi_ic_fetch_buf #(
     if (redirect_take) begin
       head_next = tail_reg;
       tail_next = tail_reg + 1'b1;
-      rd_next   = tail_reg + {{FIFO_W{1'b0}}, restart_read};
+      rd_next   = tail_reg + 1'b1;
     end else begin
       tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
       head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
       if (f2_park || fn_fencei) begin
         rd_next = head_reg;
       end else begin
-        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read} - {{FIFO_W{1'b0}}, reread};
+        rd_next = rd_kept + {{FIFO_W{1'b0}}, normal_read};
       end
     end
   end

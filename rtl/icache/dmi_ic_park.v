@@ -9,7 +9,7 @@ module dmi_ic_park #(
     input wire rst,
 
     // HEAD BLOCK
-    input wire redirect_take,
+    input wire flush_all_reg,  // everything flushed in the previous cycle
     input wire fn_fencei,
     input wire head_dropped,
     input wire pkt_fire,
@@ -62,13 +62,16 @@ module dmi_ic_park #(
   reg [1:0] prot_alloc_reg;
 
   // PARK AND REPLAY
-  // The miss unit registers the abandon before it converts the MSHRs
-  assign abandon = park_active_reg && (head_dropped || fn_fencei);
+  // The miss unit registers the abandon before it converts the MSHRs. A
+  // backend redirect or fence flush drops the head one cycle late, so a block
+  // that parked in the flush's own cycle is abandoned as well.
+  wire head_flushed = head_dropped || flush_all_reg;
+  assign abandon = park_active_reg && (head_flushed || fn_fencei);
   wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
       (park_free_reg == {MSHR_COUNT{1'b0}}) && !park_move_reg &&
       (!park_any_reg || park_seen_free_reg) &&
       (!park_walk_reg || park_walk_seen_reg);
-  wire head_leaves = pkt_fire || head_dropped || fn_fencei;
+  wire head_leaves = pkt_fire || head_flushed || fn_fencei;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -82,7 +85,7 @@ module dmi_ic_park #(
       park_free_reg <= {MSHR_COUNT{1'b0}};
       park_owner_valid_reg <= 2'b00;
       park_owner_idx_reg <= {2 * IDX_W{1'b0}};
-    end else if (abandon || redirect_take || fn_fencei) begin
+    end else if (abandon || flush_all_reg || fn_fencei) begin
       park_active_reg <= 1'b0;
       park_move_reg <= 1'b0;
       park_own_reg <= {MSHR_COUNT{1'b0}};

@@ -27,10 +27,8 @@ module dmi_icache #(
 
     // FLUSHES
     input wire               ftq_flush_all,
-    input wire               ftq_flush_valid,
-    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
-    input wire               ftq_override_flush,
-    input wire [FTQ_IDX_W:0] ftq_override_flush_ptr,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // ITLB FETCH LOOKUPS
     output wire [               1:0] ic_tlb_valid,
@@ -161,15 +159,26 @@ module dmi_icache #(
   // REDIRECT READ
   // The macros are read for the port's redirect valid, which the top level
   // gates with the FTQ's ready, with the port's target, so the read and the
-  // refill write decision do not wait on the FTQ's live check. A read that
-  // turns out wrong is dropped in F1. A predecode redirect that loses the
-  // port to a backend redirect which does not fire is such a read, and it is
-  // read again from the fetch buffer. With the valid high, ftq_flush_all
-  // tells a backend redirect from it, because a fence flush closes F0 to a
-  // predecode redirect.
+  // refill write decision do not wait on the FTQ's arbitration. Every such
+  // redirect transfers, so the read is the one that redirect_take restarts.
   wire             redirect_read = s_redirect_valid || ftq_f0_pdr;
-  wire             read_good = redirect_take && (!s_redirect_valid || ftq_flush_all);
-  wire             f1_reread;
+
+  // REGISTERED DROP
+  // A backend redirect or fence flush drops F2's block one cycle late. F2's
+  // lookup and packet do not wait on it, and the miss unit, the park, the
+  // ITLB's walk and the counters undo or drop their share from these.
+  reg              flush_all_reg;
+  reg              fencei_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_all_reg <= 1'b0;
+      fencei_reg <= 1'b0;
+    end else begin
+      flush_all_reg <= ftq_flush_all;
+      fencei_reg <= fn_fencei;
+    end
+  end
 
   // FETCH BUFFER
   // Blocks stay here from acceptance until F2 hands them to predecode, so a
@@ -201,11 +210,9 @@ module dmi_icache #(
       .ftq_f0_redirect(ftq_f0_redirect),
       .push           (push),
       .ftq_flush_all  (ftq_flush_all),
-      .ftq_flush_valid(ftq_flush_valid),
-      .ftq_flush_ptr  (ftq_flush_ptr),
+      .ftq_flush_valid(ftq_partial_flush),
+      .ftq_flush_ptr  (ftq_partial_flush_ptr),
       .redirect_take  (redirect_take),
-      .restart_read   (read_good),
-      .reread         (f1_reread),
       .fn_fencei      (fn_fencei),
       .normal_read    (normal_read),
       .pkt_fire       (pkt_fire),
@@ -226,7 +233,6 @@ module dmi_icache #(
   reg [2*WAYS-1:0] f1_lines_valid_reg;  // both sets, sampled with the macro read
   reg f1_walk_seen_reg;
   reg f1_dirty_reg;
-  reg f1_drop_reg;  // redirect read that did not fire
 
   reg f2_valid_reg;
   reg [PTR_W-1:0] f2_ptr_reg;
@@ -267,6 +273,7 @@ module dmi_icache #(
   wire [1:0] lk_move;
   wire move_live;
   wire fill_busy;
+  wire fill_tag_wanted;
   wire fill_data_we;
   wire fill_tag_we;
   wire [SET_W-1:0] fill_set;
@@ -409,10 +416,13 @@ module dmi_icache #(
   );
 
   // F2 OUTCOME
-  wire f2_flushed = ftq_flush_all || fn_fencei || redirect_take || flushed_by(
-      below(f2_ptr_reg[FTQ_IDX_W-1:0]), f2_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
+  // The lookup and the packet leave the backend redirect out. A block that it
+  // drops here is dropped by the registered flush in the next cycle.
+  wire f2_cut = fn_fencei || flushed_by(
+      below(f2_ptr_reg[FTQ_IDX_W-1:0]), f2_ptr_reg[FTQ_IDX_W], ftq_partial_flush, ftq_partial_flush_ptr
   );
-  wire f2_live = f2_valid_reg && !f2_flushed;
+  wire f2_flushed = f2_cut || ftq_flush_all || redirect_take;
+  wire f2_live = f2_valid_reg && !f2_cut;
   wire f2_ready = lo_ok && hi_ok;
   wire pkt_valid = f2_live && f2_ready;
   assign pkt_fire = pkt_valid && dl_pkt_ready;
@@ -496,9 +506,11 @@ module dmi_icache #(
 
   // F0 READ
   // F1 leaves in every cycle with room, so the macros may be read whenever
-  // there is room, and only the blocks taken into F1 wait on the flushes.
-  wire f1_room = !f1_valid_reg || f1_drop_reg || !f2_valid_reg || dl_pkt_ready;
-  wire read_open = !fn_fencei && !park_active_reg && f1_room && !fill_busy;
+  // there is room, and only the blocks taken into F1 wait on the flushes. A
+  // park that the registered flush drops holds no read back.
+  wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
+  wire park_held = park_active_reg && !flush_all_reg;
+  wire read_open = !fn_fencei && !park_held && f1_room && !fill_busy;
   // A read goes ahead in the cycle of an override's flush, which names only
   // older blocks than the one F0 takes from the port, unless the buffer entry
   // it would read is one of those flushed.
@@ -521,18 +533,19 @@ module dmi_icache #(
 
   // A block that the flush names starts no walk
   wire f1_named = flushed_by(
-      below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_flush_valid, ftq_flush_ptr
+      below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_partial_flush, ftq_partial_flush_ptr
   );
-  wire f1_lookup = f1_valid_reg && !f1_named && !f1_drop_reg && !rst;
+  wire f1_lookup = f1_valid_reg && !f1_named && !rst;
 
   assign ic_tlb_valid = {f1_lookup && f1_cross_page, f1_lookup};
   assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
 
   // WALK CANCEL
-  // A walk set up by an F1 lookup in an override's cycle reaches the port
-  // one cycle later, together with the override's registered flush, so the
-  // ITLB withdraws it then if the flush names the block. Only registers feed
-  // the compare, which keeps it off the redirect path.
+  // A walk set up by an F1 lookup reaches the port one cycle later, together
+  // with the registered flushes of the lookup's cycle (the override's partial
+  // flush, the flush of everything and fence.i), so the ITLB withdraws it
+  // then if they drop the block. Only registers feed the terms, which keeps
+  // them off the redirect path.
   reg looked_up_reg;
   reg [PTR_W-1:0] looked_up_ptr_reg;
 
@@ -548,22 +561,21 @@ module dmi_icache #(
     looked_up_ptr_reg <= f1_ptr_reg;
   end
 
-  assign ic_tlb_cancel = looked_up_reg && flushed_by(
+  assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || flushed_by(
       below(
           looked_up_ptr_reg[FTQ_IDX_W-1:0]
       ),
       looked_up_ptr_reg[FTQ_IDX_W],
-      ftq_override_flush,
-      ftq_override_flush_ptr
-  );
+      ftq_partial_flush,
+      ftq_partial_flush_ptr
+  ));
 
-  wire f1_flushed = ftq_flush_all || fn_fencei || redirect_take || f1_named || f1_drop_reg;
-  wire f2_free = !f2_valid_reg || pkt_fire || f2_flushed;
-  wire f1_adv = f1_valid_reg && !f1_flushed && !f2_park && f2_free;
-
-  // A redirect read that does not fire overwrites the macro outputs of a
-  // block held in F1, so that block is read again from the fetch buffer.
-  assign f1_reread = redirect_read && !redirect_take && f1_valid_reg && !f1_flushed && !f1_adv;
+  // F2's registers take F1's block without the redirect terms, which reach
+  // only the valid bits.
+  wire f1_cut = fn_fencei || f1_named;
+  wire f1_flushed = f1_cut || ftq_flush_all || redirect_take;
+  wire f2_free = !f2_valid_reg || pkt_fire || f2_cut;
+  wire f1_adv = f1_valid_reg && !f1_cut && !f2_park && f2_free;
 
   // a line becoming valid in a set that a block in flight has sampled
   wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
@@ -582,12 +594,10 @@ module dmi_icache #(
       f1_valid_reg <= 1'b0;
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
-      f1_drop_reg <= 1'b0;
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
-      f1_drop_reg <= redirect_read && !read_good;
     end else begin
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f1_dirty_reg <= f1_dirty_reg || f1_snoop;
@@ -609,7 +619,7 @@ module dmi_icache #(
       f2_walk_seen_reg <= 1'b0;
       f2_dirty_reg <= 1'b0;
     end else if (f1_adv) begin
-      f2_valid_reg <= 1'b1;
+      f2_valid_reg <= !(ftq_flush_all || redirect_take);
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f2_dirty_reg <= f1_dirty_reg || f1_snoop;
     end else begin
@@ -642,7 +652,7 @@ module dmi_icache #(
   ) u_park (
       .clk              (clk),
       .rst              (rst),
-      .redirect_take    (redirect_take),
+      .flush_all_reg    (flush_all_reg),
       .fn_fencei        (fn_fencei),
       .head_dropped     (head_dropped),
       .pkt_fire         (pkt_fire),
@@ -677,8 +687,9 @@ module dmi_icache #(
       .demand_miss_reg  (demand_miss_reg)
   );
 
-  assign ic_demand_miss = demand_miss_reg;
-  assign ic_miss_parked = park_active_reg;
+  // A lookup or park that the registered flush drops is not counted
+  assign ic_demand_miss = demand_miss_reg && !flush_all_reg;
+  assign ic_miss_parked = park_held;
 
   // ARRAYS
   dmi_ic_valid u_valid (
@@ -714,7 +725,7 @@ module dmi_icache #(
   );
 
   // A tag write takes the copy's macro, so the probe read of that cycle is lost
-  assign ic_probe_done = !fill_tag_we;
+  assign ic_probe_done = !fill_tag_wanted;
 
   dmi_ic_tags u_tags (
       .clk            (clk),
@@ -770,6 +781,7 @@ module dmi_icache #(
       .lk_merge       (lk_merge),
       .lk_idx         (lk_idx),
       .lk_move        (lk_move),
+      .lk_drop        (flush_all_reg),
       .prot_deny      (prot_deny_reg),
       .prot_uncached  (prot_uncached_reg),
       .touch_valid    (touch_valid),
@@ -797,6 +809,7 @@ module dmi_icache #(
       .move_live      (move_live),
       .write_block    (redirect_read),
       .fill_busy      (fill_busy),
+      .fill_tag_wanted(fill_tag_wanted),
       .fill_data_we   (fill_data_we),
       .fill_tag_we    (fill_tag_we),
       .fill_set       (fill_set),
@@ -833,7 +846,7 @@ module dmi_icache #(
       .mv_half        (mv_half),
       .mv_data        (mv_data),
       .mv_clear       (mv_clear),
-      .uc_clear       (ftq_flush_all || head_dropped),
+      .uc_clear       (flush_all_reg || head_dropped),
       .uc_consume     (uc_consume),
       .uc_valid       (uc_valid),
       .uc_line        (uc_line),
@@ -954,6 +967,7 @@ module dmi_icache #(
       .lk_marks       (lk_marks),
       .pf_marks       (pf_marks),
       .lk_fire        (lk_fire),
+      .lk_drop        (flush_all_reg),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),
       .pf_req_accept  (pf_req_accept),

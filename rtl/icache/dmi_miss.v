@@ -29,6 +29,7 @@ module dmi_miss #(
     output wire [             1:0] lk_merge,
     output wire [     2*IDX_W-1:0] lk_idx,
     output wire [             1:0] lk_move,
+    input  wire                    lk_drop,  // the previous cycle's lookup was flushed
 
     // PROTECTION OF THE PREVIOUS CYCLE'S LOOKUP LINES
     input wire [1:0] prot_deny,
@@ -70,6 +71,7 @@ module dmi_miss #(
     // REFILL WRITES
     input  wire                       write_block,
     output wire                       fill_busy,
+    output wire                       fill_tag_wanted,
     output wire                       fill_data_we,
     output wire                       fill_tag_we,
     output wire [     `DMI_SET_W-1:0] fill_set,
@@ -226,11 +228,21 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] unc_now;
   integer i;
 
+  // DROPPED LOOKUP
+  // An allocation is checked and presents its AR one cycle after the lookup,
+  // so the MSHRs of a lookup that the registered flush drops skip the check
+  // and free, and a merge of that lookup is undone.
+  reg [MSHR_COUNT-1:0] lk_alloc_reg;
+  reg [MSHR_COUNT-1:0] lk_merged_reg;
+  reg [MSHR_COUNT-1:0] lk_untouched_reg;
+  wire [MSHR_COUNT-1:0] dropping = {MSHR_COUNT{lk_drop}} & lk_alloc_reg;
+  wire [MSHR_COUNT-1:0] unmerge = {MSHR_COUNT{lk_drop}} & lk_merged_reg;
+
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       live[i] = state_reg[i*ST_W+:ST_W] != ST_FREE;
       free[i] = state_reg[i*ST_W+:ST_W] == ST_FREE;
-      check_st[i] = state_reg[i*ST_W+:ST_W] == ST_CHECK;
+      check_st[i] = (state_reg[i*ST_W+:ST_W] == ST_CHECK) && !dropping[i];
       ar_st[i] = state_reg[i*ST_W+:ST_W] == ST_AR;
       data_st[i] = state_reg[i*ST_W+:ST_W] == ST_DATA;
       done_st[i] = state_reg[i*ST_W+:ST_W] == ST_DONE;
@@ -317,16 +329,16 @@ module dmi_miss #(
 
   // RECLAIM CANDIDATES
   // The AR on the channel is never reclaimed, because AXI does not let it
-  // be withdrawn, and neither is an MSHR whose first beat is taken in this
-  // cycle, so that a reclaimed burst never writes. The rest comes from
-  // registers and settles while F2 compares its tags.
+  // be withdrawn, and neither is an MSHR that holds a line of the lookup,
+  // which the lookup may merge into or wait for. Every term comes from
+  // registers and settles while F2 compares its tags. A beat that arrives on
+  // a candidate's ID in the lookup cycle is discarded as an owed beat.
   wire ar_valid;
   wire [IDX_W-1:0] ar_sel;
   wire r_fire;
   wire [IDX_W-1:0] r_id;
   wire [MSHR_COUNT-1:0] presented = {{(MSHR_COUNT - 1) {1'b0}}, ar_valid} << ar_sel;
-  wire [MSHR_COUNT-1:0] r_taking = {{(MSHR_COUNT - 1) {1'b0}}, r_fire} << r_id;
-  wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~r_taking;
+  wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~match_lo & ~match_hi;
   wire [IDX_W-1:0] first_rec = lowest(rec_avail);
   wire [IDX_W-1:0] last_rec = highest(rec_avail);
 
@@ -339,10 +351,8 @@ module dmi_miss #(
   wire cand_a_ok = free_any || rec_any;
   wire cand_b_ok = free_two || (free_any && rec_any) || rec_two;
 
-  // A candidate that the other lookup line matches is being merged into or
-  // waited for, so it is not taken
-  wire use_a = cand_a_ok && !(lk_need[0] && match_lo[cand_a]) && !(lk_need[1] && match_hi[cand_a]);
-  wire use_b = cand_b_ok && !(lk_need[0] && match_lo[cand_b]) && !(lk_need[1] && match_hi[cand_b]);
+  wire use_a = cand_a_ok;
+  wire use_b = cand_b_ok;
 
   // DEMAND ALLOCATION AND MERGE
   wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
@@ -391,10 +401,13 @@ module dmi_miss #(
   // demand lookup or a hit on the second line. In variant B the line goes to
   // a buffer line that no record holds, and it waits for any buffer use.
   // pf_yield gives these from F2's block before its flushes, so a prefetch
-  // also waits when a redirect drops that block.
+  // also waits when a redirect drops that block. It waits in the drop's
+  // cycle as well, because the class count it is checked against changes
+  // then.
   wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !pf_match && pf_room;
+  wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !lk_drop && !pf_match &&
+      pf_room;
 
   assign pf_accept = pf_take && !rst;
   assign pb_alloc  = BUFFERED && pf_take;
@@ -494,7 +507,8 @@ module dmi_miss #(
   // AXI returns the bursts of one ID in order, so the beats owed to a
   // reclaimed request arrive before any beat of the MSHR's new request. They
   // are marked at the R handshake and dropped at the head of the beat buffer.
-  wire r_drop = drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}};
+  wire r_drop = (drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}}) ||
+      (reclaim_now[r_id] && data_st[r_id]);
 
   assign m_axi_rready = !beat_full && !rst;
 
@@ -562,6 +576,11 @@ module dmi_miss #(
   // A beat with an error response writes no data, but the first beat still
   // takes the port to retag the victim and clear its valid bit.
   assign fill_busy = beat_macro || mv_go;
+
+  // A probe of the tag copy is lost whenever a tag write is due, whether or
+  // not a redirect read holds it back, so that the probe does not wait on the
+  // redirect port.
+  assign fill_tag_wanted = (wr_macro && wr_first) || (mv_live && !mv_half_reg && !mv_stale_reg);
   assign fill_data_we = (beat_macro && !head_err) || mv_go;
   assign fill_tag_we = (beat_macro && wr_first) || (mv_go && !mv_half_reg);
   assign fill_set = mv_go ? mv_set_reg : set_reg[head_id*SET_W+:SET_W];
@@ -631,6 +650,9 @@ module dmi_miss #(
         state_next[i*ST_W+:ST_W] = deny[i] ? ST_FREE : ST_AR;
         uncached_next[i] = !deny[i] && unc_now[i];
       end
+      if (dropping[i]) begin
+        state_next[i*ST_W+:ST_W] = ST_FREE;
+      end
 
       if (ar_fire && (ar_sel == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = ST_DATA;
@@ -669,6 +691,9 @@ module dmi_miss #(
       end
       if (lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]))) begin
         demand_next[i] = 1'b1;
+      end
+      if (unmerge[i]) begin
+        demand_next[i] = 1'b0;
       end
 
       if (fencei && live[i]) begin
@@ -797,9 +822,28 @@ module dmi_miss #(
       .alloc_hi      (alloc_hi),
       .alloc_hi_idx  (alloc_hi_idx),
       .origin_reg    (origin_reg),
+      .restore       (unmerge & lk_untouched_reg),
       .untouched_reg (untouched_reg),
       .untouched_next(untouched_next)
   );
+
+  // LOOKUP RECORD FOR THE DROP
+  wire [MSHR_COUNT-1:0] merge_mask = ({MSHR_COUNT{lk_fire && lk_merge[0]}} & match_lo) |
+      ({MSHR_COUNT{lk_fire && lk_merge[1]}} & match_hi);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lk_alloc_reg <= {MSHR_COUNT{1'b0}};
+      lk_merged_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      lk_alloc_reg <= alloc_lo_mask | alloc_hi_mask;
+      lk_merged_reg <= merge_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    lk_untouched_reg <= untouched_reg;
+  end
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
 

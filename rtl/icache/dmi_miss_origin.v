@@ -16,6 +16,7 @@ module dmi_miss_origin #(
     input  wire [     IDX_W-1:0] alloc_lo_idx,
     input  wire                  alloc_hi,
     input  wire [     IDX_W-1:0] alloc_hi_idx,
+    input  wire [MSHR_COUNT-1:0] restore,  // merge of a dropped lookup undone
     output reg  [MSHR_COUNT-1:0] origin_reg,
     output reg  [MSHR_COUNT-1:0] untouched_reg,
     output reg  [MSHR_COUNT-1:0] untouched_next
@@ -34,6 +35,9 @@ module dmi_miss_origin #(
       merge_now[i] = lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]));
       if (merge_now[i]) begin
         untouched_next[i] = 1'b0;
+      end
+      if (restore[i]) begin
+        untouched_next[i] = 1'b1;
       end
       if (pf_accept && (first_free == i[IDX_W-1:0])) begin
         untouched_next[i] = 1'b1;

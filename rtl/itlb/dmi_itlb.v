@@ -186,16 +186,19 @@ module dmi_itlb #(
 
   // WALK START
   // The second fetch page walks only once the first page hits, because a
-  // fault on the first page ends the block there.
-  wire busy = req_valid_reg || req_wait_reg;
+  // fault on the first page ends the block there. A request withdrawn in
+  // this cycle leaves the walk logic free, so that the lookup of the block
+  // that follows a redirect, which meets the withdrawal, starts its walk.
+  wire cancel;
+  wire busy = (req_valid_reg && !cancel) || req_wait_reg;
   wire first_miss = ic_tlb_valid[0] && port_miss[0];
   wire second_miss = ic_tlb_valid[1] && port_miss[1] && (!ic_tlb_valid[0] || port_hit[0]);
   wire start = !busy && (first_miss || second_miss);
   wire [VPN_W-1:0] start_vpn = first_miss ? port_vpn[0+:VPN_W] : port_vpn[VPN_W+:VPN_W];
   wire flush = fn_sfence_valid || fn_satp_change;
 
-  // A request whose block the override flush names is dropped before the port sees it
-  wire cancel = req_first_reg && ic_tlb_cancel;
+  // A request whose block a registered flush drops is withdrawn before the port sees it
+  assign cancel = req_first_reg && ic_tlb_cancel;
   wire req_show = req_valid_reg && !cancel;
 
   // RESPONSE CHECKS
@@ -248,7 +251,7 @@ module dmi_itlb #(
       req_valid_next = 1'b0;
       req_wait_next  = 1'b1;
     end
-    if (cancel) begin
+    if (cancel && !start) begin
       req_valid_next = 1'b0;
     end
     if (resp_take) begin

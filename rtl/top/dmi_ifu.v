@@ -126,9 +126,8 @@ module dmi_ifu #(
   assign m_hint_valid     = hint_valid && !rst;
 
   // A redirect held with ready low would stop every refill write while it
-  // waits, so the L1I reads and yields only for a redirect the FTQ can take.
-  // The ready is a compare of the index with the youngest entry, well ahead
-  // of the live check.
+  // waits, so the L1I reads and yields only for a redirect that transfers.
+  // The ready is a compare of the index with the youngest entry.
   wire redirect_offer = s_redirect_valid && redirect_ready;
 
   // PREDICTION TO FTQ
@@ -189,13 +188,9 @@ module dmi_ifu #(
   wire                       ftq_f0_pdr;
   wire [`DMI_VA_W-1:0]       ftq_f0_read_start;
   wire                       ftq_flush_all;
-  wire                       ftq_flush_valid;
-  wire [FTQ_IDX_W:0]         ftq_flush_ptr;
-  wire                       ftq_override_flush;
-  wire [FTQ_IDX_W:0]         ftq_override_flush_ptr;
+  wire                       ftq_partial_flush;
+  wire [FTQ_IDX_W:0]         ftq_partial_flush_ptr;
   wire                       ic_tlb_cancel;
-  wire                       ftq_dl_flush_valid;
-  wire [FTQ_IDX_W:0]         ftq_dl_flush_ptr;
   wire [1:0]                 ic_tlb_valid;
   wire [2*`DMI_VA_W-1:0]     ic_tlb_vaddr;
   wire [1:0]                 tlb_hit;
@@ -477,12 +472,8 @@ module dmi_ifu #(
       .ftq_f0_pdr       (ftq_f0_pdr),
       .ftq_f0_read_start(ftq_f0_read_start),
       .ftq_flush_all    (ftq_flush_all),
-      .ftq_flush_valid  (ftq_flush_valid),
-      .ftq_flush_ptr    (ftq_flush_ptr),
-      .ftq_override_flush(ftq_override_flush),
-      .ftq_override_flush_ptr(ftq_override_flush_ptr),
-      .ftq_dl_flush_valid(ftq_dl_flush_valid),
-      .ftq_dl_flush_ptr (ftq_dl_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
@@ -537,10 +528,8 @@ module dmi_ifu #(
       .s_redirect_valid(redirect_offer),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
-      .ftq_flush_valid(ftq_flush_valid),
-      .ftq_flush_ptr  (ftq_flush_ptr),
-      .ftq_override_flush(ftq_override_flush),
-      .ftq_override_flush_ptr(ftq_override_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (ic_tlb_cancel),
@@ -652,8 +641,8 @@ module dmi_ifu #(
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
       .ftq_flush_all    (ftq_flush_all),
-      .ftq_flush_valid  (ftq_dl_flush_valid),
-      .ftq_flush_ptr    (ftq_dl_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),

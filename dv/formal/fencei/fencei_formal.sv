@@ -13,11 +13,8 @@ module fencei_formal #(
     input logic [                       `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                        ftq_f0_redirect,
     input logic                                        ftq_flush_all,
-    input logic                                        s_redirect_held,  // backend port valid without a fire
-    input logic                                        ftq_flush_valid,
-    input logic [                                 3:0] ftq_flush_ptr,
-    input logic                                        ftq_override_flush,
-    input logic [                                 3:0] ftq_override_flush_ptr,
+    input logic                                        ftq_partial_flush,
+    input logic [                                 3:0] ftq_partial_flush_ptr,
     input logic [                                 1:0] tlb_hit,
     input logic [                    2*`DMI_PPN_W-1:0] tlb_ppn,
     input logic [                  2*`DMI_FAULT_W-1:0] tlb_fault,
@@ -85,10 +82,10 @@ module fencei_formal #(
   logic                            ic_pf_done;
 
   // BACKEND PORT
-  // A redirect with ftq_flush_all is the backend's, and its target is the F0 start. The port's
-  // valid may also be high without a redirect, as for a redirect that the FTQ holds back.
+  // A redirect with ftq_flush_all is the backend's, and its target is the F0 start. The L1I
+  // sees the port's valid only for a redirect that transfers.
   wire                  backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
-  wire                  s_redirect_valid = backend_redirect || s_redirect_held;
+  wire                  s_redirect_valid = backend_redirect;
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;

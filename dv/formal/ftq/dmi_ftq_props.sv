@@ -40,8 +40,8 @@ module dmi_ftq_props #(
     input logic [    `DMI_VA_W-1:0] ftq_f0_start,
     input logic                     ftq_f0_redirect,
     input logic                     ftq_flush_all,
-    input logic                     ftq_flush_valid,
-    input logic [      FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                     ftq_partial_flush,
+    input logic [      FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                     dl_pdr_valid,
     input logic                     ftq_pdr_ready,
     input logic [      FTQ_IDX_W:0] dl_pdr_ptr,
@@ -211,8 +211,8 @@ module dmi_ftq_props #(
               (PTR_W'(ftq_f0_ptr - commit_ptr_reg) <= occupancy &&
                (ftq_f0_ptr != ftq_alloc_ptr || p1_offer)));
       p_override_flush :
-      assert (!past_override_reg || ftq_flush_all ||
-              (ftq_flush_valid && !is_younger(ftq_flush_ptr, past_override_ptr_reg)));
+      assert (!past_override_reg ||
+              (ftq_partial_flush && !is_younger(ftq_partial_flush_ptr, past_override_ptr_reg)));
       p_override_no_rec : assert (!override_win || !ftq_rec_valid);
       p_f0_halt :
       assert (!(fetch_halt_reg || fn_flush) || !ftq_f0_valid ||
@@ -228,12 +228,12 @@ module dmi_ftq_props #(
       c_bypass : cover (ftq_f0_valid && !ftq_f0_redirect && f0_bypass);
       c_redirect_handoff : cover (ftq_f0_redirect && ftq_rec_src == `DMI_SRC_BACKEND);
       c_pdr_handoff : cover (ftq_f0_redirect && ftq_rec_src == `DMI_SRC_PREDECODE);
-      c_override : cover (ftq_flush_valid && !ftq_rec_valid);
+      c_override : cover (ftq_partial_flush && !ftq_rec_valid);
       c_commit_full : cover (queue_full && commit_event && s_redirect_valid && s_redirect_ready);
       c_pending_override : cover (target_pending_reg && override_win);
       c_override_squash : cover (override_win && ftq_f0_valid && is_younger(ftq_f0_ptr, override_ptr));
       c_prefetch_ahead : cover (pf_ptr_reg == fetch_ptr_reg + PTR_W'(3));
-      c_prefetch_cut : cover (ftq_flush_valid && !ftq_rec_valid && ftq_pf_flush);
+      c_prefetch_cut : cover (ftq_partial_flush && !ftq_rec_valid && ftq_pf_flush);
       c_wrap : cover (cm_event && ftq_cm_ptr == PTR_W'(2 * FTQ_ENTRIES - 1));
     end
   end

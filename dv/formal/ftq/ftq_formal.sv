@@ -89,12 +89,8 @@ module ftq_formal (
   logic                       ftq_f0_pdr;
   logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
   logic                       ftq_flush_all;
-  logic                       ftq_flush_valid;
-  logic [                3:0] ftq_flush_ptr;
-  logic                       ftq_override_flush;
-  logic [                3:0] ftq_override_flush_ptr;
-  logic                       ftq_dl_flush_valid;
-  logic [                3:0] ftq_dl_flush_ptr;
+  logic                       ftq_partial_flush;
+  logic [                3:0] ftq_partial_flush_ptr;
   logic [      `DMI_VA_W-1:0] ftq_d2_start;
   logic                       ftq_d2_taken;
   logic [  `DMI_HW_IDX_W-1:0] ftq_d2_offset;

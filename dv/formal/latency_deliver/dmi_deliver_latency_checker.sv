@@ -14,8 +14,8 @@ module dmi_deliver_latency_checker #(
     input logic [                 FTQ_IDX_W:0] ic_pkt_ptr,
     input logic [               `DMI_VA_W-1:0] ic_pkt_start,
     input logic                                ftq_flush_all,
-    input logic                                ftq_flush_valid,
-    input logic [                 FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                                ftq_partial_flush,
+    input logic [                 FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                                m_dec_valid,
     input logic [                `DMI_LANES-1:0] m_dec_lane_valid,
     input logic [      `DMI_LANES*`DMI_VA_W-1:0] m_dec_pc,
@@ -32,7 +32,7 @@ module dmi_deliver_latency_checker #(
   endfunction
 
   function automatic logic dropped(logic [PTR_W-1:0] block_ptr);
-    return ftq_flush_all || (ftq_flush_valid && younger(block_ptr, ftq_flush_ptr));
+    return ftq_flush_all || (ftq_partial_flush && younger(block_ptr, ftq_partial_flush_ptr));
   endfunction
 
   // Flush in t, no packet in t+1, the target's packet in t+2, kept to t+4

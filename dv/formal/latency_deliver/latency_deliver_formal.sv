@@ -13,8 +13,8 @@ module latency_deliver_formal (
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
     input logic                         ftq_flush_all,
-    input logic                         ftq_flush_valid,
-    input logic [                  3:0] ftq_flush_ptr,
+    input logic                         ftq_partial_flush,
+    input logic [                  3:0] ftq_partial_flush_ptr,
     input logic [        `DMI_VA_W-1:0] ftq_d2_start,
     input logic                         ftq_d2_taken,
     input logic [   `DMI_HW_IDX_W-1:0] ftq_d2_offset,
@@ -89,8 +89,8 @@ module latency_deliver_formal (
   logic long_seen_reg;
 
   wire start = !rst && ftq_flush_all && pick;
-  wire packet_drop = ftq_flush_valid && younger(ic_pkt_ptr, ftq_flush_ptr);
-  wire held_drop = ftq_flush_valid && younger(track_ptr_reg, ftq_flush_ptr);
+  wire packet_drop = ftq_partial_flush && younger(ic_pkt_ptr, ftq_partial_flush_ptr);
+  wire held_drop = ftq_partial_flush && younger(track_ptr_reg, ftq_partial_flush_ptr);
 
   always_ff @(posedge clk) begin
     if (rst) begin

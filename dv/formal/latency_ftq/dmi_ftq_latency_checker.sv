@@ -9,7 +9,6 @@ module dmi_ftq_latency_checker #(
     input logic                 s_redirect_valid,
     input logic                 s_redirect_ready,
     input logic [`DMI_VA_W-1:0] s_redirect_target,
-    input logic                 redirect_live,
     input logic [  FTQ_IDX_W:0] redirect_ptr,
     input logic                 ftq_f0_valid,
     input logic                 ftq_f0_redirect,
@@ -18,10 +17,10 @@ module dmi_ftq_latency_checker #(
     input logic                 ftq_flush_all
 );
 
-  // The backend names only live entries, so redirect_live is the port rule
+  // A redirect transfers with valid and ready, and names a live entry
   a_f0_same_cycle :
   assert property (@(posedge clk) disable iff (rst)
-    s_redirect_valid && s_redirect_ready && redirect_live |->
+    s_redirect_valid && s_redirect_ready |->
       ftq_f0_valid && ftq_f0_redirect && ftq_f0_start == s_redirect_target &&
       ftq_f0_ptr == redirect_ptr + 1'b1 && ftq_flush_all);
 

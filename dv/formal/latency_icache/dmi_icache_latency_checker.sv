@@ -12,8 +12,8 @@ module dmi_icache_latency_checker #(
     input logic [           FTQ_IDX_W:0] ftq_f0_ptr,
     input logic [         `DMI_VA_W-1:0] ftq_f0_start,
     input logic                          ftq_flush_all,
-    input logic                          ftq_flush_valid,
-    input logic [           FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                          ftq_partial_flush,
+    input logic [           FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                          fn_fencei,
     input logic [                   1:0] tlb_hit,
     input logic [      2*`DMI_PPN_W-1:0] tlb_ppn,
@@ -24,7 +24,6 @@ module dmi_icache_latency_checker #(
 
     // F1 AND ARRAYS
     input logic                            redirect_take,
-    input logic                            read_good,
     input logic [           `DMI_VA_W-1:0] f1_start_reg,
     input logic [         2*`DMI_WAYS-1:0] f1_lines_valid_reg,
     input logic [`DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -47,7 +46,7 @@ module dmi_icache_latency_checker #(
 
   function automatic logic dropped(logic [PTR_W-1:0] block_ptr);
     return ftq_flush_all || fn_fencei || redirect_take ||
-        (ftq_flush_valid && younger(block_ptr, ftq_flush_ptr));
+        (ftq_partial_flush && younger(block_ptr, ftq_partial_flush_ptr));
   endfunction
 
   // WINDOW HIT IN F1
@@ -81,7 +80,7 @@ module dmi_icache_latency_checker #(
 
   a_packet_t2 :
   assert property (@(posedge clk) disable iff (rst)
-    redirect_take && read_good ##1 (window_hit && !dropped($past(ftq_f0_ptr)))
+    redirect_take ##1 (window_hit && !dropped($past(ftq_f0_ptr)))
     ##1 !dropped($past(ftq_f0_ptr, 2))
     |-> ic_pkt_valid && ic_pkt_ptr == $past(ftq_f0_ptr, 2) && ic_pkt_start == $past(ftq_f0_start, 2));
 

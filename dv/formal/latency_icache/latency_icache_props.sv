@@ -15,8 +15,8 @@ module latency_icache_props #(
     input logic [                 FTQ_IDX_W:0] ftq_f0_ptr,
     input logic [               `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                ftq_flush_all,
-    input logic                                ftq_flush_valid,
-    input logic [                 FTQ_IDX_W:0] ftq_flush_ptr,
+    input logic                                ftq_partial_flush,
+    input logic [                 FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic                                fn_fencei,
     input logic [                         1:0] tlb_hit,
     input logic [            2*`DMI_PPN_W-1:0] tlb_ppn,
@@ -30,8 +30,6 @@ module latency_icache_props #(
 
     // ARRAY READS AND WRITES
     input logic                                redirect_take,
-    input logic                                read_good,
-    input logic                                s_redirect_valid,
     input logic [               `DMI_WAYS-1:0] read_valid_a,
     input logic [               `DMI_WAYS-1:0] read_valid_b,
     input logic [    `DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -70,11 +68,8 @@ module latency_icache_props #(
   logic beat_seen_reg;
   logic fill_seen_reg;
   logic busy_seen_reg;
-  logic held_seen_reg;  // a redirect read dropped in t+1
 
-  // A predecode redirect whose read a backend redirect that did not fire
-  // displaced is read again a cycle later, and is not tracked.
-  wire start = !rst && redirect_take && read_good && pick;
+  wire start = !rst && redirect_take && pick;
   wire beat = m_axi_rvalid && m_axi_rready && (m_axi_rid < MSHR_COUNT) && mshr_busy[m_axi_rid];
 
   always_ff @(posedge clk) begin
@@ -96,7 +91,6 @@ module latency_icache_props #(
     end else if (track1_reg) begin
       beat_seen_reg <= beat_seen_reg || beat;
       fill_seen_reg <= fill_data_we;
-      held_seen_reg <= s_redirect_valid && !redirect_take;
     end
   end
 
@@ -113,7 +107,7 @@ module latency_icache_props #(
   wire [TAG_W-1:0] tag_hi = tags_hi[way_hi_reg*TAG_W+:TAG_W];
 
   wire drop = rst || ftq_flush_all || fn_fencei || redirect_take ||
-      (ftq_flush_valid && younger(track_ptr_reg, ftq_flush_ptr));
+      (ftq_partial_flush && younger(track_ptr_reg, ftq_partial_flush_ptr));
 
   // HIT ASSUMPTIONS
   // Valid bits are read in the redirect cycle, tags one cycle later with the
@@ -159,7 +153,6 @@ module latency_icache_props #(
       c_packet_beats : cover (ic_pkt_valid && beat_seen_reg);
       c_packet_mshrs_busy : cover (ic_pkt_valid && busy_seen_reg && (&mshr_busy));
       c_packet_refill : cover (ic_pkt_valid && beat_seen_reg && fill_seen_reg && busy_seen_reg);
-      c_packet_held_read : cover (ic_pkt_valid && held_seen_reg);
     end
   end
 

@@ -73,12 +73,8 @@ module tb_ftq;
   logic                       ftq_f0_pdr;
   logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
   logic                       ftq_flush_all;
-  logic                       ftq_flush_valid;
-  logic [        FTQ_IDX_W:0] ftq_flush_ptr;
-  logic                       ftq_override_flush;
-  logic [        FTQ_IDX_W:0] ftq_override_flush_ptr;
-  logic                       ftq_dl_flush_valid;
-  logic [        FTQ_IDX_W:0] ftq_dl_flush_ptr;
+  logic                       ftq_partial_flush;
+  logic [        FTQ_IDX_W:0] ftq_partial_flush_ptr;
   logic [        FTQ_IDX_W:0] dl_d2_ptr;
   logic [      `DMI_VA_W-1:0] ftq_d2_start;
   logic                       ftq_d2_taken;
@@ -206,6 +202,7 @@ module tb_ftq;
   // Decisions of one cycle
   bit exp_redirect_ready, exp_pdr_ready, exp_alloc_ready, exp_commit_ready;
   int exp_alloc_ptr;
+  bit d_pdr_req;
   bit d_backend, d_pdr, d_p3, d_p2, d_restart, d_override, d_truncate, d_p1, d_p1_offer, d_commit;
   bit prev_override;  // an override won in the previous cycle
   int prev_override_ptr;
@@ -238,6 +235,7 @@ module tb_ftq;
 
     d_backend = s_redirect_valid && exp_redirect_ready && redirect_pos < size;
     pdr_req = dl_pdr_valid && exp_pdr_ready && pdr_pos < size;
+    d_pdr_req = pdr_req;
     p3_req = bp_p3_valid && p3_pos < size;
     p2_req = bp_p2_valid && p2_pos < size;
 
@@ -440,12 +438,13 @@ module tb_ftq;
 
     if (ftq_flush_all !== (d_backend || fn_flush)) fail("ftq_flush_all");
     // an override is flushed from registers in the next cycle, and a
-    // predecode redirect of that cycle takes the port
-    if (ftq_flush_valid !== (d_pdr || (prev_override && !d_backend))) begin
-      fail("ftq_flush_valid");
-    end else if (ftq_flush_valid &&
-                 int'(ftq_flush_ptr) != (d_pdr ? ptr_of(d_trunc_pos) : prev_override_ptr)) begin
-      fail("ftq_flush_ptr");
+    // predecode redirect of that cycle takes the partial flush, which never
+    // carries the backend redirect
+    if (ftq_partial_flush !== (d_pdr_req || prev_override)) begin
+      fail("ftq_partial_flush");
+    end else if (ftq_partial_flush &&
+                 int'(ftq_partial_flush_ptr) != (d_pdr_req ? int'(dl_pdr_ptr) : prev_override_ptr)) begin
+      fail("ftq_partial_flush_ptr");
     end
 
     if (ftq_cm_valid !== cm_valid) begin
@@ -686,8 +685,8 @@ module tb_ftq;
 
   task automatic sample_outputs();
     seen_flush_all = ftq_flush_all;
-    seen_flush_valid = ftq_flush_valid;
-    seen_flush_ptr = ftq_flush_ptr;
+    seen_flush_valid = ftq_partial_flush;
+    seen_flush_ptr = ftq_partial_flush_ptr;
     seen_f0_valid = ftq_f0_valid;
     seen_f0_redirect = ftq_f0_redirect;
     seen_f0_ptr = ftq_f0_ptr;
@@ -1117,8 +1116,8 @@ module tb_ftq;
             "%0d: rst=%b base=%0d size=%0d nf=%0d res=%b | p1 %b@%0d f0 %b%b p%0d rdy%b | bk %b pdr %b p3 %b p2 %b pos %0d | cm %b | d2 %b %0d pd %b | fl %b %b %0d",
             cycle, rst, base, q.size(), nfetched, reserved, d_p1, exp_alloc_ptr, ftq_f0_valid,
             ftq_f0_redirect, ftq_f0_ptr, ic_f0_ready, d_backend, d_pdr, d_p3, d_p2, d_trunc_pos,
-            d_commit, d2_have, d2_block.ptr, dl_pd_valid, ftq_flush_all, ftq_flush_valid,
-            ftq_flush_ptr);
+            d_commit, d2_have, d2_block.ptr, dl_pd_valid, ftq_flush_all, ftq_partial_flush,
+            ftq_partial_flush_ptr);
       end
 
       sample_outputs();

@@ -41,8 +41,6 @@ module tb_icache #(
   logic ftq_flush_all = 1'b0;
   logic ftq_flush_valid = 1'b0;
   logic [PTR_W-1:0] ftq_flush_ptr = '0;
-  logic ftq_override_flush = 1'b0;
-  logic [PTR_W-1:0] ftq_override_flush_ptr = '0;
   wire ftq_f0_pdr;
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
@@ -123,10 +121,8 @@ module tb_icache #(
       .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
-      .ftq_flush_valid(ftq_flush_valid),
-      .ftq_flush_ptr  (ftq_flush_ptr),
-      .ftq_override_flush(ftq_override_flush),
-      .ftq_override_flush_ptr(ftq_override_flush_ptr),
+      .ftq_partial_flush(ftq_flush_valid),
+      .ftq_partial_flush_ptr(ftq_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (ic_tlb_cancel),
@@ -246,8 +242,9 @@ module tb_icache #(
   // A walk of a faulting or unmapped page loads the one-entry fault register,
   // which answers that page until the next walk starts. An eviction stands for
   // an sfence.vma, which also makes a walk in flight stale, so that its page is
-  // not installed. A walk whose block the override flush names is withdrawn in
-  // its first cycle. Reset empties the stand-in.
+  // not installed. A walk whose block a registered flush drops is withdrawn in
+  // its first cycle, and a lookup of that cycle may start the next walk. Reset
+  // empties the stand-in.
   bit present[PAGES];
   bit walk_busy = 1'b0;
   int walk_page = -1;
@@ -290,12 +287,9 @@ module tb_icache #(
       walk_stale <= 1'b0;
       fault_held <= 1'b0;
       foreach (present[i]) present[i] <= 1'b0;
-    end else if (walk_busy) begin
+    end else if (walk_busy && !(walk_first && ic_tlb_cancel)) begin
       walk_first <= 1'b0;
-      if (walk_first && ic_tlb_cancel) begin
-        walk_busy <= 1'b0;
-        walks_withdrawn++;
-      end else if (walk_timer <= 1) begin
+      if (walk_timer <= 1) begin
         if (!walk_stale && faulting_page(walk_page)) begin
           fault_held <= 1'b1;
           fault_vpn  <= walk_vpn;
@@ -308,6 +302,12 @@ module tb_icache #(
         walk_timer <= walk_timer - 1;
       end
     end else begin
+      // a walk withdrawn in its first cycle frees the walker for this cycle's lookup
+      walk_first <= 1'b0;
+      if (walk_busy) begin
+        walk_busy <= 1'b0;
+        walks_withdrawn++;
+      end
       for (int k = 0; k < 2; k++) begin
         if (ic_tlb_valid[k] && !tlb_hit[k] && tlb_fault[k*2+:2] == `DMI_FAULT_NONE &&
             (k == 0 || tlb_hit[0])) begin
@@ -511,16 +511,6 @@ module tb_icache #(
     return va_at(page, $urandom_range(63), 2 * $urandom_range(31));
   endfunction
 
-  // BACKEND REDIRECT HELD BY THE FTQ
-  // The FTQ holds a backend redirect while it is full and the redirect names
-  // its youngest entry, so the port's valid stays high with one target for
-  // some cycles, and the redirect then fires with that target.
-  logic raw_valid = 1'b0;
-  logic [63:0] raw_target = '0;
-  int raw_pct = 1;
-  int raw_left = 0;  // cycles the redirect still waits after the next one
-  longint raw_fire_cycle = -1;
-
   // HAND-OVER HISTORY OF THE CURRENT PATH
   logic [PTR_W-1:0] handed_ptr[$];
   longint handed_cycle[$];
@@ -603,7 +593,6 @@ module tb_icache #(
 
     ftq_flush_all <= 1'b0;
     ftq_flush_valid <= 1'b0;
-    ftq_override_flush <= 1'b0;
     fn_fencei <= 1'b0;
     if (rst) begin
       ftq_f0_valid <= 1'b0;
@@ -613,18 +602,6 @@ module tb_icache #(
       pdr_armed = 1'b0;
       override_floor = '0;
       override_cycle = -10;
-    end else if (cycle + 1 == raw_fire_cycle) begin
-      // the waiting backend redirect fires, and a correction due now is dropped
-      if (accepted) seq_start = ftq_f0_start + 64'd32;
-      ftq_f0_valid <= 1'b1;
-      ftq_f0_redirect <= 1'b1;
-      ftq_f0_ptr <= next_ptr;
-      ftq_f0_start <= raw_target;
-      ftq_flush_all <= 1'b1;
-      latency_flag <= 1'b0;
-      next_ptr = next_ptr + 1'b1;
-      fenced   = 1'b0;
-      pdr_due  = 1'b0;
     end else if (pdr_due && cycle + 1 == pdr_cycle) begin
       // the correction takes F0 whatever request is waiting
       if (accepted) seq_start = ftq_f0_start + 64'd32;
@@ -670,9 +647,6 @@ module tb_icache #(
       end
       if (fenced && cmd.kind != CMD_REDIRECT && cmd.kind != CMD_IDLE && cmd.kind != CMD_FENCE)
         cmd.kind = CMD_REDIRECT;
-      if ((raw_valid || raw_left > 0 || raw_fire_cycle > cycle) &&
-          (cmd.kind == CMD_OVERRIDE || cmd.kind == CMD_FENCE || cmd.kind == CMD_REDIRECT))
-        cmd.kind = CMD_IDLE;
       case (cmd.kind)
         CMD_REQ: begin
           ftq_f0_valid <= 1'b1;
@@ -702,8 +676,6 @@ module tb_icache #(
           if (pick_override(override_oldest, keep_ptr)) begin
             ftq_flush_valid <= 1'b1;
             ftq_flush_ptr <= keep_ptr;
-            ftq_override_flush <= 1'b1;
-            ftq_override_flush_ptr <= keep_ptr;
             ftq_f0_valid <= 1'b1;
             ftq_f0_ptr <= keep_ptr + 1'b1;
             ftq_f0_start <= cmd.start;
@@ -728,40 +700,18 @@ module tb_icache #(
   end
 
   // BACKEND PORT
-  // A backend redirect is a redirect with ftq_flush_all. In random traffic a
-  // redirect also waits before it fires, and the L1I reads its target and
-  // drops the read in every cycle of the wait. Redirects whose latency is
-  // checked are left alone.
-  int raw_redirects = 0;
-  int dropped_reads = 0;
-  int reread_blocks = 0;  // blocks held in F1 that a dropped read sent back to the buffer
-  int displaced_corrections = 0;  // predecode corrections read again a cycle later
+  // A backend redirect is a redirect with ftq_flush_all. The L1I sees the
+  // port's valid only for a redirect that transfers.
+  int dropped_lookups = 0;  // F2 lookups in the cycle of a backend redirect
+  int dropped_allocs = 0;  // MSHRs that such a lookup allocated
   wire backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
   assign ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
-  assign s_redirect_valid = backend_redirect || (raw_valid && !latency_flag);
-  assign s_redirect_target = backend_redirect ? ftq_f0_start : raw_target;
+  assign s_redirect_valid = backend_redirect;
+  assign s_redirect_target = ftq_f0_start;
 
   always @(posedge clk) begin
-    // drawn only in random traffic, so that the directed tests keep their random streams
-    raw_valid <= 1'b0;
-    if (rst) begin
-      raw_left = 0;
-      raw_fire_cycle = -1;
-    end else if (raw_left > 0) begin
-      raw_valid <= 1'b1;
-      raw_left--;
-      if (raw_left == 0) raw_fire_cycle = cycle + 2;
-    end else if (random_mode && raw_fire_cycle < cycle && !latency_flag &&
-                 $urandom_range(99) < raw_pct) begin
-      raw_valid <= 1'b1;
-      raw_target <= random_target();
-      raw_left = $urandom_range(3);
-      if (raw_left == 0) raw_fire_cycle = cycle + 2;
-    end
-    if (!rst && s_redirect_valid && !backend_redirect) raw_redirects++;
-    if (!rst && dut.f1_valid_reg && dut.f1_drop_reg) dropped_reads++;
-    if (!rst && dut.f1_reread) reread_blocks++;
-    if (!rst && dut.redirect_take && !dut.read_good) displaced_corrections++;
+    if (!rst && backend_redirect && dut.lk_fire) dropped_lookups++;
+    if (!rst && backend_redirect && dut.lk_fire) dropped_allocs += $countones(dut.lk_alloc);
   end
 
   bit force_ready = 1'b1;
@@ -866,8 +816,9 @@ module tb_icache #(
               check_line(ic_pkt_start, 1'b1, ic_pkt_fault_hi);
           end
         end
-        // the block reaches D2 two cycles later, and its correction the cycle after
-        if (!pdr_due && (pdr_armed || (random_mode && $urandom_range(99) < pd_redirect_pct))) begin
+        // the block reaches D2 two cycles later, and its correction the cycle after,
+        // unless a backend redirect drops the packet in its own cycle
+        if (!ftq_flush_all && !pdr_due && (pdr_armed || (random_mode && $urandom_range(99) < pd_redirect_pct))) begin
           pdr_due = 1'b1;
           pdr_cycle = cycle + 3;
           pdr_ptr = ic_pkt_ptr;
@@ -1688,17 +1639,13 @@ module tb_icache #(
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
     $display("reclaims: %0d before the AR, %0d after", reclaims_before_ar, reclaims_after_ar);
-    $display("backend port valid without a backend redirect: %0d cycles, %0d reads dropped in F1",
-             raw_redirects, dropped_reads);
-    $display("blocks in F1 read again after a dropped read: %0d, predecode corrections read late: %0d",
-             reread_blocks, displaced_corrections);
+    $display("F2 lookups of blocks that a backend redirect drops: %0d, with %0d MSHRs allocated",
+             dropped_lookups, dropped_allocs);
     $display("overrides %0d (%0d of the block overridden the cycle before), blocks they dropped in F1 %0d and in F2 %0d, predecode corrections %0d",
              override_flushes, override_repeats, override_f1_drops, override_f2_drops, corrections);
     if (packets < 500) fail("too few packets checked");
     if (override_f1_drops == 0 || override_f2_drops == 0 || override_repeats == 0 || corrections == 0)
       fail("an override or correction case was not reached");
-    if (raw_redirects == 0 || dropped_reads == 0) fail("no redirect read was dropped in F1");
-    if (reread_blocks == 0) fail("no block held in F1 was read again after a dropped read");
     if (VARIANT != 0) begin
       $display("variant B: %0d first uses of buffer lines, %0d unused lines cleared, %0d moves (%0d made stale)",
                buffer_uses, buffer_unused, moves, stale_moves);
