@@ -148,21 +148,24 @@ Flushes and reset
 -----------------
 
 ``ftq_flush_all`` empties D1, D2, the pending register, a waiting correction,
-the buffer and the decode register. For a backend redirect the flush is the
-FTQ's checked fire, which arrives late in the cycle, so delivery registers
+the buffer and the decode register. For a backend redirect the flush comes
+from the redirect port late in the cycle, so delivery registers
 ``ftq_flush_all`` (fence flushes included) and empties its stages at the end
 of the next cycle (t+1).
 In cycle t+1 ``m_dec_valid``, the lane valids, ``dl_pdr_valid`` and
 ``dl_pd_valid`` are held low and ``dl_ibuf_empty`` is high, so the ports show
-what a flush in cycle t would have shown. A packet offered in cycle t+1 is
-taken and dropped. The L1I offers none then, because it is flushed in cycle t
-and the target's packet leaves F2 in cycle t+2 at the earliest.
-``ftq_flush_valid`` drops D1, the incoming
-packet and D2 when they are younger than ``ftq_flush_ptr``, and the pending
-half and a waiting correction of a younger block. The buffer is not touched.
-The FTQ presents a correction's flush here whether or not a backend redirect
-fires in the same cycle, so the backend fire stays off this port too. Such a
-flush drops less than the full flush that follows it.
+what a flush in cycle t would have shown. The L1I may hand over the packet
+of the block that the flush drops in cycle t itself, because its F2 packet
+does not wait on the redirect, and D1 takes it and drops it in cycle t+1. A
+packet offered in cycle t+1 would be taken and dropped. The L1I offers none
+then, because F2's valid bit clears in cycle t and the target's packet leaves
+F2 in cycle t+2 at the earliest.
+``ftq_partial_flush`` drops D1, the incoming packet and D2 when they are
+younger than ``ftq_partial_flush_ptr``, and the pending half and a waiting
+correction of a younger block. The buffer is not touched. The FTQ presents a
+correction's flush here whether or not a backend redirect fires in the same
+cycle, so the backend redirect stays off this port. Such a flush drops less
+than the full flush that follows it. The L1I takes the same partial flush.
 An override reaches delivery one cycle late through the FTQ's registered
 flush, and a block in F2 or later is never younger than an override of its
 cycle, so the flush finds nothing to drop in D1 or D2. The compare in D1 is
@@ -198,7 +201,7 @@ each item rank is its own population count. D2 is the deeper stage: FTQ exit
 read, slot compares, the correction decision, the lane valid thermometer and
 the bypass mux into the decode register. The buffer write enables come from
 the D2 valid register and the registered room test alone. D2 checks its
-block against ``ftq_flush_ptr`` by selecting from a mask of lower indices
+block against ``ftq_partial_flush_ptr`` by selecting from a mask of lower indices
 decoded from its pointer register, so the late flush pointer passes only the
 select and the wrap bit compare. Lane data
 selects are registered, so only the valid bits wait for the exit.

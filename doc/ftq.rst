@@ -82,8 +82,9 @@ pointer registers at the start of every cycle: the live mask (index at or past
 the commit index and below the predict index, taken around the end when the
 wrap bits differ) and the wrap mask (the wrap bit that a live pointer at each
 index carries). A request is then checked with a select instead of an age
-compare. A backend index is live when its live bit is set, and it takes its
-wrap bit from the wrap mask. A full pointer from predecode, P2, P3 or the
+compare. A backend index takes its wrap bit from the wrap mask and is never
+checked, because the interface requires a redirect to name a live entry and
+the backend checker asserts it. A full pointer from predecode, P2, P3 or the
 record port is live when its index is live and its wrap bit matches the mask.
 
 Rewrites and arbitration
@@ -91,14 +92,15 @@ Rewrites and arbitration
 
 In one cycle at most one entry is rewritten and every younger entry dropped:
 
-* A backend redirect always wins, as the interface note requires.
+* A backend redirect always wins, as the interface note requires. It fires
+  on ``s_redirect_valid`` and ``s_redirect_ready`` alone.
 * Otherwise a predecode correction wins. The block in D2 has passed P3, so it
   is always older than the blocks in P2 and P3, and the correction is
   arbitrated without looking at them. The top-level checker asserts the age
   order.
 * Otherwise the older of P3 and P2 wins, and a tie goes to P3.
-* A request naming an entry outside the live range is ignored. The bound
-  checker reports it as a broken contract.
+* A predecode or override request naming an entry outside the live range is
+  ignored. The bound checker reports it as a broken contract.
 
 The winner's effect:
 
@@ -116,11 +118,11 @@ The winner's effect:
    * - predecode correction of ``k``
      - ``k + 1``
      - ``k + 2``, target pending
-     - ``ftq_rec_*``, ``ftq_flush_valid``, target on F0
+     - ``ftq_rec_*``, ``ftq_partial_flush``, target on F0
    * - P3 or P2 override of ``k``
      - ``k + 1``
      - ``k + 1`` if it was past ``k``
-     - ``ftq_flush_valid`` in the next cycle, from registers
+     - ``ftq_partial_flush`` in the next cycle, from registers
 
 A backend redirect writes the exit from the kind: taken for ``BRANCH_T``
 through ``RETCALL``, not taken for ``BRANCH_NT``, ``EXCEPT`` and ``REFETCH``.
@@ -143,33 +145,30 @@ Override flush
 An override changes, in its own cycle, only the entry fields and the predict,
 fetch and prefetch pointers. No output toward fetch, the L1I, the ITLB, the
 prefetch engine or delivery depends on ``bp_p2_*`` or ``bp_p3_*`` in that
-cycle. An override that wins in cycle t is presented in cycle t+1 from two
+cycle. An override that wins in cycle t is presented in cycle t+1 from
 registers:
 
-* ``ftq_flush_valid`` with ``ftq_flush_ptr`` set to the override's entry, so
-  every younger block is flushed in F1, F2, the fetch buffer, D1 and D2;
-* ``ftq_override_flush`` and ``ftq_override_flush_ptr``, the same two
-  registers alone, which the icache compares with the block of its last ITLB
-  lookup to withdraw a walk request. They carry no redirect, so that compare
-  stays off the redirect path;
+* ``ftq_partial_flush`` with ``ftq_partial_flush_ptr`` set to the override's
+  entry, so every younger block is flushed in F1, F2, the fetch buffer, D1
+  and D2, and the icache withdraws a walk request of such a block;
 * ``ftq_pf_flush`` when the override cut the prefetch pointer. The engine's
   advance and stop of cycle t+1 were decided before it saw the cut, so the
   FTQ drops both in that cycle.
 
-A predecode correction in cycle t+1 takes the flush port instead. Its entry
-is never younger than the override's entry of cycle t, so its flush covers the
-override. A backend redirect in cycle t+1 raises ``ftq_flush_all`` and the
-registered flush is not presented. ``ftq_override_flush`` is raised in both
-cases, which is safe because either flush drops at least the blocks it names.
+A predecode correction in cycle t+1 takes the partial flush instead. Its
+entry is never younger than the override's entry of cycle t, so its flush
+covers the override. The partial flush never carries a backend redirect: in
+the cycle of a backend redirect it still presents the correction or the
+override, and ``ftq_flush_all`` drops everything beside it.
 
-Backend redirects and predecode corrections still flush the L1I and restart
-F0 in their own cycle, as the redirect chain of the interface note needs.
-They raise ``ftq_pf_flush`` from a register in the next cycle, and the FTQ
-drops the engine's advance and stop of that cycle as after an override.
-Delivery registers ``ftq_flush_all`` itself, and its partial flush comes from
-``ftq_dl_flush_valid`` and ``ftq_dl_flush_ptr``, which present a predecode
-correction or the registered override flush without the backend fire. The
-L1I keeps ``ftq_flush_valid`` and ``ftq_flush_ptr``.
+Backend redirects and predecode corrections restart F0 and clear the F1 and
+F2 valid bits in their own cycle, as the redirect chain of the interface note
+needs. A predecode correction comes from D2's registers, and its partial
+flush reaches F2's lookup in the same cycle. ``ftq_flush_all`` (a backend
+redirect or a fence) reaches only F0's request and the F1 and F2 valid bits
+in its cycle. The icache and delivery register it and apply it one cycle
+later, and the FTQ raises ``ftq_pf_flush`` from a register in the next cycle
+and drops the engine's advance and stop of that cycle as after an override.
 
 Fetch requests
 --------------
@@ -217,10 +216,12 @@ Timing
 
 The redirect ready, F0 request and ``ftq_rec_*`` outputs are combinational
 from the redirect and predecode ports, as the redirect chain requires. The
-deepest path runs from ``s_redirect_idx`` through the 64-to-1 select of the
-live mask and the arbitration to the pointer registers, the flush outputs and
-``ftq_f0_valid``. The override inputs reach only the entry fields, the
-pointer registers and the two flush registers. The ``ftq_rec_start`` and D2
+deepest path runs from ``s_redirect_idx`` through the compare with the
+youngest entry, the ready and the arbitration to the pointer registers,
+``ftq_flush_all`` and ``ftq_f0_valid``. The backend fire has no live select,
+and ``ftq_partial_flush`` does not depend on the redirect port. The override
+inputs reach only the entry fields, the pointer registers and the flush
+registers. The ``ftq_rec_start`` and D2
 reads are 64-to-1 multiplexers on the entry flops.
 
 Verification
@@ -283,8 +284,7 @@ cycle:
   or the P1 block written in that cycle, and a redirect request names the
   entry after the redirected one;
 * F0 never names an entry past the predict pointer, and an override is
-  followed in the next cycle by a flush that covers its entry unless a backend
-  redirect flushes everything;
+  followed in the next cycle by a partial flush that covers its entry;
 * every live entry older than the fetch pointer has been handed over and no
   younger one has;
 * commits reach training in pointer order;

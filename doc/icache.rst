@@ -61,36 +61,43 @@ Fetch pipeline
      - tag compare on the physical pages, way and line select, PMP and PMA
        checks, packet to predecode, or park and MSHR allocation on a miss
 
-A redirect accepted in cycle 0 reads the macros in cycle 0, is in F1 in
+A redirect transferred in cycle 0 reads the macros in cycle 0, is in F1 in
 cycle 1 and drives its packet from F2 in cycle 2. Its read goes ahead of any
 refill write, which waits in the beat buffer. An ordinary read waits for every
 refill write.
 
-The redirect read is launched from the port, not from the FTQ's checked
-request. Whenever ``s_redirect_valid`` and ``s_redirect_ready`` are high, F0
-reads at ``s_redirect_target`` and every refill and move write waits, whether
-or not the redirect names a live entry. A redirect held with
-``s_redirect_ready`` low is not read, so refills of its target line complete
-while it waits. Otherwise a predecode correction
+The redirect read is launched from the port, not from the FTQ's request.
+Whenever ``s_redirect_valid`` and ``s_redirect_ready`` are high, F0 reads at
+``s_redirect_target`` and every refill and move write waits. Such a redirect
+always transfers, because the interface allows only live entries, so the
+read is the one that the FTQ's request restarts the fetch buffer with. A
+redirect held with ``s_redirect_ready`` low is not read, so refills of its
+target line complete while it waits. Otherwise a predecode correction
 (``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The macro address and the
-write decision therefore do not wait on the FTQ's live check of
-``s_redirect_idx``. The check arrives later in the cycle and only decides
-what F1 keeps:
+write decision therefore wait only on the ready's compare with the youngest
+entry, not on the FTQ's arbitration.
 
-- a backend redirect that fires, or a predecode correction without a backend
-  redirect read, keeps its read and follows the chain above;
-- a backend redirect that does not fire leaves a read that F1 drops in the
-  next cycle, and the block that F0 would have read waits in the fetch
-  buffer until a cycle without a redirect read;
-- a predecode correction that wins the FTQ in the cycle of a backend redirect
-  read restarts the fetch buffer with its target unread, and the target is read
-  from the buffer in the same way.
+In its own cycle a backend redirect (``ftq_flush_all`` with the F0 request)
+reaches only the macro read and the write yield, the fetch buffer's restart
+and the F1 and F2 valid bits. F2's lookup and packet leave it out, and the
+icache registers ``ftq_flush_all`` (``flush_all_reg``) to drop F2's block in
+the next cycle:
 
-A dropped read raises no ``ic_tlb_valid`` and never reaches F2, so it makes
-no MSHR allocation, PLRU touch, mark write or prefetch request. It also
-replaces the macro outputs of a block held in F1, so that block goes back to
-the fetch buffer and is read again. A write that yields to a redirect that
-does not fire waits one cycle.
+- F2's packet may go to predecode in the redirect cycle, and delivery drops
+  it with its own registered flush. Its hits touch the PLRU, clear
+  prefetched marks and use prefetch buffer lines, and these stand.
+- F2's lookup may allocate and merge. The miss unit keeps the allocated MSHR
+  mask and the merged mask for one cycle. With ``flush_all_reg`` high it
+  frees the allocated MSHRs instead of checking them, so they never present
+  an AR, and returns the merged ones to the prefetch class and to untouched,
+  and the late count of the lookup is dropped. No prefetch is accepted in
+  that cycle.
+- A park made by the lookup, or one already active, is abandoned in the next
+  cycle. The park's ``DEMAND_MISS`` pulse and the ``MISS_STALL`` cycle of that
+  cycle are not counted, and a normal read is not held back by a park that is
+  being dropped.
+- A walk request set up by the block that F1 looked up in the redirect cycle
+  is withdrawn in its first cycle.
 
 F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
 rather than the raw macro outputs (2,048 bits). The line select in F2 then only
@@ -105,27 +112,29 @@ does not depend on anything in F1 or F2. F0 reads the entry at the read
 pointer, or the request on the port when no entry is waiting.
 
 A redirect is read in the cycle it is offered. Any other block is read in the
-first cycle that has no redirect read, ``ftq_flush_all`` or ``fence.i``, no active
-park, room in F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no refill
-write to the macros. A block may therefore be read several cycles after it
-was accepted. A read also goes ahead in the cycle of ``ftq_flush_valid``,
-because the FTQ raises it for an override one cycle late, together with the
-request for the override's new target. It waits only when the buffer entry
-it would read next is one of those flushed.
+first cycle that has no redirect read, ``ftq_flush_all`` or ``fence.i``, no
+active park, room in F1 (F1 empty, F2 empty or ``dl_pkt_ready`` high) and no
+refill write to the macros. A block may therefore be read several cycles
+after it was accepted. A read also goes ahead in the cycle of
+``ftq_partial_flush``, because the FTQ raises it for an override one cycle
+late, together with the request for the override's new target. It waits only
+when the buffer entry it would read next is one of those flushed.
 
-A block in F1 that ``ftq_flush_valid`` names raises no ``ic_tlb_valid``, so it
-starts no ITLB walk. This covers a block that F0 launched in the cycle of an
-override that dropped it, which is still in F1 when the override's
-registered flush arrives. A block that was already in F1 in the override's
-cycle has looked up the ITLB by then, and a miss has set up a walk whose
-request reaches the port in the flush cycle. The icache therefore keeps the
-pointer of each cycle's F1 block for one cycle and raises ``ic_tlb_cancel``
-when the registered override flush (``ftq_override_flush`` and
-``ftq_override_flush_ptr``) names that block. The ITLB withdraws a request in
-its first cycle on it, before ``m_tlb_req_valid`` rises. The compare reads
-registers only, so it adds nothing to the redirect path. A block in F2 is
-never younger than an override of its cycle, so no MSHR, PLRU update or mark
-write is made for a dropped block.
+A block in F1 that ``ftq_partial_flush`` names raises no ``ic_tlb_valid``, so
+it starts no ITLB walk. This covers a block that F0 launched in the cycle of
+an override that dropped it, which is still in F1 when the override's
+registered flush arrives. A block that was already in F1 in the cycle of an
+override, a backend redirect, ``ftq_flush_all`` or ``fence.i`` has looked up
+the ITLB by then, and a miss has set up a walk whose request reaches the port
+in the next cycle. The icache therefore keeps the pointer of each cycle's F1
+block for one cycle and raises ``ic_tlb_cancel`` when the partial flush names
+that block or when ``flush_all_reg`` or the registered ``fence.i`` is high.
+The ITLB withdraws a request in its first cycle on it, before
+``m_tlb_req_valid`` rises, and may start the walk of that cycle's lookup in
+its place. The terms are registers or come from them, so they add nothing to
+the redirect path. A block in F2 is never younger than an override of its
+cycle, so no MSHR, PLRU update or mark write is made for a block that an
+override drops.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
 carries the old copy, which holds the same line.
@@ -197,11 +206,13 @@ ends every park, drops F1 and F2 and rewinds the read pointer to the head, so
 every block still in the buffer is looked up again against the cleared valid
 bits.
 
-A flush drops the head block on a redirect or ``ftq_flush_all``, or when one
-compare finds the head entry younger than ``ftq_flush_ptr``. The search over the whole buffer only sets how many blocks
+A flush drops the head block when one compare finds the head entry younger
+than ``ftq_partial_flush_ptr``, and one cycle after ``ftq_flush_all``, from
+``flush_all_reg``. The search over the whole buffer only sets how many blocks
 the flush keeps, and it feeds the tail and read pointers alone. The miss unit
 registers the abandon with the parked block's MSHR mask and converts every
-busy demand MSHR of the mask in the next cycle. The interface states no cycle
+busy demand MSHR of the mask in the next cycle, so a backend redirect in
+cycle t converts the parked block's demand MSHRs in cycle t+2. The interface states no cycle
 for the change of class, and it shows at the ports only in the order of ARs,
 because an abandoned MSHR still competes as a demand miss in the cycle
 between abandon and conversion.
@@ -284,8 +295,9 @@ MSHRs
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
 PLRU on the second port, so it waits in any cycle with a demand lookup, a
-hit on a block's second line or fence.i, and in the cycle that converts
-abandoned MSHRs. A hit on the first line alone does not stop it. Matching and
+hit on a block's second line or fence.i, in the cycle that converts
+abandoned MSHRs and in the cycle in which the registered flush drops a
+lookup. A hit on the first line alone does not stop it. Matching and
 victim choice compare all MSHRs in parallel. The lookup and hit terms are
 taken from the block in F2 before its flushes, to keep the redirect port off
 the acceptance, so a prefetch also waits when a flush drops that block.
@@ -311,21 +323,21 @@ reclaim. It is computed at each edge from the next state:
 - its ID owes at most 5 beats (``DRAIN_W`` is 3, so a reclaim never
   overflows the count).
 
-In the lookup cycle two more MSHRs are removed from the mask, the one whose
-AR is on the channel (AXI does not let it be withdrawn) and the one whose ID
-takes an R beat in that cycle. The mask and the candidate order therefore
-come from registers and the R channel inputs, and ``s_redirect_valid`` does
-not reach them. The pass-over below does take ``lk_need`` from the tag
-compare, so the compare now selects the allocated index as well as enabling
-it.
+In the lookup cycle two more kinds of MSHR are removed from the mask: the
+one whose AR is on the channel (AXI does not let it be withdrawn) and any
+whose line equals either line of the lookup, needed or not, because the
+lookup may merge into it or wait for it. The AR select comes from registers,
+and the lines of the lookup from F2's registers and the MSHR line registers,
+so neither the R channel, nor F2's tag compare, nor ``s_redirect_valid``
+selects the allocated index. A beat that arrives on a candidate's ID in the
+lookup cycle is taken as an owed beat when the candidate is reclaimed after
+its AR (below).
 
 The two allocation candidates are the lowest and the highest free MSHR, or
 when fewer than two are free, the free one and then the lowest reclaimable
-one, or the lowest and the highest reclaimable one. A candidate whose line
-equals a needed line of the same lookup is passed over, because that line
-merges into it or waits for it. The first line takes the first usable
-candidate. The second line takes the second candidate when the first line
-allocates, and the first usable one otherwise. Wherever the rule without
+one, or the lowest and the highest reclaimable one. The first line takes the
+first candidate. The second line takes the second candidate when the first
+line allocates, and the first one otherwise. Wherever the rule without
 reclaim allocated, this one picks the same MSHR.
 
 A reclaimed MSHR is allocated to the demand line at once, with a new victim
@@ -348,7 +360,8 @@ old request depends on its AR:
 
 AXI4 returns the bursts of one ID in order, so the owed beats arrive before
 any beat of the new request on that ID. A beat accepted while its ID owes
-beats is marked in the beat buffer and the count drops by one. At the head
+beats, or on the ID of an MSHR reclaimed after its AR in that cycle, is
+marked in the beat buffer, and the count drops by one. At the head
 of the beat buffer a marked beat is popped without the write port and
 without waiting for a redirect read. It writes no data, tag, valid bit,
 prefetched mark or buffer line, and it reports no error, completion or
@@ -361,7 +374,10 @@ different IDs, one of them discarded. Its data then comes from the new burst.
 
 A lookup is therefore left short only when 15 or 16 MSHRs (for two lines or
 one) have finished writing, are receiving their burst, are presenting an AR,
-owe more than 5 beats or hold a line of the lookup. The bound checker asserts that every demand lookup finds
+owe more than 5 beats or hold a line of the lookup. An MSHR that a lookup
+dropped by a backend redirect allocated is freed one cycle later with its
+drain count unchanged, so a free MSHR's ID can still owe a discarded burst,
+and its next AR follows that burst. The bound checker asserts that every demand lookup finds
 enough free or reclaimable MSHRs for the lines it wants to allocate, that no
 demand MSHR and no MSHR a needed line matches is ever reclaimed, that a
 discarded beat writes and reports nothing, that an AR goes out only on an ID
@@ -428,7 +444,8 @@ updated tree, and the replacement is the same as with an immediate write.
        second line after such a fault in the first
      - none
    * - block held by ``dl_pkt_ready`` low, parked, replayed or flushed
-     - none until its packet is accepted
+     - none until its packet is accepted; a packet accepted in the cycle of a
+       backend redirect or fence that drops it touches as any other
 
 The two lines of a block lie in different sets, and F2 either delivers or
 parks, so two demand touches never meet in one set. A prefetch allocation
@@ -444,7 +461,8 @@ The AR is chosen combinationally from the MSHRs in the AR state, or in the
 check state whose registered protection result passes, demand first and then
 lowest index. An AR that waited for ARREADY is held until accepted. A demand
 allocation in F2 in cycle t is therefore on the channel in cycle t+1, and the
-second line of the same block in cycle t+2. An MSHR made stale by ``fence.i``
+second line of the same block in cycle t+2, unless ``flush_all_reg`` in cycle
+t+1 frees the allocation before its check. An MSHR made stale by ``fence.i``
 before its AR still issues the AR and drains both beats, unless its check
 finds the line denied.
 
@@ -653,7 +671,9 @@ Decisions left open by the interface
 - A redirect restarts the fetch buffer with the target as its only entry. The
   flush rules guarantee that every block in F0 to F2 is younger than the
   redirected one, and the checker asserts that a redirect comes with a flush.
-- A packet is withdrawn in the cycle a flush drops it.
+- A packet is withdrawn in the cycle a partial flush or ``fence.i`` drops it.
+  In the cycle of ``ftq_flush_all`` it may still be accepted, and delivery
+  drops it one cycle later.
 - An uncached line is fetched once per packet, so a block read twice from an
   uncached page issues two ARs.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
@@ -697,8 +717,8 @@ units can do:
   names a block handed over two or more cycles before and no older than any
   block handed over three or more cycles before, and only the same block can
   be named again in the cycle after. A predecode correction names the block
-  whose packet was taken three cycles before. A backend redirect that the
-  FTQ holds keeps its target until it fires. After reset the first request
+  whose packet was taken three cycles before. The port's redirect valid is
+  high only in the cycle of a backend redirect. After reset the first request
   is entry 0.
 
 The testbench also has PMP and PMA modules with one denied and one
@@ -782,10 +802,10 @@ moves. A model mismatch stops the run.
        (aimed at cycles in which they drop a block in F1 or F2, and the run
        fails when none does), ``fence.i`` with rewritten
        lines, ITLB evictions, forced prefetches, errors on 3% of bursts and
-       predecode backpressure; ARREADY held high in the last quarter. In 1%
-       of cycles a backend redirect starts to wait for 1 to 4 cycles with
-       ``s_redirect_valid`` high before it fires with the same target, and the
-       test fails when no read is dropped in F1. In
+       predecode backpressure; ARREADY held high in the last quarter. The
+       run counts the F2 lookups that a backend redirect drops and the MSHRs
+       they allocate, which the miss checker requires to free without an AR.
+       In
        variant B half of the forced prefetches are lines that demand fetches,
        so lines are used and moved, and the test fails when no line moves
 
@@ -820,7 +840,10 @@ order, nothing in flight behind a parked block, one hit way per line, one MSHR
 per line, one fill per way, the prefetch cap, AR stability and the lock, an AR
 only on an ID whose outstanding beats are all owed by reclaimed requests, an
 MSHR kept until its last beat unless reclaimed, the reclaim rules above,
-RREADY low with a full beat buffer, and no valid bit set by a stale MSHR. The move record
+RREADY low with a full beat buffer, no valid bit set by a stale MSHR, and
+for a lookup that the registered flush drops, no AR from the MSHRs it
+allocated, each of them free one cycle later, and its merges back in the
+prefetch class. The move record
 is included in the line and way checks. For variant B they also assert one
 record per buffer line, no move and prefetch allocation in one cycle, no L1I
 write by a stale move, no buffer line made valid by a stale MSHR, and a move
@@ -874,17 +897,23 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
 
 - The tag copy is read on its own port (``pf_probe_en``, ``pf_probe_set``),
   both even and odd macros at row set[7:1]. Every refill tag write goes to
-  both copies, and in a cycle with a tag write ``ic_probe_done`` is low,
-  because the write takes the macro.
+  both copies. ``ic_probe_done`` is low in every cycle in which a tag write
+  is due (a first beat at the head of the beat buffer or a move's first
+  write), also when a redirect read holds the write back, so that the probe
+  does not wait on the redirect port.
 - ``dmi_ic_valid`` has a third read port, so the probe samples the valid
   bits of its set in the cycle of its tag read.
 - Requests enter the miss unit on ``pf_valid``, ``pf_line``, ``pf_set`` and
   ``pf_crit``. ``pf_accept`` allocates an MSHR in that cycle. ``pf_match``
   says that some MSHR (live, finished or stale) already holds the line, and
-  the engine then drops it.
+  the engine then drops it. Acceptance takes the free MSHRs from the state
+  registers, so MSHRs that a dropped lookup allocated still count as taken in
+  the cycle they are freed, and no prefetch is accepted in that cycle.
 - The miss unit keeps two bits per MSHR. Origin is set when the engine
   allocated it. Untouched is set with origin and cleared by the first demand
   merge, and a later conversion back to the prefetch class leaves it clear.
+  A merge of a lookup that the registered flush drops is undone in the next
+  cycle, untouched included.
   ``pf_done`` is the last beat of an MSHR with origin set leaving the beat
   buffer, and ``fill_prefetch`` says that the beat being written belongs to
   an untouched MSHR, including a merge in that cycle.

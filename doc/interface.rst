@@ -871,7 +871,8 @@ redirect drops in F2 in cycle t still looks up its lines in cycle t:
   class as for any abandoned block.
 
 In cycle t+1 the MSHRs that the lookup allocated still count as taken, for
-prefetch acceptance too, which uses the miss unit's registered free state.
+prefetch acceptance too, which uses the miss unit's registered free state,
+and the miss unit accepts no prefetch in that cycle.
 
 Where requests meet
 -------------------

@@ -87,20 +87,23 @@ the walk then waits for a response whose VPN and ASID match. Any other
 response is dropped without effect.
 
 A walk is set up in the cycle of the F1 lookup, and its request reaches the
-port in the next cycle. An override in the lookup cycle can drop the block,
-and its registered flush arrives together with the request. In that first
-cycle the request is withdrawn when ``ic_tlb_cancel`` is high (the icache
-raises it when the override flush names the block of the previous cycle's
-lookup), so ``m_tlb_req_valid`` never rises for it and the walk logic is idle
-again in the cycle after. A request that the port has shown is held until
-``m_tlb_req_ready`` whatever ``ic_tlb_cancel`` says, as the interface
-requires. A backend redirect, ``ftq_flush_all`` or ``fence.i`` in the
-lookup cycle does not stop the walk, which then runs for a dropped block.
+port in the next cycle. An override, a backend redirect, ``ftq_flush_all``
+or ``fence.i`` in the lookup cycle can drop the block, and their registered
+flushes arrive together with the request. In that first cycle the request is
+withdrawn when ``ic_tlb_cancel`` is high (the icache raises it when the
+partial flush names the block of the previous cycle's lookup, or when it
+registered ``ftq_flush_all`` or ``fence.i`` in that cycle), so
+``m_tlb_req_valid`` never rises for it. The walk logic counts as free in the
+withdrawal cycle, so the lookup of that cycle (the block after a redirect,
+which is in F1 then) starts its own walk at once. A request that the port has
+shown is held until ``m_tlb_req_ready`` whatever ``ic_tlb_cancel`` says, as
+the interface requires.
 
 ``tlb_walk_done`` is a registered pulse in the cycle after the response. The
 walk logic is idle in that cycle, so a lookup that misses while a walk is in
 flight always sees a later pulse, and a lookup in the pulse cycle sees the new
-entry.
+entry. A withdrawn walk gives no pulse, and a lookup in its withdrawal cycle
+starts a walk of its own.
 
 A response with a fault, or with a leaf that fails the checks above, sets the
 one-entry fault register (VPN, ASID, fault code) instead of an entry. A walk
@@ -208,7 +211,9 @@ as concurrent assertions, plus the lookup port rules above, in every
 simulation that includes the ITLB. In the top-level builds
 ``dmi_itlb_walk_checker`` follows the block of each walk from its F1 lookup
 until the request is accepted or the block is dropped, and asserts that no
-request is on the port while the registered override flush names that block.
+request is on the port while the registered override flush names that block,
+nor in the cycle after a backend redirect, ``ftq_flush_all`` or ``fence.i``
+dropped the block whose lookup started the walk.
 ``itlb_tlb`` holds ``ic_tlb_cancel`` low, and ``formal-itlb_walk`` leaves it
 free, so the handshake proof covers withdrawn requests. With the withdrawal
 disabled in a copy of the tree, ``top_ittage_itlb`` (seed 1) failed on this

@@ -133,28 +133,30 @@ Fetch requests and flushes
   icache takes it in the same cycle whatever ``ic_f0_ready`` says, and its L1I
   read goes ahead of every refill write. The fetch pointer then becomes the
   entry after the target's.
-* ``ftq_flush_all`` drops every block in F0 to F2, the parked block, D1, D2,
-  the instruction buffer and the decode port register. It comes with every
-  backend redirect and with ``fn_flush``. After ``fn_flush`` the FTQ issues no
-  fetch request until the next backend redirect. Delivery registers it and
-  empties D1, D2, the buffer and the decode register one cycle later, with
-  its decode, correction and record valids held low in that cycle.
-* Delivery takes its partial flush from ``ftq_dl_flush_valid`` and
-  ``ftq_dl_flush_ptr``. They carry the same predecode or override flush as
-  ``ftq_flush_valid`` but are not withdrawn by a backend redirect of the
-  same cycle.
-* ``ftq_flush_valid`` drops every block younger than ``ftq_flush_ptr`` in F1,
-  F2, the fetch buffer, the parked block, D1 and D2. The block at
-  ``ftq_flush_ptr`` itself stays. A predecode redirect raises it in its own
-  cycle. An override in cycle t raises it in cycle t+1 from registers, with
-  ``ftq_flush_ptr`` naming the override's entry, unless a predecode redirect
-  takes the port in t+1 (its entry is never younger, so its flush covers the
-  override) or a backend redirect raises ``ftq_flush_all``.
-* A block that the flush names starts no ITLB walk, allocates no MSHR and
-  touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
+* ``ftq_flush_all`` comes with every backend redirect and with
+  ``fn_flush``. In its own cycle it restarts F0's request and the fetch
+  buffer and clears the F1 and F2 valid bits, and nothing else. The icache
+  and delivery register it. One cycle later the icache drops the parked
+  block, frees the MSHRs that F2's lookup allocated in the flush cycle,
+  undoes that lookup's merges and withdraws a walk request of the block that
+  F1 looked up, and delivery empties D1, D2, the buffer and the decode
+  register, with its decode, correction and record valids held low in that
+  cycle. After ``fn_flush`` the FTQ issues no fetch request until the next
+  backend redirect.
+* ``ftq_partial_flush`` drops every block younger than
+  ``ftq_partial_flush_ptr`` in F1, F2, the fetch buffer, the parked block, D1
+  and D2. The block at the pointer itself stays. A predecode redirect raises
+  it in its own cycle. An override in cycle t raises it in cycle t+1 from
+  registers, with the pointer naming the override's entry, unless a
+  predecode redirect takes it in t+1 (its entry is never younger, so its
+  flush covers the override). It never carries a backend redirect, so the
+  icache and delivery take it without waiting on the redirect port.
+* A block that the partial flush names starts no ITLB walk, allocates no MSHR
+  and touches no PLRU or prefetched mark in that cycle. F1 withholds its ITLB
   lookup valid, the ITLB withdraws a request that the block's lookup of the
   cycle before set up (``ic_tlb_cancel``), and F2 neither parks nor delivers
-  it.
+  it. A block that ``ftq_flush_all`` drops in F2 is still looked up, and the
+  registered flush undoes the lookup as the interface note describes.
 * ``ftq_pf_flush`` empties the prefetch engine's stages. It rises in the cycle
   after a backend or predecode redirect, and in the cycle after an override
   that cut the prefetch pointer.
@@ -224,7 +226,9 @@ Events
 Redirect chain
 --------------
 
-A backend redirect accepted in cycle 0 reaches decode in cycle 5:
+A backend redirect transferred in cycle 0 reaches decode in cycle 5. Cycle 0
+is the cycle of the transfer, and a redirect held with ``s_redirect_ready``
+low has not started the chain:
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +240,7 @@ A backend redirect accepted in cycle 0 reaches decode in cycle 5:
      - target sent to F0, L1I read launched
      - target loaded into the P1 register, checkpoint read launched
    * - 1
-     - F1, ITLB lookup
+     - F1, ITLB lookup; the old path's lookup in F2 dropped from registers
      - P1 writes entry ``k + 1``, indices hashed from the checkpoint
    * - 2
      - F2, tag compare, packet

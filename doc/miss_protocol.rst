@@ -268,7 +268,12 @@ Wake-up and redirects
 15. A redirect or fence.i abandons a parked block. Its MSHR joins the
     prefetch class even when the class is at the cap, and counts against the
     cap until it frees, so the probe allocates nothing while prefetches and
-    abandoned misses together fill the cap.
+    abandoned misses together fill the cap. In the RTL a backend redirect
+    drops F2's block one cycle late. The lookup it drops still allocates and
+    merges, and in the next cycle its new MSHRs free before their AR (an
+    MSHR presents its AR at the earliest in the cycle after allocation) and
+    its merges return to the prefetch class. The models take a redirect as
+    one atomic step and do not have this cycle.
 
 Reclaim and drain
 
@@ -278,7 +283,10 @@ Reclaim and drain
     its own. The reclaimed request releases its line, way and buffer line
     without writing, and a request whose AR is out leaves its burst owed by
     the ID. In ``miss_pipe`` an MSHR whose AR or R beat is on the channel in
-    that cycle is not reclaimed.
+    that cycle is not reclaimed. The RTL takes its candidates from registers
+    and reclaims an MSHR whose first beat arrives in the lookup cycle, which
+    it then marks as owed, so it leaves out only the MSHR presenting its AR
+    and those holding a line of the lookup.
 17. The L2 returns the bursts of an ID in order, so owed beats come first.
     They are marked when they enter the beat buffer and leave it without the
     write port, writing nothing. With ``DRAIN_OWED`` false an owed beat is

@@ -403,10 +403,13 @@ Engine ports
      - out; in
      - Q0 read of the tag copy (both macros at row set[7:1], the tags
        arrive the next cycle) and the valid bits of the set (same cycle);
-       done is low in a cycle with a tag write
+       done is low in a cycle in which a tag write is due, also when a
+       redirect read holds the write back
    * - ``pf_valid``, ``pf_line``, ``pf_set``, ``pf_crit``; ``pf_accept``, ``pf_match``
      - out; in
-     - Q1 request to the miss unit, same cycle
+     - Q1 request to the miss unit, same cycle; the acceptance depends on
+       the miss unit's registers and F2's registers and tag compare, never on
+       the redirect port
    * - ``ic_pf_done``, ``ic_pf_late``, ``ic_pf_unused``
      - in
      - completions and lead events

@@ -98,11 +98,13 @@ dmi_port_time {bp_p1_* bp_p2_* bp_p3_*} 1300
 
 # Backend redirect through the FTQ. The redirect port arrives at 40 percent
 # of the period and the FTQ's arbitration took about 600 ps after it in the
-# full block, so F0's request, the flush pointer and the recovery fields
-# leave the FTQ at 1,700 ps. The L1I then has what remains to launch its
-# macro reads, and the prediction unit to load P1 and launch the recovery
-# read. The flush of a backend redirect needs no arbitration.
-dmi_port_time {ftq_f0_* ftq_flush_valid ftq_flush_ptr ftq_rec_*} 1700
+# full block, so F0's request and the recovery fields leave the FTQ at
+# 1,700 ps. The L1I then has what remains to launch its macro reads, and the
+# prediction unit to load P1 and launch the recovery read. The partial flush
+# no longer carries the backend redirect, but keeps this time until a
+# full-block run gives it its own. The flush of a backend redirect needs no
+# arbitration.
+dmi_port_time {ftq_f0_* ftq_partial_flush ftq_partial_flush_ptr ftq_rec_*} 1700
 dmi_port_time {ftq_flush_all} 1300
 
 # Predecode redirect into the FTQ and on to F0. D2 presents it from
