@@ -318,11 +318,9 @@ The L1I reads the backend target from the port (``s_redirect_valid`` and
 ``s_redirect_target``), so its harness drives the port from the FTQ side as
 step 1 leaves it: a request with ``ftq_flush_all`` is a backend redirect whose
 port target equals ``ftq_f0_start``, and any other redirect request is a
-predecode correction on ``ftq_f0_pdr``. A free input also raises the port's
-valid in any cycle without a backend redirect, as for a redirect that the FTQ
-holds back, so the proof covers reads that F1 drops around the tracked one. A
-predecode correction that meets such a valid is read one cycle late and is
-not tracked.
+predecode correction on ``ftq_f0_pdr``. The port's valid reaches the L1I
+only with a backend redirect, because the top level gates it with
+``s_redirect_ready`` and such a redirect always transfers.
 
 Each harness tracks one redirect chosen by a free input, so untracked
 redirects, including back-to-back ones, stay free around it.

@@ -332,7 +332,7 @@ Tests
      - redirect ready rule, review row 3
    * - ``top_ftq_full_refill``
      - the same in the 512 KiB call graph, fifty times, so that bursts of the target's line return while the redirect waits for a commit
-     - target 1 for a redirect that waits with ``s_redirect_ready`` low while refill writes yield to it
+     - target 1, counted from the transfer, for a redirect that waits with ``s_redirect_ready`` low while refill writes go ahead
    * - ``top_dec_ready_low``
      - rvc with ``m_dec_ready`` high 15% of the time and frequent long stalls
      - decode hold rules, buffer backpressure
@@ -412,7 +412,7 @@ fetch, redirect and override). Its flushes follow the FTQ's timing:
   of the block written two cycles before, moves the predict, fetch and
   prefetch pointers at the end of its own cycle. The overriding entry keeps
   its start and takes a taken exit, and the P1 write of that cycle is lost.
-  In the next cycle ``ftq_flush_valid`` with the overriding entry goes to the
+  In the next cycle ``ftq_partial_flush`` with the overriding entry goes to the
   L1I from a register, and ``ftq_pf_flush`` rises from a register when the
   pointer, after that cycle's advance or stop, was younger than the
   overriding entry. An F0 request of a dropped block that the L1I has not
