@@ -118,6 +118,9 @@ module dmi_ic_fetch_buf #(
   assign head_dropped = (count == {(FIFO_W + 1) {1'b0}}) || slot_flushed[head_reg[FIFO_W-1:0]];
 
   // POINTER UPDATE
+  // A packet may leave in the cycle of a fence flush, which keeps no entry, so
+  // the head moves only over a kept entry.
+  wire head_kept = pkt_fire && (keep != {(FIFO_W + 1) {1'b0}});
   wire [FIFO_W:0] rd_kept = (issued < keep) ? head_reg + issued : head_reg + keep;
 
   always @(*) begin
@@ -130,7 +133,7 @@ module dmi_ic_fetch_buf #(
       rd_next   = tail_reg + 1'b1;
     end else begin
       tail_next = head_reg + keep + {{FIFO_W{1'b0}}, push};
-      head_next = head_reg + {{FIFO_W{1'b0}}, pkt_fire};
+      head_next = head_reg + {{FIFO_W{1'b0}}, head_kept};
       if (f2_park || fn_fencei) begin
         rd_next = head_reg;
       end else begin
