@@ -1068,6 +1068,22 @@ forms a block's second line from its own register. This is the second run of
 the override timing change, so the clock is listed as missed with the best
 figures of -347.7 ps (variant F) and -430.4 ps (variant B).
 
+Backend redirect timing change
+-----------------------------
+
+After the second run the backend redirect was made a plain transfer, as the
+interface note describes. The FTQ fires it on ``s_redirect_valid`` and
+``s_redirect_ready`` without a live select, and the L1I and delivery take
+one partial flush (``ftq_partial_flush``) without the backend term. In its
+own cycle the redirect reaches only the L1I macro read with the refill and
+move write yield, F0's request and the fetch buffer, the F1 and F2 valid
+bits, the FTQ and the prediction unit's restart. F2's lookup, packet and
+allocation, the park, the prefetch acceptance, the ITLB walk cancel and the
+L1I counter events take it from ``flush_all_reg`` one cycle later. Reclaim
+candidates leave out the R channel and F2's tag compare, and the probe's
+done no longer waits on the write yield. This covers the three fixes listed
+above. The change has not been synthesized yet, so it has no figures here.
+
 Arrays in flops
 ---------------
 
