@@ -867,8 +867,10 @@ redirect drops in F2 in cycle t still looks up its lines in cycle t:
   cycle t, the line is written as merged (unmarked in variant F, used in
   variant B) and no ``PF_LATE`` is counted either.
 * The block's park is dropped in cycle t+1. Its MSHRs that are still of the
-  demand class (those of earlier lookups of the same block) join the prefetch
-  class as for any abandoned block.
+  demand class (those of earlier lookups of the same block) are abandoned in
+  cycle t+1 and join the prefetch class in cycle t+2, as for any abandoned
+  block. A block that was already parked when the redirect came is
+  abandoned in the same cycles.
 
 In cycle t+1 the MSHRs that the lookup allocated still count as taken, for
 prefetch acceptance too, which uses the miss unit's registered free state,

@@ -66,6 +66,7 @@ module tb_ic_events;
       .lk_marks       (),
       .pf_marks       (),
       .lk_fire        (lk_fire),
+      .lk_drop        (1'b0),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),
       .pf_req_accept  (pf_req_accept),
