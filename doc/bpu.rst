@@ -709,7 +709,12 @@ Recovery
 In the cycle ``ftq_rec_valid`` is high, the PC register loads
 ``ftq_rec_target`` and the checkpoint of ``ftq_rec_ptr`` is read. The block
 in P2 is dropped, and its push or pop and its checkpoint write are skipped.
-The P1 block does not enter P2.
+The P1 block does not enter P2, and the history registers hold. These are
+the restart that the interface note lets a backend redirect drive in its own
+cycle. The return stack's cancel of the P2 push also gates ``bp_ras_drop``
+in that cycle, so ``RAS_DROP``'s pulse waits on the redirect. It feeds only
+the counter's event register, and the prediction model checks the pulse in
+this cycle.
 
 In the next cycle the return stack is restored from the checkpoint and the
 instruction's own effect is applied through the steps above, with

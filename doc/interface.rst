@@ -823,7 +823,19 @@ L1I macro read of its target (which goes ahead of every refill and move
 write), F0's request and the fetch buffer behind it, the F1 and F2 valid
 bits, the FTQ's pointers and truncated entry, and the prediction unit's P1
 restart and checkpoint reads. Every other unit takes it from registers in
-cycle t+1:
+cycle t+1. Two same-cycle paths belong to these:
+
+- The macro read includes its arbitration with refill and move writes. A
+  write that the read holds back waits a cycle, so the beat buffer's pop,
+  the MSHR's write state, the L1I and prefetch buffer writes and the
+  ``PF_UNUSED`` eviction and completion pulses that follow them depend on
+  the redirect in its cycle, through the port's valid and ready alone. This
+  is needed because the read must win the macro in cycle 0 for target 1.
+- The prediction unit's restart clears P2 and P3, skips the checkpoint write
+  and return stack update of P2's block and holds the history, and the
+  cancelled update gates the ``RAS_DROP`` pulse of that cycle.
+
+The rest takes the redirect in cycle t+1:
 
 * Delivery empties its stages and holds its decode, correction and record
   valids low. This also drops a packet that the L1I handed to predecode in

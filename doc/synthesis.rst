@@ -1079,7 +1079,10 @@ own cycle the redirect reaches only the L1I macro read with the refill and
 move write yield, F0's request and the fetch buffer, the F1 and F2 valid
 bits, the FTQ and the prediction unit's restart. F2's lookup, packet and
 allocation, the park, the prefetch acceptance, the ITLB walk cancel and the
-L1I counter events take it from ``flush_all_reg`` one cycle later. Reclaim
+L1I's lookup events take it from ``flush_all_reg`` one cycle later. The
+eviction and completion events follow the refill write, which yields to the
+redirect read in its cycle, and ``RAS_DROP`` follows the return stack's
+cancel, as the interface note states. Reclaim
 candidates leave out the R channel and F2's tag compare, and the probe's
 done no longer waits on the write yield. This covers the three fixes listed
 above. The change has not been synthesized yet, so it has no figures here.

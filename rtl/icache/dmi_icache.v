@@ -544,8 +544,10 @@ module dmi_icache #(
   // A walk set up by an F1 lookup reaches the port one cycle later, together
   // with the registered flushes of the lookup's cycle (the override's partial
   // flush, the flush of everything and fence.i), so the ITLB withdraws it
-  // then if they drop the block. Only registers feed the terms, which keeps
-  // them off the redirect path.
+  // then if they drop the block. A predecode correction in the withdrawal
+  // cycle withdraws it too. The terms are registers, or the partial flush,
+  // which comes from D2's and the FTQ's registers, so none waits on the
+  // redirect port.
   reg looked_up_reg;
   reg [PTR_W-1:0] looked_up_ptr_reg;
 

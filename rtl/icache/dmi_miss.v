@@ -351,16 +351,13 @@ module dmi_miss #(
   wire cand_a_ok = free_any || rec_any;
   wire cand_b_ok = free_two || (free_any && rec_any) || rec_two;
 
-  wire use_a = cand_a_ok;
-  wire use_b = cand_b_ok;
-
   // DEMAND ALLOCATION AND MERGE
   wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
   wire want_hi = lk_fire && lk_need[1] && !(|match_hi) && !mv_match_hi;
-  wire alloc_lo = want_lo && !(&held_lo) && (use_a || use_b);
-  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? (use_a && use_b) : (use_a || use_b));
-  wire [IDX_W-1:0] alloc_lo_idx = use_a ? cand_a : cand_b;
-  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? cand_b : use_a ? cand_a : cand_b;
+  wire alloc_lo = want_lo && !(&held_lo) && cand_a_ok;
+  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? cand_b_ok : cand_a_ok);
+  wire [IDX_W-1:0] alloc_lo_idx = cand_a;
+  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? cand_b : cand_a;
   wire [MSHR_COUNT-1:0] alloc_lo_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_lo} << alloc_lo_idx;
   wire [MSHR_COUNT-1:0] alloc_hi_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_hi} << alloc_hi_idx;
   wire [MSHR_COUNT-1:0] reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;

@@ -60,10 +60,11 @@ otherwise:
   changes only the prediction unit and the FTQ in its own cycle, and reaches
   fetch, the L1I, the prefetch engine and delivery one cycle later as a
   registered flush. A backend redirect transfers on valid and ready and
-  names a live entry. In its own cycle it reaches only the L1I read, F0, the
-  F1 and F2 valid bits, the FTQ and the prediction unit's restart, and the
-  miss unit, the ITLB walk, the prefetch engine, delivery and the counters
-  take it from registers one cycle later.
+  names a live entry. In its own cycle it reaches only the L1I read (with
+  the refill writes that yield to it), F0, the F1 and F2 valid bits, the FTQ
+  and the prediction unit's restart, and F2's lookup and the miss unit's
+  allocation, the ITLB walk, the prefetch engine and delivery take it from
+  registers one cycle later.
 - Fetch-directed prefetch engine: walks up to 32 blocks ahead of fetch,
   translates on its own ITLB port without walks, probes a copy of the L1I
   tags, merges duplicates through the MSHRs and a filter of recent lines,
