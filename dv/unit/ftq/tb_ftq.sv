@@ -169,6 +169,7 @@ module tb_ftq;
     logic [RECORD_W-1:0] records;
     int fetch_count;
     bit delivered;
+    bit redirectable;  // delivered since the last backend redirect
   } entry_t;
 
   entry_t q[$];  // live entries, oldest first
@@ -236,7 +237,12 @@ module tb_ftq;
     p3_pos = pos_of(int'(bp_p3_ptr));
     p2_pos = pos_of(int'(bp_p2_ptr));
 
-    d_backend = s_redirect_valid && exp_redirect_ready && redirect_pos < size;
+    // The queue takes a redirect without checking that it names a live entry, so the
+    // stand-in backend must never present another.
+    d_backend = s_redirect_valid && exp_redirect_ready;
+    if (s_redirect_valid && !(redirect_pos < size && q[redirect_pos].redirectable))
+      fail($sformatf("the stand-in backend presents a redirect on entry %0d, which is not live",
+                     s_redirect_idx));
     pdr_req = dl_pdr_valid && exp_pdr_ready && pdr_pos < size;
     p3_req = bp_p3_valid && p3_pos < size;
     p2_req = bp_p2_valid && p2_pos < size;
@@ -376,6 +382,7 @@ module tb_ftq;
         fresh.records = '0;
         fresh.fetch_count = reserved ? 1 : 0;
         fresh.delivered = 0;
+        fresh.redirectable = 0;
         q.push_back(fresh);
         reserved = 0;
       end
@@ -391,6 +398,9 @@ module tb_ftq;
       if (nfetched == 0) fail("commit of an entry never fetched");
       else nfetched--;
     end
+
+    // only instructions delivered after a redirect may be named by the next one
+    if (d_backend) foreach (q[index]) q[index].redirectable = 0;
 
     if (d_backend) halt = 0;
     else if (fn_flush) halt = 1;
@@ -729,7 +739,10 @@ module tb_ftq;
       if (out_pd_done && (!out_pdr || seen_pdr_taken)) begin
         int pos;
         pos = pos_of(out_block.ptr);
-        if (pos < q.size()) q[pos].delivered = 1;
+        if (pos < q.size()) begin
+          q[pos].delivered = 1;
+          q[pos].redirectable = 1;
+        end
         out_have = 0;
       end
     end
@@ -823,7 +836,7 @@ module tb_ftq;
     int candidates[$];
     int pos;
     for (int index = 0; index < q.size(); index++)
-      if (q[index].delivered) candidates.push_back(index);
+      if (q[index].redirectable) candidates.push_back(index);
     if (candidates.size() == 0) return;
     pos = chance(30) ? candidates[candidates.size()-1] : candidates[rnd(candidates.size())];
     redirect_have = 1;
@@ -928,7 +941,7 @@ module tb_ftq;
     if (!redirect_have && !fence_pending && rnd(100) < fence_rate) begin
       bit any;
       any = 0;
-      foreach (q[index]) any |= q[index].delivered;
+      foreach (q[index]) any |= q[index].redirectable;
       if (any) begin
         fn_flush = 1;
         fence_pending = 1;
