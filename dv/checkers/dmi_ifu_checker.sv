@@ -1,14 +1,18 @@
 // Port rules and test-plan cover points of the IFU top level.
 `include "dmi_defs.vh"
 
-module dmi_ifu_checker (
+module dmi_ifu_checker #(
+    parameter int FTQ_IDX_W = 6
+) (
     input logic clk,
     input logic rst,
 
     input logic s_redirect_valid,
     input logic s_redirect_ready,
+    input logic [FTQ_IDX_W-1:0] s_redirect_idx,
     input logic s_commit_valid,
     input logic s_commit_ready,
+    input logic [FTQ_IDX_W-1:0] s_commit_idx,
     input logic s_fence_valid,
     input logic s_fence_ready,
     input logic [`DMI_FENCE_W-1:0] s_fence_kind,
@@ -16,6 +20,7 @@ module dmi_ifu_checker (
     input logic m_dec_valid,
     input logic m_dec_ready,
     input logic [`DMI_LANES-1:0] m_dec_lane_valid,
+    input logic [`DMI_LANES*FTQ_IDX_W-1:0] m_dec_ftq_idx,
     input logic [`DMI_LANES-1:0] m_dec_rvc,
     input logic [`DMI_LANES*`DMI_FAULT_W-1:0] m_dec_fault,
     input logic [`DMI_LANES-1:0] m_dec_fault_upper,
@@ -75,6 +80,35 @@ module dmi_ifu_checker (
   assert property (@(posedge clk) disable iff (rst)
                    s_reg_req_valid && s_reg_req_ready |=> s_reg_resp_valid);
 
+  // LIVE REDIRECTS
+  // A redirect may name only an entry with a lane transferred after the previous redirect's
+  // transfer and not committed since. A bundle taken beside a redirect is old path.
+  localparam int FTQ_ENTRIES = 1 << FTQ_IDX_W;
+
+  wire redirect_fire = s_redirect_valid && s_redirect_ready;
+  wire commit_fire = s_commit_valid && s_commit_ready;
+  wire bundle_fire = m_dec_valid && m_dec_ready && !redirect_fire;
+
+  logic [FTQ_ENTRIES-1:0] delivered_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || redirect_fire) begin
+      delivered_reg <= '0;
+    end else begin
+      logic [FTQ_ENTRIES-1:0] delivered;
+      delivered = delivered_reg;
+      if (commit_fire) delivered[s_commit_idx] = 1'b0;
+      if (bundle_fire)
+        for (int lane = 0; lane < `DMI_LANES; lane++)
+          if (m_dec_lane_valid[lane]) delivered[m_dec_ftq_idx[lane*FTQ_IDX_W+:FTQ_IDX_W]] = 1'b1;
+      delivered_reg <= delivered;
+    end
+  end
+
+  a_redirect_live :
+  assert property (@(posedge clk) disable iff (rst)
+                   redirect_fire |-> delivered_reg[s_redirect_idx]);
+
   // TEST-PLAN COVER POINTS
   logic [`DMI_LANES-1:0] lane_fault;
   always_comb begin
@@ -127,4 +161,4 @@ module dmi_ifu_checker (
 
 endmodule
 
-bind dmi_ifu dmi_ifu_checker u_ifu_checker (.*);
+bind dmi_ifu dmi_ifu_checker #(.FTQ_IDX_W(FTQ_IDX_W)) u_ifu_checker (.*);
