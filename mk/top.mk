@@ -20,7 +20,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full ftq_full_refill \
   dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
-  ittage_override ittage_itlb ras_wrongpath override_first far_dispatch
+  ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -192,6 +192,14 @@ TOP_NEEDS_t4_prefetch_busy := programs-callgraph512
 TOP_ARGS_t4_prefetch_busy := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
   +lead=202020 +axi_prefetch_extra=200 +axi_arready_pct=100 +max_instr=40000 \
   +t4_full_min_count=20
+
+# Backend redirects held until F2's demand lookup misses for a block that they drop, with the
+# prefetch cap often full as in t4_prefetch_busy. Half of them are followed by another at the
+# first instruction of the new path. Each case of tb_f2_redirect_pkg must occur often enough.
+TOP_NEEDS_redirect_f2_miss := programs-callgraph512
+TOP_ARGS_redirect_f2_miss := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
+  +lead=202020 +axi_prefetch_extra=200 +axi_arready_pct=100 +refetch_pct=5 \
+  +f2_redirect=100 +f2_twice=50 +f2_case_min=20 +max_instr=20000
 
 # RULES OF BOTH VARIANTS
 define top_test_rule

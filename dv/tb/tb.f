@@ -1,4 +1,5 @@
 dv/tb/tb_pkg.sv
+dv/tb/tb_f2_redirect.sv
 dv/tb/tb_synth.sv
 dv/tb/tb_l2_axi.sv
 dv/tb/tb_l2_hint.sv

@@ -9,7 +9,7 @@ module tb_backend
     input wire rst,
 
     // REDIRECT, COMMIT AND FENCE
-    output logic                 s_redirect_valid,
+    output wire                  s_redirect_valid,
     input  wire                  s_redirect_ready,
     output logic [FTQ_IDX_W-1:0] s_redirect_idx,
     output logic [          3:0] s_redirect_offset,
@@ -122,6 +122,7 @@ module tb_backend
     bit set_pmp;
     int delay;
     int fence_gap;
+    bit follow;  // held for an F2 miss right after the previous one
     string reason;
   } action_t;
 
@@ -144,10 +145,19 @@ module tb_backend
   int unsigned ftq_fill_count = 0;
   int unsigned fence_same_cycle_pct = 50;  // fence and its redirect in one cycle
   int unsigned smc_count = 0;
+  int unsigned f2_redirect_pct = 0;  // redirects held for the next F2 demand miss
+  int unsigned f2_wait_max = 300;  // cycles a held redirect waits before it goes out anyway
+  int unsigned f2_twice_pct = 0;  // followed by another at the first new-path instruction
+  int f2_wait;
+  bit f2_follow;
   int unsigned remap_count = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
   tb_random random;
+
+  // A redirect armed for an F2 demand miss is raised by the tap in the miss unit
+  logic redirect_valid_reg;
+  assign s_redirect_valid = redirect_valid_reg || f2_redirect_now;
 
   // STATE
   bit finished;
@@ -665,9 +675,17 @@ module tb_backend
         remap_done++;
       end else if (refetch_pct != 0 && random.chance(refetch_pct)) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "refetch");
+      end else if (f2_follow) begin
+        next = new_action(lane, resolved_kind(record, next_pc), next_pc, "second F2 redirect");
       end else begin
         return;
       end
+    end
+    // the first new-path instruction after a redirect that met an F2 miss redirects at once
+    if (f2_follow) begin
+      f2_follow = 0;
+      next.follow = 1;
+      next.delay = 0;
     end
     next.set_priv = record.set_priv;
     next.new_priv = record.new_priv;
@@ -884,6 +902,8 @@ module tb_backend
     fill_release = -1;
     latency_open = 0;
     t4_open = 0;
+    f2_redirect_armed = 0;
+    f2_follow = 0;
     position = 0;
     pmp_applied = 0;
     if (synthetic) begin
@@ -928,6 +948,9 @@ module tb_backend
     void'($value$plusargs("ftq_fill=%d", ftq_fill_count));
     void'($value$plusargs("fence_same_cycle_pct=%d", fence_same_cycle_pct));
     void'($value$plusargs("smc=%d", smc_count));
+    void'($value$plusargs("f2_redirect=%d", f2_redirect_pct));
+    void'($value$plusargs("f2_wait_max=%d", f2_wait_max));
+    void'($value$plusargs("f2_twice=%d", f2_twice_pct));
     void'($value$plusargs("remap=%d", remap_count));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));
     void'($value$plusargs("taken_window=%d", taken_window));
@@ -963,7 +986,7 @@ module tb_backend
       t4_histogram[i] = 0;
     end
     reset_state();
-    s_redirect_valid = 0;
+    redirect_valid_reg = 0;
     s_redirect_idx = 0;
     s_redirect_offset = 0;
     s_redirect_kind = 0;
@@ -988,7 +1011,7 @@ module tb_backend
     lane_t lane;
     if (rst) begin
       reset_state();
-      s_redirect_valid <= 0;
+      redirect_valid_reg <= 0;
       s_commit_valid <= 0;
       s_fence_valid <= 0;
       m_dec_ready <= random.chance(dec_ready_pct);
@@ -996,7 +1019,7 @@ module tb_backend
       drive_reset_csrs();
     end else if (finished || stop_request) begin
       // the run is over, so nothing more is offered to the IFU
-      s_redirect_valid <= 0;
+      redirect_valid_reg <= 0;
       s_commit_valid <= 0;
       s_fence_valid <= 0;
       redirect_pending <= 0;
@@ -1012,7 +1035,8 @@ module tb_backend
         if (s_redirect_ready != (live.size() == 0 || int'(s_redirect_idx) != (oldest_idx + FTQ_ENTRIES - 1) % FTQ_ENTRIES))
           tb_error($sformatf("s_redirect_ready %0d for entry %0d with oldest entry %0d",
                              s_redirect_ready, s_redirect_idx, oldest_idx));
-      end else if (!s_redirect_valid && !s_redirect_ready && live.size() != 0) begin
+      end else if (!s_redirect_valid && !s_redirect_ready && live.size() != 0
+                   && !f2_redirect_armed) begin
         tb_error("s_redirect_ready low with no redirect naming the youngest entry");
       end
 
@@ -1072,8 +1096,12 @@ module tb_backend
 
       // redirect
       if (redirect_accepted) begin
-        s_redirect_valid <= 0;
+        redirect_valid_reg <= 0;
         redirect_pending <= 0;
+        if (f2_redirect_now) f2_redirect_accepted = cycle + 1;
+        redirect_serial++;
+        f2_redirect_armed = 0;
+        f2_follow = f2_redirect_now && random.chance(f2_twice_pct);
         redirects[s_redirect_kind > 9 ? 9 : s_redirect_kind]++;
         if (taken_window_count > 0 && taken_window_count < taken_window) window_redirects++;
         if (live.size() != 0) live[$].complete = 1;
@@ -1110,7 +1138,25 @@ module tb_backend
           end
         end else if (!redirect_sent) begin
           redirect_sent = 1;
-          present_redirect();
+          if (f2_redirect_pct != 0 && !action.has_fence && !action.set_priv && !action.set_satp
+              && !action.set_pmp && (action.follow || random.chance(f2_redirect_pct))) begin
+            f2_redirect_armed = 1;
+            f2_wait = 0;
+            s_redirect_idx <= FTQ_IDX_W'(action.idx);
+            s_redirect_offset <= 4'(action.offset);
+            s_redirect_kind <= action.kind;
+            s_redirect_target <= action.target;
+            redirect_pending <= 1;
+          end else begin
+            present_redirect();
+          end
+        end else if (f2_redirect_armed) begin
+          // raised and refused, or no miss in time: an ordinary redirect from the next cycle
+          f2_wait++;
+          if (f2_redirect_now || f2_wait > f2_wait_max) begin
+            f2_redirect_armed = 0;
+            present_redirect();
+          end
         end
       end
 
@@ -1128,7 +1174,7 @@ module tb_backend
       end
 
       // idle redirect index names the oldest entry, which never holds redirect ready low
-      if ((!s_redirect_valid || redirect_accepted) && !presenting)
+      if ((!s_redirect_valid || redirect_accepted) && !presenting && !f2_redirect_armed)
         s_redirect_idx <= FTQ_IDX_W'(oldest_idx);
 
       // decode ready
@@ -1146,7 +1192,7 @@ module tb_backend
 
   task automatic present_redirect();
     presenting = 1;
-    s_redirect_valid <= 1;
+    redirect_valid_reg <= 1;
     s_redirect_idx <= FTQ_IDX_W'(action.idx);
     s_redirect_offset <= 4'(action.offset);
     s_redirect_kind <= action.kind;

@@ -215,6 +215,14 @@ package tb_pkg;
   int prefetch_cap = 12;
   longint unsigned prefetch_cap_cycles = 0;
 
+  // Redirect in the cycle of an F2 demand lookup. The backend arms it at a rising edge, the
+  // tap in the miss unit raises it at the falling edge of a cycle whose F2 lookup misses, and
+  // it drops again at the next rising edge.
+  bit f2_redirect_armed = 0;
+  bit f2_redirect_now = 0;
+  longint unsigned f2_redirect_accepted = 0;  // cycle of the latest one accepted, plus one
+  longint unsigned redirect_serial = 0;  // redirects accepted
+
   function automatic longint unsigned page_key(int level, longint unsigned vpn);
     return (longint'(level) << 40) | (vpn >> (9 * level));
   endfunction

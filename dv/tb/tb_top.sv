@@ -113,6 +113,7 @@ module tb_top #(
   int unsigned t4_min_count = 0;
   int unsigned t4_full_min_count = 0;
   int unsigned flushed_prefetch_min = 0;
+  int unsigned f2_case_min = 0;  // each case of tb_f2_redirect_pkg at least this often
   int unsigned hint_min_count = 0;
   int unsigned hint_hold_min = 0;
   bit lead_write = 0;
@@ -427,6 +428,7 @@ module tb_top #(
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
     void'($value$plusargs("t4_full_min_count=%d", t4_full_min_count));
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
+    void'($value$plusargs("f2_case_min=%d", f2_case_min));
     void'($value$plusargs("hint_min_count=%d", hint_min_count));
     void'($value$plusargs("hint_hold_min=%d", hint_hold_min));
     if ($value$plusargs("lead=%h", lead_value)) lead_write = 1;
@@ -841,6 +843,9 @@ module tb_top #(
       tb_error($sformatf("ITTAGE override: only %0d measured overrides, the test needs %0d",
                          override_measured, override_min_count));
     tb_override_pkg::report(complete, first_override_min);
+
+    if (backend.f2_redirect_pct != 0 || f2_case_min != 0)
+      tb_f2_redirect_pkg::report(complete, f2_case_min);
 
     // target 4
     $display("  target 4: %0d redirects to missing lines, redirect to ARVALID worst %0d cycles (bound %0d), cycles behind a waiting AR %0d, no AR seen %0d",
