@@ -186,6 +186,34 @@ was reviewed from the requirements and the plan alone.
      - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
      - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement. So far ``make pnr`` has finished on the fence and monitor unit only (the synthesis note lists the other units).
 
+Review of the backend redirect timing change
+--------------------------------------------
+
+After the override change, synthesis showed every failing path starting at
+the backend redirect port and running through the FTQ's live check into F2's
+lookup, the MSHR allocation and, in variant B, the prefetch acceptance. The
+plan was changed so that a redirect is a plain transfer that must name a live
+entry, and so that only the target read, F0 and the F1 and F2 valid bits see
+it in its own cycle. The change was reviewed from the requirements and the
+plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - F2 allocates for a block that a redirect of the same cycle drops. The abandoned MSHRs sent wrong-path ARs, joined the prefetch class past the cap and counted as late and used prefetches that the engine never made, and two redirects in a row left a correct-path demand without an MSHR.
+     - medium
+     - An MSHR presents its AR at the earliest in the cycle after its allocation, so the drop, registered in that cycle, keeps the dropped block's new MSHRs off the AR channel and frees them with their victim ways. The block's merges and counter events are undone or never made, from registers. The interface specification states which effects of the dropped lookup stand (hits keep their PLRU touch and mark clear, a reclaim stays).
+     - ``top_redirect_f2_miss`` and ``top_b_redirect_f2_miss``: backend redirects held until F2's demand lookup misses for a block that they drop, with one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, and two such redirects in a row. Each case must occur 20 times. The testbench checks that the new MSHRs present no AR, never join the prefetch class and are free two cycles after the redirect, and that a prefetch MSHR merged into keeps its class. The backend checks every delivered instruction and targets 1 and 4 of each redirect's own target, and the L1I model checks the counters.
+   * - The port table said that the redirect ready is low only during reset. It is also low while the FTQ is full and the redirect names its youngest entry, which neither a backend nor a latency count from the valid would expect.
+     - low
+     - The port table states both cases, and target 1 is counted from the transfer.
+     - The backend redirect port section of the interface specification (both cases, the ready depends only on the index and the FTQ's state, target 1 counted from the transfer). ``top_ftq_full``, ``top_ftq_full_refill`` and their variant B runs hold redirects on the youngest entry of a full FTQ, check the ready rule in every cycle and count target 1 from the transfer.
+
 Faults found by tests
 ---------------------
 

@@ -351,6 +351,9 @@ Tests
    * - ``top_t4_prefetch_busy``
      - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
      - target 4 with every prefetch MSHR busy, review rows 8 and 10
+   * - ``top_redirect_f2_miss``
+     - the first 20,000 instructions of callgraph512 with the settings of ``top_t4_prefetch_busy`` and extra refetch redirects. Each redirect is held until F2's demand lookup misses for a block that it drops, and a tap in the miss unit raises ``s_redirect_valid`` at the falling edge of that cycle. Half of them are followed by a redirect on the first instruction of the new path, held in the same way
+     - a redirect in the cycle of F2's demand miss of the block it drops (review of the backend redirect timing change): the lookup's new MSHRs present no AR, never join the prefetch class and are free two cycles later, and a prefetch MSHR merged into keeps its class; targets 1 and 4 for each redirect's own target and the L1I model's counter checks; fails unless each of five cases (one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, two in a row) occurs 20 times
    * - ``top_hint_ready_low``
      - the first 10,000 instructions of callgraph (``TOP_HINT_INSTR``) with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
      - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
