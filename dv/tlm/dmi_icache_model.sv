@@ -61,6 +61,7 @@ module dmi_icache_model #(
     input logic                       m_axi_rlast,
 
     input logic ic_demand_miss,
+    input logic lk_fire,
 `ifdef DMI_TLM_PREFETCH
     input logic ic_miss_parked,
 
@@ -108,6 +109,7 @@ module dmi_icache_model #(
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
     bit                          dropped;    // uncached data no longer wanted by its block
+    bit                          undone;     // allocated by a lookup that its own cycle dropped
     bit                          engine;     // allocated by the prefetch engine
     bit                          merged;     // a demand merged into it
     int                          owner;      // serial of the block that allocated or merged
@@ -205,6 +207,8 @@ module dmi_icache_model #(
   block_t blocks[$];
   block_t alloc_head;
   bit     alloc_head_valid;
+  bit     lookup_before;  // F2 looked up the head block in the cycle before
+  bit     drop_before;  // and a backend redirect or fence dropped it in that cycle
   int     block_serial;
   bit     f1_before;
   logic [`DMI_VA_W-1:0] f1_start_before;
@@ -542,6 +546,7 @@ module dmi_icache_model #(
     miss.critical    = 1'b0;
     miss.done        = 1'b0;
     miss.dropped     = 1'b0;
+    miss.undone      = 1'b0;
     miss.beats       = 0;
     miss.alloc_cycle = at;
     miss.hold_until  = 0;
@@ -649,6 +654,7 @@ module dmi_icache_model #(
     miss.critical    = 1'b0;
     miss.done        = 1'b0;
     miss.dropped     = 1'b0;
+    miss.undone      = 1'b0;
     miss.beats       = 0;
     miss.alloc_cycle = at;
     miss.hold_until  = 0;
@@ -727,6 +733,7 @@ module dmi_icache_model #(
     miss.critical    = 1'b0;
     miss.done        = 1'b0;
     miss.dropped     = 1'b0;
+    miss.undone      = 1'b0;
     miss.beats       = 0;
     miss.alloc_cycle = cycle;
     miss.hold_until  = 0;
@@ -748,7 +755,10 @@ module dmi_icache_model #(
   // Lines of the head block that F2 found missing, without a record and with an MSHR and a way
   // to spare. A line evicted after the block's earliest read may have hit at F0, so it is
   // allocated only when nothing else explains the pulse.
-  function automatic void demand_pulse(input block_t head, input int at);
+  // A lookup that a backend redirect or fence dropped in its own cycle keeps its reclaims and
+  // the PLRU touches of its victims, but its merges are undone and its new MSHRs free two
+  // cycles after the lookup without an AR.
+  function automatic void demand_pulse(input block_t head, input int at, input bit undone = 1'b0);
     logic [`DMI_VA_W-1:0] vaddr[2];
     line_t line[2];
     int    set[2];
@@ -792,7 +802,12 @@ module dmi_icache_model #(
         m = line_miss(line[i], at);
         merged_slot[i] = misses[m].slot;
         // merge into a live MSHR still receiving data in the lookup cycle, else wait
-        if (!misses[m].move && !misses[m].stale
+        if (undone) begin
+          // a merge that met the last write leaves the line as merged, without a late count
+          if (misses[m].buffer_line >= 0 && misses[m].done && buffer[misses[m].buffer_line].valid
+              && buffer[misses[m].buffer_line].line == line[i])
+            buffer[misses[m].buffer_line].used = 1'b1;
+        end else if (!misses[m].move && !misses[m].stale
             && (!misses[m].done || misses[m].hold_until - DoneCycles >= at)) begin
           if (trace_set >= 0)
             $display("tlm_icache %0d: line %s merges into the record of cycle %0d, engine %0d merged %0d",
@@ -856,13 +871,14 @@ module dmi_icache_model #(
         if (slot_busy_until[slot] >= at) reclaimed.push_back(reclaimable(slot, at));
         allocate(line[i], set[i], at, head.serial);
         misses[$].slot = slot;
+        misses[$].undone = undone;
         slot_busy_until[slot] = WritePending;
         explained++;
       end
     // the reclaimed records leave after the victims were chosen beside them
     reclaimed.rsort();
     foreach (reclaimed[k]) reclaim(reclaimed[k]);
-    if (explained == 0 && check_replacement != 0)
+    if (explained == 0 && check_replacement != 0 && !undone)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
   endfunction
@@ -984,6 +1000,8 @@ module dmi_icache_model #(
     blocks.delete();
     head_fault_lines.delete();
     alloc_head_valid = 1'b0;
+    lookup_before    = 1'b0;
+    drop_before      = 1'b0;
     f1_before        = 1'b0;
     read_pointer     = 0;
     fill_data.delete();
@@ -1126,18 +1144,28 @@ module dmi_icache_model #(
       if (ic_miss_parked) read_pointer = 0;
 
       // ALLOCATIONS OF THE PREVIOUS CYCLE
-      if (ic_demand_miss) begin
+      if (lookup_before && drop_before) begin
+        if (ic_demand_miss)
+          report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
+      end else if (ic_demand_miss) begin
         if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
         else if (check_replacement != 0)
           report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
       end
       alloc_head       = head;
       alloc_head_valid = head_valid;
+      lookup_before    = lk_fire;
+      drop_before      = ftq_flush_all;
 
       // RELEASED WAYS
       for (int i = misses.size() - 1; i >= 0; i--) begin
         if (!misses[i].cacheable && misses[i].alloc_cycle < cycle) misses[i].way = -1;
-        if (misses[i].denied && misses[i].alloc_cycle < cycle) begin
+        if (misses[i].undone && misses[i].alloc_cycle + 1 < cycle) begin
+          if (misses[i].slot >= 0) slot_busy_until[misses[i].slot] = misses[i].alloc_cycle + 1;
+          misses.delete(i);
+        end
+        else if (misses[i].denied && misses[i].alloc_cycle < cycle) begin
           if (misses[i].slot >= 0) slot_busy_until[misses[i].slot] = misses[i].alloc_cycle + 1;
           misses.delete(i);
         end
