@@ -803,8 +803,10 @@ module dmi_icache_model #(
         merged_slot[i] = misses[m].slot;
         // merge into a live MSHR still receiving data in the lookup cycle, else wait
         if (undone) begin
-          // a merge that met the last write leaves the line as merged, without a late count
-          if (misses[m].buffer_line >= 0 && misses[m].done && buffer[misses[m].buffer_line].valid
+          // only a merge that met the last write in the lookup cycle leaves the line as merged,
+          // and neither counts as late
+          if (misses[m].buffer_line >= 0 && misses[m].done && misses[m].hold_until != WritePending
+              && misses[m].hold_until - DoneCycles == at && buffer[misses[m].buffer_line].valid
               && buffer[misses[m].buffer_line].line == line[i])
             buffer[misses[m].buffer_line].used = 1'b1;
         end else if (!misses[m].move && !misses[m].stale
