@@ -1141,6 +1141,7 @@ module tb_backend
           if (f2_redirect_pct != 0 && !action.has_fence && !action.set_priv && !action.set_satp
               && !action.set_pmp && (action.follow || random.chance(f2_redirect_pct))) begin
             f2_redirect_armed = 1;
+            f2_redirect_follow = action.follow;
             f2_wait = 0;
             s_redirect_idx <= FTQ_IDX_W'(action.idx);
             s_redirect_offset <= 4'(action.offset);

@@ -61,6 +61,7 @@ module tb_f2_redirect_tap #(
 
   typedef struct {
     longint unsigned cycle;
+    bit follow;
     bit held;
     bit one;
     bit two;
@@ -72,6 +73,7 @@ module tb_f2_redirect_tap #(
 
   lookup_t pending;
   bit pending_valid;
+  bit raised_follow;
   longint unsigned qualified_serial = 0;  // the latest redirect that met a held lookup
   logic [MSHR_COUNT-1:0] watched;
   longint unsigned watch_cycle[MSHR_COUNT];
@@ -88,6 +90,7 @@ module tb_f2_redirect_tap #(
       f2_redirect_now = 0;
     end else if (f2_redirect_armed && !f2_redirect_now && lk_fire && lk_need != 2'b00) begin
       f2_redirect_now = 1;
+      raised_follow = f2_redirect_follow;
       presented++;
     end
   end
@@ -102,6 +105,7 @@ module tb_f2_redirect_tap #(
       lookup_t lookup;
       int lines;
       lookup.cycle = cycle;
+      lookup.follow = raised_follow;
       lookup.held = lk_fire && lk_need != 2'b00;
       lookup.allocated = '0;
       if (lookup.held && alloc_lo) lookup.allocated[alloc_lo_idx] = 1'b1;
@@ -131,7 +135,7 @@ module tb_f2_redirect_tap #(
         if (!pending.held) begin
           withdrawn++;
         end else begin
-          if (qualified_serial != 0 && qualified_serial + 1 == redirect_serial)
+          if (pending.follow && qualified_serial != 0 && qualified_serial + 1 == redirect_serial)
             counts[CASE_TWICE]++;
           qualified_serial = redirect_serial;
           if (pending.one) counts[CASE_ONE]++;

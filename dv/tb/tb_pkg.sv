@@ -219,6 +219,7 @@ package tb_pkg;
   // tap in the miss unit raises it at the falling edge of a cycle whose F2 lookup misses, and
   // it drops again at the next rising edge.
   bit f2_redirect_armed = 0;
+  bit f2_redirect_follow = 0;  // armed at the first new-path instruction after another
   bit f2_redirect_now = 0;
   longint unsigned f2_redirect_accepted = 0;  // cycle of the latest one accepted, plus one
   longint unsigned redirect_serial = 0;  // redirects accepted
