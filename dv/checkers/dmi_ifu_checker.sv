@@ -10,6 +10,7 @@ module dmi_ifu_checker #(
     input logic s_redirect_valid,
     input logic s_redirect_ready,
     input logic [FTQ_IDX_W-1:0] s_redirect_idx,
+    input logic [`DMI_HW_IDX_W-1:0] s_redirect_offset,
     input logic s_commit_valid,
     input logic s_commit_ready,
     input logic [FTQ_IDX_W-1:0] s_commit_idx,
@@ -21,6 +22,7 @@ module dmi_ifu_checker #(
     input logic m_dec_ready,
     input logic [`DMI_LANES-1:0] m_dec_lane_valid,
     input logic [`DMI_LANES*FTQ_IDX_W-1:0] m_dec_ftq_idx,
+    input logic [`DMI_LANES*`DMI_HW_IDX_W-1:0] m_dec_offset,
     input logic [`DMI_LANES-1:0] m_dec_rvc,
     input logic [`DMI_LANES*`DMI_FAULT_W-1:0] m_dec_fault,
     input logic [`DMI_LANES-1:0] m_dec_fault_upper,
@@ -81,33 +83,35 @@ module dmi_ifu_checker #(
                    s_reg_req_valid && s_reg_req_ready |=> s_reg_resp_valid);
 
   // LIVE REDIRECTS
-  // A redirect may name only an entry with a lane transferred after the previous redirect's
-  // transfer and not committed since. A bundle taken beside a redirect is old path.
+  // A redirect may name only an instruction transferred after the previous redirect's
+  // transfer, in an entry not committed since. A bundle taken beside a redirect is old path.
   localparam int FTQ_ENTRIES = 1 << FTQ_IDX_W;
+  localparam int OFFSETS = 1 << `DMI_HW_IDX_W;
 
   wire redirect_fire = s_redirect_valid && s_redirect_ready;
   wire commit_fire = s_commit_valid && s_commit_ready;
   wire bundle_fire = m_dec_valid && m_dec_ready && !redirect_fire;
 
-  logic [FTQ_ENTRIES-1:0] delivered_reg;
+  logic [OFFSETS-1:0] delivered_reg[FTQ_ENTRIES];
 
   always_ff @(posedge clk) begin
     if (rst || redirect_fire) begin
-      delivered_reg <= '0;
+      for (int entry = 0; entry < FTQ_ENTRIES; entry++) delivered_reg[entry] <= '0;
     end else begin
-      logic [FTQ_ENTRIES-1:0] delivered;
+      logic [OFFSETS-1:0] delivered[FTQ_ENTRIES];
       delivered = delivered_reg;
-      if (commit_fire) delivered[s_commit_idx] = 1'b0;
+      if (commit_fire) delivered[s_commit_idx] = '0;
       if (bundle_fire)
         for (int lane = 0; lane < `DMI_LANES; lane++)
-          if (m_dec_lane_valid[lane]) delivered[m_dec_ftq_idx[lane*FTQ_IDX_W+:FTQ_IDX_W]] = 1'b1;
+          if (m_dec_lane_valid[lane])
+            delivered[m_dec_ftq_idx[lane*FTQ_IDX_W+:FTQ_IDX_W]][m_dec_offset[lane*`DMI_HW_IDX_W+:`DMI_HW_IDX_W]] = 1'b1;
       delivered_reg <= delivered;
     end
   end
 
   a_redirect_live :
   assert property (@(posedge clk) disable iff (rst)
-                   redirect_fire |-> delivered_reg[s_redirect_idx]);
+                   redirect_fire |-> delivered_reg[s_redirect_idx][s_redirect_offset]);
 
   // TEST-PLAN COVER POINTS
   logic [`DMI_LANES-1:0] lane_fault;
