@@ -133,7 +133,10 @@ module tb_f2_redirect_tap #(
       if (pending_valid && f2_redirect_accepted == pending.cycle + 1) begin
         accepted++;
         if (!pending.held) begin
+          // F2's lookup must not wait on the redirect of its own cycle
           withdrawn++;
+          tb_error($sformatf("F2 redirect: the demand lookup of cycle %0d was gone once the redirect's valid rose",
+                             pending.cycle));
         end else begin
           if (pending.follow && qualified_serial != 0 && qualified_serial + 1 == redirect_serial)
             counts[CASE_TWICE]++;
