@@ -38,6 +38,9 @@ Testbench
    * - MSHR class probe
      - ``dv/tb/tb_miss_probe.sv``
      - bound into the miss unit, reads its ``mshr_live`` and ``mshr_prefetch`` status ports so that the models know which AXI ID serves a prefetch
+   * - F2 redirect tap
+     - ``dv/tb/tb_f2_redirect.sv``
+     - bound into the miss unit, raises a redirect that the backend holds at the falling edge of a cycle in which F2's demand lookup misses, and checks what the miss unit does with the dropped lookup (``top_redirect_f2_miss``)
    * - override monitor
      - ``dv/tb/tb_override_monitor.sv``
      - bound into the FTQ and the L1I, records what happens to the first block after every redirect (see Measurements)
@@ -150,7 +153,7 @@ Every test runs every check below. The first error stops the run
    * - decode, correct path
      - pc, instruction bits (raw and expanded for RVC), control-flow type, fetch fault kind and upper flag against the trace; entries are delivered in order with no entry skipped and no more than ``FTQ_ENTRIES`` uncommitted
    * - redirect
-     - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise
+     - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise; the bound top-level checker asserts that every transferred redirect names an instruction delivered after the previous redirect's transfer, in an entry not committed since
    * - fence, register
      - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; a register write answered without error; ``STATUS`` shows the variant of the build; ``CTRL`` bit 0 reads as written; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
