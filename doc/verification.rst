@@ -703,6 +703,36 @@ them, so the test runs three times as long in both variants.
 ``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
 1, 2 and 2 move writes in its three move cases.
 
+With the backend redirect timing change, ``top_redirect_f2_miss`` and
+``top_b_redirect_f2_miss`` pass at seeds 1, 2 and 4. Seed 3 stops in its
+first cycle on the prediction unit's reset assertion, as ``top_callgraph``
+does at seed 3 on the design before the change. Each case count is far
+above the 20 required:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - redirects that met a miss
+     - one line, both lines, prefetch MSHR, cap full, two in a row
+     - new MSHRs freed without an AR
+     - target 4 worst (redirects to missing lines)
+   * - variant F, seed 1
+     - 3,840
+     - 1,968, 324, 1,548, 171, 1,854
+     - 2,669
+     - 3 cycles (135)
+   * - variant B, seed 1
+     - 3,642
+     - 1,622, 282, 1,738, 121, 1,736
+     - 2,217
+     - 3 cycles (132)
+
+Target 1 was 5 cycles at worst in all six runs, and the L1I model agreed in
+each. A run takes about 6 minutes. On the design before the change the test
+raised 1,910 redirects in 10,000 instructions, the redirect withdrew every
+lookup, and the run failed with no case reached.
+
 Not covered yet:
 
 * a model of the hint stream (hints are checked for their handshake, address and PMA region only);
