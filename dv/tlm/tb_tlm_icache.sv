@@ -246,6 +246,11 @@ module tb_tlm_icache #(
     logic [`DMI_VA_W-1:0] start;
   } request_t;
   request_t expected[$];
+  // A packet may still leave in the cycle of a flush of everything, so the requests
+  // outstanding when that flush rose check the packet of its cycle.
+  request_t flushed[$];
+  bit flush_before;
+  int flush_version;  // code of a packet in the cycle of a fence.i is the code before it
   int next_ptr;
   logic [`DMI_VA_W-1:0] next_start;
   bit waiting_redirect;
@@ -307,6 +312,8 @@ module tb_tlm_icache #(
 
   task automatic reset_harness();
     expected.delete();
+    flushed.delete();
+    flush_before = 1'b0;
     bursts.delete();
     next_ptr         = 0;
     next_start       = CodeBase;
@@ -373,7 +380,22 @@ module tb_tlm_icache #(
       end
 
       // HANDSHAKES OF THE CYCLE THAT ENDED
-      if (ic_pkt_valid && dl_pkt_ready) check_packet();
+      if (ic_pkt_valid && dl_pkt_ready) begin
+        if (flush_before) begin
+          request_t kept[$];
+          int kept_version;
+          kept = expected;
+          kept_version = version;
+          expected = flushed;
+          version = flush_version;
+          check_packet();
+          expected = kept;
+          version = kept_version;
+        end else begin
+          check_packet();
+        end
+      end
+      flush_before = 1'b0;
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect)) begin
         if (trace) $display("%0d F0 ptr %0d start %h redirect %0d flush_all %0d flush %0d/%0d", cycle,
                             ftq_f0_ptr, ftq_f0_start, ftq_f0_redirect, ftq_flush_all, ftq_flush_valid, ftq_flush_ptr);
@@ -422,6 +444,9 @@ module tb_tlm_icache #(
         end
         waiting_redirect = 1'b0;
         delivered_ptr    = -1;
+        flushed = expected;
+        flush_before = 1'b1;
+        flush_version = version;
         expected.delete();
         next_start = random_start();
         ftq_flush_all   <= 1'b1;
@@ -431,6 +456,9 @@ module tb_tlm_icache #(
         ftq_f0_start    <= next_start;
       end else if (roll < 15 + fence_permille) begin
         // fence.i, then fetch waits for the redirect
+        flushed = expected;
+        flush_before = 1'b1;
+        flush_version = version;
         expected.delete();
         version++;
         fn_fencei     <= 1'b1;
