@@ -149,6 +149,7 @@ says otherwise.
 | target 3, variant B | miss stall cycles 658,215 with prefetch off and 226,512 with it on, cut by 65.6%; 80.4% of prefetched lines used before eviction (35,740 issued, 25,912 used, 2,802 late, 7,018 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) at seeds 1, 2 and 4 in both variants. Seed 1: variant F over 210 redirects to missing lines, 31 of them with every prefetch MSHR busy; variant B over 218, 30 with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| backend redirect in the cycle of F2's demand miss of the block it drops | every case reached in both variants with no divergence at seeds 1, 2 and 4. Seed 1, variant F: 3,840 such redirects (1,968 with one line missing, 324 with both, 1,548 with a line in a prefetch MSHR, 171 with every prefetch MSHR busy, 1,854 second ones in a row), none of the 2,669 new MSHRs sent an AR and each was free two cycles later; target 1 worst 5 cycles, target 4 worst 3 cycles from the redirect | each case at least 20 times | `make test-top_redirect_f2_miss test-top_b_redirect_f2_miss` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | mismatches in the tests whose backend redirects drop F2 lookups, because the model does not yet follow the backend redirect timing of the interface note (listed in the known issues); with the mismatches let through, those runs end without divergence or checker failure | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
