@@ -152,7 +152,7 @@ says otherwise.
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) at seeds 1, 2 and 4 in both variants. Seed 1: variant F over 210 redirects to missing lines, 31 of them with every prefetch MSHR busy; variant B over 218, 30 with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | backend redirect in the cycle of F2's demand miss of the block it drops | every case reached in both variants with no divergence at seeds 1, 2 and 4. Seed 1, variant F: 3,840 such redirects (1,968 with one line missing, 324 with both, 1,548 with a line in a prefetch MSHR, 171 with every prefetch MSHR busy, 1,854 second ones in a row), none of the 2,669 new MSHRs sent an AR and each was free two cycles later; target 1 worst 5 cycles, target 4 worst 3 cycles from the redirect | each case at least 20 times | `make test-top_redirect_f2_miss test-top_b_redirect_f2_miss` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
-| L1I contents model bound in every top-level test | no mismatch in the 13 top-level tests rerun in both variants at seed 1 after the backend redirect timing change (`redirect_latency`, `redirect_latency_traffic`, `redirect_flushed_prefetch`, `redirect_f2_miss`, `ftq_full`, `ftq_full_refill`, `fence_i_inflight`, `sfence_inflight`, `l2_errors`, `reset_traffic`, `t4_prefetch_busy`, `callgraph`, `callgraph512`); `icache_unit` still stops on a counter mismatch, and the other tests were not rerun (see the known issues) | bit for bit | `make test` |
+| L1I contents model bound in every top-level test | no mismatch in the 13 top-level tests rerun in both variants at seed 1 after the backend redirect timing change (`redirect_latency`, `redirect_latency_traffic`, `redirect_flushed_prefetch`, `redirect_f2_miss`, `ftq_full`, `ftq_full_refill`, `fence_i_inflight`, `sfence_inflight`, `l2_errors`, `reset_traffic`, `t4_prefetch_busy`, `callgraph`, `callgraph512`), and in `top_target3` of variant F; `icache_unit` still stops on a counter mismatch, and the other tests were not rerun (see the known issues) | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
 | line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 99.0% of branches (1,215 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
