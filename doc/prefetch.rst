@@ -438,7 +438,9 @@ Verification
   hint follows a protection change by one cycle, that the hint port is empty
   after every clearing event, that the engine is idle while disabled, that
   a block's second line is the line after its first and names the same
-  entry, and that the lead stays within its bounds.
+  entry, and that the lead stays within its bounds. The lead clears in
+  reset and takes the initial lead in the second cycle after reset, and the
+  checker compares it with the lead of the cycle before only from then on.
 - ``make test-prefetch_events`` runs the engine alone in variant B. It fills
   the hint queue with ready low before fence.i, sfence.vma and a ``satp``
   change and checks that the port is empty in the next cycle, and it changes

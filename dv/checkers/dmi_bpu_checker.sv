@@ -37,10 +37,13 @@ module dmi_bpu_checker #(
 );
 
   // RESET
-  // The stages clear at the end of the first reset cycle, and reset gates no output
-  assert property (@(posedge clk) rst && $past(
-      rst
-  ) |-> !bp_p2_valid && !bp_p3_valid && !bp_ras_drop);
+  // The stages clear at the end of the first reset cycle, and reset gates no output.
+  // The flag starts low because $past(rst) reads a random value in the first cycle.
+  logic reset_edge_reg = 1'b0;
+  always_ff @(posedge clk) reset_edge_reg <= rst;
+
+  assert property (@(posedge clk) rst && reset_edge_reg |-> !bp_p2_valid && !bp_p3_valid &&
+                   !bp_ras_drop);
 
   // P1 HANDSHAKE
   // P1 offers its block in every cycle, and an override of the same cycle

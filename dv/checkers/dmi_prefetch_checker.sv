@@ -215,19 +215,27 @@ module dmi_prefetch_checker #(
   // LEAD
   a_lead_limit :
   assert property (@(posedge clk) disable iff (rst) pf_lead <= 6'd32);
+  // The lead register clears in reset and takes the initial lead one cycle
+  // later, so the step rule starts from the second cycle after reset.
   logic [2*`DMI_LEAD_W-1:0] fields_reg;
-  always_ff @(posedge clk) fields_reg <= {ctrl_lead_max, ctrl_lead_min};
+  logic [`DMI_LEAD_W-1:0] init_last_reg;
+  logic reset_late_reg = 1'b0;
+  always_ff @(posedge clk) begin
+    fields_reg <= {ctrl_lead_max, ctrl_lead_min};
+    init_last_reg <= ctrl_lead_init;
+    reset_late_reg <= reset_edge_reg;
+  end
   wire fields_stable = fields_reg == {ctrl_lead_max, ctrl_lead_min};
+  a_lead_start :
+  assert property (@(posedge clk) disable iff (rst)
+                   reset_late_reg && !reset_edge_reg |-> pf_lead == init_last_reg);
   a_lead_move :
-  assert property (@(posedge clk) disable iff (rst) ctrl_pf_enable && $past(
-      ctrl_pf_enable
-  ) && fields_stable && pf_lead != $past(
-      pf_lead
-  ) |-> pf_lead == $past(
-      pf_lead
-  ) + 6'd2 || pf_lead == $past(
-      pf_lead
-  ) - 6'd2 || pf_lead == ctrl_lead_min || pf_lead == ctrl_lead_max || pf_lead == ctrl_lead_init);
+  assert property (@(posedge clk) disable iff (rst)
+                   !reset_edge_reg && ctrl_pf_enable && $past(ctrl_pf_enable) && fields_stable &&
+                   pf_lead != $past(pf_lead) |->
+                   pf_lead == $past(pf_lead) + 6'd2 || pf_lead == $past(pf_lead) - 6'd2 ||
+                   pf_lead == ctrl_lead_min || pf_lead == ctrl_lead_max ||
+                   pf_lead == ctrl_lead_init);
 
   // HINT PORT
   // fence.i, sfence.vma and a satp or privilege change empty the hint queue,
