@@ -257,7 +257,9 @@ eleventh count, a P2 override whose squashed next block was taken from P1 in
 the override's cycle, is printed only, because P1 offers its block in that
 cycle only since overrides reach fetch from registers. The summary also
 gives how many first blocks of each source were overridden and in which
-cycle after the redirect.
+cycle after the redirect. Where ``+first_override_min`` is given, a P2
+override of the first block in any cycle but 2 after the redirect, or a P3
+override in any cycle but 3, is an error.
 
 With seed 1 on the design with the registered override flush,
 ``make test-top_override_first TOP_OVERRIDE_FIRST_INSTR=0`` (the whole

@@ -26,6 +26,12 @@ package tb_override_pkg;
   ftq_record_t ftq_records[int];
   fetch_record_t fetch_records[int];
 
+  // A P2 override of the first block must come in cycle 2 after the redirect and a P3
+  // override in cycle 3. Set where the test asks for the first-block cases.
+  bit check_timing = 0;
+  localparam int P2_DELAY = 2;
+  localparam int P3_DELAY = 3;
+
   function automatic void report(bit complete, int unsigned minimum);
     string names[11] = '{"backend redirect, P3", "backend redirect, P2",
                          "predecode redirect, P3", "predecode redirect, P2",
@@ -140,10 +146,16 @@ module tb_override_ftq_tap #(
         if (!record.p3 && bp_p3_valid && bp_p3_ptr[FTQ_IDX_W-1:0] == first) begin
           record.p3 = 1;
           record.delay3 = age;
+          if (check_timing && age != P3_DELAY)
+            tb_pkg::tb_error($sformatf("first block override: P3 override of entry %0d in cycle %0d after the redirect, expected %0d",
+                                       first, age, P3_DELAY));
         end
         if (!record.p2 && bp_p2_valid && bp_p2_ptr[FTQ_IDX_W-1:0] == first) begin
           record.p2 = 1;
           record.delay2 = age;
+          if (check_timing && age != P2_DELAY)
+            tb_pkg::tb_error($sformatf("first block override: P2 override of entry %0d in cycle %0d after the redirect, expected %0d",
+                                       first, age, P2_DELAY));
         end
         if (bypass && ftq_f0_ptr[FTQ_IDX_W-1:0] == next) begin
           if (record.first_bypass == 0) record.first_bypass = age;

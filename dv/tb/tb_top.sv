@@ -421,6 +421,7 @@ module tb_top #(
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
     void'($value$plusargs("first_override_min=%d", first_override_min));
+    tb_override_pkg::check_timing = first_override_min != 0;
     void'($value$plusargs("itt_far_min=%d", itt_far_min));
     void'($value$plusargs("taken_limit_milli=%d", taken_limit_milli));
     void'($value$plusargs("t4_limit=%d", t4_limit));
