@@ -32,6 +32,10 @@ TOP_B_SIM := $(TOP_B_OBJ)/Vtb_top
 
 TOP_TESTS := $(TOP_PROGRAMS) $(TOP_DIRECTED)
 
+# Log folders, moved per seed by make top-seeds
+TOP_LOGS ?= $(TOP_DIR)
+TOP_B_LOGS ?= $(TOP_B_DIR)
+
 TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_PAIRED)) $(addprefix top_b_,$(TOP_TESTS) $(TOP_PAIRED))
 
 .PHONY: top-build top-build-b top-selftest target3 top-full $(addprefix test-top_,$(TOP_TESTS) $(TOP_PAIRED)) \
@@ -196,10 +200,10 @@ TOP_ARGS_t4_prefetch_busy := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 
 # RULES OF BOTH VARIANTS
 define top_test_rule
 test-top_$(1): $$(TOP_SIM) $$(TOP_NEEDS_$(1))
-	$$(call run_top,top_$(1),$$(TOP_ARGS_$(1)),$$(TOP_SIM),$$(TOP_DIR))
+	$$(call run_top,top_$(1),$$(TOP_ARGS_$(1)),$$(TOP_SIM),$$(TOP_LOGS))
 
 test-top_b_$(1): $$(TOP_B_SIM) $$(TOP_NEEDS_$(1))
-	$$(call run_top,top_b_$(1),$$(TOP_ARGS_$(1)),$$(TOP_B_SIM),$$(TOP_B_DIR))
+	$$(call run_top,top_b_$(1),$$(TOP_ARGS_$(1)),$$(TOP_B_SIM),$$(TOP_B_LOGS))
 endef
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
 
@@ -238,10 +242,10 @@ define hint_rule
 endef
 
 test-top_hint_ready_low: $(TOP_SIM) programs-callgraph
-	$(call hint_rule,top_hint_ready_low,$(TOP_SIM),$(TOP_DIR),)
+	$(call hint_rule,top_hint_ready_low,$(TOP_SIM),$(TOP_LOGS),)
 
 test-top_b_hint_ready_low: $(TOP_B_SIM) programs-callgraph
-	$(call hint_rule,top_b_hint_ready_low,$(TOP_B_SIM),$(TOP_B_DIR),+hint_min_count=50 +hint_hold_min=500)
+	$(call hint_rule,top_b_hint_ready_low,$(TOP_B_SIM),$(TOP_B_LOGS),+hint_min_count=50 +hint_hold_min=500)
 
 # TARGET 3
 # callgraph512_long (four passes over its 512 functions) with a fixed 24-cycle L2, run with
@@ -271,10 +275,10 @@ define target3_rule
 endef
 
 test-top_target3: $(TOP_SIM) programs-callgraph512_long
-	$(call target3_rule,top_target3,$(TOP_SIM),$(TOP_DIR))
+	$(call target3_rule,top_target3,$(TOP_SIM),$(TOP_LOGS))
 
 test-top_b_target3: $(TOP_B_SIM) programs-callgraph512_long
-	$(call target3_rule,top_b_target3,$(TOP_B_SIM),$(TOP_B_DIR))
+	$(call target3_rule,top_b_target3,$(TOP_B_SIM),$(TOP_B_LOGS))
 
 target3:
 	$(MAKE) --no-print-directory -k test-top_target3 test-top_b_target3 TARGET3_INSTR=0
@@ -288,3 +292,33 @@ top-full:
 	$(MAKE) --no-print-directory -k $(foreach test,$(TOP_SHORTENED),test-top_$(test) test-top_b_$(test)) \
 	  TOP_OVERRIDE_FIRST_INSTR=0 TOP_ITTAGE_ITLB_INSTR=$(TOP_INSTR) TOP_TRAFFIC_INSTR=$(TOP_INSTR) \
 	  TOP_HINT_INSTR=$(TOP_INSTR)
+
+# SEED SWEEP
+# Every top-level test of both variants at each seed of TOP_SEEDS, at its CI length and
+# outside CI. A check is named after its test and seed (top_b_l2_errors.s3), and each
+# seed keeps its logs in a folder of its own.
+TOP_SEEDS ?= 1 2 3 4
+TOP_SEED_JOBS ?= 3
+TOP_SEED_DIR = $(BUILD_DIR)/top_seeds
+TOP_NEEDS_hint_ready_low := programs-callgraph
+TOP_NEEDS_target3 := programs-callgraph512_long
+TOP_SEED_CHECKS := $(foreach seed,$(TOP_SEEDS),$(foreach test,$(TOP_TESTS) $(TOP_PAIRED), \
+  top_$(test).s$(seed) top_b_$(test).s$(seed)))
+TOP_SEED_FIRST := $(foreach seed,$(TOP_SEEDS),$(foreach test,target3 t4_prefetch_busy, \
+  top_$(test).s$(seed) top_b_$(test).s$(seed)))
+
+define top_seed_rule
+seed-top_$(1).s$(2): $$(TOP_SIM) $$(TOP_NEEDS_$(1))
+	@$$(MAKE) --no-print-directory test-top_$(1) TOP_SEED=$(2) TOP_LOGS=$$(TOP_SEED_DIR)/s$(2)/top
+
+seed-top_b_$(1).s$(2): $$(TOP_B_SIM) $$(TOP_NEEDS_$(1))
+	@$$(MAKE) --no-print-directory test-top_b_$(1) TOP_SEED=$(2) \
+	  TOP_B_LOGS=$$(TOP_SEED_DIR)/s$(2)/top_b
+endef
+$(foreach seed,$(TOP_SEEDS),$(foreach test,$(TOP_TESTS) $(TOP_PAIRED), \
+  $(eval $(call top_seed_rule,$(test),$(seed)))))
+
+.PHONY: top-seeds
+top-seeds:
+	$(PYTHON) dv/scripts/run_tests.py --kind seed --make "$(MAKE)" --jobs $(TOP_SEED_JOBS) \
+	  --first "$(TOP_SEED_FIRST)" $(TOP_SEED_CHECKS)

@@ -115,6 +115,7 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI); `SYNTH_VARIANT=1` builds variant B |
 | `make target3` | target 3 over the whole trace of its program in both variants (CI stops it earlier) |
 | `make top-full` | the top-level tests that CI runs shorter, at their full length, in both variants |
+| `make top-seeds` | every top-level test of both variants at its CI length at each seed of `TOP_SEEDS` (1 to 4), `TOP_SEED_JOBS` runs at once (3), outside CI |
 | `make pnr` | each unit laid out alone through the OpenROAD flow (outside CI); `PNR_DESIGN=<unit>` runs one, `make pnr-summary` prints the figures |
 | `make gl-program`, `make gl-reset` | one top-level program on the synthesized netlist in Verilator, and reset from X in Icarus with every control output known (outside CI); `GL_NETLIST` names the netlist and `GL_VERILATOR` the Verilator, because 5.052 does not finish on the full netlist |
 | `make gl-macros` | the simulation models of the RAM macros against the RTL's RAM model on one program |
