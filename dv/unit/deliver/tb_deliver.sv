@@ -266,6 +266,7 @@ module tb_deliver;
   bit pend_state = 0;
   logic [15:0] pend_parcel_state;
   int errors = 0;
+  int max_errors;  // the run stops here, so a broken design does not run to the end
 
   // L1I OFFER STATE
   bit offered_any = 0;  // a packet of this path has been offered
@@ -495,6 +496,7 @@ module tb_deliver;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("blocks=%d", blocks_limit)) blocks_limit = 4000;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 100;
     latency_mode = $test$plusargs("latency");
     trace = $test$plusargs("trace");
     process::self().srandom(seed);
@@ -530,6 +532,7 @@ module tb_deliver;
         error("run did not finish");
         break;
       end
+      if (errors >= max_errors) break;
     end
     finish_run();
   end
