@@ -67,7 +67,7 @@ build the programs they replay.
    * - ``tests.txt``
      - fingerprint of the sources and the verdict of each test of the last ``make test``
    * - ``merged.dat``
-     - every run merged, testbench and checker points included
+     - every run merged, cover properties of the checkers included
    * - ``rtl.dat``
      - RTL points only, merged over instances, after exclusions
    * - ``summary.txt``
@@ -92,8 +92,10 @@ before it exits. Messages and exit status are unchanged. Without
 What is counted
 ---------------
 
-Only points in files under ``rtl/`` are counted. Testbench, checker and model
-points are merged but not reported. A point is identified by its file, line,
+Only points in files under ``rtl/`` are counted. The coverage builds read
+``dv/coverage/coverage.vlt``, which turns line and branch coverage off for
+every file under ``dv/``, so testbench, checker and model code carries no
+counters. Cover properties in ``dv/`` are instrumented as before. A point is identified by its file, line,
 column and kind, so the instances of a module, its parameter sets and all the
 tests are merged, and a point counts as covered when any of them reached it
 once.

@@ -10,9 +10,10 @@ COVERAGE_TIMEOUT ?= 3600
 
 # The file hooks $finish and $stop so that every run, failing ones included, writes its own
 # data file under DMI_COVERAGE_DIR. Every fragment builds with $(VERILATOR), so no fragment
-# needs a coverage option of its own.
+# needs a coverage option of its own. The configuration file keeps line coverage out of dv/.
 COVERAGE_VERILATOR := $(SIM_VERILATOR) --coverage-line --coverage-user \
-  -CFLAGS -DVL_USER_FINISH -CFLAGS -DVL_USER_STOP $(CURDIR)/dv/coverage/coverage_file.cpp
+  -CFLAGS -DVL_USER_FINISH -CFLAGS -DVL_USER_STOP $(CURDIR)/dv/coverage/coverage_file.cpp \
+  $(CURDIR)/dv/coverage/coverage.vlt
 
 # programs only checks the QEMU traces, and the top-level tests build the programs they run
 COVERAGE_TESTS = $(filter-out programs,$(TESTS))
