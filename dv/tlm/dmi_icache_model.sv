@@ -197,6 +197,9 @@ module dmi_icache_model #(
   int ar_id_prev;
   bit r_fire_prev;
   int r_id_prev;
+  logic [`DMI_PRIV_W-1:0] priv_before;  // protection inputs of the cycle before
+  logic [`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] pmpcfg_before;
+  logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] pmpaddr_before;
   int reclaims;
   int reclaims_drained;
 
@@ -386,7 +389,12 @@ module dmi_icache_model #(
   // PMP EXECUTE CHECK
   // Privileged specification rules at a 64-byte grain: a NAPOT or NA4 entry
   // below 64 bytes stands for the 64-byte region that holds it.
-  function automatic bit pmp_allows(input line_t line);
+  // With previous set, the check takes the inputs of the cycle before, which is the lookup
+  // cycle of an allocation seen through ic_demand_miss.
+  function automatic bit pmp_allows(input line_t line, input bit previous);
+    logic [`DMI_PRIV_W-1:0] priv;
+    logic [`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] pmpcfg;
+    logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] pmpaddr;
     logic [63:0] address;
     logic [63:0] bottom;
     logic [63:0] top;
@@ -395,26 +403,29 @@ module dmi_icache_model #(
     bit allow;
     int ones;
     if (pmp_inputs == 0) return 1'b1;
+    priv = previous ? priv_before : csr_priv;
+    pmpcfg = previous ? pmpcfg_before : csr_pmpcfg;
+    pmpaddr = previous ? pmpaddr_before : csr_pmpaddr;
     address = {8'd0, line, 6'd0};
-    allow = csr_priv == `DMI_PRIV_M;
+    allow = priv == `DMI_PRIV_M;
     for (int e = `DMI_PMP_ENTRIES - 1; e >= 0; e--) begin
       bit hit;
-      cfg = csr_pmpcfg[e*`DMI_PMP_CFG_W+:`DMI_PMP_CFG_W];
-      top = {8'd0, csr_pmpaddr[e*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
+      cfg = pmpcfg[e*`DMI_PMP_CFG_W+:`DMI_PMP_CFG_W];
+      top = {8'd0, pmpaddr[e*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
       hit = 1'b0;
       if (cfg[4:3] == 2'd1) begin
-        bottom = (e == 0) ? 64'd0 : {8'd0, csr_pmpaddr[(e-1)*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
+        bottom = (e == 0) ? 64'd0 : {8'd0, pmpaddr[(e-1)*`DMI_PMP_ADDR_W+:`DMI_PMP_ADDR_W], 2'd0};
         hit = {bottom[63:6], 6'd0} <= address && address < {top[63:6], 6'd0};
       end else if (cfg[4:3] != 2'd0) begin
         ones = 0;
         if (cfg[4:3] == 2'd3)
-          while (ones < `DMI_PMP_ADDR_W && csr_pmpaddr[e*`DMI_PMP_ADDR_W+ones]) ones++;
+          while (ones < `DMI_PMP_ADDR_W && pmpaddr[e*`DMI_PMP_ADDR_W+ones]) ones++;
         size = (cfg[4:3] == 2'd3) ? (64'd8 << ones) : 64'd4;
         if (size < 64'd64) size = 64'd64;
         bottom = top & ~(size - 64'd1);
         hit = bottom <= address && address < bottom + size;
       end
-      if (hit) allow = cfg[2] || (csr_priv == `DMI_PRIV_M && !cfg[7]);
+      if (hit) allow = cfg[2] || (priv == `DMI_PRIV_M && !cfg[7]);
     end
     return allow;
   endfunction
@@ -536,7 +547,7 @@ module dmi_icache_model #(
     miss.way         = way;
     miss.id          = -1;
     miss.cacheable   = kind == 2;
-    miss.denied      = kind == 0 || !pmp_allows(line);
+    miss.denied      = kind == 0 || !pmp_allows(line, at < cycle);
     miss.stale       = 1'b0;
     miss.error       = 1'b0;
     miss.critical    = 1'b0;
@@ -1523,6 +1534,9 @@ module dmi_icache_model #(
       r_fire_prev   = m_axi_rvalid && m_axi_rready;
       r_id_prev     = int'(m_axi_rid);
     end
+    priv_before    = csr_priv;
+    pmpcfg_before  = csr_pmpcfg;
+    pmpaddr_before = csr_pmpaddr;
   end
 
   // SUMMARY
