@@ -758,6 +758,374 @@ seed 1.
      - the first lane after reset is at ``0x8000_0000``
      - the first lane, 6 cycles after reset, is an access-fault lane at a random pc (``0x7a690d4c55342144``) in entry 0; a reset of 2 cycles or more works
 
+Seed sweep
+----------
+
+CI runs every top-level test at seed 1. ``make top-seeds`` runs each of them
+in both variants at its CI length with seeds 1 to 4 (``TOP_SEEDS``), three
+runs at once (``TOP_SEED_JOBS``), and is not part of CI. A run is named after
+its test and seed (``top_b_l2_errors.s3``), its log is kept under
+``build/top_seeds/s<seed>/``, and a run named in the known issues is reported
+as known. The seed also sets the random initial state and the length of the
+first reset, so every seed starts the design from other register contents.
+
+The first sweep ran on commit f708447 and passed 265 of its 272 runs (44.8
+CPU minutes). Three of its failures (``top_pmpfault`` at seed 4,
+``top_b_pmpfault`` at seeds 3 and 4) came from the L1I reference model, which
+checked PMP for a demand allocation with the protection inputs of the cycle
+that reported the miss instead of those of the lookup cycle. When the
+redirect of a fetch fault raised the privilege to M in between, the model
+took a line of the faulting region as allowed and kept an MSHR busy that the
+design had freed, and it then expected another MSHR index at the next
+allocation. The model now checks with the inputs of the lookup cycle, and
+all three runs pass.
+
+The sweep was then run again on commit 945ce80, which has that fix. Its 272
+runs took 55.3 CPU minutes, and 268 passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - F, 1
+     - F, 2
+     - F, 3
+     - F, 4
+     - B, 1
+     - B, 2
+     - B, 3
+     - B, 4
+   * - ``callgraph``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``callgraph512``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``interp``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``recursion``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``rvc``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``vm_sv39``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``vm_sv48``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``pagecross``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``pmpfault``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``redirect_latency``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``redirect_latency_sv39``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``redirect_latency_traffic``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``reset_traffic``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``reset_traffic_vm``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``reset_one_cycle``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``fence_i_inflight``
+     - pass
+     - pass
+     - pass
+     - pass
+     - fail
+     - fail
+     - pass
+     - pass
+   * - ``sfence_inflight``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - fail
+   * - ``ftq_full``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``ftq_full_refill``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``dec_ready_low``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``l2_errors``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``ubtb_loop``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``mbtb_loop``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``cut_loop``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``arready_high``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``redirect_flushed_prefetch``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``t4_prefetch_busy``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``ittage_override``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``ittage_itlb``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``ras_wrongpath``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``override_first``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``far_dispatch``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``hint_ready_low``
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``target3``
+     - pass
+     - pass
+     - fail
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+
+The four failures remain in the sweep and are in the known issues under the
+names of their runs. Each case gives the stimulus, the expected outcome and
+what was seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+     - expected
+     - seen
+   * - ``top_b_fence_i_inflight.s1``, ``top_b_fence_i_inflight.s2``
+     - seed 2: a buffer-to-L1I move of line ``0x80011d00`` starts one cycle before a ``fence.i``, and the redirect that follows targets ``0x80011d14``
+     - the demand AR of the target line by cycle 4 after the redirect (target 4)
+     - the fetch waits for the stale move to free, and the AR comes in cycle 10, as in the listed failure at seed 1; the cause is the ``fence.i`` rule of the L1I note, not the testbench
+   * - ``top_target3.s3``
+     - the run with prefetch on, a redirect accepted in cycle 104,991 to ``0x8003e2fc``, with seven prefetch ARs accepted in the eleven cycles up to it
+     - the demand AR of line ``0x8003e2c0`` by cycle 4 after the redirect (target 4)
+     - by the L1I model's trace the block was first read in F0 four cycles after the redirect, and its AR went out in cycle 7 on ID 1, whose previous burst had ended one cycle before the redirect; why F0 did not read the target in cycle 0 was not traced
+   * - ``top_b_sfence_inflight.s4``
+     - line ``0x8101ca80`` is used from prefetch buffer line 8, and 18 cycles later the block at ``0x8001ca7e`` misses on it (cycles 33,589 and 33,607 of the L1I model)
+     - the second line of the block takes the MSHR that the allocation rules of the L1I note give (MSHR 1 by the model)
+     - the AR of the line carries ID 2, and the L1I model stops the run; whether the model or the design departs from the rules was not settled
+
 Checks in CI
 ------------
 
