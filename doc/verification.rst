@@ -1265,7 +1265,48 @@ on eight cores with little else running (lint 20 s, elab 18 s, formal 272 s,
 test 418 s, mutants 237 s). By the run's own counts it used about 124 CPU
 minutes: formal 20.1, simulator builds 26.0, test runs 51.4 on the coverage
 builds and mutants 25.3. On two cores that is about 62 minutes, still about
-twice the half hour that CI aims at. A run pinned to two cores was not made.
+twice the half hour that CI aims at.
+
+A third round left every file under ``dv/`` out of the line coverage of the
+coverage builds (``dv/coverage/coverage.vlt``, see the coverage note) and
+stopped ``deliver_flow`` after 100 errors, so that mutant M05 no longer runs
+it to the end. On the top-level build of variant F the first cut took 10%
+off the compile and 13% off the run of ``top_callgraph``, with the same RTL
+points and cover points in the data. A whole ``.ci/run`` was then measured
+on a clean clone of commit e9bb2ee, pinned to two cores with
+``taskset -c 0,1``, while the other six cores of the machine were busy with
+other builds, tests and layout runs (load average about 23). It passed in
+2,631 s (43.8 minutes) and used 80.4 CPU minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - wall time
+     - CPU minutes by the run's own counts
+   * - ``make lint``
+     - 18 s
+     - not counted
+   * - ``make elab``
+     - 22 s
+     - not counted
+   * - ``make formal``
+     - 591 s
+     - 18.2
+   * - ``make test``
+     - 1,186 s
+     - 37.6 (simulator builds 20.4, test runs 17.2)
+   * - ``make coverage``
+     - 5 s
+     - not counted
+   * - ``make mutants``
+     - 808 s
+     - 22.6
+
+The two cores alone needed far less CPU time than the eight-core runs
+reported for the same checks (17.2 CPU minutes of test runs against 51.4),
+so the CPU figures of runs that share the machine overstate what a run on
+its own cores needs. Most of that gap is not from the cuts above.
 
 Mutants
 -------

@@ -264,13 +264,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined, so neither a simulation nor an
   equivalence proof can decide it.
-- CI misses its half hour on two cores after the second round of run-time
-  cuts (shorter top-level runs where a test's counts allow, with `make
-  top-full` for the full runs, split and -O1 simulator builds, unoptimized
-  mutant copies that ccache shares, shorter hang watchdogs). A whole
-  `.ci/run` took 969 s on 8 cores (lint 20 s, elab 18 s, formal 272 s, test
-  418 s, mutants 237 s) and used about 124 CPU minutes by the run's own
-  counts (formal 20.1, simulator builds 26.0, test runs 51.4, mutants 25.3),
-  which is about 62 minutes on two cores. The test runs in CI use the
-  coverage builds, which the 89.5 CPU minutes measured on the faster builds
-  during the cuts left out. No whole run pinned to two cores was made.
+- CI takes longer than the half hour that the statement of work aims at,
+  though under an hour on two cores. A whole `.ci/run` on a clean clone of
+  commit e9bb2ee, pinned to two cores (`taskset -c 0,1 bash .ci/run`) while
+  the machine's other six cores were busy, passed in 2,631 s (43.8 minutes):
+  lint 18 s, elab 22 s, formal 591 s, test 1,186 s, coverage 5 s, mutants
+  808 s, with 80.4 CPU minutes. The verification note lists the cuts behind
+  it.
