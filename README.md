@@ -120,6 +120,7 @@ CI runs `bash .ci/run`, which installs the Debian packages it needs and runs
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI); `SYNTH_VARIANT=1` builds variant B |
 | `make target3` | target 3 over the whole trace of its program in both variants (CI stops it earlier) |
 | `make top-full` | the top-level tests that CI runs shorter, at their full length, in both variants |
+| `make top-seeds` | every top-level test of both variants at its CI length at each seed of `TOP_SEEDS` (1 to 4), `TOP_SEED_JOBS` runs at once (3), outside CI |
 | `make pnr` | each unit laid out alone through the OpenROAD flow (outside CI); `PNR_DESIGN=<unit>` runs one, `make pnr-summary` prints the figures |
 | `make gl-program`, `make gl-reset` | one top-level program on the synthesized netlist in Verilator, and reset from X in Icarus with every control output known (outside CI); `GL_NETLIST` names the netlist and `GL_VERILATOR` the Verilator, because 5.052 does not finish on the full netlist |
 | `make gl-macros` | the simulation models of the RAM macros against the RTL's RAM model on one program |
@@ -154,6 +155,7 @@ says otherwise.
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in the 13 top-level tests rerun in both variants at seed 1 after the backend redirect timing change (`redirect_latency`, `redirect_latency_traffic`, `redirect_flushed_prefetch`, `redirect_f2_miss`, `ftq_full`, `ftq_full_refill`, `fence_i_inflight`, `sfence_inflight`, `l2_errors`, `reset_traffic`, `t4_prefetch_busy`, `callgraph`, `callgraph512`), and in `top_target3` of variant F; `icache_unit` still stops on a counter mismatch, and the other tests were not rerun (see the known issues) | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
+| top-level tests at seeds 1 to 4 | 268 of 272 runs pass on commit 945ce80 (both variants, every test at its CI length); the four failures are in the known issues and in the verification note | every run passes | `make top-seeds` |
 | line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 99.0% of branches (1,215 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
@@ -268,13 +270,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined, so neither a simulation nor an
   equivalence proof can decide it.
-- CI misses its half hour on two cores after the second round of run-time
-  cuts (shorter top-level runs where a test's counts allow, with `make
-  top-full` for the full runs, split and -O1 simulator builds, unoptimized
-  mutant copies that ccache shares, shorter hang watchdogs). A whole
-  `.ci/run` took 969 s on 8 cores (lint 20 s, elab 18 s, formal 272 s, test
-  418 s, mutants 237 s) and used about 124 CPU minutes by the run's own
-  counts (formal 20.1, simulator builds 26.0, test runs 51.4, mutants 25.3),
-  which is about 62 minutes on two cores. The test runs in CI use the
-  coverage builds, which the 89.5 CPU minutes measured on the faster builds
-  during the cuts left out. No whole run pinned to two cores was made.
+- CI takes longer than the half hour that the statement of work aims at,
+  though under an hour on two cores. A whole `.ci/run` on a clean clone of
+  commit e9bb2ee, pinned to two cores (`taskset -c 0,1 bash .ci/run`) while
+  the machine's other six cores were busy, passed in 2,631 s (43.8 minutes):
+  lint 18 s, elab 22 s, formal 591 s, test 1,186 s, coverage 5 s, mutants
+  808 s, with 80.4 CPU minutes. The verification note lists the cuts behind
+  it.
