@@ -427,6 +427,9 @@ updated tree, and the replacement is the same as with an immediate write.
    * - line from an uncached buffer, line with an ITLB or error fault, the
        second line after such a fault in the first
      - none
+   * - line whose hit way a first beat or move write retagged after the F0
+       read, in a cycle before the handshake
+     - none
    * - block held by ``dl_pkt_ready`` low, parked, replayed or flushed
      - none until its packet is accepted
 

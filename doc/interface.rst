@@ -732,6 +732,16 @@ used in the cycle in which it is evicted, or in the cycle of a ``fence.i``,
 counts as used only. The prefetch note gives each event exactly, the marks
 behind them, the bound and the lead rule.
 
+A use counts for the copy of a line that the block's L1I read found. A block
+accepted by predecode some cycles after its read may find that a refill or a
+move has since put another line into the way it hit. Its packet still
+delivers the copy it read, but that line makes no PLRU update and no
+prefetched-mark clear, so it counts no ``PF_USED``. This is intended, because
+no fetch has used the line now in the way, and it keeps its mark until a
+later use, eviction or ``fence.i``. A way whose first write comes in the
+cycle in which the packet is accepted still held the copy read, so that line
+is used.
+
 ``CTRL`` bit 0 clear turns the prefetch engine off, and with it the hint
 port as the hint port section describes. The lead is reloaded from the
 initial lead while the bit is clear and whenever a ``LEAD`` field changes.
@@ -809,6 +819,8 @@ Where requests meet
      - the lookup goes first and the write waits; commit stalls only when the training queue is full
    * - a demand and a prefetch for the same line
      - one MSHR serves both; a demand that finds the prefetch in flight merges into it, counts as late and marks the line used
+   * - a packet waiting for predecode and a refill or move into the way it hit
+     - the packet delivers the copy it read, with no PLRU update or prefetched-mark clear for that line unless the first write came in the cycle of the handshake (see the register port section)
    * - a demand miss and every MSHR in flight
      - the demand reclaims a prefetch-class MSHR, and a reclaimed engine prefetch counts as ``PF_UNUSED`` (see the AXI4 read port and the prefetch note)
    * - a demand and a prefetch for the same way

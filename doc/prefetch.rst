@@ -251,8 +251,8 @@ Each L1I line has a prefetched mark, a flop beside its valid bit
   abandon that returns such an MSHR to the prefetch class does not make its
   line marked.
 - The mark is cleared by the first demand use (an F2 packet delivered with a
-  hit on the line), by the first beat of a refill into its way, by fence.i and
-  by reset.
+  hit on the line, read after the line was filled), by the first beat of a
+  refill into its way, by fence.i and by reset.
 
 The counters of the fence and monitor unit count these events:
 
@@ -265,7 +265,9 @@ The counters of the fence and monitor unit count these events:
      - the miss unit accepts a prefetch request (an MSHR allocated by the
        engine, which sends one AR unless a demand lookup reclaims it first)
    * - ``PF_USED``
-     - a delivered F2 packet hits a marked line, one per line
+     - a delivered F2 packet hits a marked line, one per line, unless a
+       refill or move retagged the hit way after the packet's L1I read and
+       before the cycle in which it was delivered
    * - ``PF_LATE``
      - a line of an F2 demand lookup merges into a live prefetch-class MSHR
        that the engine allocated and no demand merged into before, one per
