@@ -152,7 +152,9 @@ record (see below). It follows the replacement rules of the L1I note:
   preferred.
 * The PLRU is touched by the victim at allocation and by the hit way of every
   line of a packet at its handshake. A block that is flushed or stalled
-  touches nothing until it is delivered. A prefetch allocation in the set and
+  touches nothing until it is delivered. A line whose way a first beat or a
+  move's first write retagged after the block's F0 read, in a cycle before
+  the handshake, touches nothing and clears no mark. A prefetch allocation in the set and
   cycle of a packet's first-line hit picks its victim from the tree before
   the hit, and the tree takes the hit's touch and then the victim's.
 * The set of a fill is bits 13:6 of the virtual address of the block that

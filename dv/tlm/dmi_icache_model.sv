@@ -224,6 +224,7 @@ module dmi_icache_model #(
   int lines_compared;
   int hits_checked;
   int hits_before_eviction;
+  int hits_after_retag;  // packets whose way was retagged while they waited
   int requests_compared;
   int allocations;
   int allocations_matched;
@@ -450,6 +451,17 @@ module dmi_icache_model #(
           && ghost_tag[set][w] == tag)
         return w;
     return -1;
+  endfunction
+
+  // A way retagged after a packet's F0 read and before the cycle in which the packet is taken no
+  // longer holds the copy it read, so the packet's use neither touches the way nor clears its mark.
+  // The copy retagged away must be the packet's line, because the packet hit that copy. A packet
+  // that hits a line filled after the retag was read after it, later than its bound, which stays
+  // at the first ITLB lookup when a block of the same start looked up in the cycle before.
+  function automatic bit retagged_since(input int set, input int way, input int since,
+                                        input logic [`DMI_TAG_W-1:0] tag);
+    return ghost_cycle[set][way] > since && !ghost_pending[set][way] && ghost_cycle[set][way] < cycle
+        && ghost_tag[set][way] == tag;
   endfunction
 
   function automatic bit fault_line(input line_t line);
@@ -881,7 +893,7 @@ module dmi_icache_model #(
       if (fault == `DMI_FAULT_ACCESS && !error_fault && translate(vaddr, line)) begin
         set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
         way = find_way(set, line_tag(line));
-        if (way >= 0 && pma_kind(line_tag(line)) != 1) begin
+        if (way >= 0 && pma_kind(line_tag(line)) != 1 && !retagged_since(set, way, read_bound, line_tag(line))) begin
           plru_touch(set, way, "denied hit");
           if (mark[set][way]) begin
             model_used++;
@@ -912,11 +924,15 @@ module dmi_icache_model #(
     end else if (way >= 0) begin
       expected = data_array[set][way];
       hits_checked++;
-      plru_touch(set, way, "hit");
-      if (mark[set][way]) begin
-        model_used++;
-        owed_used++;
-        mark[set][way] = 1'b0;
+      if (retagged_since(set, way, read_bound, line_tag(line))) begin
+        hits_after_retag++;
+      end else begin
+        plru_touch(set, way, "hit");
+        if (mark[set][way]) begin
+          model_used++;
+          owed_used++;
+          mark[set][way] = 1'b0;
+        end
       end
     end else if (uncached_data.exists(line)) begin
       expected = uncached_data[line];
@@ -924,7 +940,8 @@ module dmi_icache_model #(
       way = ghost_way(set, line_tag(line), read_bound, 1'b1);
       expected = ghost_data[set][way];
       hits_before_eviction++;
-      plru_touch(set, way, "hit before eviction");
+      if (retagged_since(set, way, read_bound, line_tag(line))) hits_after_retag++;
+      else plru_touch(set, way, "hit before eviction");
     end else if (fill_data.exists(line) && check_replacement == 0) begin
       expected = fill_data[line];
       way_free_lines++;
@@ -1533,8 +1550,8 @@ module dmi_icache_model #(
       $display("tlm_icache: replacement not checked, %0d lines compared against their latest fill only",
                way_free_lines);
     else
-      $display("tlm_icache: replacement checked on %0d hits (%0d read before eviction), %0d allocations (%0d matched to an AR), %0d merges, %0d miss pulses, uncertain: %0d lines, %0d victims, %0d valid victims beside an invalid way",
-               hits_checked, hits_before_eviction, allocations, allocations_matched, merges, pulses,
+      $display("tlm_icache: replacement checked on %0d hits (%0d read before eviction, %0d taken after a retag of their way), %0d allocations (%0d matched to an AR), %0d merges, %0d miss pulses, uncertain: %0d lines, %0d victims, %0d valid victims beside an invalid way",
+               hits_checked, hits_before_eviction, hits_after_retag, allocations, allocations_matched, merges, pulses,
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR",
              reclaims, reclaims_drained);
