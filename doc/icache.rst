@@ -128,7 +128,20 @@ never younger than an override of its cycle, so no MSHR, PLRU update or mark
 write is made for a dropped block.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
-carries the old copy, which holds the same line.
+carries the old copy, which holds the line it asked for.
+
+Such a hit is not a use of the line now in the way. A block held in F2 by
+predecode backpressure can wait while a prefetch (variant F), an abandoned
+demand miss or a move (variant B) refills the way it hit, and the new line
+must keep its prefetched mark and the touch of its own allocation. F1 and F2
+therefore keep a mask of the ways of both sets that a first beat or a move's
+first write retagged in the cycles from the one after the read
+(``f1_retag_reg``, ``f2_retag_reg``). When the packet is accepted, a line that
+hit one of those ways makes no PLRU touch and clears no mark, so it counts
+no ``PF_USED``. The old copy was evicted before any fetch took it and has
+already counted as unused if it was marked. A retag in the cycle of the
+handshake is not in the mask, so that line is used and then evicted, as for
+any use in the cycle of an eviction.
 
 When the block in F2 cannot be delivered, it parks: the read pointer returns
 to it, the block in F1 and the read launched in that cycle are dropped, and
@@ -819,7 +832,8 @@ timed when it goes out in the cycle before the conversion. Results of
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the packet handshake, the redirect
 reaching F2 in cycle 2, no fetch read beside a refill write, the fetch buffer
-order, nothing in flight behind a parked block, one hit way per line, one MSHR
+order, nothing in flight behind a parked block, one hit way per line, no
+PLRU touch or mark clear by a packet on a way retagged since its read, one MSHR
 per line, one fill per way, the prefetch cap, AR stability and the lock, an AR
 only on an ID whose outstanding beats are all owed by reclaimed requests, an
 MSHR kept until its last beat unless reclaimed, the reclaim rules above,

@@ -39,6 +39,15 @@ module dmi_icache_checker #(
     input logic                         park_active_reg,
     input logic [        `DMI_WAYS-1:0] hit_lo,
     input logic [        `DMI_WAYS-1:0] hit_hi,
+    input logic                         f1_adv,
+    input logic [                  1:0] touch_valid,
+    input logic [       `DMI_SET_W-1:0] f2_set_lo,
+    input logic [       `DMI_SET_W-1:0] f2_set_hi,
+    input logic [       `DMI_WAY_W-1:0] way_lo,
+    input logic [       `DMI_WAY_W-1:0] way_hi,
+    input logic                         fill_valid_clr,
+    input logic [       `DMI_SET_W-1:0] fill_set,
+    input logic [       `DMI_WAY_W-1:0] fill_way,
     input logic [                  2:0] count,
     input logic [                  2:0] issued
 );
@@ -135,6 +144,31 @@ module dmi_icache_checker #(
       hit_hi
   ))
   else $error("two ways hit on one line");
+
+  // USE OF THE COPY READ
+  // A packet's use touches a way and clears its mark only while the way still
+  // holds the copy that the block's F0 read found. The cycle of every retag
+  // and of the read of the blocks in F1 and F2 is kept here.
+  longint now = 0;
+  longint retag_cycle[(1<<`DMI_SET_W)*`DMI_WAYS];
+  longint f1_read_cycle = 0;
+  longint f2_read_cycle = 0;
+
+  initial foreach (retag_cycle[i]) retag_cycle[i] = -1;
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (fill_valid_clr) retag_cycle[{fill_set, fill_way}] <= now;
+    if (read_en) f1_read_cycle <= now;
+    if (f1_adv) f2_read_cycle <= f1_read_cycle;
+  end
+
+  wire retagged_lo = retag_cycle[{f2_set_lo, way_lo}] >= f2_read_cycle;
+  wire retagged_hi = retag_cycle[{f2_set_hi, way_hi}] >= f2_read_cycle;
+
+  assert property (@(posedge clk) disable iff (rst)
+                   !(touch_valid[0] && retagged_lo) && !(touch_valid[1] && retagged_hi))
+  else $error("packet used a way retagged after its read");
 
 endmodule
 

@@ -227,6 +227,7 @@ module dmi_icache #(
   reg f1_walk_seen_reg;
   reg f1_dirty_reg;
   reg f1_drop_reg;  // redirect read that did not fire
+  reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
 
   reg f2_valid_reg;
   reg [PTR_W-1:0] f2_ptr_reg;
@@ -234,6 +235,7 @@ module dmi_icache #(
   reg [2*WAYS-1:0] f2_lines_valid_reg;
   reg f2_walk_seen_reg;
   reg f2_dirty_reg;
+  reg [2*WAYS-1:0] f2_retag_reg;
   reg [1:0] f2_tlb_hit_reg;
   reg [2*PPN_W-1:0] f2_tlb_ppn_reg;
   reg [2*FAULT_W-1:0] f2_tlb_fault_reg;
@@ -469,8 +471,13 @@ module dmi_icache #(
       (tlb_fault_hi != `DMI_FAULT_NONE) ? tlb_fault_hi :
       deny_hi ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
 
+  // A hit on a way that a refill or move retagged after the read delivers the
+  // old copy, but the use and the PLRU touch would land on the new line.
+  wire retag_lo = |(hit_lo & f2_retag_reg[0+:WAYS]);
+  wire retag_hi = |(hit_hi & f2_retag_reg[WAYS+:WAYS]);
   wire [1:0] touch_valid = {
-    pkt_fire && hi_needed && !hi_fault && cache_hi, pkt_fire && !lo_fault && cache_lo
+    pkt_fire && hi_needed && !hi_fault && cache_hi && !retag_hi,
+    pkt_fire && !lo_fault && cache_lo && !retag_lo
   };
 
   // PREFETCH BUFFER USES
@@ -573,6 +580,15 @@ module dmi_icache #(
   wire f2_snoop = fill_valid_set && ((fill_set == f2_set_lo) ||
                                      (f2_cross_line && (fill_set == f2_set_hi)));
 
+  // a way retagged in a set that a block in flight has sampled
+  wire [WAYS-1:0] fill_way_bit = {{(WAYS - 1) {1'b0}}, fill_valid_clr} << fill_way;
+  wire [2*WAYS-1:0] f1_retag = {
+    fill_way_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_way_bit & {WAYS{fill_set == f1_set}}
+  };
+  wire [2*WAYS-1:0] f2_retag = {
+    fill_way_bit & {WAYS{fill_set == f2_set_hi}}, fill_way_bit & {WAYS{fill_set == f2_set_lo}}
+  };
+
   wire [WAYS*WIN_W-1:0] way_window;
   wire [WAYS*TAG_W-1:0] even_tags;
   wire [WAYS*TAG_W-1:0] odd_tags;
@@ -583,14 +599,17 @@ module dmi_icache #(
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
       f1_drop_reg <= 1'b0;
+      f1_retag_reg <= {2 * WAYS{1'b0}};
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
       f1_drop_reg <= redirect_read && !read_good;
+      f1_retag_reg <= {2 * WAYS{1'b0}};
     end else begin
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f1_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f1_retag_reg <= f1_retag_reg | f1_retag;
     end
   end
 
@@ -608,16 +627,19 @@ module dmi_icache #(
       f2_valid_reg <= 1'b0;
       f2_walk_seen_reg <= 1'b0;
       f2_dirty_reg <= 1'b0;
+      f2_retag_reg <= {2 * WAYS{1'b0}};
     end else if (f1_adv) begin
       f2_valid_reg <= 1'b1;
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f2_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f2_retag_reg <= f1_retag_reg | f1_retag;
     end else begin
       if (pkt_fire || f2_flushed || f2_park) begin
         f2_valid_reg <= 1'b0;
       end
       f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
       f2_dirty_reg <= f2_dirty_reg || f2_snoop;
+      f2_retag_reg <= f2_retag_reg | f2_retag;
     end
   end
 
