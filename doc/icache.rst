@@ -773,6 +773,15 @@ moves. A model mismatch stops the run.
        line misses in the set
    * - stalled_lookup
      - a lookup held in F1 by predecode backpressure while its line fills
+   * - held_retag
+     - after a reset, four lines fill one set so that the tree points at the
+       way of line A, and a packet of A waits for predecode while that way is
+       retagged: by a prefetch refill in variant F (with a hit on another
+       way between the prefetch and the packet, then a miss in the set and a
+       ``fence.i``), by the move of the block ahead in variant B. The
+       ``PF_USED`` and ``PF_UNUSED`` events of the phase must equal the
+       reference model's, and the run fails unless a packet was taken after a
+       retag of its way
    * - uncached_after_fault
      - a block crossing two uncached lines whose first burst returns SLVERR,
        followed by a block in the second line; the second line is requested
@@ -820,7 +829,7 @@ timed when it goes out in the cycle before the conversion. Results of
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 910 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 916 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and 9 misses abandoned before their AR
    * - demand ARs, ARREADY held high
      - 203 ARs, worst 2 cycles

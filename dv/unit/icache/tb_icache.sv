@@ -1602,6 +1602,120 @@ module tb_icache #(
                      dut.u_tlm_icache.full_buffer_allocations - full_before));
   endtask
 
+  // PACKET HELD WHILE ITS WAY IS RETAGGED
+  // Run after a reset, so that set 30 starts with every way invalid and its tree at zero. Lines
+  // A to D fill ways 0, 2, 1 and 3, which leaves the tree pointing at way 0 (line A). A packet of
+  // line A is then read while way 0 still holds A and waits for predecode while a refill (variant
+  // F, a prefetch) or a move (variant B, the buffer line used by the block ahead) retags way 0.
+  // By the L1I note the packet delivers the old copy of A but neither touches way 0 nor clears
+  // the mark of the line now there. The counts must equal the bound reference model's.
+  int retagged_uses = 0;
+  longint pf_used_pulses = 0;
+  longint pf_unused_pulses = 0;
+  bit hold_after_move = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      retagged_uses += int'(dut.pkt_fire && (dut.retag_lo || dut.retag_hi));
+      pf_used_pulses += longint'(dut.ic_pf_used);
+      pf_unused_pulses += longint'(dut.ic_pf_unused);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (hold_after_move && dut.mv_start) begin
+      force_ready = 1'b0;
+      hold_after_move = 1'b0;
+    end
+  end
+
+  task automatic test_held_retag();
+    logic [63:0] resident[4];
+    logic [63:0] late_line = va_at(20, 30, 0);
+    logic [49:0] prefetched;
+    longint used_model;
+    longint unused_model;
+    longint used_seen;
+    longint unused_seen;
+    int uses_before;
+    int waited = 0;
+    resident[0] = va_at(0, 30, 0);
+    resident[1] = va_at(4, 30, 0);
+    resident[2] = va_at(8, 30, 0);
+    resident[3] = va_at(12, 30, 0);
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    foreach (present[i]) present[i] = (i != FAULT_PAGE);
+    for (int i = 0; i < 4; i++) begin
+      run_block(resident[i], 1);
+      wait_idle("held retag warm");
+    end
+    used_model   = dut.u_tlm_icache.model_used;
+    unused_model = dut.u_tlm_icache.model_unused;
+    used_seen    = pf_used_pulses;
+    unused_seen  = pf_unused_pulses;
+    uses_before  = retagged_uses;
+    l2_latency_min = 60;
+    l2_latency_max = 60;
+
+    if (VARIANT == 0) begin
+      // the prefetch takes way 0, then a hit on way 2 turns the tree to way 1
+      prefetched = {PREFETCH_PPN + 44'd9, 6'd30};
+      prefetch(prefetched, set_of(resident[0]));
+      run_block(resident[1], 1);
+      while (expected.size() != 0 || cmds.size() != 0) step(1);
+      @(negedge clk);
+      force_ready = 1'b0;
+      run_block(resident[0], 1);
+      while (dut.mshr_live != 0 && waited < 500) begin
+        step(1);
+        waited++;
+      end
+      step(4);
+      if (!dut.f2_valid_reg) fail("held retag: no packet waited in F2 across the refill");
+      force_ready = 1'b1;
+      wait_idle("held retag take");
+      // a miss in the set takes the victim of the tree left by the rule, which the model checks
+      run_block(late_line, 1);
+      wait_idle("held retag victim");
+      // the prefetched line is still marked and counts as unused at the fence
+      push_cmd(CMD_FENCE, '0);
+      run_block(resident[1], 1);
+      wait_idle("held retag fence");
+    end else begin
+      // the block of a buffered line moves it into way 0 while the packet of A behind it waits
+      prefetched = 50'(pa_of(late_line) >> 6);
+      prefetch(prefetched, set_of(late_line));
+      wait_idle("held retag prefetch");
+      hold_after_move = 1'b1;
+      run_block(late_line, 1);
+      push_cmd(CMD_REQ, resident[0]);
+      while (hold_after_move && waited < 500) begin
+        step(1);
+        waited++;
+      end
+      step(12);
+      if (!dut.f2_valid_reg) fail("held retag: no packet waited in F2 across the move");
+      force_ready = 1'b1;
+      wait_idle("held retag take");
+      hold_after_move = 1'b0;
+    end
+    step(64);
+
+    used_model   = dut.u_tlm_icache.model_used - used_model;
+    unused_model = dut.u_tlm_icache.model_unused - unused_model;
+    used_seen    = pf_used_pulses - used_seen;
+    unused_seen  = pf_unused_pulses - unused_seen;
+    $display("held retag: %0d packets taken after a retag of their way, PF_USED %0d (model %0d), PF_UNUSED %0d (model %0d)",
+             retagged_uses - uses_before, used_seen, used_model, unused_seen, unused_model);
+    if (retagged_uses == uses_before) fail("held retag: no packet was taken after a retag of its way");
+    if (used_seen != used_model || unused_seen != unused_model)
+      fail("held retag: prefetch events differ from the reference model");
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -1676,6 +1790,7 @@ module tb_icache #(
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
     test_random(random_cycles, 3);
+    test_held_retag();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirects checked for cycle 2: %0d, on time %0d, with an R beat in cycle 0: %0d",
