@@ -137,7 +137,20 @@ cycle, so no MSHR, PLRU update or mark write is made for a block that an
 override drops.
 F2 decides hit or miss on the tags, valid bits and data read at F0. A line
 whose way a first beat retags after that read still hits, and the packet
-carries the old copy, which holds the same line.
+carries the old copy, which holds the line it asked for.
+
+Such a hit is not a use of the line now in the way. A block held in F2 by
+predecode backpressure can wait while a prefetch (variant F), an abandoned
+demand miss or a move (variant B) refills the way it hit, and the new line
+must keep its prefetched mark and the touch of its own allocation. F1 and F2
+therefore keep a mask of the ways of both sets that a first beat or a move's
+first write retagged in the cycles from the one after the read
+(``f1_retag_reg``, ``f2_retag_reg``). When the packet is accepted, a line that
+hit one of those ways makes no PLRU touch and clears no mark, so it counts
+no ``PF_USED``. The old copy was evicted before any fetch took it and has
+already counted as unused if it was marked. A retag in the cycle of the
+handshake is not in the mask, so that line is used and then evicted, as for
+any use in the cycle of an eviction.
 
 When the block in F2 cannot be delivered, it parks: the read pointer returns
 to it, the block in F1 and the read launched in that cycle are dropped, and
@@ -442,6 +455,9 @@ updated tree, and the replacement is the same as with an immediate write.
        deny it
    * - line from an uncached buffer, line with an ITLB or error fault, the
        second line after such a fault in the first
+     - none
+   * - line whose hit way a first beat or move write retagged after the F0
+       read, in a cycle before the handshake
      - none
    * - block held by ``dl_pkt_ready`` low, parked, replayed or flushed
      - none until its packet is accepted; a packet accepted in the cycle of a
@@ -777,6 +793,15 @@ moves. A model mismatch stops the run.
        line misses in the set
    * - stalled_lookup
      - a lookup held in F1 by predecode backpressure while its line fills
+   * - held_retag
+     - after a reset, four lines fill one set so that the tree points at the
+       way of line A, and a packet of A waits for predecode while that way is
+       retagged: by a prefetch refill in variant F (with a hit on another
+       way between the prefetch and the packet, then a miss in the set and a
+       ``fence.i``), by the move of the block ahead in variant B. The
+       ``PF_USED`` and ``PF_UNUSED`` events of the phase must equal the
+       reference model's, and the run fails unless a packet was taken after a
+       retag of its way
    * - uncached_after_fault
      - a block crossing two uncached lines whose first burst returns SLVERR,
        followed by a block in the second line; the second line is requested
@@ -824,7 +849,7 @@ timed when it goes out in the cycle before the conversion. Results of
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 910 ARs, worst 2 cycles after subtracting the cycles behind a waiting
+     - 916 ARs, worst 2 cycles after subtracting the cycles behind a waiting
        AR (worst 7 before), and 9 misses abandoned before their AR
    * - demand ARs, ARREADY held high
      - 203 ARs, worst 2 cycles
@@ -836,7 +861,8 @@ timed when it goes out in the cycle before the conversion. Results of
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the packet handshake, the redirect
 reaching F2 in cycle 2, no fetch read beside a refill write, the fetch buffer
-order, nothing in flight behind a parked block, one hit way per line, one MSHR
+order, nothing in flight behind a parked block, one hit way per line, no
+PLRU touch or mark clear by a packet on a way retagged since its read, one MSHR
 per line, one fill per way, the prefetch cap, AR stability and the lock, an AR
 only on an ID whose outstanding beats are all owed by reclaimed requests, an
 MSHR kept until its last beat unless reclaimed, the reclaim rules above,
