@@ -145,7 +145,9 @@ without any request to the FTQ being repeated.
      - ``tlb_walk_done`` (or one seen while the block was in F1 or F2)
    * - a miss, and an MSHR for the line still receiving data
      - that MSHR's last write (a prefetch MSHR becomes demand)
-   * - a miss, and an MSHR for the line that is stale or finished writing
+   * - a miss, and a stale MSHR for the line
+     - the MSHR it re-arms (that MSHR to free when it cannot be re-armed)
+   * - a miss, and an MSHR for the line that has finished writing
      - that MSHR to free
    * - a miss, no MSHR for the line
      - the MSHR it allocates
@@ -177,7 +179,9 @@ No line allocates while either line waits for an ITLB walk.
      - outcome
    * - a live MSHR that is receiving data and not stale
      - merge (the MSHR becomes demand)
-   * - a stale MSHR, or one that has finished writing
+   * - a stale MSHR, an unheld way in its set and at most 5 beats owed on its ID
+     - re-arm it (below)
+   * - a stale MSHR that cannot be re-armed, or one that has finished writing
      - wait for it to free, no allocation
    * - no MSHR, a free or reclaimable MSHR and an unheld way in its set
      - allocate, reclaiming when no MSHR is free
@@ -268,9 +272,11 @@ MSHRs
    * - demand
      - class; cleared when an abandoned block's MSHR joins the prefetch class
    * - stale
-     - set by ``fence.i``; a stale MSHR drains its beats and writes nothing
-   * - beat taken
-     - a beat of its own burst accepted; such an MSHR is not reclaimed
+     - set by ``fence.i``; a stale MSHR drains its beats, writes nothing and holds no way or buffer line
+   * - generation
+     - 2-bit count of re-arms, stored with every beat it accepts
+   * - beat taken, both taken
+     - the first and the second beat of its own burst accepted; such an MSHR is not reclaimed
    * - drain count (per ID)
      - beats owed by reclaimed requests on the ID, 0 to 7
    * - uncached, slot
@@ -375,9 +381,48 @@ lookup assertion failed at cycle 2,355, and with a discarded beat treated as
 a beat of the MSHR's own request the drain assertion failed at cycle 2,393,
 both in the redirect storm.
 
-A way is held by every live MSHR of the set (check, AR, data or done state,
-stale or not), except an uncached MSHR after its check cycle. A denied MSHR
-holds its way only in its check cycle.
+A way is held by every live MSHR of the set that is not stale (check, AR,
+data or done state), except an uncached MSHR after its check cycle. A denied
+MSHR holds its way only in its check cycle.
+
+Re-arm after ``fence.i``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stale MSHR still owns its line and ID until its burst has been received,
+so a line keeps at most one MSHR. A demand lookup or a prefetch for that line
+re-arms it rather than waiting for the burst. The re-armed MSHR takes a
+victim from the PLRU among the unheld ways (and a buffer line for a variant B
+prefetch), touches the PLRU, clears its stale bit and takes the class,
+critical half and protection slot of the new request, exactly as an
+allocation of a free MSHR would. The block parks on it as on an allocation,
+and a denied line frees it through the check state in the same way.
+
+The stale request's AR decides the rest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - the stale MSHR
+     - after the re-arm
+   * - AR not accepted before the re-arm cycle
+     - that AR is kept, with its critical half while it is presented, and the MSHR stays in the AR state, because the L2 accepts the AR after the fence
+   * - AR accepted, burst not complete, or done
+     - the MSHR goes to the check state (demand) or AR state (prefetch) and presents a new AR; the beats not yet received are added to the ID's drain count, and the generation count steps
+   * - its ID owes more than 5 beats
+     - not re-armed; a demand waits for it to free, and a prefetch drops its line
+
+A beat that was received for the stale request but is still in the beat
+buffer carries the old generation, and leaves the buffer without writing as a
+drained beat does. Two bits are enough, because each re-arm is a lookup in a
+cycle without a redirect read, as is the cycle before it, so the beat buffer
+head moves in both. Four re-arms of one MSHR therefore pop at least seven
+entries, more than the buffer holds.
+
+A demand re-arm with no unheld way in its set waits for the stale MSHR to
+free, as before. A prefetch re-arm needs what a prefetch allocation needs
+(the cap, two unheld ways in variant F or a buffer line in variant B) except
+a free MSHR. The stale MSHR is already counted against the cap when it is of
+the prefetch class, so the cap check is one conservative compare.
 
 Replacement
 -----------
@@ -446,7 +491,8 @@ lowest index. An AR that waited for ARREADY is held until accepted. A demand
 allocation in F2 in cycle t is therefore on the channel in cycle t+1, and the
 second line of the same block in cycle t+2. An MSHR made stale by ``fence.i``
 before its AR still issues the AR and drains both beats, unless its check
-finds the line denied.
+finds the line denied or a re-arm adopts the AR. A re-armed MSHR presents its
+AR with the same timing as an allocation.
 
 R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle. A beat accepted in cycle r
@@ -551,8 +597,6 @@ The move record is like an MSHR and takes part in the same checks:
        in the start cycle like a demand allocation
    * - buffer line
      - the line it reads, held until the record frees
-   * - stale
-     - set by ``fence.i`` while the record is live
 
 A move started in cycle t writes half 0 through the refill write path in
 cycle t+1 at the earliest and half 1 one cycle after that at the earliest.
@@ -569,8 +613,8 @@ lives in the L1I. Until then the line stays in the buffer, so that a block
 whose F0 read sampled the L1I valid bits before the second write still takes
 it from the buffer and keeps the timing of a hit (a redirect to it is
 delivered in cycle 5). The release waits, and the record stays done, while a
-packet waiting for predecode takes the line. A stale record frees without
-clearing anything.
+packet waiting for predecode takes the line. ``fence.i`` frees the record
+at the end of its cycle without clearing anything.
 
 From its start until it frees, the move record holds its way in its set (no
 demand, prefetch or move victim takes it), holds its buffer line (no prefetch
@@ -617,13 +661,15 @@ prefetch class keeps its L1I way.
 
 ``fence.i`` clears every valid bit of the buffer in the cycle it is accepted,
 and every valid line that was unused counts as ``PF_UNUSED`` (up to 16 in one
-cycle). It makes every live prefetch MSHR and the move record stale. A stale
-move writes nothing more, steps through its remaining writes one per cycle
-without the macro port, and keeps its way and buffer line until it frees. A
+cycle). It makes every live MSHR and the move record stale, also a record
+started in the fence's own cycle, and the valid clear of the fence wins over
+a valid set in that cycle. A stale MSHR writes nothing to the buffer and
+holds no buffer line. The move record is freed at the end of the fence's
+cycle, together with its way and buffer line, and writes nothing more. A
 ``fence.i`` between the two writes of a move therefore leaves the victim way
-invalid (the first write cleared it and the second writes nothing). A later
-fetch of the line misses, waits for the move to free if it is still live,
-and fetches the line again from the L2.
+invalid (the first write cleared it and the second is never made). A later
+fetch of the line misses and fetches the line again from the L2. No move
+starts in the cycle of a ``fence.i``.
 
 Interface with the prefetch engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -632,8 +678,10 @@ The engine allocates through the miss unit's prefetch port (``pf_valid``,
 ``pf_line``, ``pf_set``, ``pf_crit``, ``pf_accept`` and ``pf_match``) in both
 variants. In variant B ``pf_set`` is ignored, and ``pf_match`` is high, with
 ``pf_accept`` low, for a line that is valid in the buffer or held by any
-record (MSHR or move, live, finished or stale), so that the engine drops the
-line instead of trying it again. The engine's own ``pf_buffer_hit`` input is
+record (MSHR or move, live or finished) other than a stale MSHR that the
+prefetch can re-arm, so that the engine drops the line instead of trying it
+again. A stale MSHR whose ID owes more than 5 beats also raises
+``pf_match``. The engine's own ``pf_buffer_hit`` input is
 therefore tied low, and the buffer is compared with ``pf_line`` in the cycle
 of the request.
 
@@ -879,9 +927,9 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
 - ``dmi_ic_valid`` has a third read port, so the probe samples the valid
   bits of its set in the cycle of its tag read.
 - Requests enter the miss unit on ``pf_valid``, ``pf_line``, ``pf_set`` and
-  ``pf_crit``. ``pf_accept`` allocates an MSHR in that cycle. ``pf_match``
-  says that some MSHR (live, finished or stale) already holds the line, and
-  the engine then drops it.
+  ``pf_crit``. ``pf_accept`` allocates or re-arms an MSHR in that cycle.
+  ``pf_match`` says that some record already holds the line and cannot be
+  re-armed by it, and the engine then drops it.
 - The miss unit keeps two bits per MSHR. Origin is set when the engine
   allocated it. Untouched is set with origin and cleared by the first demand
   merge, and a later conversion back to the prefetch class leaves it clear.

@@ -261,10 +261,29 @@ the decode port stays idle until the following redirect.
 
 Outcome when a fence meets work in flight:
 
-* A line whose miss was in flight at ``fence.i`` never becomes valid from that
-  miss. Its AXI burst still completes. A later fetch of the same line waits
-  until the stale miss has finished and then issues a new AR, so a line never
-  has two ARs outstanding.
+* ``fence.i`` makes every miss in flight and the move in flight (variant B)
+  stale, also one started in the fence's own cycle. Its clear of the valid
+  bits wins over a refill or move that sets a valid bit in that cycle.
+* From the cycle after the fence a stale miss writes no data, tag, valid bit,
+  prefetched mark or prefetch buffer line, and it holds no L1I way and no
+  buffer line. It keeps its MSHR, its line and its AXI ID until its burst has
+  been received, so every AR still gets exactly one burst. A stale move is
+  free from the cycle after the fence.
+* A demand or a prefetch for a line that a stale miss holds re-arms that MSHR
+  instead of waiting for it. The MSHR leaves the stale state and takes a
+  victim way (or buffer line) as a new miss does. When the stale request's AR
+  had not been accepted before the re-arm cycle, that AR serves the re-armed
+  request, because the L2 answers it after the fence. Otherwise the MSHR sends
+  a new AR on its own ID, a demand one at the same time as a new demand miss
+  would, and the beats still owed to the stale request are discarded as for a
+  reclaimed MSHR (see the AXI4 read port). A line therefore has at most one
+  MSHR, stale or not, and the AR timing of a demand miss holds after a
+  ``fence.i``.
+* A demand waits for the stale miss to finish, and then misses again, only
+  when every way of its set is held or the MSHR's ID already owes more than 5
+  beats. A prefetch in that case is not accepted: ``pf_match`` is high when
+  the ID owes too many beats, and otherwise the engine presents the line
+  again, as for any prefetch that finds no room.
 * A walk in flight at ``sfence.vma`` or at a change of ``csr_satp`` is
   dropped when it returns, and the lookup is repeated with a new L2 TLB
   request.
@@ -492,6 +511,9 @@ and abandoned demand misses):
 - The reclaimed request no longer holds its line, so a later miss to that
   line allocates again and sends a new AR, possibly while the discarded burst
   is still outstanding on the other ID.
+- A re-armed MSHR (see the fence port) whose stale AR was accepted owes the
+  beats of that burst not yet received in the same way, and beats of it that
+  were received but not yet written are discarded too.
 
 An MSHR can be reclaimed while it is of the prefetch class, is not
 presenting its AR, has had no beat of its own burst (nor one in the lookup
@@ -797,6 +819,10 @@ Where requests meet
      - the victim way is fixed when the miss is allocated and is never one that another miss in flight holds; the lookup sees either the old line or a miss, never a mixed line
    * - ``fence.i`` and misses in flight
      - see the fence port; no line filled by a miss that was in flight becomes valid
+   * - ``fence.i`` and a refill or move write that sets a valid bit in the same cycle
+     - the fence wins and the line is left invalid
+   * - a demand or prefetch for a line that a stale miss holds
+     - the stale MSHR is re-armed and keeps being the line's only MSHR; its owed beats are discarded
    * - ``sfence.vma`` or a ``satp`` change and a walk in flight
      - the walk's response is dropped and the lookup is repeated
    * - commit and redirect in one cycle
@@ -818,6 +844,6 @@ Where requests meet
    * - backend redirect and a move write in one cycle (variant B)
      - the redirect's L1I read goes first and the move write waits, as a refill write does
    * - ``fence.i`` and a move in flight (variant B)
-     - the moved line never becomes valid in the L1I from that move, the buffer is emptied, and the next fetch of the line reads it from the L2
+     - the moved line never becomes valid in the L1I from that move, the move is free from the next cycle, the buffer is emptied, and the next fetch of the line reads it from the L2
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above

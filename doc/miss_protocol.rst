@@ -197,20 +197,20 @@ them.
 Records and victims
 
 1. The move of a line from the prefetch buffer into the L1I is done by a
-   record like an MSHR, holding the line, the victim way, the buffer line it
-   reads and a stale bit. It takes part in the fence.i, duplicate-line and
-   victim checks exactly like an MSHR, from its start until its visibility
-   window ends.
+   record like an MSHR, holding the line, the victim way and the buffer line
+   it reads. It takes part in the duplicate-line and victim checks exactly
+   like an MSHR, from its start until its visibility window ends. A fence.i
+   frees it at the end of the fence's cycle (rule 12).
 2. A move holds the prefetch buffer line it reads until it frees. No prefetch
-   refill is allocated to that line meanwhile, and fence.i does not release
-   it.
+   refill is allocated to that line meanwhile.
 3. A move starts only when the move record is free, some way of the set is
    unheld, its buffer line is held by nothing else, and no MSHR or move holds
    the line. Otherwise the block is still delivered from the buffer and the
    line stays there for a later use.
-4. Every record (MSHR or move, stale or not) holds its victim way or buffer
-   line from allocation until it frees, and the victim is chosen among ways
-   that no record holds.
+4. Every record (MSHR or move) holds its victim way or buffer line from
+   allocation until it frees or becomes stale, and the victim is chosen among
+   ways that no such record holds. A stale record holds no way and no buffer
+   line, because it never writes again (rule 11).
 5. At most one allocation (MSHR or move) is made per cycle. A probe at Q1
    drops its line in any cycle in which F2 allocates an MSHR or starts a
    move.
@@ -225,15 +225,15 @@ Lookups
    delivers (and may start a move). A live MSHR for the line that has not
    finished writing takes a merge (a prefetch MSHR becomes demand, and counts
    as late on the first merge into one the engine allocated) and the block
-   parks on it. A record that has finished writing, or
-   a live move, makes the block replay from F0. A stale record for the line
-   parks the block until that record frees, and the block then replays. With
-   no free MSHR or no unheld way the block replays. Otherwise an MSHR is
-   allocated and the block parks.
-9. Q1 drops its line on a tag copy hit, a prefetch buffer hit, any record
-   for the line (live, finished or stale, MSHR or move), the cap, no free
-   MSHR, fewer than two unheld ways (variant F) or no unheld buffer line
-   (variant B).
+   parks on it. A stale MSHR for the line is re-armed (rule 18) and the block
+   parks on it. A record that has finished writing and is not stale, or a
+   live move, makes the block replay from F0. With no free MSHR or no unheld
+   way the block replays. Otherwise an MSHR is allocated and the block parks.
+9. Q1 re-arms a stale MSHR for its line when a prefetch allocation would be
+   allowed apart from the free MSHR (rule 18). Otherwise it drops its line on
+   a tag copy hit, a prefetch buffer hit, any other record for the line
+   (live or finished, MSHR or move), the cap, no free MSHR, fewer than two
+   unheld ways (variant F) or no unheld buffer line (variant B).
 
 The prefetch engine keeps a line that Q1 can neither allocate nor drop (cap,
 no free MSHR, fewer than two unheld ways, or a demand allocation in that
@@ -247,10 +247,13 @@ Refill
     its response. A beat with an error response writes no data. The valid
     bit sets with the second write only when neither beat had an error and
     the record is not stale.
-11. A stale record writes nothing, but it drains its beats, keeps its way,
-    its ID and its place in the MSHR and cap counts, and frees only after its
-    last beat, unless a demand lookup reclaims it (rule 16).
-12. A fence.i in the same cycle as a second write wins, so the line is left
+11. A stale MSHR writes nothing from the cycle after the fence.i, but it
+    drains its beats, keeps its line, its ID and its place in the MSHR and
+    cap counts, and frees only after its last beat, unless a lookup re-arms
+    it (rule 18) or a demand lookup reclaims it (rule 16).
+12. A fence.i makes every live record stale, also one allocated or started in
+    the fence's own cycle, and a stale move frees at the end of that cycle. A
+    fence.i in the same cycle as a second write wins, so the line is left
     invalid. A move leaves its line valid in the buffer until the record
     frees, so that a block that read the L1I before the second write still
     hits in the buffer. The L1I is looked up first, so the two copies, which
@@ -283,6 +286,24 @@ Reclaim and drain
     They are marked when they enter the beat buffer and leave it without the
     write port, writing nothing. With ``DRAIN_OWED`` false an owed beat is
     written as a beat of the new request, and ``miss_msg`` fails at once.
+
+Re-arm
+
+18. A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR
+    instead of waiting for it, so a line keeps at most one MSHR. The MSHR
+    leaves the stale state, takes a victim way (or buffer line) and touches
+    the PLRU as a new allocation does, and takes the class of the request
+    that re-armed it. A demand re-arm needs an unheld way, and a prefetch
+    re-arm needs what a prefetch allocation needs except a free MSHR.
+19. When the stale request's AR was not accepted before the re-arm cycle, the
+    re-armed MSHR keeps that AR, which the L2 accepts after the fence and
+    answers with current data. Otherwise the MSHR presents a new AR at once
+    on its own ID. The beats of the stale burst not yet received are added to
+    the ID's drain count (rule 17), and those already received but not yet
+    written leave the beat buffer without writing, because each beat carries
+    the MSHR's request generation. A re-arm needs the ID to owe at most 5
+    beats. Otherwise a demand waits for the stale MSHR to free and replays,
+    and a prefetch drops its line.
 
 Findings
 --------
@@ -375,11 +396,22 @@ model is set to return beats in the order given.
    * - stale_then_demand
      - Prefetch X in flight, fence.i, demand X before the prefetch burst
        ends.
-     - The demand waits until the stale MSHR frees, then allocates a second
-       AR for X. X becomes valid with the new code only.
+     - The demand re-arms the stale MSHR, whose new AR for X is on the
+       channel in the cycle after the lookup, on the same ID. The stale
+       beats are discarded. X becomes valid with the new code only.
    * - wake_on_free
-     - Demand X finds a stale MSHR for X and waits.
-     - The block replays when that MSHR frees, and is delivered.
+     - Demand X finds a stale MSHR for X whose ID owes more than 5 beats.
+     - The block waits, replays when that MSHR frees, and is delivered.
+   * - fence_same_cycle
+     - Variant B. A move starts, or a refill sets its valid bit, in the cycle
+       of the fence.i.
+     - No way holds X valid after the fence. The move is free in the next
+       cycle.
+   * - four_stale_one_set
+     - Three prefetches and a demand hold the four ways of one set, then
+       fence.i, then a demand to a fifth line of that set.
+     - The stale MSHRs hold no way, so the demand allocates at once and its
+       AR is on the channel in the cycle after the lookup.
    * - wake_on_resources
      - Both MSHRs live for other lines of the set (one of them an abandoned
        demand), then demand a third line.
