@@ -21,7 +21,6 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] to_buffer_reg,
     input logic [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg,
     input logic                             mv_live,
-    input logic                             mv_stale_reg,
     input logic [               LINE_W-1:0] mv_line_reg,
     input logic [           `DMI_SET_W-1:0] mv_set_reg,
     input logic [           `DMI_WAY_W-1:0] mv_way_reg,
@@ -38,6 +37,13 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] convert,
     input logic                             lk_fire,
     input logic [                      1:0] lk_need,
+    input logic [         2*`DMI_SET_W-1:0] lk_set,
+    input logic [          `DMI_WAYS-1:0] held_lo,
+    input logic [          `DMI_WAYS-1:0] held_hi,
+    input logic                             rearm_lo,
+    input logic                             rearm_hi,
+    input logic [           MSHR_COUNT-1:0] rearm_now,
+    input logic [           MSHR_COUNT-1:0] rearm_ok,
     input logic [           MSHR_COUNT-1:0] match_lo,
     input logic [           MSHR_COUNT-1:0] match_hi,
     input logic                             want_lo,
@@ -93,8 +99,9 @@ module dmi_miss_checker #(
     return 1'b0;
   endfunction
 
+  // A stale MSHR never writes again, so only the others hold a way
   function automatic bit fills_way(int i);
-    return live[i] && !uncached_reg[i] && !to_buffer_reg[i];
+    return live[i] && !stale_reg[i] && !uncached_reg[i] && !to_buffer_reg[i];
   endfunction
 
   function automatic bit duplicate_way();
@@ -113,11 +120,11 @@ module dmi_miss_checker #(
 
   function automatic bit duplicate_buffer_line();
     for (int i = 0; i < MSHR_COUNT; i++) begin
-      if (live[i] && to_buffer_reg[i] && mv_live &&
+      if (live[i] && !stale_reg[i] && to_buffer_reg[i] && mv_live &&
           entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W] == mv_entry_reg)
         return 1'b1;
       for (int j = i + 1; j < MSHR_COUNT; j++)
-      if (live[i] && live[j] && to_buffer_reg[i] && to_buffer_reg[j] &&
+      if (live[i] && live[j] && !stale_reg[i] && !stale_reg[j] && to_buffer_reg[i] && to_buffer_reg[j] &&
             entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W] == entry_reg[j*PB_ENTRY_W+:PB_ENTRY_W])
         return 1'b1;
     end
@@ -136,6 +143,42 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst) !duplicate_way())
   else $error("two MSHRs fill one way of a set");
 
+  // STALE RECORDS: they hold no way, and every other live record holds its own
+  function automatic logic [`DMI_WAYS-1:0] held_in(logic [`DMI_SET_W-1:0] set);
+    logic [`DMI_WAYS-1:0] held = '0;
+    if (mv_live && mv_set_reg == set) held[mv_way_reg] = 1'b1;
+    for (int i = 0; i < MSHR_COUNT; i++)
+    if (fills_way(i) && set_reg[i*`DMI_SET_W+:`DMI_SET_W] == set)
+      held[way_reg[i*`DMI_WAY_W+:`DMI_WAY_W]] = 1'b1;
+    return held;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst)
+                   held_lo == held_in(lk_set[0+:`DMI_SET_W]) &&
+                   held_hi == held_in(lk_set[`DMI_SET_W+:`DMI_SET_W]))
+  else $error("held ways differ from the live records that are not stale");
+
+  // A lookup that finds a stale MSHR of its line with a way to give and drain
+  // room re-arms it instead of waiting
+  assert property (@(posedge clk) disable iff (rst)
+                   lk_fire && lk_need[0] && (|(match_lo & rearm_ok)) && !(&held_lo) |-> rearm_lo)
+  else $error("lookup waited for a stale MSHR that it could re-arm");
+  assert property (@(posedge clk) disable iff (rst)
+                   lk_fire && lk_need[1] && (|(match_hi & rearm_ok)) && !(&held_hi) |-> rearm_hi)
+  else $error("lookup waited for a stale MSHR that it could re-arm");
+
+  // A demand re-arm competes for the AR channel in the next cycle, or has its
+  // stale AR accepted by then
+  for (genvar g = 0; g < MSHR_COUNT; g++) begin : g_rearm
+    assert property (@(posedge clk) disable iff (rst)
+                     rearm_now[g] && !fencei |=> live[g] && !stale_reg[g] &&
+                     (state_reg[g*3+:3] inside {3'd1, 3'd2, ST_DATA}))
+    else $error("re-armed MSHR %0d not presenting or owning its AR", g);
+  end
+
+  cover property (@(posedge clk) disable iff (rst) rearm_lo || rearm_hi);
+  cover property (@(posedge clk) disable iff (rst) |(rearm_now & ~{MSHR_COUNT{rearm_lo || rearm_hi}}));
+
   // PREFETCH CAP AND DEMAND RESERVE
   // An abandoned demand MSHR joins the prefetch class even past the cap, so
   // the cap holds for the MSHRs that the engine allocated and still owns.
@@ -145,7 +188,7 @@ module dmi_miss_checker #(
     if (rst) begin
       converted <= '0;
     end else begin
-      converted <= live & (converted | convert) & ~reclaim_now;
+      converted <= live & (converted | convert) & ~reclaim_now & ~rearm_now;
     end
   end
 
@@ -251,24 +294,32 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst) beat_full |-> !m_axi_rready)
   else $error("RREADY high with the beat buffer full");
 
-  // FENCE.I: a stale MSHR never makes its line valid
+  // FENCE.I: a stale MSHR never writes, and nothing sets a valid bit beside the fence
   assert property (@(posedge clk) disable iff (rst)
-                   fill_valid_set |-> (fill_move ? !mv_stale_reg : !stale_reg[fill_id]) && !fencei)
+                   fill_valid_set |-> (fill_move || !stale_reg[fill_id]) && !fencei)
   else $error("stale fill made a line valid");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   (fill_data_we || fill_tag_we) && !fill_move |-> !stale_reg[fill_id])
+  else $error("stale MSHR wrote the L1I macros");
+
+  assert property (@(posedge clk) disable iff (rst) pb_wr_en |-> !stale_reg[fill_id])
+  else $error("stale MSHR wrote the prefetch buffer");
 
   assert property (@(posedge clk) disable iff (rst)
                    pb_wr_en && pb_wr_set_valid |-> !stale_reg[fill_id] && !fencei)
   else $error("stale refill made a prefetch buffer line valid");
 
-  assert property (@(posedge clk) disable iff (rst) mv_clear |-> mv_done && !mv_stale_reg)
+  assert property (@(posedge clk) disable iff (rst) mv_clear |-> mv_done)
   else $error("buffer line cleared before the move finished");
 
-  // A stale move writes nothing, and fence.i made every record live at the time stale
-  assert property (@(posedge clk) disable iff (rst) fill_move |-> !mv_stale_reg)
-  else $error("stale move wrote the L1I");
+  // A move that fence.i makes stale, also one started in its cycle, frees at once
+  assert property (@(posedge clk) disable iff (rst) fencei |=> !mv_live)
+  else $error("move survived fence.i");
 
-  assert property (@(posedge clk) disable iff (rst) fencei && mv_live |=> !mv_live || mv_stale_reg)
-  else $error("move survived fence.i without its stale bit");
+  // fence.i makes every MSHR live at the end of its cycle stale
+  assert property (@(posedge clk) disable iff (rst) fencei |=> (live & ~stale_reg) == '0)
+  else $error("MSHR survived fence.i without its stale bit");
 
   // UNCACHED LINE BUFFERS: a delivered or dropped head block leaves nothing behind
   for (genvar k = 0; k < 2; k++) begin : g_uc

@@ -140,11 +140,14 @@ module dmi_miss #(
   localparam WAY_W = `DMI_WAY_W;
   localparam WAYS = `DMI_WAYS;
   localparam ST_W = 3;
-  localparam BEAT_W = 1 + IDX_W + 1 + `DMI_AXI_DATA_W;
+  localparam GEN_W = 2;
+  localparam BEAT_W = 1 + IDX_W + GEN_W + 1 + `DMI_AXI_DATA_W;
   localparam COUNT_W = IDX_W + 1;
   localparam [COUNT_W-1:0] PF_CAP = PF_MSHR_CAP;
   localparam BUFFERED = (VARIANT != 0);
   localparam [DRAIN_W-1:0] DRAIN_ROOM = {DRAIN_W{1'b1}} - 2'd2;  // most beats owed before a reclaim
+  localparam [DRAIN_W-1:0] OWED_ONE = 1;
+  localparam [DRAIN_W-1:0] OWED_TWO = 2;
 
   // MSHR STATES
   localparam [ST_W-1:0] ST_FREE = 3'd0;
@@ -184,6 +187,10 @@ module dmi_miss #(
   reg [MSHR_COUNT*PB_ENTRY_W-1:0] entry_next;
   reg [MSHR_COUNT-1:0] rbeat_reg;  // a beat of its own burst accepted
   reg [MSHR_COUNT-1:0] rbeat_next;
+  reg [MSHR_COUNT-1:0] rboth_reg;  // both beats of its own burst accepted
+  reg [MSHR_COUNT-1:0] rboth_next;
+  reg [MSHR_COUNT*GEN_W-1:0] gen_reg;  // re-arm count, carried by each beat
+  reg [MSHR_COUNT*GEN_W-1:0] gen_next;
 
   // RECLAIM AND DRAIN
   reg [MSHR_COUNT-1:0] reclaim_reg;  // prefetch class, no beat accepted, drain room
@@ -195,7 +202,6 @@ module dmi_miss #(
   wire mv_live;
   wire mv_done;
   wire mv_half_reg;
-  wire mv_stale_reg;
   wire [LINE_W-1:0] mv_line_reg;
   wire [SET_W-1:0] mv_set_reg;
   wire [WAY_W-1:0] mv_way_reg;
@@ -246,10 +252,12 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] match_pf;
   reg [     IDX_W-1:0] match_lo_idx;
   reg [     IDX_W-1:0] match_hi_idx;
+  reg [     IDX_W-1:0] match_pf_idx;
 
   always @(*) begin
     match_lo_idx = {IDX_W{1'b0}};
     match_hi_idx = {IDX_W{1'b0}};
+    match_pf_idx = {IDX_W{1'b0}};
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       match_lo[i] = live[i] && (line_reg[i*LINE_W+:LINE_W] == lk_line[0+:LINE_W]);
       match_hi[i] = live[i] && (line_reg[i*LINE_W+:LINE_W] == lk_line[LINE_W+:LINE_W]);
@@ -260,6 +268,18 @@ module dmi_miss #(
       if (match_hi[i]) begin
         match_hi_idx = match_hi_idx | i[IDX_W-1:0];
       end
+      if (match_pf[i]) begin
+        match_pf_idx = match_pf_idx | i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // STALE MSHRS THAT A LOOKUP CAN RE-ARM
+  reg [MSHR_COUNT-1:0] rearm_ok;
+
+  always @(*) begin
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      rearm_ok[i] = stale_reg[i] && (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
     end
   end
 
@@ -354,16 +374,25 @@ module dmi_miss #(
   wire [MSHR_COUNT-1:0] alloc_lo_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_lo} << alloc_lo_idx;
   wire [MSHR_COUNT-1:0] alloc_hi_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_hi} << alloc_hi_idx;
   wire [MSHR_COUNT-1:0] reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;
+
+  // A stale MSHR of the line is re-armed when the set has a way to give it
+  wire rearm_lo = lk_fire && lk_need[0] && (|(match_lo & rearm_ok)) && !(&held_lo);
+  wire rearm_hi = lk_fire && lk_need[1] && (|(match_hi & rearm_ok)) && !(&held_hi);
+  wire take_lo = alloc_lo || rearm_lo;
+  wire take_hi = alloc_hi || rearm_hi;
+  wire [IDX_W-1:0] take_lo_idx = alloc_lo ? alloc_lo_idx : match_lo_idx;
+  wire [IDX_W-1:0] take_hi_idx = alloc_hi ? alloc_hi_idx : match_hi_idx;
+
   wire [1:0] wait_free_now = {
-    mv_match_hi || (|(match_hi & (stale_reg | done_st))),
-    mv_match_lo || (|(match_lo & (stale_reg | done_st)))
+    mv_match_hi || ((|(match_hi & (stale_reg | done_st))) && !rearm_hi),
+    mv_match_lo || ((|(match_lo & (stale_reg | done_st))) && !rearm_lo)
   };
-  wire [1:0] own_now = lk_need & {|match_hi, |match_lo} & ~wait_free_now;
+  wire [1:0] own_now = lk_need & {|match_hi, |match_lo} & ~wait_free_now & ~{rearm_hi, rearm_lo};
 
   assign lk_match = {mv_match_hi || (|match_hi), mv_match_lo || (|match_lo)};
   assign lk_move = {mv_match_hi, mv_match_lo};
   assign lk_wait_free = wait_free_now;
-  assign lk_alloc = {alloc_hi, alloc_lo};
+  assign lk_alloc = {take_hi, take_lo};
   assign lk_merge = {
     own_now[1] && !(|(match_hi & demand_reg)), own_now[0] && !(|(match_lo & demand_reg))
   };
@@ -392,9 +421,16 @@ module dmi_miss #(
   // a buffer line that no record holds, and it waits for any buffer use.
   // pf_yield gives these from F2's block before its flushes, so a prefetch
   // also waits when a redirect drops that block.
-  wire pf_room = free_any && (pf_count < PF_CAP) && (BUFFERED ? pb_room : pf_two_unheld);
-  assign pf_match = (|match_pf) || mv_match_pf || (BUFFERED && pb_probe_hit);
+  wire pf_rearm = |(match_pf & rearm_ok);
+  wire pf_room = (free_any || pf_rearm) && (pf_count < PF_CAP) &&
+      (BUFFERED ? pb_room : pf_two_unheld);
+  assign pf_match = (|(match_pf & ~rearm_ok)) || mv_match_pf || (BUFFERED && pb_probe_hit);
   wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !pf_match && pf_room;
+  wire [IDX_W-1:0] pf_idx = pf_rearm ? match_pf_idx : first_free;
+
+  wire [MSHR_COUNT-1:0] rearm_now = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
+      ({{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx) |
+      ({{(MSHR_COUNT - 1) {1'b0}}, pf_take && pf_rearm} << match_pf_idx);
 
   assign pf_accept = pf_take && !rst;
   assign pb_alloc  = BUFFERED && pf_take;
@@ -405,7 +441,7 @@ module dmi_miss #(
   always @(*) begin
     held_buffer = {PB_LINES{1'b0}};
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (live[i] && to_buffer_reg[i]) begin
+      if (live[i] && to_buffer_reg[i] && !stale_reg[i]) begin
         held_buffer[entry_reg[i*PB_ENTRY_W+:PB_ENTRY_W]] = 1'b1;
       end
     end
@@ -423,6 +459,7 @@ module dmi_miss #(
       .clk          (clk),
       .rst          (rst),
       .live         (live),
+      .stale_reg    (stale_reg),
       .uncached_reg (uncached_reg),
       .to_buffer_reg(to_buffer_reg),
       .set_reg      (set_reg),
@@ -438,8 +475,8 @@ module dmi_miss #(
       .victim_lo    (victim_lo),
       .victim_hi    (victim_hi),
       .victim_pf    (victim_pf),
-      .alloc_lo     (alloc_lo),
-      .alloc_hi     (alloc_hi),
+      .alloc_lo     (take_lo),
+      .alloc_hi     (take_hi),
       .mv_start_lo  (mv_start_lo),
       .mv_start_hi  (mv_start_hi),
       .pf_accept    (pf_take),
@@ -501,9 +538,12 @@ module dmi_miss #(
   // REFILL WRITE
   wire head_drop = head_beat[BEAT_W-1];
   wire [IDX_W-1:0] head_id = head_beat[BEAT_W-2-:IDX_W];
+  wire [GEN_W-1:0] head_gen = head_beat[`DMI_AXI_DATA_W+1+:GEN_W];
   wire head_err = head_beat[`DMI_AXI_DATA_W];
-  wire head_own = head_valid && !head_drop;
-  wire drop_pop = head_valid && head_drop;
+
+  // A beat of a request that a re-arm replaced carries the old generation
+  wire head_own = head_valid && !head_drop && (head_gen == gen_reg[head_id*GEN_W+:GEN_W]);
+  wire drop_pop = head_valid && !head_own;
   wire wr_stale = stale_reg[head_id];
   wire wr_unc = uncached_reg[head_id];
   wire wr_buf = head_own && !wr_stale && to_buffer_reg[head_id];
@@ -552,7 +592,6 @@ module dmi_miss #(
       .mv_live     (mv_live),
       .mv_done     (mv_done),
       .mv_half_reg (mv_half_reg),
-      .mv_stale_reg(mv_stale_reg),
       .mv_line_reg (mv_line_reg),
       .mv_set_reg  (mv_set_reg),
       .mv_way_reg  (mv_way_reg),
@@ -578,7 +617,7 @@ module dmi_miss #(
 
   assign mv_entry = mv_entry_reg;
   assign mv_half = mv_half_reg;
-  assign mv_clear = mv_release && !mv_stale_reg;
+  assign mv_clear = mv_release;
 
   // BUFFER REFILL WRITE
   assign pb_wr_en = wr_fire && wr_buf;
@@ -598,7 +637,7 @@ module dmi_miss #(
       .clk       (clk),
       .rst       (rst),
       .push      (r_fire),
-      .push_data ({r_drop, r_id, m_axi_rresp[1], m_axi_rdata}),
+      .push_data ({r_drop, r_id, gen_reg[r_id*GEN_W+:GEN_W], m_axi_rresp[1], m_axi_rdata}),
       .full      (beat_full),
       .pop       (wr_fire || drop_pop),
       .head_valid(head_valid),
@@ -623,6 +662,8 @@ module dmi_miss #(
     to_buffer_next = to_buffer_reg;
     entry_next = entry_reg;
     rbeat_next = rbeat_reg;
+    rboth_next = rboth_reg;
+    gen_next = gen_reg;
     drain_next = drain_reg;
 
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
@@ -638,6 +679,7 @@ module dmi_miss #(
 
       if (r_fire && !r_drop && (r_id == i[IDX_W-1:0])) begin
         rbeat_next[i] = 1'b1;
+        rboth_next[i] = rbeat_reg[i];
       end
 
       // owed beats, two more for a reclaimed request whose AR went out
@@ -675,10 +717,19 @@ module dmi_miss #(
         stale_next[i] = 1'b1;
       end
 
-      if ((alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) ||
-          (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0]))) begin
+      // beats of a re-armed request still owed or still in the beat buffer
+      if (rearm_now[i] && (data_st[i] || done_st[i])) begin
+        gen_next[i*GEN_W+:GEN_W] = gen_reg[i*GEN_W+:GEN_W] + 1'b1;
+        if (data_st[i] && !rboth_next[i]) begin
+          drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] +
+              (rbeat_next[i] ? OWED_ONE : OWED_TWO);
+        end
+      end
+
+      if ((take_lo && (take_lo_idx == i[IDX_W-1:0])) ||
+          (take_hi && (take_hi_idx == i[IDX_W-1:0]))) begin
         state_next[i*ST_W+:ST_W] = ST_CHECK;
-        if (alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) begin
+        if (take_lo && (take_lo_idx == i[IDX_W-1:0])) begin
           line_next[i*LINE_W+:LINE_W] = lk_line[0+:LINE_W];
           set_next[i*SET_W+:SET_W] = lk_set[0+:SET_W];
           way_next[i*WAY_W+:WAY_W] = victim_lo;
@@ -692,16 +743,17 @@ module dmi_miss #(
           slot_next[i] = 1'b1;
         end
         demand_next[i] = 1'b1;
-        stale_next[i] = 1'b0;
+        stale_next[i] = fencei;
         uncached_next[i] = 1'b0;
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;
         hold_next[i] = 1'b0;
         to_buffer_next[i] = 1'b0;
         rbeat_next[i] = 1'b0;
+        rboth_next[i] = 1'b0;
       end
 
-      if (pf_take && (first_free == i[IDX_W-1:0])) begin
+      if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = ST_AR;
         line_next[i*LINE_W+:LINE_W] = pf_line;
         set_next[i*SET_W+:SET_W] = pf_set;
@@ -709,7 +761,7 @@ module dmi_miss #(
         crit_next[i] = pf_crit;
         slot_next[i] = 1'b0;
         demand_next[i] = 1'b0;
-        stale_next[i] = 1'b0;
+        stale_next[i] = fencei;
         uncached_next[i] = 1'b0;
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;
@@ -717,6 +769,18 @@ module dmi_miss #(
         to_buffer_next[i] = BUFFERED;
         entry_next[i*PB_ENTRY_W+:PB_ENTRY_W] = pb_victim;
         rbeat_next[i] = 1'b0;
+        rboth_next[i] = 1'b0;
+      end
+
+      // A re-arm keeps an AR that was not accepted before this cycle, because
+      // the L2 takes it after the fence, and its fields while it is presented
+      if (rearm_now[i] && (ar_st[i] || check_st[i])) begin
+        state_next[i*ST_W+:ST_W] = check_st[i] ? (deny[i] ? ST_FREE : ST_AR) :
+            (ar_fire && (ar_sel == i[IDX_W-1:0])) ? ST_DATA : ST_AR;
+        uncached_next[i] = check_st[i] ? (!deny[i] && unc_now[i]) : uncached_reg[i];
+        if (presented[i]) begin
+          crit_next[i] = crit_reg[i];
+        end
       end
 
       reclaim_next[i] = ((state_next[i*ST_W+:ST_W] == ST_AR) ||
@@ -741,6 +805,8 @@ module dmi_miss #(
       to_buffer_reg <= {MSHR_COUNT{1'b0}};
       entry_reg <= {MSHR_COUNT * PB_ENTRY_W{1'b0}};
       rbeat_reg <= {MSHR_COUNT{1'b0}};
+      rboth_reg <= {MSHR_COUNT{1'b0}};
+      gen_reg <= {MSHR_COUNT * GEN_W{1'b0}};
       reclaim_reg <= {MSHR_COUNT{1'b0}};
       drain_reg <= {MSHR_COUNT * DRAIN_W{1'b0}};
       way_reg <= {MSHR_COUNT * WAY_W{1'b0}};
@@ -760,6 +826,8 @@ module dmi_miss #(
       to_buffer_reg <= to_buffer_next;
       entry_reg <= entry_next;
       rbeat_reg <= rbeat_next;
+      rboth_reg <= rboth_next;
+      gen_reg <= gen_next;
       reclaim_reg <= reclaim_next;
       drain_reg <= drain_next;
       way_reg <= way_next;
@@ -791,11 +859,11 @@ module dmi_miss #(
       .match_lo      (match_lo),
       .match_hi      (match_hi),
       .pf_accept     (pf_take),
-      .first_free    (first_free),
-      .alloc_lo      (alloc_lo),
-      .alloc_lo_idx  (alloc_lo_idx),
-      .alloc_hi      (alloc_hi),
-      .alloc_hi_idx  (alloc_hi_idx),
+      .first_free    (pf_idx),
+      .alloc_lo      (take_lo),
+      .alloc_lo_idx  (take_lo_idx),
+      .alloc_hi      (take_hi),
+      .alloc_hi_idx  (take_hi_idx),
       .origin_reg    (origin_reg),
       .untouched_reg (untouched_reg),
       .untouched_next(untouched_next)
@@ -840,11 +908,11 @@ module dmi_miss #(
           (touch_valid[1] && ({set_reg[i*SET_W+:SET_W], way_reg[i*WAY_W+:WAY_W]} ==
                               {touch_set[SET_W+:SET_W], touch_way[WAY_W+:WAY_W]}));
       marked_next[i] = marked_reg[i] && !used_now[i];
-      if (alloc_lo && (alloc_lo_idx == i[IDX_W-1:0])) begin
+      if (take_lo && (take_lo_idx == i[IDX_W-1:0])) begin
         marked_next[i] = marks_lo[victim_lo];
-      end else if (alloc_hi && (alloc_hi_idx == i[IDX_W-1:0])) begin
+      end else if (take_hi && (take_hi_idx == i[IDX_W-1:0])) begin
         marked_next[i] = marks_hi[victim_hi];
-      end else if (pf_take && (first_free == i[IDX_W-1:0])) begin
+      end else if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
         marked_next[i] = !BUFFERED && pf_marks[victim_pf] && !pf_victim_used;
       end
       if (fencei) begin

@@ -42,7 +42,6 @@ module dmi_miss_move #(
     output wire                  mv_live,
     output wire                  mv_done,
     output reg                   mv_half_reg,   // next half to write
-    output reg                   mv_stale_reg,
     output reg  [    LINE_W-1:0] mv_line_reg,
     output reg  [`DMI_SET_W-1:0] mv_set_reg,
     output reg  [`DMI_WAY_W-1:0] mv_way_reg,
@@ -63,7 +62,6 @@ module dmi_miss_move #(
   reg mv_half_next;
   reg mv_hold_reg;
   reg mv_hold_next;
-  reg mv_stale_next;
   reg [LINE_W-1:0] mv_line_next;
   reg [SET_W-1:0] mv_set_next;
   reg [WAY_W-1:0] mv_way_next;
@@ -91,27 +89,25 @@ module dmi_miss_move #(
 
   // MOVE WRITES
   // A move write takes the port after a redirect read and an L1I beat.
-  assign mv_go = mv_writing && !mv_stale_reg && !write_block && !beat_waiting;
-  wire mv_step = mv_writing && (mv_stale_reg || mv_go);
+  assign mv_go = mv_writing && !write_block && !beat_waiting;
 
   // The buffer line is cleared as the record frees, not at the second write,
   // so that a block whose F0 read came before the L1I valid bit still finds
   // the line in the buffer. The clear waits while a packet that takes the
   // line waits for predecode.
-  assign mv_release = mv_done && mv_hold_reg && (mv_stale_reg || !pb_protect[mv_entry_reg]);
+  assign mv_release = mv_done && mv_hold_reg && !pb_protect[mv_entry_reg];
 
   // MOVE NEXT STATE
   always @(*) begin
     mv_state_next = mv_state_reg;
     mv_half_next  = mv_half_reg;
     mv_hold_next  = mv_hold_reg;
-    mv_stale_next = mv_stale_reg || (fencei && mv_live);
     mv_line_next  = mv_line_reg;
     mv_set_next   = mv_set_reg;
     mv_way_next   = mv_way_reg;
     mv_entry_next = mv_entry_reg;
 
-    if (mv_step) begin
+    if (mv_go) begin
       mv_half_next = 1'b1;
       if (mv_half_reg) begin
         mv_state_next = MV_DONE;
@@ -130,11 +126,16 @@ module dmi_miss_move #(
       mv_state_next = MV_WRITE;
       mv_half_next  = 1'b0;
       mv_hold_next  = 1'b0;
-      mv_stale_next = 1'b0;
       mv_line_next  = mv_start_lo ? lk_line[0+:LINE_W] : lk_line[LINE_W+:LINE_W];
       mv_set_next   = mv_start_lo ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
       mv_way_next   = mv_start_lo ? victim_lo : victim_hi;
       mv_entry_next = mv_start_lo ? mv_req_lo : mv_req_hi;
+    end
+
+    // A move that fence.i makes stale, also one started in its cycle, writes
+    // nothing more, so it frees at once
+    if (fencei) begin
+      mv_state_next = MV_FREE;
     end
   end
 
@@ -143,7 +144,6 @@ module dmi_miss_move #(
       mv_state_reg <= MV_FREE;
       mv_half_reg  <= 1'b0;
       mv_hold_reg  <= 1'b0;
-      mv_stale_reg <= 1'b0;
       mv_set_reg   <= {SET_W{1'b0}};
       mv_way_reg   <= {WAY_W{1'b0}};
       mv_entry_reg <= {PB_ENTRY_W{1'b0}};
@@ -151,7 +151,6 @@ module dmi_miss_move #(
       mv_state_reg <= mv_state_next;
       mv_half_reg  <= mv_half_next;
       mv_hold_reg  <= mv_hold_next;
-      mv_stale_reg <= mv_stale_next;
       mv_set_reg   <= mv_set_next;
       mv_way_reg   <= mv_way_next;
       mv_entry_reg <= mv_entry_next;

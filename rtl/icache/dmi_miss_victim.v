@@ -10,6 +10,7 @@ module dmi_miss_victim #(
 
     // RECORDS
     input wire [           MSHR_COUNT-1:0] live,
+    input wire [           MSHR_COUNT-1:0] stale_reg,
     input wire [           MSHR_COUNT-1:0] uncached_reg,
     input wire [           MSHR_COUNT-1:0] to_buffer_reg,
     input wire [MSHR_COUNT*`DMI_SET_W-1:0] set_reg,
@@ -50,6 +51,7 @@ module dmi_miss_victim #(
   integer i;
 
   // WAYS HELD BY LIVE RECORDS
+  // A stale MSHR never writes again, so it holds no way.
   always @(*) begin
     held_lo = {WAYS{1'b0}};
     held_hi = {WAYS{1'b0}};
@@ -66,7 +68,7 @@ module dmi_miss_victim #(
       end
     end
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      if (live[i] && !uncached_reg[i] && !to_buffer_reg[i]) begin
+      if (live[i] && !stale_reg[i] && !uncached_reg[i] && !to_buffer_reg[i]) begin
         if (set_reg[i*SET_W+:SET_W] == lk_set[0+:SET_W]) begin
           held_lo[way_reg[i*WAY_W+:WAY_W]] = 1'b1;
         end
