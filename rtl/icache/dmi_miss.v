@@ -775,8 +775,8 @@ module dmi_miss #(
       // A re-arm keeps an AR that was not accepted before this cycle, because
       // the L2 takes it after the fence, and its fields while it is presented
       if (rearm_now[i] && (ar_st[i] || check_st[i])) begin
-        state_next[i*ST_W+:ST_W] = check_st[i] ? (deny[i] ? ST_FREE : ST_AR) :
-            (ar_fire && (ar_sel == i[IDX_W-1:0])) ? ST_DATA : ST_AR;
+        state_next[i*ST_W+:ST_W] = (ar_fire && (ar_sel == i[IDX_W-1:0])) ? ST_DATA :
+            (check_st[i] && deny[i]) ? ST_FREE : ST_AR;
         uncached_next[i] = check_st[i] ? (!deny[i] && unc_now[i]) : uncached_reg[i];
         if (presented[i]) begin
           crit_next[i] = crit_reg[i];
