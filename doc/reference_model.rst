@@ -174,7 +174,7 @@ mismatch, and so is an AR whose line was not allocated.
    * - transaction
      - model action
    * - ``ic_demand_miss``
-     - allocate the missing lines of the head block, choose and touch the victims
+     - allocate the missing lines of the head block, choose and touch the victims, and re-arm a stale record of a missing line
    * - AR
      - check the fields, a free ID, one AR per line, ``ARCACHE`` against the PMA and that the line misses, then bind the ID to the record
    * - first R beat of a cacheable fill
@@ -186,7 +186,7 @@ mismatch, and so is an AR whose line was not allocated.
    * - last beat written
      - free the record two cycles later, and give an error fault to the head block only when it is parked and allocated or merged the record in an earlier cycle
    * - ``fence.i``
-     - clear every valid bit and make every record stale
+     - clear every valid bit, make every record stale and free the move record
    * - ``ftq_flush_all``, a redirect, or a flush that drops the head block
      - discard uncached data still on its way
 
@@ -207,6 +207,15 @@ whose ID differs from that index is a mismatch. A lookup short of free MSHRs
 reclaims by the same candidate order. The reclaimed record leaves, an ID whose
 AR was out owes two beats that the model takes as discarded, and an engine
 prefetch that no demand merged into counts as unused.
+
+A stale record holds no way or buffer line. A lookup or an accepted prefetch
+of its line re-arms it when its ID owes at most 5 beats and, for a lookup, the
+set has an unheld way. A record whose AR was not accepted before the lookup
+cycle keeps that AR and takes the new victim, owner and class. Any other
+leaves, its ID owes the beats of its burst not yet received, its beats still
+in the beat buffer write nothing and do not end the MSHR, and a new record
+on the same MSHR index waits for a new AR. A prefetch that could re-arm a
+stale record and raises ``pf_match`` is a mismatch.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,12 +248,12 @@ its F2 cycle.
    * - ``ic_demand_miss``
      - a line valid in the buffer in the lookup cycle is not a miss
    * - ``fence.i``
-     - count one unused for every valid unused line, clear the buffer and make the move stale
+     - count one unused for every valid unused line, clear the buffer and free the move record
 
 A line is taken from the L1I first. A way that a move made valid after the
 block's F0 read was not seen by that read, so the line then comes from the
-buffer. A stale move steps through its writes one per cycle and writes
-nothing.
+buffer. A move write in the cycle of a ``fence.i`` still takes place, and the
+fence's clear wins over its valid set.
 
 A first beat does not wait for a packet that is accepted in its own cycle, so
 a packet can take a buffer line in the cycle in which the beat clears it. The
@@ -268,7 +277,7 @@ defines it:
    * - transaction
      - model action
    * - ``pf_valid``
-     - a line with a record must be matched (``pf_match``) and not accepted; ``pf_match`` without a record is a mismatch
+     - a line with a record must be matched (``pf_match``) and not accepted, unless the record is stale and can be re-armed; ``pf_match`` without a record is a mismatch
    * - ``pf_valid`` and ``pf_accept``
      - the line must not be valid in its set; allocate a record marked as the engine's, choose and touch its victim, count one issued
    * - demand merge into an engine record that no demand merged before

@@ -99,6 +99,7 @@ module dmi_icache_model #(
     int                          set;
     int                          way;        // -1 once the way is released
     int                          id;         // -1 until the AR is accepted
+    int                          ar_cycle;   // cycle the AR was accepted
     int                          slot;       // MSHR index, from the allocation rules
     int                          demand_until;  // last cycle of the demand class
     bit                          cacheable;
@@ -199,6 +200,8 @@ module dmi_icache_model #(
   int r_id_prev;
   int reclaims;
   int reclaims_drained;
+  int rearms;
+  int rearms_kept;
 
   // MISSES AND FETCH BUFFER
   miss_t  misses[$];
@@ -307,7 +310,7 @@ module dmi_icache_model #(
 
   function automatic bit way_held(input int set, input int way, input int at, input int slack);
     foreach (misses[m])
-      if (misses[m].set == set && misses[m].way == way
+      if (misses[m].set == set && misses[m].way == way && !misses[m].stale
           && (!misses[m].done || at <= misses[m].hold_until + slack))
         return 1'b1;
     return 1'b0;
@@ -510,6 +513,41 @@ module dmi_icache_model #(
     misses.delete(m);
   endfunction
 
+  // RE-ARM
+  // A demand or prefetch for the line of a stale MSHR re-arms it when its ID owes at most
+  // DrainRoom beats. Returns 1 when the record keeps its AR, which was not accepted before the
+  // lookup cycle, and is taken over by the caller. Otherwise the record leaves, the beats of its burst still to come
+  // are owed by the ID, and its beats waiting to be written no longer end the MSHR's burst.
+  function automatic bit rearmable(input int m);
+    return m >= 0 && !misses[m].move && misses[m].stale && misses[m].slot >= 0
+        && drain_before_r[misses[m].slot] <= DrainRoom;
+  endfunction
+
+  function automatic bit rearm(input int m, input int at);
+    int slot;
+    rearms++;
+    slot = misses[m].slot;
+    if (trace_set >= 0)
+      $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d beats %0d", cycle,
+               slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
+    if (misses[m].id < 0 || misses[m].ar_cycle >= at) begin
+      rearms_kept++;
+      misses[m].way         = -1;
+      misses[m].buffer_line = -1;
+      misses[m].stale   = 1'b0;
+      misses[m].dropped = 1'b0;
+      misses[m].merged  = 1'b0;
+      return 1'b1;
+    end
+    if (!misses[m].done) begin
+      drain[misses[m].id] += 2 - misses[m].beats;
+      if (misses[m].beats == 1) drain_second[misses[m].id] = 1'b1;
+    end
+    foreach (beat_queue[k]) if (beat_queue[k].slot == slot && !beat_queue[k].drained) beat_queue[k].slot = -1;
+    misses.delete(m);
+    return 1'b0;
+  endfunction
+
   // ALLOCATION
   function automatic void allocate(input line_t line, input int set, input int at, input int owner);
     miss_t miss;
@@ -566,7 +604,8 @@ module dmi_icache_model #(
 
   function automatic bit buffer_held(input int entry, input int at, input int slack);
     foreach (misses[m])
-      if (misses[m].buffer_line == entry && (!misses[m].done || at <= misses[m].hold_until + slack))
+      if (misses[m].buffer_line == entry && !misses[m].stale
+          && (!misses[m].done || at <= misses[m].hold_until + slack))
         return 1'b1;
     return 1'b0;
   endfunction
@@ -791,6 +830,27 @@ module dmi_icache_model #(
       if (line_miss(line[i], at) >= 0) begin
         m = line_miss(line[i], at);
         merged_slot[i] = misses[m].slot;
+        // re-arm a stale MSHR of the line when the set has a way to give it
+        if (rearmable(m) && plru_victim(set[i], at, 0) >= 0) begin
+          slot = misses[m].slot;
+          if (rearm(m, at)) begin
+            misses[m].way = plru_victim(set[i], at, 0);
+            plru_touch(set[i], misses[m].way, "re-arm");
+            misses[m].set          = set[i];
+            misses[m].owner        = head.serial;
+            misses[m].owner_cycle  = at;
+            misses[m].alloc_cycle  = at;
+            misses[m].demand_until = WritePending;
+            misses[m].engine       = 1'b0;
+            misses[m].buffer_line  = -1;
+          end else begin
+            allocate(line[i], set[i], at, head.serial);
+            misses[$].slot = slot;
+            slot_busy_until[slot] = WritePending;
+          end
+          explained++;
+          continue;
+        end
         // merge into a live MSHR still receiving data in the lookup cycle, else wait
         if (!misses[m].move && !misses[m].stale
             && (!misses[m].done || misses[m].hold_until - DoneCycles >= at)) begin
@@ -1010,6 +1070,7 @@ module dmi_icache_model #(
     int     first_set;  // set of the first line of this cycle's packet, or -1
     logic [2:0] first_plru;  // its tree before the packet's touches
     logic [2:0] hit_plru;  // its tree after them
+    bit     stale_line;  // the prefetch line has a stale MSHR that it can re-arm
 
     if (rst) begin
       cycle = 0;
@@ -1359,6 +1420,7 @@ module dmi_icache_model #(
             && !(forced_prefetch != 0 && misses[m].engine))
           report($sformatf("AR for line %s set %0d", line_str(line), misses[m].set), "a hit", "a miss");
         misses[m].id       = id;
+        misses[m].ar_cycle = cycle;
         misses[m].critical = m_axi_araddr[5];
         misses[m].beats    = 0;
         misses[m].error    = 1'b0;
@@ -1373,9 +1435,13 @@ module dmi_icache_model #(
       if (pf_valid) begin
         prefetch_requests++;
         m = line_miss(pf_line, cycle);
+        stale_line = rearmable(m);
         // in variant B a line valid in the buffer matches like a record
         if (m < 0 && Buffered && buffer_find(buffer_now, pf_line) >= 0) m = BufferLines;
-        if (m >= 0 && pf_accept)
+        if (stale_line && pf_match)
+          report($sformatf("prefetch of line %s", line_str(pf_line)), "a re-arm of its stale MSHR",
+                 "pf_match");
+        if (m >= 0 && pf_accept && !stale_line)
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a match with its record",
                  "an allocation");
         if (m < 0 && pf_match)
@@ -1387,10 +1453,41 @@ module dmi_icache_model #(
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a line that is not cached",
                  $sformatf("an allocation beside the valid copy in way %0d",
                            find_way(int'(pf_set), line_tag(pf_line))));
-        if (pf_accept && first_free_slot(cycle) < 0)
+        if (pf_accept && m < 0 && first_free_slot(cycle) < 0)
           report($sformatf("prefetch of line %s", line_str(pf_line)), "no allocation with every MSHR busy",
                  "an allocation");
-        if (pf_accept) begin
+        if (pf_accept && stale_line) begin
+          // a prefetch re-arms the stale MSHR of its line
+          int slot;
+          model_issued++;
+          slot = misses[m].slot;
+          if (rearm(m, cycle)) begin
+            misses[m].engine       = 1'b1;
+            misses[m].owner        = -1;
+            misses[m].owner_cycle  = cycle;
+            misses[m].alloc_cycle  = cycle;
+            misses[m].demand_until = -1;
+            if (Buffered) begin
+              misses[m].set = -1;
+              misses[m].way = -1;
+              misses[m].buffer_line = buffer_victim(cycle, 0);
+              if (misses[m].buffer_line >= 0) buffer_touch(misses[m].buffer_line);
+            end else begin
+              misses[m].set = int'(pf_set);
+              misses[m].way = plru_victim(int'(pf_set), cycle, 0);
+              plru_touch(int'(pf_set), misses[m].way, "prefetch re-arm");
+            end
+          end else begin
+            if (Buffered) begin
+              allocate_buffer(pf_line, cycle);
+            end else begin
+              allocate(pf_line, int'(pf_set), cycle, -1);
+              misses[$].engine = 1'b1;
+            end
+            misses[$].slot = slot;
+            slot_busy_until[slot] = WritePending;
+          end
+        end else if (pf_accept) begin
           model_issued++;
           if (Buffered) begin
             allocate_buffer(pf_line, cycle);
@@ -1462,6 +1559,8 @@ module dmi_icache_model #(
           misses[i].stale   = 1'b1;
           misses[i].dropped = 1'b1;
         end
+        // a move frees at once, with its way and buffer line
+        for (int i = misses.size() - 1; i >= 0; i--) if (misses[i].move) misses.delete(i);
         for (int e = 0; e < BufferLines; e++) begin
           if (buffer[e].valid && !buffer[e].used) begin
             model_unused++;
@@ -1538,6 +1637,8 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR",
              reclaims, reclaims_drained);
+    $display("tlm_icache: %0d stale MSHRs re-armed, %0d of them keeping an AR not yet accepted",
+             rearms, rearms_kept);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
