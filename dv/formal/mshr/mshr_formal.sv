@@ -218,7 +218,7 @@ module mshr_formal #(
   // Bursts outstanding per ID, those of reclaimed requests included
   reg [2:0] outstanding[2];
   reg [1:0] first_seen;
-  reg [1:0] fenced;  // fence.i seen since the MSHR was allocated
+  reg [1:0] fenced;  // fence.i seen since the MSHR was allocated or re-armed
   reg move_fenced;  // fence.i seen since the move started
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
@@ -241,7 +241,7 @@ module mshr_formal #(
       if (r_fire) begin
         first_seen[m_axi_rid[0]] <= !first_seen[m_axi_rid[0]];
       end
-      fenced <= (fenced | (fencei ? live : 2'b00)) & live & ~reclaim_now;
+      fenced <= ((fenced & ~u_miss.rearm_now) | (fencei ? live : 2'b00)) & live & ~reclaim_now;
       move_fenced <= (move_fenced || (fencei && move_live)) && move_live;
     end
   end
