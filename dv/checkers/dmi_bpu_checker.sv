@@ -37,10 +37,13 @@ module dmi_bpu_checker #(
 );
 
   // RESET
-  // The stages clear at the end of the first reset cycle, and reset gates no output
-  assert property (@(posedge clk) rst && $past(
-      rst
-  ) |-> !bp_p2_valid && !bp_p3_valid && !bp_ras_drop);
+  // The stages clear at the end of the first reset cycle, and reset gates no output. The
+  // previous reset is kept here from a known value, because $past in the first cycle reads the
+  // random initial value of its sampling register.
+  logic rst_before = 1'b0;
+  always @(posedge clk) rst_before <= rst;
+
+  assert property (@(posedge clk) rst && rst_before |-> !bp_p2_valid && !bp_p3_valid && !bp_ras_drop);
 
   // P1 HANDSHAKE
   // P1 offers its block in every cycle, and an override of the same cycle
