@@ -39,7 +39,7 @@ First review
      - ``bpu_ras`` (mispredicts in the first block after calls and returns) and ``tlm_bpu_ras`` (return stack against the reference model).
    * - A prefetch MSHR fetching old code is made stale by fence.i, a demand for the new code merges into it, and the parked block waits for ever.
      - high
-     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete.
+     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete. (The stale-record change below replaces the wait with a re-arm of the stale MSHR.)
      - ``icache_unit`` (fence.i with misses in flight to the fenced lines), ``formal-mshr`` (no line made valid by an MSHR that saw fence.i), ``top_fence_i_inflight`` and ``make model``.
    * - The IFU alone is reset during a walk, and the old walk's response is installed as the translation of a new request. The same holds for AXI IDs.
      - medium
@@ -185,6 +185,36 @@ was reviewed from the requirements and the plan alone.
      - high
      - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
      - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement. So far ``make pnr`` has finished on the fence and monitor unit only (the synthesis note lists the other units).
+
+Review of the stale-record change
+---------------------------------
+
+After a ``fence.i`` test showed a fetch waiting for a stale move past target
+4, the rule for records that a ``fence.i`` makes stale was changed: a stale
+record holds no way, a stale move frees at once, and a lookup re-arms a stale
+MSHR of its line. The first draft of the change was reviewed from the
+requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Variant B. F2 misses line X in the L1I, hits it in the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move was neither made stale by the fence nor overtaken by a later one, so it wrote old code, set the valid bit, and the fetch after the fence delivered it.
+     - high
+     - Records started in the fence's own cycle are stale too, and the fence's valid clear wins over a valid set in the same cycle. No move starts in a fence cycle, and a move live at the fence frees at the end of that cycle.
+     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I, ``formal-fencei_b``, ``icache_unit_b`` (fence.i at each move write).
+   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs. The draft weakened the proof to records that are not stale.
+     - high
+     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim, presents its AR at once on its own ID (or keeps a stale AR not yet accepted) and drops the beats owed to the stale request through the drain. The MSHR proof keeps "at most one MSHR per line".
+     - ``formal-mshr`` and ``formal-mshr_b`` unchanged in that form, the miss checker (a lookup re-arms a stale MSHR it can re-arm, the re-armed MSHR presents or owns its AR in the next cycle), ``top_b_fence_i_inflight`` (target 4).
+   * - Three prefetches and a parked demand hold all four ways of a set, a ``fence.i`` makes them stale, and the demand after the redirect finds no victim way, so its AR waits for a stale burst.
+     - high
+     - A stale record holds no victim way or buffer line, because it never writes again.
+     - The miss checker (held ways are exactly those of live records that are not stale) in every simulation with the L1I.
 
 Faults found by tests
 ---------------------

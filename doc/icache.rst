@@ -869,10 +869,13 @@ per line, one fill per way, the prefetch cap, AR stability and the lock, an AR
 only on an ID whose outstanding beats are all owed by reclaimed requests, an
 MSHR kept until its last beat unless reclaimed, the reclaim rules above,
 RREADY low with a full beat buffer, and no valid bit set by a stale MSHR. The move record
-is included in the line and way checks. For variant B they also assert one
-record per buffer line, no move and prefetch allocation in one cycle, no L1I
-write by a stale move, no buffer line made valid by a stale MSHR, and a move
-that is stale after every ``fence.i`` it sees. ``dv/checkers/dmi_pf_buffer_checker.sv``
+is included in the line and way checks. For the stale-record rule they assert
+that every MSHR live after a ``fence.i`` is stale and the move record is free,
+that a stale MSHR writes no data, tag or buffer line, that the held ways are
+exactly those of the live records that are not stale, that a lookup which can
+re-arm a stale MSHR of its line does, and that a re-armed MSHR presents or
+owns its AR in the next cycle. For variant B they also assert one record per
+buffer line and no move and prefetch allocation in one cycle. ``dv/checkers/dmi_pf_buffer_checker.sv``
 asserts that no line is valid twice in the buffer, that a lookup hits at most
 one line, that a prefetch refill gets an unheld line and writes only a held
 one, that a use reads a valid line, and that no line is valid after

@@ -78,9 +78,10 @@ they are at the start of the cycle:
 #. A hit in the filter of recent prefetch lines, or (variant B) in the
    prefetch buffer: dropped.
 #. The line is presented to the miss unit (``pf_valid``). Any MSHR for the
-   line, live, finished or stale, makes the miss unit refuse it with
-   ``pf_match``, and the engine drops it. It is merged with the request in
-   flight.
+   line, live or finished, makes the miss unit refuse it with ``pf_match``,
+   and the engine drops it. It is merged with the request in flight. A stale
+   MSHR for the line is re-armed for the prefetch instead, as the L1I note
+   describes, unless its ID owes more than 5 beats.
 #. A line the miss unit neither accepts nor matches (cap reached, no free
    MSHR, fewer than two unheld ways in the set, or a demand lookup, hit
    delivery on the second line, fence.i or abandon in that cycle) is kept.
@@ -230,7 +231,8 @@ Flushes and fences
        cycles after W reads the first block that prediction writes
 
 A request that the miss unit has accepted is never withdrawn. fence.i makes
-it stale like any MSHR in flight, so a prefetch never makes old code valid.
+it stale like any MSHR in flight, so a prefetch never makes old code valid. A
+later request for its line re-arms it.
 
 Filter
 ------
