@@ -1,5 +1,6 @@
 -- SIZE
 const
+  LINES: 3;
   WAYS: 2;
   MSHRS: 2;
   DEMAND_RESERVE: 1;
@@ -9,9 +10,13 @@ const
   VARIANT_B: true;
   MOVE_RECORD: true;                       -- false reproduces the unprotected move
   DRAIN_OWED: true;                        -- false writes the beats of a reclaimed request
+  ERRORS: true;                            -- error responses on R beats
+  OWED_BURSTS: 1;                          -- bursts one ID can owe
+  STALE_REARM: true;                       -- false allocates a second MSHR beside a stale one
+  STALE_HOLDS_WAY: false;                  -- true keeps a stale record's victim way
 
 type
-  LineT: scalarset(3);                     -- lines of one set
+  LineT: scalarset(LINES);                 -- lines of one set
   WayT: 0..WAYS-1;
   SlotT: 0..SLOTS-1;
   MshrT: 0..MSHRS-1;
@@ -19,7 +24,8 @@ type
   MatchT: 0..MSHRS+1;                      -- MSHRS+1 means no match
   HalfT: 0..1;
   BeatCount: 0..2;
-  DrainT: 0..2;                            -- beats an ID owes for a reclaimed request
+  DrainT: 0..2*OWED_BURSTS;               -- beats an ID owes for reclaimed or stale requests
+  OwedT: 0..OWED_BURSTS;
   CountT: 0..MSHRS+1;
 
   -- A half is good when it holds the data of the entry's tag as it is after the last fence.i.
@@ -61,6 +67,12 @@ type
     sent: HalfT;
   end;
 
+  -- bursts that an ID owes, returned ahead of its own
+  OwedBurstsT: record
+    count: OwedT;
+    sent: HalfT;                           -- beats already sent of the first
+  end;
+
   FetchState: enum { F_IDLE, F_LOOKUP, F_PARKED, F_WAIT_FREE, F_WAIT_ANY };
 
   FetchT: record
@@ -76,7 +88,7 @@ var
   rec: array[RecT] of RecordT;
   beat: BeatT;
   l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
-  l2_old: array[MshrT] of BurstT;          -- burst of a reclaimed request, returned first
+  l2_old: array[MshrT] of OwedBurstsT;     -- bursts of reclaimed or stale requests
   drain: array[MshrT] of DrainT;
   fetch: FetchT;
   quiesce: boolean;                        -- no more blocks, probes, redirects or fences
@@ -94,7 +106,7 @@ end;
 
 function holds_way(r: RecT; w: WayT): boolean;
 begin
-  return checked(r) & !rec[r].to_buffer & rec[r].way = w;
+  return checked(r) & !rec[r].to_buffer & (STALE_HOLDS_WAY | !rec[r].stale) & rec[r].way = w;
 end;
 
 function way_held(w: WayT): boolean;
@@ -105,7 +117,9 @@ end;
 function slot_held(s: SlotT): boolean;
 begin
   -- the move holds its buffer line whether or not it takes part in the checks
-  return exists r: RecT do live(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
+  return exists r: RecT do
+    live(r) & (rec[r].to_buffer | r = MOVE) & (STALE_HOLDS_WAY | !rec[r].stale) & rec[r].slot = s
+  endexists;
 end;
 
 function unheld_ways(): 0..WAYS;
@@ -116,6 +130,11 @@ begin
     if !way_held(w) then count := count + 1; endif;
   endfor;
   return count;
+end;
+
+procedure touch(w: WayT);
+begin
+  if w = WAYS - 1 then plru := 0; else plru := w + 1; endif;
 end;
 
 function pick_victim(): WayT;
@@ -144,6 +163,16 @@ begin
   count := 0;
   for m: MshrT do
     if live(m) & !rec[m].demand & !rec[m].abandoned then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function stale_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & rec[m].stale then count := count + 1; endif;
   endfor;
   return count;
 end;
@@ -231,7 +260,7 @@ begin
   else
     w := pick_victim();
     rec[m].way := w;
-    plru := 1 - w;
+    touch(w);
   endif;
   rec[m].state := R_WAIT_AR;
   rec[m].line := x;
@@ -257,19 +286,48 @@ begin
   endif;
 end;
 
--- The reclaimed request leaves its line and way. When its AR is out, its burst is owed by the
--- ID and discarded ahead of any burst of the new request.
-procedure reclaim(m: MshrT);
+-- The rest of the MSHR's burst is owed by its ID and discarded ahead of any later burst of that
+-- ID. A beat of it already in the beat buffer is dropped there.
+procedure owe_burst(m: MshrT);
 begin
-  if rec[m].state = R_WAIT_R then
-    l2_old[m].busy := true;
-    l2_old[m].sent := 0;
-    drain[m] := DRAIN_OWED ? 2 : 0;
+  if l2[m].busy then
+    if l2_old[m].count = 0 then
+      l2_old[m].sent := l2[m].sent;
+    endif;
+    l2_old[m].count := l2_old[m].count + 1;
+    if DRAIN_OWED then
+      drain[m] := drain[m] + 2 - l2[m].sent;
+    endif;
     l2[m].busy := false;
     undefine l2[m].current;
     undefine l2[m].sent;
   endif;
+  if beat.full & beat.id = m & !beat.drop then
+    beat.drop := DRAIN_OWED;
+  endif;
+end;
+
+function can_owe(m: MshrT): boolean;
+begin
+  return !l2[m].busy | l2_old[m].count < OWED_BURSTS;
+end;
+
+-- The reclaimed request leaves its line and way without writing.
+procedure reclaim(m: MshrT);
+begin
+  owe_burst(m);
   clear_record(m);
+end;
+
+-- A request for the line of a stale MSHR takes it over as a new allocation would, and the
+-- stale request's remaining beats are drained.
+procedure rearm(m: MshrT; demand: boolean; to_buffer: boolean);
+var x: LineT;
+begin
+  x := rec[m].line;
+  owe_burst(m);
+  clear_record(m);
+  allocate(m, x, demand, to_buffer);
 end;
 
 procedure fetch_idle();
@@ -298,14 +356,14 @@ end;
 function mid_fill_way(w: WayT): boolean;
 begin
   return exists r: RecT do
-    live(r) & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1 & !rec[r].stale
+    live(r) & !rec[r].stale & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1
   endexists;
 end;
 
 function mid_fill_slot(s: SlotT): boolean;
 begin
   return exists r: RecT do
-    live(r) & r != MOVE & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1 & !rec[r].stale
+    live(r) & r != MOVE & !rec[r].stale & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1
   endexists;
 end;
 
@@ -356,8 +414,7 @@ begin
     l2[m].busy := false;
     undefine l2[m].current;
     undefine l2[m].sent;
-    l2_old[m].busy := false;
-    undefine l2_old[m].current;
+    l2_old[m].count := 0;
     undefine l2_old[m].sent;
     drain[m] := 0;
   endfor;
@@ -397,7 +454,7 @@ begin
   for w: WayT do
     if cache[w].valid & cache[w].tag = x then
       assert cache[w].good[0] & cache[w].good[1] "bad data delivered from L1I";
-      plru := 1 - w;
+      touch(w);
       fetch_idle();
       return;
     endif;
@@ -411,7 +468,7 @@ begin
     assert buffer[s].good[0] & buffer[s].good[1] "bad data delivered from buffer";
     if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(x)) then
       rec[MOVE].way := pick_victim();
-      plru := 1 - rec[MOVE].way;
+      touch(rec[MOVE].way);
       rec[MOVE].state := R_WAIT_R;
       rec[MOVE].line := x;
       rec[MOVE].to_buffer := false;
@@ -439,10 +496,24 @@ begin
     return;
   endif;
 
-  -- stale record for the line
+  -- stale MSHR for the line is re-armed, or with the old rule a second one is allocated
   r := match_stale(x);
-  if r <= MOVE then
-    fetch.state := F_WAIT_FREE;
+  if r <= MOVE & STALE_REARM then
+    assert r != MOVE "stale move still live";
+    -- with no unheld way, or too many beats owed on its ID, wait for it to free
+    if unheld_ways() = 0 | !can_owe(r) then
+      assert unheld_ways() > 0 | forall v: WayT do
+          exists n: RecT do holds_way(n, v) & !rec[n].stale endexists
+        endforall "a demand waits for a way that a stale record holds";
+      fetch.state := F_WAIT_FREE;
+      fetch.owner := r;
+      return;
+    endif;
+    cover "a demand re-arms a stale MSHR" true;
+    cover "a demand takes a way with as many MSHRs stale as ways" stale_count() >= WAYS;
+    cover "a demand re-arms a stale MSHR with beats owed" l2[r].busy;
+    rearm(r, true, false);
+    fetch.state := F_PARKED;
     fetch.owner := r;
     return;
   endif;
@@ -455,17 +526,22 @@ begin
   assert m < MSHRS | forall n: MshrT do
       rec[n].state = R_DONE | rec[n].received > 0 | drain[n] > 0
     endforall "a demand lookup found no free MSHR beside one it could reclaim";
+  if m < MSHRS & unheld_ways() = 0 then
+    assert forall v: WayT do exists n: RecT do holds_way(n, v) & !rec[n].stale endexists endforall
+      "a demand waits for a way that a stale record holds";
+  endif;
   if m = MSHRS | unheld_ways() = 0 then
     fetch.state := F_WAIT_ANY;
     return;
   endif;
+  cover "a demand allocates with as many MSHRs stale as ways" stale_count() >= WAYS;
   if live(m) then
     -- the victim is chosen while the reclaimed request still holds its way
     w := pick_victim();
     reclaim(m);
     allocate(m, x, true, false);
     rec[m].way := w;
-    plru := 1 - w;
+    touch(w);
   else
     allocate(m, x, true, false);
   endif;
@@ -478,9 +554,26 @@ ruleset x: LineT do
   rule "prefetch probe"
     !quiesce
   ==>
-  var m: CountT;
+  var
+    m: CountT;
+    r: MatchT;
   begin
-    if cache_hit(x) | buffer_hit(x) | match_any(x) then return; endif;
+    if cache_hit(x) | buffer_hit(x) then return; endif;
+
+    -- a stale MSHR for the line is re-armed as a prefetch
+    r := match_stale(x);
+    if r < MSHRS & STALE_REARM & match_live(x) > MOVE then
+      if !rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP then
+        if !can_owe(r) then return; endif;
+        if VARIANT_B & forall s: SlotT do slot_held(s) endforall then return; endif;
+        if !VARIANT_B & unheld_ways() < 2 then return; endif;
+        cover "a prefetch re-arms a stale MSHR" true;
+        rearm(r, false, VARIANT_B);
+      endif;
+      return;
+    endif;
+
+    if match_any(x) then return; endif;
     if prefetch_count() >= PREFETCH_CAP then return; endif;
     m := free_mshr();
     if m = MSHRS then return; endif;
@@ -514,8 +607,8 @@ end;
 -- The bursts of one ID come in order, so an owed burst goes first and is marked to drop. Its
 -- data and response play no part, so they are left undefined.
 ruleset m: MshrT do
-  rule "R beat of a reclaimed request"
-    l2_old[m].busy & !beat.full
+  rule "R beat of an owed burst"
+    l2_old[m].count > 0 & !beat.full
   ==>
   begin
     beat.full := true;
@@ -528,8 +621,12 @@ ruleset m: MshrT do
       drain[m] := drain[m] - 1;
     endif;
     if l2_old[m].sent = 1 then
-      l2_old[m].busy := false;
-      undefine l2_old[m].sent;
+      l2_old[m].count := l2_old[m].count - 1;
+      if l2_old[m].count = 0 then
+        undefine l2_old[m].sent;
+      else
+        l2_old[m].sent := 0;
+      endif;
     else
       l2_old[m].sent := 1;
     endif;
@@ -538,7 +635,7 @@ end;
 
 ruleset m: MshrT; err: boolean do
   rule "R beat"
-    l2[m].busy & !l2_old[m].busy & !beat.full
+    l2[m].busy & l2_old[m].count = 0 & !beat.full & (ERRORS | !err)
   ==>
   begin
     assert rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent & drain[m] = 0
@@ -693,8 +790,19 @@ begin
     buffer[s].good[0] := false;
     buffer[s].good[1] := false;
   endfor;
+  -- a stale move frees at once, and no stale record holds a way or buffer line
   for r: RecT do
-    if checked(r) then rec[r].stale := true; endif;
+    if checked(r) then
+      if r = MOVE then
+        clear_record(r);
+      else
+        rec[r].stale := true;
+        if !STALE_HOLDS_WAY then
+          undefine rec[r].way;
+          undefine rec[r].slot;
+        endif;
+      endif;
+    endif;
   endfor;
   if beat.full then beat.current := false; endif;
   for m: MshrT do
@@ -718,15 +826,20 @@ invariant "one record per line"
 
 invariant "one fill per way"
   forall r1: RecT do forall r2: RecT do
-    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer)
+    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer
+     & !rec[r1].stale & !rec[r2].stale)
       -> rec[r1].way != rec[r2].way
   endforall endforall;
 
 invariant "one fill per buffer slot"
   forall r1: RecT do forall r2: RecT do
-    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE))
+    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE)
+     & !rec[r1].stale & !rec[r2].stale)
       -> rec[r1].slot != rec[r2].slot
   endforall endforall;
+
+invariant "no stale move"
+  MOVE_RECORD -> (live(MOVE) -> !rec[MOVE].stale);
 
 invariant "one valid copy per line"
   forall w1: WayT do forall w2: WayT do
@@ -762,7 +875,7 @@ invariant "burst belongs to a waiting MSHR"
 
 invariant "drain count covers the owed beats"
   forall m: MshrT do
-    DRAIN_OWED -> drain[m] = (l2_old[m].busy ? 2 - l2_old[m].sent : 0)
+    DRAIN_OWED -> drain[m] = (l2_old[m].count > 0 ? 2 * l2_old[m].count - l2_old[m].sent : 0)
   endforall;
 
 invariant "parked block waits on a live record"
@@ -774,4 +887,11 @@ invariant "parked block waits on a live record"
 liveness "drained"
   quiesce & fetch.state = F_IDLE & !beat.full
   & forall r: RecT do rec[r].state = R_FREE endforall
-  & forall m: MshrT do !l2[m].busy & !l2_old[m].busy endforall;
+  & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall;
+
+-- COVERS
+cover "every MSHR stale in one set"
+  forall m: MshrT do live(m) & rec[m].stale endforall;
+
+cover "an ID owes every burst it can"
+  exists m: MshrT do l2_old[m].count = OWED_BURSTS endexists;

@@ -10,10 +10,14 @@ const
   VARIANT_B: true;
   MOVE_RECORD: true;                       -- false reproduces the unprotected move
   PROBE_YIELDS_TO_MOVE: true;              -- false lets a probe allocate beside a move start
+  OWED_BURSTS: 1;                          -- bursts one ID can owe
+  STALE_REARM: true;                       -- false allocates a second MSHR beside a stale one
+  SAME_CYCLE_STALE: true;                  -- false spares records started in the fence's cycle
 
 type
   LineT: enum { LINE_A, LINE_B };          -- two lines of one set
-  DrainT: 0..2;                            -- beats an ID owes for a reclaimed request
+  DrainT: 0..2*OWED_BURSTS;               -- beats an ID owes for reclaimed or stale requests
+  OwedT: 0..OWED_BURSTS;
   WayT: 0..WAYS-1;
   SlotT: 0..SLOTS-1;
   MshrT: 0..MSHRS-1;
@@ -64,6 +68,12 @@ type
     sent: HalfT;
   end;
 
+  -- bursts that an ID owes, returned ahead of its own
+  OwedBurstsT: record
+    count: OwedT;
+    sent: HalfT;                           -- beats already sent of the first
+  end;
+
   -- stage register with the tag read result
   StageT: record
     valid: boolean;
@@ -89,7 +99,7 @@ var
   rec: array[RecT] of RecordT;
   beat: BeatT;
   l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
-  l2_old: array[MshrT] of BurstT;          -- burst of a reclaimed request, returned first
+  l2_old: array[MshrT] of OwedBurstsT;     -- bursts of reclaimed or stale requests
   drain: array[MshrT] of DrainT;
   f0: StageT;
   f1: StageT;
@@ -110,14 +120,19 @@ begin
   return live(r) & (r != MOVE | MOVE_RECORD);
 end;
 
+-- a stale record holds no way and no buffer line
 function way_held(w: WayT): boolean;
 begin
-  return exists r: RecT do checked(r) & !rec[r].to_buffer & rec[r].way = w endexists;
+  return exists r: RecT do
+    checked(r) & !rec[r].stale & !rec[r].to_buffer & rec[r].way = w
+  endexists;
 end;
 
 function slot_held(s: SlotT): boolean;
 begin
-  return exists r: RecT do live(r) & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s endexists;
+  return exists r: RecT do
+    live(r) & !rec[r].stale & (rec[r].to_buffer | r = MOVE) & rec[r].slot = s
+  endexists;
 end;
 
 function unheld_ways(): 0..WAYS;
@@ -128,6 +143,11 @@ begin
     if !way_held(w) then count := count + 1; endif;
   endfor;
   return count;
+end;
+
+procedure touch(w: WayT);
+begin
+  if w = WAYS - 1 then plru := 0; else plru := w + 1; endif;
 end;
 
 function pick_victim(): WayT;
@@ -175,6 +195,16 @@ begin
   count := 0;
   for m: MshrT do
     if live(m) & !rec[m].demand & !rec[m].abandoned then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function stale_count(): CountT;
+var count: CountT;
+begin
+  count := 0;
+  for m: MshrT do
+    if live(m) & rec[m].stale then count := count + 1; endif;
   endfor;
   return count;
 end;
@@ -270,7 +300,7 @@ begin
   else
     w := pick_victim();
     rec[m].way := w;
-    plru := 1 - w;
+    touch(w);
   endif;
   rec[m].state := R_WAIT_AR;
   rec[m].line := x;
@@ -287,7 +317,7 @@ procedure start_move(x: LineT; s: SlotT);
 var w: WayT;
 begin
   w := pick_victim();
-  plru := 1 - w;
+  touch(w);
   rec[MOVE].state := R_WAIT_R;
   rec[MOVE].line := x;
   rec[MOVE].to_buffer := false;
@@ -296,6 +326,30 @@ begin
   rec[MOVE].stale := false;
   rec[MOVE].failed := false;
   rec[MOVE].written := 0;
+end;
+
+-- The rest of the MSHR's burst is owed by its ID and discarded ahead of any later burst of that
+-- ID. A beat of it already in the beat buffer is dropped there.
+procedure owe_burst(m: MshrT);
+begin
+  if l2[m].busy then
+    if l2_old[m].count = 0 then
+      l2_old[m].sent := l2[m].sent;
+    endif;
+    l2_old[m].count := l2_old[m].count + 1;
+    drain[m] := drain[m] + 2 - l2[m].sent;
+    l2[m].busy := false;
+    undefine l2[m].current;
+    undefine l2[m].sent;
+  endif;
+  if beat.full & beat.id = m then
+    beat.drop := true;
+  endif;
+end;
+
+function can_owe(m: MshrT): boolean;
+begin
+  return !l2[m].busy | l2_old[m].count < OWED_BURSTS;
 end;
 
 -- A parked block is abandoned, so its MSHR joins the prefetch class, also past the cap.
@@ -329,14 +383,14 @@ end;
 function mid_fill_way(w: WayT): boolean;
 begin
   return exists r: RecT do
-    live(r) & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1 & !rec[r].stale
+    live(r) & !rec[r].stale & !rec[r].to_buffer & rec[r].way = w & rec[r].written = 1
   endexists;
 end;
 
 function mid_fill_slot(s: SlotT): boolean;
 begin
   return exists r: RecT do
-    live(r) & r != MOVE & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1 & !rec[r].stale
+    live(r) & r != MOVE & !rec[r].stale & rec[r].to_buffer & rec[r].slot = s & rec[r].written = 1
   endexists;
 end;
 
@@ -388,8 +442,7 @@ begin
     l2[m].busy := false;
     undefine l2[m].current;
     undefine l2[m].sent;
-    l2_old[m].busy := false;
-    undefine l2_old[m].current;
+    l2_old[m].count := 0;
     undefine l2_old[m].sent;
     drain[m] := 0;
   endfor;
@@ -416,10 +469,14 @@ do
     & ((front = IN_NONE | front = IN_FENCE) -> x = LINE_A)
     & (probe -> (!q0.valid & !q1.valid))
     & (!probe -> p = LINE_A)
-    & (rbeat < MSHRS -> ((l2[rbeat].busy | l2_old[rbeat].busy) & !beat.full))
+    & (rbeat < MSHRS -> ((l2[rbeat].busy | l2_old[rbeat].count > 0) & !beat.full))
   ==>
   var
     probe_alloc: boolean;
+    probe_rearm: boolean;
+    probe_done: boolean;
+    alloc_mshr: MshrT;
+    stale_mshr: MatchT;
     probe_mshr: MshrT;
     probe_slot: SlotT;
     probe_way: WayT;
@@ -492,7 +549,7 @@ do
           if cache[v].valid & cache[v].tag = f0.line then
             f1_next.hit := true;
             f1_next.good := cache[v].good[0] & cache[v].good[1];
-            plru := 1 - v;
+            touch(v);
           endif;
         endfor;
       else
@@ -501,8 +558,29 @@ do
     endif;
 
     -- PROBE Q1 CHECK
-    -- Decided on the state at the start of the cycle, as F2 is.
+    -- Decided on the state at the start of the cycle, as F2 is. A stale MSHR for the line is
+    -- re-armed as a prefetch.
     probe_alloc := false;
+    probe_rearm := false;
+    if q1.valid & STALE_REARM & !q1.hit & buffer_slot(q1.line) = SLOTS then
+      stale_mshr := match_stale(q1.line);
+      if stale_mshr < MSHRS then
+        if (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
+           & can_owe(stale_mshr) then
+          if VARIANT_B then
+            if exists t: SlotT do !slot_held(t) endexists then
+              probe_rearm := true;
+              probe_mshr := stale_mshr;
+              probe_slot := free_slot();
+            endif;
+          elsif unheld_ways() >= 2 then
+            probe_rearm := true;
+            probe_mshr := stale_mshr;
+            probe_way := pick_victim();
+          endif;
+        endif;
+      endif;
+    endif;
     if q1.valid & !q1.hit & buffer_slot(q1.line) = SLOTS & !match_any(q1.line)
        & prefetch_count() < PREFETCH_CAP & free_mshr() < MSHRS then
       probe_mshr := free_mshr_high();
@@ -519,6 +597,7 @@ do
 
     -- F2 COMPARE AND MSHR CHECK
     demand_alloc := false;
+    probe_done := false;
     move_started := false;
     replay := false;
     flush := false;
@@ -550,10 +629,40 @@ do
         else
           flush := true;
           r := match_stale(f2.line);
-          if r <= MSHRS then
-            park.state := P_WAIT_FREE;
-            park.line := f2.line;
-            park.owner := r;
+          if r <= MSHRS & STALE_REARM then
+            -- re-arm: a new victim and a new AR on the same ID, the old beats drained
+            assert r != MOVE "stale move still live";
+            if unheld_ways() = 0 | !can_owe(r) then
+              park.state := P_WAIT_FREE;
+              park.line := f2.line;
+              park.owner := r;
+            elsif ar_sent & ar_id = r then
+              -- the AR accepted in this cycle follows the fence, so it serves the new request
+              cover "a demand re-arms a stale MSHR whose AR goes out in that cycle" true;
+              w := pick_victim();
+              touch(w);
+              rec[r].way := w;
+              rec[r].demand := true;
+              rec[r].abandoned := false;
+              rec[r].stale := false;
+              demand_alloc := true;
+              alloc_mshr := r;
+              park.state := P_PARKED;
+              park.line := f2.line;
+              park.owner := r;
+            else
+              cover "a demand re-arms a stale MSHR" true;
+              cover "a demand takes a way with as many MSHRs stale as ways" stale_count() >= WAYS;
+              cover "a demand re-arms a stale MSHR with beats owed" l2[r].busy;
+              owe_burst(r);
+              clear_record(r);
+              allocate(r, f2.line, true, false);
+              demand_alloc := true;
+              alloc_mshr := r;
+              park.state := P_PARKED;
+              park.line := f2.line;
+              park.owner := r;
+            endif;
           else
             m := free_mshr();
             if m = MSHRS then
@@ -566,22 +675,16 @@ do
               if live(m) then
                 -- the victim is chosen while the reclaimed request still holds its way
                 w := pick_victim();
-                if rec[m].state = R_WAIT_R then
-                  l2_old[m].busy := true;
-                  l2_old[m].sent := 0;
-                  drain[m] := 2;
-                  l2[m].busy := false;
-                  undefine l2[m].current;
-                  undefine l2[m].sent;
-                endif;
+                owe_burst(m);
                 clear_record(m);
                 allocate(m, f2.line, true, false);
                 rec[m].way := w;
-                plru := 1 - w;
+                touch(w);
               else
                 allocate(m, f2.line, true, false);
               endif;
               demand_alloc := true;
+              alloc_mshr := m;
               park.state := P_PARKED;
               park.line := f2.line;
               park.owner := m;
@@ -592,8 +695,15 @@ do
     endif;
 
     -- PROBE Q1 ALLOCATION
-    if probe_alloc & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
+    if probe_rearm & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
+      cover "a prefetch re-arms a stale MSHR" true;
+      assert rec[probe_mshr].stale "probe re-arms an MSHR that is not stale";
+      owe_burst(probe_mshr);
+      clear_record(probe_mshr);
+    endif;
+    if (probe_alloc | probe_rearm) & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
       assert rec[probe_mshr].state = R_FREE "probe allocates a live MSHR";
+      probe_done := true;
       rec[probe_mshr].state := R_WAIT_AR;
       rec[probe_mshr].line := q1.line;
       rec[probe_mshr].demand := false;
@@ -603,7 +713,7 @@ do
         rec[probe_mshr].slot := probe_slot;
       else
         rec[probe_mshr].way := probe_way;
-        plru := 1 - probe_way;
+        touch(probe_way);
       endif;
       rec[probe_mshr].stale := false;
       rec[probe_mshr].failed := false;
@@ -661,6 +771,14 @@ do
       if rec[MOVE].written = 2 then
         complete(MOVE);
       endif;
+    elsif write_go & beat.drop then
+      -- the beat's MSHR was re-armed in this cycle
+      beat.full := false;
+      undefine beat.id;
+      undefine beat.index;
+      undefine beat.failed;
+      undefine beat.current;
+      undefine beat.drop;
     elsif write_go then
       m := beat.id;
       h := beat.index;
@@ -718,7 +836,7 @@ do
 
     -- R BEAT, RREADY IS LOW WHILE THE BUFFER IS FULL
     -- The bursts of one ID come in order, so an owed burst goes first and is marked to drop.
-    if rbeat < MSHRS & l2_old[rbeat].busy then
+    if rbeat < MSHRS & l2_old[rbeat].count > 0 then
       assert drain[rbeat] > 0 "owed beat on an ID with no drain count";
       beat.full := true;
       beat.id := rbeat;
@@ -728,8 +846,12 @@ do
       beat.drop := true;
       drain[rbeat] := drain[rbeat] - 1;
       if l2_old[rbeat].sent = 1 then
-        l2_old[rbeat].busy := false;
-        undefine l2_old[rbeat].sent;
+        l2_old[rbeat].count := l2_old[rbeat].count - 1;
+        if l2_old[rbeat].count = 0 then
+          undefine l2_old[rbeat].sent;
+        else
+          l2_old[rbeat].sent := 0;
+        endif;
       else
         l2_old[rbeat].sent := 1;
       endif;
@@ -820,8 +942,26 @@ do
         buffer[t].good[0] := false;
         buffer[t].good[1] := false;
       endfor;
+      -- Records started in this cycle are stale too. A stale move frees at once, and no stale
+      -- record holds a way or buffer line.
+      if move_started | demand_alloc | probe_done then
+        cover "a record starts in the fence's cycle" true;
+      endif;
+      cover "a move starts in the fence's cycle (variant B)" !VARIANT_B | move_started;
+      cover "a refill starts in the fence's cycle" demand_alloc;
       for n: RecT do
-        if checked(n) then rec[n].stale := true; endif;
+        if checked(n)
+           & (SAME_CYCLE_STALE
+              | !(n = MOVE & move_started | demand_alloc & n = alloc_mshr
+                  | probe_done & n = probe_mshr)) then
+          if n = MOVE then
+            clear_record(n);
+          else
+            rec[n].stale := true;
+            undefine rec[n].way;
+            undefine rec[n].slot;
+          endif;
+        endif;
       endfor;
       if beat.full then beat.current := false; endif;
       for n: MshrT do
@@ -848,15 +988,20 @@ invariant "one record per line"
 
 invariant "one fill per way"
   forall r1: RecT do forall r2: RecT do
-    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer)
+    (r1 != r2 & live(r1) & live(r2) & !rec[r1].to_buffer & !rec[r2].to_buffer
+     & !rec[r1].stale & !rec[r2].stale)
       -> rec[r1].way != rec[r2].way
   endforall endforall;
 
 invariant "one fill per buffer slot"
   forall r1: RecT do forall r2: RecT do
-    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE))
+    (r1 != r2 & live(r1) & live(r2) & (rec[r1].to_buffer | r1 = MOVE) & (rec[r2].to_buffer | r2 = MOVE)
+     & !rec[r1].stale & !rec[r2].stale)
       -> rec[r1].slot != rec[r2].slot
   endforall endforall;
+
+invariant "no stale move"
+  MOVE_RECORD -> (live(MOVE) -> !rec[MOVE].stale);
 
 invariant "one valid copy per line"
   forall w1: WayT do forall w2: WayT do
@@ -892,7 +1037,7 @@ invariant "burst belongs to a waiting MSHR"
 
 invariant "drain count covers the owed beats"
   forall m: MshrT do
-    drain[m] = (l2_old[m].busy ? 2 - l2_old[m].sent : 0)
+    drain[m] = (l2_old[m].count > 0 ? 2 * l2_old[m].count - l2_old[m].sent : 0)
   endforall;
 
 invariant "parked block waits on a live record"
@@ -905,4 +1050,8 @@ liveness "drained"
   quiesce & park.state = P_NONE & !f0.valid & !f1.valid & !f2.valid & !q0.valid & !q1.valid
   & !beat.full
   & forall r: RecT do rec[r].state = R_FREE endforall
-  & forall m: MshrT do !l2[m].busy & !l2_old[m].busy endforall;
+  & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall;
+
+-- COVERS
+cover "every MSHR stale"
+  forall m: MshrT do live(m) & rec[m].stale endforall;

@@ -13,10 +13,13 @@ limit=300
 case $name in
   miss_msg)
     configs=(
-      "variant_b||pass"
+      "variant_b|ERRORS=false|pass"
       "variant_f|VARIANT_B=false|pass"
+      "four_stale|LINES=5,WAYS=4,MSHRS=5,DEMAND_RESERVE=2,VARIANT_B=false,ERRORS=false|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current;one fill per way"
       "no_drain|DRAIN_OWED=false|beat for an MSHR that does not expect it;valid line is whole and current"
+      "second_mshr|STALE_REARM=false|one record per line"
+      "stale_holds_way|STALE_HOLDS_WAY=true|a demand waits for a way that a stale record holds"
     )
     ;;
   miss_pipe)
@@ -25,6 +28,8 @@ case $name in
       "variant_f|VARIANT_B=false|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current"
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
+      "same_cycle_spared|SAME_CYCLE_STALE=false|valid line is whole and current"
+      "second_mshr|STALE_REARM=false|one record per line"
     )
     ;;
   *)
@@ -78,7 +83,9 @@ for row in "${configs[@]}"; do
   status=$?
   took=$(( $(date +%s) - start ))
   explored=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$base.log" | tail -1 | sed 's/^[[:space:]]*//')
-  found=$(grep -E 'invariant "[^"]*" failed|liveness property "[^"]*" violated|assertion .* failed|failed$' "$base.log" | head -1 | sed 's/^[[:space:]]*//')
+  found=$(grep -E 'invariant "[^"]*" failed|liveness property "[^"]*" violated|assertion .* failed|failed$|cover "[^"]*" not hit' "$base.log" | head -1 | sed 's/^[[:space:]]*//')
+  # every cover must be hit, and a passing run lists them
+  covers=$(grep -E '^[[:space:]]*cover "[^"]*" hit [0-9]+ times' "$base.log" | sed 's/^[[:space:]]*/       /')
 
   if [ $status -eq 124 ]; then
     echo "FAIL $name/$label: no result within $limit s"
@@ -86,6 +93,7 @@ for row in "${configs[@]}"; do
   elif [ "$expect" = pass ]; then
     if [ $status -eq 0 ] && grep -q "No error found" "$base.log" && [ -n "$explored" ]; then
       echo "ok   $name/$label: $explored ($took s wall)"
+      [ -n "$covers" ] && echo "$covers"
     else
       echo "FAIL $name/$label: ${found:-exit $status}, see $base.log"
       failures=$((failures + 1))
