@@ -139,44 +139,80 @@ module fencei_formal #(
   wire fenced = fence_seen_reg || fence_now;
 
   // L2 MODEL
-  // Beats come only for an outstanding AR, in order, RLAST on the second.
-  // A burst of the tracked line returns all ones when its AR came after the
-  // tracked fence and all zeros before it.
-  logic [1:0] outstanding_reg;
-  logic [1:0] first_seen_reg;
-  logic [1:0] watch_reg;
-  logic [1:0] new_reg;
-  wire ar_fire = m_axi_arvalid && m_axi_arready;
-  wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire rid = m_axi_rid[0];
+  // Each ID keeps its bursts in AR order, as AXI4 requires, so a burst on a reused ID (after a
+  // reclaim or re-arm) is answered only after the drained burst ahead of it. Beats come only for
+  // an outstanding AR, RLAST on the second. A burst of the tracked line returns all ones when its
+  // AR came after the tracked fence and all zeros before it.
+  localparam QUEUE = 4;
+
+  logic [1:0][QUEUE-1:0] watch_reg;
+  logic [1:0][QUEUE-1:0] new_reg;
+  logic [1:0][QUEUE-1:0] behind_reg;  // AR accepted while another burst of the ID was owed
+  logic [1:0][      2:0] count_reg;
+  logic [1:0]            first_seen_reg;
+  wire                   ar_fire = m_axi_arvalid && m_axi_arready;
+  wire                   r_fire = m_axi_rvalid && m_axi_rready;
+  wire                   rid = m_axi_rid[0];
+  wire                   arid = m_axi_arid[0];
+  wire                   ar_watch = (m_axi_araddr[`DMI_AXI_ADDR_W-1:6] == track_line);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      outstanding_reg <= 2'b00;
-      first_seen_reg  <= 2'b00;
+      count_reg      <= '0;
+      first_seen_reg <= '0;
     end else begin
-      if (r_fire) begin
-        first_seen_reg[rid] <= !first_seen_reg[rid];
-        if (first_seen_reg[rid]) outstanding_reg[rid] <= 1'b0;
+      for (int id = 0; id < 2; id++) begin
+        logic [QUEUE-1:0] watch_next;
+        logic [QUEUE-1:0] new_next;
+        logic [QUEUE-1:0] behind_next;
+        logic [2:0] count_next;
+        watch_next  = watch_reg[id];
+        new_next    = new_reg[id];
+        behind_next = behind_reg[id];
+        count_next  = count_reg[id];
+
+        // last beat retires the oldest burst
+        if (r_fire && rid == id[0]) begin
+          first_seen_reg[id] <= !first_seen_reg[id];
+          if (first_seen_reg[id]) begin
+            watch_next  = watch_next >> 1;
+            new_next    = new_next >> 1;
+            behind_next = behind_next >> 1;
+            count_next  = count_next - 1'b1;
+          end
+        end
+
+        // AR joins the back of its ID's queue
+        if (ar_fire && arid == id[0]) begin
+          watch_next[count_next[1:0]]  = ar_watch;
+          new_next[count_next[1:0]]    = fence_seen_reg;
+          behind_next[count_next[1:0]] = (count_next != 3'd0);
+          count_next                   = count_next + 1'b1;
+        end
+
+        watch_reg[id]  <= watch_next;
+        new_reg[id]    <= new_next;
+        behind_reg[id] <= behind_next;
+        count_reg[id]  <= count_next;
       end
-      if (ar_fire) outstanding_reg[m_axi_arid[0]] <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      watch_reg[m_axi_arid[0]] <= (m_axi_araddr[`DMI_AXI_ADDR_W-1:6] == track_line);
-      new_reg[m_axi_arid[0]]   <= fence_seen_reg;
-    end
-  end
-
-  wire beat_bit = watch_reg[rid] ? new_reg[rid] : other_bit;
+  wire beat_bit = watch_reg[rid][0] ? new_reg[rid][0] : other_bit;
   assign m_axi_rdata = {`DMI_AXI_DATA_W{beat_bit}};
 
   always_comb begin
     if (!rst) begin
-      assume (!m_axi_rvalid || (m_axi_rid[3:1] == 3'd0 && outstanding_reg[rid] &&
+      assume (!m_axi_rvalid || (m_axi_rid[3:1] == 3'd0 && count_reg[rid] != 3'd0 &&
                                 m_axi_rlast == first_seen_reg[rid]));
+    end
+  end
+
+  // The queue must hold every AR that the IFU can have outstanding on one ID
+  always_ff @(posedge clk) begin
+    if (!rst && ar_fire) begin
+      assert (m_axi_arid[3:1] == 3'd0);
+      assert (count_reg[arid] < QUEUE || (r_fire && rid == arid && first_seen_reg[rid]));
     end
   end
 
@@ -223,7 +259,9 @@ module fencei_formal #(
   always_ff @(posedge clk) begin
     if (!rst) begin
       cover (lo_clean && !fenced && fresh == {HW{1'b0}});
-      cover (r_fire && watch_reg[rid] && !new_reg[rid] && fence_seen_reg);
+      cover (r_fire && watch_reg[rid][0] && !new_reg[rid][0] && fence_seen_reg);
+      cover (r_fire && first_seen_reg[rid] && behind_reg[rid][0]);
+      cover (r_fire && behind_reg[rid][0] && watch_reg[rid][0] && new_reg[rid][0]);
       cover (lo_clean && fence_seen_reg && fresh == {HW{1'b1}});
       cover (check_hi && fence_seen_reg);
     end
