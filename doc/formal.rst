@@ -36,7 +36,7 @@ Proofs
      - k-induction at depth 8, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
-     - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw
+     - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw since it was allocated or re-armed
      - abc pdr
      - unbounded
    * - ``formal-mshr_b``
