@@ -198,6 +198,8 @@ module dmi_icache_model #(
   bit r_fire_prev;
   int r_id_prev;
   int reclaims;
+  int rearms;
+  int fence_cycle = -1;  // cycle of the latest fence.i
   int reclaims_drained;
 
   // MISSES AND FETCH BUFFER
@@ -510,6 +512,24 @@ module dmi_icache_model #(
     misses.delete(m);
   endfunction
 
+  // A stale MSHR is re-armed when a lookup of its line finds an unheld way (or buffer line) and
+  // its ID owes at most DrainRoom beats. The beats its burst still owes are drained, and an AR
+  // not yet accepted serves the new request. Returns the MSHR index, or -1 to wait.
+  function automatic int rearm(input int m, input int set, input int at);
+    int slot;
+    slot = misses[m].slot;
+    if (misses[m].move || !misses[m].stale || slot < 0 || drain_before_r[slot] > DrainRoom) return -1;
+    if (set >= 0 && plru_victim(set, at, 0) < 0) return -1;
+    if (set < 0 && buffer_victim(at, 0) < 0) return -1;
+    rearms++;
+    if (trace_set >= 0)
+      $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
+               cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
+    if (misses[m].id >= 0 && !misses[m].done) drain[misses[m].id] += 2 - misses[m].beats;
+    misses.delete(m);
+    return slot;
+  endfunction
+
   // ALLOCATION
   function automatic void allocate(input line_t line, input int set, input int at, input int owner);
     miss_t miss;
@@ -555,6 +575,12 @@ module dmi_icache_model #(
     miss.move        = 1'b0;
     miss.released    = 1'b0;
     miss.step_cycle  = 0;
+    // a demand lookup is seen a cycle late, so one of the fence's own cycle is made stale here
+    if (at <= fence_cycle) begin
+      miss.stale   = 1'b1;
+      miss.dropped = 1'b1;
+      miss.way     = -1;
+    end
     misses.push_back(miss);
   endfunction
 
@@ -706,7 +732,9 @@ module dmi_icache_model #(
       owed_used++;
     end
     if (buffer[entry].valid && buffer[entry].line == line) buffer[entry].used = 1'b1;
-    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0))
+    // no move starts in the cycle of a fence.i
+    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0)
+        || fn_fencei)
       return;
     way = plru_victim(set, cycle, 0);
     if (way < 0) return;
@@ -788,6 +816,18 @@ module dmi_icache_model #(
       if (!translate(vaddr[i], line[i])) break;
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
+      m = line_miss(line[i], at);
+      if (m >= 0 && misses[m].stale && !misses[m].move) begin
+        slot = rearm(m, set[i], at);
+        if (slot >= 0) begin
+          allocate(line[i], set[i], at, head.serial);
+          misses[$].slot = slot;
+          slot_busy_until[slot] = WritePending;
+          merged_slot[i] = slot;
+          explained++;
+          continue;
+        end
+      end
       if (line_miss(line[i], at) >= 0) begin
         m = line_miss(line[i], at);
         merged_slot[i] = misses[m].slot;
@@ -945,6 +985,7 @@ module dmi_icache_model #(
   endfunction
 
   function automatic void clear_state();
+    fence_cycle = -1;
     for (int s = 0; s < SETS; s++) begin
       plru[s] = '0;
       for (int w = 0; w < Ways; w++) begin
@@ -1004,6 +1045,7 @@ module dmi_icache_model #(
     int     way;
     int     half;
     int     m;
+    int     rearmed;  // MSHR a prefetch re-arms, or -1
     bit     error_lo;
     bit     error_hi;
     bit     macro_written;
@@ -1373,6 +1415,14 @@ module dmi_icache_model #(
       if (pf_valid) begin
         prefetch_requests++;
         m = line_miss(pf_line, cycle);
+        rearmed = -1;
+        if (m >= 0 && pf_accept && misses[m].stale && !misses[m].move) begin
+          rearmed = rearm(m, Buffered ? -1 : int'(pf_set), cycle);
+          if (rearmed < 0)
+            report($sformatf("prefetch of line %s", line_str(pf_line)),
+                   "a match with its stale record", "a re-arm without room");
+          m = -1;
+        end
         // in variant B a line valid in the buffer matches like a record
         if (m < 0 && Buffered && buffer_find(buffer_now, pf_line) >= 0) m = BufferLines;
         if (m >= 0 && pf_accept)
@@ -1387,13 +1437,14 @@ module dmi_icache_model #(
           report($sformatf("prefetch of line %s", line_str(pf_line)), "a line that is not cached",
                  $sformatf("an allocation beside the valid copy in way %0d",
                            find_way(int'(pf_set), line_tag(pf_line))));
-        if (pf_accept && first_free_slot(cycle) < 0)
+        if (pf_accept && rearmed < 0 && first_free_slot(cycle) < 0)
           report($sformatf("prefetch of line %s", line_str(pf_line)), "no allocation with every MSHR busy",
                  "an allocation");
         if (pf_accept) begin
           model_issued++;
           if (Buffered) begin
             allocate_buffer(pf_line, cycle);
+            if (rearmed >= 0) misses[$].slot = rearmed;
           end else begin
             // A prefetch allocation in a set whose first-line hit the packet of this cycle
             // touched picks its victim from the tree before that hit, and its touch applies
@@ -1402,7 +1453,7 @@ module dmi_icache_model #(
             if (int'(pf_set) == first_set) plru[first_set] = first_plru;
             allocate(pf_line, int'(pf_set), cycle, -1);
             misses[$].engine = 1'b1;
-            misses[$].slot   = first_free_slot(cycle);
+            misses[$].slot   = rearmed >= 0 ? rearmed : first_free_slot(cycle);
             if (int'(pf_set) == first_set) begin
               plru[first_set] = hit_plru;
               plru_touch(first_set, misses[$].way, "prefetch allocation after the hit");
@@ -1458,9 +1509,18 @@ module dmi_icache_model #(
             ghost_cycle[s][w] = -1;
             ghost_pending[s][w] = 1'b0;
           end
-        foreach (misses[i]) begin
-          misses[i].stale   = 1'b1;
-          misses[i].dropped = 1'b1;
+        // Every record is stale, also one started in this cycle. A stale move frees at once, and
+        // no stale record holds a way or buffer line.
+        fence_cycle = cycle;
+        for (int i = misses.size() - 1; i >= 0; i--) begin
+          if (misses[i].move) begin
+            misses.delete(i);
+            continue;
+          end
+          misses[i].stale       = 1'b1;
+          misses[i].dropped     = 1'b1;
+          misses[i].way         = -1;
+          misses[i].buffer_line = -1;
         end
         for (int e = 0; e < BufferLines; e++) begin
           if (buffer[e].valid && !buffer[e].used) begin
@@ -1538,6 +1598,7 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR",
              reclaims, reclaims_drained);
+    $display("tlm_icache: %0d stale MSHRs re-armed", rearms);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
