@@ -1560,6 +1560,199 @@ module tb_icache #(
                      offset));
   endtask
 
+  // STALE RECORDS AFTER FENCE.I
+  // Armed by a test, the watcher raises fence.i at the falling edge of the cycle in which F2
+  // allocates an MSHR for the armed line (kind 0), starts a move (kind 1) or the miss unit
+  // accepts a prefetch of the line (kind 2), so that the fence meets the record in its first
+  // cycle. The L1I may then drop the start, which the counts of starts show.
+  logic [49:0] same_fence_line;
+  bit same_fence_armed = 1'b0;
+  int same_fence_kind = 0;
+  int same_fence_tries[3] = '{0, 0, 0};  // fence.i raised on a start of each kind
+  int same_fence_starts[3] = '{0, 0, 0};  // starts that stood in the fence's cycle
+
+  always @(negedge clk) begin
+    if (rst) begin
+      same_fence_armed <= 1'b0;
+    end else if (same_fence_armed && !fn_fencei) begin
+      if (same_fence_kind == 0 ? (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line)
+        : same_fence_kind == 1 ? (dut.mv_start != 1'b0)
+        : (pf_valid && pf_line == same_fence_line && dut.pf_req_accept)) begin
+        // the code is rewritten before the fence, as the backend's store would be
+        fence_lines.push_back(same_fence_line);
+        fn_fencei = 1'b1;
+        ftq_flush_all = 1'b1;
+        fenced = 1'b1;
+        same_fence_tries[same_fence_kind]++;
+        same_fence_armed <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && fn_fencei) begin
+      if (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line) same_fence_starts[0]++;
+      if (dut.mv_start) same_fence_starts[1]++;
+      if (pf_valid && pf_line == same_fence_line && dut.pf_req_accept) same_fence_starts[2]++;
+    end
+  end
+
+  // Target 4 after a fence.i: from F2's detection of a miss of the watched line to ARVALID with
+  // that line, with ARREADY held high so that no earlier AR waits.
+  logic [49:0] t4_watch_line;
+  bit t4_watch_armed = 1'b0;
+  longint t4_detect_cycle = -1;
+  int t4_watch_latency = -1;
+  int stale_t4_count = 0;
+  int stale_t4_worst = 0;
+
+  always @(posedge clk) begin
+    if (!rst && t4_watch_armed) begin
+      if (t4_detect_cycle < 0 && dut.lk_fire &&
+          ((dut.lk_need[0] && dut.line_lo == t4_watch_line) ||
+           (dut.lk_need[1] && dut.line_hi == t4_watch_line)))
+        t4_detect_cycle = cycle;
+      if (t4_detect_cycle >= 0 && m_axi_arvalid && m_axi_araddr[55:6] == t4_watch_line) begin
+        t4_watch_latency = int'(cycle - t4_detect_cycle);
+        t4_watch_armed = 1'b0;
+      end
+    end
+  end
+
+  // Redirects to a line and checks that its AR follows F2's detection within target 4's bound
+  task automatic stale_t4(input logic [63:0] target, input string label);
+    int waited = 0;
+    t4_watch_line = pa_of(target) >> 6;
+    t4_detect_cycle = -1;
+    t4_watch_latency = -1;
+    t4_watch_armed = 1'b1;
+    push_cmd(CMD_REDIRECT, target);
+    while (t4_watch_armed && waited < 300) begin
+      step(1);
+      waited++;
+    end
+    if (t4_watch_armed) begin
+      t4_watch_armed = 1'b0;
+      fail($sformatf("%s: no AR for line %h within 300 cycles (detected in cycle %0d)", label,
+                     t4_watch_line << 6, t4_detect_cycle));
+      return;
+    end
+    stale_t4_count++;
+    if (t4_watch_latency > stale_t4_worst) stale_t4_worst = t4_watch_latency;
+    $display("%s: AR for line %h %0d cycles after detection", label, t4_watch_line << 6,
+             t4_watch_latency);
+    if (t4_watch_latency > 2)
+      fail($sformatf("%s: demand AR came %0d cycles after detection", label, t4_watch_latency));
+  endtask
+
+  // Review row 14, fence_same_cycle: a demand refill (kind 0), a move (kind 1) or a prefetch
+  // refill (kind 2) starts in the cycle of the fence.i. The line must come back from the L2 with
+  // the new code, its AR within target 4's bound.
+  task automatic test_fence_same_cycle(input int kind);
+    string name = kind == 0 ? "refill" : kind == 1 ? "move" : "prefetch";
+    logic [63:0] code = va_at(13 + kind, 30, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int ars;
+    int waited = 0;
+    int tries = same_fence_tries[kind];
+    int starts = same_fence_starts[kind];
+    present[13 + kind] = 1'b1;
+    arready_pct = 100;
+    l2_latency_min = 30;
+    l2_latency_max = 40;
+    if (kind == 1) begin
+      prefetch(line, set_of(code));
+      wait_idle("row 14 prefetch");
+    end
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    same_fence_line = line;
+    same_fence_kind = kind;
+    same_fence_armed = 1'b1;
+    if (kind == 2) prefetch(line, set_of(code));
+    else run_block(code, 1);
+    while (same_fence_armed && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (same_fence_armed) begin
+      same_fence_armed = 1'b0;
+      fail($sformatf("row 14 %s: the fence.i never met its start", name));
+    end
+    step(1);
+    // a prefetch that the fence turned away is accepted later and fills the line
+    if (kind == 2) wait_idle("row 14 prefetch drain");
+    if (kind != 2 || same_fence_starts[kind] != starts) stale_t4(code, {"row 14 ", name});
+    wait_idle("row 14 refetch");
+    run_block(code, 2);
+    wait_idle("row 14 check");
+    // a stale refill may still send the AR it allocated, and the redirect sends one more
+    if (!ar_count.exists(line) || ar_count[line] < ars + 1 || ar_count[line] > ars + 2)
+      fail($sformatf("row 14 %s: %0d ARs for the line after the fence", name,
+                     ar_count.exists(line) ? ar_count[line] - ars : 0));
+    if (same_fence_tries[kind] == tries) fail("row 14: no fence.i was raised");
+    arready_pct = 80;
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
+  // Review row 16: four records hold the four ways of one set when fence.i makes them stale.
+  // In variant F three prefetches and a parked demand hold them, in variant B (where prefetches
+  // fill the buffer) three abandoned demand misses and a parked one. A demand to a fifth line of
+  // the set and a demand to the parked line must each reach the AR channel within the bound.
+  task automatic test_four_stale_one_set();
+    logic [63:0] lines[5];
+    logic [7:0] set;
+    int waited;
+    for (int i = 0; i < 5; i++) lines[i] = va_at(4 * i + 1 + (i == 4 ? 4 : 0), 11, 0);
+    set = set_of(lines[0]);
+    for (int i = 0; i < 5; i++) begin
+      present[4 * i + 1 + (i == 4 ? 4 : 0)] = 1'b1;
+      if (set_of(lines[i]) != set) fail("row 16: the lines are not in one set");
+    end
+    // translate the pages first, so that each redirect below misses at once
+    for (int i = 0; i < 5; i++) run_block(lines[i] + 64'd64, 1);
+    wait_idle("row 16 pages");
+    arready_pct = 100;
+    l2_latency_min = 80;
+    l2_latency_max = 90;
+    if (VARIANT == 0) begin
+      for (int i = 0; i < 3; i++) prefetch({PREFETCH_PPN + 44'd8, 6'(i)}, set);
+    end else begin
+      for (int i = 1; i < 4; i++) begin
+        waited = 0;
+        push_cmd(CMD_REDIRECT, lines[i]);
+        step(2);
+        while (!ic_miss_parked && waited < 100) begin
+          step(1);
+          waited++;
+        end
+        step(1);
+      end
+    end
+    waited = 0;
+    push_cmd(CMD_REDIRECT, lines[0]);
+    step(2);
+    while (!ic_miss_parked && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    if (!ic_miss_parked) fail("row 16: the demand never parked");
+    step(2);
+    if (dut.mshr_live == '0) fail("row 16: no MSHR live at the fence");
+    $display("row 16: %0d MSHRs live at the fence", $countones(dut.mshr_live));
+    for (int i = 0; i < 5; i++) fence_lines.push_back(pa_of(lines[i]) >> 6);
+    push_cmd(CMD_FENCE, '0);
+    step(3);
+    stale_t4(lines[4], "row 16 fifth line");
+    stale_t4(lines[0], "row 16 parked line");
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+    wait_idle("row 16 drain");
+    for (int i = 0; i < 5; i++) run_block(lines[i], 1);
+    wait_idle("row 16 check");
+    arready_pct = 80;
+  endtask
+
   // VARIANT B: FULL PREFETCH BUFFER
   // Run after a reset, so that the buffer and the L1I start empty. Sixteen prefetches fill every
   // buffer line, and twelve more replace lines by the tree PLRU, three in flight at a time so that
@@ -1673,6 +1866,10 @@ module tb_icache #(
     test_redirect_storm(1'b1);
     test_reclaim();
     if (VARIANT != 0) for (int offset = 0; offset < 3; offset++) test_move_fence(offset);
+    test_fence_same_cycle(0);
+    if (VARIANT != 0) test_fence_same_cycle(1);
+    test_fence_same_cycle(2);
+    test_four_stale_one_set();
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
     test_random(random_cycles, 3);
@@ -1705,6 +1902,12 @@ module tb_icache #(
       if (moves == 0) fail("no line moved from the prefetch buffer");
     end
     if (high_ars == 0) fail("no demand AR measured with ARREADY held high");
+    $display("stale records: fence.i raised on %0d demand refill, %0d move and %0d prefetch starts, of which %0d, %0d and %0d stood in its cycle; %0d demand ARs after a fence.i measured, worst %0d cycles",
+             same_fence_tries[0], same_fence_tries[1], same_fence_tries[2], same_fence_starts[0],
+             same_fence_starts[1], same_fence_starts[2], stale_t4_count, stale_t4_worst);
+    if (same_fence_tries[0] == 0 || same_fence_tries[2] == 0) fail("no fence.i met a refill start");
+    if (VARIANT != 0 && same_fence_tries[1] == 0) fail("no fence.i met a move start");
+    if (stale_t4_count < (VARIANT != 0 ? 4 : 3)) fail("a demand AR after a fence.i was not measured");
     if (dut.u_tlm_icache.packets_compared == 0) fail("the bound reference model compared no packet");
     if (errors == 0) $display("PASS icache_unit seed %0d", seed);
     else $display("FAIL icache_unit seed %0d: %0d errors", seed, errors);
