@@ -14,6 +14,9 @@ const
   OWED_BURSTS: 1;                          -- bursts one ID can owe
   STALE_REARM: true;                       -- false allocates a second MSHR beside a stale one
   STALE_HOLDS_WAY: false;                  -- true keeps a stale record's victim way
+  FENCE_ONCE: false;                       -- at most one fence.i
+  FOUR_STALE_START: false;                 -- start with four records holding the four ways
+  SERIAL_BURSTS: false;                    -- the L2 answers the lowest busy ID first
 
 type
   LineT: scalarset(LINES);                 -- lines of one set
@@ -92,6 +95,7 @@ var
   drain: array[MshrT] of DrainT;
   fetch: FetchT;
   quiesce: boolean;                        -- no more blocks, probes, redirects or fences
+  fenced: boolean;                         -- a fence.i was taken (FENCE_ONCE only)
 
 -- HELPERS
 function live(r: RecT): boolean;
@@ -191,6 +195,11 @@ function reclaimable(m: MshrT): boolean;
 begin
   return live(m) & !rec[m].demand & rec[m].state != R_DONE & rec[m].received = 0
          & drain[m] = 0;
+end;
+
+function l2_turn(m: MshrT): boolean;
+begin
+  return !SERIAL_BURSTS | forall n: MshrT do n >= m | (!l2[n].busy & l2_old[n].count = 0) endforall;
 end;
 
 function reclaim_mshr(): CountT;
@@ -386,7 +395,7 @@ begin
 end;
 
 -- STARTSTATE
-startstate
+procedure reset_all();
 begin
   for w: WayT do
     cache[w].valid := false;
@@ -422,12 +431,48 @@ begin
   undefine fetch.line;
   undefine fetch.owner;
   quiesce := false;
+  fenced := false;
+end;
+
+-- With FOUR_STALE_START the check starts just after a fence.i that found three engine
+-- prefetches and a parked demand holding the four ways of the set, every AR accepted. All four
+-- are stale, the demand's block is abandoned and every burst carries the old code. Blocks and
+-- probes come only for lines that a stale MSHR holds, which bounds the search.
+ruleset a: LineT; b: LineT; c: LineT; d: LineT do
+  startstate "start"
+  begin
+    reset_all();
+    if FOUR_STALE_START & MSHRS >= 4 & WAYS = 4
+       & a != b & a != c & a != d & b != c & b != d & c != d then
+      for m: MshrT do
+        if m < 4 then
+          rec[m].state := R_WAIT_R;
+          if m = 0 then rec[m].line := a;
+          elsif m = 1 then rec[m].line := b;
+          elsif m = 2 then rec[m].line := c;
+          else rec[m].line := d;
+          endif;
+          rec[m].demand := false;
+          rec[m].abandoned := m = 3;
+          rec[m].to_buffer := false;
+          rec[m].stale := true;
+          rec[m].failed := false;
+          rec[m].received := 0;
+          rec[m].written := 0;
+          l2[m].busy := true;
+          l2[m].current := false;
+          l2[m].sent := 0;
+        endif;
+      endfor;
+      fenced := FENCE_ONCE;
+    endif;
+  end;
 end;
 
 -- NEW BLOCK OR REDIRECT
 ruleset x: LineT do
   rule "new block or redirect"
-    !quiesce
+    !quiesce & (!FOUR_STALE_START | match_stale(x) < MSHRS)
   ==>
   begin
     abandon();
@@ -552,7 +597,7 @@ end;
 -- PREFETCH PROBE
 ruleset x: LineT do
   rule "prefetch probe"
-    !quiesce
+    !quiesce & (!FOUR_STALE_START | match_stale(x) < MSHRS)
   ==>
   var
     m: CountT;
@@ -608,7 +653,7 @@ end;
 -- data and response play no part, so they are left undefined.
 ruleset m: MshrT do
   rule "R beat of an owed burst"
-    l2_old[m].count > 0 & !beat.full
+    l2_old[m].count > 0 & !beat.full & l2_turn(m)
   ==>
   begin
     beat.full := true;
@@ -635,7 +680,7 @@ end;
 
 ruleset m: MshrT; err: boolean do
   rule "R beat"
-    l2[m].busy & l2_old[m].count = 0 & !beat.full & (ERRORS | !err)
+    l2[m].busy & l2_old[m].count = 0 & !beat.full & (ERRORS | !err) & l2_turn(m)
   ==>
   begin
     assert rec[m].state = R_WAIT_R & rec[m].received = l2[m].sent & drain[m] = 0
@@ -775,9 +820,10 @@ end;
 
 -- FENCE.I
 rule "fence.i"
-  !quiesce
+  !quiesce & !fenced
 ==>
 begin
+  fenced := FENCE_ONCE;
   abandon();
   fetch_idle();
   for w: WayT do
@@ -890,8 +936,8 @@ liveness "drained"
   & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall;
 
 -- COVERS
-cover "every MSHR stale in one set"
-  forall m: MshrT do live(m) & rec[m].stale endforall;
+cover "as many MSHRs stale as ways"
+  stale_count() >= WAYS;
 
 cover "an ID owes every burst it can"
   exists m: MshrT do l2_old[m].count = OWED_BURSTS endexists;

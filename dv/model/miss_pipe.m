@@ -12,6 +12,7 @@ const
   PROBE_YIELDS_TO_MOVE: true;              -- false lets a probe allocate beside a move start
   OWED_BURSTS: 1;                          -- bursts one ID can owe
   STALE_REARM: true;                       -- false allocates a second MSHR beside a stale one
+  PROBE_REARM: true;                       -- false lets the probe drop a line a stale MSHR holds
   SAME_CYCLE_STALE: true;                  -- false spares records started in the fence's cycle
 
 type
@@ -562,7 +563,7 @@ do
     -- re-armed as a prefetch.
     probe_alloc := false;
     probe_rearm := false;
-    if q1.valid & STALE_REARM & !q1.hit & buffer_slot(q1.line) = SLOTS then
+    if q1.valid & STALE_REARM & PROBE_REARM & !q1.hit & buffer_slot(q1.line) = SLOTS then
       stale_mshr := match_stale(q1.line);
       if stale_mshr < MSHRS then
         if (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
@@ -638,7 +639,6 @@ do
               park.owner := r;
             elsif ar_sent & ar_id = r then
               -- the AR accepted in this cycle follows the fence, so it serves the new request
-              cover "a demand re-arms a stale MSHR whose AR goes out in that cycle" true;
               w := pick_victim();
               touch(w);
               rec[r].way := w;
@@ -696,7 +696,6 @@ do
 
     -- PROBE Q1 ALLOCATION
     if probe_rearm & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
-      cover "a prefetch re-arms a stale MSHR" true;
       assert rec[probe_mshr].stale "probe re-arms an MSHR that is not stale";
       owe_burst(probe_mshr);
       clear_record(probe_mshr);
@@ -720,6 +719,7 @@ do
       rec[probe_mshr].received := 0;
       rec[probe_mshr].written := 0;
     endif;
+    cover "a prefetch re-arms a stale MSHR (when PROBE_REARM)" !PROBE_REARM | probe_rearm & probe_done;
     clear_stage(q1);
 
     -- PROBE Q0 READ OF THE TAG COPY

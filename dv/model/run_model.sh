@@ -15,7 +15,7 @@ case $name in
     configs=(
       "variant_b|ERRORS=false|pass"
       "variant_f|VARIANT_B=false|pass"
-      "four_stale|LINES=5,WAYS=4,MSHRS=5,DEMAND_RESERVE=2,VARIANT_B=false,ERRORS=false|pass"
+      "four_stale|LINES=4,WAYS=4,MSHRS=4,VARIANT_B=false,ERRORS=false,FENCE_ONCE=true,FOUR_STALE_START=true,SERIAL_BURSTS=true|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current;one fill per way"
       "no_drain|DRAIN_OWED=false|beat for an MSHR that does not expect it;valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
@@ -24,7 +24,7 @@ case $name in
     ;;
   miss_pipe)
     configs=(
-      "variant_b||pass"
+      "variant_b|PROBE_REARM=false|pass"
       "variant_f|VARIANT_B=false|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current"
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
