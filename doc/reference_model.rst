@@ -209,13 +209,14 @@ AR was out owes two beats that the model takes as discarded, and an engine
 prefetch that no demand merged into counts as unused.
 
 A stale record holds no way or buffer line. A lookup or an accepted prefetch
-of its line re-arms it when its ID owes at most 5 beats and, for a lookup, the
-set has an unheld way. A record whose AR was not accepted before the lookup
-cycle keeps that AR and takes the new victim, owner and class. Any other
-leaves, its ID owes the beats of its burst not yet received, its beats still
-in the beat buffer write nothing and do not end the MSHR, and a new record
-on the same MSHR index waits for a new AR. A prefetch that could re-arm a
-stale record and raises ``pf_match`` is a mismatch.
+of its line re-arms it when its ID owes at most 5 beats and the set has an
+unheld way (a free buffer line for a variant B prefetch). The stale record
+leaves, and a new record on the same MSHR index takes the line. An ID whose
+stale AR was accepted owes the beats of that burst not yet received, and an
+AR not yet accepted matches the new record. An accepted prefetch that meets
+a stale record it cannot re-arm is a mismatch. A demand allocation of the
+fence's own cycle is stale from the start, and no move starts in the cycle of
+a ``fence.i``.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
