@@ -29,6 +29,7 @@ module dmi_miss #(
     output wire [             1:0] lk_merge,
     output wire [     2*IDX_W-1:0] lk_idx,
     output wire [             1:0] lk_move,
+    input  wire                    lk_drop,  // the previous cycle's lookup was flushed
 
     // PROTECTION OF THE PREVIOUS CYCLE'S LOOKUP LINES
     input wire [1:0] prot_deny,
@@ -70,6 +71,7 @@ module dmi_miss #(
     // REFILL WRITES
     input  wire                       write_block,
     output wire                       fill_busy,
+    output wire                       fill_tag_wanted,
     output wire                       fill_data_we,
     output wire                       fill_tag_we,
     output wire [     `DMI_SET_W-1:0] fill_set,
@@ -232,11 +234,21 @@ module dmi_miss #(
   reg [MSHR_COUNT-1:0] unc_now;
   integer i;
 
+  // DROPPED LOOKUP
+  // An allocation is checked and presents its AR one cycle after the lookup,
+  // so the MSHRs of a lookup that the registered flush drops skip the check
+  // and free, and a merge of that lookup is undone.
+  reg [MSHR_COUNT-1:0] lk_alloc_reg;
+  reg [MSHR_COUNT-1:0] lk_merged_reg;
+  reg [MSHR_COUNT-1:0] lk_untouched_reg;
+  wire [MSHR_COUNT-1:0] dropping = {MSHR_COUNT{lk_drop}} & lk_alloc_reg;
+  wire [MSHR_COUNT-1:0] unmerge = {MSHR_COUNT{lk_drop}} & lk_merged_reg;
+
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       live[i] = state_reg[i*ST_W+:ST_W] != ST_FREE;
       free[i] = state_reg[i*ST_W+:ST_W] == ST_FREE;
-      check_st[i] = state_reg[i*ST_W+:ST_W] == ST_CHECK;
+      check_st[i] = (state_reg[i*ST_W+:ST_W] == ST_CHECK) && !dropping[i];
       ar_st[i] = state_reg[i*ST_W+:ST_W] == ST_AR;
       data_st[i] = state_reg[i*ST_W+:ST_W] == ST_DATA;
       done_st[i] = state_reg[i*ST_W+:ST_W] == ST_DONE;
@@ -337,16 +349,16 @@ module dmi_miss #(
 
   // RECLAIM CANDIDATES
   // The AR on the channel is never reclaimed, because AXI does not let it
-  // be withdrawn, and neither is an MSHR whose first beat is taken in this
-  // cycle, so that a reclaimed burst never writes. The rest comes from
-  // registers and settles while F2 compares its tags.
+  // be withdrawn, and neither is an MSHR that holds a line of the lookup,
+  // which the lookup may merge into or wait for. Every term comes from
+  // registers and settles while F2 compares its tags. A beat that arrives on
+  // a candidate's ID in the lookup cycle is discarded as an owed beat.
   wire ar_valid;
   wire [IDX_W-1:0] ar_sel;
   wire r_fire;
   wire [IDX_W-1:0] r_id;
   wire [MSHR_COUNT-1:0] presented = {{(MSHR_COUNT - 1) {1'b0}}, ar_valid} << ar_sel;
-  wire [MSHR_COUNT-1:0] r_taking = {{(MSHR_COUNT - 1) {1'b0}}, r_fire} << r_id;
-  wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~r_taking;
+  wire [MSHR_COUNT-1:0] rec_avail = reclaim_reg & ~presented & ~match_lo & ~match_hi;
   wire [IDX_W-1:0] first_rec = lowest(rec_avail);
   wire [IDX_W-1:0] last_rec = highest(rec_avail);
 
@@ -359,18 +371,13 @@ module dmi_miss #(
   wire cand_a_ok = free_any || rec_any;
   wire cand_b_ok = free_two || (free_any && rec_any) || rec_two;
 
-  // A candidate that the other lookup line matches is being merged into or
-  // waited for, so it is not taken
-  wire use_a = cand_a_ok && !(lk_need[0] && match_lo[cand_a]) && !(lk_need[1] && match_hi[cand_a]);
-  wire use_b = cand_b_ok && !(lk_need[0] && match_lo[cand_b]) && !(lk_need[1] && match_hi[cand_b]);
-
   // DEMAND ALLOCATION AND MERGE
   wire want_lo = lk_fire && lk_need[0] && !(|match_lo) && !mv_match_lo;
   wire want_hi = lk_fire && lk_need[1] && !(|match_hi) && !mv_match_hi;
-  wire alloc_lo = want_lo && !(&held_lo) && (use_a || use_b);
-  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? (use_a && use_b) : (use_a || use_b));
-  wire [IDX_W-1:0] alloc_lo_idx = use_a ? cand_a : cand_b;
-  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? cand_b : use_a ? cand_a : cand_b;
+  wire alloc_lo = want_lo && !(&held_lo) && cand_a_ok;
+  wire alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? cand_b_ok : cand_a_ok);
+  wire [IDX_W-1:0] alloc_lo_idx = cand_a;
+  wire [IDX_W-1:0] alloc_hi_idx = alloc_lo ? cand_b : cand_a;
   wire [MSHR_COUNT-1:0] alloc_lo_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_lo} << alloc_lo_idx;
   wire [MSHR_COUNT-1:0] alloc_hi_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_hi} << alloc_hi_idx;
   wire [MSHR_COUNT-1:0] reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;
@@ -420,12 +427,15 @@ module dmi_miss #(
   // demand lookup or a hit on the second line. In variant B the line goes to
   // a buffer line that no record holds, and it waits for any buffer use.
   // pf_yield gives these from F2's block before its flushes, so a prefetch
-  // also waits when a redirect drops that block.
+  // also waits when a redirect drops that block. It waits in the drop's
+  // cycle as well, because the class count it is checked against changes
+  // then.
   wire pf_rearm = |(match_pf & rearm_ok);
   wire pf_room = (free_any || pf_rearm) && (pf_count < PF_CAP) &&
       (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|(match_pf & ~rearm_ok)) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !pf_match && pf_room;
+  wire pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !lk_drop && !pf_match &&
+      pf_room;
   wire [IDX_W-1:0] pf_idx = pf_rearm ? match_pf_idx : first_free;
 
   wire [MSHR_COUNT-1:0] rearm_now = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
@@ -531,7 +541,8 @@ module dmi_miss #(
   // AXI returns the bursts of one ID in order, so the beats owed to a
   // reclaimed request arrive before any beat of the MSHR's new request. They
   // are marked at the R handshake and dropped at the head of the beat buffer.
-  wire r_drop = drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}};
+  wire r_drop = (drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}}) ||
+      (reclaim_now[r_id] && data_st[r_id]);
 
   assign m_axi_rready = !beat_full && !rst;
 
@@ -601,6 +612,11 @@ module dmi_miss #(
   // A beat with an error response writes no data, but the first beat still
   // takes the port to retag the victim and clear its valid bit.
   assign fill_busy = beat_macro || mv_go;
+
+  // A probe of the tag copy is lost whenever a tag write is due, whether or
+  // not a redirect read holds it back, so that the probe does not wait on the
+  // redirect port.
+  assign fill_tag_wanted = (wr_macro && wr_first) || (mv_live && !mv_half_reg);
   assign fill_data_we = (beat_macro && !head_err) || mv_go;
   assign fill_tag_we = (beat_macro && wr_first) || (mv_go && !mv_half_reg);
   assign fill_set = mv_go ? mv_set_reg : set_reg[head_id*SET_W+:SET_W];
@@ -672,6 +688,9 @@ module dmi_miss #(
         state_next[i*ST_W+:ST_W] = deny[i] ? ST_FREE : ST_AR;
         uncached_next[i] = !deny[i] && unc_now[i];
       end
+      if (dropping[i]) begin
+        state_next[i*ST_W+:ST_W] = ST_FREE;
+      end
 
       if (ar_fire && (ar_sel == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = ST_DATA;
@@ -711,6 +730,9 @@ module dmi_miss #(
       end
       if (lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]))) begin
         demand_next[i] = 1'b1;
+      end
+      if (unmerge[i]) begin
+        demand_next[i] = 1'b0;
       end
 
       if (fencei && live[i]) begin
@@ -865,9 +887,33 @@ module dmi_miss #(
       .alloc_hi      (take_hi),
       .alloc_hi_idx  (take_hi_idx),
       .origin_reg    (origin_reg),
+      .restore       (unmerge & lk_untouched_reg),
       .untouched_reg (untouched_reg),
       .untouched_next(untouched_next)
   );
+
+  // LOOKUP RECORD FOR THE DROP
+  wire [MSHR_COUNT-1:0] merge_mask = ({MSHR_COUNT{lk_fire && lk_merge[0]}} & match_lo) |
+      ({MSHR_COUNT{lk_fire && lk_merge[1]}} & match_hi);
+
+  // A dropped re-arm that sends a new AR frees like an allocation. One that
+  // kept its stale AR cannot withdraw it, so it is undone like a merge.
+  wire [MSHR_COUNT-1:0] rearm_demand = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
+      ({{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lk_alloc_reg <= {MSHR_COUNT{1'b0}};
+      lk_merged_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      lk_alloc_reg <= alloc_lo_mask | alloc_hi_mask | (rearm_demand & (data_st | done_st));
+      lk_merged_reg <= merge_mask | (rearm_demand & (ar_st | check_st));
+    end
+  end
+
+  always @(posedge clk) begin
+    lk_untouched_reg <= untouched_reg;
+  end
 
   assign pf_done = wr_fire && !wr_first && origin_reg[head_id];
 
