@@ -434,6 +434,12 @@ cycle without a redirect read, as is the cycle before it, so the beat buffer
 head moves in both. Four re-arms of one MSHR therefore pop at least seven
 entries, more than the buffer holds.
 
+A re-arm made by a lookup that the registered flush drops is undone in the
+next cycle like the rest of that lookup. One that presents a new AR frees
+with its way, as an allocation does, and its owed beats stay with the drain.
+One that kept its stale AR cannot withdraw it, so it stays live and returns
+to the prefetch class like a merge.
+
 A demand re-arm with no unheld way in its set waits for the stale MSHR to
 free, as before. A prefetch re-arm needs what a prefetch allocation needs
 (the cap, two unheld ways in variant F or a buffer line in variant B) except
