@@ -176,7 +176,7 @@ mismatch, and so is an AR whose line was not allocated.
    * - transaction
      - model action
    * - ``ic_demand_miss``
-     - allocate the missing lines of the head block, choose and touch the victims
+     - allocate the missing lines of the head block, choose and touch the victims, and re-arm a stale record of a missing line
    * - AR
      - check the fields, a free ID, one AR per line, ``ARCACHE`` against the PMA and that the line misses, then bind the ID to the record
    * - first R beat of a cacheable fill
@@ -188,7 +188,7 @@ mismatch, and so is an AR whose line was not allocated.
    * - last beat written
      - free the record two cycles later, and give an error fault to the head block only when it is parked and allocated or merged the record in an earlier cycle
    * - ``fence.i``
-     - clear every valid bit and make every record stale
+     - clear every valid bit, make every record stale and free the move record
    * - ``ftq_flush_all``, a redirect, or a flush that drops the head block
      - discard uncached data still on its way
 
@@ -209,6 +209,16 @@ whose ID differs from that index is a mismatch. A lookup short of free MSHRs
 reclaims by the same candidate order. The reclaimed record leaves, an ID whose
 AR was out owes two beats that the model takes as discarded, and an engine
 prefetch that no demand merged into counts as unused.
+
+A stale record holds no way or buffer line. A lookup or an accepted prefetch
+of its line re-arms it when its ID owes at most 5 beats and the set has an
+unheld way (a free buffer line for a variant B prefetch). The stale record
+leaves, and a new record on the same MSHR index takes the line. An ID whose
+stale AR was accepted owes the beats of that burst not yet received, and an
+AR not yet accepted matches the new record. An accepted prefetch that meets
+a stale record it cannot re-arm is a mismatch. A demand allocation of the
+fence's own cycle is stale from the start, and no move starts in the cycle of
+a ``fence.i``.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,12 +251,12 @@ its F2 cycle.
    * - ``ic_demand_miss``
      - a line valid in the buffer in the lookup cycle is not a miss
    * - ``fence.i``
-     - count one unused for every valid unused line, clear the buffer and make the move stale
+     - count one unused for every valid unused line, clear the buffer and free the move record
 
 A line is taken from the L1I first. A way that a move made valid after the
 block's F0 read was not seen by that read, so the line then comes from the
-buffer. A stale move steps through its writes one per cycle and writes
-nothing.
+buffer. A move write in the cycle of a ``fence.i`` still takes place, and the
+fence's clear wins over its valid set.
 
 A first beat does not wait for a packet that is accepted in its own cycle, so
 a packet can take a buffer line in the cycle in which the beat clears it. The
@@ -270,7 +280,7 @@ defines it:
    * - transaction
      - model action
    * - ``pf_valid``
-     - a line with a record must be matched (``pf_match``) and not accepted; ``pf_match`` without a record is a mismatch
+     - a line with a record must be matched (``pf_match``) and not accepted, unless the record is stale and can be re-armed; ``pf_match`` without a record is a mismatch
    * - ``pf_valid`` and ``pf_accept``
      - the line must not be valid in its set; allocate a record marked as the engine's, choose and touch its victim, count one issued
    * - demand merge into an engine record that no demand merged before
