@@ -39,7 +39,7 @@ First review
      - ``bpu_ras`` (mispredicts in the first block after calls and returns) and ``tlm_bpu_ras`` (return stack against the reference model).
    * - A prefetch MSHR fetching old code is made stale by fence.i, a demand for the new code merges into it, and the parked block waits for ever.
      - high
-     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete.
+     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete. The wait was later replaced by a re-arm of the stale MSHR (see the review of the stale-record change).
      - ``icache_unit`` (fence.i with misses in flight to the fenced lines), ``formal-mshr`` (no line made valid by an MSHR that saw fence.i), ``top_fence_i_inflight`` and ``make model``.
    * - The IFU alone is reset during a walk, and the old walk's response is installed as the translation of a new request. The same holds for AXI IDs.
      - medium
@@ -185,6 +185,34 @@ was reviewed from the requirements and the plan alone.
      - high
      - A same-cycle path between units gets a split budget in the one SDC, with the producer's output delay and the consumer's input delay adding up to the period less a wire allowance taken from the full-block synthesis paths. Each split is a timing exception with its reason. Minimum delays are no larger than the shortest real path on the far side.
      - ``make pnr`` on every unit with the split budgets, and ``make synth`` of the full block for the same paths before placement. So far ``make pnr`` has finished on the fence and monitor unit only (the synthesis note lists the other units).
+
+Review of the stale-record change
+---------------------------------
+
+A ``fence.i`` test showed a fetch waiting for a stale move past target 4,
+and the plan's rule for stale records after ``fence.i`` was rewritten. The
+new rule was reviewed from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Variant B. F2 misses line X in the L1I and hits the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move is neither made stale by that fence nor overtaken by a later one, so it writes the old code, sets the line valid, and the fetch after the fence delivers it.
+     - high
+     - A ``fence.i`` makes stale every record started in its own cycle too, and its clear of the valid bits wins over a valid bit set in that cycle.
+     - ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the L1I drops each of these starts, and the line comes back with the new code), ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start), ``formal-fencei`` and ``formal-fencei_b``, and ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
+   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs, which the requirements' proof forbids. The draft weakened that proof to records that are not stale.
+     - high
+     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim as an allocation does, presents its AR at once on its own ID, and the beats still owed to the stale request are dropped by the reclaim drain, which relies on AXI4 returning the bursts of one ID in order. The proof keeps "at most one MSHR per line".
+     - ``formal-mshr`` and ``formal-mshr_b`` in their old form, ``formal-fencei`` and ``formal-fencei_b`` (the L2 answers a reused ID after the drained burst), ``icache_unit`` and ``icache_unit_b`` (demand ARs after a ``fence.i`` within 2 cycles of detection), the target 4 measurement of ``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both variants, and ``make model`` (both models fail on "one record per line" with a second MSHR beside a stale one).
+   * - Three prefetches and a parked demand hold all four ways of a set. A ``fence.i`` makes them stale, and the demand after the redirect finds no victim way, so its AR waits for a stale burst.
+     - high
+     - A stale record holds no victim way, because it never writes again.
+     - ``icache_unit`` and ``icache_unit_b`` (four stale records in one set, then demands to a fifth line and to the parked line, each AR within 2 cycles of detection), ``top_fence_i_stale_set`` and ``top_b_fence_i_stale_set`` (a ring of eight lines in one set with code rewrites while they are in flight), and ``make model`` (``miss_msg`` at four ways, and a demand waiting for a way that a stale record holds fails).
 
 Faults found by tests
 ---------------------

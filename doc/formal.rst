@@ -183,15 +183,23 @@ Every other input is free: redirects, flushes, overrides, ``fence.i``,
 predecode backpressure, prefetch requests and probes, ``ARREADY``, and R
 beats of outstanding bursts in any interleaving with any response.
 
+The L2 model keeps up to four bursts per ID in the order of their ARs and
+answers only the oldest of each ID, as AXI4 requires. A request on a reused
+ID, after a reclaim or the re-arm of a stale MSHR, is therefore answered
+after the drained burst ahead of it. The harness asserts that no AR finds
+its ID's queue full. Its covers reach a burst answered behind another of the
+same ID, and one of the tracked line carrying the new code.
+
 Both proofs are bounded. The depth counts cycles from the first reset cycle:
 12 in variant F and 10 in variant B. Within it a line can be refilled and
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
 set by run time. One more cycle roughly doubles the time of the last one.
-On a loaded machine the proofs took 142 s (variant F) and 125 s (variant B)
-of process time with yices, and their covers 140 s and 121 s. ``abc bmc3`` checked variant F through cycle 12 in 74 s,
-but only after about ten minutes of Yosys netlist conversion, so it is not
-used.
+On a loaded machine the proofs took 120 s (variant F) and 96 s (variant B)
+of process time with yices, and their covers 148 s and 136 s, with the L2
+model that answers reused IDs (758 s and 814 s of wall time for the proofs).
+``abc bmc3`` checked variant F through cycle 12 in 74 s, but only after
+about ten minutes of Yosys netlist conversion, so it is not used.
 Aliases of one physical line in two sets are not reached, because the pages
 used put zeros in bits 13:12 of the virtual address.
 

@@ -202,7 +202,10 @@ Target 4. The ports do not show F2 detection, so we measure it from a backend
 redirect. By the redirect chain, the target block is in F2 in cycle 2, so a
 demand miss on it must show ARVALID with its line by cycle 4. A redirect is
 measured when its target line is neither filled nor in flight and its page
-needs no walk. Cycles in which an earlier AR waits for ARREADY are counted
+needs no walk. A line whose outstanding bursts were all requested before the
+last ``fence.i`` counts as not in flight, because its stale MSHR is re-armed
+by the demand and must present a new AR in the same time. These redirects
+are also counted apart. Cycles in which an earlier AR waits for ARREADY are counted
 separately and subtracted. A case over 4 cycles is an error.
 ``top_arready_high`` measures the same with ARREADY always high.
 
@@ -324,6 +327,12 @@ Tests
    * - ``top_fence_i_inflight``
      - 128 KiB loop; 30 times the testbench rewrites the lines whose misses are in flight and four others, then issues ``fence.i``
      - no stale line after ``fence.i``, review row 6
+   * - ``top_fence_i_own_cycle``
+     - the same loop; 40 times the testbench rewrites the code and holds the ``fence.i`` until a cycle in which F2 allocates an MSHR, and in variant B every other time until a cycle in which a move starts, and raises it in that cycle
+     - review row 14; fails unless 10 fences meet a refill start, 5 meet a move start (variant B) and target 4 is measured for 5 redirects to lines with only a stale burst outstanding
+   * - ``top_fence_i_stale_set``
+     - a ring of eight blocks 16 KiB apart, all in L1I set 0, with 40 code rewrites and ``fence.i`` while its misses and prefetches are in flight
+     - review rows 15 and 16; fails unless 10 fences find four or more lines of one set in flight and target 4 is measured for 10 redirects to lines with only a stale burst outstanding
    * - ``top_sfence_inflight``
      - the same loop in Sv39; 30 times a page (the one being walked when possible) is mapped to another physical copy of its code, then ``sfence.vma`` of a random form
      - corner case of ``sfence.vma`` with misses in flight
@@ -596,6 +605,27 @@ exactly once and deliver the new code. After a reset it also fills all 16
 buffer lines, replaces twelve of them with none free, and fetches the 28
 lines, and the bound L1I reference model checks which of them hit in the
 buffer.
+
+Both builds of the L1I unit test check the stale-record rule after
+``fence.i`` in two phases:
+
+- fence_same_cycle (review row 14). ``fence.i`` is raised in the cycle in
+  which F2 allocates an MSHR for a line, in the cycle in which the miss unit
+  accepts a prefetch of a line, and in variant B in the cycle in which a
+  buffer hit starts a move. The line is then fetched again, its demand AR
+  must follow F2's detection within 2 cycles with ARREADY held high, and
+  every packet must carry the rewritten code. The test counts, for each
+  kind, the fences raised and the starts that stood in the fence's cycle.
+- four_stale_one_set (review row 16). Four records hold the four ways of one
+  set when ``fence.i`` makes them stale: three prefetches and a parked demand
+  in variant F, three abandoned demand misses and a parked one in variant B
+  (where prefetches fill the buffer). Demands to a fifth line of the set and
+  to the parked line must each reach the AR channel within 2 cycles of
+  detection, and all five lines are then fetched with the new code.
+
+The unit test fails unless a ``fence.i`` was raised on a demand refill
+start and on a prefetch start, and in variant B on a move start, and unless
+3 demand ARs after a ``fence.i`` (4 in variant B) were measured.
 
 Status
 ------
