@@ -525,7 +525,20 @@ module dmi_icache_model #(
     if (trace_set >= 0)
       $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
                cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
-    if (misses[m].id >= 0 && !misses[m].done) drain[misses[m].id] += 2 - misses[m].beats;
+    // Older owed bursts of the ID came first, so after them the next owed beat is this burst's
+    // second when its first has arrived.
+    if (misses[m].id >= 0 && !misses[m].done) begin
+      if (drain[misses[m].id] == 0) drain_second[misses[m].id] = misses[m].beats == 1;
+      drain[misses[m].id] += 2 - misses[m].beats;
+    end
+    // beats of the stale request still in the beat buffer leave it as drained beats do
+    foreach (beat_queue[i])
+      if (beat_queue[i].slot == slot && !beat_queue[i].drained) begin
+        beat_queue[i].slot    = -1;
+        beat_queue[i].stale   = 1'b1;
+        beat_queue[i].macro   = 1'b0;
+        beat_queue[i].drained = 1'b1;
+      end
     misses.delete(m);
     return slot;
   endfunction
