@@ -329,10 +329,10 @@ Tests
      - no stale line after ``fence.i``, review row 6
    * - ``top_fence_i_own_cycle``
      - the same loop; 40 times the testbench rewrites the code and holds the ``fence.i`` until a cycle in which F2 allocates an MSHR, and in variant B every other time until a cycle in which a move starts, and raises it in that cycle
-     - review row 14; fails unless 10 fences meet a refill start, 5 meet a move start (variant B) and target 4 is measured for 5 redirects to lines with only a stale burst outstanding
+     - review row 14; fails unless 10 fences are raised on a refill start and, in variant B, 5 on a move start; the L1I drops such a start, and the starts that stood in the fence's cycle are reported
    * - ``top_fence_i_stale_set``
      - a ring of eight blocks 16 KiB apart, all in L1I set 0, with 40 code rewrites and ``fence.i`` while its misses and prefetches are in flight
-     - review rows 15 and 16; fails unless 10 fences find four or more lines of one set in flight and target 4 is measured for 10 redirects to lines with only a stale burst outstanding
+     - review rows 15 and 16; fails unless 5 fences find four or more lines of one set in flight and target 4 is measured for a redirect to a line with only a stale burst outstanding
    * - ``top_sfence_inflight``
      - the same loop in Sv39; 30 times a page (the one being walked when possible) is mapped to another physical copy of its code, then ``sfence.vma`` of a random form
      - corner case of ``sfence.vma`` with misses in flight

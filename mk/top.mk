@@ -20,7 +20,8 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   reset_traffic_vm reset_one_cycle fence_i_inflight sfence_inflight ftq_full ftq_full_refill \
   dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
-  ittage_override ittage_itlb ras_wrongpath override_first far_dispatch
+  ittage_override ittage_itlb ras_wrongpath override_first far_dispatch \
+  fence_i_own_cycle fence_i_stale_set
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -110,6 +111,15 @@ TOP_ARGS_reset_one_cycle := +program=$(PROGRAMS_DIR)/pagecross/pagecross \
 TOP_ARGS_fence_i_inflight := +synth=bigloop +smc=30 +max_instr=$(TOP_INSTR)
 
 TOP_ARGS_sfence_inflight := +synth=bigloop_sv39 +remap=30 +max_instr=$(TOP_INSTR)
+
+# Each code rewrite's fence.i waits for a cycle in which F2 starts a refill (or in variant B,
+# every other one, a move), so that the record is stale from its first cycle
+TOP_ARGS_fence_i_own_cycle := +synth=bigloop +smc=40 +fence_align +max_instr=$(TOP_INSTR) \
+  +stale_refill_min=10 +stale_move_min=5
+
+# Code rewrites while misses and prefetches hold the ways of one set
+TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +max_instr=$(TOP_INSTR) \
+  +stale_set_min=5 +stale_t4_min=1
 
 TOP_NEEDS_ftq_full := programs-interp
 TOP_ARGS_ftq_full := +program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \

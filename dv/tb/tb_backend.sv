@@ -144,6 +144,8 @@ module tb_backend
   int unsigned ftq_fill_count = 0;
   int unsigned fence_same_cycle_pct = 50;  // fence and its redirect in one cycle
   int unsigned smc_count = 0;
+  bit fence_align = 0;  // hold each self-modifying-code fence.i for a refill or move start
+  bit align_moves = 0;  // every other aligned fence.i waits for a move (variant B)
   int unsigned remap_count = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
@@ -155,6 +157,9 @@ module tb_backend
   bit waiting;  // a divergence was found, the action is pending
   action_t action;
   bit fence_sent;
+  bit align_waiting;  // the fence.i waits for tb_top to see a refill or move start
+  bit align_move;
+  int align_wait;
   bit fence_idle;  // decode must stay idle until the redirect
   bit redirect_sent;
   int countdown;
@@ -195,6 +200,11 @@ module tb_backend
   longint unsigned fill_redirects = 0;
   longint unsigned ready_low_cycles = 0;
   longint unsigned smc_done = 0;
+  longint unsigned align_hits = 0;
+  longint unsigned align_move_hits = 0;
+  longint unsigned align_timeouts = 0;
+  longint unsigned t4_stale_count = 0;  // measured redirects to a line with a stale burst out
+  int t4_stale_worst = 0;
   longint unsigned remap_done = 0;
   longint unsigned taken_not_cfi = 0;
   longint unsigned branches = 0;  // conditional branches retired outside traps and fences
@@ -212,6 +222,7 @@ module tb_backend
   longint unsigned latency_target;
   string latency_reason;
   bit t4_open;
+  bit t4_stale;  // the line had only bursts from before the last fence.i outstanding
   longint unsigned t4_start;
   longint unsigned t4_line;
   longint unsigned t4_target;
@@ -438,6 +449,8 @@ module tb_backend
     countdown = next.delay;
     fence_sent = 0;
     redirect_sent = 0;
+    align_waiting = 0;
+    align_wait = 0;
   endfunction
 
   function automatic action_t new_action(lane_t lane, logic [3:0] kind, longint unsigned target,
@@ -797,8 +810,12 @@ module tb_backend
     latency_target = target;
     latency_reason = block_misses(target);
     line = physical(target) >> 6;
+    // A line whose bursts were all requested before the last fence.i has only a stale miss,
+    // which the demand re-arms, so target 4 is measured for it too.
+    t4_stale = line_outstanding.exists(line) && line_outstanding[line] > 0
+        && line_ar_epoch.exists(line) && line_ar_epoch[line] != axi_epoch;
     t4_open = !line_resident.exists(line)
-        && !(line_outstanding.exists(line) && line_outstanding[line] > 0)
+        && !(line_outstanding.exists(line) && line_outstanding[line] > 0 && !t4_stale)
         && (csr_priv == 2'd3 || csr_satp[63:60] == 0
             || page_walked.exists(page_key(0, (target >> 12) & 64'hf_ffff_ffff)));
     t4_start = cycle;
@@ -849,6 +866,10 @@ module tb_backend
       t4_blocked_total += blocked;
       t4_histogram[latency > 15 ? 15 : latency]++;
       if (latency > t4_worst) t4_worst = latency;
+      if (t4_stale) begin
+        t4_stale_count++;
+        if (latency > t4_stale_worst) t4_stale_worst = latency;
+      end
       if (t4_full) begin
         t4_full_count++;
         if (latency > t4_full_worst) t4_full_worst = latency;
@@ -862,6 +883,23 @@ module tb_backend
     end
   endtask
 
+  // ALIGNED FENCE.I
+  // Called by tb_top at the falling edge of a cycle in which F2 allocates an MSHR or starts a
+  // move, so that the fence.i is accepted in that same cycle.
+  function automatic void raise_aligned_fence();
+    s_fence_valid = 1;
+    s_fence_kind = action.fence_kind;
+    s_fence_vaddr = action.fence_vaddr;
+    s_fence_vaddr_valid = action.fence_vaddr_valid;
+    s_fence_asid = action.fence_asid;
+    s_fence_asid_valid = action.fence_asid_valid;
+    fence_sent = 1;
+    countdown = action.fence_gap;
+    align_waiting = 0;
+    align_hits++;
+    if (align_move) align_move_hits++;
+  endfunction
+
   // RESET
   task automatic reset_state();
     finished = 0;
@@ -869,6 +907,8 @@ module tb_backend
     waiting = 0;
     fence_sent = 0;
     fence_idle = 0;
+    align_waiting = 0;
+    align_wait = 0;
     redirect_sent = 0;
     live.delete();
     oldest_known = 0;
@@ -928,6 +968,7 @@ module tb_backend
     void'($value$plusargs("ftq_fill=%d", ftq_fill_count));
     void'($value$plusargs("fence_same_cycle_pct=%d", fence_same_cycle_pct));
     void'($value$plusargs("smc=%d", smc_count));
+    if ($test$plusargs("fence_align")) fence_align = 1;
     void'($value$plusargs("remap=%d", remap_count));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));
     void'($value$plusargs("taken_window=%d", taken_window));
@@ -1095,6 +1136,15 @@ module tb_backend
         if (countdown > 0) begin
           countdown--;
           redirect_pending <= 1;
+        end else if (action.has_fence && !fence_sent && fence_align && action.fence_kind == 0
+                     && align_wait < 200) begin
+          if (!align_waiting) align_move = align_moves && align_hits % 2 == 1;
+          align_waiting = 1;
+          align_wait++;
+          if (align_wait == 200) begin
+            align_waiting = 0;
+            align_timeouts++;
+          end
         end else if (action.has_fence && !fence_sent) begin
           s_fence_valid <= 1;
           s_fence_kind <= action.fence_kind;

@@ -177,6 +177,7 @@ module tb_l2_axi
     if (!line_outstanding.exists(burst.line)) line_outstanding[burst.line] = 0;
     line_outstanding[burst.line]++;
     line_last_ar[burst.line] = cycle;
+    line_ar_epoch[burst.line] = axi_epoch;
     axi_outstanding = bursts.size();
     if (bursts.size() > max_outstanding) max_outstanding = bursts.size();
     ar_count++;

@@ -198,6 +198,7 @@ package tb_pkg;
   bit line_failed[longint unsigned];
   int line_outstanding[longint unsigned];
   longint unsigned line_last_ar[longint unsigned];
+  longint unsigned line_ar_epoch[longint unsigned];  // fence.i epoch of the line's last AR
   longint unsigned line_first_arvalid[longint unsigned];
   longint unsigned line_blocked_snapshot[longint unsigned];
   longint unsigned ar_blocked_cycles = 0;  // cycles with ARVALID high and ARREADY low

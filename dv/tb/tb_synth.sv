@@ -211,6 +211,18 @@ package tb_synth_pkg;
     emit_jump(BOOT, window_first[0]);
   endfunction
 
+  // A ring of blocks 16 KiB apart in the loop region, so that every line of the ring falls in
+  // L1I set 0 and the misses and prefetches in flight hold the ways of one set.
+  function automatic void build_set_chain(int blocks);
+    longint unsigned addr;
+    emit_jump(BOOT, LOOP_BASE);
+    for (int i = 0; i < blocks; i++) begin
+      addr = LOOP_BASE + 64'h4000 * i + 64'(8 * (i % 4));
+      for (int k = 0; k < 5; k++) emit_filler(addr + 4 * k, 4, i * 5 + k);
+      emit_jump(addr + 20, LOOP_BASE + 64'h4000 * ((i + 1) % blocks) + 64'(8 * ((i + 1) % 4)));
+    end
+  endfunction
+
   // Second physical copy of the loop with other immediates and the same control flow.
   function automatic void build_copy();
     longint unsigned addr;
@@ -263,6 +275,10 @@ package tb_synth_pkg;
       "bigloop": begin
         setup_bare();
         build_big_loop(random);
+      end
+      "set_chain": begin
+        setup_bare();
+        build_set_chain(8);
       end
       "bigloop_sv39": begin
         setup_sv39();

@@ -112,6 +112,10 @@ module tb_top #(
   int unsigned t4_limit = 4;
   int unsigned t4_min_count = 0;
   int unsigned t4_full_min_count = 0;
+  int unsigned stale_refill_min = 0;
+  int unsigned stale_move_min = 0;
+  int unsigned stale_set_min = 0;
+  int unsigned stale_t4_min = 0;
   int unsigned flushed_prefetch_min = 0;
   int unsigned hint_min_count = 0;
   int unsigned hint_hold_min = 0;
@@ -395,6 +399,46 @@ module tb_top #(
   end
 `endif
 
+  // STALE RECORDS AFTER FENCE.I
+  // A fence.i that the backend holds for alignment is raised at the falling edge of a cycle in
+  // which F2 allocates an MSHR or starts a move. Every fence.i is then counted by what started
+  // in its cycle and by the most lines of one set with a burst outstanding.
+  longint unsigned fence_refill_starts = 0;
+  longint unsigned fence_move_starts = 0;
+  longint unsigned fence_stale_sets = 0;
+  int fence_set_worst = 0;
+
+`ifndef TB_SELFTEST
+  always @(negedge clk) begin
+    if (!rst && backend.align_waiting && !s_fence_valid) begin
+      if (backend.align_move ? dut.u_icache.mv_start != 0
+                             : (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0))
+        backend.raise_aligned_fence();
+    end
+  end
+
+  always @(posedge clk) begin
+    int per_set[int];
+    int most;
+    if (!rst && s_fence_valid && s_fence_ready && s_fence_kind == 0) begin
+      if (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0) fence_refill_starts++;
+      if (dut.u_icache.mv_start != 0) fence_move_starts++;
+      // the code runs untranslated here, so the set is the physical line's low 8 bits
+      per_set.delete();
+      most = 0;
+      foreach (line_outstanding[line])
+        if (line_outstanding[line] > 0) begin
+          int set;
+          set = int'(line & 64'hff);
+          per_set[set] = (per_set.exists(set) ? per_set[set] : 0) + 1;
+          if (per_set[set] > most) most = per_set[set];
+        end
+      if (most >= 4) fence_stale_sets++;
+      if (most > fence_set_worst) fence_set_worst = most;
+    end
+  end
+`endif
+
   // RESET SEQUENCE
   longint unsigned resets_done = 0;
   longint unsigned resets_with_bursts = 0;
@@ -426,6 +470,11 @@ module tb_top #(
     void'($value$plusargs("t4_limit=%d", t4_limit));
     void'($value$plusargs("t4_min_count=%d", t4_min_count));
     void'($value$plusargs("t4_full_min_count=%d", t4_full_min_count));
+    void'($value$plusargs("stale_refill_min=%d", stale_refill_min));
+    void'($value$plusargs("stale_move_min=%d", stale_move_min));
+    void'($value$plusargs("stale_set_min=%d", stale_set_min));
+    void'($value$plusargs("stale_t4_min=%d", stale_t4_min));
+    backend.align_moves = VARIANT != 0;
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
     void'($value$plusargs("hint_min_count=%d", hint_min_count));
     void'($value$plusargs("hint_hold_min=%d", hint_hold_min));
@@ -863,6 +912,27 @@ module tb_top #(
     if (backend.t4_count != 0 && backend.t4_worst > t4_limit)
       tb_error($sformatf("target 4: a demand miss after a redirect reached ARVALID in %0d cycles",
                          backend.t4_worst));
+
+    // stale records after fence.i
+    $display("  fence.i: %0d raised on a refill or move start (%0d on a move start, %0d not aligned within 200 cycles); starts that stood in the fence's cycle: %0d refills, %0d moves; %0d with four or more lines of one set in flight (most %0d)",
+             backend.align_hits, backend.align_move_hits, backend.align_timeouts,
+             fence_refill_starts, fence_move_starts,
+             fence_stale_sets, fence_set_worst);
+    $display("  target 4 for lines with only a stale burst outstanding: %0d redirects, worst %0d cycles",
+             backend.t4_stale_count, backend.t4_stale_worst);
+    // The L1I may drop a start that meets the fence, so the fences raised on one are counted
+    if (complete && backend.align_hits - backend.align_move_hits < stale_refill_min)
+      tb_error($sformatf("fence.i: only %0d raised on a refill start, the test needs %0d",
+                         backend.align_hits - backend.align_move_hits, stale_refill_min));
+    if (complete && VARIANT != 0 && backend.align_move_hits < stale_move_min)
+      tb_error($sformatf("fence.i: only %0d raised on a move start, the test needs %0d",
+                         backend.align_move_hits, stale_move_min));
+    if (complete && fence_stale_sets < stale_set_min)
+      tb_error($sformatf("fence.i: only %0d with four lines of one set in flight, the test needs %0d",
+                         fence_stale_sets, stale_set_min));
+    if (complete && backend.t4_stale_count < stale_t4_min)
+      tb_error($sformatf("target 4: only %0d redirects to lines with a stale burst, the test needs %0d",
+                         backend.t4_stale_count, stale_t4_min));
 
     // target 2
     if (complete && backend.taken_window != 0) begin
