@@ -40,6 +40,17 @@ buffer, beat buffer and bursts in the L2), which stands for the code store
 that precedes it. An R beat carries the flag as it was when the AR was
 accepted.
 
+Both models follow the stale-record rule (rules 4, 11, 12, 18 and 19). A
+fence.i makes every live MSHR stale and frees the move record. In
+``miss_pipe`` it acts at the end of its cycle, after that cycle's
+allocations, move start and writes, so a record started in the fence's own
+cycle is stale too and the fence's valid clear comes after any valid set.
+A stale MSHR's way and buffer line are left undefined. A lookup or probe
+that finds a stale MSHR for its line re-arms it. The rest of the stale burst
+joins the bursts that its ID owes (at most ``OWED_BURSTS``, returned ahead of
+the ID's own), and a beat of it that already waits in the beat buffer is
+marked to drop.
+
 Size
 ----
 
@@ -61,6 +72,18 @@ Three lines are needed in ``miss_msg`` so that a demand can find every MSHR
 or every way held by other lines. With two lines every lookup matches a live
 record.
 
+Four stale records in one set need four ways, which the two-way models
+cannot hold. ``miss_msg`` therefore has a ``four_stale`` configuration with
+four lines, four ways, four MSHRs (a cap of 3) and no prefetch buffer or
+error responses. It starts just after a fence.i that found three engine
+prefetches and a parked demand holding the four ways of the set, each with
+its AR accepted, and allows no further fence.i. Demands and probes follow
+for any line that a stale MSHR still holds, so each of the four lines is
+looked up, in any order and interleaved with the stale beats, while the
+others drain. A demand to a fifth line of the set is left to the L1I unit
+test. In ``miss_pipe`` the same case is checked at its own size, with both
+MSHRs stale while they held both ways.
+
 ``miss_msg`` reaches the reclaim of rule 16 in variant B whenever both MSHRs
 are held by a prefetch and an abandoned miss and a third line misses (its
 state count rose from 437,484 to 625,056). In variant F two live MSHRs always
@@ -78,19 +101,22 @@ Properties
 Kind               Checked
 =================  ==========================================================
 ownership          at most one record (MSHR or move) per line, stale ones
-                   included; one fill per way and per prefetch buffer line;
-                   no line valid in two ways; at most the cap of prefetch
-                   MSHRs that the probe allocated and no demand took over;
-                   a demand lookup with no MSHR to take or reclaim finds
-                   every MSHR finished, receiving or owing beats
+                   included; one fill per way and per prefetch buffer line
+                   among records that are not stale; no live move is
+                   stale; no line valid in two ways; at most the cap of
+                   prefetch MSHRs that the probe allocated and no demand
+                   took over; a demand lookup with no MSHR to take or
+                   reclaim finds every MSHR finished, receiving or owing
+                   beats; a demand never waits for a way that a stale
+                   record holds (``miss_msg``)
 data               a valid L1I or buffer line holds both halves of its own
                    line, current; every delivered block is checked the same
                    way
 order              beats written in order and only after they arrive; a
                    burst only for an MSHR waiting for it or owed by a
-                   reclaimed request; a drain count equal to the owed
-                   beats; an MSHR frees only after its whole burst or by a
-                   reclaim
+                   reclaimed or re-armed request; a drain count equal to
+                   the owed beats; an MSHR frees only after its whole
+                   burst, by a reclaim or by a re-arm
 progress           from every state, once redirects, fences, new blocks and
                    probes stop, a state is reachable where fetch is idle,
                    every MSHR is free and no burst is outstanding
@@ -99,13 +125,21 @@ progress           from every state, once redirects, fences, new blocks and
 Progress is a rumur liveness property, so it states that a drained state can
 be reached, not that every schedule reaches it (no fairness is assumed).
 
+Cover properties show that each case of the stale-record rule is reached: a
+demand re-arming a stale MSHR (with and without beats owed), a prefetch
+re-arming one, a demand taking a way while as many MSHRs are stale as the
+set has ways, an ID owing a burst, and in ``miss_pipe`` a refill start and a
+move start in the cycle of a fence.i. rumur reports a cover that is never hit
+as an error, so a configuration that misses one fails.
+
 Configurations and results
 --------------------------
 
 ``make model`` runs every configuration below. A configuration marked with
 an expected failure must fail on exactly that invariant, which shows that the
-model sees the hazard. Results are from ``make model`` with two checker
-threads. The times are wall-clock on a loaded machine.
+model sees the hazard. Every cover must be hit in a passing configuration.
+Results are from ``make model`` with two checker threads, on the design with
+the stale-record rule. The times are wall-clock on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -114,48 +148,71 @@ threads. The times are wall-clock on a loaded machine.
      - Expected
      - States
      - Time
-   * - miss_msg, variant B
+   * - miss_msg, variant B (no error responses)
      - pass
-     - 625,056
-     - 90 s
+     - 605,712
+     - 110 s
    * - miss_msg, variant F
      - pass
-     - 115,504
-     - 27 s
+     - 519,612
+     - 114 s
+   * - miss_msg, four stale records in one set (``four_stale``)
+     - pass
+     - over 820,000, not finished
+     - stopped at 300 s
    * - miss_msg, move without record
      - fails "valid line is whole and current" or "one fill per way"
      - varies
-     - 4 s
+     - 6 s
    * - miss_msg, owed beats written (``DRAIN_OWED`` false)
      - fails "beat for an MSHR that does not expect it" or "valid line is whole and current"
      - varies
      - 1 s
-   * - miss_pipe, variant B
+   * - miss_msg, second MSHR beside a stale one (``STALE_REARM`` false)
+     - fails "one record per line"
+     - varies
+     - 1 s
+   * - miss_msg, stale records keep their ways (``STALE_HOLDS_WAY`` true)
+     - fails "a demand waits for a way that a stale record holds"
+     - varies
+     - 1 s
+   * - miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)
      - pass
-     - 262,692
-     - 101 s
+     - 481,572
+     - 271 s
    * - miss_pipe, variant F
      - pass
-     - 132,788
-     - 45 s
+     - 613,628
+     - 879 s, over the limit
    * - miss_pipe, move without record
      - fails "valid line is whole and current"
      - varies
-     - 1 s
+     - 6 s
    * - miss_pipe, probe allocating beside a move start
      - fails "one fill per buffer slot"
      - varies
+     - 16 s
+   * - miss_pipe, records of the fence's cycle left live (``SAME_CYCLE_STALE`` false)
+     - fails "valid line is whole and current"
+     - varies
+     - 6 s
+   * - miss_pipe, second MSHR beside a stale one (``STALE_REARM`` false)
+     - fails "one record per line"
+     - varies
      - 1 s
 
-The whole of ``make model`` took 5.3 minutes of CPU time (191 s of wall time
-for ``miss_msg`` and 211 s for ``miss_pipe``). The state counts of a
-failing configuration vary from run to run, because the two threads stop at
-the first error either finds. For the same reason ``miss_msg`` without the
-move record can stop at either of two invariants: without the record the
-move's way is not held, so a demand can take the same way ("one fill per
-way"), and a fence.i between the two move writes leaves an old line valid
-("valid line is whole and current"). Either one is accepted. Most of the time of a passing run goes to the
-liveness check after the search.
+Two configurations did not finish within the five minutes in ``make model``
+and fail it, both listed as known issues. ``four_stale`` found no error in
+the states it explored. ``miss_pipe`` in variant F was then run alone with a
+limit of 15 minutes: it passed, every cover hit, in 879 s of wall time and
+189 s of CPU time, most of it in the liveness check. The state counts of a failing configuration vary
+from run to run, because the two threads stop at the first error either
+finds. For the same reason ``miss_msg`` without the move record can stop at
+either of two invariants: without the record the move's way is not held, so
+a demand can take the same way ("one fill per way"), and a fence.i between
+the two move writes leaves an old line valid ("valid line is whole and
+current"). Either one is accepted. Most of the time of a passing run goes to
+the liveness check after the search.
 
 Left out
 --------
@@ -175,18 +232,61 @@ Left out
   the run under two minutes.
 - ``miss_pipe`` has two lines, so the wait for a free MSHR or way, and the
   reclaim, are checked only in ``miss_msg``.
-- An ID owes at most one reclaimed burst, where the RTL allows up to 5 owed
-  beats. The data and response of owed beats are left undefined, because
+- ``miss_pipe`` has two ways, so four stale records in one set are checked
+  only in the ``four_stale`` configuration of ``miss_msg``. That
+  configuration starts after its one fence.i, has no error responses and no
+  prefetch buffer, takes blocks and probes only for lines that a stale MSHR
+  holds, and its L2 answers the lowest busy ID first, so bursts of different
+  IDs do not interleave there. The other configurations interleave them
+  freely.
+- Error responses are left out of ``miss_msg`` in variant B and kept in
+  variant F. With them both configurations ran past the five minutes.
+- In variant B, ``miss_pipe`` lets the probe drop a line that a stale MSHR
+  holds (``PROBE_REARM`` false), which kept the run near the five minutes.
+  The prefetch re-arm is checked by ``miss_pipe`` in variant F and by
+  ``miss_msg`` in both variants.
+- An ID owes at most one burst (``OWED_BURSTS``), where the RTL allows up to
+  5 owed beats. A re-arm that would owe a second burst waits, as a re-arm
+  past 5 beats waits in the RTL. The data and response of owed beats are left undefined, because
   nothing reads them. The candidate order and the exclusion of a candidate
   that another line of the lookup matches are not modelled, because a lookup
   has one line.
-- PLRU is one bit, updated at allocation and at every hit.
+- PLRU is a pointer to the next way, updated at allocation and at every hit.
 - The prefetch buffer has one line, so its victim choice (an invalid line
   first, then PLRU) is not modelled.
 - The RTL holds back anything that would clear a buffer line (the first beat
   of a buffer refill and the release of a move) while a packet waiting for
   predecode takes that line. This only adds waits to steps that the models
   already let wait, and predecode backpressure is not modelled.
+
+Decisions in the models
+-----------------------
+
+Writing the stale-record rule into the models needed these choices. They
+agree with the rules below, and where a model allows more than the RTL
+does, it checks a larger set of behaviours.
+
+- A stale record's way and buffer line become undefined at the fence.i, so
+  no later step can depend on them. "One fill per way" and "one fill per
+  buffer slot" are checked among records that are not stale, and the data
+  invariants then catch any write by a stale record into a reused way.
+- A re-arm frees the stale request and allocates the same MSHR again, with a
+  victim from the PLRU among unheld ways. The rest of the stale burst is
+  owed by the ID, and a beat of it in the beat buffer is dropped there, as
+  the RTL's generation count does.
+- ``miss_pipe`` keeps an AR that the L2 accepts in the re-arm cycle for the
+  re-armed request (rule 19). Without AR backpressure a stale MSHR never
+  waits for the channel past the cycles a fence.i takes to refill F2, so the
+  model reaches that branch only through the AR of the re-arm cycle.
+- A demand that cannot re-arm (no unheld way, or an owed burst on the ID)
+  waits for the stale MSHR to free and replays.
+- The models let a prefetch re-arm whenever an allocation would be allowed
+  without counting the re-armed MSHR against the cap. The RTL's compare
+  counts it, which allows fewer re-arms.
+- ``miss_pipe`` lets a move start in the cycle of a fence.i and frees it at
+  the end of that cycle. The RTL starts no move in that cycle.
+- PLRU is a pointer to the next way, stepped past the way an allocation or
+  hit takes, so that the model runs at four ways as well as two.
 
 Rules for the miss unit
 -----------------------
@@ -327,6 +427,24 @@ just before that write missed in both the L1I and the buffer, replayed, and
 was delivered in cycle 9. The models then cleared the line at the same write,
 and they pass with the later clear as well.
 
+For the stale-record rule the models found the three cases of its review,
+each kept as a failing configuration of ``make model``:
+
+- With records of the fence's own cycle left live (``SAME_CYCLE_STALE``
+  false), ``miss_pipe`` fails on "valid line is whole and current": a refill
+  or move starts at F2 in the cycle of the fence.i and later sets the valid
+  bit of a line holding old code.
+- With a second MSHR allocated beside a stale one (``STALE_REARM`` false),
+  both models fail on "one record per line".
+- With stale records keeping their ways (``STALE_HOLDS_WAY`` true),
+  ``miss_msg`` fails on "a demand waits for a way that a stale record
+  holds".
+
+Each of these is a test of the L1I unit testbench (fence_same_cycle and
+four_stale_one_set below, and stale_then_demand) and of the top-level
+testbench (``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both
+variants). The models found no fault of the stale-record rule itself.
+
 The following were run by hand, each by changing one line of a model, to
 see that the models detect the hazards named in the architecture. They are
 not part of ``make model``.
@@ -403,15 +521,20 @@ model is set to return beats in the order given.
      - Demand X finds a stale MSHR for X whose ID owes more than 5 beats.
      - The block waits, replays when that MSHR frees, and is delivered.
    * - fence_same_cycle
-     - Variant B. A move starts, or a refill sets its valid bit, in the cycle
-       of the fence.i.
-     - No way holds X valid after the fence. The move is free in the next
-       cycle.
+     - fence.i raised in the cycle in which F2 allocates an MSHR for X, in
+       which the miss unit accepts a prefetch of X, and (variant B) in which
+       a buffer hit on X starts a move. Then a demand for X.
+     - No way holds X valid from the old code. The demand's AR for X follows
+       its detection within 2 cycles, and X is delivered with the new
+       code.
    * - four_stale_one_set
-     - Three prefetches and a demand hold the four ways of one set, then
-       fence.i, then a demand to a fifth line of that set.
-     - The stale MSHRs hold no way, so the demand allocates at once and its
-       AR is on the channel in the cycle after the lookup.
+     - Three prefetches (variant F) or three abandoned demand misses
+       (variant B) and a parked demand hold the four ways of one set, then
+       fence.i, then a demand to a fifth line of that set and one to the
+       parked line.
+     - The stale MSHRs hold no way, so the first demand allocates and the
+       second re-arms at once, and each AR follows its detection within 2
+       cycles.
    * - wake_on_resources
      - Both MSHRs live for other lines of the set (one of them an abandoned
        demand), then demand a third line.

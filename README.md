@@ -151,7 +151,7 @@ says otherwise.
 | line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 99.0% of branches (1,215 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol, with the variant B move | both pass | pass | `make model` |
+| Murphi models of the miss protocol, with the variant B move and the stale-record rule after `fence.i` | 11 of 13 configurations give their expected result (three passes and eight expected failures); two ran past the five-minute limit on a loaded machine: four stale records in one set at four ways (`miss_msg`, unfinished) and `miss_pipe` variant F (passed alone in 879 s) | every configuration within five minutes | `make model` |
 | synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 347.7 ps (1,401 failing endpoints, every one on a path from the redirect port into the L1I, none from a register or macro); BC corner met (+399.8 ps); 634,540 cells and 126 macros; second run of the override timing change, on commit 86d5ac5 | no negative slack | `make synth` |
 | synthesis at 384 MHz, before placement, variant B | WC corner fails by 430.4 ps (11,801 failing endpoints, every one from the redirect port, 335 into the prefetch engine and 11,466 into the L1I); BC corner met (+384.9 ps); 690,665 cells and 126 macros; on commit 86d5ac5 | no negative slack | `make synth SYNTH_VARIANT=1` |
 
