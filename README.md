@@ -228,12 +228,12 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   synthesis note traces the worst paths and lists the next fixes. The
   reclaim of prefetch MSHRs and the ready-gated redirect read came after
   these runs and are not timed.
-- Target 4 is missed in `top_b_fence_i_inflight` (seed 1): a fetch of a
-  line whose buffer-to-L1I move a `fence.i` has just made stale waits, by the
-  L1I note's `fence.i` rule, until the move frees, and its demand AR came 10
-  cycles after the redirect. The test passed before the MSHR reclaim changed
-  its timing. The rule conflicts with target 4, because a stale move or
-  miss writes nothing, and is left for the next release.
+- The stale-record rule after `fence.i` is checked by two Murphi
+  configurations that ran past the five-minute limit (four stale records in
+  one set at four ways, and `miss_pipe` in variant F), and
+  `top_fence_i_stale_set` and `top_b_fence_i_stale_set` reach fewer fences
+  with four lines of one set in flight than they require. The known issues
+  give the figures.
 - `make pnr` has finished on the fence and monitor unit only. The unit
   runs stop in the clock tree step, where the stock flow drops the latency
   of the virtual clock that times the unit ports, or were not run (L1I,
