@@ -39,7 +39,7 @@ First review
      - ``bpu_ras`` (mispredicts in the first block after calls and returns) and ``tlm_bpu_ras`` (return stack against the reference model).
    * - A prefetch MSHR fetching old code is made stale by fence.i, a demand for the new code merges into it, and the parked block waits for ever.
      - high
-     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete. The wait was later replaced by a re-arm of the stale MSHR (see the review of the stale-record change).
+     - A stale MSHR writes no beat and matches no lookup. A lookup that finds one waits until it frees and then allocates, and a parked block replays when its MSHRs complete. (The stale-record change below replaces the wait with a re-arm of the stale MSHR.)
      - ``icache_unit`` (fence.i with misses in flight to the fenced lines), ``formal-mshr`` (no line made valid by an MSHR that saw fence.i), ``top_fence_i_inflight`` and ``make model``.
    * - The IFU alone is reset during a walk, and the old walk's response is installed as the translation of a new request. The same holds for AXI IDs.
      - medium
@@ -189,9 +189,11 @@ was reviewed from the requirements and the plan alone.
 Review of the stale-record change
 ---------------------------------
 
-A ``fence.i`` test showed a fetch waiting for a stale move past target 4,
-and the plan's rule for stale records after ``fence.i`` was rewritten. The
-new rule was reviewed from the requirements and the plan alone.
+After a ``fence.i`` test showed a fetch waiting for a stale move past target
+4, the rule for records that a ``fence.i`` makes stale was changed: a stale
+record holds no way, a stale move frees at once, and a lookup re-arms a stale
+MSHR of its line. The first draft of the change was reviewed from the
+requirements and the plan alone.
 
 .. list-table::
    :header-rows: 1
@@ -201,18 +203,18 @@ new rule was reviewed from the requirements and the plan alone.
      - severity
      - fix
      - covered by
-   * - Variant B. F2 misses line X in the L1I and hits the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move is neither made stale by that fence nor overtaken by a later one, so it writes the old code, sets the line valid, and the fetch after the fence delivers it.
+   * - Variant B. F2 misses line X in the L1I, hits it in the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move was neither made stale by the fence nor overtaken by a later one, so it wrote old code, set the valid bit, and the fetch after the fence delivered it.
      - high
-     - A ``fence.i`` makes stale every record started in its own cycle too, and its clear of the valid bits wins over a valid bit set in that cycle.
-     - ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the L1I drops each of these starts, and the line comes back with the new code), ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start), ``formal-fencei`` and ``formal-fencei_b``, and ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
-   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs, which the requirements' proof forbids. The draft weakened that proof to records that are not stale.
+     - Records started in the fence's own cycle are stale too, and the fence's valid clear wins over a valid set in the same cycle. No move starts in a fence cycle, and a move live at the fence frees at the end of that cycle.
+     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the L1I drops each of these starts, and the line comes back with the new code); ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start); ``formal-fencei`` and ``formal-fencei_b``; ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
+   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs, which the requirements' proof forbids. The draft weakened the proof to records that are not stale.
      - high
-     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim as an allocation does, presents its AR at once on its own ID, and the beats still owed to the stale request are dropped by the reclaim drain, which relies on AXI4 returning the bursts of one ID in order. The proof keeps "at most one MSHR per line".
-     - ``formal-mshr`` and ``formal-mshr_b`` in their old form, ``formal-fencei`` and ``formal-fencei_b`` (the L2 answers a reused ID after the drained burst), ``icache_unit`` and ``icache_unit_b`` (demand ARs after a ``fence.i`` within 2 cycles of detection), the target 4 measurement of ``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both variants, and ``make model`` (both models fail on "one record per line" with a second MSHR beside a stale one).
-   * - Three prefetches and a parked demand hold all four ways of a set. A ``fence.i`` makes them stale, and the demand after the redirect finds no victim way, so its AR waits for a stale burst.
+     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim, presents its AR at once on its own ID (or keeps a stale AR not yet accepted) and drops the beats owed to the stale request through the drain, which relies on AXI4 returning the bursts of one ID in order. The MSHR proof keeps "at most one MSHR per line".
+     - ``formal-mshr`` and ``formal-mshr_b`` unchanged in that form; ``formal-fencei`` and ``formal-fencei_b`` (the L2 answers a reused ID after the drained burst); the miss checker (a lookup re-arms a stale MSHR it can re-arm, the re-armed MSHR presents or owns its AR in the next cycle); ``icache_unit`` and ``icache_unit_b`` (demand ARs after a ``fence.i`` within 2 cycles of detection); ``top_b_fence_i_inflight`` and the target 4 measurement of ``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both variants; ``make model`` (both models fail on "one record per line" with a second MSHR beside a stale one).
+   * - Three prefetches and a parked demand hold all four ways of a set, a ``fence.i`` makes them stale, and the demand after the redirect finds no victim way, so its AR waits for a stale burst.
      - high
-     - A stale record holds no victim way, because it never writes again.
-     - ``icache_unit`` and ``icache_unit_b`` (four stale records in one set, then demands to a fifth line and to the parked line, each AR within 2 cycles of detection), ``top_fence_i_stale_set`` and ``top_b_fence_i_stale_set`` (a ring of eight lines in one set with code rewrites while they are in flight), and ``make model`` (``miss_msg`` at four ways, and a demand waiting for a way that a stale record holds fails).
+     - A stale record holds no victim way or buffer line, because it never writes again.
+     - The miss checker (held ways are exactly those of live records that are not stale) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (four stale records in one set, then demands to a fifth line and to the parked line, each AR within 2 cycles of detection); ``top_fence_i_stale_set`` and ``top_b_fence_i_stale_set`` (a ring of eight lines in one set with code rewrites while they are in flight); ``make model`` (``miss_msg`` at four ways, and a demand waiting for a way that a stale record holds fails).
 
 Faults found by tests
 ---------------------

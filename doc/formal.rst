@@ -36,7 +36,7 @@ Proofs
      - k-induction at depth 8, covers to depth 12
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
-     - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw
+     - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw since it was allocated or re-armed
      - abc pdr
      - unbounded
    * - ``formal-mshr_b``
@@ -326,11 +326,9 @@ The L1I reads the backend target from the port (``s_redirect_valid`` and
 ``s_redirect_target``), so its harness drives the port from the FTQ side as
 step 1 leaves it: a request with ``ftq_flush_all`` is a backend redirect whose
 port target equals ``ftq_f0_start``, and any other redirect request is a
-predecode correction on ``ftq_f0_pdr``. A free input also raises the port's
-valid in any cycle without a backend redirect, as for a redirect that the FTQ
-holds back, so the proof covers reads that F1 drops around the tracked one. A
-predecode correction that meets such a valid is read one cycle late and is
-not tracked.
+predecode correction on ``ftq_f0_pdr``. The port's valid reaches the L1I
+only with a backend redirect, because the top level gates it with
+``s_redirect_ready`` and such a redirect always transfers.
 
 Each harness tracks one redirect chosen by a free input, so untracked
 redirects, including back-to-back ones, stay free around it.

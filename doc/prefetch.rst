@@ -78,9 +78,10 @@ they are at the start of the cycle:
 #. A hit in the filter of recent prefetch lines, or (variant B) in the
    prefetch buffer: dropped.
 #. The line is presented to the miss unit (``pf_valid``). Any MSHR for the
-   line, live, finished or stale, makes the miss unit refuse it with
-   ``pf_match``, and the engine drops it. It is merged with the request in
-   flight.
+   line, live or finished, makes the miss unit refuse it with ``pf_match``,
+   and the engine drops it. It is merged with the request in flight. A stale
+   MSHR for the line is re-armed for the prefetch instead, as the L1I note
+   describes, unless its ID owes more than 5 beats.
 #. A line the miss unit neither accepts nor matches (cap reached, no free
    MSHR, fewer than two unheld ways in the set, or a demand lookup, hit
    delivery on the second line, fence.i or abandon in that cycle) is kept.
@@ -230,7 +231,8 @@ Flushes and fences
        cycles after W reads the first block that prediction writes
 
 A request that the miss unit has accepted is never withdrawn. fence.i makes
-it stale like any MSHR in flight, so a prefetch never makes old code valid.
+it stale like any MSHR in flight, so a prefetch never makes old code valid. A
+later request for its line re-arms it.
 
 Filter
 ------
@@ -403,10 +405,13 @@ Engine ports
      - out; in
      - Q0 read of the tag copy (both macros at row set[7:1], the tags
        arrive the next cycle) and the valid bits of the set (same cycle);
-       done is low in a cycle with a tag write
+       done is low in a cycle in which a tag write is due, also when a
+       redirect read holds the write back
    * - ``pf_valid``, ``pf_line``, ``pf_set``, ``pf_crit``; ``pf_accept``, ``pf_match``
      - out; in
-     - Q1 request to the miss unit, same cycle
+     - Q1 request to the miss unit, same cycle; the acceptance depends on
+       the miss unit's registers and F2's registers and tag compare, never on
+       the redirect port
    * - ``ic_pf_done``, ``ic_pf_late``, ``ic_pf_unused``
      - in
      - completions and lead events

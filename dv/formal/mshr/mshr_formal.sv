@@ -7,6 +7,7 @@ module mshr_formal #(
     input logic         rst,
     input logic         fencei,
     input logic         lk_fire,
+    input logic         lk_drop,
     input logic [  1:0] lk_need,
     input logic [ 99:0] lk_line,
     input logic [ 15:0] lk_set,
@@ -128,6 +129,7 @@ module mshr_formal #(
       .lk_merge      (lk_merge),
       .lk_idx        (lk_idx),
       .lk_move       (lk_move),
+      .lk_drop       (lk_drop),
       .prot_deny     (prot_deny),
       .prot_uncached (prot_uncached),
       .touch_valid   (touch_valid),
@@ -153,6 +155,7 @@ module mshr_formal #(
       .move_live     (move_live),
       .write_block   (write_block),
       .fill_busy     (fill_busy),
+      .fill_tag_wanted(),
       .fill_data_we  (fill_data_we),
       .fill_tag_we   (fill_tag_we),
       .fill_set      (fill_set),
@@ -218,7 +221,7 @@ module mshr_formal #(
   // Bursts outstanding per ID, those of reclaimed requests included
   reg [2:0] outstanding[2];
   reg [1:0] first_seen;
-  reg [1:0] fenced;  // fence.i seen since the MSHR was allocated
+  reg [1:0] fenced;  // fence.i seen since the MSHR was allocated or re-armed
   reg move_fenced;  // fence.i seen since the move started
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
@@ -241,7 +244,7 @@ module mshr_formal #(
       if (r_fire) begin
         first_seen[m_axi_rid[0]] <= !first_seen[m_axi_rid[0]];
       end
-      fenced <= (fenced | (fencei ? live : 2'b00)) & live & ~reclaim_now;
+      fenced <= ((fenced & ~u_miss.rearm_now) | (fencei ? live : 2'b00)) & live & ~reclaim_now;
       move_fenced <= (move_fenced || (fencei && move_live)) && move_live;
     end
   end
