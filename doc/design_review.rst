@@ -206,15 +206,15 @@ requirements and the plan alone.
    * - Variant B. F2 misses line X in the L1I, hits it in the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move was neither made stale by the fence nor overtaken by a later one, so it wrote old code, set the valid bit, and the fetch after the fence delivered it.
      - high
      - Records started in the fence's own cycle are stale too, and the fence's valid clear wins over a valid set in the same cycle. No move starts in a fence cycle, and a move live at the fence frees at the end of that cycle.
-     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I, ``formal-fencei_b``, ``icache_unit_b`` (fence.i at each move write).
-   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs. The draft weakened the proof to records that are not stale.
+     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the L1I drops each of these starts, and the line comes back with the new code); ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start); ``formal-fencei`` and ``formal-fencei_b``; ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
+   * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs, which the requirements' proof forbids. The draft weakened the proof to records that are not stale.
      - high
-     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim, presents its AR at once on its own ID (or keeps a stale AR not yet accepted) and drops the beats owed to the stale request through the drain. The MSHR proof keeps "at most one MSHR per line".
-     - ``formal-mshr`` and ``formal-mshr_b`` unchanged in that form, the miss checker (a lookup re-arms a stale MSHR it can re-arm, the re-armed MSHR presents or owns its AR in the next cycle), ``top_b_fence_i_inflight`` (target 4).
+     - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim, presents its AR at once on its own ID (or keeps a stale AR not yet accepted) and drops the beats owed to the stale request through the drain, which relies on AXI4 returning the bursts of one ID in order. The MSHR proof keeps "at most one MSHR per line".
+     - ``formal-mshr`` and ``formal-mshr_b`` unchanged in that form; ``formal-fencei`` and ``formal-fencei_b`` (the L2 answers a reused ID after the drained burst); the miss checker (a lookup re-arms a stale MSHR it can re-arm, the re-armed MSHR presents or owns its AR in the next cycle); ``icache_unit`` and ``icache_unit_b`` (demand ARs after a ``fence.i`` within 2 cycles of detection); ``top_b_fence_i_inflight`` and the target 4 measurement of ``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both variants; ``make model`` (both models fail on "one record per line" with a second MSHR beside a stale one).
    * - Three prefetches and a parked demand hold all four ways of a set, a ``fence.i`` makes them stale, and the demand after the redirect finds no victim way, so its AR waits for a stale burst.
      - high
      - A stale record holds no victim way or buffer line, because it never writes again.
-     - The miss checker (held ways are exactly those of live records that are not stale) in every simulation with the L1I.
+     - The miss checker (held ways are exactly those of live records that are not stale) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (four stale records in one set, then demands to a fifth line and to the parked line, each AR within 2 cycles of detection); ``top_fence_i_stale_set`` and ``top_b_fence_i_stale_set`` (a ring of eight lines in one set with code rewrites while they are in flight); ``make model`` (``miss_msg`` at four ways, and a demand waiting for a way that a stale record holds fails).
 
 Review of the backend redirect timing change
 --------------------------------------------
