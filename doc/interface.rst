@@ -115,13 +115,21 @@ instruction of the old path, restores the speculative history and return
 stack from the entry's checkpoint plus the named instruction's own effect,
 and starts fetching at the target in the same cycle.
 
-A redirect must name a live entry. ``s_redirect_idx`` and
-``s_redirect_offset`` name an instruction that the decode port transferred in
-a cycle after the previous redirect's transfer, and no commit of that entry
-has been accepted before the redirect's cycle. The backend never sends any
-other redirect, because it drops the same younger instructions as the IFU.
-The IFU does not check the rule, so a redirect that breaks it leaves the
-FTQ's pointers undefined.
+A redirect must name a live instruction. ``s_redirect_idx`` and
+``s_redirect_offset`` name an instruction that meets three conditions:
+
+- the decode port transferred it, in a cycle in which no redirect
+  transferred;
+- no commit of its entry has been accepted before the redirect's cycle;
+- no redirect transferred after its delivery has dropped it. A redirect drops
+  every instruction younger than the one it names and keeps the older ones.
+
+A redirect can therefore name an instruction older than the one named by the
+previous redirect, in the very next cycle, as when an older branch resolves
+after a younger one. The older redirect wins and drops the younger one's new
+path. The backend never sends any other redirect, because it drops the same
+younger instructions as the IFU. The IFU does not check the rule, so a
+redirect that breaks it leaves the FTQ's pointers undefined.
 
 ``s_redirect_ready`` is low in exactly two cases:
 
