@@ -83,8 +83,9 @@ module dmi_ifu_checker #(
                    s_reg_req_valid && s_reg_req_ready |=> s_reg_resp_valid);
 
   // LIVE REDIRECTS
-  // A redirect may name only an instruction transferred after the previous redirect's
-  // transfer, in an entry not committed since. A bundle taken beside a redirect is old path.
+  // Every delivered instruction gets a number in delivery order. A redirect drops the
+  // instructions numbered after the one it names, so an older one stays live for the next
+  // redirect. A commit drops its entry, and a bundle taken beside a redirect is old path.
   localparam int FTQ_ENTRIES = 1 << FTQ_IDX_W;
   localparam int OFFSETS = 1 << `DMI_HW_IDX_W;
 
@@ -92,26 +93,48 @@ module dmi_ifu_checker #(
   wire commit_fire = s_commit_valid && s_commit_ready;
   wire bundle_fire = m_dec_valid && m_dec_ready && !redirect_fire;
 
-  logic [OFFSETS-1:0] delivered_reg[FTQ_ENTRIES];
+  logic [OFFSETS-1:0] live_reg[FTQ_ENTRIES];
+  longint unsigned order_reg[FTQ_ENTRIES][OFFSETS];
+  longint unsigned order_next_reg;
 
   always_ff @(posedge clk) begin
-    if (rst || redirect_fire) begin
-      for (int entry = 0; entry < FTQ_ENTRIES; entry++) delivered_reg[entry] <= '0;
+    if (rst) begin
+      for (int entry = 0; entry < FTQ_ENTRIES; entry++) live_reg[entry] <= '0;
+      order_next_reg <= 0;
     end else begin
-      logic [OFFSETS-1:0] delivered[FTQ_ENTRIES];
-      delivered = delivered_reg;
-      if (commit_fire) delivered[s_commit_idx] = '0;
+      logic [OFFSETS-1:0] live[FTQ_ENTRIES];
+      longint unsigned named;
+      longint unsigned order;
+      int unsigned entry;
+      int unsigned offset;
+      live = live_reg;
+      if (commit_fire) live[s_commit_idx] = '0;
+
+      if (redirect_fire) begin
+        named = order_reg[s_redirect_idx][s_redirect_offset];
+        for (int e = 0; e < FTQ_ENTRIES; e++)
+          for (int o = 0; o < OFFSETS; o++)
+            if (order_reg[e][o] > named) live[e][o] = 1'b0;
+      end
+
+      order = order_next_reg;
       if (bundle_fire)
         for (int lane = 0; lane < `DMI_LANES; lane++)
-          if (m_dec_lane_valid[lane])
-            delivered[m_dec_ftq_idx[lane*FTQ_IDX_W+:FTQ_IDX_W]][m_dec_offset[lane*`DMI_HW_IDX_W+:`DMI_HW_IDX_W]] = 1'b1;
-      delivered_reg <= delivered;
+          if (m_dec_lane_valid[lane]) begin
+            entry = m_dec_ftq_idx[lane*FTQ_IDX_W+:FTQ_IDX_W];
+            offset = m_dec_offset[lane*`DMI_HW_IDX_W+:`DMI_HW_IDX_W];
+            live[entry][offset] = 1'b1;
+            order_reg[entry][offset] <= order;
+            order++;
+          end
+      live_reg <= live;
+      order_next_reg <= order;
     end
   end
 
   a_redirect_live :
   assert property (@(posedge clk) disable iff (rst)
-                   redirect_fire |-> delivered_reg[s_redirect_idx][s_redirect_offset]);
+                   redirect_fire |-> live_reg[s_redirect_idx][s_redirect_offset]);
 
   // TEST-PLAN COVER POINTS
   logic [`DMI_LANES-1:0] lane_fault;

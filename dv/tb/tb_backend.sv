@@ -105,6 +105,12 @@ module tb_backend
   } entry_t;
 
   typedef struct {
+    longint unsigned position;
+    int idx;
+    int offset;
+  } taken_t;
+
+  typedef struct {
     bit has_fence;
     bit fence_kind;
     longint unsigned fence_vaddr;
@@ -122,7 +128,7 @@ module tb_backend
     bit set_pmp;
     int delay;
     int fence_gap;
-    bit follow;  // held for an F2 miss right after the previous one
+    bit older;  // names an older instruction in the cycle after an F2 redirect
     string reason;
   } action_t;
 
@@ -147,9 +153,9 @@ module tb_backend
   int unsigned smc_count = 0;
   int unsigned f2_redirect_pct = 0;  // redirects held for the next F2 demand miss
   int unsigned f2_wait_max = 300;  // cycles a held redirect waits before it goes out anyway
-  int unsigned f2_twice_pct = 0;  // followed by another at the first new-path instruction
+  int unsigned f2_twice_pct = 0;  // followed by one on an older instruction in the next cycle
   int f2_wait;
-  bit f2_follow;
+  longint unsigned f2_cycle;  // the latest F2 redirect accepted
   int unsigned remap_count = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
@@ -169,6 +175,7 @@ module tb_backend
   bit redirect_sent;
   int countdown;
   entry_t live[$];
+  taken_t taken[$];  // correct-path instructions of the live entries, oldest first
   bit oldest_known;
   int oldest_idx;
   bit sequence_valid;
@@ -578,6 +585,7 @@ module tb_backend
         if (lane.fault != expected_fault || lane.fault_upper != (record.tval != record.pc))
           lane_error($sformatf("expected fault %0d upper %0d", expected_fault,
                                record.tval != record.pc), lane);
+        taken.push_back('{position, lane.idx, lane.offset});
         position++;
         next = new_action(lane, KIND_EXCEPT, record.handler, "fetch fault");
         next.set_priv = record.set_priv;
@@ -615,6 +623,7 @@ module tb_backend
     if (lane.cfi != cfi_type(expected))
       lane_error($sformatf("expected control-flow type %0d", cfi_type(expected)), lane);
     note_entry(lane);
+    taken.push_back('{position, lane.idx, lane.offset});
     position++;
     retired++;
     if ((record.length == 4 && record.bits[6:0] == 7'b1100011) ||
@@ -675,17 +684,9 @@ module tb_backend
         remap_done++;
       end else if (refetch_pct != 0 && random.chance(refetch_pct)) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "refetch");
-      end else if (f2_follow) begin
-        next = new_action(lane, resolved_kind(record, next_pc), next_pc, "second F2 redirect");
       end else begin
         return;
       end
-    end
-    // the first new-path instruction after a redirect that met an F2 miss redirects at once
-    if (f2_follow) begin
-      f2_follow = 0;
-      next.follow = 1;
-      next.delay = 0;
     end
     next.set_priv = record.set_priv;
     next.new_priv = record.new_priv;
@@ -903,7 +904,7 @@ module tb_backend
     latency_open = 0;
     t4_open = 0;
     f2_redirect_armed = 0;
-    f2_follow = 0;
+    taken.delete();
     position = 0;
     pmp_applied = 0;
     if (synthetic) begin
@@ -1067,6 +1068,7 @@ module tb_backend
         if (live.size() == 0 || live[0].idx != int'(s_commit_idx))
           tb_error($sformatf("commit of entry %0d accepted, not the oldest", s_commit_idx));
         else void'(live.pop_front());
+        while (taken.size() != 0 && taken[0].idx == int'(s_commit_idx)) void'(taken.pop_front());
         oldest_idx = next_idx(int'(s_commit_idx));
         commits++;
         last_progress = cycle;
@@ -1101,7 +1103,10 @@ module tb_backend
         if (f2_redirect_now) f2_redirect_accepted = cycle + 1;
         redirect_serial++;
         f2_redirect_armed = 0;
-        f2_follow = f2_redirect_now && random.chance(f2_twice_pct);
+        if (action.older && cycle == f2_cycle + 1) begin
+          f2_older_next_cycle++;
+          f2_older_serial = redirect_serial;
+        end
         redirects[s_redirect_kind > 9 ? 9 : s_redirect_kind]++;
         if (taken_window_count > 0 && taken_window_count < taken_window) window_redirects++;
         if (live.size() != 0) live[$].complete = 1;
@@ -1116,6 +1121,11 @@ module tb_backend
         if (action.set_satp) scoreboard_sfence();
         open_measurements(s_redirect_target);
         m_dec_ready_window = 1;
+        if (f2_redirect_now) begin
+          f2_cycle = cycle;
+          if (!synthetic && random.chance(f2_twice_pct))
+            present_older(s_commit_valid && !commit_accepted ? int'(s_commit_idx) : -1);
+        end
       end
 
       // pending action
@@ -1139,9 +1149,8 @@ module tb_backend
         end else if (!redirect_sent) begin
           redirect_sent = 1;
           if (f2_redirect_pct != 0 && !action.has_fence && !action.set_priv && !action.set_satp
-              && !action.set_pmp && (action.follow || random.chance(f2_redirect_pct))) begin
+              && !action.set_pmp && random.chance(f2_redirect_pct)) begin
             f2_redirect_armed = 1;
-            f2_redirect_follow = action.follow;
             f2_wait = 0;
             s_redirect_idx <= FTQ_IDX_W'(action.idx);
             s_redirect_offset <= 4'(action.offset);
@@ -1166,7 +1175,9 @@ module tb_backend
 
       // commit presentation
       if (!(s_commit_valid && !commit_accepted)) begin
-        if (live.size() != 0 && live[0].complete && !commit_hold && random.chance(commit_pct)) begin
+        if (live.size() != 0 && live[0].complete && !commit_hold
+            && !(waiting && action.older && live[0].idx == action.idx)
+            && random.chance(commit_pct)) begin
           s_commit_valid <= 1;
           s_commit_idx <= FTQ_IDX_W'(live[0].idx);
         end else begin
@@ -1209,6 +1220,42 @@ module tb_backend
     if (verbose)
       $display("@%0d redirect entry %0d offset %0d kind %0d target %h (%s)", cycle, action.idx,
                action.offset, action.kind, action.target, action.reason);
+  endtask
+
+  // A redirect on an instruction older than the F2 redirect just accepted, in the next cycle.
+  // Everything after that instruction is dropped and replayed from the trace. The entry of
+  // a commit still presented is left alone, because the commit can be accepted beside it.
+  task automatic present_older(int busy_idx);
+    int first;
+    int pick;
+    int dropped;
+    action_t next;
+    if (taken.size() < 2 || taken[$].idx != int'(s_redirect_idx)
+        || taken[$].offset != int'(s_redirect_offset))
+      return;
+    first = 0;
+    while (first < taken.size() - 1 && taken[first].idx == busy_idx) first++;
+    if (first >= taken.size() - 1) return;
+    pick = int'(random.range(first, taken.size() - 2));
+
+    // rewind to the instruction after the named one
+    dropped = int'(position - taken[pick].position - 1);
+    retired -= dropped;
+    position = taken[pick].position + 1;
+    while (taken.size() > pick + 1) void'(taken.pop_back());
+    while (live.size() != 0 && live[$].idx != taken[pick].idx) void'(live.pop_back());
+
+    next = '{default: 0};
+    next.idx = taken[pick].idx;
+    next.offset = taken[pick].offset;
+    next.kind = resolved_kind(records[position - 1], records[position].pc);
+    next.target = records[position].pc;
+    next.older = 1;
+    next.reason = $sformatf("older than the F2 redirect, %0d instructions replayed", dropped);
+    schedule(next);
+    redirect_sent = 1;
+    f2_older_presented++;
+    present_redirect();
   endtask
 
   task automatic fill_control();

@@ -5,7 +5,7 @@ package tb_f2_redirect_pkg;
   localparam int CASE_TWO = 1;
   localparam int CASE_PREFETCH_HIT = 2;
   localparam int CASE_CAP_FULL = 3;
-  localparam int CASE_TWICE = 4;
+  localparam int CASE_OLDER_NEXT = 4;
   localparam int CASES = 5;
 
   longint unsigned counts[CASES] = '{default: 0};
@@ -18,11 +18,13 @@ package tb_f2_redirect_pkg;
   function automatic void report(bit complete, int unsigned minimum);
     string names[CASES] = '{"one line missing", "both lines missing",
                             "a line in a prefetch MSHR", "every prefetch MSHR busy",
-                            "two in a row"};
+                            "an older one in the next cycle"};
     $display("  redirect in the cycle of an F2 demand miss: %0d presented, %0d accepted, %0d with the lookup withdrawn",
              presented, accepted, withdrawn);
     $display("  dropped block: %0d new MSHRs freed without an AR, %0d prefetch MSHRs kept their class",
              dropped_mshrs, merges_kept);
+    $display("  redirect on an older instruction in the next cycle: %0d presented, %0d accepted in that cycle",
+             tb_pkg::f2_older_presented, tb_pkg::f2_older_next_cycle);
     foreach (names[i]) begin
       $display("  F2 redirect case %-38s %0d", {names[i], ":"}, counts[i]);
       if (complete && counts[i] < minimum)
@@ -61,7 +63,6 @@ module tb_f2_redirect_tap #(
 
   typedef struct {
     longint unsigned cycle;
-    bit follow;
     bit held;
     bit one;
     bit two;
@@ -73,8 +74,8 @@ module tb_f2_redirect_tap #(
 
   lookup_t pending;
   bit pending_valid;
-  bit raised_follow;
   longint unsigned qualified_serial = 0;  // the latest redirect that met a held lookup
+  longint unsigned older_counted = 0;
   logic [MSHR_COUNT-1:0] watched;
   longint unsigned watch_cycle[MSHR_COUNT];
   logic [MSHR_COUNT-1:0] class_watched;
@@ -90,7 +91,6 @@ module tb_f2_redirect_tap #(
       f2_redirect_now = 0;
     end else if (f2_redirect_armed && !f2_redirect_now && lk_fire && lk_need != 2'b00) begin
       f2_redirect_now = 1;
-      raised_follow = f2_redirect_follow;
       presented++;
     end
   end
@@ -105,7 +105,6 @@ module tb_f2_redirect_tap #(
       lookup_t lookup;
       int lines;
       lookup.cycle = cycle;
-      lookup.follow = raised_follow;
       lookup.held = lk_fire && lk_need != 2'b00;
       lookup.allocated = '0;
       if (lookup.held && alloc_lo) lookup.allocated[alloc_lo_idx] = 1'b1;
@@ -138,8 +137,6 @@ module tb_f2_redirect_tap #(
           tb_error($sformatf("F2 redirect: the demand lookup of cycle %0d was gone once the redirect's valid rose",
                              pending.cycle));
         end else begin
-          if (pending.follow && qualified_serial != 0 && qualified_serial + 1 == redirect_serial)
-            counts[CASE_TWICE]++;
           qualified_serial = redirect_serial;
           if (pending.one) counts[CASE_ONE]++;
           if (pending.two) counts[CASE_TWO]++;
@@ -158,6 +155,13 @@ module tb_f2_redirect_tap #(
         end
       end
       pending_valid = 0;
+
+      // an older redirect accepted in the cycle after one that met a held lookup
+      if (f2_older_serial != older_counted && qualified_serial != 0
+          && f2_older_serial == qualified_serial + 1) begin
+        older_counted = f2_older_serial;
+        counts[CASE_OLDER_NEXT]++;
+      end
 
       // new MSHRs of the dropped block: no AR, no prefetch class, free in time
       for (int i = 0; i < MSHR_COUNT; i++) begin

@@ -219,10 +219,14 @@ package tb_pkg;
   // tap in the miss unit raises it at the falling edge of a cycle whose F2 lookup misses, and
   // it drops again at the next rising edge.
   bit f2_redirect_armed = 0;
-  bit f2_redirect_follow = 0;  // armed at the first new-path instruction after another
   bit f2_redirect_now = 0;
   longint unsigned f2_redirect_accepted = 0;  // cycle of the latest one accepted, plus one
   longint unsigned redirect_serial = 0;  // redirects accepted
+
+  // Redirect on an older instruction, presented in the cycle after an F2 one is accepted
+  longint unsigned f2_older_presented = 0;
+  longint unsigned f2_older_next_cycle = 0;  // accepted in that cycle
+  longint unsigned f2_older_serial = 0;  // the latest one accepted in that cycle
 
   function automatic longint unsigned page_key(int level, longint unsigned vpn);
     return (longint'(level) << 40) | (vpn >> (9 * level));
