@@ -153,7 +153,7 @@ Every test runs every check below. The first error stops the run
    * - decode, correct path
      - pc, instruction bits (raw and expanded for RVC), control-flow type, fetch fault kind and upper flag against the trace; entries are delivered in order with no entry skipped and no more than ``FTQ_ENTRIES`` uncommitted
    * - redirect
-     - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise; the bound top-level checker asserts that every transferred redirect names an instruction delivered after the previous redirect's transfer, in an entry not committed since
+     - ``s_redirect_ready`` is low exactly when the named entry is the youngest of a full FTQ, and high otherwise; the bound top-level checker numbers the delivered instructions in order and asserts that every transferred redirect names one that is still live: delivered in a cycle without a redirect, in an entry not committed since, and not younger than the instruction named by a later redirect
    * - fence, register
      - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one register response per access, one cycle later; unmapped address gives an error; a register write answered without error; ``STATUS`` shows the variant of the build; ``CTRL`` bit 0 reads as written; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
@@ -357,8 +357,8 @@ Tests
      - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
      - target 4 with every prefetch MSHR busy, review rows 8 and 10
    * - ``top_redirect_f2_miss``
-     - the first 20,000 instructions of callgraph512 with the settings of ``top_t4_prefetch_busy`` and extra refetch redirects. Each redirect is held until F2's demand lookup misses for a block that it drops, and a tap in the miss unit raises ``s_redirect_valid`` at the falling edge of that cycle. Half of them are followed by a redirect on the first instruction of the new path, held in the same way
-     - a redirect in the cycle of F2's demand miss of the block it drops (review of the backend redirect timing change): the lookup's new MSHRs present no AR, never join the prefetch class and are free two cycles later, and a prefetch MSHR merged into keeps its class; targets 1 and 4 for each redirect's own target and the L1I model's counter checks; fails unless each of five cases (one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, two in a row) occurs 20 times
+     - the first 20,000 instructions of callgraph512 with the settings of ``top_t4_prefetch_busy`` and extra refetch redirects. Each redirect is held until F2's demand lookup misses for a block that it drops, and a tap in the miss unit raises ``s_redirect_valid`` at the falling edge of that cycle. In half of the cycles in which such a redirect transfers, the backend presents in the next cycle a redirect on a random older live instruction (its resolved kind, the trace's next pc as target), drops everything after that instruction and replays the trace from there
+     - a redirect in the cycle of F2's demand miss of the block it drops (review of the backend redirect timing change): the lookup's new MSHRs present no AR, never join the prefetch class and are free two cycles later, and a prefetch MSHR merged into keeps its class; targets 1 and 4 for each redirect's own target and the L1I model's counter checks; fails unless each of five cases (one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, an older redirect transferred in the next cycle) occurs 20 times
    * - ``top_hint_ready_low``
      - the first 10,000 instructions of callgraph (``TOP_HINT_INSTR``) with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
      - nothing in prediction or fetch waits on hints: both runs must give the same signature; in variant B the second run must see 50 hints and one held for 500 cycles
@@ -705,35 +705,48 @@ them, so the test runs three times as long in both variants.
 ``make test-icache_unit_b`` passes with seed 1, with ``fence.i`` raised after
 1, 2 and 2 move writes in its three move cases.
 
-With the backend redirect timing change, ``top_redirect_f2_miss`` and
-``top_b_redirect_f2_miss`` pass at seeds 1, 2 and 4. Seed 3 stops in its
-first cycle on the prediction unit's reset assertion, as ``top_callgraph``
-does at seed 3 on the design before the change. Each case count is far
-above the 20 required:
+With the backend redirect timing change and the older redirect in the next
+cycle, ``top_redirect_f2_miss`` and ``top_b_redirect_f2_miss`` pass at seeds 1
+and 2. Seeds 3 and 4 were run only with the earlier form of the test, in which
+the second redirect named the first instruction of the new path. Seed 4 passed
+then, and seed 3 stops in its first cycle on the prediction unit's reset
+assertion, as ``top_callgraph`` does at seed 3 on the design before the change.
+Each case count is far above the 20 required, and every older redirect was
+accepted in the cycle after the F2 redirect:
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - redirects that met a miss
-     - one line, both lines, prefetch MSHR, cap full, two in a row
+     - one line, both lines, prefetch MSHR, cap full, older in the next cycle
      - new MSHRs freed without an AR
      - target 4 worst (redirects to missing lines)
    * - variant F, seed 1
-     - 3,840
-     - 1,968, 324, 1,548, 171, 1,854
-     - 2,669
-     - 3 cycles (135)
+     - 2,881
+     - 1,292, 197, 1,392, 118, 1,056
+     - 1,713
+     - 3 cycles (130)
    * - variant B, seed 1
-     - 3,642
-     - 1,622, 282, 1,738, 121, 1,736
-     - 2,217
-     - 3 cycles (132)
+     - 2,913
+     - 1,242, 170, 1,501, 102, 1,097
+     - 1,606
+     - 3 cycles (129)
+   * - variant F, seed 2
+     - 2,869
+     - 1,244, 228, 1,397, 118, 1,057
+     - 1,737
+     - 3 cycles (130)
+   * - variant B, seed 2
+     - 2,806
+     - 1,149, 167, 1,490, 95, 993
+     - 1,524
+     - 3 cycles (127)
 
-Target 1 was 5 cycles at worst in all six runs, and the L1I model agreed in
-each. A run takes about 6 minutes. On the design before the change the test
-raised 1,910 redirects in 10,000 instructions, the redirect withdrew every
-lookup, and the run failed with no case reached.
+Target 1 was 5 cycles at worst in all four runs, and the prediction and L1I
+models agreed in each. A run simulates for about 90 seconds. On the design
+before the change the test raised 1,910 redirects in 10,000 instructions, the
+redirect withdrew every lookup, and the run failed with no case reached.
 
 Not covered yet:
 
