@@ -1238,6 +1238,8 @@ module tb_backend
     if (first >= taken.size() - 1) return;
     pick = int'(random.range(first, taken.size() - 2));
 
+    if (taken[pick].idx != taken[$].idx) f2_older_entry++;
+
     // rewind to the instruction after the named one
     dropped = int'(position - taken[pick].position - 1);
     retired -= dropped;

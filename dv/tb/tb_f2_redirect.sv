@@ -23,8 +23,8 @@ package tb_f2_redirect_pkg;
              presented, accepted, withdrawn);
     $display("  dropped block: %0d new MSHRs freed without an AR, %0d prefetch MSHRs kept their class",
              dropped_mshrs, merges_kept);
-    $display("  redirect on an older instruction in the next cycle: %0d presented, %0d accepted in that cycle",
-             tb_pkg::f2_older_presented, tb_pkg::f2_older_next_cycle);
+    $display("  redirect on an older instruction in the next cycle: %0d presented (%0d in an older entry), %0d accepted in that cycle",
+             tb_pkg::f2_older_presented, tb_pkg::f2_older_entry, tb_pkg::f2_older_next_cycle);
     foreach (names[i]) begin
       $display("  F2 redirect case %-38s %0d", {names[i], ":"}, counts[i]);
       if (complete && counts[i] < minimum)

@@ -225,6 +225,7 @@ package tb_pkg;
 
   // Redirect on an older instruction, presented in the cycle after an F2 one is accepted
   longint unsigned f2_older_presented = 0;
+  longint unsigned f2_older_entry = 0;  // presented on an entry older than the F2 one's
   longint unsigned f2_older_next_cycle = 0;  // accepted in that cycle
   longint unsigned f2_older_serial = 0;  // the latest one accepted in that cycle
 
