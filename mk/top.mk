@@ -199,7 +199,8 @@ TOP_ARGS_t4_prefetch_busy := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 
 
 # Backend redirects held until F2's demand lookup misses for a block that they drop, with the
 # prefetch cap often full as in t4_prefetch_busy. Half of them are followed in the next cycle by
-# a redirect on an older live instruction. Each case of tb_f2_redirect_pkg must occur often enough.
+# a redirect on an older live instruction, for which the entry before a pending redirect's is
+# often kept uncommitted. Each case of tb_f2_redirect_pkg must occur often enough.
 TOP_NEEDS_redirect_f2_miss := programs-callgraph512
 TOP_ARGS_redirect_f2_miss := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
   +lead=202020 +axi_prefetch_extra=200 +axi_arready_pct=100 +refetch_pct=5 \

@@ -156,6 +156,7 @@ module tb_backend
   int unsigned f2_twice_pct = 0;  // followed by one on an older instruction in the next cycle
   int f2_wait;
   longint unsigned f2_cycle;  // the latest F2 redirect accepted
+  bit f2_keep;  // the entry before the pending redirect's stays live for an older one
   int unsigned remap_count = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
@@ -450,6 +451,8 @@ module tb_backend
 
   // ACTIONS
   function automatic void schedule(action_t next);
+    f2_keep = f2_redirect_pct != 0 && !next.older && !next.has_fence
+        && random.chance(f2_twice_pct);
     waiting = 1;
     action = next;
     countdown = next.delay;
@@ -1177,6 +1180,7 @@ module tb_backend
       if (!(s_commit_valid && !commit_accepted)) begin
         if (live.size() != 0 && live[0].complete && !commit_hold
             && !(waiting && action.older && live[0].idx == action.idx)
+            && !(waiting && f2_keep && live.size() == 2)
             && random.chance(commit_pct)) begin
           s_commit_valid <= 1;
           s_commit_idx <= FTQ_IDX_W'(live[0].idx);
