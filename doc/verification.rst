@@ -357,7 +357,7 @@ Tests
      - the first 40,000 instructions of callgraph512 with the lead held at 32 blocks through ``LEAD``, ``ARREADY`` high, and 200 cycles added to the L2 latency of every burst of a prefetch MSHR (``+axi_prefetch_extra``), so that the prefetch cap is full for about 40% of the run
      - target 4 with every prefetch MSHR busy, review rows 8 and 10
    * - ``top_redirect_f2_miss``
-     - the first 20,000 instructions of callgraph512 with the settings of ``top_t4_prefetch_busy`` and extra refetch redirects. Each redirect is held until F2's demand lookup misses for a block that it drops, and a tap in the miss unit raises ``s_redirect_valid`` at the falling edge of that cycle. In half of the cycles in which such a redirect transfers, the backend presents in the next cycle a redirect on a random older live instruction (its resolved kind, the trace's next pc as target), drops everything after that instruction and replays the trace from there
+     - the first 20,000 instructions of callgraph512 with the settings of ``top_t4_prefetch_busy`` and extra refetch redirects. Each redirect is held until F2's demand lookup misses for a block that it drops, and a tap in the miss unit raises ``s_redirect_valid`` at the falling edge of that cycle. In half of the cycles in which such a redirect transfers, the backend presents in the next cycle a redirect on a random older live instruction (its resolved kind, the trace's next pc as target), drops everything after that instruction and replays the trace from there. For half of the pending redirects the backend holds the commit of the entry before the redirected one, so that the older instruction can lie in an older entry
      - a redirect in the cycle of F2's demand miss of the block it drops (review of the backend redirect timing change): the lookup's new MSHRs present no AR, never join the prefetch class and are free two cycles later, and a prefetch MSHR merged into keeps its class; targets 1 and 4 for each redirect's own target and the L1I model's counter checks; fails unless each of five cases (one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, an older redirect transferred in the next cycle) occurs 20 times
    * - ``top_hint_ready_low``
      - the first 10,000 instructions of callgraph (``TOP_HINT_INSTR``) with ``CTRL`` 3, run once with ``m_hint_ready`` always high and once with it low for stretches of 500 to 3,000 cycles
@@ -707,12 +707,15 @@ them, so the test runs three times as long in both variants.
 
 With the backend redirect timing change and the older redirect in the next
 cycle, ``top_redirect_f2_miss`` and ``top_b_redirect_f2_miss`` pass at seeds 1
-and 2. Seeds 3 and 4 were run only with the earlier form of the test, in which
+and 2 (``make test-top_redirect_f2_miss test-top_b_redirect_f2_miss`` with
+``TOP_SEED`` set). Seeds 3 and 4 were run only with the earlier form of the test, in which
 the second redirect named the first instruction of the new path. Seed 4 passed
 then, and seed 3 stops in its first cycle on the prediction unit's reset
 assertion, as ``top_callgraph`` does at seed 3 on the design before the change.
 Each case count is far above the 20 required, and every older redirect was
-accepted in the cycle after the F2 redirect:
+accepted in the cycle after the F2 redirect. The last column gives the older
+redirects that named an entry older than the F2 redirect's, and the rest named
+an earlier instruction of the same entry:
 
 .. list-table::
    :header-rows: 1
@@ -722,29 +725,34 @@ accepted in the cycle after the F2 redirect:
      - one line, both lines, prefetch MSHR, cap full, older in the next cycle
      - new MSHRs freed without an AR
      - target 4 worst (redirects to missing lines)
+     - older redirects in an older entry
    * - variant F, seed 1
-     - 2,881
-     - 1,292, 197, 1,392, 118, 1,056
-     - 1,713
-     - 3 cycles (130)
-   * - variant B, seed 1
-     - 2,913
-     - 1,242, 170, 1,501, 102, 1,097
-     - 1,606
+     - 2,907
+     - 1,313, 232, 1,362, 143, 1,137
+     - 1,806
      - 3 cycles (129)
-   * - variant F, seed 2
-     - 2,869
-     - 1,244, 228, 1,397, 118, 1,057
-     - 1,737
+     - 185
+   * - variant B, seed 1
+     - 2,933
+     - 1,217, 179, 1,537, 101, 1,135
+     - 1,594
      - 3 cycles (130)
+     - 170
+   * - variant F, seed 2
+     - 2,958
+     - 1,419, 214, 1,325, 117, 1,153
+     - 1,870
+     - 3 cycles (133)
+     - 204
    * - variant B, seed 2
-     - 2,806
-     - 1,149, 167, 1,490, 95, 993
-     - 1,524
-     - 3 cycles (127)
+     - 3,009
+     - 1,374, 152, 1,483, 130, 1,196
+     - 1,712
+     - 3 cycles (130)
+     - 190
 
 Target 1 was 5 cycles at worst in all four runs, and the prediction and L1I
-models agreed in each. A run simulates for about 90 seconds. On the design
+models agreed in each. A run simulates in one to two minutes. On the design
 before the change the test raised 1,910 redirects in 10,000 instructions, the
 redirect withdrew every lookup, and the run failed with no case reached.
 
