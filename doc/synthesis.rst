@@ -1069,7 +1069,7 @@ the override timing change, so the clock is listed as missed with the best
 figures of -347.7 ps (variant F) and -430.4 ps (variant B).
 
 Backend redirect timing change
------------------------------
+------------------------------
 
 After the second run the backend redirect was made a plain transfer, as the
 interface note describes. The FTQ fires it on ``s_redirect_valid`` and
@@ -1085,7 +1085,169 @@ redirect read in its cycle, and ``RAS_DROP`` follows the return stack's
 cancel, as the interface note states. Reclaim
 candidates leave out the R channel and F2's tag compare, and the probe's
 done no longer waits on the write yield. This covers the three fixes listed
-above. The change has not been synthesized yet, so it has no figures here.
+above. Its figures follow.
+
+Results after the backend redirect timing change
+------------------------------------------------
+
+This run times the backend redirect timing change above. The FTQ fires the
+redirect on ``s_redirect_valid`` and ``s_redirect_ready`` alone, the L1I and
+delivery take one partial flush without the backend term, and F2's lookup,
+the MSHR allocation, the park and the prefetch acceptance take the redirect
+from ``flush_all_reg`` one cycle later. We ran ``make synth`` and
+``make synth SYNTH_VARIANT=1`` on the design at commit 7f4c1d3, on three
+threads each, on a machine loaded with simulations and a layout run. They
+took 2:00:59 (variant F) and 2:01:56 (variant B) of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - corner
+     - worst setup slack (ps)
+     - failing endpoints
+   * - F
+     - WC
+     - 110.6
+     - 0
+   * - F
+     - BC
+     - 364.1
+     - 0
+   * - B
+     - WC
+     - 66.6
+     - 0
+   * - B
+     - BC
+     - 360.3
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells (F)
+     - cell area (um2, F)
+     - cells (B)
+     - cell area (um2, B)
+     - macros
+   * - ``u_bpu``
+     - 149,944
+     - 19,259.9
+     - 150,160
+     - 19,212.4
+     - 99
+   * - ``u_deliver``
+     - 158,563
+     - 19,448.5
+     - 155,458
+     - 19,132.0
+     - 0
+   * - ``u_icache``
+     - 148,188
+     - 16,758.8
+     - 210,032
+     - 25,329.6
+     - 24
+   * - ``u_ftq``
+     - 104,145
+     - 11,971.4
+     - 106,253
+     - 12,008.9
+     - 3
+   * - ``u_itlb``
+     - 43,363
+     - 6,204.6
+     - 46,564
+     - 6,472.9
+     - 0
+   * - ``u_prefetch``
+     - 17,892
+     - 2,637.4
+     - 18,510
+     - 2,737.7
+     - 0
+   * - ``u_fence_mon``
+     - 3,782
+     - 567.4
+     - 3,830
+     - 566.7
+     - 0
+   * - top
+     - 24
+     - 2.8
+     - 24
+     - 2.8
+     - 0
+   * - total
+     - 625,901
+     - 76,850.8
+     - 690,831
+     - 85,463.0
+     - 126
+
+Both variants have the same 126 macros of the expected types, with
+80,556.3 um2 of macro area. At the fast corner the worst endpoint in both
+variants is the output ``s_redirect_ready``, which depends combinationally
+on ``s_redirect_idx``.
+
+We read the worst slow-corner paths cell by cell. The cell names in the
+report do not name the RTL signals, so the stages below are matched to the
+RTL by unit and order.
+
+* Variant F, into the prediction unit's global history buffer (110.6 ps,
+  ending on ``u_bpu/u_hist/buffer_reg[1013]``). It leaves
+  ``s_redirect_idx[1]`` at 1,041.6 ps and passes the FTQ's compare of the
+  index with the youngest entry for ``s_redirect_ready`` and the fire
+  (1,462.6 ps), a chain of five buffers that carries the fire to the
+  prediction unit (1,815.7 ps), the history's choice between the correction
+  and the restore pointer (2,108.6 ps), the decode of that pointer into
+  1,024 bit enables with its buffers (2,297.8 ps) and the bit's write select,
+  to arrive at 2,474.3 ps against 2,585.0 ps required. The next eight
+  endpoints are other bits of the same buffer (113.1 to 118.7 ps).
+* Variant F, into the L1I park (113.1 ps, ending on
+  ``u_icache/u_park.park_seen_free_reg``). ``s_fence_kind`` is decoded and
+  accepted in the fence monitor (1,098.1 ps), cuts the L1I's fetch stages
+  (1,411.3 ps), passes 21 cells of the miss unit (2,381.6 ps) and the park's
+  update select, to arrive at 2,483.2 ps against 2,596.3 ps required.
+* Variant B, into the L1I park (66.6 ps, the same endpoint). The fence
+  monitor's decode (1,115.6 ps), the L1I's cut terms (1,457.2 ps) and 20
+  cells of the miss unit (2,428.0 ps) bring it to 2,529.7 ps against
+  2,596.3 ps required.
+* Variant B, into the tag macros' write data (106.5 ps, ending on ``wd_in``
+  of ``u_tags.g_way[0]``, even and odd banks). It leaves
+  ``s_redirect_idx[4]`` at 1,041.6 ps, passes the FTQ's ready compare
+  (1,237.2 ps) and the fire with the port's valid at the top level (1,378.6 ps), the L1I's
+  redirect read and the refill write yield (1,550.3 ps) and the miss unit's
+  write enable with its buffers (1,917.9 ps). A single AO21x1 then drives
+  16 macro pins and takes 529.5 ps, so the path arrives at 2,447.5 ps
+  against 2,554.0 ps required (the macro's setup is 50 ps).
+
+No path from a register or macro fails in either variant.
+
+Timing is therefore met before placement at both corners in both variants
+on commit 7f4c1d3. The worst paths still exceed the budget of 90% of the
+period that we keep for wires (2,343.6 ps at the slow corner). The worst
+arrival is 130.7 ps above it in variant F and 186.1 ps above it in variant
+B, and the tag write data path of variant B is 103.9 ps above it. Fixes that
+these paths suggest:
+
+* Take the history buffer's restore write from the registered fire, or
+  decode the correction and restore pointers apart and select late, so that
+  the redirect index does not pass the ready compare ahead of a 1,024-way
+  write decode.
+* Give the park and F2's lookup the registered ``fence.i`` (``fencei_reg``)
+  in place of ``fn_fencei``, as they already take the backend redirect from
+  ``flush_all_reg``.
+* Form the tag write data without the refill write yield, which then gates
+  only the write enable, and buffer the write data driver of the tag macros.
+
+Main has changed since commit 7f4c1d3 in three ways that are not timed by
+these runs. The reclaim candidate alias fold is logically the same. The
+stale-record rule after ``fence.i`` re-arms a stale MSHR, and stale records
+hold no way. The retag masks of F1 and F2 for a held packet add 8 flops each
+behind the refill write yield, so they sit behind the redirect port.
 
 Arrays in flops
 ---------------

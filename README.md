@@ -160,8 +160,8 @@ says otherwise.
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move and the stale-record rule after `fence.i` | 11 of 13 configurations give their expected result (three passes and eight expected failures); two ran past the five-minute limit on a loaded machine: four stale records in one set at four ways (`miss_msg`, unfinished) and `miss_pipe` variant F (passed alone in 879 s) | every configuration within five minutes | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement, variant F | WC corner fails by 347.7 ps (1,401 failing endpoints, every one on a path from the redirect port into the L1I, none from a register or macro); BC corner met (+399.8 ps); 634,540 cells and 126 macros; second run of the override timing change, on commit 86d5ac5 | no negative slack | `make synth` |
-| synthesis at 384 MHz, before placement, variant B | WC corner fails by 430.4 ps (11,801 failing endpoints, every one from the redirect port, 335 into the prefetch engine and 11,466 into the L1I); BC corner met (+384.9 ps); 690,665 cells and 126 macros; on commit 86d5ac5 | no negative slack | `make synth SYNTH_VARIANT=1` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | met at both corners, WC +110.6 ps and BC +364.1 ps, no failing endpoint; the worst WC arrival (2,474.3 ps, redirect index into the global history buffer) is 130.7 ps above the 90% budget; 625,901 cells and 126 macros; on commit 7f4c1d3 | no negative slack | `make synth` |
+| synthesis at 384 MHz, before placement, variant B | met at both corners, WC +66.6 ps and BC +360.3 ps, no failing endpoint; the worst WC arrival (2,529.7 ps, fence kind into the L1I park) is 186.1 ps above the 90% budget; 690,831 cells and 126 macros; on commit 7f4c1d3 | no negative slack | `make synth SYNTH_VARIANT=1` |
 
 Target 3 runs the 512 KiB call-graph program for four passes over its 512
 functions (`callgraph512_long`, about 200,000 instructions) with a fixed
@@ -227,15 +227,17 @@ parameters allow.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- `make synth` fails at the slow corner after the two runs of the override
-  timing change, with best figures of -347.7 ps (variant F, 1,401 failing
-  endpoints) and -430.4 ps (variant B, 11,801). No path from a register or
-  macro fails. Every failing path runs from the backend redirect port through
-  the FTQ's live select into the partial flush that F2 compares, and on into
-  the MSHR allocation and, in variant B, the prefetch acceptance. The
-  synthesis note traces the worst paths and lists the next fixes. The
-  reclaim of prefetch MSHRs and the ready-gated redirect read came after
-  these runs and are not timed.
+- `make synth` and `make synth SYNTH_VARIANT=1` meet timing before placement
+  at both corners after the backend redirect timing change (commit 7f4c1d3),
+  with worst slow-corner slack of +110.6 ps (variant F) and +66.6 ps
+  (variant B). The worst arrivals are still 130.7 ps and 186.1 ps above the
+  budget of 90% of the period that leaves the rest for wires. They run from
+  the redirect index into the global history buffer, from the fence kind
+  into the L1I park and, in variant B, from the redirect index through the
+  refill write yield into the tag macros' write data. The synthesis note
+  traces them and lists the next fixes. The reclaim candidate alias fold, the
+  stale-record rule after `fence.i` in the miss unit and the retag masks of
+  F1 and F2 for a held packet came after that commit and are not timed.
 - The stale-record rule after `fence.i` is checked by two Murphi
   configurations that ran past the five-minute limit (four stale records in
   one set at four ways, and `miss_pipe` in variant F), and
