@@ -52,7 +52,7 @@ First review
    * - In F2 the path from the physical address through 16 PMP compares to the allocate decision and the MSHR write enables takes about 2.85 ns against 2.604 ns.
      - medium
      - MSHRs are allocated from the tag miss and MSHR match alone. The PMP and PMA result is registered and gates ARVALID in the next cycle, and a faulting block frees its MSHR without an AR.
-     - ``icache_unit`` (a PMP-denied line that misses frees its MSHR without an AR). ``make synth`` times the F2 path and fails at the slow corner on paths from the redirect port into the miss unit's abandon and allocation logic, listed in the synthesis note.
+     - ``icache_unit`` (a PMP-denied line that misses frees its MSHR without an AR). ``make synth`` and ``make synth SYNTH_VARIANT=1`` time the F2 path, and after the backend redirect timing change no path fails at either corner before placement (synthesis note).
    * - With 2 MSHRs a prefetch cap of 12 lets prefetches hold every MSHR, and redirects that abandon demand misses can use up the demand reserve.
      - medium
      - The cap is a parameter equal to the MSHR count less a demand reserve (1 of 2 in the proof build). An abandoned demand block hands its MSHRs to the prefetch class when the cap allows. Tests later showed that this leaves the reserve to two abandoned blocks, and demand lookups now reclaim prefetch-class MSHRs (see the faults found by tests).
