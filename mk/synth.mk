@@ -52,9 +52,13 @@ PNR_PARAMS_dmi_icache = VARIANT 1 MSHR_COUNT 4 PF_MSHR_CAP 3 PB_LINES 4
 PNR_PARAMS_dmi_deliver = FTQ_ENTRIES 16 FTQ_IDX_W 4 IBUF_DEPTH 16
 PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4 UBTB_ENTRIES 16
 
+# Flow settings of one unit. The event block's first run left 810 router
+# violations at 40 percent utilization, so it is given more room.
+PNR_FLOW_dmi_ic_events = CORE_UTILIZATION=30
+
 PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
-  WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)"
+  WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOW_$*)
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-summary
 

@@ -57,10 +57,12 @@ if { [llength $block_outputs] > 0 } {
 # layout). Against the ideal clock every unit input needed its own hold
 # buffers worth a whole clock tree, and the prefetch engine's clock tree
 # step gave up after 4,150 of them. The full block has no such ports.
+# The latency is source latency because the clock tree step makes every
+# clock propagated, which drops network latency from then on.
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
   create_clock -name unit_clock -period $clk_period
-  set_clock_latency -min 78 unit_clock
-  set_clock_latency -max 161 unit_clock
+  set_clock_latency -source -min 78 unit_clock
+  set_clock_latency -source -max 161 unit_clock
 }
 if { [llength $unit_inputs] > 0 } {
   set_input_delay -max $io_max -clock unit_clock $unit_inputs
