@@ -113,3 +113,31 @@ dmi_port_time {dl_pdr_*} 300
 
 # F0 ready from the L1I to the FTQ's fetch pointer
 dmi_port_time {ic_f0_ready} 800
+
+# ITLB lookups from the L1I and the prefetch engine. Both addresses leave
+# registers, the L1I's second page after an increment, and the results go
+# into registers on the far side behind at most an AND and a compare. The
+# lookup itself also starts from csr_satp at 40 percent, so the results
+# leave the ITLB at 2,150 ps.
+dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
+dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+
+# The lookup valids only gate the hits and faults and start a walk. The
+# engine's valid follows ctrl_pf_enable at 40 percent. The L1I's valid
+# follows the FTQ flush (f1_named), which reaches the L1I later than this,
+# so the L1I run fails here until that term is taken from registers.
+dmi_port_time {pf_tlb_valid} 1400
+dmi_port_time {ic_tlb_valid} 1800
+
+# The prefetch engine's FTQ read. The FTQ pointers leave registers, the
+# engine selects the block with a subtract and compare (about 560 ps at WC
+# in its own layout) and the enable at 40 percent, the FTQ reads its record
+# and the engine forms the line for its T registers.
+dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
+dmi_port_time {pf_rd_ptr} 1200
+dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
+
+# D2's FTQ read. The pointer leaves a D2 register and the record goes
+# into D2's checks, which end in registers.
+dmi_port_time {dl_d2_ptr} 300
+dmi_port_time {ftq_d2_*} 1000
