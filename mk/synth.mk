@@ -35,8 +35,13 @@ synth-timing: check-flow
 # Each unit is laid out as its own top level. Units past about 40,000 cells
 # run with reduced parameters, so that each routes in about an hour. The L1I
 # runs as variant B, where the prefetched marks are unused, so its event
-# block with the marks is laid out alone as variant F.
-PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache dmi_deliver dmi_bpu
+# block with the marks is laid out alone as variant F. The delivery unit and
+# the prediction unit stay far above 40,000 cells at every reduced size, so
+# they are laid out stage by stage, each stage module as its own top level.
+PNR_DELIVER_STAGES = dmi_d1 dmi_d2 dmi_ibuf
+PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train
+PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache \
+  $(PNR_DELIVER_STAGES) $(PNR_BPU_STAGES)
 PNR_DESIGN ?= $(PNR_UNITS)
 PNR_CORES ?= 2
 # PNR_CLEAN= continues a unit's flow from the results already in its folder
@@ -60,14 +65,20 @@ PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOW_$*)
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-summary
+.PHONY: $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu) pnr-summary
 
 # A unit whose flow stops still goes to the summary, which fails it there
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow
+$(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-%: check-flow
 	$(if $(PNR_CLEAN),$(PNR_MAKE) $(PNR_CLEAN))
 	$(PNR_MAKE) finish || echo "FAIL pnr $*: flow stopped"
 	$(PNR_MAKE) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=6_9_pnr_summary \
 	  > /dev/null || echo "FAIL pnr $*: report stopped"
+
+# The flow's synthesis step alone gives a unit's cell count
+$(addprefix pnr-synth-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-synth-%: check-flow
+	$(PNR_MAKE) clean_synth
+	$(PNR_MAKE) synth || { echo "FAIL pnr-synth $*: synthesis stopped"; exit 1; }
+	@grep -m1 ' cells$$' $(PNR_WORK)/$*/reports/asap7/$*/base/synth_stat.txt
 
 pnr-summary:
 	$(PYTHON) syn/pnr_summary.py $(foreach unit,$(PNR_DESIGN),$(PNR_WORK)/$(unit))
