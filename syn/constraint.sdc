@@ -50,19 +50,22 @@ if { [llength $block_outputs] > 0 } {
 # UNIT PORTS
 # A port between two units of a unit run keeps the 40 percent maximum but no
 # minimum delay, because the far side may be a flop with no logic in front
-# of it and hold must not be credited with delay that the block lacks. The
-# far side's flop is clocked through a tree like this unit's own, so these
-# ports are timed against a virtual clock with that tree's latency, 78 ps
-# early and 161 ps late (the BC minimum and WC maximum of the dmi_fence_mon
-# layout). Against the ideal clock every unit input needed its own hold
-# buffers worth a whole clock tree, and the prefetch engine's clock tree
-# step gave up after 4,150 of them. The full block has no such ports.
+# of it and hold must not be credited with delay that the block lacks.
+# The far side's flop is clocked through a tree like this unit's own, so
+# these ports are timed against a virtual clock with a latency of 78 ps, the
+# BC minimum of the dmi_fence_mon tree. Against the ideal clock every unit
+# input needed its own hold buffers worth a whole clock tree, and the
+# prefetch engine's clock tree step gave up after 4,150 of them. The full
+# block has no such ports.
 # The latency is source latency because the clock tree step makes every
-# clock propagated, which drops network latency from then on.
+# clock propagated, which drops network latency from then on. It is one
+# value because the STA takes a maximum as late launch and a minimum as
+# early capture in one corner, while the WC maximum and the BC minimum of a
+# tree never meet in one corner. What a producer's output loses against it,
+# its consumer's input gains, so the halves of a split still add up.
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
   create_clock -name unit_clock -period $clk_period
-  set_clock_latency -source -min 78 unit_clock
-  set_clock_latency -source -max 161 unit_clock
+  set_clock_latency -source 78 unit_clock
 }
 if { [llength $unit_inputs] > 0 } {
   set_input_delay -max $io_max -clock unit_clock $unit_inputs
@@ -127,7 +130,7 @@ dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 215
 # follows the FTQ flush (f1_named), which reaches the L1I later than this,
 # so the L1I run fails here until that term is taken from registers.
 dmi_port_time {pf_tlb_valid} 1400
-dmi_port_time {ic_tlb_valid} 1800
+dmi_port_time {ic_tlb_valid} 1750
 
 # The prefetch engine's FTQ read. The FTQ pointers leave registers, the
 # engine selects the block with a subtract and compare (about 560 ps at WC
