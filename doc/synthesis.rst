@@ -1222,36 +1222,35 @@ it, and hold must not be credited with delay that the block lacks.
 
 The far side's flop is clocked through a tree like the unit's own, so the
 ports between units are timed against a virtual clock (``unit_clock``) with
-a latency of 78 ps early and 161 ps late. These are the smallest BC and the
-largest WC insertion delays of the ``dmi_fence_mon`` clock tree. Against the
-ideal clock, every such input needed hold buffers worth a whole clock tree:
-the first ``dmi_prefetch`` run found 2,429 hold endpoints after the clock
-tree, and the flow stopped after inserting 4,150 buffers with the worst
-hold at -137.4 ps (``pf_tlb_hit`` into ``q0_tlb_ok_reg``). The full block
-has no such ports, so ``make synth`` is not affected.
+a source latency of 78 ps, the smallest BC insertion delay of the
+``dmi_fence_mon`` clock tree. Against the ideal clock, every such input
+needed hold buffers worth a whole clock tree: the first ``dmi_prefetch`` run
+found 2,429 hold endpoints after the clock tree, and the flow stopped after
+inserting 4,150 buffers with the worst hold at -137.4 ps (``pf_tlb_hit``
+into ``q0_tlb_ok_reg``). The full block has no such ports, so ``make
+synth`` is not affected.
 
-The latency is lost in the flow. The clock tree step marks every clock as
-propagated, and a propagated virtual clock has no latency, so from that step
-on the far side launches and captures at the clock edge itself. The SDC that
-the step writes (``4_cts.sdc``) sets ``unit_clock`` propagated without its
-latency, and the later steps and ``syn/pnr_report.tcl`` read it. The second
-``dmi_prefetch`` run, with ``unit_clock``, therefore found 2,531 hold
-endpoints in its clock tree step and stopped again after 4,136 buffers,
-with the worst hold at -123.1 ps (``q1_way_valid_reg[1]``, loaded from the
-unit input ``ic_probe_valid``). Its clock tree has four levels, with 3 to 4
-buffers from the clock port to a flop. The ``dmi_ic_events`` run repaired
-hold in the same way, against a far side with no latency, and its figures
-below are timed so too. That is pessimistic for hold. For setup from a unit
-input it leaves out the far side's launch latency (161 ps in the
-constraints), so such setup slack is optimistic by that much.
+The clock tree step marks every clock as propagated. A propagated clock
+keeps its source latency and drops its network latency, so the latency is
+given as source latency. Earlier runs gave it as network latency, which the
+clock tree step dropped. The SDC that the step wrote (``4_cts.sdc``) set
+``unit_clock`` propagated without a latency, so from that step on the far
+side launched and captured at the clock edge itself. The second
+``dmi_prefetch`` run found 2,531 hold endpoints in its clock tree step that
+way and stopped again after 4,136 buffers, with the worst hold at -123.1 ps
+(``q1_way_valid_reg[1]``, loaded from the unit input ``ic_probe_valid``).
 
-Where the latency is applied (synthesis, floorplan and placement), 78 ps is
-also too early for the larger units. It is the smallest BC insertion delay
-of the ``dmi_fence_mon`` tree, which has two levels with 2 to 3 buffers,
-and each corner's hold check sets it against the unit's own, deeper tree at
-that corner. A latency that follows the unit's own tree at each corner, kept
-through the steps after the clock tree, would model the far side as the
-rule above states. It is not in the constraints yet.
+The latency is a single value. We first gave 78 ps as the minimum and
+161 ps (the largest WC insertion delay of the same tree) as the maximum,
+but the STA uses the maximum for the launch and the minimum for the capture
+within one corner, which took 83 ps from every path between two unit ports
+although the two figures never occur in one corner. With one value, a
+producer's output is timed against a far side that captures early and its
+consumer's input against a far side that launches early, so what one half
+of a split loses the other gains, and the halves still add up to the
+period. Hold is never credited with more far-side latency than the smallest
+BC tree we have measured. At WC, and in units with deeper trees, this is
+pessimistic for hold on unit inputs.
 
 A path that crosses two units in one cycle gets a split budget instead.
 Each such port is given the time after the clock edge at which its producer
@@ -1289,20 +1288,58 @@ allowance. The times come from the full-block synthesis paths:
      - L1I to FTQ
      - 800
      - not traced
+   * - ``ic_tlb_vaddr``, ``pf_tlb_vaddr``
+     - L1I and prefetch engine to ITLB
+     - 600
+     - registers, and the L1I's increment to the next page
+   * - ``tlb_hit``, ``tlb_ppn``, ``tlb_fault``, ``pf_tlb_*`` results
+     - ITLB to L1I and prefetch engine
+     - 2,150
+     - the lookup also starts from ``csr_satp`` at 40%, and the results go
+       into registers behind at most an AND and a compare
+   * - ``pf_tlb_valid``
+     - prefetch engine to ITLB
+     - 1,400
+     - ``ctrl_pf_enable`` at 40%
+   * - ``ic_tlb_valid``
+     - L1I to ITLB
+     - 1,750
+     - gates only the hits and faults and starts a walk
+   * - ``ftq_pf_ptr``, ``ftq_fetch_ptr``, ``ftq_predict_ptr``
+     - FTQ to prefetch engine and others
+     - 300
+     - FTQ registers
+   * - ``pf_rd_ptr``
+     - prefetch engine to FTQ
+     - 1,200
+     - the engine's pointer select, about 560 ps at WC in its second layout
+   * - ``ftq_pf_start``, ``ftq_pf_taken``, ``ftq_pf_offset``
+     - FTQ to prefetch engine
+     - 1,850
+     - the FTQ's record read, then the engine's line select into its T
+       registers
+   * - ``dl_d2_ptr``
+     - delivery to FTQ
+     - 300
+     - D2 register
+   * - ``ftq_d2_*``
+     - FTQ to delivery
+     - 1,000
+     - the FTQ's record read, then D2's checks into registers
 
-Other ports between units keep 40% on both sides. Three lookups are round
-trips in one cycle that have no split yet, because their full-block paths
-have not been traced:
+Other ports between units keep 40% on both sides. The ITLB, prefetch-read
+and D2-read times were set from the RTL, from the registers at each end of
+each round trip, and not from traced full-block paths. They give the ITLB
+lookup 1,290 ps from the address (the first ITLB run needed about 985 ps
+between its ports), the engine's pointer select 640 ps, the FTQ's prefetch
+read 390 ps and its D2 read 440 ps.
 
-- the prefetch engine's FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back);
-- D2's FTQ read (``dl_d2_ptr`` out, ``ftq_d2_*`` back);
-- the ITLB's lookups (``ic_tlb_vaddr`` in, ``tlb_hit``, ``tlb_ppn`` and
-  ``tlb_fault`` out, and the same for ``pf_tlb_*``).
-
-In a unit run such a path arrives at 40% of the period and must leave by
-60%, which gives the logic between the ports 520.8 ps, and 437.8 ps where
-the virtual clock's latency applies. The ITLB's associative lookup needs
-more than that, and so does the engine's pointer select (see below).
+One of them does not fit the L1I as it stands. The L1I's lookup valid
+includes F1's flush compare (``f1_named``) against the FTQ's flush, which
+reaches the L1I at 1,960 ps, after the valid's own time of 1,750 ps. That
+term must come from registers, as the cancel of a walk request does for a
+flush in the following cycle (``ic_tlb_cancel``). The L1I RTL has not been
+changed for it on this tree, and the L1I layout will fail there until it is.
 
 Layout results
 ~~~~~~~~~~~~~~
