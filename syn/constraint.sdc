@@ -144,3 +144,9 @@ dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
 # into D2's checks, which end in registers.
 dmi_port_time {dl_d2_ptr} 300
 dmi_port_time {ftq_d2_*} 1000
+
+# Prefetched-mark reads of the L1I event block. The prefetch engine's set
+# and F2's sets leave registers (the second after an increment), and the
+# marks go to the miss unit's victim choice, which ends in registers.
+dmi_port_time {pf_set touch_set} 400
+dmi_port_time {pf_marks lk_marks} 1900
