@@ -1318,6 +1318,14 @@ allowance. The times come from the full-block synthesis paths:
      - 1,850
      - the FTQ's record read, then the engine's line select into its T
        registers
+   * - ``pf_set``, ``touch_set``
+     - prefetch engine and F2 to the L1I event block
+     - 400
+     - registers, and F2's increment to the second set
+   * - ``pf_marks``, ``lk_marks``
+     - L1I event block to the miss unit
+     - 1,900
+     - the mark read, then the miss unit's victim choice into registers
    * - ``dl_d2_ptr``
      - delivery to FTQ
      - 300
@@ -1327,8 +1335,8 @@ allowance. The times come from the full-block synthesis paths:
      - 1,000
      - the FTQ's record read, then D2's checks into registers
 
-Other ports between units keep 40% on both sides. The ITLB, prefetch-read
-and D2-read times were set from the RTL, from the registers at each end of
+Other ports between units keep 40% on both sides. The ITLB, prefetch-read,
+mark-read and D2-read times were set from the RTL, from the registers at each end of
 each round trip, and not from traced full-block paths. They give the ITLB
 lookup 1,290 ps from the address (the first ITLB run needed about 985 ps
 between its ports), the engine's pointer select 640 ps, the FTQ's prefetch
