@@ -1147,12 +1147,48 @@ sets the flow's thread count.
      - variant B, 4 MSHRs, a cap of 3, 4 prefetch buffer lines
      - every other file of the L1I and the miss unit, the PMP and PMA checks
        and ``dmi_ram_1rw``
-   * - ``dmi_deliver``
-     - 16 FTQ entries, 16 buffer entries
-     - every file of the delivery unit
-   * - ``dmi_bpu``
-     - 16 FTQ entries, 16 micro BTB entries
-     - every file of the prediction unit, and ``dmi_ram_1r1w`` on macros
+   * - ``dmi_d1``
+     - full size
+     - ``dmi_d1``, ``dmi_predecode``, ``dmi_rvc_expand``, ``dmi_item_list``
+   * - ``dmi_d2``
+     - full size
+     - ``dmi_d2``
+   * - ``dmi_ibuf``
+     - full size
+     - ``dmi_ibuf``
+   * - ``dmi_ubtb``
+     - full size
+     - ``dmi_ubtb``
+   * - ``dmi_bpu_hist``
+     - full size
+     - ``dmi_bpu_hist``, ``dmi_bpu_fold``
+   * - ``dmi_bpu_tage``
+     - full size
+     - ``dmi_bpu_tage``, ``dmi_bpu_table``, ``dmi_ram_1rw`` on macros
+   * - ``dmi_ittage``
+     - full size
+     - ``dmi_ittage``, ``dmi_bpu_table``
+   * - ``dmi_ras``
+     - full size
+     - ``dmi_ras``
+   * - ``dmi_bpu_train``
+     - full size
+     - ``dmi_bpu_train``, ``dmi_bpu_queue``, ``dmi_bpu_tage_train``,
+       ``dmi_ittage_train``, ``dmi_bpu_hash``, ``dmi_ram_1r1w`` on macros
+
+The delivery unit and the prediction unit are laid out stage by stage,
+because they stay far above 40,000 cells at every reduced size. Each stage
+module is its own top level (``make pnr-<stage>``), from the same
+configuration and SDC, with its module defaults, which are the sizes that
+``dmi_deliver`` and ``dmi_bpu`` give it. The stages are the D1, D2 and
+instruction buffer modules, and the prediction unit's submodules that have
+a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
+prints the cell count, to choose a stage's parameters. Three files are in no
+stage run: ``dmi_deliver`` and ``dmi_bpu``, whose own logic sits between
+their stages, and ``dmi_bpu_p2``, which has no clock and whose inputs would
+all need split budgets. ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``
+still lay out the whole units with the reduced parameters of the table
+below, but they are not part of ``make pnr``.
 
 The L1I runs as variant B so that the prefetch buffer is laid out. Its
 prefetched marks are written only in variant F, so Yosys empties
