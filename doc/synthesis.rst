@@ -1392,13 +1392,14 @@ The runs were made on a machine shared with synthesis runs and test builds
 (load average 7 to 41 on 8 cores), so their step times are not the flow's
 own. Each row was measured by ``make pnr-<unit>`` and printed by ``make
 pnr-summary``, which fails every unit that has not reached its report. The
-RTL commit is that of the tree the run synthesized.
+commit is that of the tree the run used. The runs from ``089b0b5`` on
+have the RTL of ``e026fed`` and differ only in their constraints.
 
 .. list-table::
    :header-rows: 1
 
    * - unit, parameters
-     - RTL commit
+     - commit
      - cells
      - cell area (um2)
      - WC setup / hold (ps)
@@ -1415,115 +1416,78 @@ RTL commit is that of the tree the run synthesized.
      - 0
      - 0
      - passes, with the constraints before ``unit_clock``
-   * - ``dmi_ic_events``, variant F
-     - e3dfdfc
-     - 17,423 after synthesis
-     - 
-     - +386.0 / met, estimated after global routing
-     - 
-     - 
-     - 
-     - stopped in detailed routing
+@@ITLB_ROW@@
+@@EVENTS_ROW@@
    * - ``dmi_prefetch``, full size, variant B
      - b70d51a
      - 17,467 after synthesis
-     - 
+     -
      - -36.3 / -123.1 in the clock tree step
-     - 
-     - 
-     - 
-     - stopped in the clock tree step's hold repair
-   * - ``dmi_itlb``, 16 entries
-     - b70d51a
-     - 14,877 after synthesis
-     - 
-     - -464.0 / not reached
-     - 
-     - 
-     - 
-     - stopped in the clock tree step's setup repair
+     -
+     -
+     -
+     - stopped twice in the clock tree step's hold repair
    * - ``dmi_ftq``, 16 entries
      - e3dfdfc
      - 41,066 after synthesis
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
      - synthesized by the flow, layout not started
-   * - ``dmi_icache``, variant B, 4 MSHRs, a cap of 3, 4 buffer lines
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-   * - ``dmi_deliver``, 16 FTQ and 16 buffer entries
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-   * - ``dmi_bpu``, 16 FTQ and 16 micro BTB entries
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+   * - ``dmi_d2``, full size
+     - cf613f0
+     - 54,002 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - synthesized by ``make pnr-synth-dmi_d2``, layout not started
 
-The ``dmi_fence_mon`` run timed its unit ports against the ideal clock, so
-its hold figures include the repair for a far-side clock tree of zero
-latency. Its clock tree step added 136 hold buffers on the unit inputs, and
-its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
-through the fence monitor's compare, a port-to-port path that enters the
-ITLB and the prefetch engine in the full block.
+``dmi_icache``, ``dmi_d1``, ``dmi_ibuf`` and the six prediction unit stages
+were not run.
 
-The ``dmi_ic_events`` run met setup and hold through global routing. Its
+@@RUN_NOTES@@
+
+Earlier runs
+^^^^^^^^^^^^
+
+The first ``dmi_ic_events`` run (commit ``e3dfdfc``, with the unit ports
+against the ideal clock) met setup and hold through global routing. Its
 clock tree step found 119 hold endpoints and added 374 buffers, and global
-routing left no overflow, with a worst setup slack of +386.0 ps on estimated
-parasitics. Detailed routing was still converging when the run was stopped
-(in its fourth optimization pass, with 6,251, 1,018 and 810 violations left
-after the first three), so the unit has no routed result and ``make pnr-
-summary`` fails it.
+routing left no overflow, with a worst setup slack of +386.0 ps on
+estimated parasitics. Detailed routing was still converging when the run
+was stopped (in its fourth optimization pass, with 6,251, 1,018 and 810
+violations left after the first three). A second run (``089b0b5``, with the
+latency as source latency but still 78 ps early and 161 ps late, and no
+split for the mark reads) was stopped after its clock tree step, which
+ended at -202.8 ps WC setup (2,317.8 ps total) on ``pf_set`` to
+``pf_marks``. That path reads the prefetched marks for the engine's set
+and returns them to the miss unit in the same cycle, and the 83 ps between
+the two latencies was part of the loss. It showed that the source latency
+survives the clock tree step: ``4_cts.sdc`` keeps both latencies, and the
+step's report times the unit ports from 78 ps and 161 ps of propagated
+clock network delay.
 
-The second ``dmi_prefetch`` run stopped in the clock tree step as described
-under the port constraints. Before its hold repair, its setup repair left
-7 endpoints failing at WC, the worst by 36.3 ps, all on ``pf_rd_ptr``. The
-pointer select compares the FTQ pointers that arrive at the unit's inputs
-with the lead through a 7-bit subtract and compare, and the round trip
-between the units leaves too little time for it. The estimate after the
-floorplan on the same output was -106.1 ps.
+The second ``dmi_prefetch`` run (``b70d51a``) stopped in the clock tree
+step as described under the port constraints. Before its hold repair, its
+setup repair left 7 endpoints failing at WC, the worst by 36.3 ps, all on
+``pf_rd_ptr``, whose round trip then had no split budget. The engine has
+not been run again on the source latency and the new split budgets, for
+lack of layout time, so it stays listed with that figure.
 
-The ``dmi_itlb`` run failed setup from its floorplan on. Its 141 failing
-endpoints are lookup outputs (``tlb_ppn`` and ``pf_tlb_ppn``), the worst at
--299.6 ps after the floorplan's repair and at -464.0 ps in the clock tree
-step, where the unit's own clock became propagated. The lookup compares
-the address with the entries and selects the page number inside one round
-trip between units. The run was stopped after 1,420 iterations of that
-repair, which made no progress, so that the layout slot went to the next
-unit.
+The first ``dmi_itlb`` run (``b70d51a``) failed setup from its floorplan
+on, with 141 failing lookup outputs (``tlb_ppn`` and ``pf_tlb_ppn``), the
+worst at -464.0 ps in the clock tree step. It was stopped after 1,420
+iterations of setup repair that made no progress. A second run on the
+split budgets with the 78/161 ps latencies (``3176ff6``) was stopped after its floorplan
+(-67.5 ps on ``ic_tlb_valid`` to ``tlb_hit``, 74 ps of logic against a
+budget that the 83 ps between the two latencies had cut to 7 ps), and
+restarted on the single latency.
 
-Both failures come from the constraints and not from the RTL, so the RTL
-was not changed for them. The ITLB lookup and the engine's FTQ read need
-split budgets from the full-block synthesis paths, and the hold check
-needs a far-side latency that follows the unit's own tree.
-
-The FTQ at 16 entries is 41,066 cells after the flow's synthesis step, just
-above the 40,000-cell guide. Its layout was not started for lack of time.
-
-``dmi_icache``, ``dmi_deliver`` and ``dmi_bpu`` were not run. We elaborated their reduced builds with Yosys and the macro view of the RAM
-wrappers (outside the make targets), which gave the prediction unit 20
-``fakeregfile_32x46`` macros, but the flow did not synthesize them. Of the
-planned runs only ``dmi_fence_mon`` has been routed, so only its two files
-have been placed and routed so far.
+Of the planned runs, only ``dmi_fence_mon``@@ROUTED_EXTRA@@ has been routed.
 
 Gate-level simulation
 ---------------------
