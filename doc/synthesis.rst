@@ -1417,7 +1417,15 @@ have the RTL of ``e026fed`` and differ only in their constraints.
      - 0
      - passes, with the constraints before ``unit_clock``
 @@ITLB_ROW@@
-@@EVENTS_ROW@@
+   * - ``dmi_ic_events``, variant F
+     - c0f0f6b
+     - 17,247 after synthesis
+     -
+     - +206.6 / met, estimated after global routing
+     -
+     -
+     -
+     - stopped in detailed routing, third run
    * - ``dmi_prefetch``, full size, variant B
      - b70d51a
      - 17,467 after synthesis
@@ -1449,7 +1457,24 @@ have the RTL of ``e026fed`` and differ only in their constraints.
 ``dmi_icache``, ``dmi_d1``, ``dmi_ibuf`` and the six prediction unit stages
 were not run.
 
-@@RUN_NOTES@@
+The third ``dmi_itlb`` run (``e7ed905``, 16 entries, 14,083 cells after
+synthesis) met setup from its floorplan on: +61.8 ps after the floorplan,
+-29.7 ps after placement and +2.3 ps after the clock tree step's repair,
+all at WC on estimated parasitics. The worst path is the lookup valid
+(``ic_tlb_valid``) through the fault gating to ``tlb_fault``, which has
+140 ps between the two split times. The clock tree step found 576 hold
+endpoints and added 140 buffers. Global routing left no overflow, no setup
+or hold violation, and a worst WC setup slack of +0.7 ps on the same path.
+@@ITLB_DR@@
+
+The third ``dmi_ic_events`` run (``c0f0f6b``, variant F, 17,247 cells
+after synthesis, 30% utilization) met setup at +271.6 ps after its clock
+tree step, which found 86 hold endpoints and added 175 buffers. Global
+routing left no overflow, no setup or hold violation, and a worst WC setup
+slack of +206.6 ps on estimated parasitics. With a load average of 20 to
+29 on the machine, its router was 10% through the first pass after eight
+minutes, and it was stopped there so that the ITLB run could finish, because
+it could not have finished in the layout time left.
 
 Earlier runs
 ^^^^^^^^^^^^

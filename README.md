@@ -197,23 +197,19 @@ Verilator 5.052 does not finish building the netlist (the synthesis note
 says why). `make gl-macros` passes with the macro simulation models. The
 netlists of this release's later RTL have not been run at gate level.
 
-Layout (`make pnr`) has finished on one unit. The fence and monitor unit
-(`dmi_fence_mon`, full size, 4,008 cells, 590.0 um2) routed with every net,
-no DRC violation, and setup and hold slack of +157.0 and +19.6 ps at WC and
-+360.9 and +12.6 ps at BC (`make pnr PNR_DESIGN=dmi_fence_mon`, then
-`make pnr-summary PNR_DESIGN=dmi_fence_mon`), on the constraint file before
-unit ports were timed against the virtual unit clock. The other runs did not
-finish (`make pnr-<unit>`, figures in the synthesis note): the prefetch engine
-(full size, 17,467 cells) stopped twice in the clock tree step's hold repair,
-with `pf_rd_ptr` at -36.3 ps setup; the ITLB (16 entries) was stopped while
-setup repair stayed at -464.0 ps on its translation outputs; the L1I event
-block (variant F, so that the prefetched-mark array is laid out) was stopped
-in detailed routing with 810 violations left. The FTQ (16 entries, 41,066
-cells) was synthesized only, and the L1I, delivery and prediction units were
-not run. The flow's clock tree step drops the virtual unit clock's latency,
-which is the likely cause of the hold repair failures. Delivery and the
-prediction unit stay far above 40,000 cells at every reduced size that their
-parameters allow.
+Layout (`make pnr`) lays out each unit as its own top level, and the
+delivery and prediction units stage by stage (`make pnr-<unit>`, then
+`make pnr-summary PNR_DESIGN=<unit>`; figures and commits in the synthesis
+note). The fence and monitor unit (`make pnr-dmi_fence_mon`, full size,
+4,008 cells, 590.0 um2) routed with every net, no DRC violation, and setup
+and hold slack of +157.0 and +19.6 ps at WC and +360.9 and +12.6 ps at BC,
+on the constraint file before unit ports were timed against the virtual
+unit clock. @@RUN_PARAGRAPH@@ The prefetch engine (`make pnr-dmi_prefetch`,
+full size, 17,467 cells) stopped twice in the clock tree step's hold
+repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
+(16 entries, 41,066 cells) and D2 (full size, 54,002 cells, `make
+pnr-synth-dmi_d2`) were synthesized only, and the L1I, D1, the instruction
+buffer and the six prediction unit stages were not run.
 
 ## Known issues
 
@@ -234,11 +230,11 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   cycles after the redirect. The test passed before the MSHR reclaim changed
   its timing. The rule conflicts with target 4, because a stale move or
   miss writes nothing, and is left for the next release.
-- `make pnr` has finished on the fence and monitor unit only. The unit
-  runs stop in the clock tree step, where the stock flow drops the latency
-  of the virtual clock that times the unit ports, or were not run (L1I,
-  FTQ, delivery, prediction unit); delivery and the prediction unit need a
-  stage-by-stage split to come under 40,000 cells.
+- `make pnr` has finished on the fence and monitor unit@@KI_EXTRA@@ only.
+  The unit clock's latency now survives the clock tree step, and the ITLB
+  lookups, the two FTQ reads and the mark reads have split budgets, but the
+  FTQ, the L1I and every delivery and prediction unit stage are not laid
+  out, and D2 alone is 54,002 cells.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
