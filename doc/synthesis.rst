@@ -1328,12 +1328,48 @@ sets the flow's thread count.
      - variant B, 4 MSHRs, a cap of 3, 4 prefetch buffer lines
      - every other file of the L1I and the miss unit, the PMP and PMA checks
        and ``dmi_ram_1rw``
-   * - ``dmi_deliver``
-     - 16 FTQ entries, 16 buffer entries
-     - every file of the delivery unit
-   * - ``dmi_bpu``
-     - 16 FTQ entries, 16 micro BTB entries
-     - every file of the prediction unit, and ``dmi_ram_1r1w`` on macros
+   * - ``dmi_d1``
+     - full size
+     - ``dmi_d1``, ``dmi_predecode``, ``dmi_rvc_expand``, ``dmi_item_list``
+   * - ``dmi_d2``
+     - full size
+     - ``dmi_d2``
+   * - ``dmi_ibuf``
+     - full size
+     - ``dmi_ibuf``
+   * - ``dmi_ubtb``
+     - full size
+     - ``dmi_ubtb``
+   * - ``dmi_bpu_hist``
+     - full size
+     - ``dmi_bpu_hist``, ``dmi_bpu_fold``
+   * - ``dmi_bpu_tage``
+     - full size
+     - ``dmi_bpu_tage``, ``dmi_bpu_table``, ``dmi_ram_1rw`` on macros
+   * - ``dmi_ittage``
+     - full size
+     - ``dmi_ittage``, ``dmi_bpu_table``
+   * - ``dmi_ras``
+     - full size
+     - ``dmi_ras``
+   * - ``dmi_bpu_train``
+     - full size
+     - ``dmi_bpu_train``, ``dmi_bpu_queue``, ``dmi_bpu_tage_train``,
+       ``dmi_ittage_train``, ``dmi_bpu_hash``, ``dmi_ram_1r1w`` on macros
+
+The delivery unit and the prediction unit are laid out stage by stage,
+because they stay far above 40,000 cells at every reduced size. Each stage
+module is its own top level (``make pnr-<stage>``), from the same
+configuration and SDC, with its module defaults, which are the sizes that
+``dmi_deliver`` and ``dmi_bpu`` give it. The stages are the D1, D2 and
+instruction buffer modules, and the prediction unit's submodules that have
+a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
+prints the cell count, to choose a stage's parameters. Three files are in no
+stage run: ``dmi_deliver`` and ``dmi_bpu``, whose own logic sits between
+their stages, and ``dmi_bpu_p2``, which has no clock and whose inputs would
+all need split budgets. ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``
+still lay out the whole units with the reduced parameters of the table
+below, but they are not part of ``make pnr``.
 
 The L1I runs as variant B so that the prefetch buffer is laid out. Its
 prefetched marks are written only in variant F, so Yosys empties
@@ -1403,36 +1439,35 @@ it, and hold must not be credited with delay that the block lacks.
 
 The far side's flop is clocked through a tree like the unit's own, so the
 ports between units are timed against a virtual clock (``unit_clock``) with
-a latency of 78 ps early and 161 ps late. These are the smallest BC and the
-largest WC insertion delays of the ``dmi_fence_mon`` clock tree. Against the
-ideal clock, every such input needed hold buffers worth a whole clock tree:
-the first ``dmi_prefetch`` run found 2,429 hold endpoints after the clock
-tree, and the flow stopped after inserting 4,150 buffers with the worst
-hold at -137.4 ps (``pf_tlb_hit`` into ``q0_tlb_ok_reg``). The full block
-has no such ports, so ``make synth`` is not affected.
+a source latency of 78 ps, the smallest BC insertion delay of the
+``dmi_fence_mon`` clock tree. Against the ideal clock, every such input
+needed hold buffers worth a whole clock tree: the first ``dmi_prefetch`` run
+found 2,429 hold endpoints after the clock tree, and the flow stopped after
+inserting 4,150 buffers with the worst hold at -137.4 ps (``pf_tlb_hit``
+into ``q0_tlb_ok_reg``). The full block has no such ports, so ``make
+synth`` is not affected.
 
-The latency is lost in the flow. The clock tree step marks every clock as
-propagated, and a propagated virtual clock has no latency, so from that step
-on the far side launches and captures at the clock edge itself. The SDC that
-the step writes (``4_cts.sdc``) sets ``unit_clock`` propagated without its
-latency, and the later steps and ``syn/pnr_report.tcl`` read it. The second
-``dmi_prefetch`` run, with ``unit_clock``, therefore found 2,531 hold
-endpoints in its clock tree step and stopped again after 4,136 buffers,
-with the worst hold at -123.1 ps (``q1_way_valid_reg[1]``, loaded from the
-unit input ``ic_probe_valid``). Its clock tree has four levels, with 3 to 4
-buffers from the clock port to a flop. The ``dmi_ic_events`` run repaired
-hold in the same way, against a far side with no latency, and its figures
-below are timed so too. That is pessimistic for hold. For setup from a unit
-input it leaves out the far side's launch latency (161 ps in the
-constraints), so such setup slack is optimistic by that much.
+The clock tree step marks every clock as propagated. A propagated clock
+keeps its source latency and drops its network latency, so the latency is
+given as source latency. Earlier runs gave it as network latency, which the
+clock tree step dropped. The SDC that the step wrote (``4_cts.sdc``) set
+``unit_clock`` propagated without a latency, so from that step on the far
+side launched and captured at the clock edge itself. The second
+``dmi_prefetch`` run found 2,531 hold endpoints in its clock tree step that
+way and stopped again after 4,136 buffers, with the worst hold at -123.1 ps
+(``q1_way_valid_reg[1]``, loaded from the unit input ``ic_probe_valid``).
 
-Where the latency is applied (synthesis, floorplan and placement), 78 ps is
-also too early for the larger units. It is the smallest BC insertion delay
-of the ``dmi_fence_mon`` tree, which has two levels with 2 to 3 buffers,
-and each corner's hold check sets it against the unit's own, deeper tree at
-that corner. A latency that follows the unit's own tree at each corner, kept
-through the steps after the clock tree, would model the far side as the
-rule above states. It is not in the constraints yet.
+The latency is a single value. We first gave 78 ps as the minimum and
+161 ps (the largest WC insertion delay of the same tree) as the maximum,
+but the STA uses the maximum for the launch and the minimum for the capture
+within one corner, which took 83 ps from every path between two unit ports
+although the two figures never occur in one corner. With one value, a
+producer's output is timed against a far side that captures early and its
+consumer's input against a far side that launches early, so what one half
+of a split loses the other gains, and the halves still add up to the
+period. Hold is never credited with more far-side latency than the smallest
+BC tree we have measured. At WC, and in units with deeper trees, this is
+pessimistic for hold on unit inputs.
 
 A path that crosses two units in one cycle gets a split budget instead.
 Each such port is given the time after the clock edge at which its producer
@@ -1454,14 +1489,18 @@ allowance. The times come from the full-block synthesis paths:
      - prediction unit to FTQ
      - 1,300
      - the P2 override left the prediction unit at 925 ps before placement
-   * - ``ftq_f0_*``, ``ftq_flush_valid``, ``ftq_flush_ptr``, ``ftq_rec_*``
-     - FTQ to L1I, delivery and prediction unit
+   * - ``ftq_f0_*``, ``ftq_rec_*``
+     - FTQ to L1I and prediction unit
      - 1,700
      - the redirect port at 1,041.6 ps plus about 600 ps of FTQ arbitration
    * - ``ftq_flush_all``
      - FTQ to L1I and delivery
      - 1,300
      - the backend redirect without arbitration
+   * - ``ftq_partial_flush``, ``ftq_partial_flush_ptr``
+     - FTQ to L1I and delivery
+     - 800
+     - the registered override flush or a predecode correction from D2's registers and the FTQ's live check, read from the RTL and not traced in a full-block run
    * - ``dl_pdr_*``
      - delivery to FTQ
      - 300
@@ -1470,20 +1509,66 @@ allowance. The times come from the full-block synthesis paths:
      - L1I to FTQ
      - 800
      - not traced
+   * - ``ic_tlb_vaddr``, ``pf_tlb_vaddr``
+     - L1I and prefetch engine to ITLB
+     - 600
+     - registers, and the L1I's increment to the next page
+   * - ``tlb_hit``, ``tlb_ppn``, ``tlb_fault``, ``pf_tlb_*`` results
+     - ITLB to L1I and prefetch engine
+     - 2,150
+     - the lookup also starts from ``csr_satp`` at 40%, and the results go
+       into registers behind at most an AND and a compare
+   * - ``pf_tlb_valid``
+     - prefetch engine to ITLB
+     - 1,400
+     - ``ctrl_pf_enable`` at 40%
+   * - ``ic_tlb_valid``
+     - L1I to ITLB
+     - 1,750
+     - gates only the hits and faults and starts a walk
+   * - ``ftq_pf_ptr``, ``ftq_fetch_ptr``, ``ftq_predict_ptr``
+     - FTQ to prefetch engine and others
+     - 300
+     - FTQ registers
+   * - ``pf_rd_ptr``
+     - prefetch engine to FTQ
+     - 1,200
+     - the engine's pointer select, about 560 ps at WC in its second layout
+   * - ``ftq_pf_start``, ``ftq_pf_taken``, ``ftq_pf_offset``
+     - FTQ to prefetch engine
+     - 1,850
+     - the FTQ's record read, then the engine's line select into its T
+       registers
+   * - ``pf_set``, ``touch_set``
+     - prefetch engine and F2 to the L1I event block
+     - 400
+     - registers, and F2's increment to the second set
+   * - ``pf_marks``, ``lk_marks``
+     - L1I event block to the miss unit
+     - 1,900
+     - the mark read, then the miss unit's victim choice into registers
+   * - ``dl_d2_ptr``
+     - delivery to FTQ
+     - 300
+     - D2 register
+   * - ``ftq_d2_*``
+     - FTQ to delivery
+     - 1,000
+     - the FTQ's record read, then D2's checks into registers
 
-Other ports between units keep 40% on both sides. Three lookups are round
-trips in one cycle that have no split yet, because their full-block paths
-have not been traced:
+Other ports between units keep 40% on both sides. The ITLB, prefetch-read,
+mark-read and D2-read times were set from the RTL, from the registers at each end of
+each round trip, and not from traced full-block paths. They give the ITLB
+lookup 1,290 ps from the address (the first ITLB run needed about 985 ps
+between its ports), the engine's pointer select 640 ps, the FTQ's prefetch
+read 390 ps and its D2 read 440 ps.
 
-- the prefetch engine's FTQ read (``pf_rd_ptr`` out, ``ftq_pf_*`` back);
-- D2's FTQ read (``dl_d2_ptr`` out, ``ftq_d2_*`` back);
-- the ITLB's lookups (``ic_tlb_vaddr`` in, ``tlb_hit``, ``tlb_ppn`` and
-  ``tlb_fault`` out, and the same for ``pf_tlb_*``).
-
-In a unit run such a path arrives at 40% of the period and must leave by
-60%, which gives the logic between the ports 520.8 ps, and 437.8 ps where
-the virtual clock's latency applies. The ITLB's associative lookup needs
-more than that, and so does the engine's pointer select (see below).
+One of them does not fit the L1I as it stands. The L1I's lookup valid
+includes F1's flush compare (``f1_named``) against the FTQ's flush, which
+reaches the L1I at 1,960 ps, after the valid's own time of 1,750 ps. That
+term must come from registers, as the cancel of a walk request does for a
+flush in the following cycle (``ic_tlb_cancel``). The L1I RTL has not been
+changed for it on this tree, and the L1I layout will fail there until it is.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1492,13 +1577,14 @@ The runs were made on a machine shared with synthesis runs and test builds
 (load average 7 to 41 on 8 cores), so their step times are not the flow's
 own. Each row was measured by ``make pnr-<unit>`` and printed by ``make
 pnr-summary``, which fails every unit that has not reached its report. The
-RTL commit is that of the tree the run synthesized.
+commit is that of the tree the run used. The runs from ``089b0b5`` on
+have the RTL of ``e026fed`` and differ only in their constraints.
 
 .. list-table::
    :header-rows: 1
 
    * - unit, parameters
-     - RTL commit
+     - commit
      - cells
      - cell area (um2)
      - WC setup / hold (ps)
@@ -1515,115 +1601,103 @@ RTL commit is that of the tree the run synthesized.
      - 0
      - 0
      - passes, with the constraints before ``unit_clock``
+@@ITLB_ROW@@
    * - ``dmi_ic_events``, variant F
-     - e3dfdfc
-     - 17,423 after synthesis
-     - 
-     - +386.0 / met, estimated after global routing
-     - 
-     - 
-     - 
-     - stopped in detailed routing
+     - c0f0f6b
+     - 17,247 after synthesis
+     -
+     - +206.6 / met, estimated after global routing
+     -
+     -
+     -
+     - stopped in detailed routing, third run
    * - ``dmi_prefetch``, full size, variant B
      - b70d51a
      - 17,467 after synthesis
-     - 
+     -
      - -36.3 / -123.1 in the clock tree step
-     - 
-     - 
-     - 
-     - stopped in the clock tree step's hold repair
-   * - ``dmi_itlb``, 16 entries
-     - b70d51a
-     - 14,877 after synthesis
-     - 
-     - -464.0 / not reached
-     - 
-     - 
-     - 
-     - stopped in the clock tree step's setup repair
+     -
+     -
+     -
+     - stopped twice in the clock tree step's hold repair
    * - ``dmi_ftq``, 16 entries
      - e3dfdfc
      - 41,066 after synthesis
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
      - synthesized by the flow, layout not started
-   * - ``dmi_icache``, variant B, 4 MSHRs, a cap of 3, 4 buffer lines
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-   * - ``dmi_deliver``, 16 FTQ and 16 buffer entries
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-   * - ``dmi_bpu``, 16 FTQ and 16 micro BTB entries
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+   * - ``dmi_d2``, full size
+     - cf613f0
+     - 54,002 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - synthesized by ``make pnr-synth-dmi_d2``, layout not started
 
-The ``dmi_fence_mon`` run timed its unit ports against the ideal clock, so
-its hold figures include the repair for a far-side clock tree of zero
-latency. Its clock tree step added 136 hold buffers on the unit inputs, and
-its worst setup path at WC ran from ``csr_satp`` to ``fn_satp_change``
-through the fence monitor's compare, a port-to-port path that enters the
-ITLB and the prefetch engine in the full block.
+``dmi_icache``, ``dmi_d1``, ``dmi_ibuf`` and the six prediction unit stages
+were not run.
 
-The ``dmi_ic_events`` run met setup and hold through global routing. Its
+The third ``dmi_itlb`` run (``e7ed905``, 16 entries, 14,083 cells after
+synthesis) met setup from its floorplan on: +61.8 ps after the floorplan,
+-29.7 ps after placement and +2.3 ps after the clock tree step's repair,
+all at WC on estimated parasitics. The worst path is the lookup valid
+(``ic_tlb_valid``) through the fault gating to ``tlb_fault``, which has
+140 ps between the two split times. The clock tree step found 576 hold
+endpoints and added 140 buffers. Global routing left no overflow, no setup
+or hold violation, and a worst WC setup slack of +0.7 ps on the same path.
+@@ITLB_DR@@
+
+The third ``dmi_ic_events`` run (``c0f0f6b``, variant F, 17,247 cells
+after synthesis, 30% utilization) met setup at +271.6 ps after its clock
+tree step, which found 86 hold endpoints and added 175 buffers. Global
+routing left no overflow, no setup or hold violation, and a worst WC setup
+slack of +206.6 ps on estimated parasitics. With a load average of 20 to
+29 on the machine, its router was 10% through the first pass after eight
+minutes, and it was stopped there so that the ITLB run could finish, because
+it could not have finished in the layout time left.
+
+Earlier runs
+^^^^^^^^^^^^
+
+The first ``dmi_ic_events`` run (commit ``e3dfdfc``, with the unit ports
+against the ideal clock) met setup and hold through global routing. Its
 clock tree step found 119 hold endpoints and added 374 buffers, and global
-routing left no overflow, with a worst setup slack of +386.0 ps on estimated
-parasitics. Detailed routing was still converging when the run was stopped
-(in its fourth optimization pass, with 6,251, 1,018 and 810 violations left
-after the first three), so the unit has no routed result and ``make pnr-
-summary`` fails it.
+routing left no overflow, with a worst setup slack of +386.0 ps on
+estimated parasitics. Detailed routing was still converging when the run
+was stopped (in its fourth optimization pass, with 6,251, 1,018 and 810
+violations left after the first three). A second run (``089b0b5``, with the
+latency as source latency but still 78 ps early and 161 ps late, and no
+split for the mark reads) was stopped after its clock tree step, which
+ended at -202.8 ps WC setup (2,317.8 ps total) on ``pf_set`` to
+``pf_marks``. That path reads the prefetched marks for the engine's set
+and returns them to the miss unit in the same cycle, and the 83 ps between
+the two latencies was part of the loss. It showed that the source latency
+survives the clock tree step: ``4_cts.sdc`` keeps both latencies, and the
+step's report times the unit ports from 78 ps and 161 ps of propagated
+clock network delay.
 
-The second ``dmi_prefetch`` run stopped in the clock tree step as described
-under the port constraints. Before its hold repair, its setup repair left
-7 endpoints failing at WC, the worst by 36.3 ps, all on ``pf_rd_ptr``. The
-pointer select compares the FTQ pointers that arrive at the unit's inputs
-with the lead through a 7-bit subtract and compare, and the round trip
-between the units leaves too little time for it. The estimate after the
-floorplan on the same output was -106.1 ps.
+The second ``dmi_prefetch`` run (``b70d51a``) stopped in the clock tree
+step as described under the port constraints. Before its hold repair, its
+setup repair left 7 endpoints failing at WC, the worst by 36.3 ps, all on
+``pf_rd_ptr``, whose round trip then had no split budget. The engine has
+not been run again on the source latency and the new split budgets, for
+lack of layout time, so it stays listed with that figure.
 
-The ``dmi_itlb`` run failed setup from its floorplan on. Its 141 failing
-endpoints are lookup outputs (``tlb_ppn`` and ``pf_tlb_ppn``), the worst at
--299.6 ps after the floorplan's repair and at -464.0 ps in the clock tree
-step, where the unit's own clock became propagated. The lookup compares
-the address with the entries and selects the page number inside one round
-trip between units. The run was stopped after 1,420 iterations of that
-repair, which made no progress, so that the layout slot went to the next
-unit.
+The first ``dmi_itlb`` run (``b70d51a``) failed setup from its floorplan
+on, with 141 failing lookup outputs (``tlb_ppn`` and ``pf_tlb_ppn``), the
+worst at -464.0 ps in the clock tree step. It was stopped after 1,420
+iterations of setup repair that made no progress. A second run on the
+split budgets with the 78/161 ps latencies (``3176ff6``) was stopped after its floorplan
+(-67.5 ps on ``ic_tlb_valid`` to ``tlb_hit``, 74 ps of logic against a
+budget that the 83 ps between the two latencies had cut to 7 ps), and
+restarted on the single latency.
 
-Both failures come from the constraints and not from the RTL, so the RTL
-was not changed for them. The ITLB lookup and the engine's FTQ read need
-split budgets from the full-block synthesis paths, and the hold check
-needs a far-side latency that follows the unit's own tree.
-
-The FTQ at 16 entries is 41,066 cells after the flow's synthesis step, just
-above the 40,000-cell guide. Its layout was not started for lack of time.
-
-``dmi_icache``, ``dmi_deliver`` and ``dmi_bpu`` were not run. We elaborated their reduced builds with Yosys and the macro view of the RAM
-wrappers (outside the make targets), which gave the prediction unit 20
-``fakeregfile_32x46`` macros, but the flow did not synthesize them. Of the
-planned runs only ``dmi_fence_mon`` has been routed, so only its two files
-have been placed and routed so far.
+Of the planned runs, only ``dmi_fence_mon``@@ROUTED_EXTRA@@ has been routed.
 
 Gate-level simulation
 ---------------------

@@ -50,17 +50,22 @@ if { [llength $block_outputs] > 0 } {
 # UNIT PORTS
 # A port between two units of a unit run keeps the 40 percent maximum but no
 # minimum delay, because the far side may be a flop with no logic in front
-# of it and hold must not be credited with delay that the block lacks. The
-# far side's flop is clocked through a tree like this unit's own, so these
-# ports are timed against a virtual clock with that tree's latency, 78 ps
-# early and 161 ps late (the BC minimum and WC maximum of the dmi_fence_mon
-# layout). Against the ideal clock every unit input needed its own hold
-# buffers worth a whole clock tree, and the prefetch engine's clock tree
-# step gave up after 4,150 of them. The full block has no such ports.
+# of it and hold must not be credited with delay that the block lacks.
+# The far side's flop is clocked through a tree like this unit's own, so
+# these ports are timed against a virtual clock with a latency of 78 ps, the
+# BC minimum of the dmi_fence_mon tree. Against the ideal clock every unit
+# input needed its own hold buffers worth a whole clock tree, and the
+# prefetch engine's clock tree step gave up after 4,150 of them. The full
+# block has no such ports.
+# The latency is source latency because the clock tree step makes every
+# clock propagated, which drops network latency from then on. It is one
+# value because the STA takes a maximum as late launch and a minimum as
+# early capture in one corner, while the WC maximum and the BC minimum of a
+# tree never meet in one corner. What a producer's output loses against it,
+# its consumer's input gains, so the halves of a split still add up.
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
   create_clock -name unit_clock -period $clk_period
-  set_clock_latency -min 78 unit_clock
-  set_clock_latency -max 161 unit_clock
+  set_clock_latency -source 78 unit_clock
 }
 if { [llength $unit_inputs] > 0 } {
   set_input_delay -max $io_max -clock unit_clock $unit_inputs
@@ -100,12 +105,17 @@ dmi_port_time {bp_p1_* bp_p2_* bp_p3_*} 1300
 # of the period and the FTQ's arbitration took about 600 ps after it in the
 # full block, so F0's request and the recovery fields leave the FTQ at
 # 1,700 ps. The L1I then has what remains to launch its macro reads, and the
-# prediction unit to load P1 and launch the recovery read. The partial flush
-# no longer carries the backend redirect, but keeps this time until a
-# full-block run gives it its own. The flush of a backend redirect needs no
-# arbitration.
-dmi_port_time {ftq_f0_* ftq_partial_flush ftq_partial_flush_ptr ftq_rec_*} 1700
+# prediction unit to load P1 and launch the recovery read. The flush of a
+# backend redirect needs no arbitration.
+dmi_port_time {ftq_f0_* ftq_rec_*} 1700
 dmi_port_time {ftq_flush_all} 1300
+
+# The partial flush no longer carries the backend redirect. It is the
+# registered override flush or a predecode correction, which D2 presents
+# from registers at 300 ps and the FTQ checks against its live entries, so
+# it leaves the FTQ at 800 ps. This time comes from that path's structure,
+# not from a traced full-block path.
+dmi_port_time {ftq_partial_flush ftq_partial_flush_ptr} 800
 
 # Predecode redirect into the FTQ and on to F0. D2 presents it from
 # registers, so the FTQ's arbitration and F0's request fit behind it.
@@ -113,3 +123,37 @@ dmi_port_time {dl_pdr_*} 300
 
 # F0 ready from the L1I to the FTQ's fetch pointer
 dmi_port_time {ic_f0_ready} 800
+
+# ITLB lookups from the L1I and the prefetch engine. Both addresses leave
+# registers, the L1I's second page after an increment, and the results go
+# into registers on the far side behind at most an AND and a compare. The
+# lookup itself also starts from csr_satp at 40 percent, so the results
+# leave the ITLB at 2,150 ps.
+dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
+dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+
+# The lookup valids only gate the hits and faults and start a walk. The
+# engine's valid follows ctrl_pf_enable at 40 percent. The L1I's valid
+# follows the FTQ flush (f1_named), which reaches the L1I later than this,
+# so the L1I run fails here until that term is taken from registers.
+dmi_port_time {pf_tlb_valid} 1400
+dmi_port_time {ic_tlb_valid} 1750
+
+# The prefetch engine's FTQ read. The FTQ pointers leave registers, the
+# engine selects the block with a subtract and compare (about 560 ps at WC
+# in its own layout) and the enable at 40 percent, the FTQ reads its record
+# and the engine forms the line for its T registers.
+dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
+dmi_port_time {pf_rd_ptr} 1200
+dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
+
+# D2's FTQ read. The pointer leaves a D2 register and the record goes
+# into D2's checks, which end in registers.
+dmi_port_time {dl_d2_ptr} 300
+dmi_port_time {ftq_d2_*} 1000
+
+# Prefetched-mark reads of the L1I event block. The prefetch engine's set
+# and F2's sets leave registers (the second after an increment), and the
+# marks go to the miss unit's victim choice, which ends in registers.
+dmi_port_time {pf_set touch_set} 400
+dmi_port_time {pf_marks lk_marks} 1900
