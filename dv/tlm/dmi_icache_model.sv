@@ -182,6 +182,7 @@ module dmi_icache_model #(
     int    buffer_line;  // prefetch buffer line it writes, or -1
     bit    first;
     bit    drained;  // owed to a reclaimed request, so it writes nothing
+    bit    unmarked;  // it ended a prefetched mark of its way
     int    slot;
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
@@ -194,7 +195,7 @@ module dmi_icache_model #(
   int slot_busy_until[MSHR_COUNT];
   int drain[MSHR_COUNT];
   int drain_before_r[MSHR_COUNT];
-  bit drain_second[MSHR_COUNT];
+  bit drain_last[MSHR_COUNT][$];  // RLAST of each owed beat, oldest first
   bit ar_valid_prev;
   int ar_id_prev;
   bit r_fire_prev;
@@ -497,18 +498,24 @@ module dmi_icache_model #(
     return -1;
   endfunction
 
-  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that has not had a beat of its
-  // own burst, whose ID owes at most DrainRoom beats, and that is neither on the AR channel nor
-  // taking an R beat in that cycle. Returns its record, or -1.
+  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that had no beat of its own
+  // burst before that cycle, whose ID owes at most DrainRoom beats, and that is not on the AR
+  // channel. Returns its record, or -1.
   function automatic int reclaimable(input int slot, input int at);
-    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot)
-        || (r_fire_prev && r_id_prev == slot))
+    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot))
       return -1;
     foreach (misses[m])
-      if (misses[m].slot == slot && !misses[m].move && !misses[m].done && misses[m].beats == 0
+      if (misses[m].slot == slot && !misses[m].move && !misses[m].done
+          && (misses[m].beats == 0 || (misses[m].beats == 1 && lookup_cycle_beat(m)))
           && misses[m].demand_until < at && !misses[m].denied)
         return m;
     return -1;
+  endfunction
+
+  // the one beat of a record arrived in the lookup cycle, on an ID that owed nothing
+  function automatic bit lookup_cycle_beat(input int m);
+    return misses[m].id >= 0 && r_fire_prev && r_id_prev == misses[m].id
+        && drain_before_r[misses[m].id] == 0;
   endfunction
 
   function automatic int first_reclaimable(input int at);
@@ -526,10 +533,39 @@ module dmi_icache_model #(
   function automatic void reclaim(input int m);
     reclaims++;
     if (trace_set >= 0)
-      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d", cycle, misses[m].slot,
-               line_str(misses[m].line), misses[m].id);
-    if (misses[m].id >= 0) begin
+      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d, engine %0d merged %0d stale %0d",
+               cycle, misses[m].slot, line_str(misses[m].line), misses[m].id, misses[m].engine,
+               misses[m].merged, misses[m].stale);
+    // A first beat of the lookup cycle is taken as owed. It has not been written yet, so its
+    // eviction and mark clear are put back.
+    if (misses[m].id >= 0 && misses[m].beats == 1) begin
+      drain[misses[m].id] += 1;
+      drain_last[misses[m].id].push_back(1'b1);
+      reclaims_drained++;
+      foreach (beat_queue[i])
+        if (beat_queue[i].slot == misses[m].id && !beat_queue[i].drained) begin
+          if (beat_queue[i].set >= 0 && ghost_pending[beat_queue[i].set][beat_queue[i].way]) begin
+            valid_array[beat_queue[i].set][beat_queue[i].way]   = 1'b1;
+            ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
+            ghost_cycle[beat_queue[i].set][beat_queue[i].way]   = 0;
+          end
+          if (beat_queue[i].unmarked) begin
+            mark[misses[m].set][misses[m].way] = 1'b1;
+            model_unused--;
+            owed_unused--;
+          end
+          beat_queue[i].slot     = -1;
+          beat_queue[i].set      = -1;
+          beat_queue[i].way      = -1;
+          beat_queue[i].stale    = 1'b1;
+          beat_queue[i].macro    = 1'b0;
+          beat_queue[i].unmarked = 1'b0;
+          beat_queue[i].drained  = 1'b1;
+        end
+    end else if (misses[m].id >= 0) begin
       drain[misses[m].id] += 2;
+      drain_last[misses[m].id].push_back(1'b0);
+      drain_last[misses[m].id].push_back(1'b1);
       reclaims_drained++;
     end
     if (misses[m].engine && !misses[m].merged && !misses[m].stale) begin
@@ -552,10 +588,10 @@ module dmi_icache_model #(
     if (trace_set >= 0)
       $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
                cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
-    // Older owed bursts of the ID came first, so after them the next owed beat is this burst's
-    // second when its first has arrived.
+    // the beats still owed follow the older owed bursts of the ID
     if (misses[m].id >= 0 && !misses[m].done) begin
-      if (drain[misses[m].id] == 0) drain_second[misses[m].id] = misses[m].beats == 1;
+      if (misses[m].beats == 0) drain_last[misses[m].id].push_back(1'b0);
+      drain_last[misses[m].id].push_back(1'b1);
       drain[misses[m].id] += 2 - misses[m].beats;
     end
     // beats of the stale request still in the beat buffer leave it as drained beats do
@@ -1074,7 +1110,7 @@ module dmi_icache_model #(
       slot_busy_until[i] = -10;
       drain[i] = 0;
       drain_before_r[i] = 0;
-      drain_second[i] = 1'b0;
+      drain_last[i].delete();
     end
     ar_valid_prev = 1'b0;
     r_fire_prev = 1'b0;
@@ -1129,8 +1165,13 @@ module dmi_icache_model #(
       buffer_now  = buffer;
 
       // BEAT WRITES
+      // The lookup of the cycle before is applied below, so a first beat that it may take as owed
+      // waits for it.
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
           && !(beat_queue[0].macro && redirect_read)
+          && !(lookup_before && (ic_demand_miss || drop_before) && beat_queue[0].first
+               && !beat_queue[0].drained && beat_queue[0].slot >= 0 && beat_queue[0].arrival == cycle - 1
+               && reclaimable(beat_queue[0].slot, cycle - 1) >= 0)
           && !(beat_queue[0].buffer_line >= 0 && beat_queue[0].first && !beat_queue[0].stale
                && held_packet_uses(beat_queue[0].buffer_line))) begin
         beat_t beat;
@@ -1308,10 +1349,10 @@ module dmi_icache_model #(
       if (m_axi_rvalid && m_axi_rready && drain[int'(m_axi_rid)] > 0) begin
         beat_t beat;
         id = int'(m_axi_rid);
-        if (m_axi_rlast != drain_second[id])
-          report($sformatf("RLAST on ID %0d drained beat", id), $sformatf("%0d", drain_second[id]),
+        if (drain_last[id].size() > 0 && m_axi_rlast != drain_last[id][0])
+          report($sformatf("RLAST on ID %0d drained beat", id), $sformatf("%0d", drain_last[id][0]),
                  $sformatf("%0d", m_axi_rlast));
-        drain_second[id] = !drain_second[id];
+        if (drain_last[id].size() > 0) void'(drain_last[id].pop_front());
         drain[id]--;
         beat.arrival     = cycle;
         beat.set         = -1;
@@ -1326,6 +1367,7 @@ module dmi_icache_model #(
         beat.buffer_line = -1;
         beat.first       = 1'b0;
         beat.drained     = 1'b1;
+        beat.unmarked    = 1'b0;
         beat.slot        = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
@@ -1355,6 +1397,7 @@ module dmi_icache_model #(
             beat.buffer_line = misses[m].buffer_line;
             beat.first       = misses[m].beats == 0;
             beat.drained     = 1'b0;
+            beat.unmarked    = 1'b0;
             beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
             // a first beat retagging a marked way ends that prefetch unused
@@ -1363,6 +1406,7 @@ module dmi_icache_model #(
               model_unused++;
               owed_unused++;
               mark[set][way] = 1'b0;
+              beat.unmarked  = 1'b1;
             end
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && valid_array[set][way]) begin
@@ -1531,6 +1575,9 @@ module dmi_icache_model #(
             end
           end
           if (misses[$].slot >= 0) slot_busy_until[misses[$].slot] = WritePending;
+          if (trace_set >= 0)
+            $display("tlm_icache %0d: prefetch of line %s accepted on MSHR %0d", cycle,
+                     line_str(pf_line), misses[$].slot);
         end
       end
       seen_issued += longint'(ic_pf_issued);
@@ -1550,6 +1597,8 @@ module dmi_icache_model #(
       owed_used   -= longint'(ic_pf_used);
       owed_late   -= longint'(ic_pf_late);
       owed_unused -= longint'(ic_pf_unused);
+      if (trace_set >= 0 && ic_pf_unused != 0)
+        $display("tlm_icache %0d: PF_UNUSED event, %0d seen of %0d", cycle, seen_unused, model_unused);
       stall_used   = (owed_used > 0 && ic_pf_used == 0) ? stall_used + 1 : 0;
       stall_late   = (owed_late > 0 && ic_pf_late == 0) ? stall_late + 1 : 0;
       stall_unused = (owed_unused > 0 && ic_pf_unused == 0) ? stall_unused + 1 : 0;
