@@ -1665,13 +1665,17 @@ module dmi_icache_model #(
         foreach (misses[i]) misses[i].dropped = 1'b1;
         uncached_data.delete();
       end
-      // A parked head that leaves hands its MSHRs to the prefetch class two edges later
+      // A parked head that leaves is abandoned in the cycle after its drop and its MSHRs are
+      // converted in the cycle after that, so they join the prefetch class two edges after a
+      // fence or partial flush and three after a backend redirect, which drops the head a
+      // cycle late.
       if (ic_miss_parked && head_valid
           && (fn_fencei || ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
               || (ftq_flush_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))))
         foreach (misses[i])
           if (misses[i].owner == head.serial && !misses[i].done && misses[i].demand_until == WritePending)
-            misses[i].demand_until = cycle + 1;
+            misses[i].demand_until = cycle + ((fn_fencei || (ftq_flush_valid
+                && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) ? 1 : 2);
       if (ftq_flush_all) blocks.delete();
       if (ftq_flush_valid)
         for (int i = blocks.size() - 1; i >= 0; i--)
