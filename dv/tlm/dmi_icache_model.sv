@@ -182,7 +182,6 @@ module dmi_icache_model #(
     int    buffer_line;  // prefetch buffer line it writes, or -1
     bit    first;
     bit    drained;  // owed to a reclaimed request, so it writes nothing
-    bit    unmarked;  // it ended a prefetched mark of its way
     int    slot;
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
@@ -498,24 +497,18 @@ module dmi_icache_model #(
     return -1;
   endfunction
 
-  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that had no beat of its own
-  // burst before that cycle, whose ID owes at most DrainRoom beats, and that is not on the AR
-  // channel. Returns its record, or -1.
+  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that has not had a beat of its
+  // own burst, whose ID owes at most DrainRoom beats, and that is neither on the AR channel nor
+  // taking an R beat in that cycle. Returns its record, or -1.
   function automatic int reclaimable(input int slot, input int at);
-    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot))
+    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot)
+        || (r_fire_prev && r_id_prev == slot))
       return -1;
     foreach (misses[m])
-      if (misses[m].slot == slot && !misses[m].move && !misses[m].done
-          && (misses[m].beats == 0 || (misses[m].beats == 1 && lookup_cycle_beat(m)))
+      if (misses[m].slot == slot && !misses[m].move && !misses[m].done && misses[m].beats == 0
           && misses[m].demand_until < at && !misses[m].denied)
         return m;
     return -1;
-  endfunction
-
-  // the one beat of a record arrived in the lookup cycle, on an ID that owed nothing
-  function automatic bit lookup_cycle_beat(input int m);
-    return misses[m].id >= 0 && r_fire_prev && r_id_prev == misses[m].id
-        && drain_before_r[misses[m].id] == 0;
   endfunction
 
   function automatic int first_reclaimable(input int at);
@@ -536,33 +529,7 @@ module dmi_icache_model #(
       $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d, engine %0d merged %0d stale %0d",
                cycle, misses[m].slot, line_str(misses[m].line), misses[m].id, misses[m].engine,
                misses[m].merged, misses[m].stale);
-    // A first beat of the lookup cycle is taken as owed. It has not been written yet, so its
-    // eviction and mark clear are put back.
-    if (misses[m].id >= 0 && misses[m].beats == 1) begin
-      drain[misses[m].id] += 1;
-      drain_last[misses[m].id].push_back(1'b1);
-      reclaims_drained++;
-      foreach (beat_queue[i])
-        if (beat_queue[i].slot == misses[m].id && !beat_queue[i].drained) begin
-          if (beat_queue[i].set >= 0 && ghost_pending[beat_queue[i].set][beat_queue[i].way]) begin
-            valid_array[beat_queue[i].set][beat_queue[i].way]   = 1'b1;
-            ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
-            ghost_cycle[beat_queue[i].set][beat_queue[i].way]   = 0;
-          end
-          if (beat_queue[i].unmarked) begin
-            mark[misses[m].set][misses[m].way] = 1'b1;
-            model_unused--;
-            owed_unused--;
-          end
-          beat_queue[i].slot     = -1;
-          beat_queue[i].set      = -1;
-          beat_queue[i].way      = -1;
-          beat_queue[i].stale    = 1'b1;
-          beat_queue[i].macro    = 1'b0;
-          beat_queue[i].unmarked = 1'b0;
-          beat_queue[i].drained  = 1'b1;
-        end
-    end else if (misses[m].id >= 0) begin
+    if (misses[m].id >= 0) begin
       drain[misses[m].id] += 2;
       drain_last[misses[m].id].push_back(1'b0);
       drain_last[misses[m].id].push_back(1'b1);
@@ -1165,13 +1132,8 @@ module dmi_icache_model #(
       buffer_now  = buffer;
 
       // BEAT WRITES
-      // The lookup of the cycle before is applied below, so a first beat that it may take as owed
-      // waits for it.
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
           && !(beat_queue[0].macro && redirect_read)
-          && !(lookup_before && (ic_demand_miss || drop_before) && beat_queue[0].first
-               && !beat_queue[0].drained && beat_queue[0].slot >= 0 && beat_queue[0].arrival == cycle - 1
-               && reclaimable(beat_queue[0].slot, cycle - 1) >= 0)
           && !(beat_queue[0].buffer_line >= 0 && beat_queue[0].first && !beat_queue[0].stale
                && held_packet_uses(beat_queue[0].buffer_line))) begin
         beat_t beat;
@@ -1367,7 +1329,6 @@ module dmi_icache_model #(
         beat.buffer_line = -1;
         beat.first       = 1'b0;
         beat.drained     = 1'b1;
-        beat.unmarked    = 1'b0;
         beat.slot        = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
@@ -1397,8 +1358,7 @@ module dmi_icache_model #(
             beat.buffer_line = misses[m].buffer_line;
             beat.first       = misses[m].beats == 0;
             beat.drained     = 1'b0;
-            beat.unmarked    = 1'b0;
-            beat.slot        = id;
+                beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
@@ -1406,7 +1366,6 @@ module dmi_icache_model #(
               model_unused++;
               owed_unused++;
               mark[set][way] = 1'b0;
-              beat.unmarked  = 1'b1;
             end
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && valid_array[set][way]) begin
