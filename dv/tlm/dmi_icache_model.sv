@@ -194,7 +194,7 @@ module dmi_icache_model #(
   int slot_busy_until[MSHR_COUNT];
   int drain[MSHR_COUNT];
   int drain_before_r[MSHR_COUNT];
-  bit drain_second[MSHR_COUNT];
+  bit drain_last[MSHR_COUNT][$];  // RLAST of each owed beat, oldest first
   bit ar_valid_prev;
   int ar_id_prev;
   bit r_fire_prev;
@@ -526,10 +526,13 @@ module dmi_icache_model #(
   function automatic void reclaim(input int m);
     reclaims++;
     if (trace_set >= 0)
-      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d", cycle, misses[m].slot,
-               line_str(misses[m].line), misses[m].id);
+      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d, engine %0d merged %0d stale %0d",
+               cycle, misses[m].slot, line_str(misses[m].line), misses[m].id, misses[m].engine,
+               misses[m].merged, misses[m].stale);
     if (misses[m].id >= 0) begin
       drain[misses[m].id] += 2;
+      drain_last[misses[m].id].push_back(1'b0);
+      drain_last[misses[m].id].push_back(1'b1);
       reclaims_drained++;
     end
     if (misses[m].engine && !misses[m].merged && !misses[m].stale) begin
@@ -552,10 +555,10 @@ module dmi_icache_model #(
     if (trace_set >= 0)
       $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
                cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
-    // Older owed bursts of the ID came first, so after them the next owed beat is this burst's
-    // second when its first has arrived.
+    // the beats still owed follow the older owed bursts of the ID
     if (misses[m].id >= 0 && !misses[m].done) begin
-      if (drain[misses[m].id] == 0) drain_second[misses[m].id] = misses[m].beats == 1;
+      if (misses[m].beats == 0) drain_last[misses[m].id].push_back(1'b0);
+      drain_last[misses[m].id].push_back(1'b1);
       drain[misses[m].id] += 2 - misses[m].beats;
     end
     // beats of the stale request still in the beat buffer leave it as drained beats do
@@ -1074,7 +1077,7 @@ module dmi_icache_model #(
       slot_busy_until[i] = -10;
       drain[i] = 0;
       drain_before_r[i] = 0;
-      drain_second[i] = 1'b0;
+      drain_last[i].delete();
     end
     ar_valid_prev = 1'b0;
     r_fire_prev = 1'b0;
@@ -1308,10 +1311,10 @@ module dmi_icache_model #(
       if (m_axi_rvalid && m_axi_rready && drain[int'(m_axi_rid)] > 0) begin
         beat_t beat;
         id = int'(m_axi_rid);
-        if (m_axi_rlast != drain_second[id])
-          report($sformatf("RLAST on ID %0d drained beat", id), $sformatf("%0d", drain_second[id]),
+        if (drain_last[id].size() > 0 && m_axi_rlast != drain_last[id][0])
+          report($sformatf("RLAST on ID %0d drained beat", id), $sformatf("%0d", drain_last[id][0]),
                  $sformatf("%0d", m_axi_rlast));
-        drain_second[id] = !drain_second[id];
+        if (drain_last[id].size() > 0) void'(drain_last[id].pop_front());
         drain[id]--;
         beat.arrival     = cycle;
         beat.set         = -1;
@@ -1355,7 +1358,7 @@ module dmi_icache_model #(
             beat.buffer_line = misses[m].buffer_line;
             beat.first       = misses[m].beats == 0;
             beat.drained     = 1'b0;
-            beat.slot        = id;
+                beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
@@ -1531,6 +1534,9 @@ module dmi_icache_model #(
             end
           end
           if (misses[$].slot >= 0) slot_busy_until[misses[$].slot] = WritePending;
+          if (trace_set >= 0)
+            $display("tlm_icache %0d: prefetch of line %s accepted on MSHR %0d", cycle,
+                     line_str(pf_line), misses[$].slot);
         end
       end
       seen_issued += longint'(ic_pf_issued);
@@ -1550,6 +1556,8 @@ module dmi_icache_model #(
       owed_used   -= longint'(ic_pf_used);
       owed_late   -= longint'(ic_pf_late);
       owed_unused -= longint'(ic_pf_unused);
+      if (trace_set >= 0 && ic_pf_unused != 0)
+        $display("tlm_icache %0d: PF_UNUSED event, %0d seen of %0d", cycle, seen_unused, model_unused);
       stall_used   = (owed_used > 0 && ic_pf_used == 0) ? stall_used + 1 : 0;
       stall_late   = (owed_late > 0 && ic_pf_late == 0) ? stall_late + 1 : 0;
       stall_unused = (owed_unused > 0 && ic_pf_unused == 0) ? stall_unused + 1 : 0;
@@ -1616,13 +1624,17 @@ module dmi_icache_model #(
         foreach (misses[i]) misses[i].dropped = 1'b1;
         uncached_data.delete();
       end
-      // A parked head that leaves hands its MSHRs to the prefetch class two edges later
+      // A parked head that leaves is abandoned in the cycle after its drop and its MSHRs are
+      // converted in the cycle after that, so they join the prefetch class two edges after a
+      // fence or partial flush and three after a backend redirect, which drops the head a
+      // cycle late.
       if (ic_miss_parked && head_valid
           && (fn_fencei || ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
               || (ftq_flush_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))))
         foreach (misses[i])
           if (misses[i].owner == head.serial && !misses[i].done && misses[i].demand_until == WritePending)
-            misses[i].demand_until = cycle + 1;
+            misses[i].demand_until = cycle + ((fn_fencei || (ftq_flush_valid
+                && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) ? 1 : 2);
       if (ftq_flush_all) blocks.delete();
       if (ftq_flush_valid)
         for (int i = blocks.size() - 1; i >= 0; i--)
