@@ -1416,7 +1416,15 @@ have the RTL of ``e026fed`` and differ only in their constraints.
      - 0
      - 0
      - passes, with the constraints before ``unit_clock``
-@@ITLB_ROW@@
+   * - ``dmi_itlb``, 16 entries
+     - e7ed905
+     - 14,165
+     - 2,074.4
+     - 3.3 / 25.6
+     - 74.5 / 36.0
+     - 0
+     - 0
+     - passes (3.01 h, 5.5 GB peak)
    * - ``dmi_ic_events``, variant F
      - c0f0f6b
      - 17,247 after synthesis
@@ -1465,7 +1473,13 @@ all at WC on estimated parasitics. The worst path is the lookup valid
 140 ps between the two split times. The clock tree step found 576 hold
 endpoints and added 140 buffers. Global routing left no overflow, no setup
 or hold violation, and a worst WC setup slack of +0.7 ps on the same path.
-@@ITLB_DR@@
+Detailed routing ended with no violation after five passes (4,454, 684,
+539 and 12 violations after the first four). On the extracted
+parasitics the worst setup path is still ``ic_tlb_valid`` to ``tlb_hit``
+(+3.3 ps at WC, +74.5 ps at BC), and the worst hold slack is +25.6 ps at
+WC and +36.0 ps at BC. The lookup from the address (``ic_tlb_vaddr`` to
+``tlb_ppn``) is not the worst path at either corner. The ITLB's two files
+are therefore placed and routed.
 
 The third ``dmi_ic_events`` run (``c0f0f6b``, variant F, 17,247 cells
 after synthesis, 30% utilization) met setup at +271.6 ps after its clock
@@ -1512,7 +1526,8 @@ split budgets with the 78/161 ps latencies (``3176ff6``) was stopped after its f
 budget that the 83 ps between the two latencies had cut to 7 ps), and
 restarted on the single latency.
 
-Of the planned runs, only ``dmi_fence_mon``@@ROUTED_EXTRA@@ has been routed.
+Of the planned runs, only ``dmi_fence_mon`` and ``dmi_itlb`` have been routed, so only their four files
+have been placed and routed so far.
 
 Gate-level simulation
 ---------------------

@@ -204,8 +204,12 @@ note). The fence and monitor unit (`make pnr-dmi_fence_mon`, full size,
 4,008 cells, 590.0 um2) routed with every net, no DRC violation, and setup
 and hold slack of +157.0 and +19.6 ps at WC and +360.9 and +12.6 ps at BC,
 on the constraint file before unit ports were timed against the virtual
-unit clock. @@RUN_PARAGRAPH@@ The prefetch engine (`make pnr-dmi_prefetch`,
-full size, 17,467 cells) stopped twice in the clock tree step's hold
+unit clock. The ITLB (`make pnr-dmi_itlb`, 16 entries, 14,165 cells,
+2,074.4 um2) routed with every net, no DRC violation, and setup and hold slack of +3.3
+and +25.6 ps at WC and +74.5 and +36.0 ps at BC, in 3.01 h and 5.5 GB. The
+L1I event block (variant F, 17,247 cells) met timing through global routing
+and was stopped in detailed routing for lack of time. The prefetch engine
+(`make pnr-dmi_prefetch`, full size, 17,467 cells) stopped twice in the clock tree step's hold
 repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
 (16 entries, 41,066 cells) and D2 (full size, 54,002 cells, `make
 pnr-synth-dmi_d2`) were synthesized only, and the L1I, D1, the instruction
@@ -230,7 +234,7 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   cycles after the redirect. The test passed before the MSHR reclaim changed
   its timing. The rule conflicts with target 4, because a stale move or
   miss writes nothing, and is left for the next release.
-- `make pnr` has finished on the fence and monitor unit@@KI_EXTRA@@ only.
+- `make pnr` has finished on the fence and monitor unit and the ITLB only.
   The unit clock's latency now survives the clock tree step, and the ITLB
   lookups, the two FTQ reads and the mark reads have split budgets, but the
   FTQ, the L1I and every delivery and prediction unit stage are not laid
