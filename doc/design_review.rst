@@ -238,7 +238,7 @@ plan alone.
    * - F2 allocates for a block that a redirect of the same cycle drops. The abandoned MSHRs sent wrong-path ARs, joined the prefetch class past the cap and counted as late and used prefetches that the engine never made, and two redirects in a row left a correct-path demand without an MSHR.
      - medium
      - An MSHR presents its AR at the earliest in the cycle after its allocation, so the drop, registered in that cycle, keeps the dropped block's new MSHRs off the AR channel and frees them with their victim ways. The block's merges and counter events are undone or never made, from registers. The interface specification states which effects of the dropped lookup stand (hits keep their PLRU touch and mark clear, a reclaim stays).
-     - ``top_redirect_f2_miss`` and ``top_b_redirect_f2_miss``: backend redirects held until F2's demand lookup misses for a block that they drop, with one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, and two such redirects in a row. Each case must occur 20 times. The testbench checks that the new MSHRs present no AR, never join the prefetch class and are free two cycles after the redirect, and that a prefetch MSHR merged into keeps its class. The backend checks every delivered instruction and targets 1 and 4 of each redirect's own target, and the L1I model checks the counters. Both pass at seeds 1, 2 and 4. At seed 1 in variant F, 3,840 redirects met a miss (1,968 with one line missing, 324 with both, 1,548 with a line in a prefetch MSHR, 171 with every prefetch MSHR busy, 1,854 second ones in a row) and 2,669 new MSHRs freed without an AR. Before the change every such lookup was withdrawn by the redirect and no case was reached.
+     - ``top_redirect_f2_miss`` and ``top_b_redirect_f2_miss``: backend redirects held until F2's demand lookup misses for a block that they drop, with one line missing, both lines missing, a line in a prefetch MSHR, every prefetch MSHR busy, and a second redirect in the next cycle on an older live instruction. Each case must occur 20 times. The testbench checks that the new MSHRs present no AR, never join the prefetch class and are free two cycles after the redirect, and that a prefetch MSHR merged into keeps its class. The backend checks every delivered instruction and targets 1 and 4 of each redirect's own target, and the L1I model checks the counters. Both pass at seeds 1 and 2. At seed 1 in variant F, 2,907 redirects met a miss (1,313 with one line missing, 232 with both, 1,362 with a line in a prefetch MSHR, 143 with every prefetch MSHR busy, 1,137 followed in the next cycle by a redirect on an older instruction) and 1,806 new MSHRs freed without an AR. Before the change every such lookup was withdrawn by the redirect and no case was reached.
    * - The port table said that the redirect ready is low only during reset. It is also low while the FTQ is full and the redirect names its youngest entry, which neither a backend nor a latency count from the valid would expect.
      - low
      - The port table states both cases, and target 1 is counted from the transfer.

@@ -11,7 +11,10 @@ module m25_check #(
     input logic                 commit_fire,
     input logic [FTQ_IDX_W-1:0] commit_read_idx,
     input logic                 p1_fire,
-    input logic [FTQ_IDX_W-1:0] alloc_idx
+    input logic [FTQ_IDX_W-1:0] alloc_idx,
+    input logic                 s_redirect_valid,
+    input logic [FTQ_IDX_W-1:0] s_redirect_idx,
+    input logic [FTQ_ENTRIES-1:0] live_mask
 );
   logic started = 1'b0;
   logic [FTQ_ENTRIES-1:0] from_reset = '0;  // flag not written since reset
@@ -32,6 +35,10 @@ module m25_check #(
     end else begin
       if (!rst && s_commit_valid) begin
         assume (s_commit_idx == commit_idx);
+      end
+      // A redirect names a live entry (specification, backend redirect port).
+      if (!rst && s_redirect_valid) begin
+        assume (live_mask[s_redirect_idx]);
       end
       // A commit in a reset cycle writes only registers that reset clears.
       assert (rst || !(commit_fire && from_reset[commit_read_idx]));

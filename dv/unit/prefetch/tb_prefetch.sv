@@ -487,9 +487,10 @@ module tb_prefetch #(
         burst_t b;
         if (m_axi_araddr[55:12] == DENY_PPN || m_axi_araddr[55:12] == NOEXEC_PPN)
           fail($sformatf("AR to a line that PMP or PMA denies, %h", m_axi_araddr));
+        // A re-armed stale MSHR asks again for its line on its own ID while the old
+        // burst is still owed, so only another ID asking for the line is a duplicate.
         foreach (bursts[i]) begin
-          if (bursts[i].id == int'(m_axi_arid)) fail($sformatf("second AR on ID %0d", m_axi_arid));
-          if (bursts[i].addr[55:6] == m_axi_araddr[55:6])
+          if (bursts[i].addr[55:6] == m_axi_araddr[55:6] && bursts[i].id != int'(m_axi_arid))
             fail($sformatf("second AR for line %h", m_axi_araddr));
         end
         b.id = int'(m_axi_arid);
@@ -513,7 +514,12 @@ module tb_prefetch #(
       if (presenting < 0) begin
         int ready[$];
         ready.delete();
-        foreach (bursts[i]) if (bursts[i].ready_at <= cycle) ready.push_back(i);
+        // bursts of one ID return in AR order
+        foreach (bursts[i]) begin
+          automatic bit first_of_id = 1'b1;
+          for (int j = 0; j < i; j++) if (bursts[j].id == bursts[i].id) first_of_id = 1'b0;
+          if (first_of_id && bursts[i].ready_at <= cycle) ready.push_back(i);
+        end
         if (ready.size() != 0 && $urandom_range(99) < 80)
           presenting = ready[$urandom_range(ready.size()-1)];
       end

@@ -147,16 +147,16 @@ says otherwise.
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump (two blocks, no bubble) | no bubble | `make test-top_cut_loop` |
 | ITTAGE override | every override exactly two bubbles (1,225 overrides measured in variant F, 1,181 in variant B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
 | overrides of the first block after a redirect | every case reached in both variants with no divergence, over the first 10,000 instructions: after backend redirects 147 P3 and 1,028 P2 overrides, after predecode redirects 320 P3 and 968 P2, with the first block missing in the L1I (173 P3, 629 P2) and in the ITLB (56 P3, 142 P2) (variant F); `make top-full` runs the whole trace | each case at least 20 times | `make test-top_override_first test-top_b_override_first` |
-| target 3, variant F | miss stall cycles 658,215 with prefetch off and 231,864 with it on, cut by 64.8%; 80.0% of prefetched lines used before eviction (36,531 issued, 25,824 used, 3,271 late, 7,287 unused) | half the stall cycles, 70% used | `make target3` |
-| target 3, variant B | miss stall cycles 658,215 with prefetch off and 226,512 with it on, cut by 65.6%; 80.4% of prefetched lines used before eviction (35,740 issued, 25,912 used, 2,802 late, 7,018 unused) | half the stall cycles, 70% used | `make target3` |
+| target 3, variant F | miss stall cycles 657,975 with prefetch off and 231,968 with it on, cut by 64.7%; 80.4% of prefetched lines used before eviction (36,373 issued, 25,865 used, 3,230 late, 7,099 unused) | half the stall cycles, 70% used | `make target3` |
+| target 3, variant B | miss stall cycles 657,975 with prefetch off and 236,141 with it on, cut by 64.1%; 80.4% of prefetched lines used before eviction (35,132 issued, 25,149 used, 3,077 late, 6,880 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection, with random ARREADY (cycles behind a waiting AR counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 with every prefetch MSHR busy, top level | worst 3 cycles from the redirect to ARVALID (F2 detection is in cycle 2) at seeds 1, 2 and 4 in both variants. Seed 1: variant F over 210 redirects to missing lines, 31 of them with every prefetch MSHR busy; variant B over 218, 30 with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
-| backend redirect in the cycle of F2's demand miss of the block it drops | every case reached in both variants with no divergence at seeds 1, 2 and 4. Seed 1, variant F: 3,840 such redirects (1,968 with one line missing, 324 with both, 1,548 with a line in a prefetch MSHR, 171 with every prefetch MSHR busy, 1,854 second ones in a row), none of the 2,669 new MSHRs sent an AR and each was free two cycles later; target 1 worst 5 cycles, target 4 worst 3 cycles from the redirect | each case at least 20 times | `make test-top_redirect_f2_miss test-top_b_redirect_f2_miss` |
+| backend redirect in the cycle of F2's demand miss of the block it drops | every case reached in both variants with no divergence at seeds 1 and 2. Seed 1, variant F: 2,907 such redirects (1,313 with one line missing, 232 with both, 1,362 with a line in a prefetch MSHR, 143 with every prefetch MSHR busy, 1,137 followed in the next cycle by a redirect on an older instruction), none of the 1,806 new MSHRs sent an AR and each was free two cycles later; target 1 worst 5 cycles, target 4 worst 3 cycles from the redirect | each case at least 20 times | `make test-top_redirect_f2_miss test-top_b_redirect_f2_miss` |
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
-| L1I contents model bound in every top-level test | no mismatch in the 13 top-level tests rerun in both variants at seed 1 after the backend redirect timing change (`redirect_latency`, `redirect_latency_traffic`, `redirect_flushed_prefetch`, `redirect_f2_miss`, `ftq_full`, `ftq_full_refill`, `fence_i_inflight`, `sfence_inflight`, `l2_errors`, `reset_traffic`, `t4_prefetch_busy`, `callgraph`, `callgraph512`), and in `top_target3` of variant F; `icache_unit` still stops on a counter mismatch, and the other tests were not rerun (see the known issues) | bit for bit | `make test` |
+| L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants in the final CI run (see below), after the model follows the backend redirect timing, the stale-record rule and the held packet's retagged way | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
 | top-level tests at seeds 1 to 4 | 268 of 272 runs pass on commit 945ce80 (both variants, every test at its CI length); the four failures are in the known issues and in the verification note | every run passes | `make top-seeds` |
-| line and branch coverage of the RTL | 98.6% of lines (499 of 506 points), 99.0% of branches (1,215 of 1,227), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.6% of lines (504 of 511 points), 98.3% of branches (1,230 of 1,251), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move and the stale-record rule after `fence.i` | 11 of 13 configurations give their expected result (three passes and eight expected failures); two ran past the five-minute limit on a loaded machine: four stale records in one set at four ways (`miss_msg`, unfinished) and `miss_pipe` variant F (passed alone in 879 s) | every configuration within five minutes | `make model` |
@@ -170,7 +170,7 @@ The used share counts late prefetches as used:
 (PF_USED + PF_LATE) / (PF_USED + PF_LATE + PF_UNUSED). `make target3` runs
 both variants over the whole trace. CI stops both runs after 100,000
 instructions (the cold pass and one hot pass), where seed 1 gave a cut of
-65.7% (F) and 66.8% (B), with 80.0% (F) and 80.5% (B) used before eviction
+64.8% (F) and 65.4% (B), with 80.7% (F) and 80.6% (B) used before eviction
 (`make test-top_target3 test-top_b_target3`).
 
 Conditional branches redirected by the backend, per program, in the
@@ -278,4 +278,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   the machine's other six cores were busy, passed in 2,631 s (43.8 minutes):
   lint 18 s, elab 22 s, formal 591 s, test 1,186 s, coverage 5 s, mutants
   808 s, with 80.4 CPU minutes. The verification note lists the cuts behind
-  it.
+  it. The stale-record rule made the MSHR proofs slower: on a clean clone of
+  commit 69608f8 on eight cores, `make formal` took 851 s (37.2 CPU minutes)
+  and the whole run 1,437 s. That run failed on `prefetch_unit`, whose L2
+  stand-in refused a re-armed MSHR's second AR on its ID, and on the proof of
+  mutant M25, whose harness lacked the rule that a redirect names a live
+  entry; both were fixed after it and rerun alone, and no whole run was made
+  on the final commit.
