@@ -87,31 +87,55 @@ module dmi_bpu_hist #(
   // A block's bits are zero except the last, so each write is a count and
   // the last bit. The first write restores or corrects, the second adds the
   // P1 block right after it.
-  reg  [(1<<PTR_W)-1:0] buffer_reg;
-  wire                  first_valid = !hold && (correct || restore);
-  wire [     PTR_W-1:0] first_pointer = correct ? correct_pointer : restore_pointer;
-  wire [           1:0] first_count = correct ? correct_count : restore_count;
-  wire                  first_last = correct ? correct_last : restore_last;
-  wire                  second_valid = !hold && !correct && advance;
-  wire [     PTR_W-1:0] first_next = first_pointer + 1'b1;
-  wire [     PTR_W-1:0] second_next = view_pointer + 1'b1;
+  localparam BITS = 1 << PTR_W;
+
+  function [BITS-1:0] block_enable;
+    input [PTR_W-1:0] pointer;
+    input [1:0] count;
+    reg [BITS-1:0] first;
+    begin
+      first = {{(BITS - 1) {1'b0}}, 1'b1} << pointer;
+      block_enable = ((count != 2'd0) ? first : {BITS{1'b0}}) |
+                     ((count == 2'd2) ? {first[BITS-2:0], first[BITS-1]} : {BITS{1'b0}});
+    end
+  endfunction
+
+  function [BITS-1:0] block_value;
+    input [PTR_W-1:0] pointer;
+    input [1:0] count;
+    input last;
+    reg [BITS-1:0] first;
+    begin
+      first = {{(BITS - 1) {1'b0}}, 1'b1} << pointer;
+      block_value = !last ? {BITS{1'b0}} :
+                    (count == 2'd1) ? first : {first[BITS-2:0], first[BITS-1]};
+    end
+  endfunction
+
+  // Every source is decoded on its own, and the fire terms only select per
+  // bit at the end. The redirect fire (hold) arrives last, after the P2 and
+  // P3 overrides (correct) and the P1 fire (advance) that follows them.
+  reg  [BITS-1:0] buffer_reg;
+  wire [BITS-1:0] correct_enable = block_enable(correct_pointer, correct_count);
+  wire [BITS-1:0] correct_value = block_value(correct_pointer, correct_count, correct_last);
+  wire [BITS-1:0] restore_enable = {BITS{restore}} & block_enable(restore_pointer, restore_count);
+  wire [BITS-1:0] restore_value = block_value(restore_pointer, restore_count, restore_last);
+  wire [BITS-1:0] p1_enable = block_enable(view_pointer, p1_count);
+  wire [BITS-1:0] p1_value = block_value(view_pointer, p1_count, p1_last);
+
+  // P1 write wins a shared bit
+  wire [BITS-1:0] p1_write = {BITS{advance}} & p1_enable;
+  wire [BITS-1:0] other_enable = restore_enable | p1_write;
+  wire [BITS-1:0] other_value = (p1_write & p1_value) | (~p1_write & restore_value);
+
+  wire [BITS-1:0] write_enable = {BITS{!hold}} & (correct ? correct_enable : other_enable);
+  wire [BITS-1:0] write_value = correct ? correct_value : other_value;
 
   always @(posedge clk) begin
     if (rst) begin
-      buffer_reg <= {(1 << PTR_W) {1'b0}};
+      buffer_reg <= {BITS{1'b0}};
     end else begin
-      if (first_valid && (first_count != 2'd0)) begin
-        buffer_reg[first_pointer] <= (first_count == 2'd1) ? first_last : 1'b0;
-      end
-      if (first_valid && (first_count == 2'd2)) begin
-        buffer_reg[first_next] <= first_last;
-      end
-      if (second_valid && (p1_count != 2'd0)) begin
-        buffer_reg[view_pointer] <= (p1_count == 2'd1) ? p1_last : 1'b0;
-      end
-      if (second_valid && (p1_count == 2'd2)) begin
-        buffer_reg[second_next] <= p1_last;
-      end
+      buffer_reg <= (write_enable & write_value) | (~write_enable & buffer_reg);
     end
   end
 
