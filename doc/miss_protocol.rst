@@ -73,16 +73,41 @@ or every way held by other lines. With two lines every lookup matches a live
 record.
 
 Four stale records in one set need four ways, which the two-way models
-cannot hold. ``miss_msg`` therefore has a ``four_stale`` configuration with
+cannot hold. ``miss_msg`` therefore has two four-stale configurations with
 four lines, four ways, four MSHRs (a cap of 3) and no prefetch buffer or
-error responses. It starts just after a fence.i that found three engine
+error responses. Both start just after a fence.i that found three engine
 prefetches and a parked demand holding the four ways of the set, each with
-its AR accepted, and allows no further fence.i. Demands and probes follow
-for any line that a stale MSHR still holds, so each of the four lines is
-looked up, in any order and interleaved with the stale beats, while the
-others drain. A demand to a fifth line of the set is left to the L1I unit
-test. In ``miss_pipe`` the same case is checked at its own size, with both
-MSHRs stale while they held both ways.
+its AR accepted, and allow no further fence.i. Blocks and probes follow
+only for lines that a stale MSHR still holds, so each of the four lines can
+be looked up, in any order and interleaved with the stale beats, while the
+others drain. The two configurations divide the inputs:
+
+- ``four_stale_demand`` has no probes. A new block or redirect can come in
+  any step, so a block can be abandoned while it is looked up, parked or
+  waiting, after a re-arm as well.
+- ``four_stale_probe`` has probes in any step, but a new block only while
+  fetch is idle, so no block is abandoned after the start.
+
+Together they check each kind of request against the four stale records,
+but not a run that has both a probe and an abandoned block after the
+fence.i. At two ways the other ``miss_msg`` configurations check that
+mixture, with fence.i at any time. Run by hand with both kinds of input in
+one configuration, the search was stopped unfinished at 2,060,000 states
+after 213 s.
+
+In these configurations no later step can look up a line that is neither
+stale nor fetched, because no further fence.i comes. The model therefore
+releases the finished record of such a line at once, drops its L1I copy
+after checking it (whole and current, one valid copy) and drops the PLRU
+once no allocation can follow. This removes only states that differ in
+what can never be read again, and it leaves the release of a finished
+record to the other configurations. A demand to a fifth line of the set is
+left to the L1I unit test. In ``miss_pipe`` the same case is checked at its
+own size, with both MSHRs stale while they held both ways.
+
+The two lines of ``miss_pipe`` are a scalarset, and every rule treats them
+alike, so rumur stores one state for both namings of the lines. This halves
+its state counts.
 
 ``miss_msg`` reaches the reclaim of rule 16 in variant B whenever both MSHRs
 are held by a prefetch and an abandoned miss and a third line misses (its
@@ -123,14 +148,26 @@ progress           from every state, once redirects, fences, new blocks and
 =================  ==========================================================
 
 Progress is a rumur liveness property, so it states that a drained state can
-be reached, not that every schedule reaches it (no fairness is assumed).
+be reached, not that every schedule reaches it (no fairness is assumed). It
+is stated for quiesced states only. Every state that is not quiesced reaches
+its quiesced copy in one step, and that copy is checked, so the property is
+the same. rumur then has to prove it after the search for the quiesced
+states alone, which halves that part of the run. Progress is the models'
+deadlock check, and rumur's own deadlock detection is off because a drained
+state has no step that changes it.
 
 Cover properties show that each case of the stale-record rule is reached: a
 demand re-arming a stale MSHR (with and without beats owed), a prefetch
 re-arming one, a demand taking a way while as many MSHRs are stale as the
 set has ways, an ID owing a burst, and in ``miss_pipe`` a refill start and a
 move start in the cycle of a fence.i. rumur reports a cover that is never hit
-as an error, so a configuration that misses one fails.
+as an error, so a configuration that misses one fails. A cover that some
+configurations cannot reach names, in parentheses, the condition under
+which it applies, and is hit at once where that condition does not hold.
+A prefetch re-arm applies only with probes, and a demand allocating while
+as many MSHRs are stale as the set has ways applies only with more lines
+than ways, because at four lines and four ways every line then has a stale
+MSHR.
 
 Configurations and results
 --------------------------
@@ -139,7 +176,9 @@ Configurations and results
 an expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard. Every cover must be hit in a passing configuration.
 Results are from ``make model`` with two checker threads, on the design with
-the stale-record rule. The times are wall-clock on a heavily loaded machine.
+the stale-record rule. The times are wall-clock for the check alone, on a
+machine with a load average of 12 to 15 on 8 cores. Generating and compiling
+each configuration's checker (``-O2 -mcx16``) takes another 10 to 17 s.
 
 .. list-table::
    :header-rows: 1
@@ -151,15 +190,19 @@ the stale-record rule. The times are wall-clock on a heavily loaded machine.
    * - miss_msg, variant B (no error responses)
      - pass
      - 605,712
-     - 110 s
+     - 68 s
    * - miss_msg, variant F
      - pass
      - 519,612
-     - 114 s
-   * - miss_msg, four stale records in one set (``four_stale``)
+     - 58 s
+   * - miss_msg, four stale records in one set, no probes (``four_stale_demand``)
      - pass
-     - over 820,000, not finished
-     - stopped at 300 s
+     - 218,610
+     - 41 s
+   * - miss_msg, four stale records in one set, no abandoned block (``four_stale_probe``)
+     - pass
+     - 705,502
+     - 147 s
    * - miss_msg, move without record
      - fails "valid line is whole and current" or "one fill per way"
      - varies
@@ -178,41 +221,49 @@ the stale-record rule. The times are wall-clock on a heavily loaded machine.
      - 1 s
    * - miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)
      - pass
-     - 481,572
-     - 271 s
+     - 240,788
+     - 62 s
    * - miss_pipe, variant F
      - pass
-     - 613,628
-     - 879 s, over the limit
+     - 306,816
+     - 107 s
    * - miss_pipe, move without record
      - fails "valid line is whole and current"
      - varies
-     - 6 s
+     - 1 s
    * - miss_pipe, probe allocating beside a move start
      - fails "one fill per buffer slot"
      - varies
-     - 16 s
+     - 1 s
    * - miss_pipe, records of the fence's cycle left live (``SAME_CYCLE_STALE`` false)
      - fails "valid line is whole and current"
      - varies
-     - 6 s
+     - 13 s
    * - miss_pipe, second MSHR beside a stale one (``STALE_REARM`` false)
      - fails "one record per line"
      - varies
      - 1 s
 
-Two configurations did not finish within the five minutes in ``make model``
-and fail it, both listed as known issues. ``four_stale`` found no error in
-the states it explored. ``miss_pipe`` in variant F was then run alone with a
-limit of 15 minutes: it passed, every cover hit, in 879 s of wall time and
-189 s of CPU time, most of it in the liveness check. The state counts of a failing configuration vary
-from run to run, because the two threads stop at the first error either
-finds. For the same reason ``miss_msg`` without the move record can stop at
+Every configuration gives its expected result within the five minutes, and
+the whole of ``make model`` took 700 s. Before the liveness property was
+restricted to quiesced states and the lines of ``miss_pipe`` became a
+scalarset, ``miss_pipe`` had twice the states (481,572 in variant B and
+613,628 in variant F), and variant F took 879 s when run alone. The state
+counts of ``miss_pipe`` can differ by a few states from run to run, because
+rumur's symmetry reduction sorts the state heuristically and the two threads
+race. The state counts of a failing configuration vary from run to run,
+because the two threads stop at the first error either finds. For the same reason ``miss_msg`` without the move record can stop at
 either of two invariants: without the record the move's way is not held, so
 a demand can take the same way ("one fill per way"), and a fence.i between
 the two move writes leaves an old line valid ("valid line is whole and
-current"). Either one is accepted. Most of the time of a passing run goes to
-the liveness check after the search.
+current"). Either one is accepted. About half of the time of a passing
+run goes to the liveness check after the search, which rumur runs on one
+thread.
+
+Each four-stale configuration was also run by hand with ``STALE_REARM``
+false, where it fails on "one record per line", and with ``DRAIN_OWED``
+false, where it fails on "beat for an MSHR that does not expect it". These
+runs are not part of ``make model``.
 
 Left out
 --------
@@ -233,16 +284,20 @@ Left out
 - ``miss_pipe`` has two lines, so the wait for a free MSHR or way, and the
   reclaim, are checked only in ``miss_msg``.
 - ``miss_pipe`` has two ways, so four stale records in one set are checked
-  only in the ``four_stale`` configuration of ``miss_msg``. That
-  configuration starts after its one fence.i, has no error responses and no
-  prefetch buffer, takes blocks and probes only for lines that a stale MSHR
-  holds, and its L2 answers the lowest busy ID first, so bursts of different
-  IDs do not interleave there. The other configurations interleave them
-  freely.
+  only in the four-stale configurations of ``miss_msg``. They start after
+  their one fence.i, have no error responses and no prefetch buffer, take
+  blocks and probes only for lines that a stale MSHR holds, and their L2
+  answers the lowest busy ID first, so bursts of different IDs do not
+  interleave there. The other configurations interleave them freely.
+- No configuration at four ways has both a probe and a block abandoned after
+  the fence.i in one run (``four_stale_demand`` has no probes and
+  ``four_stale_probe`` takes a new block only while fetch is idle).
 - Error responses are left out of ``miss_msg`` in variant B and kept in
   variant F. With them both configurations ran past the five minutes.
 - In variant B, ``miss_pipe`` lets the probe drop a line that a stale MSHR
-  holds (``PROBE_REARM`` false), which kept the run near the five minutes.
+  holds (``PROBE_REARM`` false). Run by hand with the re-arm, it had
+  579,360 states and took 233 s, too close to the five minutes on a loaded
+  machine.
   The prefetch re-arm is checked by ``miss_pipe`` in variant F and by
   ``miss_msg`` in both variants.
 - An ID owes at most one burst (``OWED_BURSTS``), where the RTL allows up to

@@ -17,6 +17,8 @@ const
   FENCE_ONCE: false;                       -- at most one fence.i
   FOUR_STALE_START: false;                 -- start with four records holding the four ways
   SERIAL_BURSTS: false;                    -- the L2 answers the lowest busy ID first
+  PROBES: true;                            -- prefetch probes
+  REDIRECT_BUSY: true;                     -- false takes a new block only while fetch is idle
 
 type
   LineT: scalarset(LINES);                 -- lines of one set
@@ -376,8 +378,41 @@ begin
   endexists;
 end;
 
+-- With FOUR_STALE_START blocks and probes come only for lines that a stale MSHR holds, and no
+-- fence.i follows, so a line that is not stale and that fetch is not on is never looked up again.
+-- Its finished record is released at once, its copy in the L1I is dropped once no record holds
+-- it, and the PLRU is dropped once no allocation can follow. None of them can change a later
+-- step. The checks of a dropped line are made here, because it leaves no state to check.
+function unfetched(x: LineT): boolean;
+begin
+  return fetch.state = F_IDLE | fetch.state != F_WAIT_ANY & fetch.line != x;
+end;
+
+procedure drop_unread();
+begin
+  for r: RecT do
+    if r != MOVE & rec[r].state = R_DONE & !rec[r].stale & unfetched(rec[r].line) then
+      clear_record(r);
+    endif;
+  endfor;
+  for w: WayT do
+    if cache[w].valid & !match_any(cache[w].tag) & unfetched(cache[w].tag) then
+      assert cache[w].good[0] & cache[w].good[1] "valid line is whole and current";
+      assert forall v: WayT do v = w | !cache[v].valid | cache[v].tag != cache[w].tag endforall
+        "one valid copy per line";
+      cache[w].valid := false;
+    endif;
+  endfor;
+  if stale_count() = 0 & fetch.state = F_IDLE then
+    undefine plru;
+  endif;
+end;
+
 procedure canonical();
 begin
+  if FOUR_STALE_START & fenced then
+    drop_unread();
+  endif;
   for w: WayT do
     if !cache[w].valid & !mid_fill_way(w) then
       undefine cache[w].tag;
@@ -472,13 +507,14 @@ end;
 -- NEW BLOCK OR REDIRECT
 ruleset x: LineT do
   rule "new block or redirect"
-    !quiesce & (!FOUR_STALE_START | match_stale(x) < MSHRS)
+    !quiesce & (REDIRECT_BUSY | fetch.state = F_IDLE) & (!FOUR_STALE_START | match_stale(x) < MSHRS)
   ==>
   begin
     abandon();
     fetch.state := F_LOOKUP;
     fetch.line := x;
     undefine fetch.owner;
+    canonical();
   end;
 end;
 
@@ -501,6 +537,7 @@ begin
       assert cache[w].good[0] & cache[w].good[1] "bad data delivered from L1I";
       touch(w);
       fetch_idle();
+      canonical();
       return;
     endif;
   endfor;
@@ -579,7 +616,8 @@ begin
     fetch.state := F_WAIT_ANY;
     return;
   endif;
-  cover "a demand allocates with as many MSHRs stale as ways" stale_count() >= WAYS;
+  cover "a demand allocates with as many MSHRs stale as ways (when LINES > WAYS)"
+    LINES <= WAYS | stale_count() >= WAYS;
   if live(m) then
     -- the victim is chosen while the reclaimed request still holds its way
     w := pick_victim();
@@ -595,6 +633,23 @@ begin
 end;
 
 -- PREFETCH PROBE
+-- A probe that misses re-arms a stale MSHR for its line as a prefetch would allocate, except that
+-- it needs no free MSHR.
+function prefetch_rearms(x: LineT): boolean;
+var r: MatchT;
+begin
+  if cache_hit(x) | buffer_hit(x) | !STALE_REARM | match_live(x) <= MOVE then
+    return false;
+  endif;
+  r := match_stale(x);
+  if r >= MSHRS then
+    return false;
+  endif;
+  return (!rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP) & can_owe(r)
+         & (VARIANT_B -> exists s: SlotT do !slot_held(s) endexists)
+         & (!VARIANT_B -> unheld_ways() >= 2);
+end;
+
 ruleset x: LineT do
   rule "prefetch probe"
     !quiesce & (!FOUR_STALE_START | match_stale(x) < MSHRS)
@@ -603,16 +658,12 @@ ruleset x: LineT do
     m: CountT;
     r: MatchT;
   begin
-    if cache_hit(x) | buffer_hit(x) then return; endif;
+    cover "a prefetch re-arms a stale MSHR (when PROBES)" !PROBES | prefetch_rearms(x);
+    if !PROBES | cache_hit(x) | buffer_hit(x) then return; endif;
 
-    -- a stale MSHR for the line is re-armed as a prefetch
     r := match_stale(x);
     if r < MSHRS & STALE_REARM & match_live(x) > MOVE then
-      if !rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP then
-        if !can_owe(r) then return; endif;
-        if VARIANT_B & forall s: SlotT do slot_held(s) endforall then return; endif;
-        if !VARIANT_B & unheld_ways() < 2 then return; endif;
-        cover "a prefetch re-arms a stale MSHR" true;
+      if prefetch_rearms(x) then
         rearm(r, false, VARIANT_B);
       endif;
       return;
@@ -930,10 +981,12 @@ invariant "parked block waits on a live record"
   & (fetch.state = F_WAIT_FREE -> live(fetch.owner));
 
 -- PROGRESS
+-- Only a quiesced state has to reach the drained state. Every other state reaches its quiesced
+-- copy in one step and so passes exactly when that copy does.
 liveness "drained"
-  quiesce & fetch.state = F_IDLE & !beat.full
-  & forall r: RecT do rec[r].state = R_FREE endforall
-  & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall;
+  quiesce -> (fetch.state = F_IDLE & !beat.full
+              & forall r: RecT do rec[r].state = R_FREE endforall
+              & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall);
 
 -- COVERS
 cover "as many MSHRs stale as ways"

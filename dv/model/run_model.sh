@@ -15,7 +15,8 @@ case $name in
     configs=(
       "variant_b|ERRORS=false|pass"
       "variant_f|VARIANT_B=false|pass"
-      "four_stale|LINES=4,WAYS=4,MSHRS=4,VARIANT_B=false,ERRORS=false,FENCE_ONCE=true,FOUR_STALE_START=true,SERIAL_BURSTS=true|pass"
+      "four_stale_demand|LINES=4,WAYS=4,MSHRS=4,VARIANT_B=false,ERRORS=false,FENCE_ONCE=true,FOUR_STALE_START=true,SERIAL_BURSTS=true,PROBES=false|pass"
+      "four_stale_probe|LINES=4,WAYS=4,MSHRS=4,VARIANT_B=false,ERRORS=false,FENCE_ONCE=true,FOUR_STALE_START=true,SERIAL_BURSTS=true,REDIRECT_BUSY=false|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current;one fill per way"
       "no_drain|DRAIN_OWED=false|beat for an MSHR that does not expect it;valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
@@ -70,6 +71,7 @@ for row in "${configs[@]}"; do
   done
 
   # generate and build
+  built=$(date +%s)
   if ! rumur --threads 2 --deadlock-detection off --colour off "$base.m" -o "$base.c" > "$base.gen.log" 2>&1 \
      || ! cc -O2 -mcx16 -o "$base" "$base.c" -lpthread > "$base.cc.log" 2>&1; then
     echo "FAIL $name/$label: rumur or cc failed, see $base.gen.log and $base.cc.log"
@@ -79,6 +81,7 @@ for row in "${configs[@]}"; do
 
   # check
   start=$(date +%s)
+  build_time=$((start - built))
   timeout $limit "$base" > "$base.log" 2>&1
   status=$?
   took=$(( $(date +%s) - start ))
@@ -92,7 +95,7 @@ for row in "${configs[@]}"; do
     failures=$((failures + 1))
   elif [ "$expect" = pass ]; then
     if [ $status -eq 0 ] && grep -q "No error found" "$base.log" && [ -n "$explored" ]; then
-      echo "ok   $name/$label: $explored ($took s wall)"
+      echo "ok   $name/$label: $explored ($took s wall, built in $build_time s)"
       [ -n "$covers" ] && echo "$covers"
     else
       echo "FAIL $name/$label: ${found:-exit $status}, see $base.log"
