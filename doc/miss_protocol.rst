@@ -252,13 +252,13 @@ scalarset, ``miss_pipe`` had twice the states (481,572 in variant B and
 counts of ``miss_pipe`` can differ by a few states from run to run, because
 rumur's symmetry reduction sorts the state heuristically and the two threads
 race. The state counts of a failing configuration vary from run to run,
-because the two threads stop at the first error either finds. For the same reason ``miss_msg`` without the move record can stop at
-either of two invariants: without the record the move's way is not held, so
-a demand can take the same way ("one fill per way"), and a fence.i between
-the two move writes leaves an old line valid ("valid line is whole and
-current"). Either one is accepted. About half of the time of a passing
-run goes to the liveness check after the search, which rumur runs on one
-thread.
+because the two threads stop at the first error either finds. For the same
+reason ``miss_msg`` without the move record can stop at either of two
+invariants: without the record the move's way is not held, so a demand can
+take the same way ("one fill per way"), and a fence.i between the two move
+writes leaves an old line valid ("valid line is whole and current"). Either
+one is accepted. About half of the time of a passing run goes to the
+liveness check after the search, which rumur runs on one thread.
 
 Each four-stale configuration was also run by hand with ``STALE_REARM``
 false, where it fails on "one record per line", and with ``DRAIN_OWED``
