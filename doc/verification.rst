@@ -336,7 +336,7 @@ Tests
      - the same loop; 40 times the testbench rewrites the code and holds the ``fence.i`` until a cycle in which F2 allocates an MSHR, and in variant B every other time until a cycle in which a move starts, and raises it in that cycle
      - review row 14; fails unless 10 fences are raised on a refill start and, in variant B, 5 on a move start; the L1I drops such a start, and the starts that stood in the fence's cycle are reported
    * - ``top_fence_i_stale_set``
-     - a ring of eight blocks 16 KiB apart, all in L1I set 0, with 40 code rewrites and ``fence.i`` while its misses and prefetches are in flight
+     - a ring of eight blocks 16 KiB apart, all in L1I set 0; from the 2,000th instruction on, 40 code rewrites, each after the first instruction retired after the previous refetch, with the ``fence.i`` held until four lines of one set are in flight (at most 200 cycles) and the code rewritten as it is raised; 200 cycles added to the L2 latency of prefetch bursts
      - review rows 15 and 16; fails unless 5 fences find four or more lines of one set in flight and target 4 is measured for a redirect to a line with only a stale burst outstanding
    * - ``top_sfence_inflight``
      - the same loop in Sv39; 30 times a page (the one being walked when possible) is mapped to another physical copy of its code, then ``sfence.vma`` of a random form
@@ -785,6 +785,88 @@ Target 1 was 5 cycles at worst in all four runs, and the prediction and L1I
 models agreed in each. A run simulates in one to two minutes. On the design
 before the change the test raised 1,910 redirects in 10,000 instructions, the
 redirect withdrew every lookup, and the run failed with no case reached.
+
+``top_fence_i_stale_set`` and ``top_b_fence_i_stale_set`` first spread their
+40 code rewrites at random, one after 2% of the instructions retired while a
+burst was in flight. With seed 1 only 2 fences in variant F and 3 in variant
+B found four lines of set 0 in flight, and with 120 rewrites variant B still
+found 3. All 40 rewrites fell in the first 15,000 cycles, many of them before
+prediction had learnt the ring, when the prefetch engine followed the
+fall-through path into other sets. Once it follows the ring, its filter of the last 8 prefetched
+lines holds every line of the ring, and between fences a demand miss is
+usually the only line of set 0 in flight. Only just after a ``fence.i``, which
+empties the filter, are the ring's lines prefetched again. In variant F a
+prefetch also needs two unheld ways, so four lines of the set are in flight
+mostly while records made stale by an earlier ``fence.i`` still wait for
+their beats.
+
+The test therefore waits 2,000 instructions before its first rewrite
+(``+smc_after``), rewrites after the first instruction that retires after
+each refetch (``+smc_pct=100``) and holds each ``fence.i`` until four lines of
+one set have bursts outstanding (``+fence_set_lines``). Prefetch bursts take
+200 more cycles (``+axi_prefetch_extra``), so the lines prefetched after one
+``fence.i`` are still in flight at the next. The code is rewritten only when
+the held ``fence.i`` is raised, so every line requested while it waits still
+carries old code. Every check of the test is unchanged. ``make
+test-top_fence_i_stale_set`` and ``make test-top_b_fence_i_stale_set`` with
+``TOP_SEED`` set gave, at ``TOP_INSTR=20000``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - fences with four or more lines of one set in flight (most)
+     - held fences not raised within 200 cycles
+     - target 4 worst (redirects to missing lines)
+     - redirects to lines with only a stale burst (worst)
+   * - variant F, seed 1
+     - 39 (4)
+     - 1
+     - 4 cycles (40)
+     - 5 (3 cycles)
+   * - variant F, seed 2
+     - 39 (4)
+     - 1
+     - 4 cycles (40)
+     - 3 (3 cycles)
+   * - variant F, seed 3
+     - 39 (5)
+     - 1
+     - 4 cycles (40)
+     - 3 (3 cycles)
+   * - variant F, seed 4
+     - 39 (5)
+     - 1
+     - 4 cycles (40)
+     - 5 (3 cycles)
+   * - variant B, seed 1
+     - 38 (7)
+     - 2
+     - 4 cycles (40)
+     - 7 (4 cycles)
+   * - variant B, seed 2
+     - 39 (4)
+     - 1
+     - 4 cycles (40)
+     - 6 (3 cycles)
+   * - variant B, seed 3
+     - 39 (7)
+     - 1
+     - 4 cycles (40)
+     - 5 (3 cycles)
+   * - variant B, seed 4
+     - 38 (7)
+     - 2
+     - 4 cycles (40)
+     - 5 (3 cycles)
+
+Each run passed with the prediction and L1I models in agreement. A run takes
+about 30 seconds alone and 42 seconds with two at a time on the shared
+machine. Target 4 now
+reaches its bound of 4 cycles in 1 to 4 redirects per run, where the earlier
+stimulus gave 3 cycles at worst. With the slower prefetch bursts the prefetch
+cap was full before 32 to 37 of the 40 demand ARs of each run, and the
+redirects of 4 cycles were not traced further.
 
 Not covered yet:
 

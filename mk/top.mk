@@ -121,8 +121,12 @@ TOP_ARGS_sfence_inflight := +synth=bigloop_sv39 +remap=30 +max_instr=$(TOP_INSTR
 TOP_ARGS_fence_i_own_cycle := +synth=bigloop +smc=40 +fence_align +max_instr=$(TOP_INSTR) \
   +stale_refill_min=10 +stale_move_min=5
 
-# Code rewrites while misses and prefetches hold the ways of one set
-TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +max_instr=$(TOP_INSTR) \
+# Code rewrites while misses and prefetches hold the ways of one set. The rewrites start
+# after 2,000 instructions, once prediction follows the ring, and come one after each refetch.
+# Each fence.i is held until four lines of set 0 are in flight, and prefetch bursts take 200
+# more cycles so that the lines prefetched after one fence.i are still in flight at the next.
+TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +smc_after=2000 +smc_pct=100 \
+  +fence_set_lines=4 +axi_prefetch_extra=200 +max_instr=$(TOP_INSTR) \
   +stale_set_min=5 +stale_t4_min=1
 
 TOP_NEEDS_ftq_full := programs-interp

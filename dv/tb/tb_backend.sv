@@ -129,6 +129,7 @@ module tb_backend
     int delay;
     int fence_gap;
     bit older;  // names an older instruction in the cycle after an F2 redirect
+    bit rewrite;  // the fence.i of a code rewrite
     string reason;
   } action_t;
 
@@ -151,12 +152,15 @@ module tb_backend
   int unsigned ftq_fill_count = 0;
   int unsigned fence_same_cycle_pct = 50;  // fence and its redirect in one cycle
   int unsigned smc_count = 0;
+  int unsigned smc_pct = 2;  // chance of a code rewrite after each correct-path instruction
+  int unsigned smc_after = 0;  // instructions retired before the first code rewrite
   int unsigned f2_redirect_pct = 0;  // redirects held for the next F2 demand miss
   int unsigned f2_wait_max = 300;  // cycles a held redirect waits before it goes out anyway
   int unsigned f2_twice_pct = 0;  // followed by one on an older instruction in the next cycle
   int f2_wait;
   bit fence_align = 0;  // hold each self-modifying-code fence.i for a refill or move start
   bit align_moves = 0;  // every other aligned fence.i waits for a move (variant B)
+  int unsigned fence_set_lines = 0;  // hold a code rewrite's fence.i for this many lines of one set
   longint unsigned f2_cycle;  // the latest F2 redirect accepted
   bit f2_keep;  // the entry before the pending redirect's stays live for an older one
   int unsigned remap_count = 0;
@@ -177,6 +181,7 @@ module tb_backend
   bit align_waiting;  // the fence.i waits for tb_top to see a refill or move start
   bit align_move;
   int align_wait;
+  int set_wait;
   bit fence_idle;  // decode must stay idle until the redirect
   bit redirect_sent;
   int countdown;
@@ -221,6 +226,8 @@ module tb_backend
   longint unsigned align_hits = 0;
   longint unsigned align_move_hits = 0;
   longint unsigned align_timeouts = 0;
+  longint unsigned set_hold_hits = 0;
+  longint unsigned set_hold_timeouts = 0;
   longint unsigned t4_stale_count = 0;  // measured redirects to a line with a stale burst out
   int t4_stale_worst = 0;
   longint unsigned remap_done = 0;
@@ -471,6 +478,7 @@ module tb_backend
     redirect_sent = 0;
     align_waiting = 0;
     align_wait = 0;
+    set_wait = 0;
   endfunction
 
   function automatic action_t new_action(lane_t lane, logic [3:0] kind, longint unsigned target,
@@ -688,12 +696,14 @@ module tb_backend
       count_prediction(cfi_type(expected), predicted != next_pc, lane.pred_taken);
       if (predicted != next_pc) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "misprediction");
-      end else if (smc_done < smc_count && axi_outstanding > 0 && random.chance(2)) begin
+      end else if (smc_done < smc_count && retired > smc_after && axi_outstanding > 0
+                   && random.chance(smc_pct)) begin
         next = new_action(lane, KIND_REFETCH, next_pc, "self-modifying code");
         next.has_fence = 1;
         next.fence_kind = 0;
         next.delay = 0;
-        rewrite_code();
+        next.rewrite = 1;
+        if (fence_set_lines == 0) rewrite_code();
         smc_done++;
       end else if (remap_done < remap_count && random.chance(tlb_busy ? 50 : 1)) begin
         next = remap_action(lane, next_pc);
@@ -931,6 +941,7 @@ module tb_backend
     fence_idle = 0;
     align_waiting = 0;
     align_wait = 0;
+    set_wait = 0;
     redirect_sent = 0;
     live.delete();
     oldest_known = 0;
@@ -992,10 +1003,13 @@ module tb_backend
     void'($value$plusargs("ftq_fill=%d", ftq_fill_count));
     void'($value$plusargs("fence_same_cycle_pct=%d", fence_same_cycle_pct));
     void'($value$plusargs("smc=%d", smc_count));
+    void'($value$plusargs("smc_pct=%d", smc_pct));
+    void'($value$plusargs("smc_after=%d", smc_after));
     void'($value$plusargs("f2_redirect=%d", f2_redirect_pct));
     void'($value$plusargs("f2_wait_max=%d", f2_wait_max));
     void'($value$plusargs("f2_twice=%d", f2_twice_pct));
     if ($test$plusargs("fence_align")) fence_align = 1;
+    void'($value$plusargs("fence_set_lines=%d", fence_set_lines));
     void'($value$plusargs("remap=%d", remap_count));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));
     void'($value$plusargs("taken_window=%d", taken_window));
@@ -1186,7 +1200,19 @@ module tb_backend
             align_waiting = 0;
             align_timeouts++;
           end
+        end else if (action.has_fence && !fence_sent && action.rewrite && fence_set_lines != 0
+                     && set_wait < 200 && most_lines_in_one_set() < fence_set_lines) begin
+          // The rewrite's fence.i waits until enough lines of one set have bursts outstanding,
+          // so that it finds that many stale records in the set. The code is rewritten only
+          // when the fence.i goes out, so that every line requested during the wait still
+          // carries old code.
+          set_wait++;
+          if (set_wait == 200) set_hold_timeouts++;
         end else if (action.has_fence && !fence_sent) begin
+          if (action.rewrite && fence_set_lines != 0) begin
+            if (set_wait < 200) set_hold_hits++;
+            rewrite_code();
+          end
           s_fence_valid <= 1;
           s_fence_kind <= action.fence_kind;
           s_fence_vaddr <= action.fence_vaddr;

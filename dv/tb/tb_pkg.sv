@@ -234,6 +234,22 @@ package tb_pkg;
     return (longint'(level) << 40) | (vpn >> (9 * level));
   endfunction
 
+  // Most lines of one L1I set with a burst outstanding. The code of the tests that use it
+  // runs untranslated, so the set is the physical line's low 8 bits.
+  function automatic int most_lines_in_one_set();
+    int per_set[int];
+    int most;
+    most = 0;
+    foreach (line_outstanding[line]) begin
+      int set;
+      if (line_outstanding[line] <= 0) continue;
+      set = int'(line & 64'hff);
+      per_set[set] = (per_set.exists(set) ? per_set[set] : 0) + 1;
+      if (per_set[set] > most) most = per_set[set];
+    end
+    return most;
+  endfunction
+
   function automatic void scoreboard_fence_i();
     line_resident.delete();
     axi_epoch++;

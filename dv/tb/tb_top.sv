@@ -419,21 +419,11 @@ module tb_top #(
   end
 
   always @(posedge clk) begin
-    int per_set[int];
     int most;
     if (!rst && s_fence_valid && s_fence_ready && s_fence_kind == 0) begin
       if (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0) fence_refill_starts++;
       if (dut.u_icache.mv_start != 0) fence_move_starts++;
-      // the code runs untranslated here, so the set is the physical line's low 8 bits
-      per_set.delete();
-      most = 0;
-      foreach (line_outstanding[line])
-        if (line_outstanding[line] > 0) begin
-          int set;
-          set = int'(line & 64'hff);
-          per_set[set] = (per_set.exists(set) ? per_set[set] : 0) + 1;
-          if (per_set[set] > most) most = per_set[set];
-        end
+      most = most_lines_in_one_set();
       if (most >= 4) fence_stale_sets++;
       if (most > fence_set_worst) fence_set_worst = most;
     end
@@ -924,6 +914,9 @@ module tb_top #(
              backend.align_hits, backend.align_move_hits, backend.align_timeouts,
              fence_refill_starts, fence_move_starts,
              fence_stale_sets, fence_set_worst);
+    if (backend.fence_set_lines != 0)
+      $display("  fence.i of a code rewrite held for %0d lines of one set in flight: %0d raised on them, %0d not within 200 cycles",
+               backend.fence_set_lines, backend.set_hold_hits, backend.set_hold_timeouts);
     $display("  target 4 for lines with only a stale burst outstanding: %0d redirects, worst %0d cycles",
              backend.t4_stale_count, backend.t4_stale_worst);
     // The L1I may drop a start that meets the fence, so the fences raised on one are counted

@@ -240,10 +240,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   F1 and F2 for a held packet came after that commit and are not timed.
 - The stale-record rule after `fence.i` is checked by two Murphi
   configurations that ran past the five-minute limit (four stale records in
-  one set at four ways, and `miss_pipe` in variant F), and
-  `top_fence_i_stale_set` and `top_b_fence_i_stale_set` reach fewer fences
-  with four lines of one set in flight than they require. The known issues
-  give the figures.
+  one set at four ways, and `miss_pipe` in variant F). The known issues give
+  the figures.
 - `make pnr` has finished on the fence and monitor unit and the ITLB only.
   The unit clock's latency now survives the clock tree step, and the ITLB
   lookups, the two FTQ reads and the mark reads have split budgets, but the
