@@ -206,9 +206,18 @@ still allocated and counted as uncertain. The model gives every record the
 MSHR index that the allocation rules of the L1I note pick, from its own free
 cycles (two cycles after the last write, one after a denied check), and an AR
 whose ID differs from that index is a mismatch. A lookup short of free MSHRs
-reclaims by the same candidate order. The reclaimed record leaves, an ID whose
-AR was out owes two beats that the model takes as discarded, and an engine
-prefetch that no demand merged into counts as unused.
+reclaims by the same candidate order, from the rule of the AXI4 read port:
+a record of the prefetch class that is not presenting its AR, had no beat of
+its own burst before the lookup cycle, whose ID owes at most 5 beats and whose
+line is neither line of the lookup (the second one needed or not, when the
+model has seen its page translated). The reclaimed record leaves, an ID whose
+AR was out owes the two beats of its burst, and an engine prefetch that no
+demand merged into counts as unused. A first beat that arrived in the lookup
+cycle is owed too. The model applies a lookup before the writes of the next
+cycle, so that beat is still in the beat buffer, and its eviction and mark
+clear are put back. A re-arm made by a lookup that a backend redirect or
+fence dropped frees its MSHR like an allocation when it would send a new AR,
+and stays live in the prefetch class when it kept its stale AR.
 
 A stale record holds no way or buffer line. A lookup or an accepted prefetch
 of its line re-arms it when its ID owes at most 5 beats and the set has an
@@ -239,7 +248,7 @@ its F2 cycle.
    * - ``pf_valid``
      - a line valid in the buffer must be matched like a line with a record; the set is not checked
    * - first beat of a buffer refill written
-     - wait, with the beats behind it, while a packet held by predecode backpressure takes the line; then count one unused if the line was valid and unused, clear it and take the new address
+     - wait, with the beats behind it, while a packet held by predecode backpressure or a lookup of this cycle that drives no packet takes the line; then count one unused if the line was valid and unused, clear it and take the new address
    * - last beat of a buffer refill written
      - make the line valid unless a beat had an error, the record went stale or ``fence.i`` arrives, and used when a demand merged into the record
    * - packet handshake, line not in the L1I but in the buffer
@@ -247,7 +256,7 @@ its F2 cycle.
    * - move write
      - in a cycle after the start or the first write without a redirect read or an L1I refill write; the first clears the victim and keeps the old line, the second installs the line unless ``fence.i`` arrives
    * - two cycles after the second move write
-     - free the record and clear the buffer line, or stay done while a packet held by predecode backpressure takes the line from the buffer
+     - free the record and clear the buffer line, or stay done while a packet held by predecode backpressure or a lookup of this cycle that drives no packet takes the line from the buffer
    * - ``ic_demand_miss``
      - a line valid in the buffer in the lookup cycle is not a miss
    * - ``fence.i``
@@ -477,6 +486,8 @@ buffer and started a move.
      - the same traffic on seed 3 with replacement checked
    * - ``tlm_icache_buffer``
      - variant B, 20,000 cycles over 96 KiB of code with a prefetch offered in 4% of cycles, replacement checked
+   * - ``tlm_icache_reclaim``
+     - variant B, 40,000 cycles over 96 KiB of code with a prefetch offered in half the cycles, prefetch bursts 100 cycles later than demand bursts (14 to 40 cycles), a backend redirect in 6% of cycles, replacement checked, and at least one reclaim that takes a first beat of the lookup cycle as owed
 
 We last ran the prediction tests with seed 1 against the unit with TAGE, the
 history and ITTAGE (``make test-tlm_bpu_random test-tlm_bpu_ras
@@ -572,6 +583,17 @@ them the victim would differ if records held their lines two cycles longer),
 delivered 31 lines from the buffer and started 21 moves, and its events
 (issued 735, used 21, late 4, unused 669) all matched the outputs. Seeds 2
 and 3 also pass.
+
+``tlm_icache_reclaim`` (seed 1) compared 346 packets with no mismatch. Demand
+lookups reclaimed 310 MSHRs, all after their AR, and 6 of them took a first
+beat of the lookup cycle as owed, so the L1I follows the reclaim rule of the
+AXI4 read port in that case. Seeds 1 to 12 were run: ten passed with 1 to 6
+such reclaims each, and seeds 5 and 10 stopped on a ``PF_LATE`` count (the
+model counted one late merge more than the L1I reported within 8 cycles),
+which was not traced. The earlier model, which left out a candidate with an R
+beat in the lookup cycle, kept a dropped lookup's re-arm and held a buffer line
+only for a packet, stopped on an MSHR index or AXI ID check at each of seeds 1
+to 8.
 
 Bound in ``make test-icache_unit`` and ``make test-icache_unit_b`` (seed 1,
 20,000 cycles of random traffic), the model compared 1,084 and 1,119 packets

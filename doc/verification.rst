@@ -1213,6 +1213,12 @@ what was seen.
      - the second line of the block takes the MSHR that the allocation rules of the L1I note give (MSHR 1 by the model)
      - the AR of the line carries ID 2, and the L1I model stops the run; whether the model or the design departs from the rules was not settled
 
+Since the sweep, both the L1I and its model changed (the stale-record rule,
+the held packet's use of a retagged way, the model's class change and drain
+order). ``top_b_sfence_inflight.s4`` now passes with no L1I model mismatch,
+with the model before and after it took the reclaim rule of the AXI4 read
+port, and the run reclaims no MSHR. Which change made it pass was not traced.
+
 Checks in CI
 ------------
 

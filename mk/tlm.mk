@@ -10,7 +10,7 @@ TLM_ICACHE_RTL := $(shell cat rtl/common/common.f rtl/icache/icache.f) \
 TLM_SEED ?= 1
 
 TLM_TESTS := bpu_random bpu_ras bpu_tables bpu_banks bpu_indirect bpu_useful bpu_epoch \
-  icache_data icache_replace icache_buffer
+  icache_data icache_replace icache_buffer icache_reclaim
 TESTS += $(addprefix tlm_,$(TLM_TESTS))
 
 $(TLM_BUILD)/bpu/Vtb_tlm_bpu: $(TLM_BPU_RTL) $(TLM_FILES) dv/tlm/tlm.f dv/tlm/tb_tlm_bpu.sv
@@ -84,3 +84,10 @@ test-tlm_icache_replace: $(TLM_BUILD)/icache/Vtb_tlm_icache
 
 test-tlm_icache_buffer: $(TLM_BUILD)/icache_b/Vtb_tlm_icache
 	$(call run_tlm,tlm_icache_buffer,$<,+seed=$(TLM_SEED) +resets=1 +cycles=20000 +hot_kib=96 +prefetch_permille=40 +tlm_icache_forced_prefetch=1)
+
+# Prefetch bursts 100 cycles slower and frequent redirects keep every MSHR busy, so demand
+# lookups reclaim, some of them an MSHR whose first beat arrives in the lookup cycle.
+test-tlm_icache_reclaim: $(TLM_BUILD)/icache_b/Vtb_tlm_icache
+	$(call run_tlm,tlm_icache_reclaim,$<,+seed=$(TLM_SEED) +resets=1 +cycles=40000 +hot_kib=96 +prefetch_permille=500 \
+	  +prefetch_latency_extra=100 +latency_min=14 +latency_max=40 +redirect_permille=60 +arready_pct=100 \
+	  +reclaim_beat_min=1 +tlm_icache_forced_prefetch=1)

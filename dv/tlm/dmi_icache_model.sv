@@ -119,6 +119,7 @@ module dmi_icache_model #(
     int                          step_cycle;   // cycle of the latest move write
     int                          owner_cycle;
     int                          beats;
+    int                          first_beat_cycle;  // arrival of the first beat of its own burst
     int                          alloc_cycle;
     int                          hold_until;
     logic [`DMI_HALF_LINE_W-1:0] half0;
@@ -182,6 +183,10 @@ module dmi_icache_model #(
     int    buffer_line;  // prefetch buffer line it writes, or -1
     bit    first;
     bit    drained;  // owed to a reclaimed request, so it writes nothing
+    bit    unmarked;  // it ended a prefetched mark of its way
+    logic [`DMI_TAG_W-1:0] ghost_tag_before;  // ghost of its way before its eviction
+    logic [LineBits-1:0]   ghost_data_before;
+    int    ghost_cycle_before;
     int    slot;
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
@@ -189,23 +194,26 @@ module dmi_icache_model #(
 
   // MSHR INDICES AND DRAIN
   // A slot is busy until the cycle held here (the second done cycle), and an ID owes the beats
-  // of reclaimed requests. The AR and R handshakes of the previous cycle decide which MSHRs a
-  // lookup of that cycle could reclaim.
+  // of reclaimed requests. The AR presented in the previous cycle and the drain counts at its
+  // start decide which MSHRs a lookup of that cycle could reclaim.
   int slot_busy_until[MSHR_COUNT];
   int drain[MSHR_COUNT];
   int drain_before_r[MSHR_COUNT];
   bit drain_last[MSHR_COUNT][$];  // RLAST of each owed beat, oldest first
   bit ar_valid_prev;
   int ar_id_prev;
-  bit r_fire_prev;
-  int r_id_prev;
   logic [`DMI_PRIV_W-1:0] priv_before;  // protection inputs of the cycle before
   logic [`DMI_PMP_ENTRIES*`DMI_PMP_CFG_W-1:0] pmpcfg_before;
   logic [`DMI_PMP_ENTRIES*`DMI_PMP_ADDR_W-1:0] pmpaddr_before;
   int reclaims;
+  int reclaims_with_beat;  // reclaims that took the first beat of the lookup cycle as owed
   int rearms;
   int fence_cycle = -1;  // cycle of the latest fence.i
   int reclaims_drained;
+
+  // LINES OF THE LOOKUP BEING APPLIED
+  line_t lookup_line[2];
+  bit    lookup_known[2];
 
   // MISSES AND FETCH BUFFER
   miss_t  misses[$];
@@ -497,18 +505,22 @@ module dmi_icache_model #(
     return -1;
   endfunction
 
-  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that has not had a beat of its
-  // own burst, whose ID owes at most DrainRoom beats, and that is neither on the AR channel nor
-  // taking an R beat in that cycle. Returns its record, or -1.
+  // A demand lookup in cycle at may reclaim a prefetch-class MSHR that is not presenting its AR,
+  // had no beat of its own burst before that cycle, whose ID owes at most DrainRoom beats and
+  // whose line is neither line of the lookup. Returns its record, or -1.
   function automatic int reclaimable(input int slot, input int at);
-    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot)
-        || (r_fire_prev && r_id_prev == slot))
-      return -1;
+    if (slot < 0 || drain_before_r[slot] > DrainRoom || (ar_valid_prev && ar_id_prev == slot)) return -1;
     foreach (misses[m])
-      if (misses[m].slot == slot && !misses[m].move && !misses[m].done && misses[m].beats == 0
-          && misses[m].demand_until < at && !misses[m].denied)
+      if (misses[m].slot == slot && !misses[m].move && !misses[m].done
+          && (misses[m].beats == 0 || (misses[m].beats == 1 && misses[m].first_beat_cycle == at))
+          && misses[m].demand_until < at && !misses[m].denied && !lookup_holds(misses[m].line))
         return m;
     return -1;
+  endfunction
+
+  function automatic bit lookup_holds(input line_t line);
+    for (int k = 0; k < 2; k++) if (lookup_known[k] && lookup_line[k] == line) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int first_reclaimable(input int at);
@@ -524,12 +536,45 @@ module dmi_icache_model #(
   // A reclaimed request leaves its line and way. Its burst, when its AR went out, is owed by the
   // ID and discarded, and an engine prefetch ends unused.
   function automatic void reclaim(input int m);
+    int id;
     reclaims++;
+    id = misses[m].id;
     if (trace_set >= 0)
-      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d, engine %0d merged %0d stale %0d",
-               cycle, misses[m].slot, line_str(misses[m].line), misses[m].id, misses[m].engine,
+      $display("tlm_icache %0d: MSHR %0d of line %s reclaimed, AR ID %0d, %0d beats, engine %0d merged %0d stale %0d",
+               cycle, misses[m].slot, line_str(misses[m].line), id, misses[m].beats, misses[m].engine,
                misses[m].merged, misses[m].stale);
-    if (misses[m].id >= 0) begin
+    // A first beat of the lookup cycle is owed too. It is still in the beat buffer, so its
+    // eviction and mark clear are put back.
+    if (id >= 0 && misses[m].beats == 1) begin
+      drain[id] += 1;
+      drain_last[id].push_back(1'b1);
+      reclaims_drained++;
+      reclaims_with_beat++;
+      foreach (beat_queue[i])
+        if (beat_queue[i].slot == id && !beat_queue[i].drained) begin
+          if (beat_queue[i].set >= 0) begin
+            valid_array[beat_queue[i].set][beat_queue[i].way]   = 1'b1;
+            ghost_tag[beat_queue[i].set][beat_queue[i].way]     = beat_queue[i].ghost_tag_before;
+            ghost_data[beat_queue[i].set][beat_queue[i].way]    = beat_queue[i].ghost_data_before;
+            ghost_cycle[beat_queue[i].set][beat_queue[i].way]   = beat_queue[i].ghost_cycle_before;
+            ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
+          end
+          if (beat_queue[i].unmarked) begin
+            mark[misses[m].set][misses[m].way] = 1'b1;
+            model_unused--;
+            owed_unused--;
+          end
+          beat_queue[i].slot        = -1;
+          beat_queue[i].set         = -1;
+          beat_queue[i].way         = -1;
+          beat_queue[i].buffer_line = -1;
+          beat_queue[i].first       = 1'b0;
+          beat_queue[i].stale       = 1'b1;
+          beat_queue[i].macro       = 1'b0;
+          beat_queue[i].unmarked    = 1'b0;
+          beat_queue[i].drained     = 1'b1;
+        end
+    end else if (id >= 0) begin
       drain[misses[m].id] += 2;
       drain_last[misses[m].id].push_back(1'b0);
       drain_last[misses[m].id].push_back(1'b1);
@@ -607,6 +652,7 @@ module dmi_icache_model #(
     miss.dropped     = 1'b0;
     miss.undone      = 1'b0;
     miss.beats       = 0;
+    miss.first_beat_cycle = -1;
     miss.alloc_cycle = at;
     miss.hold_until  = 0;
     miss.owner       = owner;
@@ -721,6 +767,7 @@ module dmi_icache_model #(
     miss.dropped     = 1'b0;
     miss.undone      = 1'b0;
     miss.beats       = 0;
+    miss.first_beat_cycle = -1;
     miss.alloc_cycle = at;
     miss.hold_until  = 0;
     miss.owner       = -1;
@@ -741,20 +788,32 @@ module dmi_icache_model #(
     return 1'b0;
   endfunction
 
-  // A packet held by predecode backpressure that takes its line from this buffer line keeps the
-  // line valid, so a first beat into it and a move's release wait.
+  // A block in F2 that takes a line from this buffer line keeps the line valid until its packet
+  // is accepted, so a first beat into it and a move's release wait. This holds for a packet held
+  // by predecode backpressure and for a lookup of this cycle that drives no packet because its
+  // other line misses.
   function automatic bit held_packet_uses(input int entry, input bit accepted = 1'b0);
+    int read_bound;
+    if (!buffer_now[entry].valid) return 1'b0;
+    if (ic_pkt_valid && dl_pkt_ready == accepted) begin
+      read_bound = 0;
+      foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr)) read_bound = blocks[b].read_bound;
+      return block_uses(entry, ic_pkt_start, read_bound);
+    end
+    if (!accepted && !ic_pkt_valid && lk_fire && blocks.size() > 0)
+      return block_uses(entry, blocks[0].start, blocks[0].read_bound);
+    return 1'b0;
+  endfunction
+
+  function automatic bit block_uses(input int entry, input logic [`DMI_VA_W-1:0] start,
+                                    input int read_bound);
     logic [`DMI_VA_W-1:0] vaddr;
     line_t line;
-    int    read_bound;
     int    set;
     int    way;
-    if (!(ic_pkt_valid && dl_pkt_ready == accepted) || !buffer_now[entry].valid) return 1'b0;
-    read_bound = 0;
-    foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr)) read_bound = blocks[b].read_bound;
     for (int i = 0; i < 2; i++) begin
-      if (i == 1 && int'(ic_pkt_start[`DMI_LINE_OFF_W-1:0]) <= `DMI_LINE_BYTES - `DMI_BLOCK_BYTES) break;
-      vaddr = {ic_pkt_start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + (`DMI_VA_W-`DMI_LINE_OFF_W)'(i), `DMI_LINE_OFF_W'(0)};
+      if (i == 1 && int'(start[`DMI_LINE_OFF_W-1:0]) <= `DMI_LINE_BYTES - `DMI_BLOCK_BYTES) break;
+      vaddr = {start[`DMI_VA_W-1:`DMI_LINE_OFF_W] + (`DMI_VA_W-`DMI_LINE_OFF_W)'(i), `DMI_LINE_OFF_W'(0)};
       if (!translate(vaddr, line) || line != buffer_now[entry].line) continue;
       set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
       way = find_way(set, line_tag(line));
@@ -802,6 +861,7 @@ module dmi_icache_model #(
     miss.dropped     = 1'b0;
     miss.undone      = 1'b0;
     miss.beats       = 0;
+    miss.first_beat_cycle = -1;
     miss.alloc_cycle = cycle;
     miss.hold_until  = 0;
     miss.owner       = -1;
@@ -835,15 +895,12 @@ module dmi_icache_model #(
     bit    fresh[2];
     int    m;
     string found;
-    int    merged_slot[2];
     int    first_free;
     int    last_free;
     int    first_rec;
     int    last_rec;
     int    cand_a;
     int    cand_b;
-    bit    use_a;
-    bit    use_b;
     int    taken;
     int    slot;
     int    reclaimed[$];
@@ -859,7 +916,6 @@ module dmi_icache_model #(
     for (int i = 0; i < 2; i++) begin
       maybe[i] = 1'b0;
       fresh[i] = 1'b0;
-      merged_slot[i] = -1;
     end
     for (int i = 0; i < count; i++) begin
       if (!translate(vaddr[i], line[i])) break;
@@ -867,19 +923,26 @@ module dmi_icache_model #(
       if (fault_line(line[i])) break;
       m = line_miss(line[i], at);
       if (m >= 0 && misses[m].stale && !misses[m].move) begin
+        bit stale_ar_out;
+        stale_ar_out = misses[m].id >= 0;
         slot = rearm(m, set[i], at);
         if (slot >= 0) begin
           allocate(line[i], set[i], at, head.serial);
           misses[$].slot = slot;
           slot_busy_until[slot] = WritePending;
-          merged_slot[i] = slot;
+          // A dropped lookup's re-arm that would send a new AR frees like an allocation, and one
+          // that kept its stale AR stays live in the prefetch class.
+          if (undone && stale_ar_out) misses[$].undone = 1'b1;
+          if (undone && !stale_ar_out) begin
+            misses[$].owner        = -1;
+            misses[$].demand_until = -1;
+          end
           explained++;
           continue;
         end
       end
       if (line_miss(line[i], at) >= 0) begin
         m = line_miss(line[i], at);
-        merged_slot[i] = misses[m].slot;
         // merge into a live MSHR still receiving data in the lookup cycle, else wait
         if (undone) begin
           // only a merge that met the last write in the lookup cycle leaves the line as merged,
@@ -924,10 +987,13 @@ module dmi_icache_model #(
       if (ghost_way(set[i], line_tag(line[i]), head.read_bound, 1'b0) >= 0) maybe[i] = 1'b1;
       else fresh[i] = 1'b1;
     end
-    // Fresh lines first, because a line read before its eviction hit on the old copy. The
-    // first line takes the first candidate MSHR, the second the other one when both allocate. A
-    // candidate is a free MSHR (lowest first, then highest), else a reclaimable one (lowest
-    // first, then highest), and one that a line of the lookup merges into is passed over.
+    // Both lines of the lookup, the second needed or not, keep their MSHRs out of the reclaim
+    // candidates. A second line on a page the model has not seen translated is left out.
+    for (int k = 0; k < 2; k++) lookup_known[k] = translate(vaddr[k], lookup_line[k]);
+    // Fresh lines first, because a line read before its eviction hit on the old copy. The two
+    // candidates are the lowest and the highest free MSHR, or the free one and the lowest
+    // reclaimable one, or the lowest and the highest reclaimable one. The first line to allocate
+    // takes the first candidate, and a second line the other one.
     first_free = first_free_slot(at);
     last_free  = last_free_slot(at);
     first_rec  = first_reclaimable(at);
@@ -935,15 +1001,12 @@ module dmi_icache_model #(
     cand_a     = first_free >= 0 ? first_free : first_rec;
     cand_b     = (first_free >= 0 && first_free != last_free) ? last_free :
                  first_free >= 0 ? first_rec : (first_rec != last_rec ? last_rec : -1);
-    use_a      = cand_a >= 0 && cand_a != merged_slot[0] && cand_a != merged_slot[1];
-    use_b      = cand_b >= 0 && cand_b != merged_slot[0] && cand_b != merged_slot[1];
     taken      = -1;
     for (int pass = 0; pass < 2; pass++)
       for (int i = 0; i < count; i++) begin
         if (pass == 0 ? !fresh[i] : !(maybe[i] && explained == 0)) continue;
         if (maybe[i]) uncertain_lines++;
-        if (taken >= 0) slot = (use_a && use_b) ? cand_b : -1;
-        else slot = use_a ? cand_a : use_b ? cand_b : -1;
+        slot = taken >= 0 ? cand_b : cand_a;
         if (slot < 0 || plru_victim(set[i], at, 0) < 0) begin
           found = {found, $sformatf(" line %s has no free MSHR or way in set %0d", line_str(line[i]), set[i])};
           continue;
@@ -959,6 +1022,8 @@ module dmi_icache_model #(
     // the reclaimed records leave after the victims were chosen beside them
     reclaimed.rsort();
     foreach (reclaimed[k]) reclaim(reclaimed[k]);
+    lookup_known[0] = 1'b0;
+    lookup_known[1] = 1'b0;
     if (explained == 0 && check_replacement != 0 && !undone)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
@@ -1080,7 +1145,6 @@ module dmi_icache_model #(
       drain_last[i].delete();
     end
     ar_valid_prev = 1'b0;
-    r_fire_prev = 1'b0;
     // A reset empties the ITLB, and a line can miss only once its page is translated again
     page_map.delete();
     reverse_map.delete();
@@ -1130,6 +1194,23 @@ module dmi_icache_model #(
 
       buffer_prev = buffer_now;
       buffer_now  = buffer;
+
+      // ALLOCATIONS OF THE PREVIOUS CYCLE
+      // They come ahead of this cycle's writes, because a reclaim takes a first beat that
+      // arrived in the lookup cycle as owed, and an owed beat leaves the beat buffer unwritten.
+      if (lookup_before && drop_before) begin
+        if (ic_demand_miss)
+          report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
+      end else if (ic_demand_miss) begin
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
+        else if (check_replacement != 0)
+          report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
+      end
+      alloc_head       = head;
+      alloc_head_valid = head_valid;
+      lookup_before    = lk_fire;
+      drop_before      = ftq_flush_all;
 
       // BEAT WRITES
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
@@ -1231,21 +1312,6 @@ module dmi_icache_model #(
       f1_start_before = ic_tlb_vaddr[`DMI_VA_W-1:0];
       if (ic_miss_parked) read_pointer = 0;
 
-      // ALLOCATIONS OF THE PREVIOUS CYCLE
-      if (lookup_before && drop_before) begin
-        if (ic_demand_miss)
-          report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
-        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
-      end else if (ic_demand_miss) begin
-        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
-        else if (check_replacement != 0)
-          report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
-      end
-      alloc_head       = head;
-      alloc_head_valid = head_valid;
-      lookup_before    = lk_fire;
-      drop_before      = ftq_flush_all;
-
       // RELEASED WAYS
       for (int i = misses.size() - 1; i >= 0; i--) begin
         if (!misses[i].cacheable && misses[i].alloc_cycle < cycle) misses[i].way = -1;
@@ -1329,6 +1395,7 @@ module dmi_icache_model #(
         beat.buffer_line = -1;
         beat.first       = 1'b0;
         beat.drained     = 1'b1;
+        beat.unmarked    = 1'b0;
         beat.slot        = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
@@ -1358,17 +1425,23 @@ module dmi_icache_model #(
             beat.buffer_line = misses[m].buffer_line;
             beat.first       = misses[m].beats == 0;
             beat.drained     = 1'b0;
-                beat.slot        = id;
+            beat.unmarked    = 1'b0;
+            beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
+            if (misses[m].beats == 0) misses[m].first_beat_cycle = cycle;
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && mark[set][way]) begin
               model_unused++;
               owed_unused++;
               mark[set][way] = 1'b0;
+              beat.unmarked  = 1'b1;
             end
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && valid_array[set][way]) begin
+              beat.ghost_tag_before   = ghost_tag[set][way];
+              beat.ghost_data_before  = ghost_data[set][way];
+              beat.ghost_cycle_before = ghost_cycle[set][way];
               valid_array[set][way]   = 1'b0;
               ghost_tag[set][way]     = tag_array[set][way];
               ghost_data[set][way]    = data_array[set][way];
@@ -1663,8 +1736,6 @@ module dmi_icache_model #(
 
       ar_valid_prev = m_axi_arvalid;
       ar_id_prev    = int'(m_axi_arid);
-      r_fire_prev   = m_axi_rvalid && m_axi_rready;
-      r_id_prev     = int'(m_axi_rid);
     end
     priv_before    = csr_priv;
     pmpcfg_before  = csr_pmpcfg;
@@ -1682,8 +1753,8 @@ module dmi_icache_model #(
       $display("tlm_icache: replacement checked on %0d hits (%0d read before eviction, %0d taken after a retag of their way), %0d allocations (%0d matched to an AR), %0d merges, %0d miss pulses, uncertain: %0d lines, %0d victims, %0d valid victims beside an invalid way",
                hits_checked, hits_before_eviction, hits_after_retag, allocations, allocations_matched, merges, pulses,
                uncertain_lines, uncertain_victims, invalid_passed);
-    $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR",
-             reclaims, reclaims_drained);
+    $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR, %0d with a beat in the lookup cycle",
+             reclaims, reclaims_drained, reclaims_with_beat);
     $display("tlm_icache: %0d stale MSHRs re-armed", rearms);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH

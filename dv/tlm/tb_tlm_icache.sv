@@ -156,6 +156,11 @@ module tb_tlm_icache #(
   int error_permille = 5;
   int prefetch_permille = 0;  // forced prefetches of cacheable code lines
   int arready_pct = 70;
+  int latency_min = 4;
+  int latency_max = 23;
+  int prefetch_latency_extra = 0;  // added to the bursts of forced prefetches
+  int redirect_permille = 15;
+  int reclaim_beat_min = 0;  // reclaims that must take a first beat of the lookup cycle as owed
   int pkt_ready_pct = 80;
   int cycle;
   int version;
@@ -208,6 +213,7 @@ module tb_tlm_icache #(
   } burst_t;
   burst_t bursts[$];
   int beat_index;
+  bit prefetched[logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0]];  // lines of accepted forced prefetches
 
   task automatic l2_cycle();
     int ready[$];
@@ -222,13 +228,22 @@ module tb_tlm_icache #(
     if (m_axi_arvalid && m_axi_arready) begin
       burst.id    = int'(m_axi_arid);
       burst.addr  = m_axi_araddr;
-      burst.due   = cycle + 4 + int'($urandom % 20);
+      burst.due   = cycle + latency_min + int'($urandom % (latency_max - latency_min + 1));
+      if (prefetched.exists(m_axi_araddr[`DMI_PA_W-1:`DMI_LINE_OFF_W])) begin
+        burst.due += prefetch_latency_extra;
+        prefetched.delete(m_axi_araddr[`DMI_PA_W-1:`DMI_LINE_OFF_W]);
+      end
       burst.beat  = 0;
       burst.error = int'($urandom % 1000) < error_permille;
       bursts.push_back(burst);
     end
     m_axi_arready <= int'($urandom % 100) < arready_pct;
-    for (int i = 0; i < bursts.size(); i++) if (bursts[i].due <= cycle) ready.push_back(i);
+    // the bursts of one ID return in the order of their ARs
+    for (int i = 0; i < bursts.size(); i++) begin
+      bit older = 1'b0;
+      for (int j = 0; j < i; j++) older |= bursts[j].id == bursts[i].id;
+      if (bursts[i].due <= cycle && !older) ready.push_back(i);
+    end
     if (ready.size() > 0 && !(m_axi_rvalid && !m_axi_rready) && ($urandom % 4 != 0)) begin
       beat_index = ready[$urandom % ready.size()];
       burst = bursts[beat_index];
@@ -342,6 +357,11 @@ module tb_tlm_icache #(
     void'($value$plusargs("fence_permille=%d", fence_permille));
     void'($value$plusargs("error_permille=%d", error_permille));
     void'($value$plusargs("prefetch_permille=%d", prefetch_permille));
+    void'($value$plusargs("latency_min=%d", latency_min));
+    void'($value$plusargs("latency_max=%d", latency_max));
+    void'($value$plusargs("prefetch_latency_extra=%d", prefetch_latency_extra));
+    void'($value$plusargs("redirect_permille=%d", redirect_permille));
+    void'($value$plusargs("reclaim_beat_min=%d", reclaim_beat_min));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
     for (int i = 0; i < resets; i++) reset_at.push_back(cycles / (resets + 1) * (i + 1));
@@ -411,6 +431,7 @@ module tb_tlm_icache #(
       // A request stays until it is accepted or matched. Its line is one that fetch may ask for,
       // one to four lines ahead of the next block or anywhere.
       if (pf_valid && (pf_accept || pf_match)) begin
+        if (pf_accept) prefetched[pf_line] = 1'b1;
         pf_valid <= 1'b0;
       end else if (!pf_valid && int'($urandom % 1000) < prefetch_permille) begin
         logic [`DMI_VA_W-1:0] target;
@@ -436,7 +457,7 @@ module tb_tlm_icache #(
       ftq_flush_valid <= 1'b0;
       fn_fencei       <= 1'b0;
       roll = int'($urandom % 1000);
-      if (waiting_redirect || roll < 15) begin
+      if (waiting_redirect || roll < redirect_permille) begin
         // backend redirect
         if (waiting_redirect && $urandom % 4 != 0) begin
           ftq_f0_valid <= 1'b0;
@@ -454,7 +475,7 @@ module tb_tlm_icache #(
         ftq_f0_redirect <= 1'b1;
         ftq_f0_ptr      <= (FtqIdxW + 1)'(next_ptr);
         ftq_f0_start    <= next_start;
-      end else if (roll < 15 + fence_permille) begin
+      end else if (roll < redirect_permille + fence_permille) begin
         // fence.i, then fetch waits for the redirect
         flushed = expected;
         flush_before = 1'b1;
@@ -465,7 +486,7 @@ module tb_tlm_icache #(
         ftq_flush_all <= 1'b1;
         ftq_f0_valid  <= 1'b0;
         waiting_redirect = 1'b1;
-      end else if (roll < 23 + fence_permille && delivered_ptr >= 0) begin
+      end else if (roll < redirect_permille + 8 + fence_permille && delivered_ptr >= 0) begin
         // predecode correction of the block last delivered
         expected.delete();
         next_ptr   = (delivered_ptr + 1) % (2 * FtqEntries);
@@ -476,7 +497,7 @@ module tb_tlm_icache #(
         ftq_f0_redirect <= 1'b1;
         ftq_f0_ptr      <= (FtqIdxW + 1)'(next_ptr);
         ftq_f0_start    <= next_start;
-      end else if (roll < 30 + fence_permille && expected.size() > 0) begin
+      end else if (roll < redirect_permille + 15 + fence_permille && expected.size() > 0) begin
         // prediction override of a block in flight, whose successor comes through F0 as usual
         request_t victim;
         victim = expected[$urandom % expected.size()];
@@ -503,14 +524,15 @@ module tb_tlm_icache #(
         && (u_icache.u_tlm_icache.check_replacement == 0
             || (u_icache.u_tlm_icache.hits_checked > 0 && u_icache.u_tlm_icache.allocations_matched > 0))
         && (VARIANT == 0 || prefetch_permille == 0
-            || (u_icache.u_tlm_icache.buffer_hits > 0 && u_icache.u_tlm_icache.moves_started > 0)))
+            || (u_icache.u_tlm_icache.buffer_hits > 0 && u_icache.u_tlm_icache.moves_started > 0))
+        && u_icache.u_tlm_icache.reclaims_with_beat >= reclaim_beat_min)
       $display("PASS tlm_icache: %0d packets compared, %0d hits, %0d allocations matched, 0 mismatches",
                u_icache.u_tlm_icache.packets_compared, u_icache.u_tlm_icache.hits_checked,
                u_icache.u_tlm_icache.allocations_matched);
     else
-      $display("FAIL tlm_icache: %0d packets compared, %0d model mismatches, %0d harness errors",
+      $display("FAIL tlm_icache: %0d packets compared, %0d model mismatches, %0d harness errors, %0d reclaims with a beat in the lookup cycle (at least %0d)",
                u_icache.u_tlm_icache.packets_compared, u_icache.u_tlm_icache.mismatches,
-               harness_errors);
+               harness_errors, u_icache.u_tlm_icache.reclaims_with_beat, reclaim_beat_min);
     $finish;
   end
 
