@@ -31,16 +31,27 @@ other parts sit in their own modules:
        line buffers
    * - ``dmi_ic_events``
      - prefetched marks and the used, late, unused, issued and done pulses
-   * - ``dmi_miss_victim``
+   * - ``dmi_miss_mshr``
+     - MSHR fields, their state decode and next state
+   * - ``dmi_miss_convert`` (in ``dmi_miss_mshr``)
+     - abandon register and the conversion of abandoned demand MSHRs
+   * - ``dmi_miss_ar`` (in ``dmi_miss_mshr``)
+     - AR select and the lock that holds an AR until it is accepted
+   * - ``dmi_miss_alloc``
+     - line match, free and reclaimable MSHRs, demand and prefetch
+       allocation, buffer lines held by records, the lookup record for a
+       dropped lookup and the victims' prefetched marks
+   * - ``dmi_miss_victim`` (in ``dmi_miss_alloc``)
      - ways held by records in flight, victim choice and the PLRU ports
+   * - ``dmi_miss_origin`` (in ``dmi_miss_alloc``)
+     - origin and untouched bits of each MSHR
+   * - ``dmi_miss_beat``
+     - beat buffer, drain of owed beats, and the refill writes to the L1I
+       and the prefetch buffer
+   * - ``dmi_miss_uncached`` (in ``dmi_miss_beat``)
+     - the two uncached line buffers
    * - ``dmi_miss_move``
      - move record of variant B
-   * - ``dmi_miss_convert``
-     - abandon register and the conversion of abandoned demand MSHRs
-   * - ``dmi_miss_origin``
-     - origin and untouched bits of each MSHR
-   * - ``dmi_miss_uncached``
-     - the two uncached line buffers
 
 Fetch pipeline
 --------------

@@ -11,6 +11,10 @@ rtl/icache/dmi_miss_convert.v
 rtl/icache/dmi_miss_move.v
 rtl/icache/dmi_miss_origin.v
 rtl/icache/dmi_miss_uncached.v
+rtl/icache/dmi_miss_ar.v
+rtl/icache/dmi_miss_mshr.v
+rtl/icache/dmi_miss_alloc.v
+rtl/icache/dmi_miss_beat.v
 rtl/icache/dmi_miss.v
 rtl/icache/dmi_ic_fetch_buf.v
 rtl/icache/dmi_ic_park.v

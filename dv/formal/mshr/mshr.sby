@@ -9,8 +9,8 @@ mode prove
 abc pdr
 
 [script]
-variant_f: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal
-variant_b: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal -G VARIANT=1
+variant_f: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss_ar.v dmi_miss_mshr.v dmi_miss_alloc.v dmi_miss_beat.v dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal
+variant_b: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss_ar.v dmi_miss_mshr.v dmi_miss_alloc.v dmi_miss_beat.v dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal -G VARIANT=1
 prep -top mshr_formal
 memory_map
 techmap
@@ -25,6 +25,10 @@ setundef -anyseq
 ../../../rtl/icache/dmi_miss_move.v
 ../../../rtl/icache/dmi_miss_origin.v
 ../../../rtl/icache/dmi_miss_uncached.v
+../../../rtl/icache/dmi_miss_ar.v
+../../../rtl/icache/dmi_miss_mshr.v
+../../../rtl/icache/dmi_miss_alloc.v
+../../../rtl/icache/dmi_miss_beat.v
 ../../../rtl/icache/dmi_miss.v
 ../../../rtl/icache/dmi_ic_plru.v
 ../../../rtl/icache/dmi_ic_beat_buf.v
