@@ -13,8 +13,8 @@ tree PLRU bits (``dmi_ic_plru``) are flops. The miss unit (``dmi_miss``) holds
 the MSHRs, picks victims, drives the AXI4 read port and writes refills through
 a beat buffer (``dmi_ic_beat_buf``).
 
-The F0 to F2 pipeline and the F2 lookup stay in ``dmi_icache`` itself. The
-other parts sit in their own modules:
+``dmi_icache`` itself keeps the redirect read, the registered drop and the
+wiring between its parts, which sit in their own modules:
 
 .. list-table::
    :header-rows: 1
@@ -23,12 +23,22 @@ other parts sit in their own modules:
      - contents
    * - ``dmi_ic_fetch_buf``
      - fetch buffer, its flush search and its read pointer
+   * - ``dmi_ic_pipe``
+     - F0 read, F1 translation, the walk cancel and the F1 and F2 registers
+   * - ``dmi_ic_arrays``
+     - valid bits, tag and data macros with their fetch, probe and fill ports
+   * - ``dmi_ic_f2``
+     - F2 lookup, translation and faults per line, the F2 outcome, the
+       packet, the prefetch buffer uses and the prefetch yield
    * - ``dmi_ic_park``
      - park, wake and abandon of the head block, sticky faults, the
-       registered protection result
+       registered protection result (placed inside ``dmi_ic_f2``)
    * - ``dmi_ic_window``
      - F2 window select from the ways, the prefetch buffer and the uncached
        line buffers
+   * - ``dmi_ic_refill``
+     - the miss unit, the prefetch buffer of variant B and the prefetch
+       events
    * - ``dmi_ic_events``
      - prefetched marks and the used, late, unused, issued and done pulses
    * - ``dmi_miss_victim``

@@ -141,6 +141,15 @@ that stay in flops above 4,096 bits on purpose are named in
 ``DMI_FLOP_ARRAYS``. The check reads the memories that Yosys inferred, so an
 array written as a flat vector is not seen by it.
 
+The paths named below use the L1I hierarchy of the runs that reported them.
+The L1I has since been split into submodules, which moves most of its
+instances one level down. ``u_icache/u_park`` is now
+``u_icache/u_f2/u_park``, the tag, data and valid arrays (``u_tags``,
+``u_data``, ``u_valid``) sit under ``u_icache/u_arrays``, and ``u_miss``,
+``u_events`` and the prefetch buffer sit under ``u_icache/u_refill``. The
+fetch buffer stays at ``u_icache/u_fetch_buf``. ``syn/constraint.sdc`` names
+no instance inside the L1I, so it needs no change.
+
 Results
 -------
 

@@ -412,7 +412,7 @@ module tb_top #(
 `ifndef TB_SELFTEST
   always @(negedge clk) begin
     if (!rst && backend.align_waiting && !s_fence_valid) begin
-      if (backend.align_move ? dut.u_icache.mv_start != 0
+      if (backend.align_move ? dut.u_icache.u_refill.mv_start != 0
                              : (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0))
         backend.raise_aligned_fence();
     end
@@ -423,7 +423,7 @@ module tb_top #(
     int most;
     if (!rst && s_fence_valid && s_fence_ready && s_fence_kind == 0) begin
       if (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0) fence_refill_starts++;
-      if (dut.u_icache.mv_start != 0) fence_move_starts++;
+      if (dut.u_icache.u_refill.mv_start != 0) fence_move_starts++;
       // the code runs untranslated here, so the set is the physical line's low 8 bits
       per_set.delete();
       most = 0;

@@ -16,4 +16,8 @@ rtl/icache/dmi_ic_fetch_buf.v
 rtl/icache/dmi_ic_park.v
 rtl/icache/dmi_ic_window.v
 rtl/icache/dmi_ic_events.v
+rtl/icache/dmi_ic_arrays.v
+rtl/icache/dmi_ic_pipe.v
+rtl/icache/dmi_ic_f2.v
+rtl/icache/dmi_ic_refill.v
 rtl/icache/dmi_icache.v

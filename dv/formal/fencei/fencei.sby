@@ -21,10 +21,10 @@ cover_f: smtbmc yices
 cover_b: smtbmc yices
 
 [script]
-variant_f: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_icache.v fencei_formal.sv --top fencei_formal
-cover_f: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_icache.v fencei_formal.sv --top fencei_formal
-variant_b: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_icache.v fencei_formal.sv --top fencei_formal -G VARIANT=1
-cover_b: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_icache.v fencei_formal.sv --top fencei_formal -G VARIANT=1
+variant_f: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_ic_arrays.v dmi_ic_pipe.v dmi_ic_f2.v dmi_ic_refill.v dmi_icache.v fencei_formal.sv --top fencei_formal
+cover_f: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_ic_arrays.v dmi_ic_pipe.v dmi_ic_f2.v dmi_ic_refill.v dmi_icache.v fencei_formal.sv --top fencei_formal
+variant_b: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_ic_arrays.v dmi_ic_pipe.v dmi_ic_f2.v dmi_ic_refill.v dmi_icache.v fencei_formal.sv --top fencei_formal -G VARIANT=1
+cover_b: read_slang -DSYNTHESIS -I. dmi_defs.vh fencei_arrays.sv dmi_ic_valid.v dmi_ic_tags.v dmi_ic_data.v dmi_ic_plru.v dmi_ic_beat_buf.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_pf_buffer.v dmi_event_backlog.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_ic_arrays.v dmi_ic_pipe.v dmi_ic_f2.v dmi_ic_refill.v dmi_icache.v fencei_formal.sv --top fencei_formal -G VARIANT=1
 prep -top fencei_formal
 memory_map
 opt -fast
@@ -50,6 +50,10 @@ setundef -anyseq
 ../../../rtl/icache/dmi_ic_park.v
 ../../../rtl/icache/dmi_ic_window.v
 ../../../rtl/icache/dmi_ic_events.v
+../../../rtl/icache/dmi_ic_arrays.v
+../../../rtl/icache/dmi_ic_pipe.v
+../../../rtl/icache/dmi_ic_f2.v
+../../../rtl/icache/dmi_ic_refill.v
 ../../../rtl/icache/dmi_icache.v
 fencei_arrays.sv
 fencei_formal.sv

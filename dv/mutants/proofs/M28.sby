@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I. -G FTQ_ENTRIES=8 -G FTQ_IDX_W=3 -G MSHR_COUNT=4 -G PF_MSHR_CAP=2 dmi_defs.vh dmi_ram_1rw.v dmi_ram_1r1w.v dmi_pmp_check.v dmi_pma_check.v dmi_ic_plru.v dmi_ic_valid.v dmi_ic_beat_buf.v dmi_ic_data.v dmi_ic_tags.v dmi_ic_mark.v dmi_event_backlog.v dmi_pf_buffer.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_icache.v M28_check.sv --top dmi_icache
+read_slang -DSYNTHESIS -I. -G FTQ_ENTRIES=8 -G FTQ_IDX_W=3 -G MSHR_COUNT=4 -G PF_MSHR_CAP=2 dmi_defs.vh dmi_ram_1rw.v dmi_ram_1r1w.v dmi_pmp_check.v dmi_pma_check.v dmi_ic_plru.v dmi_ic_valid.v dmi_ic_beat_buf.v dmi_ic_data.v dmi_ic_tags.v dmi_ic_mark.v dmi_event_backlog.v dmi_pf_buffer.v dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss.v dmi_ic_fetch_buf.v dmi_ic_park.v dmi_ic_window.v dmi_ic_events.v dmi_ic_arrays.v dmi_ic_pipe.v dmi_ic_f2.v dmi_ic_refill.v dmi_icache.v M28_check.sv --top dmi_icache
 prep -top dmi_icache
 
 [files]
@@ -33,5 +33,9 @@ prep -top dmi_icache
 ../../../build/mutants/M28/rtl/icache/dmi_ic_park.v
 ../../../rtl/icache/dmi_ic_window.v
 ../../../rtl/icache/dmi_ic_events.v
+../../../rtl/icache/dmi_ic_arrays.v
+../../../rtl/icache/dmi_ic_pipe.v
+../../../rtl/icache/dmi_ic_f2.v
+../../../rtl/icache/dmi_ic_refill.v
 ../../../rtl/icache/dmi_icache.v
 M28_check.sv

@@ -1,0 +1,280 @@
+// F0 read, F1 translation and the F1 and F2 pipeline registers of the L1I.
+`include "dmi_defs.vh"
+
+module dmi_ic_pipe #(
+    parameter FTQ_ENTRIES = 64,
+    parameter FTQ_IDX_W   = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // FETCH REQUESTS
+    input wire [  FTQ_IDX_W:0] ftq_f0_ptr,
+    input wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+    input wire                 s_redirect_valid,
+    input wire [`DMI_VA_W-1:0] s_redirect_target,
+    input wire                 redirect_read,
+    input wire                 redirect_take,
+
+    // FLUSHES
+    input wire               ftq_flush_all,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
+    input wire               fn_fencei,
+    input wire               flush_all_reg,
+    input wire               fencei_reg,
+
+    // FETCH BUFFER
+    input  wire                 push,
+    input  wire                 unread,
+    input  wire                 read_flushed,
+    input  wire [  FTQ_IDX_W:0] buffer_ptr,
+    input  wire [`DMI_VA_W-1:0] buffer_start,
+    output wire                 normal_read,
+
+    // ARRAY READ
+    output wire                                   read_en,
+    output wire [                  `DMI_VA_W-1:0] read_start,
+    output wire [                 `DMI_SET_W-1:0] read_set,
+    output wire [                 `DMI_SET_W-1:0] read_set_next,
+    input  wire [                  `DMI_WAYS-1:0] read_valid_a,
+    input  wire [                  `DMI_WAYS-1:0] read_valid_b,
+    input  wire [       `DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
+    input  wire [       `DMI_WAYS*`DMI_TAG_W-1:0] odd_tags,
+    input  wire [`DMI_WAYS*`DMI_BLOCK_DATA_W-1:0] way_window,
+
+    // FILL
+    input wire                  fill_busy,
+    input wire                  fill_valid_clr,
+    input wire                  fill_valid_set,
+    input wire [`DMI_SET_W-1:0] fill_set,
+    input wire [`DMI_WAY_W-1:0] fill_way,
+
+    // ITLB FETCH LOOKUPS
+    output wire [               1:0] ic_tlb_valid,
+    output wire [   2*`DMI_VA_W-1:0] ic_tlb_vaddr,
+    output wire                      ic_tlb_cancel,
+    input  wire [               1:0] tlb_hit,
+    input  wire [  2*`DMI_PPN_W-1:0] tlb_ppn,
+    input  wire [2*`DMI_FAULT_W-1:0] tlb_fault,
+    input  wire                      tlb_walk_done,
+    output reg                       looked_up_reg,
+
+    // F2 OUTCOME
+    input  wire [`DMI_SET_W-1:0] f2_set_lo,
+    input  wire [`DMI_SET_W-1:0] f2_set_hi,
+    input  wire                  f2_cross_line,
+    input  wire                  f2_cut,
+    input  wire                  f2_flushed,
+    input  wire                  f2_park,
+    input  wire                  pkt_fire,
+    input  wire                  dl_pkt_ready,
+    input  wire                  park_active_reg,
+    output wire                  park_held,
+
+    // F1 REGISTERS
+    output wire                   f1_adv,
+    output reg                    f1_valid_reg,
+    output reg  [    FTQ_IDX_W:0] f1_ptr_reg,
+    output reg  [  `DMI_VA_W-1:0] f1_start_reg,
+    output reg  [2*`DMI_WAYS-1:0] f1_lines_valid_reg,  // both sets, sampled with the macro read
+
+    // F2 REGISTERS
+    output reg                                   f2_valid_reg,
+    output reg [                    FTQ_IDX_W:0] f2_ptr_reg,
+    output reg [                  `DMI_VA_W-1:0] f2_start_reg,
+    output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
+    output reg                                   f2_walk_seen_reg,
+    output reg                                   f2_dirty_reg,
+    output reg [                2*`DMI_WAYS-1:0] f2_retag_reg,
+    output reg [                            1:0] f2_tlb_hit_reg,
+    output reg [               2*`DMI_PPN_W-1:0] f2_tlb_ppn_reg,
+    output reg [             2*`DMI_FAULT_W-1:0] f2_tlb_fault_reg,
+    output reg [       `DMI_WAYS*`DMI_TAG_W-1:0] f2_even_tags_reg,
+    output reg [       `DMI_WAYS*`DMI_TAG_W-1:0] f2_odd_tags_reg,
+    output reg [`DMI_WAYS*`DMI_BLOCK_DATA_W-1:0] f2_window_reg
+);
+
+  localparam PTR_W = FTQ_IDX_W + 1;
+  localparam VA_W = `DMI_VA_W;
+  localparam SET_W = `DMI_SET_W;
+  localparam WAYS = `DMI_WAYS;
+
+  // A pointer is younger than the flush pointer when the flush index is below
+  // its own index, inverted when the wrap bits differ. The mask of lower
+  // indices is decoded from the pointer register, so the late flush pointer
+  // only selects a bit of it.
+  function [FTQ_ENTRIES-1:0] below;
+    input [FTQ_IDX_W-1:0] index;
+    begin
+      below = ~({FTQ_ENTRIES{1'b1}} << index);
+    end
+  endfunction
+
+  function flushed_by;
+    input [FTQ_ENTRIES-1:0] below_ptr;
+    input wrap;
+    input flush_valid;
+    input [PTR_W-1:0] flush_ptr;
+    begin
+      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
+    end
+  endfunction
+
+  // PIPELINE REGISTERS
+  reg f1_walk_seen_reg;
+  reg f1_dirty_reg;
+  reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
+
+  // F0 READ
+  // F1 leaves in every cycle with room, so the macros may be read whenever
+  // there is room, and only the blocks taken into F1 wait on the flushes. A
+  // park that the registered flush drops holds no read back.
+  wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
+  assign park_held = park_active_reg && !flush_all_reg;
+  wire read_open = !fn_fencei && !park_held && f1_room && !fill_busy;
+  // A read goes ahead in the cycle of an override's flush, which names only
+  // older blocks than the one F0 takes from the port, unless the buffer entry
+  // it would read is one of those flushed.
+  assign normal_read = !redirect_read && !ftq_flush_all && !read_flushed && read_open &&
+      (unread || push);
+  assign read_en = redirect_read || read_open;
+  wire f1_load = redirect_read || normal_read;
+  wire from_port = redirect_read || !unread;
+  wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
+  assign read_start = from_port ? port_start : buffer_start;
+  wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
+  assign read_set = read_start[13:6];
+  assign read_set_next = read_set + 1'b1;
+
+  // F1 TRANSLATION
+  wire f1_cross_page = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0) && (&f1_start_reg[11:6]);
+  wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
+
+  // A block that the flush names starts no walk
+  wire f1_named = flushed_by(
+      below(f1_ptr_reg[FTQ_IDX_W-1:0]), f1_ptr_reg[FTQ_IDX_W], ftq_partial_flush, ftq_partial_flush_ptr
+  );
+  wire f1_lookup = f1_valid_reg && !f1_named && !rst;
+
+  assign ic_tlb_valid = {f1_lookup && f1_cross_page, f1_lookup};
+  assign ic_tlb_vaddr = {f1_next_page, f1_start_reg};
+
+  // WALK CANCEL
+  // A walk set up by an F1 lookup reaches the port one cycle later, together
+  // with the registered flushes of the lookup's cycle (the override's partial
+  // flush, the flush of everything and fence.i), so the ITLB withdraws it
+  // then if they drop the block. A predecode correction in the withdrawal
+  // cycle withdraws it too. The terms are registers, or the partial flush,
+  // which comes from D2's and the FTQ's registers, so none waits on the
+  // redirect port.
+  reg [PTR_W-1:0] looked_up_ptr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      looked_up_reg <= 1'b0;
+    end else begin
+      looked_up_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    looked_up_ptr_reg <= f1_ptr_reg;
+  end
+
+  assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || flushed_by(
+      below(
+          looked_up_ptr_reg[FTQ_IDX_W-1:0]
+      ),
+      looked_up_ptr_reg[FTQ_IDX_W],
+      ftq_partial_flush,
+      ftq_partial_flush_ptr
+  ));
+
+  // F2's registers take F1's block without the redirect terms, which reach
+  // only the valid bits.
+  wire f1_cut = fn_fencei || f1_named;
+  wire f1_flushed = f1_cut || ftq_flush_all || redirect_take;
+  wire f2_free = !f2_valid_reg || pkt_fire || f2_cut;
+  assign f1_adv = f1_valid_reg && !f1_cut && !f2_park && f2_free;
+
+  // a line becoming valid in a set that a block in flight has sampled
+  wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
+  wire f1_cross_line = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0);
+  wire f1_snoop = fill_valid_set && ((fill_set == f1_set) ||
+                                     (f1_cross_line && (fill_set == f1_set + 1'b1)));
+  wire f2_snoop = fill_valid_set && ((fill_set == f2_set_lo) ||
+                                     (f2_cross_line && (fill_set == f2_set_hi)));
+
+  // a way retagged in a set that a block in flight has sampled
+  wire [WAYS-1:0] fill_way_bit = {{(WAYS - 1) {1'b0}}, fill_valid_clr} << fill_way;
+  wire [2*WAYS-1:0] f1_retag = {
+    fill_way_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_way_bit & {WAYS{fill_set == f1_set}}
+  };
+  wire [2*WAYS-1:0] f2_retag = {
+    fill_way_bit & {WAYS{fill_set == f2_set_hi}}, fill_way_bit & {WAYS{fill_set == f2_set_lo}}
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f1_walk_seen_reg <= 1'b0;
+      f1_dirty_reg <= 1'b0;
+      f1_retag_reg <= {2 * WAYS{1'b0}};
+    end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
+      f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
+      f1_walk_seen_reg <= 1'b0;
+      f1_dirty_reg <= 1'b0;
+      f1_retag_reg <= {2 * WAYS{1'b0}};
+    end else begin
+      f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
+      f1_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f1_retag_reg <= f1_retag_reg | f1_retag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      f1_ptr_reg <= read_ptr;
+      f1_start_reg <= read_start;
+      // A read launched with fence.i sees the valid bits before the clear
+      f1_lines_valid_reg <= fn_fencei ? {2 * WAYS{1'b0}} : {read_valid_b, read_valid_a};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f2_valid_reg <= 1'b0;
+      f2_walk_seen_reg <= 1'b0;
+      f2_dirty_reg <= 1'b0;
+      f2_retag_reg <= {2 * WAYS{1'b0}};
+    end else if (f1_adv) begin
+      f2_valid_reg <= !(ftq_flush_all || redirect_take);
+      f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f2_retag_reg <= f1_retag_reg | f1_retag;
+    end else begin
+      if (pkt_fire || f2_flushed || f2_park) begin
+        f2_valid_reg <= 1'b0;
+      end
+      f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f2_dirty_reg || f2_snoop;
+      f2_retag_reg <= f2_retag_reg | f2_retag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_adv) begin
+      f2_ptr_reg <= f1_ptr_reg;
+      f2_start_reg <= f1_start_reg;
+      f2_lines_valid_reg <= f1_lines_valid_reg;
+      f2_tlb_hit_reg <= tlb_hit;
+      f2_tlb_ppn_reg <= tlb_ppn;
+      f2_tlb_fault_reg <= tlb_fault;
+      f2_even_tags_reg <= even_tags;
+      f2_odd_tags_reg <= odd_tags;
+      f2_window_reg <= way_window;
+    end
+  end
+
+endmodule
