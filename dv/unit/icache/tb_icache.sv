@@ -733,9 +733,9 @@ module tb_icache #(
 
   always @(posedge clk) begin
     if (!rst) begin
-      buffer_uses += int'(dut.pb_first_use[0]) + int'(dut.pb_first_use[1]);
-      buffer_unused += int'(dut.pb_unused_count);
-      if (dut.mv_start) moves++;
+      buffer_uses += int'(dut.u_refill.pb_first_use[0]) + int'(dut.u_refill.pb_first_use[1]);
+      buffer_unused += int'(dut.u_refill.pb_unused_count);
+      if (dut.u_refill.mv_start) moves++;
       if (fn_fencei && dut.move_live) stale_moves++;
     end
   end
@@ -891,8 +891,8 @@ module tb_icache #(
       foreach (pending[i]) pending[i].active = 1'b0;
     end else begin
       for (int i = 0; i < MSHR_COUNT; i++)
-        if (dut.u_miss.reclaim_now[i]) begin
-          if (dut.u_miss.data_st[i]) reclaims_after_ar++;
+        if (dut.u_refill.u_miss.reclaim_now[i]) begin
+          if (dut.u_refill.u_miss.data_st[i]) reclaims_after_ar++;
           else reclaims_before_ar++;
         end
       for (int i = 0; i < MSHR_COUNT; i++) begin
@@ -915,12 +915,12 @@ module tb_icache #(
               fail($sformatf("demand AR on ID %0d came %0d cycles after detection", i, adjusted));
             end
             pending[i].active = 1'b0;
-          end else if (!dut.u_miss.demand_reg[i]) begin
+          end else if (!dut.u_refill.u_miss.demand_reg[i]) begin
             // abandoned by a redirect, so the MSHR is a prefetch now
             abandoned_ars++;
             pending[i].active = 1'b0;
           end else if (m_axi_arvalid && int'(m_axi_arid) != i &&
-                       (!m_axi_arready || dut.u_miss.demand_reg[m_axi_arid])) begin
+                       (!m_axi_arready || dut.u_refill.u_miss.demand_reg[m_axi_arid])) begin
             // an earlier AR holds the channel, or an older demand AR goes first
             pending[i].blocked++;
           end
@@ -1026,7 +1026,7 @@ module tb_icache #(
     do begin
       @(posedge clk);
       waited++;
-    end while (!dut.pf_req_accept && waited < 2000);
+    end while (!dut.u_refill.pf_req_accept && waited < 2000);
     if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
     @(negedge clk);
     pf_valid = 1'b0;
@@ -1326,7 +1326,7 @@ module tb_icache #(
     pf_set   = set_of(code);
     pf_valid = 1'b1;
     @(posedge clk);
-    if (dut.pf_req_accept)
+    if (dut.u_refill.pf_req_accept)
       fail("probe_beside_demand: prefetch allocated beside a demand allocation");
     @(negedge clk);
     pf_valid = 1'b0;
@@ -1456,9 +1456,9 @@ module tb_icache #(
       move_fence_armed <= 1'b0;
       move_fence_countdown = -1;
     end else if (move_fence_armed) begin
-      if (move_fence_countdown < 0 && dut.u_miss.fill_move && dut.u_miss.fill_data_we)
+      if (move_fence_countdown < 0 && dut.u_refill.u_miss.fill_move && dut.u_refill.u_miss.fill_data_we)
         move_fence_countdown = move_fence_offset;
-      if (dut.u_miss.fill_move && dut.u_miss.fill_data_we) move_writes_seen++;
+      if (dut.u_refill.u_miss.fill_move && dut.u_refill.u_miss.fill_data_we) move_writes_seen++;
       if (move_fence_countdown == 0) begin
         // the code is rewritten before the fence, as the backend's store would be
         // Driven at the falling edge, so that the cache samples it in this cycle. The FTQ
@@ -1527,8 +1527,8 @@ module tb_icache #(
       same_fence_armed <= 1'b0;
     end else if (same_fence_armed && !fn_fencei) begin
       if (same_fence_kind == 0 ? (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line)
-        : same_fence_kind == 1 ? (dut.mv_start != 1'b0)
-        : (pf_valid && pf_line == same_fence_line && dut.pf_req_accept)) begin
+        : same_fence_kind == 1 ? (dut.u_refill.mv_start != 1'b0)
+        : (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept)) begin
         // the code is rewritten before the fence, as the backend's store would be
         fence_lines.push_back(same_fence_line);
         fn_fencei = 1'b1;
@@ -1543,8 +1543,8 @@ module tb_icache #(
   always @(posedge clk) begin
     if (!rst && fn_fencei) begin
       if (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line) same_fence_starts[0]++;
-      if (dut.mv_start) same_fence_starts[1]++;
-      if (pf_valid && pf_line == same_fence_line && dut.pf_req_accept) same_fence_starts[2]++;
+      if (dut.u_refill.mv_start) same_fence_starts[1]++;
+      if (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept) same_fence_starts[2]++;
     end
   end
 
@@ -1760,14 +1760,14 @@ module tb_icache #(
 
   always @(posedge clk) begin
     if (!rst) begin
-      retagged_uses += int'(dut.pkt_fire && (dut.retag_lo || dut.retag_hi));
+      retagged_uses += int'(dut.pkt_fire && (dut.u_f2.retag_lo || dut.u_f2.retag_hi));
       pf_used_pulses += longint'(dut.ic_pf_used);
       pf_unused_pulses += longint'(dut.ic_pf_unused);
     end
   end
 
   always @(negedge clk) begin
-    if (hold_after_move && dut.mv_start) begin
+    if (hold_after_move && dut.u_refill.mv_start) begin
       force_ready = 1'b0;
       hold_after_move = 1'b0;
     end
@@ -1888,7 +1888,7 @@ module tb_icache #(
           pf_set  <= set_of(va);
         end
       end
-      if (pf_valid && (dut.pf_req_accept || dut.pf_match)) pf_valid <= 1'b0;
+      if (pf_valid && (dut.u_refill.pf_req_accept || dut.pf_match)) pf_valid <= 1'b0;
       if (fn_fencei == 1'b0 && $urandom_range(999) < 1) begin
         logic [63:0] va = random_target();
         if (page_of(va) >= 0 && page_of(va) < 16) fence_lines.push_back(pa_of(va) >> 6);

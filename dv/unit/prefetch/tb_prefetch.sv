@@ -824,7 +824,7 @@ module tb_prefetch #(
         foreach (filter[i])
           if (filter[i] == pf_line)
             fail($sformatf("prefetch request for line %h, which the filter holds", {pf_line, 6'd0}));
-        if (pf_accept && u_ic.u_miss.lk_fire && u_ic.u_miss.lk_alloc != 2'b00)
+        if (pf_accept && u_ic.u_refill.u_miss.lk_fire && u_ic.u_refill.u_miss.lk_alloc != 2'b00)
           fail("prefetch accepted in a cycle with a demand allocation");
         if (pf_accept && pf_match) fail("pf_accept and pf_match together");
         if (pf_accept) begin
@@ -992,7 +992,7 @@ module tb_prefetch #(
 
   task automatic wait_quiet(input string phase, input int limit = 20000);
     int waited = 0;
-    while (waited < limit && (bursts.size() != 0 || u_ic.u_miss.mshr_live != 0 ||
+    while (waited < limit && (bursts.size() != 0 || u_ic.u_refill.u_miss.mshr_live != 0 ||
                               ftq_f0_valid || redirect_pending || redirect_cycle || override_pending ||
                               ((plan.size() != 0 || ptr_diff(ftq_predict_ptr, ftq_fetch_ptr) > 0) &&
                                fetch_limit > 0))) begin
@@ -1140,8 +1140,8 @@ module tb_prefetch #(
       // Abandoned demand misses join the prefetch class past the cap, so the
       // cap holds for the engine's own MSHRs that no demand has merged into
       for (int i = 0; i < MSHR_COUNT; i++)
-        if (u_ic.u_miss.mshr_live[i] && u_ic.u_miss.mshr_prefetch[i] &&
-            u_ic.u_miss.untouched_reg[i])
+        if (u_ic.u_refill.u_miss.mshr_live[i] && u_ic.u_refill.u_miss.mshr_prefetch[i] &&
+            u_ic.u_refill.u_miss.untouched_reg[i])
           live_pf++;
       if (live_pf > PF_MSHR_CAP) fail($sformatf("%0d live prefetch MSHRs", live_pf));
       if (live_pf == PF_MSHR_CAP) cap_cycles++;
@@ -1155,7 +1155,7 @@ module tb_prefetch #(
                              int'(cycle) - pending_alloc[i]));
             end
             pending_alloc[i] = -1;
-          end else if (u_ic.u_miss.mshr_prefetch[i]) begin
+          end else if (u_ic.u_refill.u_miss.mshr_prefetch[i]) begin
             pending_alloc[i] = -1;
           end else if (m_axi_arvalid && !m_axi_arready) begin
             pending_alloc[i]++;  // behind an AR that waits for ARREADY
@@ -1163,12 +1163,12 @@ module tb_prefetch #(
         end
       end
       // a denied line frees its MSHR without an AR
-      if (u_ic.u_miss.lk_fire)
+      if (u_ic.u_refill.u_miss.lk_fire)
         for (int k = 0; k < 2; k++) begin
           logic [LINE_W-1:0] line;
-          line = u_ic.u_miss.lk_line[k*LINE_W+:LINE_W];
-          if (u_ic.u_miss.lk_alloc[k] && line[LINE_W-1:6] != DENY_PPN && line[LINE_W-1:6] != NOEXEC_PPN)
-            pending_alloc[u_ic.u_miss.lk_idx[k*IDX_W+:IDX_W]] = int'(cycle);
+          line = u_ic.u_refill.u_miss.lk_line[k*LINE_W+:LINE_W];
+          if (u_ic.u_refill.u_miss.lk_alloc[k] && line[LINE_W-1:6] != DENY_PPN && line[LINE_W-1:6] != NOEXEC_PPN)
+            pending_alloc[u_ic.u_refill.u_miss.lk_idx[k*IDX_W+:IDX_W]] = int'(cycle);
         end
     end
   end
@@ -1289,7 +1289,7 @@ module tb_prefetch #(
     redirect_path(code, 16);
     step(30);
     @(negedge clk);
-    if ((u_ic.u_miss.mshr_live & u_ic.u_miss.mshr_prefetch) == 0) fail("fence.i: no prefetch in flight");
+    if ((u_ic.u_refill.u_miss.mshr_live & u_ic.u_refill.u_miss.mshr_prefetch) == 0) fail("fence.i: no prefetch in flight");
     fn_fencei = 1'b1;
     for (int i = 0; i < 16; i++) begin
       logic [LINE_W-1:0] line = line_of(code + 64'(32 * i));
@@ -1314,7 +1314,7 @@ module tb_prefetch #(
     redirect_path(code, 40);
     step(20);
     @(negedge clk);
-    if ((u_ic.u_miss.mshr_live & u_ic.u_miss.mshr_prefetch) == 0) fail("sfence.vma: no prefetch in flight");
+    if ((u_ic.u_refill.u_miss.mshr_live & u_ic.u_refill.u_miss.mshr_prefetch) == 0) fail("sfence.vma: no prefetch in flight");
     fn_sfence_valid = 1'b1;
     @(negedge clk);
     fn_sfence_valid = 1'b0;
