@@ -564,6 +564,12 @@ writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
 that cycle. A beat with an error response writes no data.
 
+The redirect read holds back only the write enables. The tag written is
+chosen by whether the head beat is an L1I write (the beat's tag) or not (the
+move's tag), which comes from registers, so the tag macros' write data does
+not wait on the redirect port. In a cycle with a tag write enable this is the
+tag that the beat or move writes.
+
 The valid bit clear and set of a beat are registered and written into the bit
 array in the next cycle, because the beat's write enable comes late from the
 redirect check. Every read of the valid bits (F0 and the probe) applies the

@@ -157,8 +157,10 @@ module dmi_miss_beat #(
   assign fill_way = mv_go ? mv_way_reg : way_reg[head_id*WAY_W+:WAY_W];
   assign fill_half = mv_go ? mv_half_reg : crit_reg[head_id] ^ beat_reg[head_id];
   assign fill_data = mv_go ? mv_data : head_beat[`DMI_AXI_DATA_W-1:0];
-  assign fill_tag = mv_go ? mv_line_reg[LINE_W-1-:`DMI_TAG_W] :
-      line_reg[head_id*LINE_W+LINE_W-1-:`DMI_TAG_W];
+  // The tag is chosen by whose turn it is, without the redirect read, so
+  // that the read holds back only the write enable.
+  assign fill_tag = wr_macro ? line_reg[head_id*LINE_W+LINE_W-1-:`DMI_TAG_W] :
+      mv_line_reg[LINE_W-1-:`DMI_TAG_W];
   assign fill_valid_clr = fill_tag_we;
   assign fill_valid_set = ((beat_macro && !wr_first && !wr_err_all) || (mv_go && mv_half_reg)) &&
       !fencei;
