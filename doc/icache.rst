@@ -13,8 +13,8 @@ tree PLRU bits (``dmi_ic_plru``) are flops. The miss unit (``dmi_miss``) holds
 the MSHRs, picks victims, drives the AXI4 read port and writes refills through
 a beat buffer (``dmi_ic_beat_buf``).
 
-The F0 to F2 pipeline and the F2 lookup stay in ``dmi_icache`` itself. The
-other parts sit in their own modules:
+``dmi_icache`` itself keeps the redirect read, the registered drop and the
+wiring between its parts, which sit in their own modules:
 
 .. list-table::
    :header-rows: 1
@@ -23,24 +23,45 @@ other parts sit in their own modules:
      - contents
    * - ``dmi_ic_fetch_buf``
      - fetch buffer, its flush search and its read pointer
+   * - ``dmi_ic_pipe``
+     - F0 read, F1 translation, the walk cancel and the F1 and F2 registers
+   * - ``dmi_ic_arrays``
+     - valid bits, tag and data macros with their fetch, probe and fill ports
+   * - ``dmi_ic_f2``
+     - F2 lookup, translation and faults per line, the F2 outcome, the
+       packet, the prefetch buffer uses and the prefetch yield
    * - ``dmi_ic_park``
      - park, wake and abandon of the head block, sticky faults, the
-       registered protection result
+       registered protection result (placed inside ``dmi_ic_f2``)
    * - ``dmi_ic_window``
      - F2 window select from the ways, the prefetch buffer and the uncached
        line buffers
+   * - ``dmi_ic_refill``
+     - the miss unit, the prefetch buffer of variant B and the prefetch
+       events
    * - ``dmi_ic_events``
      - prefetched marks and the used, late, unused, issued and done pulses
-   * - ``dmi_miss_victim``
+   * - ``dmi_miss_mshr``
+     - MSHR fields, their state decode and next state
+   * - ``dmi_miss_convert`` (in ``dmi_miss_mshr``)
+     - abandon register and the conversion of abandoned demand MSHRs
+   * - ``dmi_miss_ar`` (in ``dmi_miss_mshr``)
+     - AR select and the lock that holds an AR until it is accepted
+   * - ``dmi_miss_alloc``
+     - line match, free and reclaimable MSHRs, demand and prefetch
+       allocation, buffer lines held by records, the lookup record for a
+       dropped lookup and the victims' prefetched marks
+   * - ``dmi_miss_victim`` (in ``dmi_miss_alloc``)
      - ways held by records in flight, victim choice and the PLRU ports
+   * - ``dmi_miss_origin`` (in ``dmi_miss_alloc``)
+     - origin and untouched bits of each MSHR
+   * - ``dmi_miss_beat``
+     - beat buffer, drain of owed beats, and the refill writes to the L1I
+       and the prefetch buffer
+   * - ``dmi_miss_uncached`` (in ``dmi_miss_beat``)
+     - the two uncached line buffers
    * - ``dmi_miss_move``
      - move record of variant B
-   * - ``dmi_miss_convert``
-     - abandon register and the conversion of abandoned demand MSHRs
-   * - ``dmi_miss_origin``
-     - origin and untouched bits of each MSHR
-   * - ``dmi_miss_uncached``
-     - the two uncached line buffers
 
 Fetch pipeline
 --------------
@@ -542,6 +563,12 @@ first beat writes the tag (both copies), clears the victim's valid bit and
 writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
 that cycle. A beat with an error response writes no data.
+
+The redirect read holds back only the write enables. The tag written is
+chosen by whether the head beat is an L1I write (the beat's tag) or not (the
+move's tag), which comes from registers, so the tag macros' write data does
+not wait on the redirect port. In a cycle with a tag write enable this is the
+tag that the beat or move writes.
 
 The valid bit clear and set of a beat are registered and written into the bit
 array in the next cycle, because the beat's write enable comes late from the

@@ -11,9 +11,17 @@ rtl/icache/dmi_miss_convert.v
 rtl/icache/dmi_miss_move.v
 rtl/icache/dmi_miss_origin.v
 rtl/icache/dmi_miss_uncached.v
+rtl/icache/dmi_miss_ar.v
+rtl/icache/dmi_miss_mshr.v
+rtl/icache/dmi_miss_alloc.v
+rtl/icache/dmi_miss_beat.v
 rtl/icache/dmi_miss.v
 rtl/icache/dmi_ic_fetch_buf.v
 rtl/icache/dmi_ic_park.v
 rtl/icache/dmi_ic_window.v
 rtl/icache/dmi_ic_events.v
+rtl/icache/dmi_ic_arrays.v
+rtl/icache/dmi_ic_pipe.v
+rtl/icache/dmi_ic_f2.v
+rtl/icache/dmi_ic_refill.v
 rtl/icache/dmi_icache.v
