@@ -293,7 +293,7 @@ defines it:
    * - ``pf_valid`` and ``pf_accept``
      - the line must not be valid in its set; allocate a record marked as the engine's, choose and touch its victim, count one issued
    * - demand merge into an engine record that no demand merged before
-     - count one late and mark the record merged; a merge needs a record that is not stale and is still receiving data in the lookup cycle, and a line that finds a move or a finished record waits
+     - count one late and mark the record merged; a merge needs a record that is not stale and is still receiving data in the lookup cycle, and a line that finds a move or a finished record waits; a line that F2 found valid in another L1I way hit and does not merge
    * - last R beat of an engine record that no demand merged into
      - set the mark of the way it fills
    * - packet handshake, line taken from a marked way (a PMP or PMA deny included)
@@ -318,7 +318,10 @@ the prefetch port has these ports. ``tb_prefetch`` and ``tb_icache`` build the
 model with it, and the ``tlm_icache`` tests, which drive no prefetch, build it
 without. ``tb_icache`` forces prefetches of lines that the L1I may hold, so
 its runs pass ``+tlm_icache_forced_prefetch=1``, which stops the model from
-requiring that an accepted prefetch misses the L1I.
+requiring that an accepted prefetch misses the L1I. In variant B such a
+prefetch fills a buffer line while the L1I still holds the line, and a demand
+lookup of that line hits the L1I copy, so the model checks for that copy
+before it merges the line into the record.
 
 Replacement can be left out at run time with ``+tlm_icache_replacement=0``.
 Bytes are then compared with the latest fill of the line, whichever way holds
@@ -587,13 +590,17 @@ and 3 also pass.
 ``tlm_icache_reclaim`` (seed 1) compared 346 packets with no mismatch. Demand
 lookups reclaimed 310 MSHRs, all after their AR, and 6 of them took a first
 beat of the lookup cycle as owed, so the L1I follows the reclaim rule of the
-AXI4 read port in that case. Seeds 1 to 12 were run: ten passed with 1 to 6
-such reclaims each, and seeds 5 and 10 stopped on a ``PF_LATE`` count (the
-model counted one late merge more than the L1I reported within 8 cycles),
-which was not traced. The earlier model, which left out a candidate with an R
-beat in the lookup cycle, kept a dropped lookup's re-arm and held a buffer line
-only for a packet, stopped on an MSHR index or AXI ID check at each of seeds 1
-to 8.
+AXI4 read port in that case. Seeds 1 to 12 pass with 1 to 6 such reclaims
+each. Seeds 5 and 10 used to stop on a ``PF_LATE`` count, one late merge more
+in the model than in the L1I. In both, one line of a block that crossed a
+line was valid in the L1I while a forced prefetch of it was filling a buffer
+line. The L1I hit the copy, as the lookup rules of the L1I note give for a
+line that is not missing, and the model merged the line into the prefetch and
+counted it late. The model now finds exactly one such line at each of the two
+seeds and none at the other ten. The earlier model, which left out a candidate
+with an R beat in the lookup cycle, kept a dropped lookup's re-arm and held a
+buffer line only for a packet, stopped on an MSHR index or AXI ID check at
+each of seeds 1 to 8.
 
 Bound in ``make test-icache_unit`` and ``make test-icache_unit_b`` (seed 1,
 20,000 cycles of random traffic), the model compared 1,084 and 1,119 packets

@@ -246,6 +246,7 @@ module dmi_icache_model #(
   int allocations;
   int allocations_matched;
   int merges;
+  int hits_beside_record;  // lookup lines that hit the L1I while a record held the line
   int pulses;
   int uncertain_lines;
   int uncertain_victims;
@@ -922,6 +923,15 @@ module dmi_icache_model #(
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
       m = line_miss(line[i], at);
+      // A forced prefetch can fill the buffer while the L1I holds the line. F2 hit that copy, so
+      // the line is no missing line and neither merges nor counts late.
+      if (m >= 0 && !misses[m].move && find_way(set[i], line_tag(line[i])) >= 0
+          && find_way(set[i], line_tag(line[i])) != misses[m].way) begin
+        found = {found, $sformatf(" line %s hits set %0d way %0d beside its record", line_str(line[i]),
+                                  set[i], find_way(set[i], line_tag(line[i])))};
+        hits_beside_record++;
+        continue;
+      end
       if (m >= 0 && misses[m].stale && !misses[m].move) begin
         bit stale_ar_out;
         stale_ar_out = misses[m].id >= 0;
@@ -1755,7 +1765,8 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR, %0d with a beat in the lookup cycle",
              reclaims, reclaims_drained, reclaims_with_beat);
-    $display("tlm_icache: %0d stale MSHRs re-armed", rearms);
+    $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line",
+             rearms, hits_beside_record);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
