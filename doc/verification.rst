@@ -1301,6 +1301,14 @@ order). ``top_b_sfence_inflight.s4`` now passes with no L1I model mismatch,
 with the model before and after it took the reclaim rule of the AXI4 read
 port, and the run reclaims no MSHR. Which change made it pass was not traced.
 
+The sweep ran a third time on commit 9ef531e, which has the L1I and miss unit
+splits, the stale-set stimulus and the L1I model's reclaim rule. It has 296
+runs (37 tests, both variants, seeds 1 to 4), which took 84.6 CPU minutes, and
+295 passed. ``top_target3.s3`` and ``top_b_sfence_inflight.s4`` pass and have
+left the known issues. ``top_b_target3.s2`` failed in its run with prefetch
+on, where the L1I model stopped at cycle 2,899 on the ``PF_LATE`` count (13
+seen where the model allows 12); it is in the known issues.
+
 Checks in CI
 ------------
 
