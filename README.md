@@ -155,7 +155,7 @@ says otherwise.
 | programs without divergence, with the prediction model in agreement in every block | the nine programs of `TOP_PROGRAMS` in both variants, 20,000-instruction CI runs, and the ITTAGE, return stack and target 3 programs | no divergence | `make test-top_<program>` and `make test-top_b_<program>` |
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants in the final CI run (see below), after the model follows the backend redirect timing, the stale-record rule and the held packet's retagged way | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
-| top-level tests at seeds 1 to 4 | 268 of 272 runs pass on commit 945ce80 (both variants, every test at its CI length); the four failures are in the known issues and in the verification note | every run passes | `make top-seeds` |
+| top-level tests at seeds 1 to 4 | 295 of 296 runs pass on commit 9ef531e (both variants, every test at its CI length); the failure (`top_b_target3` at seed 2, the L1I model's `PF_LATE` count) is in the known issues and in the verification note | every run passes | `make top-seeds` |
 | line and branch coverage of the RTL | 98.6% of lines (504 of 511 points), 98.3% of branches (1,230 of 1,251), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
@@ -238,10 +238,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   traces them and lists the next fixes. The reclaim candidate alias fold, the
   stale-record rule after `fence.i` in the miss unit and the retag masks of
   F1 and F2 for a held packet came after that commit and are not timed.
-- The stale-record rule after `fence.i` is checked by two Murphi
-  configurations that ran past the five-minute limit (four stale records in
-  one set at four ways, and `miss_pipe` in variant F). The known issues give
-  the figures.
+- `make model` checks four stale records in one set at four ways in two
+  configurations, one without probes and one that takes a new block only
+  while fetch is idle, so a probe together with a block abandoned after the
+  `fence.i` is model-checked at two ways only.
 - `make pnr` has finished on the fence and monitor unit and the ITLB only.
   The unit clock's latency now survives the clock tree step, and the ITLB
   lookups, the two FTQ reads and the mark reads have split budgets, but the
