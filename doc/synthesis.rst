@@ -1258,6 +1258,117 @@ stale-record rule after ``fence.i`` re-arms a stale MSHR, and stale records
 hold no way. The retag masks of F1 and F2 for a held packet add 8 flops each
 behind the refill write yield, so they sit behind the redirect port.
 
+Second run of the backend redirect timing change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two of the three fixes above went in before the second run. The history
+buffer decodes the correction, restore and P1 writes apart and applies the
+redirect fire last, per bit (proved equivalent to the buffer before it). The
+tag write data is chosen from registers (``wr_macro``) and the write yield
+gates only the write enable. The park and F2's lookup still take the raw
+``fence.i``, because the L1I model judges a lookup in the fence's cycle
+against the records after the fence (see the known issues). The run also
+carries the stale-record rule, the retag masks, the alias fold and the
+split of the L1I top and the miss unit into submodules, which hierarchical
+synthesis keeps as separate blocks.
+
+``make synth`` and ``make synth SYNTH_VARIANT=1`` ran on commit 55193d0.
+Later commits change only the testbench, the models and the documents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - variant F
+     - variant B
+   * - worst setup slack, WC
+     - -443.3 ps
+     - -289.4 ps
+   * - failing endpoints, WC
+     - 45, all in the L1I and worst from ``s_fence_kind``; with the input ports cut, 5 fail from FTQ registers
+     - 14 (all from L1I registers)
+   * - worst setup slack, BC
+     - +350.6 ps
+     - +341.6 ps
+   * - failing endpoints, BC
+     - 0
+     - 0
+   * - cells
+     - 632,529
+     - 699,517
+   * - macros
+     - 126
+     - 126
+
+Cells per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - variant F
+     - variant B
+   * - ``u_bpu``
+     - 155,174
+     - 154,092
+   * - ``u_deliver``
+     - 155,591
+     - 156,996
+   * - ``u_icache``
+     - 150,997
+     - 211,096
+   * - ``u_ftq``
+     - 106,024
+     - 105,931
+   * - ``u_itlb``
+     - 42,536
+     - 48,736
+   * - ``u_prefetch``
+     - 18,029
+     - 18,445
+   * - ``u_fence_mon``
+     - 3,901
+     - 3,944
+   * - top
+     - 277
+     - 277
+
+Neither the history buffer nor the tag write data appears among the ten
+worst endpoints of either variant. Every failing path ends in the L1I, on
+the park's ``park_seen_free_reg`` or on the miss unit's ``reclaim_reg`` and
+``drain_reg`` bits, and runs through one chain of the stale-record rule.
+
+* Variant F (-443.3 ps, ``u_icache.u_f2/u_park.park_seen_free_reg``).
+  ``s_fence_kind`` leaves the port at 1,041.6 ps and is decoded in the fence
+  monitor (1,121.3 ps). F2's cut and lookup fire take it to 1,444.2 ps, the
+  miss unit's allocation, with the line match, the stale re-arm and the
+  reclaim choice, to 2,036.9 ps, and the drain count of a re-armed MSHR in
+  the beat block to 2,232.4 ps. The MSHR next state takes it to 2,683.6 ps,
+  the refill block's free mask to 2,939.0 ps and the park's seen-free update
+  to 3,039.6 ps, against 2,596.3 ps required.
+* Variant B (-289.4 ps, the same endpoint). It starts at F2's block start
+  register (``u_icache.u_pipe/f2_start_reg[8]``), passes F2's line select
+  and the prefetch buffer's hit compare (1,237.0 ps), F2's hit and lookup
+  terms (1,474.8 ps), the allocation (2,018.2 ps), the beat block
+  (2,193.1 ps), the MSHR next state (2,612.1 ps) and the refill block
+  (2,822.8 ps), to arrive at 2,883.6 ps against 2,594.2 ps required.
+* With the input ports cut, five variant F endpoints still fail from FTQ
+  registers into the L1I (worst -360.9 ps). These paths were not traced.
+
+The first run met timing on the same rule before the stale-record rule and
+the splits, with the park endpoint at +113.1 ps (F) and +66.6 ps (B). The
+allocation, re-arm and drain chain of the stale-record rule is what the
+second run adds ahead of the park. The fixes it points to are to give the
+park's seen-free update and the reclaim and drain registers the registered
+allocation, as the registered drop already does for a dropped lookup, and to
+take F2's lookup off the raw ``fence.i`` once the L1I model follows that
+timing.
+
+This is the second run of the change, so the clock is listed as missed with
+the best figures, those of the first run (WC +110.6 ps in variant F and
++66.6 ps in variant B, commit 7f4c1d3, with the worst arrivals 130.7 ps and
+186.1 ps above the 90% budget).
+
 Arrays in flops
 ---------------
 

@@ -160,8 +160,8 @@ says otherwise.
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move and the stale-record rule after `fence.i` | 14 of 14 configurations give their expected result (six passes and eight expected failures), each within the five minutes on a loaded machine (longest 147 s); four stale records in one set at four ways are checked in two `miss_msg` configurations, one without probes and one without an abandoned block | every configuration within five minutes | `make model` |
-| synthesis at 384 MHz (2604 ps), before placement, variant F | met at both corners, WC +110.6 ps and BC +364.1 ps, no failing endpoint; the worst WC arrival (2,474.3 ps, redirect index into the global history buffer) is 130.7 ps above the 90% budget; 625,901 cells and 126 macros; on commit 7f4c1d3 | no negative slack | `make synth` |
-| synthesis at 384 MHz, before placement, variant B | met at both corners, WC +66.6 ps and BC +360.3 ps, no failing endpoint; the worst WC arrival (2,529.7 ps, fence kind into the L1I park) is 186.1 ps above the 90% budget; 690,831 cells and 126 macros; on commit 7f4c1d3 | no negative slack | `make synth SYNTH_VARIANT=1` |
+| synthesis at 384 MHz (2604 ps), before placement, variant F | second run of the backend redirect timing change (commit 55193d0): WC -443.3 ps with 45 failing endpoints, all in the L1I (fence kind through F2's lookup, the stale-record allocation and the MSHR state into the park), BC +350.6 ps; 632,529 cells and 126 macros. Listed as missed with the best figure, the first run (commit 7f4c1d3): met at both corners, WC +110.6 ps, BC +364.1 ps | no negative slack | `make synth` |
+| synthesis at 384 MHz, before placement, variant B | second run (commit 55193d0): WC -289.4 ps with 14 failing endpoints, all from F2's block start register through the same chain into the park and the miss unit, BC +341.6 ps; 699,517 cells and 126 macros. Listed as missed with the best figure, the first run (commit 7f4c1d3): met at both corners, WC +66.6 ps, BC +360.3 ps | no negative slack | `make synth SYNTH_VARIANT=1` |
 
 Target 3 runs the 512 KiB call-graph program for four passes over its 512
 functions (`callgraph512_long`, about 200,000 instructions) with a fixed
@@ -219,34 +219,36 @@ L1I event block (variant F, 17,247 cells) met timing through global routing
 and was stopped in detailed routing for lack of time. The prefetch engine
 (`make pnr-dmi_prefetch`, full size, 17,467 cells) stopped twice in the clock tree step's hold
 repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
-(16 entries, 41,066 cells) and D2 (full size, 54,002 cells, `make
-pnr-synth-dmi_d2`) were synthesized only, and the L1I, D1, the instruction
-buffer and the six prediction unit stages were not run.
+(`make pnr-dmi_ftq`, 16 entries, 41,255 cells) failed setup by 182.4 ps at WC
+through global routing, from the predecode redirect pointer input to the
+partial flush pointer output, and its detailed routing was stopped
+unfinished. D2 (full size, 54,002 cells, `make pnr-synth-dmi_d2`) was
+synthesized only, the micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
+was stopped after its clock tree step, and the L1I, D1, the instruction
+buffer and the other five prediction unit stages were not run.
 
 ## Known issues
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- `make synth` and `make synth SYNTH_VARIANT=1` meet timing before placement
-  at both corners after the backend redirect timing change (commit 7f4c1d3),
-  with worst slow-corner slack of +110.6 ps (variant F) and +66.6 ps
-  (variant B). The worst arrivals are still 130.7 ps and 186.1 ps above the
-  budget of 90% of the period that leaves the rest for wires. They run from
-  the redirect index into the global history buffer, from the fence kind
-  into the L1I park and, in variant B, from the redirect index through the
-  refill write yield into the tag macros' write data. The synthesis note
-  traces them and lists the next fixes. The reclaim candidate alias fold, the
-  stale-record rule after `fence.i` in the miss unit and the retag masks of
-  F1 and F2 for a held packet came after that commit and are not timed.
+- The 384 MHz clock is missed after the two synthesis runs of the backend
+  redirect timing change. The first run (commit 7f4c1d3) met timing before
+  placement with WC +110.6 ps (variant F) and +66.6 ps (variant B), the best
+  figures. The second (commit 55193d0), with the stale-record rule and the
+  L1I and miss unit splits, fails at WC by 443.3 ps (F) and 289.4 ps (B).
+  Every failing path runs through F2's lookup, the stale-record allocation,
+  re-arm and drain, and the MSHR state into the L1I park. The synthesis note
+  traces both and gives the fixes (registered allocation into the park and
+  the reclaim and drain registers, F2's lookup off the raw `fence.i`).
 - `make model` checks four stale records in one set at four ways in two
   configurations, one without probes and one that takes a new block only
   while fetch is idle, so a probe together with a block abandoned after the
   `fence.i` is model-checked at two ways only.
 - `make pnr` has finished on the fence and monitor unit and the ITLB only.
-  The unit clock's latency now survives the clock tree step, and the ITLB
-  lookups, the two FTQ reads and the mark reads have split budgets, but the
-  FTQ, the L1I and every delivery and prediction unit stage are not laid
-  out, and D2 alone is 54,002 cells.
+  The FTQ's first run fails setup by 182.4 ps through global routing on a
+  path that crosses it between two split budgets, and was stopped in
+  detailed routing. The L1I and every delivery and prediction unit stage are
+  not laid out, and D2 alone is 54,002 cells.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
