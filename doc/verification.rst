@@ -1307,7 +1307,7 @@ runs (37 tests, both variants, seeds 1 to 4), which took 84.6 CPU minutes, and
 295 passed. ``top_target3.s3`` and ``top_b_sfence_inflight.s4`` pass and have
 left the known issues. ``top_b_target3.s2`` failed in its run with prefetch
 on, where the L1I model stopped at cycle 2,899 on the ``PF_LATE`` count (13
-seen where the model allows 12); it is in the known issues.
+seen where the model allows 12). It is in the known issues, and which of the L1I and its model departs is not settled.
 
 Checks in CI
 ------------
