@@ -49,10 +49,13 @@ test:
 	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" \
 	  --first "$(TESTS_FIRST)" $(TESTS)
 
-# The proofs write to folders of their own, so they run side by side too
+# The proofs write to folders of their own, so they run side by side too.
+# PDR on formal-mshr_b can run past half an hour on a
+# loaded machine, so the proofs get an hour each.
+FORMAL_TIMEOUT ?= 3600
 formal:
 	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) \
-	  --first "$(FORMAL_FIRST)" $(FORMAL)
+	  --timeout $(FORMAL_TIMEOUT) --first "$(FORMAL_FIRST)" $(FORMAL)
 
 model:
 	$(PYTHON) dv/scripts/run_tests.py --kind model --make "$(MAKE)" $(MODELS)

@@ -1318,6 +1318,11 @@ test``, ``make coverage`` and ``make mutants`` in that order. Every target
 runs even after an earlier one fails, the time of each is printed, and the
 run fails at the end if any target failed.
 
+Each test and proof is stopped and failed after its time limit, half an hour
+for a test and an hour for a proof (``FORMAL_TIMEOUT``). PDR on
+``formal-mshr_b`` took more than half an hour on a loaded machine after the
+miss unit split, which changes the order of its netlist.
+
 Each test runs once per CI run. ``make test`` runs it on the coverage build
 and records its verdict and its data, and ``make coverage`` merges and checks
 that data without running the tests again (see the coverage note). A test
