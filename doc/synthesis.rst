@@ -1974,8 +1974,13 @@ Not run
 
 * ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
   layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
-* ``make gl-program`` and ``make gl-reset`` on a netlist of the current
-  design (the runs above used the netlist of commit ``eb3e159``).
+* ``make gl-program`` on a netlist of the current design (the run above
+  used the netlist of commit ``eb3e159``). ``make gl-reset`` ran on the
+  netlists of commit 55193d0: it passes in variant F (build 97 s and
+  6.4 GB, run 90 s) and fails in variant B, where ``m_axi_arvalid`` turns
+  unknown 8 cycles after reset and ``m_dec_valid`` and
+  ``s_redirect_ready`` from cycles 10 and 11. The source of the unknown was
+  not traced.
 * ``make gl-program`` on the variant B netlist. Its netlist file is about 10%
   larger than variant F's, whose build already peaked at 9 GB.
 * ``make gl-program`` with Verilator 5.052 to the end.

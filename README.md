@@ -202,8 +202,13 @@ runs `callgraph` for 2,000 instructions in 6,585 cycles on the variant F
 netlist with every delivered instruction checked by the backend model and a
 worst redirect latency of 5 cycles; its build took 1,656 s and 9.0 GB.
 Verilator 5.052 does not finish building the netlist (the synthesis note
-says why). `make gl-macros` passes with the macro simulation models. The
-netlists of this release's later RTL have not been run at gate level.
+says why). `make gl-macros` passes with the macro simulation models. On
+the netlists of commit 55193d0 (the second run of the backend redirect
+timing change), `make gl-reset` passes in variant F (build 97 s, run 90 s)
+and fails in variant B, where `m_axi_arvalid` turns unknown 8 cycles after
+reset and `m_dec_valid` and `s_redirect_ready` from cycles 10 and 11, after
+the boot fetch's AR in cycle 2 (listed in the known issues, not traced).
+`make gl-program` was not run on these netlists.
 
 Layout (`make pnr`) lays out each unit as its own top level, and the
 delivery and prediction units stage by stage (`make pnr-<unit>`, then
