@@ -229,7 +229,7 @@ through global routing, from the predecode redirect pointer input to the
 partial flush pointer output, and its detailed routing was stopped
 unfinished. D2 (full size, 54,002 cells, `make pnr-synth-dmi_d2`) was
 synthesized only, the micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
-was stopped after its clock tree step, and the L1I, D1, the instruction
+was stopped in the clock tree step's setup repair at -295.2 ps, and the L1I, D1, the instruction
 buffer and the other five prediction unit stages were not run.
 
 ## Known issues
