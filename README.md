@@ -156,7 +156,7 @@ says otherwise.
 | L1I contents model bound in every top-level test | no mismatch in any top-level test of both variants in the final CI run (see below), after the model follows the backend redirect timing, the stale-record rule and the held packet's retagged way | bit for bit | `make test` |
 | indirect jumps and calls to targets more than 4 MiB away (information, not a target) | 13 of 4,000 indirect calls (0.33%) mispredicted and 1,994 of 1,998 far targets predicted by ITTAGE, in each variant | none | `make test-top_far_dispatch test-top_b_far_dispatch` |
 | top-level tests at seeds 1 to 4 | 295 of 296 runs pass on commit 9ef531e (both variants, every test at its CI length); the failure (`top_b_target3` at seed 2, the L1I model's `PF_LATE` count) is in the known issues and in the verification note | every run passes | `make top-seeds` |
-| line and branch coverage of the RTL | 98.6% of lines (504 of 511 points), 98.3% of branches (1,230 of 1,251), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.6% of lines (510 of 517 points), 98.3% of branches (1,220 of 1,241), 19 of 19 planned cover points, in the .ci/run of commit f947e5a | 90% | `make coverage` |
 | proofs | 12 pass: FTQ order with the prefetch pointer, MSHR ownership in both variants, ITLB walk port, training queues, instruction buffer, redirect chain in three steps, no stale line after `fence.i` in both variants (bounded, depths 12 and 10), and the prefetch page rules (k-induction, with the real PMP and PMA checks at 2 entries and 2 regions and protection registers that change in any cycle) | all proved | `make formal` |
 | mutants | 39 rows (25 of the first 30, whose other 5 left the table with their lines, and 14 drawn for TAGE, ITTAGE, the prefetch engine and the prefetch buffer): 35 killed, 3 proved equivalent by sby (M09, M25, M28), 1 waived (M44, reason in `dv/mutants/waivers.tsv`), none surviving | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol, with the variant B move and the stale-record rule after `fence.i` | 14 of 14 configurations give their expected result (six passes and eight expected failures), each within the five minutes on a loaded machine (longest 147 s); four stale records in one set at four ways are checked in two `miss_msg` configurations, one without probes and one without an abandoned block | every configuration within five minutes | `make model` |
@@ -288,5 +288,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   and the whole run 1,437 s. That run failed on `prefetch_unit`, whose L2
   stand-in refused a re-armed MSHR's second AR on its ID, and on the proof of
   mutant M25, whose harness lacked the rule that a redirect names a live
-  entry; both were fixed after it and rerun alone, and no whole run was made
-  on the final commit.
+  entry; both were fixed after it. After the miss unit split, a `.ci/run` of
+  commit f947e5a with three jobs beside synthesis and layout passed every
+  stage but `formal`, where `formal-mshr_b` was stopped at its 1,800 s limit
+  (PDR had used 590 s of its own CPU time). Each proof now has an hour
+  (`FORMAL_TIMEOUT`), and the two-core figure above predates the split.
