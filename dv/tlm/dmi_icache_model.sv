@@ -919,16 +919,17 @@ module dmi_icache_model #(
       fresh[i] = 1'b0;
     end
     for (int i = 0; i < count; i++) begin
+      int hit_way;
       if (!translate(vaddr[i], line[i])) break;
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
       m = line_miss(line[i], at);
       // A forced prefetch can fill the buffer while the L1I holds the line. F2 hit that copy, so
       // the line is no missing line and neither merges nor counts late.
-      if (m >= 0 && !misses[m].move && find_way(set[i], line_tag(line[i])) >= 0
-          && find_way(set[i], line_tag(line[i])) != misses[m].way) begin
+      hit_way = find_way(set[i], line_tag(line[i]));
+      if (m >= 0 && !misses[m].move && hit_way >= 0 && hit_way != misses[m].way) begin
         found = {found, $sformatf(" line %s hits set %0d way %0d beside its record", line_str(line[i]),
-                                  set[i], find_way(set[i], line_tag(line[i])))};
+                                  set[i], hit_way)};
         hits_beside_record++;
         continue;
       end
