@@ -110,12 +110,14 @@ dmi_port_time {bp_p1_* bp_p2_* bp_p3_*} 1300
 dmi_port_time {ftq_f0_* ftq_rec_*} 1700
 dmi_port_time {ftq_flush_all} 1300
 
-# The partial flush no longer carries the backend redirect. It is the
-# registered override flush or a predecode correction, which D2 presents
-# from registers at 300 ps and the FTQ checks against its live entries, so
-# it leaves the FTQ at 800 ps. This time comes from that path's structure,
-# not from a traced full-block path.
-dmi_port_time {ftq_partial_flush ftq_partial_flush_ptr} 800
+# The partial flush is the registered override flush or a predecode
+# correction, which D2 presents from registers and the FTQ checks against
+# its live entries. In the second synthesis run of the redirect change the
+# pointer left the FTQ at 824 ps from the commit pointer and at 731 ps from
+# D2's register. The FTQ's own run also adds the wire allowance to the
+# correction pointer on its way in, and the first layout at 800 ps failed
+# on that feed-through by 182 ps, so the flush leaves at 1,100 ps.
+dmi_port_time {ftq_partial_flush ftq_partial_flush_ptr} 1100
 
 # Predecode redirect into the FTQ and on to F0. D2 presents it from
 # registers, so the FTQ's arbitration and F0's request fit behind it.
