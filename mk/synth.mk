@@ -87,6 +87,53 @@ pnr: check-flow
 	for unit in $(PNR_DESIGN); do $(MAKE) --no-print-directory pnr-$$unit; done
 	$(MAKE) --no-print-directory pnr-summary
 
+# STAGE PORT TIMES
+# The WC arrival and slack of every port of a stage in the full block, from
+# the netlist of make synth, for the split budgets of syn/constraint.sdc. The
+# netlist keeps the stage modules as hierarchy, except the TAGE stage, which
+# synthesis flattened into its parent, so its ports are named by the pins of
+# their neighbours.
+PNR_STAGE ?= $(PNR_BPU_STAGES) $(PNR_DELIVER_STAGES)
+STA ?= sta
+PNR_INSTANCE_dmi_bpu = u_bpu
+PNR_INSTANCE_dmi_ubtb = u_bpu/u_p1/u_ubtb
+PNR_INSTANCE_dmi_bpu_hist = u_bpu/u_hist
+PNR_INSTANCE_dmi_ittage = u_bpu/u_p3/u_ittage
+PNR_INSTANCE_dmi_ras = u_bpu/u_recover.u_ras
+PNR_INSTANCE_dmi_bpu_train = u_bpu/u_tables/u_train
+PNR_INSTANCE_dmi_d1 = u_deliver.u_d1
+PNR_INSTANCE_dmi_d2 = u_deliver.u_d2
+PNR_INSTANCE_dmi_ibuf = u_deliver.u_ibuf
+PNR_TABLES = u_bpu/u_tables
+PNR_ALIASES_dmi_bpu_tage = lookup_en=$(PNR_TABLES)/lookup_en p1_fire=$(PNR_TABLES)/p1_fire \
+  p1_start=$(PNR_TABLES)/p1_start p1_folds=$(PNR_TABLES)/hist_tage_folds \
+  bim_row=$(PNR_TABLES)/bim_row use_alt=$(PNR_TABLES)/u_train/use_alt \
+  direction=$(PNR_TABLES)/tage_direction provider=$(PNR_TABLES)/tage_provider \
+  alt_pred=$(PNR_TABLES)/tage_alt_pred snapshot=$(PNR_TABLES)/tage_snapshot \
+  wr_valid=$(PNR_TABLES)/u_train/tage_wr_valid wr_ready=$(PNR_TABLES)/u_train/tage_wr_ready \
+  wr_index=$(PNR_TABLES)/tage_wr_index wr_slots=$(PNR_TABLES)/tage_wr_slots \
+  wr_entries=$(PNR_TABLES)/tage_wr_entries sweep_valid=$(PNR_TABLES)/table_sweep \
+  sweep_row=$(PNR_TABLES)/sweep_count
+
+.PHONY: pnr-port-times
+
+pnr-port-times: check-flow
+	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "FAIL port-times: no netlist, make synth writes it"; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "FAIL port-times: $(STA) is not installed"; exit 1; }
+	@set -o pipefail; libs=$$($(ORFS_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	  test -n "$$libs" || { echo "FAIL port-times: no WC libraries from the flow"; exit 1; }; \
+	  $(foreach stage,$(PNR_STAGE),PORT_TIMES_INSTANCE_$(stage)="$(PNR_INSTANCE_$(stage))" \
+	  PORT_TIMES_ALIASES_$(stage)="$(PNR_ALIASES_$(stage))") \
+	  PORT_TIMES_LIBS="$$libs" PORT_TIMES_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	  PORT_TIMES_SDC=$(SYNTH_RESULTS)/1_synth.sdc PORT_TIMES_TOP=dmi_ifu \
+	  PORT_TIMES_STAGES="$(PNR_STAGE)" PORT_TIMES_DIR=$(SYNTH_REPORTS) \
+	  nice $(STA) -no_splash -exit syn/port_times.tcl > $(SYNTH_REPORTS)/port_times.log 2>&1 \
+	  || { tail -5 $(SYNTH_REPORTS)/port_times.log; echo "FAIL port-times: sta stopped"; exit 1; }
+	@for stage in $(PNR_STAGE); do \
+	  grep -q "^pass" $(SYNTH_REPORTS)/port_times_$$stage.txt || { grep "^fail" $(SYNTH_REPORTS)/port_times_$$stage.txt; \
+	  echo "FAIL port-times: $$stage"; exit 1; }; \
+	  echo "$$stage: $(SYNTH_REPORTS)/port_times_$$stage.txt"; done
+
 # GATE LEVEL
 # Both runs take the netlist of make synth. They are slow on the full block
 # and are not part of CI.

@@ -159,3 +159,120 @@ dmi_port_time {ftq_d2_*} 1000
 # marks go to the miss unit's victim choice, which ends in registers.
 dmi_port_time {pf_set touch_set} 400
 dmi_port_time {pf_marks lk_marks} 1900
+
+# STAGE BUDGETS
+# The prediction unit is laid out stage by stage, and a stage port name such
+# as p1_fire or wr_ready repeats across stages, so each budget below applies
+# only in the run of its own stage. A pattern that matches no port of its
+# stage stops the SDC read, so a renamed port cannot drop its budget.
+# The times were read with make pnr-port-times from the full-block netlist
+# of variant F. A producer time is the full-block arrival at the port's net
+# plus 150 ps for placement, rounded up to 50 ps, and cut to the slack less
+# the wire allowance where that is smaller. An output that its stage reaches
+# from one of its own split inputs also carries that input's margin and wire
+# allowance (410 ps), because the path crosses two stage edges.
+set dmi_design [current_design]
+
+proc dmi_stage_time { design patterns arrival } {
+  global dmi_design
+  if { $dmi_design != $design } {
+    return
+  }
+  foreach pattern $patterns {
+    if { [llength [get_ports -quiet $pattern]] == 0 } {
+      error "dmi_stage_time: no port $pattern in $design"
+    }
+  }
+  dmi_port_time $patterns $arrival
+}
+
+# Micro BTB lookup. The start leaves the P1 register at 106 ps, and the tag
+# match and target select (about 640 ps) give the exit at 747 ps, which P1's
+# next-start mux takes back into the same register. The first layout gave the
+# start the generic 40 percent and failed on this loop by 625 ps.
+dmi_stage_time dmi_ubtb {lookup_start} 300
+dmi_stage_time dmi_ubtb {lookup_hit lookup_cfi lookup_target} 1350
+dmi_stage_time dmi_ubtb {lookup_use lookup_taken lookup_count lookup_offset} 1300
+
+# Micro BTB update from the training queue. The fields leave registers or a
+# short select (upd_start at 141 ps), and the target and counts come later
+# from the update formation (860 and 533 ps).
+dmi_stage_time dmi_ubtb {upd_valid} 350
+dmi_stage_time dmi_ubtb {upd_start upd_taken upd_offset upd_cfi} 300
+dmi_stage_time dmi_ubtb {upd_count upd_keep} 700
+dmi_stage_time dmi_ubtb {upd_target} 1050
+dmi_stage_time dmi_bpu_train {ubtb_upd_valid} 350
+dmi_stage_time dmi_bpu_train {ubtb_upd_start ubtb_upd_taken ubtb_upd_offset ubtb_upd_cfi} 300
+dmi_stage_time dmi_bpu_train {ubtb_upd_count ubtb_upd_keep} 700
+dmi_stage_time dmi_bpu_train {ubtb_upd_target} 1050
+
+# History controls. P1's fire, the override decisions and their counts come
+# from the prediction unit's own logic late in the cycle (1,335 to 1,429 ps),
+# later than the generic 40 percent. The hold is the FTQ's recovery valid,
+# which keeps the FTQ's own time.
+dmi_stage_time dmi_bpu_hist {hold} 1700
+dmi_stage_time dmi_bpu_hist {advance} 1600
+dmi_stage_time dmi_bpu_hist {correct correct_last} 1500
+dmi_stage_time dmi_bpu_hist {correct_count} 1300
+dmi_stage_time dmi_bpu_hist {p1_count p1_last} 1150
+dmi_stage_time dmi_bpu_hist {correct_state} 800
+dmi_stage_time dmi_bpu_hist {restore_count} 700
+dmi_stage_time dmi_bpu_hist {restore_state} 400
+dmi_stage_time dmi_bpu_hist {restore restore_last} 350
+
+# History outputs. The P1 state passes the correction through to the P2
+# register (1,366 ps), so it carries the margin and allowance of the
+# correction input. The folds leave at 942 ps.
+dmi_stage_time dmi_bpu_hist {p1_state} 1950
+dmi_stage_time dmi_bpu_hist {p1_pointer} 1250
+dmi_stage_time dmi_bpu_hist {tage_folds ittage_folds} 1100
+
+# TAGE lookup and write port. The lookup start is the P1 restart bypass
+# (1,221 ps), and the write ready follows P1's fire (1,541 ps) into the
+# training queue, so it carries the fire's margin and allowance.
+dmi_stage_time dmi_bpu_tage {p1_fire} 1600
+dmi_stage_time dmi_bpu_tage {p1_start} 1400
+dmi_stage_time dmi_bpu_tage {p1_folds} 1100
+dmi_stage_time dmi_bpu_tage {lookup_en} 900
+dmi_stage_time dmi_bpu_tage {bim_row wr_valid} 600
+dmi_stage_time dmi_bpu_tage {wr_index wr_slots wr_entries} 500
+dmi_stage_time dmi_bpu_tage {sweep_valid} 400
+dmi_stage_time dmi_bpu_tage {use_alt sweep_row} 300
+dmi_stage_time dmi_bpu_tage {wr_ready} 2100
+dmi_stage_time dmi_bpu_tage {direction} 950
+dmi_stage_time dmi_bpu_tage {alt_pred} 900
+dmi_stage_time dmi_bpu_tage {provider} 800
+dmi_stage_time dmi_bpu_tage {snapshot} 500
+
+# ITTAGE lookup and write port, timed like the TAGE stage's (ready 1,452 ps)
+dmi_stage_time dmi_ittage {p1_fire} 1600
+dmi_stage_time dmi_ittage {lookup_start} 1400
+dmi_stage_time dmi_ittage {hist_folds} 1100
+dmi_stage_time dmi_ittage {lookup_en} 900
+dmi_stage_time dmi_ittage {wr_index wr_entry} 500
+dmi_stage_time dmi_ittage {wr_valid sweep_valid} 400
+dmi_stage_time dmi_ittage {p1_sweep} 350
+dmi_stage_time dmi_ittage {p3_next p2_valid sweep_row} 300
+dmi_stage_time dmi_ittage {wr_ready} 2050
+dmi_stage_time dmi_ittage {p3_meta} 700
+dmi_stage_time dmi_ittage {p3_predict p3_target} 300
+
+# Training queue ports to the table stages. The write readies are those of
+# the TAGE and ITTAGE stages above, and the main BTB and bimodal readies
+# follow P1's fire (1,402 and 1,423 ps). The return stack's commit port
+# keeps the generic time of the return stack's own run.
+dmi_stage_time dmi_bpu_train {tage_wr_ready} 2100
+dmi_stage_time dmi_bpu_train {itt_wr_ready} 2050
+dmi_stage_time dmi_bpu_train {btb_wr_ready bim_wr_ready} 1600
+dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 700
+dmi_stage_time dmi_bpu_train {btb_sweep} 400
+dmi_stage_time dmi_bpu_train {meta_wr_valid meta_wr_index} 350
+dmi_stage_time dmi_bpu_train {meta_wr_data} 300
+dmi_stage_time dmi_bpu_train {btb_wr_entry} 700
+dmi_stage_time dmi_bpu_train {btb_wr_way tage_wr_valid} 600
+dmi_stage_time dmi_bpu_train {btb_wr_set} 550
+dmi_stage_time dmi_bpu_train {tage_wr_index tage_wr_slots tage_wr_entries itt_wr_index itt_wr_entry bim_wr_index} 500
+dmi_stage_time dmi_bpu_train {bim_wr_row} 450
+dmi_stage_time dmi_bpu_train {btb_wr_valid itt_wr_valid} 400
+dmi_stage_time dmi_bpu_train {bim_wr_valid} 350
+dmi_stage_time dmi_bpu_train {btb_write_count use_alt} 300

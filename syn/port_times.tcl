@@ -1,0 +1,172 @@
+# Full-block WC arrival and slack at every port of stages or units
+foreach lib $::env(PORT_TIMES_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(PORT_TIMES_NETLIST)
+link_design $::env(PORT_TIMES_TOP)
+read_sdc $::env(PORT_TIMES_SDC)
+
+# Pin properties read stale arrivals until the timing is updated once
+report_worst_slack -max
+
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set failures 0
+
+proc fail { message } {
+  global out failures
+  puts $out "fail\t$message"
+  puts "FAIL port-times: $message"
+  incr failures
+}
+
+proc number { value } {
+  return [expr {[string is double -strict $value] ? $value : ""}]
+}
+
+# DRIVER OF A PORT NET
+# The leaf output or block input on the port's net, across the hierarchy
+proc net_drivers { net } {
+  set drivers {}
+  set iterator [$net connected_pin_iterator]
+  while { [$iterator has_next] } {
+    set pin [$iterator next]
+    if { [$pin is_driver] && ([$pin is_leaf] || [$pin is_top_level_port]) } {
+      lappend drivers $pin
+    }
+  }
+  $iterator finish
+  return $drivers
+}
+
+# PORT PINS
+# A stage that synthesis kept as a module has hierarchical pins under its
+# instance. A stage that it flattened into its parent is given as a list of
+# port=pin pairs, each naming the parent or sibling pin on the same net with
+# the same bit numbering.
+proc port_pins { instance aliases } {
+  set port_pins {}
+  if { $instance != "" } {
+    if { [llength [get_cells -quiet $instance]] != 1 } {
+      fail "instance $instance not found"
+      return {}
+    }
+    foreach pin [get_pins -quiet $instance/*] {
+      set name [string range [get_full_name $pin] [expr {[string length $instance] + 1}] end]
+      lappend port_pins $name $pin
+    }
+    return $port_pins
+  }
+  foreach pair $aliases {
+    lassign [split $pair =] port target
+    set pins [get_pins -quiet [list $target $target\[*\]]]
+    if { [llength $pins] == 0 } {
+      fail "no pin $target for port $port"
+    }
+    foreach pin $pins {
+      set bit ""
+      regexp {(\[[0-9]+\])$} [get_full_name $pin] -> bit
+      lappend port_pins $port$bit $pin
+    }
+  }
+  return $port_pins
+}
+
+# PORTS
+# One line per port bit. Arrival is the later of the rise and fall arrivals
+# at the driver, and slack the worst of any path through the driver.
+proc stage_times { stage instance aliases } {
+  global out clock_sources failures
+  set failures_before $failures
+  set pins [port_pins $instance $aliases]
+  if { [llength $pins] == 0 } {
+    fail "$stage: no ports found"
+  }
+  array set bus_arrival {}
+  array set bus_slack {}
+  array set bus_bits {}
+  array set bus_direction {}
+  foreach {name pin} $pins {
+    set direction [get_property $pin direction]
+    regsub {\[[0-9]+\]$} $name "" bus
+    set net [get_nets -quiet -of_objects $pin]
+    if { $net == "" } {
+      fail "$stage $name: no net"
+      continue
+    }
+    set drivers [net_drivers $net]
+    if { [llength $drivers] == 0 } {
+      puts $out "port\t$name\t$direction\tconstant\t-\t-"
+      continue
+    }
+    if { [llength $drivers] > 1 } {
+      fail "$stage $name: [llength $drivers] drivers"
+      continue
+    }
+    set driver [lindex $drivers 0]
+    set driver_name [get_full_name $driver]
+    if { [lsearch -exact $clock_sources $driver_name] >= 0 } {
+      puts $out "port\t$name\t$direction\tclock\t-\t$driver_name"
+      continue
+    }
+    set rise [number [get_property $driver arrival_max_rise]]
+    set fall [number [get_property $driver arrival_max_fall]]
+    set slack [get_property $driver slack_max]
+    if { $rise == "" || $fall == "" } {
+      fail "$stage $name: arrival at $driver_name not parsed"
+      continue
+    }
+    set arrival [expr {max($rise, $fall)}]
+    if { $slack == "INF" } {
+      set slack_text unconstrained
+    } elseif { [number $slack] == "" } {
+      fail "$stage $name: slack at $driver_name not parsed"
+      continue
+    } else {
+      set slack_text [format %.1f $slack]
+      if { ![info exists bus_slack($bus)] || $slack < $bus_slack($bus) } {
+        set bus_slack($bus) $slack
+      }
+    }
+    puts $out "port\t$name\t$direction\t[format %.1f $arrival]\t$slack_text\t$driver_name"
+    if { ![info exists bus_arrival($bus)] || $arrival > $bus_arrival($bus) } {
+      set bus_arrival($bus) $arrival
+    }
+    incr bus_bits($bus)
+    set bus_direction($bus) $direction
+  }
+
+  foreach bus [lsort [array names bus_arrival]] {
+    set slack_text unconstrained
+    if { [info exists bus_slack($bus)] } {
+      set slack_text [format %.1f $bus_slack($bus)]
+    }
+    puts $out "bus\t$bus\t$bus_direction($bus)\t[format %.1f $bus_arrival($bus)]\t$slack_text\t$bus_bits($bus)"
+  }
+  if { $failures == $failures_before } {
+    puts $out "pass\t$stage\t[expr {[llength $pins] / 2}]"
+    puts "PASS port-times $stage: [expr {[llength $pins] / 2}] port bits"
+  }
+}
+
+foreach stage $::env(PORT_TIMES_STAGES) {
+  set out [open $::env(PORT_TIMES_DIR)/port_times_$stage.txt w]
+  set instance ""
+  if { [info exists ::env(PORT_TIMES_INSTANCE_$stage)] } {
+    set instance $::env(PORT_TIMES_INSTANCE_$stage)
+  }
+  set aliases ""
+  if { [info exists ::env(PORT_TIMES_ALIASES_$stage)] } {
+    set aliases $::env(PORT_TIMES_ALIASES_$stage)
+  }
+  if { $instance == "" && $aliases == "" } {
+    fail "$stage: no instance or port list in the full block"
+  } else {
+    stage_times $stage $instance $aliases
+  }
+  close $out
+}
