@@ -1690,6 +1690,190 @@ term must come from registers, as the cancel of a walk request does for a
 flush in the following cycle (``ic_tlb_cancel``). The L1I RTL has not been
 changed for it on this tree, and the L1I layout will fail there until it is.
 
+Stage budgets
+^^^^^^^^^^^^^
+
+The stages of the prediction unit see the same-cycle paths of their unit as
+port paths, and the generic 40% gave the first micro BTB layout a lookup
+start at 1,119.6 ps that the full block has at 106 ps. The stage ports
+therefore get split budgets from the full-block netlist of ``make synth`` at
+commit ``55193d0`` (variant F). ``make pnr-port-times PNR_STAGE=<stage>``
+runs ``syn/port_times.tcl`` in OpenSTA on that netlist and writes, for every
+port bit of the stage, the WC arrival at the driver of its net and the worst
+slack of any path through that driver. A port whose net or driver is not
+found, or whose arrival or slack does not parse, fails the target. The
+stages are found by their instance path (``PNR_INSTANCE_<stage>`` in
+``mk/synth.mk``). Synthesis flattened the TAGE stage into its parent, so its
+ports are named by the neighbouring pins on the same nets.
+
+A producer time is the full-block arrival plus 150 ps for placement,
+rounded up to 50 ps, and cut to the slack less the wire allowance where that
+is smaller. An output that its stage reaches from one of its own split
+inputs in the same cycle (the micro BTB lookup, the history's P1 state and
+the table write readies) also carries that input's margin and wire
+allowance, 410 ps, because its path crosses two stage edges. The consumer
+sees the time plus the wire allowance, as for the unit ports. These budgets
+are stage-specific exceptions in ``syn/constraint.sdc`` (``dmi_stage_time``)
+that apply only when the design read is that stage. The return stack keeps
+its generic budgets, because its run was under way. The slack is that of the
+whole net, so a net that also feeds other units can show a path that does
+not enter the stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - producer to consumer
+     - time (ps)
+     - arrival (ps)
+     - slack (ps)
+   * - ``lookup_start``
+     - micro BTB
+     - 300
+     - 106.0
+     - 1,089.8
+   * - ``lookup_hit``, ``lookup_cfi``, ``lookup_target``
+     - micro BTB
+     - 1,350
+     - 747.3
+     - 1,089.8
+   * - ``lookup_use``, ``lookup_taken``, ``lookup_count``, ``lookup_offset``
+     - micro BTB
+     - 1,300
+     - 738.2
+     - 1,120.2
+   * - ``upd_start``, ``upd_taken``, ``upd_offset``, ``upd_cfi`` (``ubtb_upd_*`` in training)
+     - training to micro BTB
+     - 300
+     - 141.3
+     - 1,044.8
+   * - ``upd_valid``
+     - training to micro BTB
+     - 350
+     - 152.0
+     - 1,483.2
+   * - ``upd_count``, ``upd_keep``
+     - training to micro BTB
+     - 700
+     - 532.8
+     - 1,603.5
+   * - ``upd_target``
+     - training to micro BTB
+     - 1,050
+     - 860.1
+     - 1,227.7
+   * - ``hold``
+     - FTQ to history
+     - 1,700
+     - 1,729.6
+     - 327.0
+   * - ``advance``
+     - prediction unit to history
+     - 1,600
+     - 1,429.2
+     - 638.1
+   * - ``correct``, ``correct_last``
+     - prediction unit to history
+     - 1,500
+     - 1,335.4
+     - 559.9
+   * - ``correct_count``
+     - prediction unit to history
+     - 1,300
+     - 1,123.3
+     - 890.7
+   * - ``p1_count``, ``p1_last``
+     - P1 to history
+     - 1,150
+     - 964.2
+     - 1,089.8
+   * - ``correct_state``, ``restore_*``
+     - prediction unit to history
+     - 350 to 800
+     - 644.6
+     - 1,139.3
+   * - ``p1_state``
+     - history to P2
+     - 1,950
+     - 1,365.5
+     - 1,152.2
+   * - ``p1_pointer``
+     - history
+     - 1,250
+     - 1,092.1
+     - 1,350.5
+   * - ``tage_folds``, ``ittage_folds`` (``p1_folds``, ``hist_folds``)
+     - history to TAGE and ITTAGE
+     - 1,100
+     - 942.7
+     - 1,192.5
+   * - ``p1_fire``
+     - prediction unit to TAGE and ITTAGE
+     - 1,600
+     - 1,429.2
+     - 638.1
+   * - ``p1_start``, ``lookup_start``
+     - P1 to TAGE and ITTAGE
+     - 1,400
+     - 1,221.1
+     - 521.3
+   * - ``lookup_en``
+     - prediction unit to TAGE and ITTAGE
+     - 900
+     - 729.1
+     - 1,386.1
+   * - ``wr_ready`` (``tage_wr_ready`` in training)
+     - TAGE to training
+     - 2,100
+     - 1,540.5
+     - 823.9
+   * - ``wr_ready`` (``itt_wr_ready`` in training)
+     - ITTAGE to training
+     - 2,050
+     - 1,451.9
+     - 925.8
+   * - ``direction``, ``alt_pred``, ``provider``, ``snapshot``
+     - TAGE to P2 and P3
+     - 500 to 950
+     - 752.8
+     - 559.9
+   * - ``p3_meta`` (``itt_meta_wr_data``)
+     - ITTAGE to training
+     - 700
+     - 519.0
+     - 2,035.0
+   * - ``btb_wr_ready``, ``bim_wr_ready``
+     - tables to training
+     - 1,600
+     - 1,422.5
+     - 896.8
+   * - other write ports of the training queue
+     - training to tables
+     - 300 to 700
+     - 506.5
+     - 946.4
+   * - other ITTAGE and TAGE inputs (registers, sweep)
+     - prediction unit
+     - 300 to 600
+     - 421.2
+     - 864.9
+
+With these budgets the micro BTB netlist of ``make pnr-synth-dmi_ubtb``
+(36,664 cells) met setup at WC before placement with +103.7 ps, from
+``lookup_start[18]`` to ``lookup_offset[0]``, and no failing endpoint. The
+worst path into a register had +453.0 ps (``upd_start[26]`` to
+``cfi_reg[62][0]``). The other stages were not synthesized or timed alone
+with the new budgets.
+
+The delivery unit's stages have no stage budgets yet. Their crossings form
+chains of two or three stage edges in one cycle (D1 to D2 to the
+instruction buffer), and the rule above leaves the middle stage short on
+them. Two D2 outputs into D1 have less slack than the wire allowance in the
+full block, so they cannot meet in split runs without an RTL change:
+
+- ``d2_hold``: arrival 102.1 ps, slack 64.9 ps;
+- ``d2_ready``: arrival 1,064.4 ps, slack 146.3 ps.
+
 Layout results
 ~~~~~~~~~~~~~~
 
