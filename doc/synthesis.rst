@@ -1619,8 +1619,8 @@ allowance. The times come from the full-block synthesis paths:
      - the backend redirect without arbitration
    * - ``ftq_partial_flush``, ``ftq_partial_flush_ptr``
      - FTQ to L1I and delivery
-     - 800
-     - the registered override flush or a predecode correction from D2's registers and the FTQ's live check, read from the RTL and not traced in a full-block run
+     - 1,100
+     - in the second synthesis run of the redirect change the pointer left the FTQ at 824 ps (from the commit pointer) and 731 ps (from D2's register); the FTQ's first layout at 800 ps failed by 182.4 ps on the correction pointer's feed-through, which also carries the wire allowance
    * - ``dl_pdr_*``
      - delivery to FTQ
      - 300
