@@ -38,7 +38,8 @@ synth-timing: check-flow
 # block with the marks is laid out alone as variant F. The delivery unit and
 # the prediction unit stay far above 40,000 cells at every reduced size, so
 # they are laid out stage by stage, each stage module as its own top level.
-PNR_DELIVER_STAGES = dmi_d1 dmi_d2 dmi_ibuf
+# D2 is past 40,000 cells alone, so it runs as its two halves.
+PNR_DELIVER_STAGES = dmi_d1 dmi_d2_exit dmi_d2_lanes dmi_ibuf
 PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train
 PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache \
   $(PNR_DELIVER_STAGES) $(PNR_BPU_STAGES)

@@ -118,8 +118,8 @@ bind dmi_ifu dmi_override_checker #(
     .f2_ptr                (u_icache.f2_ptr_reg),
     .d1_valid              (u_deliver.u_d1.valid_reg),
     .d1_ptr                (u_deliver.u_d1.ptr_reg),
-    .d2_valid              (u_deliver.u_d2.valid_reg),
-    .d2_ptr                (u_deliver.u_d2.ptr_reg),
+    .d2_valid              (u_deliver.u_d2.u_exit.valid_reg),
+    .d2_ptr                (u_deliver.u_d2.u_exit.ptr_reg),
     .pf_valid              (pf_valid),
     .pf_q1_ptr             (u_prefetch.q1_ptr_reg)
 );
