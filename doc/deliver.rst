@@ -16,13 +16,17 @@ instruction buffer. It has three stages, all in flops:
      - ``dmi_d1``
      - packet register, predecode of every parcel and of the straddler, both boundary chains, fault cut, item lists
    * - D2
-     - ``dmi_d2``
-     - FTQ exit read, exit check and correction, lane select, predecode records, pending half
+     - ``dmi_d2_exit``
+     - FTQ exit read, exit check and correction, stage control, lane valids and slot selects, predecode records, pending half
+   * - D2
+     - ``dmi_d2_lanes``
+     - instruction, RVC flag, raw parcel and PC of the 17 slots, and the lane select of those fields
    * - out
      - ``dmi_ibuf``
      - instruction buffer and the registered decode port
 
-A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and on
+``dmi_d2`` only connects its two halves, so that each can be laid out
+alone. A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and on
 the decode port in cycle 5 when the buffer is empty, which is the redirect
 chain of the microarchitecture note. Ports are those of the interface and
 microarchitecture notes.
@@ -73,6 +77,45 @@ picks path p when the pending half belongs to the block. The pending half is
 used only when the block's pointer is one past the pending block's and its
 start equals that block's end. This match is computed in D1, against the block
 in D2 or against the pending register, and registered.
+
+Halves of D2
+~~~~~~~~~~~~
+
+``dmi_d2_exit`` holds the block's control fields (pointer, start, types,
+targets and ends of the 17 slots, the fault, the item lists of both paths),
+the exit of a block that takes a second cycle, the pending half, the
+correction and the predecode records. ``dmi_d2_lanes`` holds the fields that
+only the lanes carry and selects them for each lane. Three signals pass
+from the first to the second:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+     - source
+   * - ``block_load``
+     - 1
+     - the block in D1 enters D2
+     - D1's ``d1_keep``, which follows ``d2_correct`` in the same cycle, and ``d2_ready``
+   * - ``lane_slot``
+     - 8 x 5
+     - the slot of each lane's item
+     - registers through the path and item selects
+   * - ``lane_is_fault``
+     - 8
+     - the lane is the fault lane
+     - registers through the path and item selects
+
+The lane valids, the lane count and the predicted exit of each lane stay in
+``dmi_d2_exit``, so the FTQ exit reaches the second half only through
+``block_load``.
+
+We proved the two halves equivalent to the single D2 module they replace
+with Yosys at the default parameters (``equiv_make`` with every register
+paired by name, then ``equiv_simple``, which proved all 5,874 equivalence
+points).
 
 Exit check
 ~~~~~~~~~~

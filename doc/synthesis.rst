@@ -1451,9 +1451,12 @@ sets the flow's thread count.
    * - ``dmi_d1``
      - full size
      - ``dmi_d1``, ``dmi_predecode``, ``dmi_rvc_expand``, ``dmi_item_list``
-   * - ``dmi_d2``
+   * - ``dmi_d2_exit``
      - full size
-     - ``dmi_d2``
+     - ``dmi_d2_exit``
+   * - ``dmi_d2_lanes``
+     - full size
+     - ``dmi_d2_lanes``
    * - ``dmi_ibuf``
      - full size
      - ``dmi_ibuf``
@@ -1481,13 +1484,18 @@ The delivery unit and the prediction unit are laid out stage by stage,
 because they stay far above 40,000 cells at every reduced size. Each stage
 module is its own top level (``make pnr-<stage>``), from the same
 configuration and SDC, with its module defaults, which are the sizes that
-``dmi_deliver`` and ``dmi_bpu`` give it. The stages are the D1, D2 and
-instruction buffer modules, and the prediction unit's submodules that have
-a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
-prints the cell count, to choose a stage's parameters. Three files are in no
+``dmi_deliver`` and ``dmi_bpu`` give it. The stages are D1, the two halves
+of D2 and the instruction buffer, and the prediction unit's submodules that
+have a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
+prints the cell count, to choose a stage's parameters. Four files are in no
 stage run: ``dmi_deliver`` and ``dmi_bpu``, whose own logic sits between
-their stages, and ``dmi_bpu_p2``, which has no clock and whose inputs would
-all need split budgets. ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``
+their stages, ``dmi_d2``, which only connects its two halves, and
+``dmi_bpu_p2``, which has no clock and whose inputs would all need split
+budgets. D2 has no size parameter but the FTQ index width and was 54,002
+cells after the flow's synthesis (``make pnr-synth-dmi_d2``), so it was
+split into ``dmi_d2_exit`` (the exit check, correction, stage control and
+lane control) and ``dmi_d2_lanes`` (the instruction fields of the 17 slots
+and their lane select). ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``
 still lay out the whole units with the reduced parameters of the table
 below, but they are not part of ``make pnr``.
 
@@ -1690,6 +1698,22 @@ term must come from registers, as the cancel of a walk request does for a
 flush in the following cycle (``ic_tlb_cancel``). The L1I RTL has not been
 changed for it on this tree, and the L1I layout will fail there until it is.
 
+The ports between the two halves of D2 keep the 40% delays of other unit
+ports, and two groups of them carry paths that cross the halves in one
+cycle. Neither has been traced in a full-block run, so no split time is set
+for them yet, and the halves are not laid out on these delays:
+
+* ``block_load`` is D1's ``d1_keep`` and D2's ready. ``d1_keep`` follows the
+  correction decision (``d2_correct``), which starts at the FTQ exit read
+  (``ftq_d2_*`` at 1,000 ps), and ``block_load`` then enables the 1,921
+  instruction field registers of ``dmi_d2_lanes``. The same path already
+  crosses between the D1 and D2 runs on ``d2_correct`` and ``d1_keep`` with
+  40% on each side.
+* ``lane_slot`` and ``lane_is_fault`` leave registers through the path and
+  item selects, and ``dmi_d2_lanes`` uses them to select the lane fields
+  that go to the buffer and the decode register's bypass. With 40% on both
+  of its sides that select has about 520 ps.
+
 Layout results
 ~~~~~~~~~~~~~~
 
@@ -1765,7 +1789,25 @@ have the RTL of ``e026fed`` and differ only in their constraints.
      -
      -
      -
-     - synthesized by ``make pnr-synth-dmi_d2``, layout not started
+     - synthesized by ``make pnr-synth-dmi_d2`` before D2 was split, layout not started
+   * - ``dmi_d2_exit``, full size
+     - c0e206d
+     - 18,678 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - synthesized by ``make pnr-synth-dmi_d2_exit``, layout not started
+   * - ``dmi_d2_lanes``, full size
+     - c0e206d
+     - 31,477 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - synthesized by ``make pnr-synth-dmi_d2_lanes``, layout not started
 
 ``dmi_icache``, ``dmi_d1``, ``dmi_ibuf`` and the six prediction unit stages
 were not run.

@@ -227,8 +227,10 @@ repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
 (`make pnr-dmi_ftq`, 16 entries, 41,255 cells) failed setup by 182.4 ps at WC
 through global routing, from the predecode redirect pointer input to the
 partial flush pointer output, and its detailed routing was stopped
-unfinished. D2 (full size, 54,002 cells, `make pnr-synth-dmi_d2`) was
-synthesized only, the micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
+unfinished. D2 was 54,002 cells at full size (`make pnr-synth-dmi_d2`),
+so it is laid out as two halves, which were synthesized only
+(`make pnr-synth-dmi_d2_exit`, 18,678 cells, and
+`make pnr-synth-dmi_d2_lanes`, 31,477 cells). The micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
 was stopped in the clock tree step's setup repair at -295.2 ps, and the L1I, D1, the instruction
 buffer and the other five prediction unit stages were not run.
 
@@ -253,7 +255,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   The FTQ's first run fails setup by 182.4 ps through global routing on a
   path that crosses it between two split budgets, and was stopped in
   detailed routing. The L1I and every delivery and prediction unit stage are
-  not laid out, and D2 alone is 54,002 cells.
+  not laid out, and the two halves of D2 have no split times yet on the
+  paths between them.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
