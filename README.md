@@ -230,9 +230,10 @@ partial flush pointer output, and its detailed routing was stopped
 unfinished. D2 was 54,002 cells at full size (`make pnr-synth-dmi_d2`),
 so it is laid out as two halves, which were synthesized only
 (`make pnr-synth-dmi_d2_exit`, 18,678 cells, and
-`make pnr-synth-dmi_d2_lanes`, 31,477 cells). The micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
-was stopped in the clock tree step's setup repair at -295.2 ps, and the L1I, D1, the instruction
-buffer and the other five prediction unit stages were not run.
+`make pnr-synth-dmi_d2_lanes`, 31,477 cells). The micro BTB stage
+(`make pnr-dmi_ubtb`, 36,664 cells) was stopped in the clock tree step's
+setup repair at -295.2 ps, and the L1I, D1, the instruction buffer and the
+other five prediction unit stages were not run.
 
 ## Known issues
 
