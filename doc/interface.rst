@@ -979,3 +979,5 @@ Where requests meet
      - the moved line never becomes valid in the L1I from that move, the move is free from the next cycle, the buffer is emptied, and the next fetch of the line reads it from the L2
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
+   * - a prefetch buffer line that the block in F2 takes, and a refill's first beat into that line or the release of a move out of it (variant B)
+     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold it. Nothing waits for a block that a partial flush or ``fence.i`` drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence other than ``fence.i`` still looks up its lines and may present its packet, so it holds the line as any other block does

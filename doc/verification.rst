@@ -1307,7 +1307,14 @@ runs (37 tests, both variants, seeds 1 to 4), which took 84.6 CPU minutes, and
 295 passed. ``top_target3.s3`` and ``top_b_sfence_inflight.s4`` pass and have
 left the known issues. ``top_b_target3.s2`` failed in its run with prefetch
 on, where the L1I model stopped at cycle 2,899 on the ``PF_LATE`` count (13
-seen where the model allows 12). It is in the known issues, and which of the L1I and its model departs is not settled.
+seen where the model allows 12). It is in the known issues. The L1I departs.
+In cycle 2,895 a predecode correction drops F2's block, whose first line is in
+buffer line 5, and the L1I holds the first beat of a prefetch into that line
+for the dropped block by one cycle. The later demand lookup of the prefetched
+line then merges into the refill instead of hitting the buffer. The L1I note
+left such a block open, and the interface specification now states that
+nothing waits for a block that a partial flush or ``fence.i`` drops in F2
+(Where requests meet). The L1I model already follows that rule.
 
 Checks in CI
 ------------
