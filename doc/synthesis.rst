@@ -312,9 +312,9 @@ an event (fix 4):
 #. Instruction buffer writes (``s_redirect_idx`` to ``u_ibuf/entry_reg``,
    -454.6 ps). All eight banks are written at the tail whenever D2 holds a
    block and the buffer has room, and the flush and the lane count move only
-   the tail and count. D2 checks its block against ``ftq_flush_ptr`` with a
-   select from a mask of lower indices decoded from its pointer register
-   (see the delivery note).
+   the tail and count. D2 checks its block against ``ftq_partial_flush_ptr``
+   with a select from a mask of lower indices decoded from its pointer
+   register (see the delivery note).
 #. Counter events (``s_redirect_idx`` to ``u_fence_mon`` counter 6,
    -35.1 ps). Every event pulse is registered and counted one cycle later.
    This moves a cycle that the interface states, which now says so, and the

@@ -116,7 +116,9 @@ dmi_port_time {ftq_flush_all} 1300
 # pointer left the FTQ at 824 ps from the commit pointer and at 731 ps from
 # D2's register. The FTQ's own run also adds the wire allowance to the
 # correction pointer on its way in, and the first layout at 800 ps failed
-# on that feed-through by 182 ps, so the flush leaves at 1,100 ps.
+# on that feed-through by 182 ps, so the flush leaves at 1,100 ps. D1 and D2
+# name their inputs as the FTQ does, so their stage runs take this budget as
+# the L1I and delivery runs do.
 dmi_port_time {ftq_partial_flush ftq_partial_flush_ptr} 1100
 
 # Predecode redirect into the FTQ and on to F0. D2 presents it from

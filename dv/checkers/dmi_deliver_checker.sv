@@ -8,7 +8,7 @@ module dmi_deliver_checker #(
     input logic                                rst,
     input logic                                dl_pkt_ready,
     input logic                                ftq_flush_all,
-    input logic                                ftq_flush_valid,
+    input logic                                ftq_partial_flush,
     input logic                                flush_all_reg,
     input logic                                ic_pkt_valid,
     input logic [               `DMI_VA_W-1:0] ftq_d2_start,
@@ -77,7 +77,7 @@ module dmi_deliver_checker #(
 
   // CORRECTION REQUEST
   assert property (@(posedge clk) disable iff (rst)
-      dl_pdr_valid && !ftq_pdr_ready && !ftq_flush_all && !ftq_flush_valid |=>
+      dl_pdr_valid && !ftq_pdr_ready && !ftq_flush_all && !ftq_partial_flush |=>
       dl_pdr_valid && $stable(
       dl_pdr_ptr
   ) && $stable(
@@ -121,30 +121,30 @@ endmodule
 bind dmi_deliver dmi_deliver_checker #(
     .FTQ_IDX_W(FTQ_IDX_W)
 ) u_deliver_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .dl_pkt_ready    (dl_pkt_ready),
-    .ftq_flush_all   (ftq_flush_all),
-    .ftq_flush_valid (ftq_partial_flush),
-    .flush_all_reg   (flush_all_reg),
-    .ic_pkt_valid    (ic_pkt_valid),
-    .ftq_d2_start    (ftq_d2_start),
-    .d2_valid        (u_d2.valid_reg),
-    .d2_start        (u_d2.start_reg),
-    .dl_pd_valid     (dl_pd_valid),
-    .dl_pdr_valid    (dl_pdr_valid),
-    .ftq_pdr_ready   (ftq_pdr_ready),
-    .dl_pdr_ptr      (dl_pdr_ptr),
-    .dl_pdr_taken    (dl_pdr_taken),
-    .dl_pdr_offset   (dl_pdr_offset),
-    .dl_pdr_target   (dl_pdr_target),
-    .dl_ibuf_empty   (dl_ibuf_empty),
-    .m_dec_valid     (m_dec_valid),
-    .m_dec_ready     (m_dec_ready),
-    .m_dec_lane_valid(m_dec_lane_valid),
-    .m_dec_inst      (m_dec_inst),
-    .m_dec_pc        (m_dec_pc),
-    .m_dec_offset    (m_dec_offset),
-    .m_dec_pred_taken(m_dec_pred_taken),
-    .m_dec_fault     (m_dec_fault)
+    .clk              (clk),
+    .rst              (rst),
+    .dl_pkt_ready     (dl_pkt_ready),
+    .ftq_flush_all    (ftq_flush_all),
+    .ftq_partial_flush(ftq_partial_flush),
+    .flush_all_reg    (flush_all_reg),
+    .ic_pkt_valid     (ic_pkt_valid),
+    .ftq_d2_start     (ftq_d2_start),
+    .d2_valid         (u_d2.valid_reg),
+    .d2_start         (u_d2.start_reg),
+    .dl_pd_valid      (dl_pd_valid),
+    .dl_pdr_valid     (dl_pdr_valid),
+    .ftq_pdr_ready    (ftq_pdr_ready),
+    .dl_pdr_ptr       (dl_pdr_ptr),
+    .dl_pdr_taken     (dl_pdr_taken),
+    .dl_pdr_offset    (dl_pdr_offset),
+    .dl_pdr_target    (dl_pdr_target),
+    .dl_ibuf_empty    (dl_ibuf_empty),
+    .m_dec_valid      (m_dec_valid),
+    .m_dec_ready      (m_dec_ready),
+    .m_dec_lane_valid (m_dec_lane_valid),
+    .m_dec_inst       (m_dec_inst),
+    .m_dec_pc         (m_dec_pc),
+    .m_dec_offset     (m_dec_offset),
+    .m_dec_pred_taken (m_dec_pred_taken),
+    .m_dec_fault      (m_dec_fault)
 );

@@ -4,7 +4,5 @@ bind dmi_icache dmi_icache_model #(
     .FTQ_IDX_W (FTQ_IDX_W),
     .MSHR_COUNT(MSHR_COUNT)
 ) u_tlm_icache (
-    .ftq_flush_valid(ftq_partial_flush),
-    .ftq_flush_ptr  (ftq_partial_flush_ptr),
     .*
 );

@@ -18,8 +18,8 @@ module dmi_icache_model #(
     input logic                 ftq_f0_pdr,
     input logic                 s_redirect_valid,
     input logic                 ftq_flush_all,
-    input logic                 ftq_flush_valid,
-    input logic [FTQ_IDX_W:0]   ftq_flush_ptr,
+    input logic                 ftq_partial_flush,
+    input logic [FTQ_IDX_W:0]   ftq_partial_flush_ptr,
 
     input logic [1:0]                ic_tlb_valid,
     input logic [2*`DMI_VA_W-1:0]    ic_tlb_vaddr,
@@ -1702,9 +1702,9 @@ module dmi_icache_model #(
       end
 
       // FETCH BUFFER
-      if (ftq_flush_all || fn_fencei || (ftq_f0_valid && ftq_f0_redirect) || ftq_flush_valid) read_pointer = 0;
+      if (ftq_flush_all || fn_fencei || (ftq_f0_valid && ftq_f0_redirect) || ftq_partial_flush) read_pointer = 0;
       if (ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
-          || (ftq_flush_valid && head_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) begin
+          || (ftq_partial_flush && head_valid && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries))) begin
         foreach (misses[i]) misses[i].dropped = 1'b1;
         uncached_data.delete();
       end
@@ -1714,15 +1714,15 @@ module dmi_icache_model #(
       // cycle late.
       if (ic_miss_parked && head_valid
           && (fn_fencei || ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
-              || (ftq_flush_valid && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))))
+              || (ftq_partial_flush && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries))))
         foreach (misses[i])
           if (misses[i].owner == head.serial && !misses[i].done && misses[i].demand_until == WritePending)
-            misses[i].demand_until = cycle + ((fn_fencei || (ftq_flush_valid
-                && ptr_younger(head.ptr, int'(ftq_flush_ptr), FtqEntries))) ? 1 : 2);
+            misses[i].demand_until = cycle + ((fn_fencei || (ftq_partial_flush
+                && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries))) ? 1 : 2);
       if (ftq_flush_all) blocks.delete();
-      if (ftq_flush_valid)
+      if (ftq_partial_flush)
         for (int i = blocks.size() - 1; i >= 0; i--)
-          if (ptr_younger(blocks[i].ptr, int'(ftq_flush_ptr), FtqEntries)) blocks.delete(i);
+          if (ptr_younger(blocks[i].ptr, int'(ftq_partial_flush_ptr), FtqEntries)) blocks.delete(i);
       if (ftq_f0_valid && ftq_f0_redirect) blocks.delete();
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
         blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++});

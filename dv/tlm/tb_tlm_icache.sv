@@ -22,8 +22,8 @@ module tb_tlm_icache #(
   logic [`DMI_VA_W-1:0]           ftq_f0_start;
   logic                           ftq_f0_redirect;
   logic                           ftq_flush_all;
-  logic                           ftq_flush_valid;
-  logic [FtqIdxW:0]               ftq_flush_ptr;
+  logic                           ftq_partial_flush;
+  logic [FtqIdxW:0]               ftq_partial_flush_ptr;
   wire  [1:0]                     ic_tlb_valid;
   wire  [2*`DMI_VA_W-1:0]         ic_tlb_vaddr;
   logic [1:0]                     tlb_hit;
@@ -87,8 +87,8 @@ module tb_tlm_icache #(
       .s_redirect_valid (ftq_f0_valid && ftq_f0_redirect && ftq_flush_all),
       .s_redirect_target(ftq_f0_start),
       .ftq_flush_all  (ftq_flush_all),
-      .ftq_partial_flush(ftq_flush_valid),
-      .ftq_partial_flush_ptr(ftq_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (),
@@ -339,7 +339,7 @@ module tb_tlm_icache #(
     ftq_f0_valid    <= 1'b0;
     ftq_f0_redirect <= 1'b0;
     ftq_flush_all   <= 1'b0;
-    ftq_flush_valid <= 1'b0;
+    ftq_partial_flush <= 1'b0;
     fn_fencei       <= 1'b0;
     pf_valid        <= 1'b0;
   endtask
@@ -418,7 +418,7 @@ module tb_tlm_icache #(
       flush_before = 1'b0;
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect)) begin
         if (trace) $display("%0d F0 ptr %0d start %h redirect %0d flush_all %0d flush %0d/%0d", cycle,
-                            ftq_f0_ptr, ftq_f0_start, ftq_f0_redirect, ftq_flush_all, ftq_flush_valid, ftq_flush_ptr);
+                            ftq_f0_ptr, ftq_f0_start, ftq_f0_redirect, ftq_flush_all, ftq_partial_flush, ftq_partial_flush_ptr);
         expected.push_back('{int'(ftq_f0_ptr), ftq_f0_start});
         next_ptr   = (int'(ftq_f0_ptr) + 1) % (2 * FtqEntries);
         next_start = ($urandom % 4 == 0) ? random_start()
@@ -454,7 +454,7 @@ module tb_tlm_icache #(
       // NEXT REQUEST
       ftq_f0_redirect <= 1'b0;
       ftq_flush_all   <= 1'b0;
-      ftq_flush_valid <= 1'b0;
+      ftq_partial_flush <= 1'b0;
       fn_fencei       <= 1'b0;
       roll = int'($urandom % 1000);
       if (waiting_redirect || roll < redirect_permille) begin
@@ -491,8 +491,8 @@ module tb_tlm_icache #(
         expected.delete();
         next_ptr   = (delivered_ptr + 1) % (2 * FtqEntries);
         next_start = random_start();
-        ftq_flush_valid <= 1'b1;
-        ftq_flush_ptr   <= (FtqIdxW + 1)'(delivered_ptr);
+        ftq_partial_flush     <= 1'b1;
+        ftq_partial_flush_ptr <= (FtqIdxW + 1)'(delivered_ptr);
         ftq_f0_valid    <= 1'b1;
         ftq_f0_redirect <= 1'b1;
         ftq_f0_ptr      <= (FtqIdxW + 1)'(next_ptr);
@@ -504,8 +504,8 @@ module tb_tlm_icache #(
         drop_younger(victim.ptr);
         next_ptr   = (victim.ptr + 1) % (2 * FtqEntries);
         next_start = random_start();
-        ftq_flush_valid <= 1'b1;
-        ftq_flush_ptr   <= (FtqIdxW + 1)'(victim.ptr);
+        ftq_partial_flush     <= 1'b1;
+        ftq_partial_flush_ptr <= (FtqIdxW + 1)'(victim.ptr);
         ftq_f0_valid    <= 1'b1;
         ftq_f0_ptr      <= (FtqIdxW + 1)'(next_ptr);
         ftq_f0_start    <= next_start;

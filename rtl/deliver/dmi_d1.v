@@ -18,8 +18,8 @@ module dmi_d1 #(
 
     // FLUSHES
     input wire               ftq_flush_all,
-    input wire               ftq_flush_valid,
-    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // D2 HANDSHAKE
     input wire d2_ready,  // D2 takes the D1 block unless it is dropped
@@ -81,18 +81,18 @@ module dmi_d1 #(
   endfunction
 
   // PACKET REGISTER
-  reg                          valid_reg;
-  reg                          valid_next;
-  reg  [          FTQ_IDX_W:0] ptr_reg;
-  reg  [        `DMI_VA_W-1:0] start_reg;
-  reg  [`DMI_BLOCK_DATA_W-1:0] data_reg;
-  reg  [     `DMI_FAULT_W-1:0] fault_lo_reg;
-  reg  [     `DMI_FAULT_W-1:0] fault_hi_reg;
+  reg valid_reg;
+  reg valid_next;
+  reg [FTQ_IDX_W:0] ptr_reg;
+  reg [`DMI_VA_W-1:0] start_reg;
+  reg [`DMI_BLOCK_DATA_W-1:0] data_reg;
+  reg [`DMI_FAULT_W-1:0] fault_lo_reg;
+  reg [`DMI_FAULT_W-1:0] fault_hi_reg;
 
-  wire                         pkt_ready = !d2_hold && (!valid_reg || d2_ready);
-  wire                         pkt_fire = ic_pkt_valid && pkt_ready;
-  wire                         pkt_flushed = ftq_flush_valid && younger(ic_pkt_ptr, ftq_flush_ptr);
-  wire                         held_flushed = ftq_flush_valid && younger(ptr_reg, ftq_flush_ptr);
+  wire pkt_ready = !d2_hold && (!valid_reg || d2_ready);
+  wire pkt_fire = ic_pkt_valid && pkt_ready;
+  wire pkt_flushed = ftq_partial_flush && younger(ic_pkt_ptr, ftq_partial_flush_ptr);
+  wire held_flushed = ftq_partial_flush && younger(ptr_reg, ftq_partial_flush_ptr);
 
   assign dl_pkt_ready = pkt_ready;
   assign d1_keep = valid_reg && !held_flushed && !ftq_flush_all && !d2_correct;

@@ -49,8 +49,8 @@ module dmi_d2 #(
 
     // FLUSHES
     input wire               ftq_flush_all,
-    input wire               ftq_flush_valid,
-    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // D2 EXIT READ
     output wire [      FTQ_IDX_W:0] dl_d2_ptr,
@@ -102,6 +102,8 @@ module dmi_d2 #(
   localparam INST_W = `DMI_INST_W;
   localparam [HW_W-1:0] LAST_OFFSET = 4'd15;
   localparam [VA_W-1:0] BLOCK_BYTES = `DMI_BLOCK_BYTES;
+  localparam FTQ_ENTRIES = 1 << FTQ_IDX_W;
+  localparam PTR_W = FTQ_IDX_W + 1;
 
   // POINTER AGE
   function automatic younger;
@@ -113,6 +115,8 @@ module dmi_d2 #(
       younger = (diff != 0) && (!diff[FTQ_IDX_W] || (diff[FTQ_IDX_W-1:0] == 0));
     end
   endfunction
+
+  `include "dmi_ftq_age.vh"
 
   // BLOCK REGISTER
   reg                        valid_reg;
@@ -289,12 +293,9 @@ module dmi_d2 #(
   wire [VA_W-1:0] exit_target = second_reg ? exit_target_reg : check_target;
 
   // STAGE CONTROL
-  // The block is younger than the flush pointer when the flush index is below
-  // its own index, inverted when the wrap bits differ. The mask of lower indices
-  // comes from the block register, so the late flush pointer only selects.
-  wire [(1<<FTQ_IDX_W)-1:0] below_block = ~({(1 << FTQ_IDX_W) {1'b1}} << ptr_reg[FTQ_IDX_W-1:0]);
-  wire flushed = ftq_flush_valid && (below_block[ftq_flush_ptr[FTQ_IDX_W-1:0]] ^
-      ftq_flush_ptr[FTQ_IDX_W] ^ ptr_reg[FTQ_IDX_W]);
+  wire flushed = flushed_by(
+      below(ptr_reg[FTQ_IDX_W-1:0]), ptr_reg[FTQ_IDX_W], ftq_partial_flush, ftq_partial_flush_ptr
+  );
   wire fire = valid_reg && space_ok && !flushed && !ftq_flush_all;
   wire first_fire = fire && !second_reg;
   wire has_ninth = (item_count > 5'd8);
@@ -375,7 +376,8 @@ module dmi_d2 #(
   always @(posedge clk) begin
     if (rst || ftq_flush_all) pend_valid_reg <= 1'b0;
     else if (done) pend_valid_reg <= pend_ends;
-    else if (ftq_flush_valid && younger(pend_ptr_reg, ftq_flush_ptr)) pend_valid_reg <= 1'b0;
+    else if (ftq_partial_flush && younger(pend_ptr_reg, ftq_partial_flush_ptr))
+      pend_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -438,7 +440,7 @@ module dmi_d2 #(
   assign lane_ftq_idx = {LANES{ptr_reg[FTQ_IDX_W-1:0]}};
 
   // CORRECTION REQUEST
-  wire pdr_flushed = ftq_flush_valid && younger(pdr_ptr_reg, ftq_flush_ptr);
+  wire pdr_flushed = ftq_partial_flush && younger(pdr_ptr_reg, ftq_partial_flush_ptr);
 
   always @(posedge clk) begin
     if (rst || ftq_flush_all) pdr_valid_reg <= 1'b0;

@@ -123,26 +123,7 @@ module dmi_ic_f2 #(
   localparam LINE_W = `DMI_PA_W - `DMI_LINE_OFF_W;
   localparam HW_W = 5;  // halfword offset in a line
 
-  // A pointer is younger than the flush pointer when the flush index is below
-  // its own index, inverted when the wrap bits differ. The mask of lower
-  // indices is decoded from the pointer register, so the late flush pointer
-  // only selects a bit of it.
-  function [FTQ_ENTRIES-1:0] below;
-    input [FTQ_IDX_W-1:0] index;
-    begin
-      below = ~({FTQ_ENTRIES{1'b1}} << index);
-    end
-  endfunction
-
-  function flushed_by;
-    input [FTQ_ENTRIES-1:0] below_ptr;
-    input wrap;
-    input flush_valid;
-    input [PTR_W-1:0] flush_ptr;
-    begin
-      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
-    end
-  endfunction
+  `include "dmi_ftq_age.vh"
 
   /* verilator lint_off UNUSEDSIGNAL */
   // way 0 is the encoding of an all-zero vector as well

@@ -20,8 +20,8 @@ module dmi_ic_fetch_buf #(
 
     // FLUSHES
     input wire               ftq_flush_all,
-    input wire               ftq_flush_valid,
-    input wire [FTQ_IDX_W:0] ftq_flush_ptr,
+    input wire               ftq_partial_flush,
+    input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input wire               redirect_take,
     input wire               fn_fencei,
 
@@ -41,26 +41,7 @@ module dmi_ic_fetch_buf #(
   localparam PTR_W = FTQ_IDX_W + 1;
   localparam VA_W = `DMI_VA_W;
 
-  // A pointer is younger than the flush pointer when the flush index is below
-  // its own index, inverted when the wrap bits differ. The mask of lower
-  // indices is decoded from the pointer register, so the late flush pointer
-  // only selects a bit of it.
-  function [FTQ_ENTRIES-1:0] below;
-    input [FTQ_IDX_W-1:0] index;
-    begin
-      below = ~({FTQ_ENTRIES{1'b1}} << index);
-    end
-  endfunction
-
-  function flushed_by;
-    input [FTQ_ENTRIES-1:0] below_ptr;
-    input wrap;
-    input flush_valid;
-    input [PTR_W-1:0] flush_ptr;
-    begin
-      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
-    end
-  endfunction
+  `include "dmi_ftq_age.vh"
 
   reg [PTR_W-1:0] fifo_ptr_reg  [0:FIFO_DEPTH-1];
   reg [ VA_W-1:0] fifo_start_reg[0:FIFO_DEPTH-1];
@@ -95,8 +76,8 @@ module dmi_ic_fetch_buf #(
           fifo_ptr_reg[j][FTQ_IDX_W-1:0]
         ),
         fifo_ptr_reg[j][FTQ_IDX_W],
-        ftq_flush_valid,
-        ftq_flush_ptr
+        ftq_partial_flush,
+        ftq_partial_flush_ptr
       );
     end
     keep = count;

@@ -100,26 +100,7 @@ module dmi_ic_pipe #(
   localparam SET_W = `DMI_SET_W;
   localparam WAYS = `DMI_WAYS;
 
-  // A pointer is younger than the flush pointer when the flush index is below
-  // its own index, inverted when the wrap bits differ. The mask of lower
-  // indices is decoded from the pointer register, so the late flush pointer
-  // only selects a bit of it.
-  function [FTQ_ENTRIES-1:0] below;
-    input [FTQ_IDX_W-1:0] index;
-    begin
-      below = ~({FTQ_ENTRIES{1'b1}} << index);
-    end
-  endfunction
-
-  function flushed_by;
-    input [FTQ_ENTRIES-1:0] below_ptr;
-    input wrap;
-    input flush_valid;
-    input [PTR_W-1:0] flush_ptr;
-    begin
-      flushed_by = flush_valid && (below_ptr[flush_ptr[FTQ_IDX_W-1:0]] ^ flush_ptr[FTQ_IDX_W] ^ wrap);
-    end
-  endfunction
+  `include "dmi_ftq_age.vh"
 
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;

@@ -20,6 +20,7 @@ setundef -undriven -anyseq
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_ftq_age.vh
 ../../../rtl/deliver/dmi_rvc_expand.v
 ../../../rtl/deliver/dmi_predecode.v
 ../../../rtl/deliver/dmi_item_list.v

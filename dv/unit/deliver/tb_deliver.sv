@@ -25,8 +25,8 @@ module tb_deliver;
   logic [1:0] ic_pkt_fault_lo = 0;
   logic [1:0] ic_pkt_fault_hi = 0;
   logic ftq_flush_all = 0;
-  logic ftq_flush_valid = 0;
-  ptr_t ftq_flush_ptr = 0;
+  logic ftq_partial_flush = 0;
+  ptr_t ftq_partial_flush_ptr = 0;
   ptr_t dl_d2_ptr;
   logic [63:0] ftq_d2_start;
   logic ftq_d2_taken;
@@ -77,8 +77,8 @@ module tb_deliver;
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
       .ftq_flush_all    (ftq_flush_all),
-      .ftq_partial_flush(ftq_flush_valid),
-      .ftq_partial_flush_ptr(ftq_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
@@ -558,7 +558,7 @@ module tb_deliver;
       reset_left--;
       rst = 1;
       ftq_flush_all = 0;
-      ftq_flush_valid = 0;
+      ftq_partial_flush = 0;
       ftq_pdr_ready = 1'($urandom_range(0, 1));
       m_dec_ready = 1'($urandom_range(0, 1));
       ic_pkt_valid = 0;
@@ -598,9 +598,9 @@ module tb_deliver;
       hold_ptr    = override_ptr;
     end
 
-    ftq_flush_all   = flush_all_now;
-    ftq_flush_valid = 0;
-    ftq_flush_ptr   = 0;
+    ftq_flush_all         = flush_all_now;
+    ftq_partial_flush     = 0;
+    ftq_partial_flush_ptr = 0;
 
     // Correction handshake
     if (pdr_full_left > 0 && dl_pdr_valid) begin
@@ -612,11 +612,11 @@ module tb_deliver;
     end
     pdr_take = dl_pdr_valid && ftq_pdr_ready;
     if (pdr_take) begin
-      ftq_flush_valid = 1;
-      ftq_flush_ptr   = dl_pdr_ptr;
+      ftq_partial_flush     = 1;
+      ftq_partial_flush_ptr = dl_pdr_ptr;
     end else if (override_now) begin
-      ftq_flush_valid = 1;
-      ftq_flush_ptr   = override_ptr;
+      ftq_partial_flush     = 1;
+      ftq_partial_flush_ptr = override_ptr;
     end
 
     // Decode backpressure in bursts
@@ -661,8 +661,8 @@ module tb_deliver;
           "%0d: fa %0d fv %0d/%0d pkt %0d/%0d ptr %0d start %h | d1 %0d/%0d d2 %0d/%0d %h ftq %h | pdr %0d/%0d wait %0d | dec %0d/%0d %b",
           cycle,
           ftq_flush_all,
-          ftq_flush_valid,
-          ftq_flush_ptr,
+          ftq_partial_flush,
+          ftq_partial_flush_ptr,
           ic_pkt_valid,
           dl_pkt_ready,
           ic_pkt_ptr,

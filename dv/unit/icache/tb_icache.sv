@@ -39,8 +39,8 @@ module tb_icache #(
   logic [63:0] ftq_f0_start = '0;
   logic ftq_f0_redirect = 1'b0;
   logic ftq_flush_all = 1'b0;
-  logic ftq_flush_valid = 1'b0;
-  logic [PTR_W-1:0] ftq_flush_ptr = '0;
+  logic ftq_partial_flush = 1'b0;
+  logic [PTR_W-1:0] ftq_partial_flush_ptr = '0;
   wire ftq_f0_pdr;
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
@@ -121,8 +121,8 @@ module tb_icache #(
       .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
-      .ftq_partial_flush(ftq_flush_valid),
-      .ftq_partial_flush_ptr(ftq_flush_ptr),
+      .ftq_partial_flush(ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (ic_tlb_cancel),
@@ -569,8 +569,8 @@ module tb_icache #(
     if (rst || ftq_flush_all) begin
       handed_ptr.delete();
       handed_cycle.delete();
-    end else if (ftq_flush_valid) begin
-      while (handed_ptr.size() != 0 && younger(handed_ptr[$], ftq_flush_ptr)) begin
+    end else if (ftq_partial_flush) begin
+      while (handed_ptr.size() != 0 && younger(handed_ptr[$], ftq_partial_flush_ptr)) begin
         void'(handed_ptr.pop_back());
         void'(handed_cycle.pop_back());
       end
@@ -584,15 +584,15 @@ module tb_icache #(
       handed_ptr.push_back(ftq_f0_ptr);
       handed_cycle.push_back(cycle);
     end
-    if (rst || ftq_flush_all || (ftq_flush_valid && pdr_due && younger(pdr_ptr, ftq_flush_ptr)))
+    if (rst || ftq_flush_all || (ftq_partial_flush && pdr_due && younger(pdr_ptr, ftq_partial_flush_ptr)))
       pdr_due = 1'b0;
-    if (!rst && ftq_flush_valid && cycle == override_cycle) begin
-      override_f1_drops += int'(dut.f1_valid_reg && younger(dut.f1_ptr_reg, ftq_flush_ptr));
-      override_f2_drops += int'(dut.f2_valid_reg && younger(dut.f2_ptr_reg, ftq_flush_ptr));
+    if (!rst && ftq_partial_flush && cycle == override_cycle) begin
+      override_f1_drops += int'(dut.f1_valid_reg && younger(dut.f1_ptr_reg, ftq_partial_flush_ptr));
+      override_f2_drops += int'(dut.f2_valid_reg && younger(dut.f2_ptr_reg, ftq_partial_flush_ptr));
     end
 
     ftq_flush_all <= 1'b0;
-    ftq_flush_valid <= 1'b0;
+    ftq_partial_flush <= 1'b0;
     fn_fencei <= 1'b0;
     if (rst) begin
       ftq_f0_valid <= 1'b0;
@@ -609,8 +609,8 @@ module tb_icache #(
       ftq_f0_redirect <= 1'b1;
       ftq_f0_ptr <= pdr_ptr + 1'b1;
       ftq_f0_start <= pdr_target;
-      ftq_flush_valid <= 1'b1;
-      ftq_flush_ptr <= pdr_ptr;
+      ftq_partial_flush <= 1'b1;
+      ftq_partial_flush_ptr <= pdr_ptr;
       latency_flag <= pdr_check;
       next_ptr = pdr_ptr + 2'd2;
       pdr_due = 1'b0;
@@ -674,8 +674,8 @@ module tb_icache #(
           // the blocks after the overridden one restart at the new target
           logic [PTR_W-1:0] keep_ptr;
           if (pick_override(override_oldest, keep_ptr)) begin
-            ftq_flush_valid <= 1'b1;
-            ftq_flush_ptr <= keep_ptr;
+            ftq_partial_flush <= 1'b1;
+            ftq_partial_flush_ptr <= keep_ptr;
             ftq_f0_valid <= 1'b1;
             ftq_f0_ptr <= keep_ptr + 1'b1;
             ftq_f0_start <= cmd.start;
@@ -839,9 +839,9 @@ module tb_icache #(
       // flushes
       if (ftq_flush_all) begin
         expected.delete();
-      end else if (ftq_flush_valid) begin
+      end else if (ftq_partial_flush) begin
         while (expected.size() != 0 &&
-               younger(expected[$].ptr, ftq_flush_ptr)) void'(expected.pop_back());
+               younger(expected[$].ptr, ftq_partial_flush_ptr)) void'(expected.pop_back());
       end
       if (fn_fencei) begin
         // the fenced code is rewritten now, so every later packet must hold the new data
@@ -968,13 +968,13 @@ module tb_icache #(
             ic_pkt_fault_lo,
             ic_pkt_fault_hi
         );
-      if (ftq_flush_all || ftq_flush_valid || fn_fencei)
+      if (ftq_flush_all || ftq_partial_flush || fn_fencei)
         $display(
             "%0d FLUSH all %0d valid %0d ptr %0d fence %0d",
             cycle,
             ftq_flush_all,
-            ftq_flush_valid,
-            ftq_flush_ptr,
+            ftq_partial_flush,
+            ftq_partial_flush_ptr,
             fn_fencei
         );
     end

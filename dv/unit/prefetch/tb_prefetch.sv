@@ -133,8 +133,8 @@ module tb_prefetch #(
   logic [63:0] ftq_f0_start = '0;
   logic ftq_f0_redirect = 1'b0;
   logic ftq_flush_all = 1'b0;
-  logic ftq_flush_valid = 1'b0;
-  logic [PTR_W-1:0] ftq_flush_ptr = '0;
+  logic ftq_partial_flush = 1'b0;
+  logic [PTR_W-1:0] ftq_partial_flush_ptr = '0;
   wire ic_pkt_valid;
   logic dl_pkt_ready = 1'b1;
   wire [PTR_W-1:0] ic_pkt_ptr;
@@ -242,8 +242,8 @@ module tb_prefetch #(
       .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
       .s_redirect_target (ftq_f0_start),
       .ftq_flush_all     (ftq_flush_all),
-      .ftq_partial_flush (ftq_flush_valid),
-      .ftq_partial_flush_ptr(ftq_flush_ptr),
+      .ftq_partial_flush (ftq_partial_flush),
+      .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .ic_tlb_valid      (ic_tlb_valid),
       .ic_tlb_vaddr      (ic_tlb_vaddr),
       .ic_tlb_cancel     (),
@@ -589,7 +589,7 @@ module tb_prefetch #(
   // A redirect occupies one cycle: the target is on F0, and the pointers take their new values
   // at its end, ignoring the engine's advance and stop of that cycle. ftq_pf_flush follows in
   // the next cycle. An override of entry k moves the pointers at the end of its own cycle, and
-  // the flushes follow in the next cycle from registers: ftq_flush_valid with k to the L1I, and
+  // the flushes follow in the next cycle from registers: ftq_partial_flush with k to the L1I, and
   // ftq_pf_flush when the override cut the prefetch pointer. The FTQ ignores an advance or stop
   // in any cycle with ftq_pf_flush high.
   bit pf_pushed = 1'b0;
@@ -617,7 +617,7 @@ module tb_prefetch #(
     bit cut;
     bit override;
     ftq_flush_all <= 1'b0;
-    ftq_flush_valid <= 1'b0;
+    ftq_partial_flush <= 1'b0;
     if (rst) begin
       ftq_pf_ptr <= '0;
       ftq_fetch_ptr <= '0;
@@ -724,8 +724,8 @@ module tb_prefetch #(
             cut = 1'b1;
             overrides_cut++;
           end
-          ftq_flush_valid <= 1'b1;
-          ftq_flush_ptr <= k;
+          ftq_partial_flush <= 1'b1;
+          ftq_partial_flush_ptr <= k;
         end
         if (younger(next_fetch, next_pf)) begin
           next_pf = next_fetch;

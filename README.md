@@ -94,7 +94,7 @@ otherwise:
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dmi_ifu.f` for the block) and the shared header `rtl/include/dmi_defs.vh` |
+| `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dmi_ifu.f` for the block), the shared header `rtl/include/dmi_defs.vh` and the flush age compare `rtl/include/dmi_ftq_age.vh`, which the L1I's pipeline, F2 and fetch buffer modules and D2 include in their bodies |
 | `dv/` | bound checkers, unit and top-level testbenches, the reference model, formal harnesses, Murphi models, test programs (`dv/tests/cases/`), the mutant table |
 | `doc/` | specification (`interface.rst`), microarchitecture, unit notes, verification, formal, coverage, synthesis, design review |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
