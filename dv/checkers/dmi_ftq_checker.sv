@@ -311,6 +311,14 @@ module dmi_ftq_checker #(
   a_override_no_rec :
   assert property (@(posedge clk) disable iff (rst) override_win |-> !ftq_rec_valid);
 
+  // FLUSH POINTER RESET
+  // The pointer must leave reset known although no flush is valid, because a
+  // gate-level fetch buffer turns an unknown pointer into unknown pointers of
+  // its own.
+  a_flush_ptr_reset :
+  assert property (@(posedge clk) $past(rst) && !rst && !dl_pdr_valid |->
+                   ftq_partial_flush_ptr == '0);
+
   // DELAYED FLUSHES
   // The prefetch engine is flushed in the cycle after every restart
   a_pf_flush_after_restart :

@@ -352,8 +352,14 @@ module dmi_ftq #(
     end
   end
 
+  // The pointer is reset although the flush valid qualifies it. A gate-level
+  // run from X otherwise carries it through the fetch buffer's flush search,
+  // whose netlist can join a pointer bit with its own inverse, into the
+  // buffer's own pointers.
   always @(posedge clk) begin
-    if (override_win) begin
+    if (rst) begin
+      override_flush_ptr_reg <= {PTR_W{1'b0}};
+    end else if (override_win) begin
       override_flush_ptr_reg <= override_ptr;
     end
   end
