@@ -1963,6 +1963,85 @@ releases.
 Because the build peaks at about 9 GB, it should not run beside synthesis or
 layout on a 23 GB machine.
 
+Runs on the netlists of commit 55193d0
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran the same targets on the netlists of the second run of the backend
+redirect timing change (commit ``55193d0``). The RTL after that commit
+differs from it only in the override flush pointer reset described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - step
+     - wall time
+     - peak resident set
+     - result
+   * - ``make gl-reset``, variant F
+     - build, run
+     - 97 s, 90 s
+     - 6.4 GB (build)
+     - PASS
+   * - ``make gl-reset``, variant B
+     - build
+     - 296 s
+     - 7,043,604 KB
+     -
+   * -
+     - run, 2 reset cycles and 16 after
+     - 269 s
+     - 2,503,820 KB
+     - FAIL, 19 errors
+   * - ``make gl-program`` (Verilator 5.032), variant F
+     - build, 2 jobs
+     - about 3,600 s
+     - 9,086,036 KB
+     -
+   * -
+     - run, ``callgraph``, 2,000 instructions
+     - 102 s
+     - 50,588 KB
+     - PASS, 6,585 cycles
+
+``gl-program`` gave the same port signature (``04e66a36c04dbfcf``), cycle
+count and worst redirect latency (5 cycles, 51 qualified redirects) as the
+netlist of commit ``eb3e159``. Its build spent 24 minutes in Verilator and
+36 minutes compiling, both slowed by the layout runs beside it. Because the
+idle Verilator process kept its 9 GB through the compile while the machine
+ran out of memory, we stopped that process once the C++ was written and let
+its compile finish, so the build time and peak come from the log times and
+from the process list, not from ``/usr/bin/time``.
+
+In ``gl-reset`` on the variant B netlist, ``m_axi_arvalid`` turns unknown 8
+cycles after reset, ``m_dec_valid`` 10 and ``s_redirect_ready`` 11 cycles
+after. The unknown comes from the FTQ's ``override_flush_ptr_reg``, which
+had no reset and is loaded only by an override, so it stays unknown in this
+testbench. The partial flush pointer carries it to the fetch buffer. With
+the flush valid low it cannot change the buffer's flush search, but the
+variant B netlist of that search joins pointer bits with their own inverses
+(for example ``p | !p`` for bit 5), which the cell models leave unknown. Three
+cycles after reset, with the buffer full, ``read_flushed`` turns unknown,
+and one cycle later the buffer's head, tail and read pointers. From there
+the unknown reaches the F0 handshake, the miss unit's AR and delivery. We
+found the unit by running the RTL with units of the netlist in place of
+their RTL, alone and in groups, which gave the failure only with both the
+fetch buffer and the refill unit (which holds the miss unit) from the
+netlist. With the RTL refill unit the unknown buffer pointers do not reach
+the ports, because Icarus takes the else branch of an RTL ``if`` on an
+unknown condition. The fetch buffer netlist alone, driven with the inputs of
+this run, gives the same known outputs for each of the 128 known pointer
+values and an unknown count only for the unknown pointer. The variant F
+netlist of the same unit and the RTL give known outputs with the unknown
+pointer.
+
+The register now has a synchronous reset, and the FTQ checker asserts that
+the partial flush pointer leaves reset at zero. We did not synthesize the
+changed RTL. In a copy of the reset testbench that forces the D inputs of
+the seven pointer flops of the same variant B netlist low during reset, as
+the new reset does, ``gl-reset`` passes for 16 cycles and for 64 cycles
+after reset, with the boot fetch's AR in cycle 2.
+
 When the boot address has no executable PMA region, the RTL from an unknown
 state drives ``m_dec_valid`` unknown 10 cycles after reset in Icarus. The
 faulting block carries the unwritten L1I data into D1, whose item count,
@@ -1974,13 +2053,10 @@ Not run
 
 * ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
   layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
-* ``make gl-program`` on a netlist of the current design (the run above
-  used the netlist of commit ``eb3e159``). ``make gl-reset`` ran on the
-  netlists of commit 55193d0: it passes in variant F (build 97 s and
-  6.4 GB, run 90 s) and fails in variant B, where ``m_axi_arvalid`` turns
-  unknown 8 cycles after reset and ``m_dec_valid`` and
-  ``s_redirect_ready`` from cycles 10 and 11. The source of the unknown was
-  not traced.
+* ``make gl-reset`` and ``make gl-program`` on a netlist of the current
+  design. The runs above used the netlists of commit ``55193d0``, and the
+  override flush pointer reset that came after it was checked only by
+  forcing the same reset onto that netlist in a copy of the testbench.
 * ``make gl-program`` on the variant B netlist. Its netlist file is about 10%
   larger than variant F's, whose build already peaked at 9 GB.
 * ``make gl-program`` with Verilator 5.052 to the end.

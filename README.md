@@ -202,13 +202,28 @@ runs `callgraph` for 2,000 instructions in 6,585 cycles on the variant F
 netlist with every delivered instruction checked by the backend model and a
 worst redirect latency of 5 cycles; its build took 1,656 s and 9.0 GB.
 Verilator 5.052 does not finish building the netlist (the synthesis note
-says why). `make gl-macros` passes with the macro simulation models. On
-the netlists of commit 55193d0 (the second run of the backend redirect
-timing change), `make gl-reset` passes in variant F (build 97 s, run 90 s)
-and fails in variant B, where `m_axi_arvalid` turns unknown 8 cycles after
-reset and `m_dec_valid` and `s_redirect_ready` from cycles 10 and 11, after
-the boot fetch's AR in cycle 2 (listed in the known issues, not traced).
-`make gl-program` was not run on these netlists.
+says why). `make gl-macros` passes with the macro simulation models.
+
+On the netlists of commit 55193d0 (the second run of the backend redirect
+timing change), `make gl-program` passes in variant F with the same figures
+as above (6,585 cycles, worst redirect 5 cycles, the same port signature).
+Its build took about an hour beside the layout runs, with a peak of 9.1 GB,
+and the run 102 s. `make gl-reset` passes in variant F (build 97 s, run 90
+s) and fails in variant B (build 296 s and 7.0 GB, run 269 s), where
+`m_axi_arvalid`, `m_dec_valid` and `s_redirect_ready` turn unknown 8, 10 and
+11 cycles after reset. We traced this to the FTQ's override flush pointer,
+which had no reset and stays unknown until the first override. While no
+flush is valid the pointer cannot change the fetch buffer's flush search,
+but the variant B netlist of that search joins pointer bits with their own
+inverses, so Icarus makes the search unknown 3 cycles after reset and the
+buffer's count one cycle later. Driven alone with the same inputs, that
+fetch buffer netlist gives the same known outputs for each of the 128 known
+pointer values, so the logic is right and the unknown is simulation
+pessimism. The pointer now has a synchronous reset. A netlist of the changed
+RTL was not synthesized. In a copy of the reset testbench that clears the
+seven pointer flops of the 55193d0 variant B netlist during reset, as the
+new reset does, every control output stays known for 64 cycles after reset.
+`make gl-program` was not run in variant B.
 
 Layout (`make pnr`) lays out each unit as its own top level, and the
 delivery and prediction units stage by stage (`make pnr-<unit>`, then
