@@ -1484,7 +1484,13 @@ configuration and SDC, with its module defaults, which are the sizes that
 ``dmi_deliver`` and ``dmi_bpu`` give it. The stages are the D1, D2 and
 instruction buffer modules, and the prediction unit's submodules that have
 a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
-prints the cell count, to choose a stage's parameters. Three files are in no
+prints the cell count, to choose a stage's parameters. ``make
+pnr-synth-timing-<unit>`` then times that netlist before placement against
+``syn/constraint.sdc`` as it stands (``syn/stage_timing.tcl``). Synthesis
+takes only the clock period from the SDC, so a change of budgets needs no
+new synthesis. The target prints the worst setup slack and the count of
+failing endpoints, and writes the worst paths to ``stage_timing.txt`` in
+the unit's report folder. Three files are in no
 stage run: ``dmi_deliver`` and ``dmi_bpu``, whose own logic sits between
 their stages, and ``dmi_bpu_p2``, which has no clock and whose inputs would
 all need split budgets. ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``
@@ -1865,14 +1871,313 @@ worst path into a register had +453.0 ps (``upd_start[26]`` to
 ``cfi_reg[62][0]``). The other stages were not synthesized or timed alone
 with the new budgets.
 
-The delivery unit's stages have no stage budgets yet. Their crossings form
-chains of two or three stage edges in one cycle (D1 to D2 to the
-instruction buffer), and the rule above leaves the middle stage short on
-them. Two D2 outputs into D1 have less slack than the wire allowance in the
-full block, so they cannot meet in split runs without an RTL change:
+Delivery stages
+"""""""""""""""
 
-- ``d2_hold``: arrival 102.1 ps, slack 64.9 ps;
-- ``d2_ready``: arrival 1,064.4 ps, slack 146.3 ps.
+D1 and the instruction buffer take their budgets from the same netlist and
+the same rule, with one addition for chains. ``make pnr-port-times`` also
+writes a ``path`` line for every bus of a stage: the worst full-block path
+through the stage's own pins, cut into the parts that lie in each unit or
+stage, with the arrival at which each part ends. Its slack is that of paths
+through the stage pin, not of the whole net, and the delivery budgets use
+it. The parts are named by the top-level instance, so the L1I shows as its
+submodules (``u_icache.u_f2``, ``u_icache.u_refill``), which are one layout
+run and one part here.
+
+Many delivery paths cross two or more stage or unit edges in one cycle, for
+example from D2's straddle source through D1's successor compare back into
+D2, or from the FTQ's D2 read through D2's exit check into the instruction
+buffer. Such a chain is budgeted as a whole:
+
+* The chain's slack, less one wire allowance for every edge it crosses, is
+  shared among its parts in proportion to their logic, which is the span of
+  full-block arrival that each part takes.
+* The time of each edge is its full-block arrival plus the shares and
+  allowances of the parts before it, rounded to 10 ps.
+* An edge that already has a split time (the FTQ's D2 read at 1,000 ps and
+  partial flush at 1,100 ps) keeps it. The chain is shared from that edge
+  on, and the margin and allowance given there come off its slack.
+* A chain that does not fit has negative shares, so each stage run fails on
+  it by its own share until the RTL changes. These chains are listed below.
+
+A port takes its time from the worst path through it, a chain or a single
+edge. The block ports (``rst``, ``m_dec_*``) keep 40% and 5%. D2 gets no
+budgets while it is being split into submodules, so its side of each chain
+appears here only as the time its neighbours leave it. D1's
+``ftq_flush_all`` is the delivery unit's own register, so its stage time
+replaces the FTQ's 1,300 ps that the port name would pick up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - path
+     - edges
+     - time (ps)
+     - arrival (ps)
+     - slack (ps)
+   * - ``ic_pkt_ptr``, ``ic_pkt_start``
+     - L1I to D1
+     - 1
+     - 300
+     - 149.5
+     - 2,191.1
+   * - ``ic_pkt_data``
+     - L1I to D1
+     - 1
+     - 1,350
+     - 1,168.7
+     - 1,364.2
+   * - ``ic_pkt_fault_lo``, ``ic_pkt_fault_hi``
+     - L1I to D1, from the PMP check
+     - 1
+     - 1,950
+     - 1,793.9
+     - 743.3
+   * - ``ic_pkt_valid``
+     - fence monitor to L1I to D1
+     - 2
+     - 2,000
+     - 1,366.0
+     - 1,067.5
+   * - ``ftq_flush_all``
+     - delivery register to D1 to D2
+     - 2
+     - 550
+     - 122.5
+     - 2,124.5
+   * - ``ftq_flush_valid``, ``ftq_flush_ptr``
+     - FTQ to D1 to D2
+     - 2
+     - 1,100 (the FTQ's)
+     - 839.3
+     - 1,117.8
+   * - ``d2_hold``
+     - D2 to D1 to L1I
+     - 2
+     - 140
+     - 102.1
+     - 1,130.3
+   * - ``straddle_parcel``, then ``d1_rec_target``
+     - D2 to D1 to D2
+     - 2
+     - 470, 2,240
+     - 320.1, 1,352.5
+     - 1,176.0
+   * - ``straddle_ptr``, ``straddle_valid``
+     - D2 to D1 to D2
+     - 2
+     - 930, 960
+     - 329.3
+     - 1,879.4
+   * - ``straddle_end``, then ``d1_succ``
+     - D2 to D1 to D2
+     - 2
+     - 1,650, 2,250
+     - 1,207.4, 1,453.3
+     - 1,074.8
+   * - ``d1_rec_inst``, ``d1_rec_cfi``
+     - D2 to D1 to D2 (the straddler)
+     - 2
+     - 2,220, 2,160
+     - 861.7
+     - 1,680.9
+   * - ``d2_ready``, then ``dl_pkt_ready``
+     - D2 to FTQ to D2 to D1 to L1I
+     - 4
+     - 1,470, 1,830
+     - 1,064.4, 1,287.8
+     - 146.3, does not fit
+   * - ``d2_correct``, then ``d1_keep``
+     - D2 to FTQ to D2 to D1 to D2
+     - 4
+     - 1,830, 2,140
+     - 1,414.0, 1,493.3
+     - 827.4, does not fit
+   * - other D1 outputs
+     - D1 to D2's block register
+     - 1
+     - 300 to 1,800
+     - 108.3 to 1,645.2
+     - 897.4
+   * - ``flush``
+     - delivery register to the buffer
+     - 1
+     - 300
+     - 122.5
+     - 2,345.7
+   * - ``in_ftq_idx``, ``in_offset``
+     - D2 to the buffer
+     - 1
+     - 350, 650
+     - 162.1, 488.1
+     - 1,906.9
+   * - ``in_inst``, ``in_rvc``, ``in_raw``, ``in_cfi``, ``in_pc``, ``in_fault``, ``in_fault_upper``
+     - D2's lane select to the buffer
+     - 1
+     - 900 to 950
+     - 759.4
+     - 1,606.5
+   * - ``in_write``
+     - buffer to D2 to buffer
+     - 2
+     - 1,240
+     - 306.5
+     - 1,941.9
+   * - ``space_ok``
+     - buffer to D2 to D1 to L1I
+     - 3
+     - 260
+     - 265.5
+     - 769.5, does not fit
+   * - ``in_count``
+     - D2 to FTQ to D2 to buffer
+     - 3
+     - 2,050
+     - 1,544.5
+     - 711.5, does not fit
+   * - ``in_pred_taken``, ``in_pred_target``
+     - D2 to FTQ to D2 to buffer
+     - 3
+     - 2,120, 2,130
+     - 1,580.9
+     - 793.7, does not fit
+   * - ``empty``
+     - buffer to the fence monitor's counters
+     - 1
+     - 550
+     - 398.1
+     - 2,125.8
+
+These chains do not fit with an allowance on every edge. Each is given with
+its full-block arrivals, its slack and the amount by which it is short:
+
+* ``d2_ready`` to ``dl_pkt_ready``: D2's pointer register (115.0 ps), the
+  FTQ's D2 read (``ftq_d2_offset``, 583.8 ps), D2's ready (1,064.4 ps), D1's
+  packet ready (1,287.8 ps), then the L1I's F2 and miss unit into
+  ``park_seen_free_reg`` (2,450.1 ps). Slack 146.3 ps, short by 1,051.1 ps,
+  of which D1's share is 125.8 ps.
+* ``d2_correct`` to ``d1_keep``: the same read (``ftq_d2_target``,
+  579.0 ps), D2's exit check (1,414.0 ps), D1's keep (1,493.3 ps), then D2's
+  load into its block register (1,757.2 ps). Slack 827.4 ps, short by
+  374.8 ps, of which D1's share is 25.2 ps.
+* ``in_count``: the same read, D2's lane count from the exit offset
+  (1,544.5 ps), then the buffer's count and tail (1,873.6 ps). Slack
+  711.5 ps, short by 225.5 ps, of which the buffer's share is 57.5 ps.
+* ``in_pred_target`` and ``in_pred_taken``: the same read, D2's exit target
+  and lane select (1,580.9 and 1,532.1 ps), then the buffer's entries
+  (1,790.8 ps). Slack 793.7 and 830.9 ps, short by 147.6 and 110.4 ps, of
+  which the buffer's shares are 26.6 and 21.1 ps.
+* ``space_ok``: the buffer's room test (265.5 ps), D2's ready (441.1 ps),
+  D1's packet ready (664.5 ps), then the L1I into ``park_seen_free_reg``
+  (1,826.8 ps). Slack 769.5 ps across three edges, short by 11.7 ps.
+
+Four of the five follow the FTQ's D2 read. Its split time of 1,000 ps was
+set on the assumption that the record only reaches D2's registers, but the
+exit offset and target also pass D2's exit check into D1, the L1I and the
+buffer in the same cycle. The read itself gets 439.6 ps between
+``dl_d2_ptr`` at 300 ps and the fields at 1,000 ps, where it took 468.8 ps
+in the full block. The L1I's own run keeps the generic 40% on
+``dl_pkt_ready`` and the ``ic_pkt_*`` outputs. It therefore does not see
+the ready chain, and it requires the fault outputs by 1,562.4 ps, where the
+full block has them at 1,793.9 ps.
+
+We synthesized both stages alone at full size (``make pnr-synth-dmi_ibuf``
+and ``make pnr-synth-dmi_d1``, one after the other) and timed them before
+placement with these budgets (``make pnr-synth-timing-dmi_ibuf`` and ``make
+pnr-synth-timing-dmi_d1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cells
+     - WC setup (ps)
+     - failing endpoints
+     - worst path
+   * - ``dmi_d1``
+     - 20,143
+     - -124.3
+     - 13
+     - ``d2_ready`` to ``dl_pkt_ready``
+   * - ``dmi_ibuf``
+     - 72,639
+     - -115.1
+     - 3,237
+     - ``in_count[1]`` to ``count_reg[5]``
+
+In D1 the ready chain fails by about its share. The other 12 failing
+endpoints are bits 52 to 63 of the straddler's PC in ``d1_rec_pc`` (worst
+-92.9 ps, bit 55). D1's own synthesis builds ``start - 2`` as a borrow
+chain of OR gates from ``start_reg``, which reaches the output at
+1,120.9 ps where the full block has every ``d1_rec_pc`` bit by 797.7 ps, so
+it misses its 950 ps time. The
+correction chain meets with +4.9 ps, and the best of the rest is the
+successor compare (``straddle_end`` to ``d1_succ``, +70.9 ps). In the
+buffer every failing endpoint is on ``in_count``, ``in_pred_target`` or
+``in_pred_taken`` (-115.1, -98.3 and -85.8 ps), and the worst path off
+those chains is the room test (+63.4 ps). An input that ends in a register
+loses the 78 ps source latency of ``unit_clock`` against the ideal clock
+before placement, which the stage's own clock tree gives back after the
+clock tree step, so these three are that much worse here than their
+shares. At 72,639 cells the buffer at full size is past the 40,000 cells
+that route in about an hour, so its layout needs a smaller ``DEPTH``,
+which its stage run does not yet set. Neither stage was placed.
+
+D2 to D1 crossings
+""""""""""""""""""
+
+Two D2 outputs into D1 have less full-block slack on their nets than one
+wire allowance: ``d2_hold`` (64.9 ps) and ``d2_ready`` (146.3 ps). We traced
+both with OpenSTA on the netlist of ``55193d0``. Neither is a path that ends
+in D1.
+
+``d2_hold`` is D2's correction valid register (``pdr_valid_reg``), which
+also drives ``dl_pdr_valid``. The 64.9 ps path leaves that register at
+91.1 ps, takes the predecode redirect through the FTQ's arbitration
+(397.8 ps) into F2's flush check and lookup fire (936.0 ps), then the miss
+unit's allocation, beat and MSHR logic and the refill free mask into
+``u_park.park_seen_free_reg`` (2,531.4 ps). That is the L1I chain that
+misses the clock, entered from the predecode redirect, which the
+architecture keeps in the redirect's own cycle. Through D1 the same
+register has 1,130.3 ps of slack. It passes D1's packet ready
+(``pkt_ready``, 303.8 ps) into the L1I, where ``dl_pkt_ready`` moves F2 and
+the miss unit into the same park register (1,466.1 ps). Into D1's own
+registers it has 2,214.1 ps.
+
+``d2_ready`` starts at D2's pointer register (``dl_d2_ptr``, 115.0 ps),
+reads the exit offset from the FTQ (583.8 ps), compares it with the ninth
+item's end for ``need_second_predicted``, and leaves D2 at 1,064.4 ps. D1
+turns it into ``dl_pkt_ready`` (1,287.8 ps), and the L1I takes that through
+F2 and the miss unit into ``park_seen_free_reg`` (2,450.1 ps). The crossing
+from D2 into D1 is one of four edges of that cycle. Into D1's own registers
+(the payload enables) the path has 1,239.4 ps, which leaves 302.4 ps after
+the FTQ's split time and one allowance.
+
+Both therefore reach the L1I only through D1's combinational packet ready.
+An RTL change in D1 alone takes them off the same cycle, and we have not
+made it:
+
+* D1 gets a one-entry skid register beside its packet register (pointer,
+  start, data and faults, 331 flops) and a register ``hold_reg`` that takes
+  ``d2_correct || d2_hold``.
+* ``dl_pkt_ready`` becomes ``!skid_valid_reg && !hold_reg``, from registers.
+  A packet that arrives while the packet register cannot move into D2 goes
+  into the skid, and the packet register loads from the skid ahead of the
+  port.
+* The skid entry is checked against the same flushes as the packet register
+  and dropped with it on ``d2_correct``.
+* ``d2_ready``, ``d2_hold`` and ``d2_correct`` then end in D1's registers,
+  and the L1I sees ``dl_pkt_ready`` from a register.
+
+No cycle is added while packets stream, because the skid stays empty. After
+a stall the ready rises one cycle after the packet register frees, and after
+a correction one cycle after the FTQ takes it. The delivery checker's rule
+that no packet is accepted while a correction waits still holds. The
+packet accepted in the correcting cycle is dropped as it is now. The
+``d2_correct`` to ``d1_keep`` chain also needs D2 to mask its own load with
+its correction instead of reading it back through ``d1_keep``, a change to
+D2 that is left to its split.
 
 Layout results
 ~~~~~~~~~~~~~~

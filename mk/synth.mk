@@ -66,6 +66,7 @@ PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOW_$*)
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu) pnr-summary
+.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS) dmi_deliver dmi_bpu) $(addprefix pnr-synth-timing-,$(PNR_UNITS) dmi_deliver dmi_bpu)
 
 # A unit whose flow stops still goes to the summary, which fails it there
 $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-%: check-flow
@@ -79,6 +80,19 @@ $(addprefix pnr-synth-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-synth-%: check-flo
 	$(PNR_MAKE) clean_synth
 	$(PNR_MAKE) synth || { echo "FAIL pnr-synth $*: synthesis stopped"; exit 1; }
 	@grep -m1 ' cells$$' $(PNR_WORK)/$*/reports/asap7/$*/base/synth_stat.txt
+
+# WC setup of that netlist before placement, against the SDC as it is now
+$(addprefix pnr-synth-timing-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-synth-timing-%: check-flow
+	@test -f $(PNR_WORK)/$*/results/asap7/$*/base/1_synth.odb || \
+	  { echo "FAIL pnr-synth-timing $*: no netlist, make pnr-synth-$* writes it"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$*/reports/asap7/$*/base
+	@set -o pipefail; $(PNR_MAKE) run RUN_SCRIPT=$(abspath syn/stage_timing.tcl) \
+	  RUN_LOG_NAME_STEM=1_9_stage_timing > $(PNR_WORK)/$*/reports/asap7/$*/base/stage_timing.txt 2>&1 \
+	  || { tail -5 $(PNR_WORK)/$*/reports/asap7/$*/base/stage_timing.txt; echo "FAIL pnr-synth-timing $*: sta stopped"; exit 1; }
+	@grep -q '^failing endpoints' $(PNR_WORK)/$*/reports/asap7/$*/base/stage_timing.txt \
+	  || { echo "FAIL pnr-synth-timing $*: no endpoint count"; exit 1; }
+	@grep -E '^worst slack|^failing endpoints' $(PNR_WORK)/$*/reports/asap7/$*/base/stage_timing.txt
+	@echo "$*: $(PNR_WORK)/$*/reports/asap7/$*/base/stage_timing.txt"
 
 pnr-summary:
 	$(PYTHON) syn/pnr_summary.py $(foreach unit,$(PNR_DESIGN),$(PNR_WORK)/$(unit))
@@ -120,6 +134,7 @@ PNR_ALIASES_dmi_bpu_tage = lookup_en=$(PNR_TABLES)/lookup_en p1_fire=$(PNR_TABLE
 pnr-port-times: check-flow
 	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "FAIL port-times: no netlist, make synth writes it"; exit 1; }
 	@command -v $(STA) > /dev/null || { echo "FAIL port-times: $(STA) is not installed"; exit 1; }
+	@mkdir -p $(SYNTH_REPORTS)
 	@set -o pipefail; libs=$$($(ORFS_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	  test -n "$$libs" || { echo "FAIL port-times: no WC libraries from the flow"; exit 1; }; \
 	  $(foreach stage,$(PNR_STAGE),PORT_TIMES_INSTANCE_$(stage)="$(PNR_INSTANCE_$(stage))" \

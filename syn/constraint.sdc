@@ -276,3 +276,77 @@ dmi_stage_time dmi_bpu_train {bim_wr_row} 450
 dmi_stage_time dmi_bpu_train {btb_wr_valid itt_wr_valid} 400
 dmi_stage_time dmi_bpu_train {bim_wr_valid} 350
 dmi_stage_time dmi_bpu_train {btb_write_count use_alt} 300
+
+# Delivery stages. A port whose worst full-block path crosses one edge is
+# timed as above. Where it crosses two or more stage or unit edges in one
+# cycle (a chain), the chain's slack less one wire allowance per edge is
+# shared among its parts in proportion to their logic, and each edge time
+# is the full-block arrival there plus the shares and allowances before it,
+# to 10 ps. An edge of the chain that already has a split time (the FTQ's D2
+# read and partial flush) keeps it, and the chain is shared from there. A
+# chain that does not fit gets negative shares, so each stage fails on it by
+# its own share, and the synthesis note lists it. D2 gets its budgets once
+# it has been split into its submodules.
+
+# D1 packet. The faults come from F2's PMP check, and the valid from the
+# fence port through the monitor and F2 (a chain).
+dmi_stage_time dmi_d1 {ic_pkt_ptr ic_pkt_start} 300
+dmi_stage_time dmi_d1 {ic_pkt_data} 1350
+dmi_stage_time dmi_d1 {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
+dmi_stage_time dmi_d1 {ic_pkt_valid} 2000
+
+# D1 flushes. D1's flush of every block is the delivery unit's own
+# register, so it replaces the FTQ's 1,300 ps that the port name picks up.
+# The partial flush keeps the FTQ's time.
+dmi_stage_time dmi_d1 {ftq_flush_all} 550
+dmi_stage_time dmi_d1 {ftq_flush_valid ftq_flush_ptr} 1100
+
+# D2 to D1 and back, or on into the L1I. The ready and the correction
+# follow the FTQ's D2 read in the same cycle, and those two chains do not
+# fit.
+dmi_stage_time dmi_d1 {d2_hold} 140
+dmi_stage_time dmi_d1 {straddle_parcel} 470
+dmi_stage_time dmi_d1 {straddle_ptr} 930
+dmi_stage_time dmi_d1 {straddle_valid} 960
+dmi_stage_time dmi_d1 {d2_ready} 1470
+dmi_stage_time dmi_d1 {straddle_end} 1650
+dmi_stage_time dmi_d1 {d2_correct} 1830
+dmi_stage_time dmi_d1 {dl_pkt_ready} 1830
+dmi_stage_time dmi_d1 {d1_keep} 2140
+dmi_stage_time dmi_d1 {d1_rec_cfi} 2160
+dmi_stage_time dmi_d1 {d1_rec_inst} 2220
+dmi_stage_time dmi_d1 {d1_rec_target} 2240
+dmi_stage_time dmi_d1 {d1_succ} 2250
+
+# D1 to D2's block register
+dmi_stage_time dmi_d1 {d1_ptr d1_tail_parcel d1_fault_code} 300
+dmi_stage_time dmi_d1 {d1_start d1_rec_rvc} 450
+dmi_stage_time dmi_d1 {d1_rec_end} 500
+dmi_stage_time dmi_d1 {d1_rec_raw} 550
+dmi_stage_time dmi_d1 {d1_fault_valid} 600
+dmi_stage_time dmi_d1 {d1_fault_offset d1_tail32_n d1_tail32_p} 700
+dmi_stage_time dmi_d1 {d1_fault_upper_n d1_fault_upper_p} 750
+dmi_stage_time dmi_d1 {d1_fault_slot_n} 850
+dmi_stage_time dmi_d1 {d1_items_n d1_fault_slot_p} 900
+dmi_stage_time dmi_d1 {d1_items_p d1_rec_pc} 950
+dmi_stage_time dmi_d1 {d1_item_slot_n} 1650
+dmi_stage_time dmi_d1 {d1_item_end_n d1_item_count_n} 1700
+dmi_stage_time dmi_d1 {d1_item_slot_p d1_item_end_p} 1750
+dmi_stage_time dmi_d1 {d1_item_count_p} 1800
+
+# Instruction buffer. The lane data leave D2's lane select from registers.
+# The count, the predicted taken bit and its target follow the FTQ's D2
+# read through D2's exit check in the same cycle, and do not fit. The room
+# test goes through D2's ready and D1 into the L1I (short by 11.7 ps), and
+# the write enable back into the buffer.
+dmi_stage_time dmi_ibuf {flush} 300
+dmi_stage_time dmi_ibuf {in_ftq_idx} 350
+dmi_stage_time dmi_ibuf {in_offset} 650
+dmi_stage_time dmi_ibuf {in_fault in_fault_upper} 900
+dmi_stage_time dmi_ibuf {in_inst in_rvc in_raw in_cfi in_pc} 950
+dmi_stage_time dmi_ibuf {in_write} 1240
+dmi_stage_time dmi_ibuf {in_count} 2050
+dmi_stage_time dmi_ibuf {in_pred_taken} 2120
+dmi_stage_time dmi_ibuf {in_pred_target} 2130
+dmi_stage_time dmi_ibuf {space_ok} 260
+dmi_stage_time dmi_ibuf {empty} 550

@@ -1,4 +1,5 @@
-# Full-block WC arrival and slack at every port of stages or units
+# Full-block WC arrival and slack at every port of stages or units, and the
+# worst path through each port
 foreach lib $::env(PORT_TIMES_LIBS) {
   read_liberty $lib
 }
@@ -76,6 +77,64 @@ proc port_pins { instance aliases } {
   return $port_pins
 }
 
+# PATH THROUGH A BUS
+# The worst path through any bit of a bus, as the stage or unit that each
+# part of it lies in, with the arrival where it enters and leaves. A path
+# that crosses two stage edges in one cycle shows three parts between its
+# start and end.
+proc path_owner { name } {
+  global stage_instances
+  set owner ""
+  foreach {stage instance} $stage_instances {
+    if { [string first "$instance/" $name] == 0 && [string length $instance] > [string length $owner] } {
+      set owner $instance
+      set owner_stage $stage
+    }
+  }
+  if { $owner != "" } {
+    return $owner_stage
+  }
+  set parts [split $name /]
+  if { [llength $parts] == 1 } {
+    return port
+  }
+  return [lindex $parts 0]
+}
+
+proc bus_path { stage bus pins } {
+  global out
+  set bus_pins {}
+  foreach {name pin} $pins {
+    if { [regsub {\[[0-9]+\]$} $name ""] == $bus } {
+      lappend bus_pins $pin
+    }
+  }
+  set ends [find_timing_paths -through $bus_pins -path_delay max -sort_by_slack \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $ends] == 0 } {
+    puts $out "path\t$bus\tunconstrained"
+    return
+  }
+  set path_end [lindex $ends 0]
+  set parts {}
+  set owner_before ""
+  set arrival_before ""
+  foreach point [get_property $path_end points] {
+    set owner [path_owner [get_full_name [get_property $point pin]]]
+    set arrival [format %.1f [get_property $point arrival]]
+    if { $owner != $owner_before } {
+      if { $owner_before != "" } {
+        lappend parts "$owner_before $arrival_enter $arrival_before"
+      }
+      set owner_before $owner
+      set arrival_enter $arrival
+    }
+    set arrival_before $arrival
+  }
+  lappend parts "$owner_before $arrival_enter $arrival_before"
+  puts $out "path\t$bus\t[format %.1f [get_property $path_end slack]]\t[get_full_name [get_property $path_end startpoint]]\t[get_full_name [get_property $path_end endpoint]]\t[join $parts {, }]"
+}
+
 # PORTS
 # One line per port bit. Arrival is the later of the rise and fall arrivals
 # at the driver, and slack the worst of any path through the driver.
@@ -147,9 +206,19 @@ proc stage_times { stage instance aliases } {
     }
     puts $out "bus\t$bus\t$bus_direction($bus)\t[format %.1f $bus_arrival($bus)]\t$slack_text\t$bus_bits($bus)"
   }
+  foreach bus [lsort [array names bus_direction]] {
+    bus_path $stage $bus $pins
+  }
   if { $failures == $failures_before } {
     puts $out "pass\t$stage\t[expr {[llength $pins] / 2}]"
     puts "PASS port-times $stage: [expr {[llength $pins] / 2}] port bits"
+  }
+}
+
+set stage_instances {}
+foreach stage $::env(PORT_TIMES_STAGES) {
+  if { [info exists ::env(PORT_TIMES_INSTANCE_$stage)] && $::env(PORT_TIMES_INSTANCE_$stage) != "" } {
+    lappend stage_instances $stage $::env(PORT_TIMES_INSTANCE_$stage)
   }
 }
 

@@ -228,9 +228,14 @@ repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
 through global routing, from the predecode redirect pointer input to the
 partial flush pointer output, and its detailed routing was stopped
 unfinished. D2 (full size, 54,002 cells, `make pnr-synth-dmi_d2`) was
-synthesized only, the micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells)
-was stopped in the clock tree step's setup repair at -295.2 ps, and the L1I, D1, the instruction
-buffer and the other five prediction unit stages were not run.
+synthesized only. D1 (20,143 cells) and the instruction buffer (72,639
+cells) were synthesized alone and timed before placement with their stage
+budgets (`make pnr-synth-timing-dmi_d1` and `-dmi_ibuf`). They fail by
+124.3 and 115.1 ps at WC on chains that the synthesis note lists, and D1
+also on the straddler's PC. The micro BTB stage (`make pnr-dmi_ubtb`,
+36,664 cells) was stopped in the clock tree step's setup repair at
+-295.2 ps, and the layouts of the L1I, D1, the instruction buffer and the
+other five prediction unit stages were not run.
 
 ## Known issues
 
