@@ -2135,11 +2135,11 @@ in D1.
 ``d2_hold`` is D2's correction valid register (``pdr_valid_reg``), which
 also drives ``dl_pdr_valid``. The 64.9 ps path leaves that register at
 91.1 ps, takes the predecode redirect through the FTQ's arbitration
-(397.8 ps) into F2's flush check and lookup fire (936.0 ps), then the miss
+(397.8 ps) into F2's flush compare and lookup (936.0 ps), then the miss
 unit's allocation, beat and MSHR logic and the refill free mask into
 ``u_park.park_seen_free_reg`` (2,531.4 ps). That is the L1I chain that
-misses the clock, entered from the predecode redirect, which the
-architecture keeps in the redirect's own cycle. Through D1 the same
+misses the clock, entered from the predecode redirect, whose partial flush
+reaches F2 in the redirect's own cycle by design. Through D1 the same
 register has 1,130.3 ps of slack. It passes D1's packet ready
 (``pkt_ready``, 303.8 ps) into the L1I, where ``dl_pkt_ready`` moves F2 and
 the miss unit into the same park register (1,466.1 ps). Into D1's own
@@ -2154,9 +2154,9 @@ from D2 into D1 is one of four edges of that cycle. Into D1's own registers
 (the payload enables) the path has 1,239.4 ps, which leaves 302.4 ps after
 the FTQ's split time and one allowance.
 
-Both therefore reach the L1I only through D1's combinational packet ready.
-An RTL change in D1 alone takes them off the same cycle, and we have not
-made it:
+On their way through D1, both reach the L1I only by D1's combinational
+packet ready. An RTL change in D1 alone takes them off the same cycle, and
+we have not made it:
 
 * D1 gets a one-entry skid register beside its packet register (pointer,
   start, data and faults, 331 flops) and a register ``hold_reg`` that takes
@@ -2166,13 +2166,15 @@ made it:
   into the skid, and the packet register loads from the skid ahead of the
   port.
 * The skid entry is checked against the same flushes as the packet register
-  and dropped with it on ``d2_correct``.
+  and dropped with it on ``d2_correct``. The flush of every block also
+  clears ``hold_reg``, so the first block after a backend redirect waits no
+  extra cycle.
 * ``d2_ready``, ``d2_hold`` and ``d2_correct`` then end in D1's registers,
   and the L1I sees ``dl_pkt_ready`` from a register.
 
 No cycle is added while packets stream, because the skid stays empty. After
-a stall the ready rises one cycle after the packet register frees, and after
-a correction one cycle after the FTQ takes it. The delivery checker's rule
+a stall that filled the skid, and after a correction, the ready rises one
+cycle later than it does now. The delivery checker's rule
 that no packet is accepted while a correction waits still holds. The
 packet accepted in the correcting cycle is dropped as it is now. The
 ``d2_correct`` to ``d1_keep`` chain also needs D2 to mask its own load with

@@ -102,8 +102,9 @@ pnr: check-flow
 	$(MAKE) --no-print-directory pnr-summary
 
 # STAGE PORT TIMES
-# The WC arrival and slack of every port of a stage in the full block, from
-# the netlist of make synth, for the split budgets of syn/constraint.sdc. The
+# The WC arrival and slack of every port of a stage in the full block, and
+# the worst path through each of its buses part by part, from the netlist of
+# make synth, for the split budgets of syn/constraint.sdc. The
 # netlist keeps the stage modules as hierarchy, except the TAGE stage, which
 # synthesis flattened into its parent, so its ports are named by the pins of
 # their neighbours.
