@@ -1880,7 +1880,10 @@ writes a ``path`` line for every bus of a stage: the worst full-block path
 through the stage's own pins, cut into the parts that lie in each unit or
 stage, with the arrival at which each part ends. Its slack is that of paths
 through the stage pin, not of the whole net, and the delivery budgets use
-it. The parts are named by the top-level instance, so the L1I shows as its
+it. A bus whose pins lie on no timed path gets ``none`` (in the runs so far
+``p1_pointer`` of the history stage and three write buses of the TAGE
+stage, whose pins are named through its neighbours), and only its net's
+figures count. The parts are named by the top-level instance, so the L1I shows as its
 submodules (``u_icache.u_f2``, ``u_icache.u_refill``), which are one layout
 run and one part here.
 
@@ -2066,7 +2069,7 @@ its full-block arrivals, its slack and the amount by which it is short:
   711.5 ps, short by 225.5 ps, of which the buffer's share is 57.5 ps.
 * ``in_pred_target`` and ``in_pred_taken``: the same read, D2's exit target
   and lane select (1,580.9 and 1,532.1 ps), then the buffer's entries
-  (1,790.8 ps). Slack 793.7 and 830.9 ps, short by 147.6 and 110.4 ps, of
+  (1,790.8 and 1,753.6 ps). Slack 793.7 and 830.9 ps, short by 147.6 and 110.4 ps, of
   which the buffer's shares are 26.6 and 21.1 ps.
 * ``space_ok``: the buffer's room test (265.5 ps), D2's ready (441.1 ps),
   D1's packet ready (664.5 ps), then the L1I into ``park_seen_free_reg``
@@ -2111,9 +2114,9 @@ endpoints are bits 52 to 63 of the straddler's PC in ``d1_rec_pc`` (worst
 -92.9 ps, bit 55). D1's own synthesis builds ``start - 2`` as a borrow
 chain of OR gates from ``start_reg``, which reaches the output at
 1,120.9 ps where the full block has every ``d1_rec_pc`` bit by 797.7 ps, so
-it misses its 950 ps time. The
-correction chain meets with +4.9 ps, and the best of the rest is the
-successor compare (``straddle_end`` to ``d1_succ``, +70.9 ps). In the
+it misses its 950 ps time. The correction chain meets with +4.9 ps, and
+the next worst is the successor compare (``straddle_end`` to ``d1_succ``,
++70.9 ps). In the
 buffer every failing endpoint is on ``in_count``, ``in_pred_target`` or
 ``in_pred_taken`` (-115.1, -98.3 and -85.8 ps), and the worst path off
 those chains is the room test (+63.4 ps). An input that ends in a register

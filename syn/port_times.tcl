@@ -111,8 +111,9 @@ proc bus_path { stage bus pins } {
   }
   set ends [find_timing_paths -through $bus_pins -path_delay max -sort_by_slack \
     -group_path_count 1 -endpoint_path_count 1]
+  # A bus whose pins lie on no timed path keeps its net's figures only
   if { [llength $ends] == 0 } {
-    puts $out "path\t$bus\tunconstrained"
+    puts $out "path\t$bus\tnone"
     return
   }
   set path_end [lindex $ends 0]
