@@ -57,6 +57,7 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] free,
     input logic [           MSHR_COUNT-1:0] rec_avail,
     input logic [           MSHR_COUNT-1:0] reclaim_now,
+    input logic                             pf_take,
     input logic                             lk_drop,
     input logic [           MSHR_COUNT-1:0] lk_alloc_reg,
     input logic [           MSHR_COUNT-1:0] lk_merged_reg,
@@ -222,6 +223,14 @@ module dmi_miss_checker #(
   else $error("a demand MSHR, or one the lookup matches, was reclaimed");
 
   cover property (@(posedge clk) disable iff (rst) |reclaim_now);
+
+  // The MSHR next state forms the reclaim bits and drain counts ahead of the
+  // demand lookup, which relies on these two
+  assert property (@(posedge clk) disable iff (rst) !(lk_fire && pf_take))
+  else $error("a prefetch allocated beside a demand lookup");
+
+  assert property (@(posedge clk) disable iff (rst) (reclaim_now & rearm_now) == '0)
+  else $error("an MSHR reclaimed and re-armed in one cycle");
 
   // DROPPED LOOKUP
   // The MSHRs that a dropped lookup allocated never present an AR and are

@@ -163,7 +163,6 @@ module dmi_miss #(
 
   // RECLAIM AND DRAIN
   wire [MSHR_COUNT-1:0] reclaim_reg;
-  wire [MSHR_COUNT-1:0] reclaim_next;
   wire [MSHR_COUNT*DRAIN_W-1:0] drain_reg;
 
   // STATE DECODE
@@ -231,6 +230,7 @@ module dmi_miss #(
   wire pf_take;
   wire [IDX_W-1:0] pf_idx;
   wire [MSHR_COUNT-1:0] rearm_now;
+  wire [MSHR_COUNT-1:0] rearm_pf;
   wire [MSHR_COUNT-1:0] untouched_reg;
 
   // HELD WAYS AND VICTIMS
@@ -244,7 +244,6 @@ module dmi_miss #(
   // BEATS
   wire r_fire;
   wire [IDX_W-1:0] r_id;
-  wire r_drop;
   wire beat_full;
   wire head_valid;
   wire [IDX_W-1:0] head_id;
@@ -298,6 +297,7 @@ module dmi_miss #(
       .pf_take      (pf_take),
       .pf_idx       (pf_idx),
       .rearm_now    (rearm_now),
+      .rearm_pf     (rearm_pf),
       .reclaim_now  (reclaim_now),
       .presented    (presented),
       .dropping     (dropping),
@@ -315,7 +315,6 @@ module dmi_miss #(
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
       .r_fire       (r_fire),
-      .r_drop       (r_drop),
       .r_id         (r_id),
       .wr_fire      (wr_fire),
       .head_id      (head_id),
@@ -346,7 +345,6 @@ module dmi_miss #(
       .entry_reg    (entry_reg),
       .gen_reg      (gen_reg),
       .reclaim_reg  (reclaim_reg),
-      .reclaim_next (reclaim_next),
       .drain_reg    (drain_reg)
   );
 
@@ -459,6 +457,7 @@ module dmi_miss #(
       .pf_take          (pf_take),
       .pf_idx           (pf_idx),
       .rearm_now        (rearm_now),
+      .rearm_pf         (rearm_pf),
       .untouched_reg    (untouched_reg)
   );
 
@@ -501,7 +500,6 @@ module dmi_miss #(
       .slot_reg       (slot_reg),
       .r_fire         (r_fire),
       .r_id           (r_id),
-      .r_drop         (r_drop),
       .beat_full      (beat_full),
       .head_valid     (head_valid),
       .head_id        (head_id),
@@ -598,9 +596,25 @@ module dmi_miss #(
   assign mshr_busy = busy;
   assign mshr_prefetch = live & ~demand_reg;
   assign mshr_stale = live & stale_reg;
-  // A block left without an MSHR also wakes when one becomes reclaimable
-  assign any_freed = (|((done_st & hold_reg) | deny | (reclaim_next & ~reclaim_reg))) ||
-      mv_release;
+  // FREED MSHRS
+  // A free, a newly reclaimable MSHR or a released move reaches the park one
+  // cycle late, from registers, to keep this cycle's lookup and allocation
+  // off the park. The lookup that parks reads the registers that every
+  // earlier free has already changed, and the park takes every later one.
+  reg freed_reg;
+  reg [MSHR_COUNT-1:0] reclaim_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      freed_reg <= 1'b0;
+      reclaim_seen_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      freed_reg <= (|((done_st & hold_reg) | deny)) || mv_release;
+      reclaim_seen_reg <= reclaim_reg;
+    end
+  end
+
+  assign any_freed = freed_reg || (|(reclaim_reg & ~reclaim_seen_reg));
   assign move_live = mv_live;
 
   genvar g;

@@ -129,6 +129,7 @@ module dmi_miss_alloc #(
     output wire                  pf_take,
     output wire [     IDX_W-1:0] pf_idx,
     output wire [MSHR_COUNT-1:0] rearm_now,
+    output wire [MSHR_COUNT-1:0] rearm_pf,
     output wire [MSHR_COUNT-1:0] untouched_reg
 );
 
@@ -300,9 +301,10 @@ module dmi_miss_alloc #(
       pf_room;
   assign pf_idx = pf_rearm ? match_pf_idx : first_free;
 
-  assign rearm_now = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
-      ({{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx) |
-      ({{(MSHR_COUNT - 1) {1'b0}}, pf_take && pf_rearm} << match_pf_idx);
+  wire [MSHR_COUNT-1:0] rearm_demand = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
+      ({{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx);
+  assign rearm_pf = {{(MSHR_COUNT - 1) {1'b0}}, pf_take && pf_rearm} << match_pf_idx;
+  assign rearm_now = rearm_demand | rearm_pf;
 
   assign pf_accept = pf_take && !rst;
   assign pb_alloc  = BUFFERED && pf_take;
@@ -387,9 +389,6 @@ module dmi_miss_alloc #(
 
   // A dropped re-arm that sends a new AR frees like an allocation. One that
   // kept its stale AR cannot withdraw it, so it is undone like a merge.
-  wire [MSHR_COUNT-1:0] rearm_demand = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
-      ({{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx);
-
   always @(posedge clk) begin
     if (rst) begin
       lk_alloc_reg <= {MSHR_COUNT{1'b0}};

@@ -45,7 +45,6 @@ module dmi_miss_beat #(
     // BEATS
     output wire             r_fire,
     output wire [IDX_W-1:0] r_id,
-    output wire             r_drop,
     output wire             beat_full,
     output wire             head_valid,
     output wire [IDX_W-1:0] head_id,
@@ -115,7 +114,7 @@ module dmi_miss_beat #(
   // AXI returns the bursts of one ID in order, so the beats owed to a
   // reclaimed request arrive before any beat of the MSHR's new request. They
   // are marked at the R handshake and dropped at the head of the beat buffer.
-  assign r_drop = (drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}}) ||
+  wire r_drop = (drain_reg[r_id*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}}) ||
       (reclaim_now[r_id] && data_st[r_id]);
 
   assign m_axi_rready = !beat_full && !rst;

@@ -45,6 +45,7 @@ module dmi_miss_mshr #(
     input wire                   pf_take,
     input wire [      IDX_W-1:0] pf_idx,
     input wire [ MSHR_COUNT-1:0] rearm_now,
+    input wire [ MSHR_COUNT-1:0] rearm_pf,
     input wire [ MSHR_COUNT-1:0] reclaim_now,
     input wire [ MSHR_COUNT-1:0] presented,
     input wire [ MSHR_COUNT-1:0] dropping,
@@ -66,7 +67,6 @@ module dmi_miss_mshr #(
 
     // R AND REFILL WRITE
     input wire             r_fire,
-    input wire             r_drop,
     input wire [IDX_W-1:0] r_id,
     input wire             wr_fire,
     input wire [IDX_W-1:0] head_id,
@@ -103,7 +103,6 @@ module dmi_miss_mshr #(
 
     // RECLAIM AND DRAIN
     output reg [        MSHR_COUNT-1:0] reclaim_reg,  // prefetch class, no beat accepted, drain room
-    output reg [        MSHR_COUNT-1:0] reclaim_next,
     output reg [MSHR_COUNT*DRAIN_W-1:0] drain_reg  // beats still to arrive and discard, per ID
 );
 
@@ -145,7 +144,19 @@ module dmi_miss_mshr #(
   reg [MSHR_COUNT*GEN_W-1:0] gen_next;
 
   // RECLAIM AND DRAIN
+  reg [MSHR_COUNT-1:0] reclaim_next;
+  reg [MSHR_COUNT-1:0] reclaim_kept;  // reclaimable unless this cycle's demand lookup takes it
   reg [MSHR_COUNT*DRAIN_W-1:0] drain_next;
+  reg [MSHR_COUNT-1:0] owed;
+  reg [MSHR_COUNT-1:0] beat_now;
+  reg [MSHR_COUNT-1:0] own_beat;
+  reg [DRAIN_W-1:0] drain_kept;
+  reg [DRAIN_W-1:0] drain_rearmed;
+  reg [DRAIN_W-1:0] drain_reclaimed;
+  reg [DRAIN_W-1:0] drain_prefetch;
+  reg [MSHR_COUNT-1:0] drain_room;
+  reg keep_ar;
+  reg [ST_W-1:0] kept_state;
 
   wire ar_fire;
   integer i;
@@ -209,7 +220,41 @@ module dmi_miss_mshr #(
       .m_axi_arprot (m_axi_arprot)
   );
 
+  // OWED BEATS AND DRAIN COUNTS
+  // The counts are formed from registers and the R channel, and this cycle's
+  // reclaim or re-arm only picks one of them, so the demand lookup reaches
+  // the drain count through the last multiplexer. A beat on the ID of an MSHR
+  // reclaimed after its AR in this cycle is owed as well.
+  always @(*) begin
+    drain_next = drain_reg;
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      owed[i] = drain_reg[i*DRAIN_W+:DRAIN_W] != {DRAIN_W{1'b0}};
+      beat_now[i] = r_fire && (r_id == i[IDX_W-1:0]);
+      own_beat[i] = beat_now[i] && !owed[i];
+      drain_kept = (beat_now[i] && owed[i]) ? drain_reg[i*DRAIN_W+:DRAIN_W] - OWED_ONE :
+          drain_reg[i*DRAIN_W+:DRAIN_W];
+
+      // beats of a re-armed request still owed or still in the beat buffer
+      drain_rearmed = drain_kept;
+      if (data_st[i] && !(own_beat[i] ? rbeat_reg[i] : rboth_reg[i])) begin
+        drain_rearmed = drain_kept + ((rbeat_reg[i] || own_beat[i]) ? OWED_ONE : OWED_TWO);
+      end
+
+      // two more for a reclaimed request whose AR went out
+      drain_reclaimed = drain_reg[i*DRAIN_W+:DRAIN_W] + (beat_now[i] ? OWED_ONE : OWED_TWO);
+
+      drain_prefetch = rearm_pf[i] ? drain_rearmed : drain_kept;
+      drain_room[i] = drain_prefetch <= DRAIN_ROOM;
+      drain_next[i*DRAIN_W+:DRAIN_W] = (reclaim_now[i] && data_st[i]) ? drain_reclaimed :
+          rearm_now[i] ? drain_rearmed : drain_kept;
+    end
+  end
+
   // MSHR NEXT STATE
+  // A prefetch allocation or re-arm never shares a cycle with a demand
+  // lookup. Both are applied ahead of the lookup's merge, allocation and
+  // re-arm, so the reclaim bit is formed without the lookup, which can only
+  // clear it by making the MSHR demand.
   always @(*) begin
     state_next = state_reg;
     line_next = line_reg;
@@ -228,7 +273,6 @@ module dmi_miss_mshr #(
     rbeat_next = rbeat_reg;
     rboth_next = rboth_reg;
     gen_next = gen_reg;
-    drain_next = drain_reg;
 
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
       // protection check one cycle after a demand allocation
@@ -244,17 +288,9 @@ module dmi_miss_mshr #(
         state_next[i*ST_W+:ST_W] = ST_DATA;
       end
 
-      if (r_fire && !r_drop && (r_id == i[IDX_W-1:0])) begin
+      if (own_beat[i]) begin
         rbeat_next[i] = 1'b1;
         rboth_next[i] = rbeat_reg[i];
-      end
-
-      // owed beats, two more for a reclaimed request whose AR went out
-      if (r_fire && r_drop && (r_id == i[IDX_W-1:0])) begin
-        drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] - 1'b1;
-      end
-      if (reclaim_now[i] && data_st[i]) begin
-        drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] + 2'd2;
       end
 
       if (wr_fire && (head_id == i[IDX_W-1:0])) begin
@@ -273,13 +309,7 @@ module dmi_miss_mshr #(
         hold_next[i] = 1'b1;
       end
 
-      if (convert[i]) begin
-        demand_next[i] = 1'b0;
-      end
-      if (lk_fire && ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]))) begin
-        demand_next[i] = 1'b1;
-      end
-      if (unmerge[i]) begin
+      if (convert[i] || unmerge[i]) begin
         demand_next[i] = 1'b0;
       end
 
@@ -287,13 +317,43 @@ module dmi_miss_mshr #(
         stale_next[i] = 1'b1;
       end
 
-      // beats of a re-armed request still owed or still in the beat buffer
       if (rearm_now[i] && (data_st[i] || done_st[i])) begin
         gen_next[i*GEN_W+:GEN_W] = gen_reg[i*GEN_W+:GEN_W] + 1'b1;
-        if (data_st[i] && !rboth_next[i]) begin
-          drain_next[i*DRAIN_W+:DRAIN_W] = drain_next[i*DRAIN_W+:DRAIN_W] +
-              (rbeat_next[i] ? OWED_ONE : OWED_TWO);
-        end
+      end
+
+      // A re-arm keeps an AR that was not accepted before this cycle, because
+      // the L2 takes it after the fence, and its fields while it is presented
+      keep_ar = ar_st[i] || check_st[i];
+      kept_state = (ar_fire && (ar_sel == i[IDX_W-1:0])) ? ST_DATA :
+          (check_st[i] && deny[i]) ? ST_FREE : ST_AR;
+
+      if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
+        state_next[i*ST_W+:ST_W] = (keep_ar && rearm_pf[i]) ? kept_state : ST_AR;
+        line_next[i*LINE_W+:LINE_W] = pf_line;
+        set_next[i*SET_W+:SET_W] = pf_set;
+        way_next[i*WAY_W+:WAY_W] = victim_pf;
+        crit_next[i] = pf_crit;
+        slot_next[i] = 1'b0;
+        demand_next[i] = 1'b0;
+        stale_next[i] = fencei;
+        uncached_next[i] = 1'b0;
+        err_next[i] = 1'b0;
+        beat_next[i] = 1'b0;
+        hold_next[i] = 1'b0;
+        to_buffer_next[i] = BUFFERED;
+        entry_next[i*PB_ENTRY_W+:PB_ENTRY_W] = pb_victim;
+        rbeat_next[i] = 1'b0;
+        rboth_next[i] = 1'b0;
+      end
+
+      reclaim_kept[i] = ((state_next[i*ST_W+:ST_W] == ST_AR) ||
+                         (state_next[i*ST_W+:ST_W] == ST_DATA)) &&
+          !demand_next[i] && !rbeat_next[i] && drain_room[i];
+
+      // DEMAND LOOKUP
+      if (lk_fire && !unmerge[i] &&
+          ((own_now[0] && match_lo[i]) || (own_now[1] && match_hi[i]))) begin
+        demand_next[i] = 1'b1;
       end
 
       if ((take_lo && (take_lo_idx == i[IDX_W-1:0])) ||
@@ -323,39 +383,15 @@ module dmi_miss_mshr #(
         rboth_next[i] = 1'b0;
       end
 
-      if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
-        state_next[i*ST_W+:ST_W] = ST_AR;
-        line_next[i*LINE_W+:LINE_W] = pf_line;
-        set_next[i*SET_W+:SET_W] = pf_set;
-        way_next[i*WAY_W+:WAY_W] = victim_pf;
-        crit_next[i] = pf_crit;
-        slot_next[i] = 1'b0;
-        demand_next[i] = 1'b0;
-        stale_next[i] = fencei;
-        uncached_next[i] = 1'b0;
-        err_next[i] = 1'b0;
-        beat_next[i] = 1'b0;
-        hold_next[i] = 1'b0;
-        to_buffer_next[i] = BUFFERED;
-        entry_next[i*PB_ENTRY_W+:PB_ENTRY_W] = pb_victim;
-        rbeat_next[i] = 1'b0;
-        rboth_next[i] = 1'b0;
-      end
-
-      // A re-arm keeps an AR that was not accepted before this cycle, because
-      // the L2 takes it after the fence, and its fields while it is presented
-      if (rearm_now[i] && (ar_st[i] || check_st[i])) begin
-        state_next[i*ST_W+:ST_W] = (ar_fire && (ar_sel == i[IDX_W-1:0])) ? ST_DATA :
-            (check_st[i] && deny[i]) ? ST_FREE : ST_AR;
+      if (rearm_now[i] && keep_ar) begin
+        state_next[i*ST_W+:ST_W] = kept_state;
         uncached_next[i] = check_st[i] ? (!deny[i] && unc_now[i]) : uncached_reg[i];
         if (presented[i]) begin
           crit_next[i] = crit_reg[i];
         end
       end
 
-      reclaim_next[i] = ((state_next[i*ST_W+:ST_W] == ST_AR) ||
-                         (state_next[i*ST_W+:ST_W] == ST_DATA)) &&
-          !demand_next[i] && !rbeat_next[i] && (drain_next[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
+      reclaim_next[i] = reclaim_kept[i] && !demand_next[i];
     end
   end
 
