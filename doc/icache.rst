@@ -210,6 +210,19 @@ itself is covered by the MSHR, which is still receiving data in that cycle. A
 marked block allocates nothing, does not pulse ``ic_demand_miss``, parks for
 one cycle and is read again.
 
+A block that waits for any MSHR learns of a free one cycle after it. The
+miss unit registers each MSHR that frees (from the done or check state), the
+move record's release and each MSHR that becomes reclaimable, and the park
+takes them from these registers. F2's lookup and allocation of a cycle
+therefore never reach the park's update. The block then wakes one cycle
+after the free that releases it, and no free is missed:
+
+- the lookup that parks the block in cycle t reads the MSHR states, the
+  reclaimable mask, the held ways and the move record from registers, which
+  already show every free of cycle t-1 and before;
+- the park reads the frees of cycle t and later from cycle t+1 on, while it
+  waits, so a free in the cycle of the lookup also wakes the block.
+
 Each missing line of a block is decided on its own in the same F2 cycle, by
 the rules below. One line may therefore allocate while the other merges,
 waits or finds no room, and the block parks until all its conditions are met.
@@ -362,6 +375,14 @@ reclaim. It is computed at each edge from the next state:
 - no beat of its own burst accepted (``rbeat`` clear);
 - its ID owes at most 5 beats (``DRAIN_W`` is 3, so a reclaim never
   overflows the count).
+
+A prefetch allocation never shares a cycle with a demand lookup, and a
+lookup never reclaims an MSHR that it re-arms. The next state therefore
+forms the mask bit and the drain count ahead of the lookup. The lookup can
+only clear a bit, by making its MSHR demand, and only chooses among three
+drain counts formed from registers and the R channel (unchanged, after a
+reclaim, after a re-arm). F2's lookup thus reaches both registers through
+their last gate. The bound checker asserts the two facts.
 
 In the lookup cycle two more kinds of MSHR are removed from the mask: the
 one whose AR is on the channel (AXI does not let it be withdrawn) and any

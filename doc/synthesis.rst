@@ -1369,6 +1369,82 @@ the best figures, those of the first run (WC +110.6 ps in variant F and
 +66.6 ps in variant B, commit 7f4c1d3, with the worst arrivals 130.7 ps and
 186.1 ps above the 90% budget).
 
+Registered frees into the park
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the second run two of the fixes it points to went in, and F2's lookup
+still takes the raw ``fence.i``:
+
+* The miss unit registers every free (an MSHR leaving the done or check
+  state, the move record's release) and keeps the previous cycle's
+  reclaimable mask, and the park's seen-free update takes both from
+  registers. The park sees a
+  free one cycle later, as the L1I note states, so F2's lookup and
+  allocation no longer reach ``park_seen_free_reg``.
+* The MSHR next state applies the prefetch allocation and re-arm ahead of
+  the demand lookup's merge, allocation and re-arm. ``reclaim_reg`` and
+  ``drain_reg`` are formed without the lookup, which clears a reclaim bit
+  and chooses one of three drain counts in their last gate. Their
+  behaviour is unchanged.
+
+We measured the change on the L1I alone, not on the full block. ``make
+pnr-synth-dmi_icache`` (variant B, 4 MSHRs, flat) ran on commit af816e7
+and on commit af84b98, and ``make pnr-endpoints-dmi_icache`` timed each netlist
+with ``syn/constraint.sdc``, whose split budget has
+``ftq_partial_flush_ptr`` arrive at 1,438.4 ps. The slow-corner setup slack
+of the worst path into each register group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoints
+     - paths
+     - before (ps)
+     - after (ps)
+   * - ``park_seen_free_reg``
+     - every path
+     - +133.4 (from ``ftq_f0_pdr``)
+     - +618.9 (from ``ftq_partial_flush_ptr``)
+   * - ``park_seen_free_reg``
+     - from ``ftq_partial_flush_ptr``
+     - +189.3
+     - +618.9
+   * - ``park_seen_free_reg``
+     - from registers
+     - +1,310.9
+     - +1,552.0
+   * - ``reclaim_reg``
+     - every path
+     - +148.6 (from ``ftq_f0_pdr``)
+     - +215.0 (from ``ftq_f0_pdr``)
+   * - ``reclaim_reg``
+     - from ``ftq_partial_flush_ptr``
+     - +210.0
+     - +313.8
+   * - ``reclaim_reg``
+     - from registers
+     - +1,331.6
+     - +1,300.2
+   * - ``drain_reg``
+     - every path
+     - +221.2 (from ``ftq_partial_flush_ptr``)
+     - +337.4 (from ``ftq_partial_flush_ptr``)
+   * - ``drain_reg``
+     - from registers
+     - +1,339.1
+     - +1,316.7
+   * - ``freed_reg`` (new)
+     - every path
+     -
+     - +581.8 (from ``ftq_partial_flush_ptr``)
+
+The path from the partial flush into the park now ends at 1,966.6 ps
+(2,405.4 ps before), through F2's flush compare and the park's enables
+alone. The unit had 137,586 cells before and 139,579 after. At 4 MSHRs
+and flat the unit met timing before the change too, so these figures show
+the shorter chain, not the full-block slack. A third ``make synth`` was
+not run, so the full-block figures above stand.
+
 Arrays in flops
 ---------------
 
@@ -1484,7 +1560,11 @@ configuration and SDC, with its module defaults, which are the sizes that
 ``dmi_deliver`` and ``dmi_bpu`` give it. The stages are the D1, D2 and
 instruction buffer modules, and the prediction unit's submodules that have
 a clock. ``make pnr-synth-<unit>`` runs the flow's synthesis step alone and
-prints the cell count, to choose a stage's parameters. Three files are in no
+prints the cell count, to choose a stage's parameters. ``make
+pnr-endpoints-<unit>`` then times that netlist with ``syn/endpoints.tcl`` and
+prints the worst setup path into each register group named in
+``PNR_ENDPOINTS``, over every path, from the ports named in
+``PNR_ENDPOINT_FROM`` and from registers alone. Three files are in no
 stage run: ``dmi_deliver`` and ``dmi_bpu``, whose own logic sits between
 their stages, and ``dmi_bpu_p2``, which has no clock and whose inputs would
 all need split budgets. ``make pnr-dmi_deliver`` and ``make pnr-dmi_bpu``

@@ -65,7 +65,8 @@ PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK)/$* DMI_DESIGN=$* DMI_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOW_$*)
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu) pnr-summary
+.PHONY: $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu) pnr-summary \
+  $(addprefix pnr-endpoints-,$(PNR_UNITS) dmi_deliver dmi_bpu)
 
 # A unit whose flow stops still goes to the summary, which fails it there
 $(addprefix pnr-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-%: check-flow
@@ -79,6 +80,14 @@ $(addprefix pnr-synth-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-synth-%: check-flo
 	$(PNR_MAKE) clean_synth
 	$(PNR_MAKE) synth || { echo "FAIL pnr-synth $*: synthesis stopped"; exit 1; }
 	@grep -m1 ' cells$$' $(PNR_WORK)/$*/reports/asap7/$*/base/synth_stat.txt
+
+# Worst setup paths into named register groups of a unit after pnr-synth
+PNR_ENDPOINTS ?= park_seen_free_reg reclaim_reg drain_reg
+PNR_ENDPOINT_FROM ?= ftq_partial_flush*
+$(addprefix pnr-endpoints-,$(PNR_UNITS) dmi_deliver dmi_bpu): pnr-endpoints-%: check-flow
+	DMI_ENDPOINTS="$(PNR_ENDPOINTS)" DMI_ENDPOINT_FROM="$(PNR_ENDPOINT_FROM)" $(PNR_MAKE) run RUN_SCRIPT=$(abspath syn/endpoints.tcl) \
+	  RUN_LOG_NAME_STEM=1_5_endpoints > /dev/null || { echo "FAIL pnr-endpoints $*: timing stopped"; exit 1; }
+	@cat $(PNR_WORK)/$*/reports/asap7/$*/base/synth_endpoints.dat
 
 pnr-summary:
 	$(PYTHON) syn/pnr_summary.py $(foreach unit,$(PNR_DESIGN),$(PNR_WORK)/$(unit))
