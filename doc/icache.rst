@@ -211,11 +211,11 @@ marked block allocates nothing, does not pulse ``ic_demand_miss``, parks for
 one cycle and is read again.
 
 A block that waits for any MSHR learns of a free one cycle after it. The
-miss unit registers each MSHR that frees (from the done or check state), the
-move record's release and each MSHR that becomes reclaimable, and the park
-takes them from these registers. F2's lookup and allocation of a cycle
-therefore never reach the park's update. The block then wakes one cycle
-after the free that releases it, and no free is missed:
+miss unit registers each MSHR that frees (after its done state or on a
+denial), the move record's release and each MSHR that becomes reclaimable,
+and the park takes them from these registers. F2's lookup and allocation of
+a cycle therefore never reach the park's update. The block then wakes one
+cycle after the free that releases it, and no free is missed:
 
 - the lookup that parks the block in cycle t reads the MSHR states, the
   reclaimable mask, the held ways and the move record from registers, which
