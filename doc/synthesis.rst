@@ -1433,9 +1433,9 @@ of the worst path into each register group:
      - from registers
      - +1,339.1
      - +1,316.7
-   * - ``freed_reg`` (new)
+   * - ``freed_reg``
      - every path
-     -
+     - (not in the design)
      - +581.8 (from ``ftq_partial_flush_ptr``)
 
 The path from the partial flush into the park now ends at 1,966.6 ps
