@@ -1378,19 +1378,21 @@ still takes the raw ``fence.i``:
 * The miss unit registers every free (an MSHR leaving the done or check
   state, the move record's release) and keeps the previous cycle's
   reclaimable mask, and the park's seen-free update takes both from
-  registers. The park sees a
-  free one cycle later, as the L1I note states, so F2's lookup and
-  allocation no longer reach ``park_seen_free_reg``.
+  registers. The park sees a free one cycle later, as the L1I note states,
+  so F2's lookup and allocation no longer reach ``park_seen_free_reg``.
 * The MSHR next state applies the prefetch allocation and re-arm ahead of
   the demand lookup's merge, allocation and re-arm. ``reclaim_reg`` and
   ``drain_reg`` are formed without the lookup, which clears a reclaim bit
-  and chooses one of three drain counts in their last gate. Their
-  behaviour is unchanged.
+  and chooses one of three drain counts in their last gate. Their values
+  are unchanged. A Yosys equivalence check of the miss unit against the one
+  before (4 MSHRs, variant F) proved all but two drain-count bits, which
+  differ only where two MSHRs hold one line (listed as a known issue).
 
 We measured the change on the L1I alone, not on the full block. ``make
 pnr-synth-dmi_icache`` (variant B, 4 MSHRs, flat) ran on commit af816e7
-and on commit af84b98, and ``make pnr-endpoints-dmi_icache`` timed each netlist
-with ``syn/constraint.sdc``, whose split budget has
+and on commit af84b98. ``make pnr-endpoints-dmi_icache`` timed each
+netlist with ``syn/constraint.sdc`` (the script came with the change and
+was run on the older netlist from a copy). The split budget has
 ``ftq_partial_flush_ptr`` arrive at 1,438.4 ps. The slow-corner setup slack
 of the worst path into each register group:
 
