@@ -2296,8 +2296,9 @@ The runs were made on a machine shared with synthesis runs and test builds
 (load average 7 to 41 on 8 cores), so their step times are not the flow's
 own. Each row was measured by ``make pnr-<unit>`` and printed by ``make
 pnr-summary``, which fails every unit that has not reached its report. The
-commit is that of the tree the run used. The runs from ``089b0b5`` on
-have the RTL of ``e026fed`` and differ only in their constraints.
+commit is that of the tree the run used. The runs from ``089b0b5`` to
+``c0f0f6b`` have the RTL of ``e026fed`` and differ only in their
+constraints.
 
 .. list-table::
    :header-rows: 1
@@ -2348,14 +2349,77 @@ have the RTL of ``e026fed`` and differ only in their constraints.
      -
      - stopped twice in the clock tree step's hold repair
    * - ``dmi_ftq``, 16 entries
-     - e3dfdfc
-     - 41,066 after synthesis
+     - cc983aa
+     - 41,255 after synthesis
+     -
+     - -182.4 / met, estimated after global routing
+     -
+     -
+     -
+     - first attempt, stopped 40% into detailed routing's first pass (2,278 violations)
+   * - ``dmi_ftq``, 16 entries
+     - af816e7
+     - 41,255 after synthesis
+     -
+     - -104.4 / +34.1, estimated after global routing
+     -
+     -
+     -
+     - second attempt, fails setup; detailed routing stopped 40% into its first pass (2,160 violations)
+   * - ``dmi_ubtb``, full size
+     - cc983aa
+     - 36,664 after synthesis
+     -
+     - -295.2 in the clock tree step's setup repair
+     -
+     -
+     -
+     - first attempt, generic unit port delays, stopped in the clock tree step
+   * - ``dmi_ubtb``, full size
+     - f5f0573
+     - 36,664 after synthesis
+     -
+     - -32.9 / met after the clock tree step
+     -
+     -
+     -
+     - second attempt, with the stage budgets; fails setup, stopped before global routing
+   * - ``dmi_ittage``, full size
+     - f5f0573
+     - 3,952 after synthesis
+     -
+     - -312.4 / -256.5 in the clock tree step
+     -
+     -
+     -
+     - first attempt, stopped in the clock tree step's hold repair at its buffer limit
+   * - ``dmi_bpu_hist``, full size
+     - f5f0573
+     - 36,860 after synthesis
+     -
+     - -278.9 / met after the clock tree step
+     -
+     -
+     -
+     - first attempt, fails setup, stopped in global routing at about -290
+   * - ``dmi_ras``, full size
+     - cc983aa
+     - 24,692 after synthesis
+     -
+     - +40.2 / +37.9
+     - +308.6 / +37.6
+     - 0
+     - 0
+     - first attempt, generic unit port delays; passes (24,249 cells, 3,394.8 um2, 3.62 h over two sittings, 8.5 GB peak)
+   * - ``dmi_icache``, variant B, 4 MSHRs, a cap of 3, 4 prefetch buffer lines
+     - af816e7
+     - 137,586 after synthesis
      -
      -
      -
      -
      -
-     - synthesized by the flow, layout not started
+     - first attempt, stopped in detailed placement
    * - ``dmi_d2``, full size
      - cf613f0
      - 54,002 after synthesis
@@ -2384,8 +2448,10 @@ have the RTL of ``e026fed`` and differ only in their constraints.
      -
      - synthesized by ``make pnr-synth-dmi_d2_lanes``, layout not started
 
-``dmi_icache``, ``dmi_d1``, ``dmi_ibuf`` and the six prediction unit stages
-were not run.
+``dmi_d1``, ``dmi_ibuf``, the two halves of D2 and the TAGE and training
+stages were not laid out. D1 and the instruction buffer were synthesized
+and timed alone before placement with their stage budgets (see the stage
+budgets above).
 
 The third ``dmi_itlb`` run (``e7ed905``, 16 entries, 14,083 cells after
 synthesis) met setup from its floorplan on: +61.8 ps after the floorplan,
@@ -2411,6 +2477,66 @@ slack of +206.6 ps on estimated parasitics. With a load average of 20 to
 29 on the machine, its router was 10% through the first pass after eight
 minutes, and it was stopped there so that the ITLB run could finish, because
 it could not have finished in the layout time left.
+
+
+Runs with the stage budgets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The second ``dmi_ftq`` attempt (``af816e7``) gave the partial flush its
+time of 1,100 ps. The feed-through that failed the first attempt is gone.
+After detailed placement setup failed by 143.5 ps, and the clock tree
+step's repair ended at -134.3 ps on ``ftq_fetch_ptr[3]``, a register output
+with a time of 300 ps. The FTQ's clock tree reaches that flop 324.4 ps
+after the clock pin at WC, so the output leaves at 512.3 ps against 378.0 ps
+required from the virtual clock's 78 ps. Global routing found 423 setup
+endpoints and ended at -104.4 ps WC (total -12,296.2 ps), worst from
+``dl_pdr_target[54]`` to ``ftq_f0_read_start[54]``, with hold met
+(+34.1 ps). Detailed routing was 40% into its first pass with 2,160 violations when it was stopped. This is the FTQ's second attempt, so it is
+listed as missed with this figure.
+
+The second ``dmi_ubtb`` attempt (``f5f0573``) had the stage budgets. Setup
+after detailed placement improved from -625.4 to -172.6 ps (``upd_start``
+to ``target_reg``), and the clock tree step's setup repair ended at
+-32.9 ps on 70 endpoints (``lookup_count[1]``). Its hold repair found 5,466
+endpoints, the update inputs into the target and tag registers. It repaired every one of them, and the run was stopped after the clock tree step with setup at -32.9 ps on 70 endpoints. This is the micro BTB's second attempt, so it is listed as missed with this figure.
+
+The first ``dmi_ittage`` run (``f5f0573``, 3,952 cells) failed setup by
+359.6 ps after detailed placement, and the clock tree step's repair ended
+at -312.4 ps on ``p3_meta[159]``, the tables' read data across a die that
+the macros make large. Its hold repair found 1,108 endpoints, worst
+-325.2 ps at the macros' write data inputs, which take the write port
+inputs with no logic between, and it stopped at the flow's buffer limit
+after 1,330 buffers at -256.5 ps.
+
+The first ``dmi_bpu_hist`` run (``f5f0573``, 36,860 cells) failed setup by
+348.9 ps after detailed placement, from the correction input (1,760 ps with
+its allowance) into the history buffer, and the clock tree step's repair
+stood at -283 ps on the fold outputs (350 endpoints). The worst path runs from ``restore_count`` (960.4 ps with its allowance) to ``tage_folds`` (required by 1,100 ps), a pass-through that the stage budgets did not give the margin of two edges. Hold was met after 1,144 buffers. Global routing was repairing at about -290 ps when the run was stopped.
+
+The first ``dmi_ras`` run used the RTL of ``cc983aa``, which is the return
+stack's RTL on this tree, and the generic unit port delays, because it was
+started before the stage budgets. Its ports are timed looser than the full
+block on the inputs (``spec_cancel`` arrives at 1,912.9 ps in the full
+block, against 1,041.6 ps here) and tighter on the ``drop`` output
+(2,059.7 ps in the full block). Global routing met setup at WC with
++13.8 ps. Detailed routing ended with no violation after its passes (5,877, 594 and 257 violations after the first three), and on the extracted parasitics the return stack meets setup and hold at both corners: +40.2 and +37.9 ps at WC and +308.6 and +37.6 ps at BC, worst setup from ``restore_valid`` to ``drop`` and worst hold from ``spec_addr[51]`` into ``node_addr``. The return stack's file is therefore placed and routed, on the generic unit port delays.
+
+The first ``dmi_icache`` run (``af816e7``) has 137,586 cells at its reduced
+size, more than three times the 40,000-cell guide, and its synthesis alone
+took about 80 minutes on the loaded machine. It was in detailed placement when it was stopped. The L1I has
+to be laid out by its submodules, as the delivery and prediction units are.
+
+Every one of these runs meets the same limit of the unit port constraints.
+The virtual clock has one latency of 78 ps, while a unit's own tree is
+deeper (the FTQ's reaches the fetch pointer 324.4 ps after the clock pin at
+WC). A register output then loses the difference against its split time
+(the FTQ's pointers), and an input into a register or macro with a zero
+minimum delay needs the difference in hold buffers (the micro BTB, ITTAGE
+and the prefetch engine). In the full block both ends of such a path sit behind one
+tree. The next round should time each unit's ports against a virtual clock
+with the unit's own insertion delay, taken from its clock tree step, so
+that the split times keep their meaning as times after the far side's
+flop clock.
 
 Earlier runs
 ^^^^^^^^^^^^

@@ -238,21 +238,31 @@ and +25.6 ps at WC and +74.5 and +36.0 ps at BC, in 3.01 h and 5.5 GB. The
 L1I event block (variant F, 17,247 cells) met timing through global routing
 and was stopped in detailed routing for lack of time. The prefetch engine
 (`make pnr-dmi_prefetch`, full size, 17,467 cells) stopped twice in the clock tree step's hold
-repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The FTQ
-(`make pnr-dmi_ftq`, 16 entries, 41,255 cells) failed setup by 182.4 ps at WC
-through global routing, from the predecode redirect pointer input to the
-partial flush pointer output, and its detailed routing was stopped
-unfinished. D2 was 54,002 cells at full size (`make pnr-synth-dmi_d2`),
-so it is laid out as two halves, which were synthesized only
-(`make pnr-synth-dmi_d2_exit`, 18,678 cells, and
+repair, with `pf_rd_ptr` at -36.3 ps setup, and was not run again. The
+return stack (`make pnr-dmi_ras`, full size, 24,249 cells, 3,394.8 um2,
+on the generic unit port delays) routed with every net, no DRC violation,
+and setup and hold slack of +40.2 and +37.9 ps at WC and +308.6 and
++37.6 ps at BC. The FTQ (`make pnr-dmi_ftq`, 16 entries, 41,255 cells)
+failed setup in both attempts, best -104.4 ps at WC through global routing
+in the second, where its register outputs with a 300 ps split time lose the
+depth of its own clock tree (324.4 ps) against the virtual unit clock. The
+micro BTB stage (`make pnr-dmi_ubtb`, 36,664 cells) failed setup in both
+attempts, best -32.9 ps after the clock tree step in the second, which had
+the stage split budgets of `make pnr-port-times`. The first ITTAGE run
+(`make pnr-dmi_ittage`, 3,952 cells) stopped in the clock tree step's hold
+repair at its buffer limit with setup at -312.4 ps, and the first history
+stage run (`make pnr-dmi_bpu_hist`, 36,860 cells) failed setup by 278.9 ps
+after the clock tree step. The L1I at its reduced size is 137,586 cells,
+and its first run was stopped in detailed placement. D2 was 54,002 cells at
+full size (`make pnr-synth-dmi_d2`), so it is laid out as two halves, which
+were synthesized only (`make pnr-synth-dmi_d2_exit`, 18,678 cells, and
 `make pnr-synth-dmi_d2_lanes`, 31,477 cells). D1 (20,143 cells) and the
 instruction buffer (72,639 cells) were synthesized alone and timed before
 placement with their stage budgets (`make pnr-synth-timing-dmi_d1` and
 `-dmi_ibuf`). They fail by 124.3 and 115.1 ps at WC on chains that the
-synthesis note lists, and D1 also on the straddler's PC. The micro BTB stage
-(`make pnr-dmi_ubtb`, 36,664 cells) was stopped in the clock tree step's
-setup repair at -295.2 ps, and the layouts of the L1I, D1, the instruction buffer and the
-other five prediction unit stages were not run.
+synthesis note lists, and D1 also on the straddler's PC. The layouts of D1,
+the instruction buffer, the halves of D2 and the TAGE and training stages
+were not run.
 
 ## Known issues
 
@@ -271,12 +281,14 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   configurations, one without probes and one that takes a new block only
   while fetch is idle, so a probe together with a block abandoned after the
   `fence.i` is model-checked at two ways only.
-- `make pnr` has finished on the fence and monitor unit and the ITLB only.
-  The FTQ's first run fails setup by 182.4 ps through global routing on a
-  path that crosses it between two split budgets, and was stopped in
-  detailed routing. The L1I and every delivery and prediction unit stage are
-  not laid out, and the two halves of D2 have no split times yet on the
-  paths between them.
+- `make pnr` has finished on the fence and monitor unit, the ITLB and the
+  return stack only. The FTQ and the micro BTB stage are listed as missed
+  after two attempts (best -104.4 and -32.9 ps at WC), and ITTAGE and the
+  history stage failed their first runs. Most of these failures come from
+  the virtual unit clock's single 78 ps latency, which is shallower than a
+  unit's own clock tree. The L1I (137,586 cells at its reduced size) needs
+  to be laid out by its submodules, and D1, the instruction buffer, the
+  halves of D2 and the TAGE and training stages are not laid out.
 - Two proofs are bounded. No stale line after `fence.i` is proved on the
   whole L1I, prefetch buffer included, to 12 cycles from reset in variant F
   and 10 in variant B, with four pages in two sets. The formal note says
@@ -316,3 +328,12 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   stage but `formal`, where `formal-mshr_b` was stopped at its 1,800 s limit
   (PDR had used 590 s of its own CPU time). Each proof now has an hour
   (`FORMAL_TIMEOUT`), and the two-core figure above predates the split.
+  The last `.ci/run`, on a clean clone of commit 5d49368 with an empty
+  `HOME` beside five layout runs, spent 3,440 s in its stages: lint 14 s, elab 14 s,
+  formal 2,486 s (all 12 pass; `formal-mshr_b` alone took 2,486 s and
+  2,418 s of CPU, inside its hour), test 661 s (111 passed), coverage
+  4 s (98.7% of lines, 513/520, 98.6% of branches, 1,232/1,250, 19 of 19
+  cover points) and mutants 261 s, which failed on M21 and M25 because the
+  FTQ's flush pointer reset had moved their lines. With the lines moved,
+  `make mutants` on a clean clone of commit d70887e gives 35 killed, 3
+  equivalent and 1 waived.
