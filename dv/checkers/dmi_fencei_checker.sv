@@ -5,6 +5,10 @@ module dmi_fencei_checker (
     input logic                                 clk,
     input logic                                 rst,
     input logic                                 fn_fencei,
+    input logic                                 fencei_reg,
+    input logic                                 fill_data_we,
+    input logic                                 fill_tag_we,
+    input logic                                 fill_valid_set,
     input logic                                 ic_pkt_valid,
     input logic [                `DMI_VA_W-1:0] ic_pkt_start,
     input logic [        `DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
@@ -113,6 +117,13 @@ module dmi_fencei_checker (
           (lo_part[h] ? lo_line_data[position[4:0]*16+:16] : hi_line_data[position[4:0]*16+:16]);
     end
   end
+
+  // STALE WINDOW
+  // The valid bits clear in the fence's cycle and the stale marks land one
+  // cycle later, and no refill or move writes the arrays in between
+  assert property (@(posedge clk) disable iff (rst)
+                   fencei_reg |-> !fill_data_we && !fill_tag_we && !fill_valid_set)
+  else $error("array write between the valid clear and the stale mark");
 
   // NO STALE LINE DELIVERED AFTER FENCE.I
   assert property (@(posedge clk) disable iff (rst)

@@ -65,6 +65,16 @@ module dmi_icache_checker #(
   assert property (@(posedge clk) rst |-> !ic_pkt_valid && !ic_f0_ready && (ic_tlb_valid == 2'b00))
   else $error("output valid or ready during reset");
 
+  // ENVIRONMENT: a fence flushes everything, which drops F2's lookup of its
+  // cycle one cycle later
+  assert property (@(posedge clk) disable iff (rst) fn_fencei |-> ftq_flush_all)
+  else $error("fence.i without the flush of everything");
+
+  // FENCE.I: F2 is empty in the cycle after the fence, so no lookup meets
+  // the records before the registered fence marks them
+  assert property (@(posedge clk) disable iff (rst) fencei_reg |-> !f2_valid_reg && !lk_fire)
+  else $error("F2 lookup in the cycle after fence.i");
+
   // ENVIRONMENT: a redirect flushes everything older in F0 to F2
   assert property (@(posedge clk) disable iff (rst)
                    ftq_f0_valid && ftq_f0_redirect |-> ftq_flush_all || ftq_partial_flush)

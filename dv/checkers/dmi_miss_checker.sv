@@ -12,6 +12,7 @@ module dmi_miss_checker #(
     input logic                             clk,
     input logic                             rst,
     input logic                             fencei,
+    input logic                             fencei_reg,
     input logic [         MSHR_COUNT*3-1:0] state_reg,
     input logic [    MSHR_COUNT*LINE_W-1:0] line_reg,
     input logic [MSHR_COUNT*`DMI_SET_W-1:0] set_reg,
@@ -176,7 +177,7 @@ module dmi_miss_checker #(
   // stale AR accepted by then
   for (genvar g = 0; g < MSHR_COUNT; g++) begin : g_rearm
     assert property (@(posedge clk) disable iff (rst)
-                     rearm_now[g] && !fencei |=> live[g] && !stale_reg[g] &&
+                     rearm_now[g] && !fencei_reg |=> live[g] && !stale_reg[g] &&
                      (state_reg[g*3+:3] inside {3'd1, 3'd2, ST_DATA}))
     else $error("re-armed MSHR %0d not presenting or owning its AR", g);
   end
@@ -345,13 +346,28 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst) mv_clear |-> mv_done)
   else $error("buffer line cleared before the move finished");
 
-  // A move that fence.i makes stale, also one started in its cycle, frees at once
-  assert property (@(posedge clk) disable iff (rst) fencei |=> !mv_live)
+  // The fence reaches the records one cycle late, and in that cycle no
+  // record writes the L1I or the prefetch buffer
+  assert property (@(posedge clk) disable iff (rst) fencei |=> fencei_reg)
+  else $error("fence register missed fence.i");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   fencei_reg |-> !fill_data_we && !fill_tag_we && !fill_valid_set && !pb_wr_en)
+  else $error("record wrote in the cycle after fence.i");
+
+  // A move that fence.i makes stale, also one started in its cycle, frees in
+  // the next cycle
+  assert property (@(posedge clk) disable iff (rst) fencei_reg |=> !mv_live)
   else $error("move survived fence.i");
 
-  // fence.i makes every MSHR live at the end of its cycle stale
-  assert property (@(posedge clk) disable iff (rst) fencei |=> (live & ~stale_reg) == '0)
+  // Every MSHR live at the end of the cycle after fence.i is stale, those
+  // accepted in the fence's own cycle included
+  assert property (@(posedge clk) disable iff (rst) fencei_reg |=> (live & ~stale_reg) == '0)
   else $error("MSHR survived fence.i without its stale bit");
+
+  // Nothing is accepted in the cycle after fence.i
+  assert property (@(posedge clk) disable iff (rst) fencei_reg |-> !pf_accept && !mv_start)
+  else $error("record accepted in the cycle after fence.i");
 
   // UNCACHED LINE BUFFERS: a delivered or dropped head block leaves nothing behind
   for (genvar k = 0; k < 2; k++) begin : g_uc

@@ -60,7 +60,9 @@ module dmi_pf_buffer_checker #(
   end
 
   // FENCE.I
-  assert property (@(posedge clk) disable iff (rst) fencei |=> valid_reg == '0)
+  // The buffer is empty after the fence's cycle and stays empty in the
+  // cycle after it, in which a refill counts as stale
+  assert property (@(posedge clk) disable iff (rst) fencei |=> valid_reg == '0 ##1 valid_reg == '0)
   else $error("buffer line valid after fence.i");
 
   assert property (@(posedge clk) disable iff (rst) unused_count <= LINES)

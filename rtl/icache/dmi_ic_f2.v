@@ -12,7 +12,6 @@ module dmi_ic_f2 #(
     input wire rst,
 
     // FLUSHES
-    input wire               fn_fencei,
     input wire               ftq_flush_all,
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
@@ -237,9 +236,10 @@ module dmi_ic_f2 #(
   );
 
   // F2 OUTCOME
-  // The lookup and the packet leave the backend redirect out. A block that it
-  // drops here is dropped by the registered flush in the next cycle.
-  assign f2_cut = fn_fencei || flushed_by(
+  // The lookup and the packet leave the backend redirect and the fences out.
+  // A block that they drop here is dropped by the registered flush in the
+  // next cycle.
+  assign f2_cut = flushed_by(
       below(f2_ptr_reg[FTQ_IDX_W-1:0]), f2_ptr_reg[FTQ_IDX_W], ftq_partial_flush, ftq_partial_flush_ptr
   );
   assign f2_flushed = f2_cut || ftq_flush_all || redirect_take;
@@ -320,8 +320,10 @@ module dmi_ic_f2 #(
   assign pf_yield = (f2_valid_reg && !f2_ready && !tlb_miss_any && !f2_dirty_reg) ||
       (f2_take && hi_needed && !hi_fault && (cache_hi || pb_hi)) || (f2_take && !lo_fault && pb_lo);
 
-  // buffer lines that a waiting packet takes, kept valid until it is accepted
-  assign pb_protect = {PB_LINES{f2_valid_reg && !pkt_fire}} &
+  // Buffer lines that a waiting packet takes, kept valid until it is
+  // accepted. A block that the partial flush drops holds none, and the
+  // flush's cut is the last gate, as it was through the packet fire.
+  assign pb_protect = {PB_LINES{f2_live && !(f2_ready && dl_pkt_ready)}} &
       ((pb_entry[0+:PB_LINES] & {PB_LINES{pb_lo}}) |
        (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_cross_line}}));
 
@@ -337,7 +339,6 @@ module dmi_ic_f2 #(
       .clk              (clk),
       .rst              (rst),
       .flush_all_reg    (flush_all_reg),
-      .fn_fencei        (fn_fencei),
       .head_dropped     (head_dropped),
       .pkt_fire         (pkt_fire),
       .f2_park          (f2_park),

@@ -10,7 +10,6 @@ module dmi_ic_park #(
 
     // HEAD BLOCK
     input wire flush_all_reg,  // everything flushed in the previous cycle
-    input wire fn_fencei,
     input wire head_dropped,
     input wire pkt_fire,
     input wire f2_park,
@@ -66,12 +65,12 @@ module dmi_ic_park #(
   // backend redirect or fence flush drops the head one cycle late, so a block
   // that parked in the flush's own cycle is abandoned as well.
   wire head_flushed = head_dropped || flush_all_reg;
-  assign abandon = park_active_reg && (head_flushed || fn_fencei);
+  assign abandon = park_active_reg && head_flushed;
   wire park_wake = (park_own_reg == {MSHR_COUNT{1'b0}}) &&
       (park_free_reg == {MSHR_COUNT{1'b0}}) && !park_move_reg &&
       (!park_any_reg || park_seen_free_reg) &&
       (!park_walk_reg || park_walk_seen_reg);
-  wire head_leaves = pkt_fire || head_flushed || fn_fencei;
+  wire head_leaves = pkt_fire || head_flushed;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -85,7 +84,7 @@ module dmi_ic_park #(
       park_free_reg <= {MSHR_COUNT{1'b0}};
       park_owner_valid_reg <= 2'b00;
       park_owner_idx_reg <= {2 * IDX_W{1'b0}};
-    end else if (abandon || flush_all_reg || fn_fencei) begin
+    end else if (abandon || flush_all_reg) begin
       park_active_reg <= 1'b0;
       park_move_reg <= 1'b0;
       park_own_reg <= {MSHR_COUNT{1'b0}};

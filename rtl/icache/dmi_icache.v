@@ -296,7 +296,6 @@ module dmi_icache #(
   ) u_f2 (
       .clk                  (clk),
       .rst                  (rst),
-      .fn_fencei            (fn_fencei),
       .ftq_flush_all        (ftq_flush_all),
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),

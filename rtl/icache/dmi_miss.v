@@ -258,6 +258,19 @@ module dmi_miss #(
   wire [1:0] uc_pending_reg;
   wire [1:0] uc_valid_reg;
 
+  // REGISTERED FENCE
+  // The allocation, the stale marks and the move record take fence.i one
+  // cycle late, and in that cycle every write treats its record as stale.
+  reg fencei_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fencei_reg <= 1'b0;
+    end else begin
+      fencei_reg <= fencei;
+    end
+  end
+
   // MSHRS
   dmi_miss_mshr #(
       .VARIANT   (VARIANT),
@@ -269,7 +282,7 @@ module dmi_miss #(
   ) u_mshr (
       .clk          (clk),
       .rst          (rst),
-      .fencei       (fencei),
+      .fencei_reg   (fencei_reg),
       .lk_fire      (lk_fire),
       .lk_line      (lk_line),
       .lk_set       (lk_set),
@@ -362,6 +375,7 @@ module dmi_miss #(
       .clk              (clk),
       .rst              (rst),
       .fencei           (fencei),
+      .fencei_reg       (fencei_reg),
       .lk_fire          (lk_fire),
       .lk_need          (lk_need),
       .lk_line          (lk_line),
@@ -475,6 +489,7 @@ module dmi_miss #(
       .clk            (clk),
       .rst            (rst),
       .fencei         (fencei),
+      .fencei_reg     (fencei_reg),
       .m_axi_rvalid   (m_axi_rvalid),
       .m_axi_rready   (m_axi_rready),
       .m_axi_rid      (m_axi_rid),
@@ -556,7 +571,7 @@ module dmi_miss #(
   ) u_move (
       .clk         (clk),
       .rst         (rst),
-      .fencei      (fencei),
+      .fencei_reg  (fencei_reg),
       .lk_line     (lk_line),
       .lk_set      (lk_set),
       .pf_line     (pf_line),

@@ -14,6 +14,7 @@ module dmi_miss_alloc #(
     input wire clk,
     input wire rst,
     input wire fencei,
+    input wire fencei_reg,
 
     // DEMAND LOOKUP FROM F2
     input  wire                    lk_fire,
@@ -297,7 +298,7 @@ module dmi_miss_alloc #(
   wire pf_room = (free_any || pf_rearm) && (pf_count < PF_CAP) &&
       (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|(match_pf & ~rearm_ok)) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  assign pf_take = pf_valid && !pf_yield && !fencei && !abandon_reg && !lk_drop && !pf_match &&
+  assign pf_take = pf_valid && !pf_yield && !fencei_reg && !abandon_reg && !lk_drop && !pf_match &&
       pf_room;
   assign pf_idx = pf_rearm ? match_pf_idx : first_free;
 

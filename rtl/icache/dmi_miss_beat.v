@@ -14,6 +14,7 @@ module dmi_miss_beat #(
     input wire clk,
     input wire rst,
     input wire fencei,
+    input wire fencei_reg,
 
     // AXI4 READ DATA
     input  wire                       m_axi_rvalid,
@@ -128,7 +129,9 @@ module dmi_miss_beat #(
   // A beat of a request that a re-arm replaced carries the old generation
   wire head_own = head_valid && !head_drop && (head_gen == gen_reg[head_id*GEN_W+:GEN_W]);
   assign drop_pop = head_valid && !head_own;
-  assign wr_stale = stale_reg[head_id];
+  // Stale bits are set one cycle after the fence, which the fence register
+  // stands in for until then.
+  assign wr_stale = stale_reg[head_id] || fencei_reg;
   wire wr_unc = uncached_reg[head_id];
   wire wr_buf = head_own && !wr_stale && to_buffer_reg[head_id];
   assign wr_macro = head_own && !wr_stale && !wr_unc && !to_buffer_reg[head_id];

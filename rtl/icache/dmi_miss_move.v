@@ -9,7 +9,7 @@ module dmi_miss_move #(
 ) (
     input wire clk,
     input wire rst,
-    input wire fencei,
+    input wire fencei_reg,
 
     // LOOKUPS
     input  wire [    2*LINE_W-1:0] lk_line,
@@ -80,7 +80,7 @@ module dmi_miss_move #(
   // buffer line must not be the victim of a prefetch refill.
   wire [PB_ENTRY_W-1:0] mv_req_lo = mv_req_entry[0+:PB_ENTRY_W];
   wire [PB_ENTRY_W-1:0] mv_req_hi = mv_req_entry[PB_ENTRY_W+:PB_ENTRY_W];
-  wire mv_open = BUFFERED && !fencei && !mv_live;
+  wire mv_open = BUFFERED && !fencei_reg && !mv_live;
 
   assign mv_start_lo = mv_open && mv_req[0] && !lo_blocked && !held_buffer[mv_req_lo];
   assign mv_start_hi = mv_open && mv_req[1] && !mv_start_lo && !hi_blocked &&
@@ -88,8 +88,9 @@ module dmi_miss_move #(
   assign mv_start = mv_start_lo || mv_start_hi;
 
   // MOVE WRITES
-  // A move write takes the port after a redirect read and an L1I beat.
-  assign mv_go = mv_writing && !write_block && !beat_waiting;
+  // A move write takes the port after a redirect read and an L1I beat. In
+  // the cycle after a fence.i the record is stale before it frees.
+  assign mv_go = mv_writing && !write_block && !beat_waiting && !fencei_reg;
 
   // The buffer line is cleared as the record frees, not at the second write,
   // so that a block whose F0 read came before the L1I valid bit still finds
@@ -134,7 +135,7 @@ module dmi_miss_move #(
 
     // A move that fence.i makes stale, also one started in its cycle, writes
     // nothing more, so it frees at once
-    if (fencei) begin
+    if (fencei_reg) begin
       mv_state_next = MV_FREE;
     end
   end

@@ -11,7 +11,7 @@ module dmi_miss_mshr #(
 ) (
     input wire clk,
     input wire rst,
-    input wire fencei,
+    input wire fencei_reg,
 
     // REQUESTS
     input wire                    lk_fire,
@@ -313,7 +313,9 @@ module dmi_miss_mshr #(
         demand_next[i] = 1'b0;
       end
 
-      if (fencei && live[i]) begin
+      // The fence reaches the MSHRs one cycle late, so the records accepted in
+      // its own cycle are made stale with the rest.
+      if (fencei_reg && live[i] && !dropping[i]) begin
         stale_next[i] = 1'b1;
       end
 
@@ -335,7 +337,7 @@ module dmi_miss_mshr #(
         crit_next[i] = pf_crit;
         slot_next[i] = 1'b0;
         demand_next[i] = 1'b0;
-        stale_next[i] = fencei;
+        stale_next[i] = 1'b0;
         uncached_next[i] = 1'b0;
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;
@@ -373,7 +375,7 @@ module dmi_miss_mshr #(
           slot_next[i] = 1'b1;
         end
         demand_next[i] = 1'b1;
-        stale_next[i] = fencei;
+        stale_next[i] = 1'b0;
         uncached_next[i] = 1'b0;
         err_next[i] = 1'b0;
         beat_next[i] = 1'b0;

@@ -122,6 +122,11 @@ module fencei_formal #(
     assume (!tlb_hit[1] || tlb_ppn[`DMI_PPN_W+:`DMI_PPN_W] == ic_tlb_vaddr[`DMI_VA_W+12+:`DMI_PPN_W]);
   end
 
+  // FENCE FLUSH
+  // The FTQ flushes everything for every fence, which drops F2's lookup of the
+  // fence's cycle one cycle later.
+  always_comb if (!rst) assume (!fn_fencei || ftq_flush_all);
+
   // TRACKED FENCE
   // One fence.i, picked by a free input, is tracked. Every AR accepted after
   // its cycle reads the line's new content.
@@ -133,7 +138,13 @@ module fencei_formal #(
     else if (fence_now) fence_seen_reg <= 1'b1;
   end
 
-  wire fenced = fence_seen_reg || fence_now;
+  wire  fenced = fence_seen_reg || fence_now;
+  logic fence_prev_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) fence_prev_reg <= 1'b0;
+    else fence_prev_reg <= fn_fencei;
+  end
 
   // L2 MODEL
   // Each ID keeps its bursts in AR order, as AXI4 requires, so a burst on a reused ID (after a
@@ -215,12 +226,14 @@ module fencei_formal #(
 
   // PACKET LINES
   // Translation is one to one, so the packet start names its physical lines.
+  // A packet of the fence's own cycle was read before the fence, and the
+  // fence's flush drops it in delivery, so the check starts in the next cycle.
   wire [LINE_W-1:0] pkt_line_lo = ic_pkt_start[`DMI_PA_W-1:6];
   wire [LINE_W-1:0] pkt_line_hi = pkt_line_lo + 1'b1;
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
-  wire check_lo = ic_pkt_valid && fenced && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+  wire check_lo = ic_pkt_valid && fence_seen_reg && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (pkt_line_lo == track_line);
-  wire check_hi = ic_pkt_valid && fenced && pkt_cross && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+  wire check_hi = ic_pkt_valid && fence_seen_reg && pkt_cross && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (ic_pkt_fault_hi == `DMI_FAULT_NONE) && (pkt_line_hi == track_line);
 
   logic [HW-1:0] lo_part;  // halfwords taken from the first line
@@ -247,6 +260,16 @@ module fencei_formal #(
     if (!rst) begin
       assert (!check_lo || ((fresh | ~lo_part) == {HW{1'b1}}));
       assert (!check_hi || ((fresh | lo_part) == {HW{1'b1}}));
+    end
+  end
+
+  // STALE WINDOW
+  // F2 is empty in the cycle after the fence, and no record writes the arrays
+  // between the valid clear and the registered stale mark.
+  always_ff @(posedge clk) begin
+    if (!rst && fence_prev_reg) begin
+      assert (!ic_pkt_valid && !u_icache.lk_fire);
+      assert (!u_icache.fill_data_we && !u_icache.fill_tag_we && !u_icache.fill_valid_set);
     end
   end
 
