@@ -99,7 +99,7 @@ write decision therefore wait only on the ready's compare with the youngest
 entry, not on the FTQ's arbitration.
 
 In its own cycle a backend redirect (``ftq_flush_all`` with the F0 request)
-reaches only the macro read and the write yield, the fetch buffer's restart
+or a fence (``ftq_flush_all`` alone) reaches only the macro read and the write yield, the fetch buffer's restart
 and the F1 and F2 valid bits. F2's lookup and packet leave it out, and the
 icache registers ``ftq_flush_all`` (``flush_all_reg``) to drop F2's block in
 the next cycle:
@@ -119,6 +119,9 @@ the next cycle:
   being dropped.
 - A walk request set up by the block that F1 looked up in the redirect cycle
   is withdrawn in its first cycle.
+
+A ``fence.i`` is dropped in F2 in the same way. Its clear of the valid bits
+and its effect on the records are in "fence.i timing" below.
 
 F2 flops hold the four rotated way windows (1,024 bits) and the eight tags,
 rather than the raw macro outputs (2,048 bits). The line select in F2 then only
@@ -252,10 +255,10 @@ describes.
 
 A replay is a fresh lookup, so a replay that misses again allocates again. A
 flush that drops the parked block abandons it, and its MSHRs become prefetch
-MSHRs, also when that takes the prefetch class past the cap. ``fence.i``
-ends every park, drops F1 and F2 and rewinds the read pointer to the head, so
-every block still in the buffer is looked up again against the cleared valid
-bits.
+MSHRs, also when that takes the prefetch class past the cap. A fence comes
+with ``ftq_flush_all``, which empties the buffer and F1 and F2 in its cycle,
+and F2's lookup of that cycle is dropped one cycle later like any other (see
+"fence.i timing" below).
 
 A flush drops the head block when one compare finds the head entry younger
 than ``ftq_partial_flush_ptr``, and one cycle after ``ftq_flush_all``, from
@@ -330,7 +333,7 @@ MSHRs
    * - demand
      - class; cleared when an abandoned block's MSHR joins the prefetch class
    * - stale
-     - set by ``fence.i``; a stale MSHR drains its beats, writes nothing and holds no way or buffer line
+     - set by the registered ``fence.i``; a stale MSHR drains its beats, writes nothing and holds no way or buffer line
    * - generation
      - 2-bit count of re-arms, stored with every beat it accepts
    * - beat taken, both taken
@@ -347,8 +350,9 @@ MSHRs
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
-PLRU on the second port, so it waits in any cycle with a demand lookup, a
-hit on a block's second line or fence.i, in the cycle that converts
+PLRU on the second port, so it waits in any cycle with a demand lookup or a
+hit on a block's second line, in the cycle after a ``fence.i``, in the cycle
+that converts
 abandoned MSHRs and in the cycle in which the registered flush drops a
 lookup. A hit on the first line alone does not stop it. Matching and
 victim choice compare all MSHRs in parallel. The lookup and hit terms are
@@ -455,6 +459,48 @@ both in the redirect storm.
 A way is held by every live MSHR of the set that is not stale (check, AR,
 data or done state), except an uncached MSHR after its check cycle. A denied
 MSHR holds its way only in its check cycle.
+
+fence.i timing
+~~~~~~~~~~~~~~
+
+``fence.i`` accepted in cycle t clears the L1I's valid bits in cycle t, and
+everything that decides about records takes it from a register
+(``fencei_reg``) in cycle t+1, so the fence port stays off F2's lookup and the
+MSHR next state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t
+     - every L1I valid bit clears, and a valid set of the cycle (a last beat
+       or a move's second write) loses; the prefetched marks, the prefetch
+       buffer's valid bits and the uncached line buffers clear; the fence's
+       ``ftq_flush_all`` stops F0's read and empties the fetch buffer, F1 and
+       F2; the prefetch engine empties its stages
+   * - t
+     - F2's lookup runs as in a backend redirect's cycle: it may allocate,
+       merge, re-arm, reclaim, start a move and park, and its packet may be
+       accepted; the miss unit accepts a prefetch
+   * - t+1
+     - ``flush_all_reg`` drops the lookup of cycle t as it drops one of a
+       backend redirect (see "Fetch pipeline" above) and abandons a parked
+       block; ``fencei_reg`` marks every live MSHR stale, frees the move
+       record at the end of the cycle and holds back prefetch acceptance
+   * - t+1
+     - every record counts as stale for every L1I data, tag and valid write,
+       every prefetch buffer write and every uncached line buffer write, so
+       nothing is written between the valid clear and the stale bit
+   * - t+2
+     - the stale bits alone stop the writes
+
+F2 and the prefetch engine's stages are empty in cycle t+1, so no lookup or
+prefetch meets the MSHRs before their stale bits are set. A record that a
+lookup or prefetch accepted in cycle t is stale from cycle t+2 like any other.
+A prefetch accepted in cycle t presents its AR from cycle t+1 and drains its
+burst. A demand allocation of cycle t is freed before its check and presents
+no AR. A move started in cycle t writes nothing.
 
 Re-arm after ``fence.i``
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,7 +629,8 @@ cycle with a redirect read (``s_redirect_valid`` with ``s_redirect_ready``, or `
 first beat writes the tag (both copies), clears the victim's valid bit and
 writes its half. The second writes the other half and sets the valid bit if
 neither beat had an error, the MSHR is not stale and no ``fence.i`` arrives in
-that cycle. A beat with an error response writes no data.
+that cycle. A beat with an error response writes no data. In the cycle after
+a ``fence.i`` every beat counts as stale (see "fence.i timing").
 
 The redirect read holds back only the write enables. The tag written is
 chosen by whether the head beat is an L1I write (the beat's tag) or not (the
@@ -640,8 +687,10 @@ The packet must stay stable while ``dl_pkt_ready`` is low, but the buffer is
 read live. Anything that would clear the valid bit of a buffer line therefore
 waits while the block in F2 takes a line from it and its packet is not
 accepted. These are the first beat of a prefetch refill into that line and
-the release of a move out of it. ``fence.i`` flushes F2, so it does not
-wait.
+the release of a move out of it. A block that ``ftq_partial_flush`` drops in
+F2 makes no lookup and holds nothing. A block in F2 in the cycle of a
+backend redirect or a fence still looks up its lines and holds the line as
+any other block does.
 
 Use, moves and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -701,8 +750,9 @@ lives in the L1I. Until then the line stays in the buffer, so that a block
 whose F0 read sampled the L1I valid bits before the second write still takes
 it from the buffer and keeps the timing of a hit (a redirect to it is
 delivered in cycle 5). The release waits, and the record stays done, while a
-packet waiting for predecode takes the line. ``fence.i`` frees the record
-at the end of its cycle without clearing anything.
+packet waiting for predecode takes the line. The registered ``fence.i`` frees
+the record at the end of the cycle after the fence without clearing
+anything.
 
 From its start until it frees, the move record holds its way in its set (no
 demand, prefetch or move victim takes it), holds its buffer line (no prefetch
@@ -749,15 +799,16 @@ prefetch class keeps its L1I way.
 
 ``fence.i`` clears every valid bit of the buffer in the cycle it is accepted,
 and every valid line that was unused counts as ``PF_UNUSED`` (up to 16 in one
-cycle). It makes every live MSHR and the move record stale, also a record
-started in the fence's own cycle, and the valid clear of the fence wins over
-a valid set in that cycle. A stale MSHR writes nothing to the buffer and
-holds no buffer line. The move record is freed at the end of the fence's
-cycle, together with its way and buffer line, and writes nothing more. A
-``fence.i`` between the two writes of a move therefore leaves the victim way
-invalid (the first write cleared it and the second is never made). A later
-fetch of the line misses and fetches the line again from the L2. No move
-starts in the cycle of a ``fence.i``.
+cycle). The valid clear wins over a valid set in that cycle. The registered
+fence makes every live MSHR and the move record stale in the next cycle,
+records started in the fence's own cycle included (see "fence.i timing"). A
+stale MSHR writes nothing to the buffer and holds no buffer line. The move
+record writes nothing in the cycle after the fence and is freed at its end,
+together with its way and buffer line. A ``fence.i`` between the two writes
+of a move therefore leaves the victim way invalid (the first write cleared it
+and the second is never made). A later fetch of the line misses and fetches
+the line again from the L2. No move starts in the cycle after a
+``fence.i``.
 
 Interface with the prefetch engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -789,9 +840,9 @@ Decisions left open by the interface
 - A redirect restarts the fetch buffer with the target as its only entry. The
   flush rules guarantee that every block in F0 to F2 is younger than the
   redirected one, and the checker asserts that a redirect comes with a flush.
-- A packet is withdrawn in the cycle a partial flush or ``fence.i`` drops it.
-  In the cycle of ``ftq_flush_all`` it may still be accepted, and delivery
-  drops it one cycle later.
+- A packet is withdrawn in the cycle a partial flush drops it. In the cycle
+  of ``ftq_flush_all`` (a backend redirect or a fence) it may still be
+  accepted, and delivery drops it one cycle later.
 - An uncached line is fetched once per packet, so a block read twice from an
   uncached page issues two ARs.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
@@ -972,17 +1023,19 @@ RREADY low with a full beat buffer, no valid bit set by a stale MSHR, and
 for a lookup that the registered flush drops, no AR from the MSHRs it
 allocated, each of them free one cycle later, and its merges back in the
 prefetch class. The move record is included in the line and way checks. For
-the stale-record rule they assert that every MSHR live after a ``fence.i`` is
-stale and the move record is free, that a stale MSHR writes no data, tag or
-buffer line, that the held ways are exactly those of the live records that
+the stale-record rule they assert that a fence comes with ``ftq_flush_all``,
+that F2 is empty and nothing is accepted in the cycle after a ``fence.i``,
+that nothing writes the L1I or the buffer in that cycle, that every MSHR live
+at its end is stale and the move record is free, that a stale MSHR writes no
+data, tag or buffer line, that the held ways are exactly those of the live records that
 are not stale, that a lookup which can re-arm a stale MSHR of its line does,
 and that a re-armed MSHR presents or owns its AR in the next cycle. For
 variant B they also assert one record per buffer line and no move and
 prefetch allocation in one cycle. ``dv/checkers/dmi_pf_buffer_checker.sv``
 asserts that no line is valid twice in the buffer, that a lookup hits at most
 one line, that a prefetch refill gets an unheld line and writes only a held
-one, that a use reads a valid line, and that no line is valid after
-``fence.i``.
+one, that a use reads a valid line, and that no line is valid in the two
+cycles after ``fence.i``.
 
 Proofs
 ------
@@ -1015,8 +1068,11 @@ were run by hand and each fails its property.
 ``make formal-fencei`` and ``make formal-fencei_b`` prove, on the whole L1I
 with reduced arrays, that no packet delivers data of a line that was held
 anywhere in the L1I at a ``fence.i``: every byte of the line delivered from
-the fence on comes from a burst whose AR was accepted after it. Both are
-bounded (see the formal note for the sizes and depths). The bound checker
+the cycle after the fence on comes from a burst whose AR was accepted after
+it. A packet of the fence's own cycle was read before the fence and is
+dropped by delivery. They also prove that the cycle after a fence has no
+packet, no F2 lookup and no data, tag or valid write. Both are bounded (see
+the formal note for the sizes and depths). The bound checker
 ``dmi_fencei_checker`` asserts the same in the unit tests for every line,
 against the data of the bursts requested since the last ``fence.i`` or
 reset.

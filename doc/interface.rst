@@ -287,14 +287,22 @@ the decode port stays idle until the following redirect.
 
 Outcome when a fence meets work in flight:
 
+* ``fence.i`` accepted in cycle t clears the valid bits in cycle t. Its clear
+  wins over a refill or move that sets a valid bit in that cycle.
+* F2's lookup in cycle t runs and is dropped in cycle t+1 exactly as a
+  backend redirect drops one (see "Backend redirect timing"): its new MSHRs
+  present no AR and free with their ways, its merges are undone, and it
+  counts no ``DEMAND_MISS`` or ``PF_LATE``. A move that it starts (variant B)
+  writes nothing. The miss unit may accept a prefetch in cycle t.
 * ``fence.i`` makes every miss in flight and the move in flight (variant B)
-  stale, also one started in the fence's own cycle. Its clear of the valid
-  bits wins over a refill or move that sets a valid bit in that cycle.
-* From the cycle after the fence a stale miss writes no data, tag, valid bit,
-  prefetched mark or prefetch buffer line, and it holds no L1I way and no
-  buffer line. It keeps its MSHR, its line and its AXI ID until its burst has
-  been received, so every AR still gets exactly one burst. A stale move is
-  free from the cycle after the fence.
+  stale in cycle t+1, also one accepted or started in cycle t. In cycle t+1
+  every miss and move counts as stale, so none writes between the valid
+  clear and its stale mark, and no prefetch is accepted.
+* From cycle t+1 a stale miss writes no data, tag, valid bit, prefetched
+  mark, prefetch buffer line or uncached line buffer, and from cycle t+2 it
+  holds no L1I way and no buffer line. It keeps its MSHR, its line and its
+  AXI ID until its burst has been received, so every AR still gets exactly
+  one burst. A stale move is free from cycle t+2.
 * A demand or a prefetch for a line that a stale miss holds re-arms that MSHR
   instead of waiting for it. The MSHR leaves the stale state and takes a
   victim way (or buffer line) as a new miss does. When the stale request's AR
@@ -304,7 +312,10 @@ Outcome when a fence meets work in flight:
   would, and the beats still owed to the stale request are discarded as for a
   reclaimed MSHR (see the AXI4 read port). A line therefore has at most one
   MSHR, stale or not, and the AR timing of a demand miss holds after a
-  ``fence.i``.
+  ``fence.i``. A request in cycle t+1 would find the miss live and merge
+  into it, and one from cycle t+2 re-arms it. The fence empties fetch and
+  the prefetch engine in cycle t, so no demand or prefetch reaches the miss
+  unit in cycle t+1.
 * A demand waits for the stale miss to finish, and then misses again, only
   when every way of its set is held or the MSHR's ID already owes more than 5
   beats. A prefetch in that case is not accepted: ``pf_match`` is high when
@@ -891,8 +902,8 @@ The rest takes the redirect in cycle t+1:
   (``DEMAND_MISS``, ``PF_LATE``), and a park that the redirect drops counts
   no ``MISS_STALL`` cycle after cycle t.
 
-A fence other than ``fence.i`` drops F2's block in the same way. A
-``fence.i`` stops F2's lookup in its own cycle.
+A fence drops F2's block in the same way, ``fence.i`` included (see the fence
+port for what ``fence.i`` does to the misses in flight).
 
 F2's demand lookup does not wait on the redirect, so a block that a backend
 redirect drops in F2 in cycle t still looks up its lines in cycle t:
@@ -951,6 +962,12 @@ Where requests meet
      - see the fence port; no line filled by a miss that was in flight becomes valid
    * - ``fence.i`` and a refill or move write that sets a valid bit in the same cycle
      - the fence wins and the line is left invalid
+   * - ``fence.i`` in cycle t and a last beat, move write or prefetch buffer refill in cycle t+1
+     - nothing is written, because every miss and move counts as stale in cycle t+1; the beat is drained
+   * - ``fence.i`` and F2's demand lookup in the same cycle
+     - the lookup is dropped one cycle later as for a backend redirect (new MSHRs never present an AR, merges undone, hits keep their PLRU touch and mark clear), and a move it starts writes nothing
+   * - ``fence.i`` and a prefetch request in the same cycle
+     - the prefetch may be accepted, and it is made stale in the next cycle with every other miss
    * - a demand or prefetch for a line that a stale miss holds
      - the stale MSHR is re-armed and keeps being the line's only MSHR; its owed beats are discarded
    * - ``sfence.vma`` or a ``satp`` change and a walk in flight
@@ -976,8 +993,8 @@ Where requests meet
    * - backend redirect and a move write in one cycle (variant B)
      - the redirect's L1I read goes first and the move write waits, as a refill write does
    * - ``fence.i`` and a move in flight (variant B)
-     - the moved line never becomes valid in the L1I from that move, the move is free from the next cycle, the buffer is emptied, and the next fetch of the line reads it from the L2
+     - the moved line never becomes valid in the L1I from that move, the move writes nothing in the cycle after the fence and is free from the cycle after that, the buffer is emptied, and the next fetch of the line reads it from the L2
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
    * - a prefetch buffer line that the block in F2 takes, and a refill's first beat into that line or the release of a move out of it (variant B)
-     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold it. Nothing waits for a block that a partial flush or ``fence.i`` drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence other than ``fence.i`` still looks up its lines and may present its packet, so it holds the line as any other block does
+     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold it. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does

@@ -355,7 +355,7 @@ Records and victims
    record like an MSHR, holding the line, the victim way and the buffer line
    it reads. It takes part in the duplicate-line and victim checks exactly
    like an MSHR, from its start until its visibility window ends. A fence.i
-   frees it at the end of the fence's cycle (rule 12).
+   frees it at the end of the cycle after the fence (rule 12).
 2. A move holds the prefetch buffer line it reads until it frees. No prefetch
    refill is allocated to that line meanwhile.
 3. A move starts only when the move record is free, some way of the set is
@@ -402,14 +402,22 @@ Refill
     its response. A beat with an error response writes no data. The valid
     bit sets with the second write only when neither beat had an error and
     the record is not stale.
-11. A stale MSHR writes nothing from the cycle after the fence.i, but it
-    drains its beats, keeps its line, its ID and its place in the MSHR and
+11. A stale MSHR writes nothing from the cycle after the fence.i, in which
+    the fence register stands in for its stale bit, but it drains its beats, keeps its line, its ID and its place in the MSHR and
     cap counts, and frees only after its last beat, unless a lookup re-arms
     it (rule 18) or a demand lookup reclaims it (rule 16).
-12. A fence.i makes every live record stale, also one allocated or started in
-    the fence's own cycle, and a stale move frees at the end of that cycle. A
-    fence.i in the same cycle as a second write wins, so the line is left
-    invalid. A move leaves its line valid in the buffer until the record
+12. A fence.i in cycle t clears the valid bits in cycle t and reaches the
+    records from a register in cycle t+1. That register makes every record
+    live in cycle t+1 stale, also one allocated or started in the fence's own
+    cycle, and frees a stale move at the end of cycle t+1. In cycle t+1 every
+    record counts as stale for every data, tag, valid and prefetch buffer
+    write, so no last beat, move write or buffer refill writes between the
+    valid clear and the stale bit. A fence.i in the same cycle as a second
+    write wins, so the line is left invalid. A lookup or probe in cycle t+1
+    would find the records live and merge into them, and one from cycle t+2
+    re-arms them, so a line keeps one MSHR. F2 and the probe pipeline are
+    empty in cycle t+1, because the fence flushes fetch and the prefetch
+    engine in cycle t. A move leaves its line valid in the buffer until the record
     frees, so that a block that read the L1I before the second write still
     hits in the buffer. The L1I is looked up first, so the two copies, which
     hold the same data, never meet.
@@ -426,12 +434,14 @@ Wake-up and redirects
 15. A redirect or fence.i abandons a parked block. Its MSHR joins the
     prefetch class even when the class is at the cap, and counts against the
     cap until it frees, so the probe allocates nothing while prefetches and
-    abandoned misses together fill the cap. In the RTL a backend redirect
-    drops F2's block one cycle late. The lookup it drops still allocates and
-    merges, and in the next cycle its new MSHRs free before their AR (an
-    MSHR presents its AR at the earliest in the cycle after allocation) and
-    its merges return to the prefetch class. The models take a redirect as
-    one atomic step and do not have this cycle.
+    abandoned misses together fill the cap. In the RTL a backend redirect or
+    a fence drops F2's block one cycle late. The lookup it drops still
+    allocates, merges, re-arms and starts a move, and in the next cycle its
+    new MSHRs free before their AR (an MSHR presents its AR at the earliest
+    in the cycle after allocation) and its merges return to the prefetch
+    class. A prefetch accepted in the fence's cycle is made stale in the
+    next cycle (rule 12). The models take a redirect as one atomic step and
+    do not have this cycle.
 
 Reclaim and drain
 
