@@ -46,7 +46,7 @@ Proofs
      - unbounded
    * - ``formal-fencei``
      - ``dmi_icache`` with its miss unit, 8-entry FTQ, 2 MSHRs, prefetch cap 1, four pages in two sets, reduced arrays
-     - no packet byte of a line, from the cycle of a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``
+     - no packet byte of a line, from the cycle after a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``; in the cycle after every ``fence.i`` no packet, no F2 lookup and no data, tag or valid write
      - smtbmc, yices
      - bounded at depth 12, covers to depth 13
    * - ``formal-fencei_b``
@@ -156,9 +156,12 @@ cycle, and one ``fence.i``, picked by another free input. Its L2 model
 answers a burst of the tracked line with all ones when the burst's AR was
 accepted after the cycle of the tracked fence, and with all zeros otherwise.
 A burst of any other line carries a free bit, repeated over the beat. The
-proof asserts that every halfword a packet takes from the tracked line, in
-the fence cycle or later, is all ones, unless the packet reports a fault for
-that line. A stale copy, whether held in the data macros, F1 or F2, the beat
+proof asserts that every halfword a packet takes from the tracked line, from
+the cycle after the fence on, is all ones, unless the packet reports a fault
+for that line. A packet of the fence's own cycle was read before the fence,
+and delivery drops it with the fence's flush. The proof also asserts that the
+cycle after every ``fence.i`` has no packet, no F2 lookup and no data, tag or
+valid write, which is the stale window of the L1I note. A stale copy, whether held in the data macros, F1 or F2, the beat
 buffer, an MSHR, an uncached line buffer, the prefetch buffer or a move, can
 only hold zeros or a free bit, so it cannot pass. The data path moves bits
 without looking at them, so one repeated bit per line stands for any content.
@@ -181,7 +184,9 @@ The problem is kept small as follows:
 
 Every other input is free: redirects, flushes, overrides, ``fence.i``,
 predecode backpressure, prefetch requests and probes, ``ARREADY``, and R
-beats of outstanding bursts in any interleaving with any response.
+beats of outstanding bursts in any interleaving with any response. The one
+constraint is the FTQ's: a fence comes with ``ftq_flush_all``, which drops
+F2's lookup of the fence's cycle one cycle later.
 
 The L2 model keeps up to four bursts per ID in the order of their ARs and
 answers only the oldest of each ID, as AXI4 requires. A request on a reused
@@ -195,9 +200,10 @@ Both proofs are bounded. The depth counts cycles from the first reset cycle:
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
 set by run time. One more cycle roughly doubles the time of the last one.
-On a loaded machine the proofs took 120 s (variant F) and 96 s (variant B)
-of process time with yices, and their covers 148 s and 136 s, with the L2
-model that answers reused IDs (758 s and 814 s of wall time for the proofs).
+With the fence taken from a register, the proofs took 141 s (variant F) and
+44 s (variant B) of process time with yices, and their covers 42 s and 54 s
+(233 s and 53 s of wall time for the proofs, at a load of about 9 on 8
+cores).
 ``abc bmc3`` checked variant F through cycle 12 in 74 s, but only after
 about ten minutes of Yosys netlist conversion, so it is not used.
 Aliases of one physical line in two sets are not reached, because the pages
@@ -234,10 +240,12 @@ jobs at a load of 30 to 50 on 8 cores, so their wall times are long. Because
 none of them finished, there is no longer run behind a make target, and the
 CI proofs keep their depths of 12 and 10.
 
-The covers reach a packet of the tracked line with its old content before
-the fence (cycle 9 in variant F, 7 in variant B), a beat of an old burst
-arriving after the fence (cycle 4), a packet with the new content in its
-first line (cycle 10, 8) and one with it in its second line (cycle 12, 10).
+The covers reach a beat of an old burst arriving after the fence (cycle 4),
+a packet of the tracked line with its old content before the fence (cycle 9
+in variant F, 7 in variant B), a burst answered behind another of the same
+ID (cycle 7 for one of the tracked line with the new content, cycle 8
+otherwise), a packet with the new content in its first line (cycle 9) and
+one with it in its second line (cycle 10).
 
 ``dv/checkers/dmi_fencei_checker.sv`` holds the same property as concurrent
 assertions and is bound into ``dmi_icache`` in the unit tests, where the L2

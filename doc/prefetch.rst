@@ -84,7 +84,7 @@ they are at the start of the cycle:
    describes, unless its ID owes more than 5 beats.
 #. A line the miss unit neither accepts nor matches (cap reached, no free
    MSHR, fewer than two unheld ways in the set, or a demand lookup, hit
-   delivery on the second line, fence.i or abandon in that cycle) is kept.
+   delivery on the second line or abandon in that cycle) is kept.
    Q1 reads the tag copy again for it in the next cycle and decides again in
    the cycle after, and the stages behind it hold meanwhile.
 
@@ -231,8 +231,11 @@ Flushes and fences
        cycles after W reads the first block that prediction writes
 
 A request that the miss unit has accepted is never withdrawn. fence.i makes
-it stale like any MSHR in flight, so a prefetch never makes old code valid. A
-later request for its line re-arms it.
+it stale like any MSHR in flight, also one accepted in the fence's own cycle,
+so a prefetch never makes old code valid. A later request for its line
+re-arms it. The fence empties the stages at the end of its cycle, so no
+request is presented in the cycle after it, in which the miss unit marks its
+MSHRs stale from a register.
 
 Filter
 ------

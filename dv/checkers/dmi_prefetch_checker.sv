@@ -200,8 +200,10 @@ module dmi_prefetch_checker #(
   a_disabled_idle :
   assert property (@(posedge clk) disable iff (rst)
                    !ctrl_pf_enable |-> !pf_valid && !pf_tlb_valid && !pf_probe_en);
-  a_no_accept_at_fence :
-  assert property (@(posedge clk) disable iff (rst) fn_fencei |-> !(pf_valid && pf_accept));
+  // A request of the fence's cycle may be accepted and is made stale one
+  // cycle later, which needs the engine to present nothing in between
+  a_no_request_after_fence :
+  assert property (@(posedge clk) disable iff (rst) fn_fencei |=> !pf_valid);
   a_reset_quiet :
   assert property (@(posedge clk) rst && reset_edge_reg |-> !pf_valid && !m_hint_valid);
 
