@@ -241,7 +241,8 @@ module tb_prefetch #(
       .ftq_f0_read_start (ftq_f0_start),
       .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
       .s_redirect_target (ftq_f0_start),
-      .ftq_flush_all     (ftq_flush_all),
+      // the FTQ flushes everything for every fence
+      .ftq_flush_all     (ftq_flush_all || fn_fencei || fn_sfence_valid),
       .ftq_partial_flush (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .ic_tlb_valid      (ic_tlb_valid),
@@ -743,9 +744,10 @@ module tb_prefetch #(
   end
 
   // PACKETS
+  // Delivery drops a packet of a fence's cycle, which was read before the fence
   int packets = 0;
   always @(posedge clk) begin
-    if (!rst && ic_pkt_valid && dl_pkt_ready) begin
+    if (!rst && ic_pkt_valid && dl_pkt_ready && !fn_fencei && !fn_sfence_valid) begin
       packets++;
       if (page_of(ic_pkt_start) >= 0 && kind_of(page_of(ic_pkt_start)) == KIND_GOOD &&
           ic_pkt_fault_lo == `DMI_FAULT_NONE) begin
