@@ -1447,6 +1447,68 @@ and flat the unit met timing before the change too, so these figures show
 the shorter chain, not the full-block slack. A third ``make synth`` was
 not run, so the full-block figures above stand.
 
+fence.i from a register
+~~~~~~~~~~~~~~~~~~~~~~~
+
+F2's lookup, the park, the miss unit's allocation and stale marks, the move
+record and the prefetch acceptance now take ``fence.i`` from a register one
+cycle late (see the L1I note), and the partial flush drops a block's hold on
+a prefetch buffer line at the last gate of the hold. ``make
+pnr-synth-dmi_icache`` (variant B, 4 MSHRs, flat) gave 138,621 cells.
+``make pnr-endpoints-dmi_icache`` on that netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoints
+     - paths
+     - WC slack (ps)
+   * - ``park_seen_free_reg``
+     - every path, and from ``ftq_partial_flush_ptr``
+     - +494.1
+   * - ``park_seen_free_reg``
+     - from registers
+     - +1,585.8
+   * - ``reclaim_reg``
+     - every path (from ``ftq_f0_pdr``)
+     - +205.5
+   * - ``reclaim_reg``
+     - from ``ftq_partial_flush_ptr``
+     - +302.0
+   * - ``drain_reg``
+     - every path, and from ``ftq_partial_flush_ptr``
+     - +315.8
+   * - MSHR state, move state and beat registers
+     - from ``ftq_partial_flush_ptr``
+     - +283.5
+   * - MSHR state, stale bits, beat registers, move state, park
+     - from ``fn_fencei``
+     - no path
+   * - valid bits, the registered valid write, F1's sampled valid bits
+     - from ``fn_fencei``
+     - +1,178.0
+
+The fence port now reaches only the fence register, the valid bits and the
+clears of the marks, buffers and F1. ``make pnr-synth-timing-dmi_icache``
+times the netlist against the stage budgets of ``syn/constraint.sdc``. Its
+worst slack is -549.0 ps with 3,006 failing endpoints, and no failing path
+runs from one register to another. Every failing path starts or ends at a
+port with its split time:
+
+- ``ic_tlb_vaddr`` (27 outputs, worst -549.0 ps), the F1 address increment
+  from ``f1_start_reg`` against the 600 ps split of the ITLB lookup;
+- ``ic_f0_ready`` (-397.2 ps, from ``rst``), ``ic_pkt_fault_hi`` and
+  ``ic_pkt_fault_lo`` (-396.5 and -347.5 ps, from ``csr_pmpaddr``),
+  ``ic_pkt_valid`` and ``ic_tlb_cancel`` (-241.2 and -198.7 ps, from
+  ``ftq_partial_flush_ptr``) and ``pf_accept`` (-33.6 ps, from ``pf_line``);
+- ``ftq_f0_pdr``, which arrives at 1,960.4 ps, into F1's sampled valid bits
+  (-198.3 ps), the data and tag macro addresses (-105.3 ps), F1 and F2's
+  dirty and retag bits, the uncached line buffer data (1,024 endpoints,
+  -93.4 ps) and the data macro write data (1,744 endpoints, -24.7 ps).
+
+None of these paths passes through the fence port or the registered fence.
+The unit runs were made on the L1I alone, and ``make synth`` was not run.
+
 Arrays in flops
 ---------------
 
