@@ -600,6 +600,13 @@ model is set to return beats in the order given.
      - No way holds X valid from the old code. The demand's AR for X follows
        its detection within 2 cycles, and X is delivered with the new
        code.
+   * - fence_stale_window
+     - fence.i raised in the cycle in which the last R beat of a demand miss
+       of X is accepted, and in a second run of a prefetch of X (a buffer
+       refill in variant B), so that the beat is written in the cycle after
+       the fence. Then a demand for X.
+     - The beat writes nothing, X is left invalid in the L1I and the buffer,
+       and X is delivered with the new code from a new AR.
    * - four_stale_one_set
      - Three prefetches (variant F) or three abandoned demand misses
        (variant B) and a parked demand hold the four ways of one set, then

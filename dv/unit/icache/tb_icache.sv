@@ -1515,12 +1515,19 @@ module tb_icache #(
   // Armed by a test, the watcher raises fence.i at the falling edge of the cycle in which F2
   // allocates an MSHR for the armed line (kind 0), starts a move (kind 1) or the miss unit
   // accepts a prefetch of the line (kind 2), so that the fence meets the record in its first
-  // cycle. The L1I may then drop the start, which the counts of starts show.
+  // cycle. The L1I may then drop the start, which the counts of starts show. Kinds 3 (demand)
+  // and 4 (prefetch) raise it in the cycle in which the line's last R beat is accepted, so that
+  // the beat's write falls in the cycle after the fence.
   logic [49:0] same_fence_line;
   bit same_fence_armed = 1'b0;
   int same_fence_kind = 0;
-  int same_fence_tries[3] = '{0, 0, 0};  // fence.i raised on a start of each kind
-  int same_fence_starts[3] = '{0, 0, 0};  // starts that stood in the fence's cycle
+  int same_fence_tries[5] = '{0, 0, 0, 0, 0};  // fence.i raised on a start of each kind
+  int same_fence_starts[5] = '{0, 0, 0, 0, 0};  // starts that stood in the fence's cycle
+  int after_fence_writes[5] = '{0, 0, 0, 0, 0};  // last beats of the line written after it
+
+  wire [49:0] r_line = dut.u_refill.u_miss.line_reg[m_axi_rid[3:0]*50+:50];
+  wire [49:0] head_line = dut.u_refill.u_miss.line_reg[dut.u_refill.u_miss.head_id*50+:50];
+  wire last_beat_now = m_axi_rvalid && m_axi_rready && m_axi_rlast && r_line == same_fence_line;
 
   always @(negedge clk) begin
     if (rst) begin
@@ -1528,7 +1535,8 @@ module tb_icache #(
     end else if (same_fence_armed && !fn_fencei) begin
       if (same_fence_kind == 0 ? (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line)
         : same_fence_kind == 1 ? (dut.u_refill.mv_start != 1'b0)
-        : (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept)) begin
+        : same_fence_kind == 2 ? (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept)
+        : last_beat_now) begin
         // the code is rewritten before the fence, as the backend's store would be
         fence_lines.push_back(same_fence_line);
         fn_fencei = 1'b1;
@@ -1545,7 +1553,11 @@ module tb_icache #(
       if (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line) same_fence_starts[0]++;
       if (dut.u_refill.mv_start) same_fence_starts[1]++;
       if (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept) same_fence_starts[2]++;
+      if (last_beat_now) same_fence_starts[same_fence_kind]++;
     end
+    if (!rst && $past(fn_fencei) && dut.u_refill.u_miss.wr_fire && !dut.u_refill.u_miss.wr_first &&
+        head_line == same_fence_line)
+      after_fence_writes[same_fence_kind]++;
   end
 
   // Target 4 after a fence.i: from F2's detection of a miss of the watched line to ARVALID with
@@ -1600,14 +1612,15 @@ module tb_icache #(
   // refill (kind 2) starts in the cycle of the fence.i. The line must come back from the L2 with
   // the new code, its AR within target 4's bound.
   task automatic test_fence_same_cycle(input int kind);
-    string name = kind == 0 ? "refill" : kind == 1 ? "move" : "prefetch";
-    logic [63:0] code = va_at(13 + kind, 30, 0);
+    string name = kind == 0 ? "refill" : kind == 1 ? "move" : kind == 2 ? "prefetch" :
+        kind == 3 ? "last demand beat" : "last prefetch beat";
+    logic [63:0] code = va_at(13 + kind % 3, 30 + 4 * (kind / 3), 0);
     logic [49:0] line = pa_of(code) >> 6;
     int ars;
     int waited = 0;
     int tries = same_fence_tries[kind];
     int starts = same_fence_starts[kind];
-    present[13 + kind] = 1'b1;
+    present[13 + kind % 3] = 1'b1;
     arready_pct = 100;
     l2_latency_min = 30;
     l2_latency_max = 40;
@@ -1619,7 +1632,7 @@ module tb_icache #(
     same_fence_line = line;
     same_fence_kind = kind;
     same_fence_armed = 1'b1;
-    if (kind == 2) prefetch(line, set_of(code));
+    if (kind == 2 || kind == 4) prefetch(line, set_of(code));
     else run_block(code, 1);
     while (same_fence_armed && waited < 500) begin
       step(1);
@@ -1631,8 +1644,9 @@ module tb_icache #(
     end
     step(1);
     // a prefetch that the fence turned away is accepted later and fills the line
-    if (kind == 2) wait_idle("row 14 prefetch drain");
-    if (kind != 2 || same_fence_starts[kind] != starts) stale_t4(code, {"row 14 ", name});
+    if (kind == 2 || kind == 4) wait_idle("row 14 prefetch drain");
+    // a demand that meets the finished stale MSHR waits for it, so target 4 is not measured
+    if (kind < 3 && (kind != 2 || same_fence_starts[kind] != starts)) stale_t4(code, {"row 14 ", name});
     wait_idle("row 14 refetch");
     run_block(code, 2);
     wait_idle("row 14 check");
@@ -1641,6 +1655,8 @@ module tb_icache #(
       fail($sformatf("row 14 %s: %0d ARs for the line after the fence", name,
                      ar_count.exists(line) ? ar_count[line] - ars : 0));
     if (same_fence_tries[kind] == tries) fail("row 14: no fence.i was raised");
+    if (kind >= 3 && after_fence_writes[kind] == 0)
+      fail($sformatf("row 19 %s: the last beat was not written in the cycle after the fence", name));
     arready_pct = 80;
     l2_latency_min = 14;
     l2_latency_max = 40;
@@ -1934,6 +1950,8 @@ module tb_icache #(
     test_fence_same_cycle(0);
     if (VARIANT != 0) test_fence_same_cycle(1);
     test_fence_same_cycle(2);
+    test_fence_same_cycle(3);
+    test_fence_same_cycle(4);
     test_four_stale_one_set();
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
@@ -1967,6 +1985,8 @@ module tb_icache #(
     $display("stale records: fence.i raised on %0d demand refill, %0d move and %0d prefetch starts, of which %0d, %0d and %0d stood in its cycle; %0d demand ARs after a fence.i measured, worst %0d cycles",
              same_fence_tries[0], same_fence_tries[1], same_fence_tries[2], same_fence_starts[0],
              same_fence_starts[1], same_fence_starts[2], stale_t4_count, stale_t4_worst);
+    $display("stale window: last beats written in the cycle after the fence, demand %0d, prefetch %0d",
+             after_fence_writes[3], after_fence_writes[4]);
     if (same_fence_tries[0] == 0 || same_fence_tries[2] == 0) fail("no fence.i met a refill start");
     if (VARIANT != 0 && same_fence_tries[1] == 0) fail("no fence.i met a move start");
     if (stale_t4_count < (VARIANT != 0 ? 4 : 3)) fail("a demand AR after a fence.i was not measured");
