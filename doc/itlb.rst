@@ -13,36 +13,18 @@ the icache instantiates in F2 for each line.
 Entries
 -------
 
-.. list-table::
-   :header-rows: 1
-
-   * - field
-     - width
-     - meaning
-   * - valid
-     - 1
-     - reset to zero, cleared by ``sfence.vma``
-   * - VPN
-     - 36
-     - virtual page as sent on the L2 TLB port (Sv39 uses bits 26:0)
-   * - ASID
-     - 16
-     - ASID of the walk
-   * - global
-     - 1
-     - G bit of the leaf
-   * - level
-     - 2
-     - 4 KiB, 2 MiB, 1 GiB or 512 GiB
-   * - Sv48
-     - 1
-     - the walk was made in Sv48
-   * - user
-     - 1
-     - U bit of the leaf
-   * - PPN
-     - 44
-     - PPN of the leaf
+======  =====  ================================================================
+field   width  meaning
+======  =====  ================================================================
+valid   1      reset to zero, cleared by ``sfence.vma``
+VPN     36     virtual page as sent on the L2 TLB port (Sv39 uses bits 26:0)
+ASID    16     ASID of the walk
+global  1      G bit of the leaf
+level   2      4 KiB, 2 MiB, 1 GiB or 512 GiB
+Sv48    1      the walk was made in Sv48
+user    1      U bit of the leaf
+PPN     44     PPN of the leaf
+======  =====  ================================================================
 
 Only leaves that pass every privilege-independent check are installed (V and
 A set, X set, no W without R, bits 63:54 clear, superpage aligned), so X, A
@@ -176,49 +158,20 @@ Verification
    * - test
      - what it does
    * - ``itlb_pmp_pma``
-     - 1,500 random PMP and PMA configurations plus directed corners (all
-       entries off, whole-space NAPOT, TOR from zero, empty TOR, NA4,
-       sub-grain NAPOT, top of the address space). About 440,000 line checks
-       in U, S and M against a byte-granular reference that evaluates all 64
-       bytes of the line and also applies the whole-access rule of the
-       specification.
+     - 1,500 random PMP and PMA configurations and directed corners (all entries off, whole-space NAPOT, TOR from zero, empty TOR, NA4, sub-grain NAPOT, top of the address space), about 440,000 line checks in U, S and M against a byte-granular reference that also applies the specification's whole-access rule
    * - ``itlb_tlb``
-     - ITLB against a page-table model in a sparse memory and an L2 TLB
-       model, both written from the privileged specification. Sv39 and Sv48
-       tables for two ASIDs, pages of every level, global pages, every fault
-       (walk page and access faults, V, X, A, W without R, reserved bits,
-       misaligned superpage, U and S mismatch, non-canonical, bare and M mode
-       with high address bits). Directed parts: a lookup in the first cycle
-       after reset, 48 pages refetched with no walk, 2 MiB, 1 GiB and 512 GiB
-       pages reused at random offsets with no walk, each ``sfence.vma`` form
-       against remapped global, non-global and superpage entries,
-       ``sfence.vma`` and ``satp`` changes with a walk held, in flight and
-       answered in the flush cycle, the fault register (held for the replay,
-       cleared by a privilege change, no walk of the second page after a
-       fault on the first), reset in mid-walk, and prefetch lookups that
-       never walk. Random parts vary ASID, mode and privilege, use one or two
-       fetch ports, hold ``m_tlb_req_ready`` low at random, delay responses
-       up to 20 cycles and inject responses with wrong VPN or ASID or with
-       nothing outstanding.
+     - the ITLB against a page-table model and an L2 TLB model written from the privileged specification: Sv39 and Sv48 tables for two ASIDs, pages of every level, global pages and every fault; directed cases for a lookup in the first cycle after reset, refetches without a walk, every ``sfence.vma`` form, ``sfence.vma`` and ``satp`` changes with a walk held, in flight and answered in the flush cycle, the fault register, reset in mid-walk and prefetch lookups; random ASID, mode, privilege, ports, ``m_tlb_req_ready``, response delay up to 20 cycles and responses with a wrong VPN or ASID or nothing outstanding
    * - ``formal-itlb_walk``
-     - unbounded proof (abc pdr) at 4 entries with every input free: no
-       valid during reset, the request held and stable until ready, never a
-       request while one is outstanding, and ``tlb_walk_done`` exactly one
-       cycle after each matching response.
+     - unbounded proof (abc pdr) at 4 entries with every input free: no valid during reset, the request held and stable until ready, no request while one is outstanding, and ``tlb_walk_done`` exactly one cycle after each matching response
 
-The bound checker ``dmi_itlb_checker`` carries the same handshake properties
-as concurrent assertions, plus the lookup port rules above, in every
-simulation that includes the ITLB. In the top-level builds
-``dmi_itlb_walk_checker`` follows the block of each walk from its F1 lookup
-until the request is accepted or the block is dropped, and asserts that no
-request is on the port while the registered override flush names that block,
-nor in the cycle after a backend redirect, ``ftq_flush_all`` or ``fence.i``
-dropped the block whose lookup started the walk.
-``itlb_tlb`` holds ``ic_tlb_cancel`` low, and ``formal-itlb_walk`` leaves it
-free, so the handshake proof covers withdrawn requests. With the withdrawal
-disabled in a copy of the tree, ``top_ittage_itlb`` (seed 1) failed on this
-assertion at cycle 3,871, and with it in place the test passes.
+``dmi_itlb_checker`` carries the handshake properties as concurrent
+assertions, with the lookup port rules above, in every simulation that
+includes the ITLB. At the top level ``dmi_itlb_walk_checker`` follows the
+block of each walk from its F1 lookup and asserts that no request is on the
+port while the registered override flush names that block, nor in the cycle
+after a backend redirect, ``ftq_flush_all`` or ``fence.i`` dropped it.
+``itlb_tlb`` holds ``ic_tlb_cancel`` low, so the withdrawal is reached at the
+top level and in ``formal-itlb_walk``, which leaves it free.
 
-Not covered: there is no proof of the lookup itself, and the rule that picks
-the lowest entry when two match is not exercised, because the tests never
-break the global-page rule.
+The lookup itself has no proof, and the lowest-entry rule for two matching
+entries is not exercised, because the tests never break the global-page rule.
