@@ -15,15 +15,13 @@ cycle would touch is reset in that cycle. The top level holds the block's
 ports low during reset. An accepted fence drives its pulses in the same
 cycle:
 
-.. list-table::
-   :header-rows: 1
-
-   * - fence
-     - pulses
-   * - ``fence.i``
-     - ``fn_fencei``, ``fn_flush``
-   * - ``sfence.vma``
-     - ``fn_sfence_valid`` with the operands passed through, ``fn_flush``
+==============  ===============================================================
+fence           pulses
+==============  ===============================================================
+``fence.i``     ``fn_fencei``, ``fn_flush``
+``sfence.vma``  ``fn_sfence_valid`` with the operands passed through,
+                ``fn_flush``
+==============  ===============================================================
 
 ``fn_satp_change`` is high in the first cycle in which ``csr_satp`` differs
 from its value in the previous cycle. The previous value is also loaded
@@ -58,19 +56,17 @@ interface leaves open as follows:
 ``STATUS`` shows the variant and ``pf_lead`` as they are in the cycle of the
 read. The seven counters are instances of ``dmi_event_counter``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - counter
-     - counts a cycle with
-   * - ``DEMAND_MISS``
-     - ``ic_demand_miss``
-   * - ``MISS_STALL``
-     - ``ic_miss_parked`` and ``dl_ibuf_empty`` both high
-   * - ``PF_ISSUED``, ``PF_USED``, ``PF_LATE``, ``PF_UNUSED``
-     - ``pf_issued``, ``pf_used``, ``pf_late``, ``pf_unused``
-   * - ``RAS_DROP``
-     - ``bp_ras_drop``
+=================  ============================================================
+counter            counts a cycle with
+=================  ============================================================
+``DEMAND_MISS``    ``ic_demand_miss``
+``MISS_STALL``     ``ic_miss_parked`` and ``dl_ibuf_empty`` both high
+``PF_ISSUED``      ``pf_issued``
+``PF_USED``        ``pf_used``
+``PF_LATE``        ``pf_late``
+``PF_UNUSED``      ``pf_unused``
+``RAS_DROP``       ``bp_ras_drop``
+=================  ============================================================
 
 The register header ``sw/dmi_ifu_regs.h`` gives the offsets, field masks and
 shifts, and the reset values.
@@ -78,15 +74,13 @@ shifts, and the reset values.
 Verification
 ------------
 
-``fence_regs`` and ``fence_regs_b`` run the same testbench on variant F and
-variant B. A C program built with the host compiler prints every value of
-``sw/dmi_ifu_regs.h``. The testbench compares them with the map typed in from
-the interface note and uses the header's offsets and reset values to read
-every kind of register in the first cycles after reset. It then runs 20,000
-cycles of random register accesses (mapped, unmapped and ``STATUS`` writes,
-values above the lead limit), random events, fences and ``satp`` changes,
-with a reset of one to three cycles in about one cycle in a hundred,
-followed by an access in the first cycle after it. A model written from the
-interface note gives every response and every control output. Directed parts
-check ``MISS_STALL`` on all four input combinations and the wrap of every
-counter from all ones to zero.
+``fence_regs`` and ``fence_regs_b`` run one testbench on variant F and variant
+B. A C program built with the host compiler prints every value of
+``sw/dmi_ifu_regs.h``, and the testbench compares them with the map typed in
+from the interface note and reads every kind of register in the first cycles
+after reset. It then runs 20,000 cycles of random accesses (mapped, unmapped,
+``STATUS`` writes, lead values above the limit), random events, fences and
+``satp`` changes, with a reset of one to three cycles in about one cycle in a
+hundred and an access in the first cycle after it. A model written from the
+interface note gives every response and control output. Directed parts check
+``MISS_STALL`` on all four input combinations and the wrap of every counter.
