@@ -8,7 +8,9 @@ The FTQ hands blocks in order to the fetch pipeline in the L1I
 reads the cache and passes each block as a 32-byte packet to predecode and
 delivery (``dmi_deliver``). Delivery finds the instruction boundaries, expands
 RVC, corrects the prediction early where it can, and feeds decode through a
-48-entry instruction buffer. The fence and monitor unit (``dmi_fence_mon``)
+48-entry instruction buffer. The prefetch engine (``dmi_prefetch``) reads the
+FTQ ahead of fetch and asks the miss unit for the lines that the predicted
+blocks will need. The fence and monitor unit (``dmi_fence_mon``)
 turns fences into flushes and holds the registers and counters. The unit
 designs are described in the notes beside this one, and the ports of the
 block in the interface note.
@@ -16,30 +18,31 @@ block in the interface note.
 Units and storage
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - module
-     - storage
-   * - prediction pipeline, micro BTB, main BTB, bimodal, RAS, training queue
-     - ``dmi_bpu``
-     - BTB 16 macros 256x128, bimodal 8 macros 512x8, checkpoint and metadata regfiles, the rest in flops
-   * - fetch target queue, redirect arbitration, commit
-     - ``dmi_ftq``
-     - fetch-facing fields in flops, predecode records in a regfile
-   * - L1I, fetch pipeline F0 to F2, miss unit, AXI master
-     - ``dmi_icache``
-     - data 8 macros 256x256, tags 8 macros 128x64, tag copy 8 macros 128x64
-   * - ITLB, PMP and PMA checks, L2 TLB port
-     - ``dmi_itlb``, ``dmi_pmp_check``, ``dmi_pma_check``
-     - flops
-   * - predecode, RVC expansion, early correction, aligner, instruction buffer
-     - ``dmi_deliver``
-     - flops
-   * - fences, registers, counters
-     - ``dmi_fence_mon``
-     - flops
+====================================  ==============================  ==============================
+module                                unit                            storage
+====================================  ==============================  ==============================
+``dmi_bpu``                           prediction pipeline, micro      BTB 16 macros 256x128, bimodal
+                                      BTB, main BTB, bimodal, TAGE,   8 macros 512x8, tagged 48
+                                      ITTAGE, RAS, training queues    macros 256x32, ITTAGE 10
+                                                                      macros 256x64, checkpoint and
+                                                                      metadata regfiles, the rest in
+                                                                      flops
+``dmi_ftq``                           fetch target queue, redirect    fetch-facing fields in flops,
+                                      arbitration, commit             predecode records in a regfile
+``dmi_icache``                        L1I, fetch pipeline F0 to F2,   data 8 macros 256x256, tags 8
+                                      miss unit, AXI master,          macros 128x64, tag copy 8
+                                      prefetch buffer (variant B)     macros 128x64
+``dmi_prefetch``                      prefetch engine, hint port      flops
+                                      (variant B)
+``dmi_itlb``                          ITLB, L2 TLB port               flops
+``dmi_pmp_check``, ``dmi_pma_check``  PMP and PMA checks of one       none
+                                      line, instantiated by the L1I
+                                      and the prefetch engine
+``dmi_deliver``                       predecode, RVC expansion,       flops
+                                      early correction, aligner,
+                                      instruction buffer
+``dmi_fence_mon``                     fences, registers, counters     flops
+====================================  ==============================  ==============================
 
 Every RAM is reached through ``dmi_ram_1rw`` or ``dmi_ram_1r1w``. Both have a
 registered read. Read data holds until the next read, and a read of a row
@@ -230,30 +233,19 @@ A backend redirect transferred in cycle 0 reaches decode in cycle 5. Cycle 0
 is the cycle of the transfer, and a redirect held with ``s_redirect_ready``
 low has not started the chain:
 
-.. list-table::
-   :header-rows: 1
-
-   * - cycle
-     - fetch and delivery
-     - prediction
-   * - 0
-     - target sent to F0, L1I read launched
-     - target loaded into the P1 register, checkpoint read launched
-   * - 1
-     - F1, ITLB lookup; the old path's lookup in F2 dropped from registers
-     - P1 writes entry ``k + 1``, indices hashed from the checkpoint
-   * - 2
-     - F2, tag compare, packet
-     - P2 finishes the exit
-   * - 3
-     - D1, predecode
-     - P3 finishes the target
-   * - 4
-     - D2 reads the exit, corrects, selects, bypasses the buffer
-     -
-   * - 5
-     - instructions on the decode port
-     -
+=====  ============================================  ===============================================
+cycle  fetch and delivery                            prediction
+=====  ============================================  ===============================================
+0      target sent to F0, L1I read launched          target loaded into the P1 register, checkpoint
+                                                     read launched
+1      F1, ITLB lookup; the old path's lookup in F2  P1 writes entry ``k + 1``, indices hashed from
+       dropped from registers                        the checkpoint
+2      F2, tag compare, packet                       P2 finishes the exit
+3      D1, predecode                                 P3 finishes the target
+4      D2 reads the exit, corrects, selects,         none
+       bypasses the buffer
+5      instructions on the decode port               none
+=====  ============================================  ===============================================
 
 F0 has nothing to fetch in cycle 1, because the block after the target is only
 written by P1 in cycle 2, so one fetch bubble follows every redirect. The
