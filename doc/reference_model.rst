@@ -106,22 +106,11 @@ L1I model
 sets of 4 ways, a record for every miss from its allocation to the end of its
 burst, a copy of the fetch buffer, the translations seen on the ITLB lookup
 port, and the data of the latest good fill of every line since the last
-``fence.i``. It follows the replacement rules of the L1I note:
-
-* The PLRU of a set has three bits. Bit 0 chooses the pair (0 for ways 0 and
-  1), bit 1 the way of the low pair and bit 2 that of the high pair, and 0
-  points at the lower way. A touch points the bits on the way's path away
-  from it.
-* The victim follows the tree among the ways that no record holds, taking
-  the other side at a node whose chosen side has no unheld way. An invalid
-  way is not preferred.
-* The PLRU is touched by the victim at allocation and by the hit way of every
-  line of a packet at its handshake. A line whose way a first beat or a move
-  retagged after the block's F0 read touches nothing and clears no mark. A
-  prefetch allocation in the set and cycle of a packet's first-line hit picks
-  its victim before the hit's touch.
-* The set of a fill is bits 13:6 of the virtual address of the block that
-  allocated it.
+``fence.i``. It follows the replacement rules of the L1I note (the victim from
+the tree among the ways that no record holds, touches by the victim at
+allocation and by the hit ways of a packet at its handshake, no touch for a
+way retagged after the block's F0 read) and takes the set of a fill from bits
+13:6 of the virtual address of the block that allocated it.
 
 Allocations are seen through ``ic_demand_miss``. From its copy of the fetch
 buffer the model knows the block at the head of F2 in the cycle after a
@@ -160,23 +149,17 @@ cycle w matches lookups and holds its way through w+2.
 
 The model gives every record the MSHR index that the allocation rules of the
 L1I note pick, from its own free cycles, and an AR whose ID differs is a
-mismatch. A lookup short of MSHRs reclaims by the rule of the AXI4 read port:
-a prefetch-class record that is not presenting its AR, had no beat of its
-burst before the lookup cycle, whose ID owes at most 5 beats and whose line
-is neither line of the lookup. The reclaimed record leaves, an ID whose AR
-was out owes the two beats of its burst, and an engine prefetch that no
-demand merged into counts as unused. A first beat that arrived in the lookup
-cycle is owed too, and its eviction and mark clear are put back.
-
-A stale record holds no way or buffer line. A lookup or accepted prefetch of
-its line re-arms it when its ID owes at most 5 beats and the set has an
-unheld way (a free buffer line for a variant B prefetch), and a new record on
-the same MSHR index takes the line. An accepted prefetch that meets a stale
-record it cannot re-arm is a mismatch. A demand allocation of the fence's own
-cycle is stale from the start, and no move starts in a ``fence.i`` cycle. A
-re-arm made by a lookup that a redirect or fence dropped frees its MSHR when
-it would send a new AR, and stays live in the prefetch class when it kept its
-stale AR.
+mismatch. A lookup short of MSHRs reclaims by the rule of the AXI4 read port
+in the interface note, and the re-arm of a stale record follows the L1I note
+(an accepted prefetch that meets a stale record it cannot re-arm is a
+mismatch).
+The model applies a lookup before the writes of the next cycle, so a first
+beat that arrived in the lookup cycle is still in the beat buffer, is owed,
+and has its eviction and mark clear put back. A demand allocation of the
+fence's own cycle is stale from the start, and no move starts in a
+``fence.i`` cycle. A re-arm made by a lookup that a redirect or fence dropped
+frees its MSHR when it would send a new AR, and stays live in the prefetch
+class when it kept its stale AR.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

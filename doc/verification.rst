@@ -11,51 +11,38 @@ directed code images that the testbench writes into memory itself.
 Testbench
 ---------
 
-.. list-table::
-   :header-rows: 1
-
-   * - model
-     - file
-     - role
-   * - top
-     - ``dv/tb/tb_top.sv``
-     - clock, reset sequence, port rules during and after reset, register port, watchdog, summary
-   * - shared package
-     - ``dv/tb/tb_pkg.sv``
-     - sparse memory, PMP and PMA configuration, scoreboards, page walk, RVC expansion, control-flow types
-   * - backend
-     - ``dv/tb/tb_backend.sv``
-     - trace replay, lane checks, redirects, commits, fences, CSR state, decode backpressure, measurement of targets 1, 2 and 4
-   * - L2
-     - ``dv/tb/tb_l2_axi.sv``
-     - AXI4 read slave with AR checks, random latency and stalls, interleaved bursts, error injection
-   * - L2 TLB
-     - ``dv/tb/tb_l2_tlb.sv``
-     - Sv39 and Sv48 walker with random latency and request checks
-   * - hint receiver
-     - ``dv/tb/tb_l2_hint.sv``
-     - ``m_hint_ready`` at random or held low for long stretches, hint handshake checks, record of hints
-   * - MSHR class probe
-     - ``dv/tb/tb_miss_probe.sv``
-     - bound into the miss unit, reads ``mshr_live`` and ``mshr_prefetch`` so that the models know which AXI ID serves a prefetch
-   * - F2 redirect tap
-     - ``dv/tb/tb_f2_redirect.sv``
-     - bound into the miss unit, raises a held redirect in a cycle in which F2's demand lookup misses, and checks what happens to the dropped lookup
-   * - override monitor
-     - ``dv/tb/tb_override_monitor.sv``
-     - bound into the FTQ and the L1I, records what happens to the first block after every redirect
-   * - directed programs
-     - ``dv/tb/tb_synth.sv``
-     - code images for the latency, loop, self-modifying code and remap tests
-   * - behavioural IFU
-     - ``dv/tb/tb_ifu_model.sv``
-     - stand-in for the RTL that predicts fall-through, used only to check the testbench (``TOP_SELF=1``)
-   * - prediction model
-     - ``dv/tlm/dmi_bpu_model.sv``
-     - bound to ``dmi_bpu`` (see the reference model note)
-   * - L1I model
-     - ``dv/tlm/dmi_icache_model.sv``
-     - bound to ``dmi_icache`` (see the reference model note)
+=================  ================================  ===============================================
+model              file                              role
+=================  ================================  ===============================================
+top                ``dv/tb/tb_top.sv``               clock, reset sequence, port rules during and
+                                                     after reset, register port, watchdog, summary
+shared package     ``dv/tb/tb_pkg.sv``               sparse memory, PMP and PMA configuration,
+                                                     scoreboards, page walk, RVC expansion
+backend            ``dv/tb/tb_backend.sv``           trace replay, lane checks, redirects, commits,
+                                                     fences, CSR state, decode backpressure, targets
+                                                     1, 2 and 4
+L2                 ``dv/tb/tb_l2_axi.sv``            AXI4 read slave with AR checks, random latency
+                                                     and stalls, interleaved bursts, errors
+L2 TLB             ``dv/tb/tb_l2_tlb.sv``            Sv39 and Sv48 walker with random latency and
+                                                     request checks
+hint receiver      ``dv/tb/tb_l2_hint.sv``           random ``m_hint_ready`` or long low stretches,
+                                                     hint checks, record of hints
+MSHR class probe   ``dv/tb/tb_miss_probe.sv``        bound into the miss unit, tells the models
+                                                     which AXI ID serves a prefetch
+F2 redirect tap    ``dv/tb/tb_f2_redirect.sv``       bound into the miss unit, raises a held
+                                                     redirect in a cycle in which F2's demand lookup
+                                                     misses
+override monitor   ``dv/tb/tb_override_monitor.sv``  bound into the FTQ and the L1I, records the
+                                                     first block after every redirect
+directed programs  ``dv/tb/tb_synth.sv``             code images for the latency, loop,
+                                                     self-modifying code and remap tests
+behavioural IFU    ``dv/tb/tb_ifu_model.sv``         fall-through stand-in for the RTL that checks
+                                                     the testbench (``TOP_SELF=1``)
+prediction model   ``dv/tlm/dmi_bpu_model.sv``       bound to ``dmi_bpu`` (see the reference model
+                                                     note)
+L1I model          ``dv/tlm/dmi_icache_model.sv``    bound to ``dmi_icache`` (see the reference
+                                                     model note)
+=================  ================================  ===============================================
 
 Every random choice comes from a generator of its own seeded by ``+seed``,
 so a run is repeated exactly by its seed. The simulator is built with
