@@ -226,10 +226,10 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - covers, and what it requires
    * - ``top_<program>``
      - each program of ``TOP_PROGRAMS`` replayed from its trace
-     - every check; a 32-bit instruction across a faulting page (``pagecross``); review row 9 (``pmpfault``); RAS overflow (``recursion``)
+     - every check; a 32-bit instruction across a faulting page (``pagecross``); a PMP-denied line that misses (``pmpfault``); RAS overflow (``recursion``)
    * - ``top_redirect_latency``
      - 16-bit instructions at every halfword offset, 32-bit ones at even and odd offsets, across lines and the end of a page; a redirect after every instruction; R beats forced into cycles 0 and 1
-     - target 1, review rows 1 and 4; 300 qualified redirects, every halfword offset and the last halfword of a page
+     - target 1, also into the last halfword of a line; 300 qualified redirects, every halfword offset and the last halfword of a page
    * - ``top_redirect_latency_sv39``
      - the same in S mode with Sv39 4 KiB pages
      - target 1 with ITLB hits
@@ -241,25 +241,25 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - a redirect in the cycle of a refill for a flushed prefetch; 20 such beats in cycle 0 or 1 and 20 qualified redirects
    * - ``top_reset_traffic``, ``top_reset_traffic_vm``
      - four resets of random length with bursts (and a walk) in flight; a register read in the first cycle after each
-     - reset rules, review row 7
+     - reset rules, no response across a reset
    * - ``top_reset_one_cycle``
      - a first reset of one cycle from random contents, then three resets in mid-traffic
      - the shortest reset the interface allows
    * - ``top_fence_i_inflight``
      - 128 KiB loop; 30 times the lines with misses in flight and four others are rewritten, then ``fence.i``
-     - no stale line after ``fence.i``, review row 6
+     - no stale line after ``fence.i`` with misses in flight
    * - ``top_fence_i_own_cycle``
      - the same loop; 40 rewrites with the ``fence.i`` held until F2 allocates an MSHR or, in variant B, a move starts
-     - review row 14; 10 fences on a refill start and, in variant B, 5 on a move start
+     - records started in the fence's cycle are stale; 10 fences on a refill start and, in variant B, 5 on a move start
    * - ``top_fence_i_stale_set``
      - a ring of eight blocks in L1I set 0; 40 rewrites, each ``fence.i`` held until four lines of one set are in flight; prefetch bursts 200 cycles slower
-     - review rows 15 and 16; 5 fences with four lines of a set in flight, target 4 for a line with only a stale burst
+     - re-arm of a stale MSHR, stale records hold no way; 5 fences with four lines of a set in flight, target 4 for a line with only a stale burst
    * - ``top_sfence_inflight``
      - the loop in Sv39; 30 times a page is remapped to another copy of its code, then ``sfence.vma`` of a random form
      - ``sfence.vma`` with misses in flight
    * - ``top_ftq_full``
      - commit held until 64 entries are delivered, then a redirect on the youngest; five times
-     - redirect ready rule, review row 3
+     - redirect ready rule, no block fetched twice
    * - ``top_ftq_full_refill``
      - the same in callgraph512, fifty times, with bursts of the target's line returning while the redirect waits
      - target 1 for a redirect held with ``s_redirect_ready`` low
@@ -277,10 +277,10 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - two cycles per taken jump (two blocks, no bubble)
    * - ``top_arready_high``
      - the 128 KiB loop with ARREADY and decode always ready, three times ``TOP_INSTR``
-     - target 4 without ARREADY stalls, review row 8; 100 cases
+     - target 4 without ARREADY stalls; 100 cases
    * - ``top_t4_prefetch_busy``
      - callgraph512 with the lead held at 32, ARREADY high and prefetch bursts 200 cycles slower, so the cap is full about 40% of the time
-     - target 4 with every prefetch MSHR busy, review rows 8 and 10; 20 cases
+     - target 4 with every prefetch MSHR busy; 20 cases
    * - ``top_redirect_f2_miss``
      - callgraph512 as above with each redirect raised in the cycle F2 misses for a block it drops, and in half of them a redirect on an older live instruction in the next cycle
      - the dropped lookup's MSHRs send no AR and free two cycles later; targets 1 and 4; five cases 20 times each
@@ -295,7 +295,7 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - dropped pushes, and every return predicted taken goes to the right address
    * - ``top_override_first``
      - override_first (``TOP_OVERRIDE_FIRST_INSTR``)
-     - the first block after a redirect overridden (review row 12); each of the ten cases 20 times
+     - the first block after a redirect overridden; each of the ten cases 20 times
    * - ``top_far_dispatch``
      - far_dispatch
      - 1,800 far targets taken from ITTAGE and committed
@@ -373,11 +373,11 @@ current code.
 
 The L1I unit test (``make test-icache_unit`` and ``test-icache_unit_b``)
 checks the stale-record rule after ``fence.i`` in two phases. In
-fence_same_cycle (review row 14) the fence is raised in the cycle in which F2
+fence_same_cycle the fence is raised in the cycle in which F2
 allocates an MSHR, the miss unit accepts a prefetch or, in variant B, a move
 starts. The line is then fetched again, its demand AR must follow detection
 within 2 cycles, and every packet must carry the new code. In
-four_stale_one_set (review row 16) four records hold the four ways of one set
+four_stale_one_set four records hold the four ways of one set
 when the fence makes them stale, and demands to a fifth line and to the
 parked line must each reach AR within 2 cycles. The test fails unless each
 kind of start met a fence and 3 demand ARs after a fence (4 in variant B)
@@ -391,10 +391,10 @@ checker and in cover modules bound into the L1I and the ITLB, so that the
 unit tests count toward them too. ``make coverage`` counts them over every
 test.
 
-* ``c_redirect_with_beat``: a redirect accepted while an R beat is offered (design review row 1).
+* ``c_redirect_with_beat``: a redirect accepted while an R beat is offered.
 * ``c_redirect_waits``: a redirect held with ``s_redirect_ready`` low (full FTQ, youngest entry).
 * ``c_commit_with_redirect``: a commit and a redirect accepted in one cycle.
-* ``c_fence_i_with_miss``: ``fence.i`` accepted while a demand miss is parked (design review row 6).
+* ``c_fence_i_with_miss``: ``fence.i`` accepted while a demand miss is parked.
 * ``c_sfence_with_walk``: ``sfence.vma`` accepted while a walk is in flight.
 * ``c_satp_change_with_walk``: a ``satp`` change while a walk is in flight.
 * ``c_full_bundle``: a decode bundle of eight lanes.
