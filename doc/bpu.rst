@@ -132,10 +132,14 @@ case. The fall-through is right for the one case the BTB can know about, a
 jump that has only gone to the next instruction, and needs no target compare.
 
 The history bit count ``n2`` of the P2 exit is counted from the hit entry:
-with slot 0 taken, 1 when slot 0 is a ``BRANCH`` and 0 otherwise; with slot 1
-taken or no slot taken, one for each valid ``BRANCH`` of slots 0 and 1;
-without a hit, the P1 count. Every bit is 0 except the last, which is 1 when
-the exit is a taken ``BRANCH``, so the count, taken bit and type fix the bits.
+
+* slot 0 taken: 1 when slot 0 is a ``BRANCH``, else 0
+* slot 1 taken, or no slot taken: one for each valid ``BRANCH`` of slots 0
+  and 1
+* no hit: the P1 count
+
+Every bit is 0 except the last, which is 1 when the exit is a taken
+``BRANCH``, so the count, taken bit and type fix the bits.
 
 P2 overrides (``bp_p2_valid``) when it holds a block and its exit differs from
 the P1 exit in taken bit, offset, type, history bit count or next start (all
