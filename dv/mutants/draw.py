@@ -60,10 +60,17 @@ def mutate(text):
     return None
 
 
-def candidates(units):
+def unit_files(pattern):
+    """Files of a unit: one or more globs under rtl/, separated by commas."""
+    return sorted({path for glob in pattern.split(",") for path in (ROOT / "rtl").glob(glob)})
+
+
+def candidates(units, held):
     rows = []
     for unit, pattern, test in units:
-        for path in sorted((ROOT / "rtl").glob(pattern)):
+        for path in unit_files(pattern):
+            if str(path.relative_to(ROOT)) in held:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0].rstrip()
                 if not code.strip() or SKIP.match(code):
@@ -95,8 +102,11 @@ def main():
     parser.add_argument("--control", type=int, default=None,
                         help="how many of the drawn lines come from control logic")
     parser.add_argument("--unit", action="append", required=True,
-                        help="files under rtl/ (a glob) and the test that runs them, as "
-                             "glob:test or name=glob:test; the name defaults to the folder")
+                        help="files under rtl/ (globs separated by commas) and the test that "
+                             "runs them, as glob:test or name=glob:test; the name defaults to "
+                             "the folder")
+    parser.add_argument("--new-files", action="store_true",
+                        help="draw only from files that hold no row of the table yet")
     parser.add_argument("--no-check", action="store_true",
                         help="draw without first running each unit's test")
     args = parser.parse_args()
@@ -107,7 +117,7 @@ def main():
         pattern, _, test = rest.partition(":")
         if not pattern or not test:
             parser.error(f"--unit {item} is not glob:test or name=glob:test")
-        if not sorted((ROOT / "rtl").glob(pattern)):
+        if not unit_files(pattern):
             parser.error(f"--unit {item} matches no file under rtl/")
         units.append((name or pattern.split("/")[0], pattern, test))
 
@@ -125,7 +135,8 @@ def main():
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
-    pool = [row for row in candidates(units) if (row[1], str(row[2])) not in taken]
+    held = {row["file"] for row in existing} if args.new_files else set()
+    pool = [row for row in candidates(units, held) if (row[1], str(row[2])) not in taken]
     drawn = shuf(pool, args.seed)
     control_count = (args.count + 1) // 2 if args.control is None else args.control
     control = [row for row in drawn if row[3] == "control"][:control_count]
@@ -147,6 +158,7 @@ def main():
         print(f"only {len(added)} lines could be drawn")
     units_text = " ".join(f"--unit '{name}={pattern}:{test}'" for name, pattern, test in units)
     control_text = "" if args.control is None else f" --control {args.control}"
+    control_text += " --new-files" if args.new_files else ""
     with open(DRAWS, "a") as handle:
         handle.write(f"{' '.join(added)}: dv/mutants/draw.py --seed {args.seed} "
                      f"--count {args.count}{control_text} {units_text}\n")
