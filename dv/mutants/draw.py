@@ -145,7 +145,8 @@ def main():
     next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
     added = []
     with open(TABLE, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                lineterminator="\n")
         if not existing:
             writer.writeheader()
         for unit, path, number, kind, old, new, test in control + data:
