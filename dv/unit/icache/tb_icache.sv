@@ -45,6 +45,7 @@ module tb_icache #(
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
   wire [1:0] ic_tlb_valid;
+  wire ic_pf_done;
   wire [127:0] ic_tlb_vaddr;
   wire ic_tlb_cancel;
   logic [1:0] tlb_hit;
@@ -177,8 +178,12 @@ module tb_icache #(
       .ic_pf_used        (),
       .ic_pf_late        (),
       .ic_pf_unused      (),
-      .ic_pf_done        ()
+      .ic_pf_done        (ic_pf_done)
   );
+
+  // Prefetch completions, counted for the directed cases
+  int pf_done_count = 0;
+  always @(posedge clk) if (!rst && ic_pf_done) pf_done_count++;
 
   // ERRORS
   int errors = 0;
@@ -1309,6 +1314,58 @@ module tb_icache #(
     l2_latency_min = 14;
   endtask
 
+  // A demand that merges into an abandoned demand miss is neither late nor a
+  // prefetch completion, even after a prefetch has started on another MSHR
+  task automatic test_abandoned_merge();
+    logic [63:0] code = va_at(9, 52, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int idx = -1;
+    int ars;
+    int waited = 0;
+    int done_before = pf_done_count;
+    bit merged = 1'b0;
+    l2_latency_min = 150;
+    l2_latency_max = 160;
+    present[9] = 1'b1;
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    run_block(code, 1);
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == line) && waited < 500);
+    if (waited >= 500) fail("abandoned_merge: the demand never allocated");
+    idx = int'(dut.lk_idx[0+:IDX_W]);
+
+    // abandon the parked block with a redirect to a warm block
+    step(2);
+    push_cmd(CMD_REDIRECT, va_at(0, 0, 0));
+    waited = 0;
+    while (dut.u_refill.u_miss.demand_reg[idx] && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 200 || !dut.mshr_live[idx])
+      fail("abandoned_merge: the demand miss did not become a prefetch");
+    prefetch({PREFETCH_PPN + 44'd9, 6'd3}, 8'd77);
+
+    // the same line again, while its MSHR still waits for data
+    run_block(code, 1);
+    waited = 0;
+    while (!merged && waited < 500) begin
+      @(negedge clk);
+      merged = dut.lk_fire && dut.lk_need[0] && dut.line_lo == line && dut.mshr_live[idx];
+      waited++;
+    end
+    if (!merged) fail("abandoned_merge: the second demand did not meet the abandoned MSHR");
+    wait_idle("abandoned_merge");
+    if (ar_count[line] != ars + 1) fail("abandoned_merge: the line got more than one AR");
+    // only the prefetch that the testbench started completes as one
+    if (pf_done_count != done_before + 1)
+      fail($sformatf("abandoned_merge: %0d prefetch completions, expected 1", pf_done_count - done_before));
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
   task automatic test_probe_beside_demand();
     logic [63:0] code = va_at(10, 50, 8);
@@ -1923,6 +1980,7 @@ module tb_icache #(
     test_protection();
     test_uncached_after_fault();
     test_merge();
+    test_abandoned_merge();
     test_probe_beside_demand();
     test_demand_first();
     test_victim_after_hits();
