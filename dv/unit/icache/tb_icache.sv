@@ -1366,6 +1366,21 @@ module tb_icache #(
     l2_latency_max = 40;
   endtask
 
+  // An idle fetch pipeline translates nothing, also after a block that
+  // crossed a page left F1
+  task automatic test_idle_lookup();
+    int lookups = 0;
+    run_block(va_at(3, 63, 62), 1);
+    wait_idle("idle lookup");
+    run_block(va_at(3, 63, 62), 1);
+    wait_idle("idle lookup warm");
+    repeat (20) begin
+      @(negedge clk);
+      if (ic_tlb_valid != 2'b00) lookups++;
+    end
+    if (lookups != 0) fail($sformatf("idle lookup: %0d cycles of ITLB lookups with no block to fetch", lookups));
+  endtask
+
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
   task automatic test_probe_beside_demand();
     logic [63:0] code = va_at(10, 50, 8);
@@ -1981,6 +1996,7 @@ module tb_icache #(
     test_uncached_after_fault();
     test_merge();
     test_abandoned_merge();
+    test_idle_lookup();
     test_probe_beside_demand();
     test_demand_first();
     test_victim_after_hits();
