@@ -61,8 +61,10 @@ def prove(row, timeout):
                str(eqy.relative_to(ROOT))]
         cwd = ROOT
     elif sby.exists():
-        # sby configurations name their files from the proof folder
-        cmd = ["sby", "-f", "-d", str(workdir), sby.name]
+        # sby configurations name their files from the proof folder, and one with tasks
+        # (for example both variants) gets a folder per task
+        tasks = "[tasks]" in sby.read_text()
+        cmd = ["sby", "-f", "--prefix" if tasks else "-d", str(workdir), sby.name]
         cwd = PROOFS
     else:
         return None, "no proof"
