@@ -888,6 +888,15 @@ moves. A model mismatch stops the run.
    * - merge, probe_beside_demand
      - a demand merging into a prefetch, and a prefetch of the line F2
        allocates in the same cycle; one AR each
+   * - abandoned_merge
+     - a demand miss that a redirect abandons to the prefetch class, a
+       prefetch started on another MSHR, then a demand that merges into the
+       abandoned miss; the merge is not late, the line gets one AR, and
+       exactly one prefetch completion (the testbench's own prefetch) is
+       signalled
+   * - idle_lookup
+     - a block crossing a page, fetched cold and then warm; in the 20 cycles
+       after the pipeline drains, neither ITLB port looks up a page
    * - demand_first
      - prefetch ARs queued behind a held ARREADY, then a demand miss
    * - victim_after_hits
