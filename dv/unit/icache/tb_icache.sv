@@ -1361,7 +1361,8 @@ module tb_icache #(
     if (ar_count[line] != ars + 1) fail("abandoned_merge: the line got more than one AR");
     // only the prefetch that the testbench started completes as one
     if (pf_done_count != done_before + 1)
-      fail($sformatf("abandoned_merge: %0d prefetch completions, expected 1", pf_done_count - done_before));
+      fail($sformatf("abandoned_merge: %0d prefetch completions, expected 1",
+                     pf_done_count - done_before));
     l2_latency_min = 14;
     l2_latency_max = 40;
   endtask
@@ -1378,7 +1379,8 @@ module tb_icache #(
       @(negedge clk);
       if (ic_tlb_valid != 2'b00) lookups++;
     end
-    if (lookups != 0) fail($sformatf("idle lookup: %0d cycles of ITLB lookups with no block to fetch", lookups));
+    if (lookups != 0)
+      fail($sformatf("idle lookup: %0d cycles of ITLB lookups with no block to fetch", lookups));
   endtask
 
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
