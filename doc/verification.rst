@@ -1674,6 +1674,10 @@ equivalent, so no new row is waived. ``make mutants MUTANTS="M45 ... M60"``
 with ``MUTANT_JOBS=2``, pinned to two cores with ``taskset -c 0,1`` and
 started on an empty object cache while the rest of the machine was busy, took
 257 s and about 7 CPU minutes including the three proofs (10 to 22 s each).
+Added to the 808 s of ``make mutants`` in the pinned ``.ci/run`` above, we
+estimate about 1,070 s for the whole table and about 48 minutes for
+``.ci/run`` on two cores. The whole table and ``.ci/run`` were not run
+again.
 
 Drawing a new unit's share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
