@@ -1,10 +1,9 @@
-// The value that an abandon, the registered flush or a fence.i leaves in park_own_reg is never read.
+// The value that an abandon or the registered flush leaves in park_own_reg is never read.
 module m28_check (
     input logic clk,
     input logic rst,
     input logic abandon,
     input logic flush_all_reg,
-    input logic fn_fencei,
     input logic f2_park,
     input logic park_active_reg
 );
@@ -15,7 +14,7 @@ module m28_check (
     started <= 1'b1;
     if (rst) begin
       from_clear <= 1'b0;
-    end else if (abandon || flush_all_reg || fn_fencei) begin
+    end else if (abandon || flush_all_reg) begin
       from_clear <= 1'b1;
     end else if (f2_park) begin
       from_clear <= 1'b0;
