@@ -62,8 +62,8 @@ tags and from the MSHRs at the start of the cycle:
    engine drops it. A stale MSHR for the line is re-armed for the prefetch
    instead, as the L1I note describes, unless its ID owes more than 5 beats.
 #. A line neither accepted nor matched (cap reached, no free MSHR, fewer than
-   two unheld ways in the set, or a demand lookup, second-line hit delivery,
-   ``fence.i`` or abandon in that cycle) is kept. Q1 reads the tag copy again
+   two unheld ways in the set, or a demand lookup, second-line hit delivery
+   or abandon in that cycle) is kept. Q1 reads the tag copy again
    and decides again in the cycle after, and the stages behind it hold.
 
 The re-read keeps the rule of the Murphi model that a probe decides on a tag
@@ -178,8 +178,11 @@ Flushes and fences
      - everything emptied; the first request can reach the miss unit three cycles after W reads the first block
 
 A request that the miss unit has accepted is never withdrawn. ``fence.i``
-makes it stale like any MSHR in flight, so a prefetch never makes old code
-valid, and a later request for its line re-arms it.
+makes it stale like any MSHR in flight, also one accepted in the fence's own
+cycle, so a prefetch never makes old code valid, and a later request for its
+line re-arms it. The fence empties the stages at the end of its cycle, so no
+request is presented in the cycle after it, in which the miss unit marks its
+MSHRs stale from a register.
 
 The filter holds the physical lines of the last 8 prefetches the miss unit
 accepted, replaced in order and compared in parallel at Q1. It catches a line

@@ -377,6 +377,10 @@ fence_same_cycle the fence is raised in the cycle in which F2
 allocates an MSHR, the miss unit accepts a prefetch or, in variant B, a move
 starts. The line is then fetched again, its demand AR must follow detection
 within 2 cycles, and every packet must carry the new code. In
+fence_stale_window the fence is raised in the cycle in which the last R
+beat of a demand miss or of a prefetch is accepted, so that the beat is
+written in the cycle after the fence, and the test fails unless that write
+happened and the line comes back with the new code. In
 four_stale_one_set four records hold the four ways of one set
 when the fence makes them stale, and demands to a fifth line and to the
 parked line must each reach AR within 2 cycles. The test fails unless each
