@@ -6,13 +6,16 @@ import json
 import sys
 
 FLOP_LIMIT_BITS = 4096
+PERIOD = 2604.0
+ARRIVAL_BUDGET = 2350.0
+BUDGET_CORNER = "WC"
 
 
 def read_data(path, problems):
     records = {
         "corner": [], "path": [], "failing": [], "pair": [],
         "failing_internal": [], "pair_internal": [],
-        "area": [], "macro": [], "expect": [], "flops": [],
+        "area": [], "macro": [], "expect": [], "flops": [], "arrival": [],
     }
     finished = False
     try:
@@ -157,6 +160,28 @@ def main():
                            for entry in records[pair_tag] if entry[0] == corner)
             for slack, start_unit, end_unit, count in pairs:
                 print(f"  {start_unit:<12} -> {end_unit:<12}{count:>7} endpoints, worst {slack:.1f}")
+
+    # ARRIVAL BUDGET
+    # The plan budgets every path to 90 percent of the period at the slow
+    # corner before placement, leaving the rest for wires.
+    print()
+    print(f"Worst data arrival at {BUDGET_CORNER} (ps, before placement), budget {ARRIVAL_BUDGET:.0f}")
+    arrivals = [entry for entry in records["arrival"] if entry[0] == BUDGET_CORNER]
+    if not arrivals:
+        problems.append(f"no worst arrival at {BUDGET_CORNER}")
+    else:
+        entry = arrivals[0]
+        window = float(entry[2])
+        if entry[1] == "below":
+            latest = None
+            print(f"  every path arrives before {PERIOD - window:.1f}")
+        else:
+            latest = float(entry[1])
+            print(f"  {latest:.1f}  at  {entry[3]}")
+            if latest < PERIOD - window:
+                problems.append("worst arrival lies before the search window, so it is not the latest")
+        if latest is not None and latest > ARRIVAL_BUDGET:
+            problems.append(f"worst arrival {latest:.1f} ps at {BUDGET_CORNER} is past the {ARRIVAL_BUDGET:.0f} ps budget")
 
     failing = {corner: slack for corner, slack in worst.items() if slack < 0}
     for corner, slack in sorted(failing.items()):

@@ -47,6 +47,32 @@ proc list_failing { data corner count_tag pair_tag limit } {
   }
 }
 
+# WORST ARRIVAL
+# Before placement every required time is at most one period, so an endpoint
+# whose data arrives later than the period less the search window has a slack
+# inside the window. The latest arrival among those paths is therefore the
+# latest of the whole design whenever it lies past the window's start.
+set arrival_window 800.0
+proc worst_arrival { data corner } {
+  global arrival_window
+  set latest ""
+  set latest_end ""
+  foreach end [find_timing_paths -scenes $corner -path_delay max -group_path_count 200000 \
+      -endpoint_path_count 1 -slack_max $arrival_window] {
+    set points [get_property $end points]
+    set arrival [get_property [lindex $points end] arrival]
+    if { $latest == "" || $arrival > $latest } {
+      set latest $arrival
+      set latest_end [get_full_name [get_property $end endpoint]]
+    }
+  }
+  if { $latest == "" } {
+    puts $data "arrival\t$corner\tbelow\t[format %.1f $arrival_window]"
+  } else {
+    puts $data "arrival\t$corner\t[format %.1f $latest]\t[format %.1f $arrival_window]\t$latest_end"
+  }
+}
+
 # CORNERS
 set report_file $report_dir/synth_paths.rpt
 close [open $report_file w]
@@ -69,6 +95,7 @@ foreach corner $::env(CORNERS) {
     >> $report_file
 
   list_failing $data $corner failing pair $fail_limit
+  worst_arrival $data $corner
 }
 
 # REGISTER PATHS
