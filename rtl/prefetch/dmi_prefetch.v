@@ -397,24 +397,36 @@ module dmi_prefetch #(
     end
   end
 
+  // The pointers and lines are compared and selected under their valid bits,
+  // and are reset as well so that no unknown value reaches the walk's
+  // decisions in a netlist that shares the compare with the load enable.
   always @(posedge clk) begin
-    if (stop_now) begin
-      stop_ptr_reg <= stop_ptr;
-    end
-    if (advance_now) begin
-      advance_ptr_reg <= walk_ptr + PTR_ONE;
-    end
-    if (w_step && !second_reg) begin
-      second_ptr_reg <= pf_rd_ptr;
-    end
-    if (w_step && w_hint) begin
-      prev_hint_line_reg <= w_line;
-    end
-    if (w_step && !w_hint) begin
-      prev_line_reg <= w_line;
-    end
-    if (hint_advance) begin
-      hint_ptr_reg <= hint_ptr + PTR_ONE;
+    if (rst) begin
+      stop_ptr_reg <= {PTR_W{1'b0}};
+      advance_ptr_reg <= {PTR_W{1'b0}};
+      second_ptr_reg <= {PTR_W{1'b0}};
+      prev_hint_line_reg <= {VLINE_W{1'b0}};
+      prev_line_reg <= {VLINE_W{1'b0}};
+      hint_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      if (stop_now) begin
+        stop_ptr_reg <= stop_ptr;
+      end
+      if (advance_now) begin
+        advance_ptr_reg <= walk_ptr + PTR_ONE;
+      end
+      if (w_step && !second_reg) begin
+        second_ptr_reg <= pf_rd_ptr;
+      end
+      if (w_step && w_hint) begin
+        prev_hint_line_reg <= w_line;
+      end
+      if (w_step && !w_hint) begin
+        prev_line_reg <= w_line;
+      end
+      if (hint_advance) begin
+        hint_ptr_reg <= hint_ptr + PTR_ONE;
+      end
     end
   end
 
@@ -454,37 +466,59 @@ module dmi_prefetch #(
   end
 
   // STAGE PAYLOADS
+  // Q1's line is compared by the miss unit and the filter in every cycle, so
+  // the payloads leave reset known.
   always @(posedge clk) begin
-    if (t_load && w_emit) begin
-      t_hint_reg <= w_hint;
-      t_ptr_reg  <= second_reg ? second_ptr_reg : pf_rd_ptr;
-      t_line_reg <= w_line;
-      t_crit_reg <= w_crit;
-    end
+    if (rst) begin
+      t_hint_reg <= 1'b0;
+      t_ptr_reg <= {PTR_W{1'b0}};
+      t_line_reg <= {VLINE_W{1'b0}};
+      t_crit_reg <= 1'b0;
+      q0_hint_reg <= 1'b0;
+      q0_ptr_reg <= {PTR_W{1'b0}};
+      q0_index_reg <= {INDEX_W{1'b0}};
+      q0_crit_reg <= 1'b0;
+      q0_tlb_ok_reg <= 1'b0;
+      q0_ppn_reg <= {PPN_W{1'b0}};
+      q1_hint_reg <= 1'b0;
+      q1_ptr_reg <= {PTR_W{1'b0}};
+      q1_line_reg <= {LINE_W{1'b0}};
+      q1_set_reg <= {SET_W{1'b0}};
+      q1_crit_reg <= 1'b0;
+      q1_prot_ok_reg <= 1'b0;
+      q1_way_valid_reg <= {WAYS{1'b0}};
+    end else begin
+      if (t_load && w_emit) begin
+        t_hint_reg <= w_hint;
+        t_ptr_reg  <= second_reg ? second_ptr_reg : pf_rd_ptr;
+        t_line_reg <= w_line;
+        t_crit_reg <= w_crit;
+      end
 
-    if (q0_free && t_leaves) begin
-      q0_hint_reg   <= t_hint_reg;
-      q0_ptr_reg    <= t_ptr_reg;
-      q0_index_reg  <= t_line_reg[INDEX_W-1:0];
-      q0_crit_reg   <= t_crit_reg;
-      q0_tlb_ok_reg <= t_tlb_ok;
-      q0_ppn_reg    <= pf_tlb_ppn;
-    end
+      if (q0_free && t_leaves) begin
+        q0_hint_reg   <= t_hint_reg;
+        q0_ptr_reg    <= t_ptr_reg;
+        q0_index_reg  <= t_line_reg[INDEX_W-1:0];
+        q0_crit_reg   <= t_crit_reg;
+        q0_tlb_ok_reg <= t_tlb_ok;
+        q0_ppn_reg    <= pf_tlb_ppn;
+      end
 
-    if (q1_free && q0_to_q1) begin
-      q1_hint_reg    <= q0_hint_reg;
-      q1_ptr_reg     <= q0_ptr_reg;
-      q1_line_reg    <= q0_phys;
-      q1_set_reg     <= q0_set;
-      q1_crit_reg    <= q0_crit_reg;
-      q1_prot_ok_reg <= q0_prot_ok;
-    end
+      if (q1_free && q0_to_q1) begin
+        q1_hint_reg    <= q0_hint_reg;
+        q1_ptr_reg     <= q0_ptr_reg;
+        q1_line_reg    <= q0_phys;
+        q1_set_reg     <= q0_set;
+        q1_crit_reg    <= q0_crit_reg;
+        q1_prot_ok_reg <= q0_prot_ok;
+      end
 
-    // valid bits sampled with every completed tag read
-    if (q1_reread_done) begin
-      q1_way_valid_reg <= ic_probe_valid;
-    end else if (q0_read_done && q1_free) begin
-      q1_way_valid_reg <= ic_probe_valid;
+      // valid bits sampled with every completed tag read
+      if (q1_reread_done) begin
+        q1_way_valid_reg <= ic_probe_valid;
+      end else if (q0_read_done && q1_free) begin
+        q1_way_valid_reg <= ic_probe_valid;
+      end
     end
   end
 
@@ -499,8 +533,14 @@ module dmi_prefetch #(
     end
   end
 
+  integer r;
+
   always @(posedge clk) begin
-    if (pf_valid && pf_accept) begin
+    if (rst) begin
+      for (r = 0; r < FILTER_ENTRIES; r = r + 1) begin
+        filter_line_reg[r] <= {LINE_W{1'b0}};
+      end
+    end else if (pf_valid && pf_accept) begin
       filter_line_reg[filter_slot_reg] <= q1_line_reg;
     end
   end
