@@ -2791,15 +2791,90 @@ faulting block carries the unwritten L1I data into D1, whose item count,
 and the decode valid behind it, depend on those bits. ``make gl-reset``
 gives the block an executable boot region, so it does not test this case.
 
+Runs on the netlists of commit a9b8fdb
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On the variant F netlist of commit ``a9b8fdb``, ``make gl-reset`` fails with
+``m_axi_arvalid`` unknown from cycle 8 after reset (8 errors). The variant B
+netlist of the same commit passes, and it also passes for 40 cycles after
+reset in a copy of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - step
+     - wall time
+     - peak resident set
+     - result
+   * - ``make gl-reset SYNTH_VARIANT=1``
+     - build
+     - 216 s
+     - 7,096,696 KB
+     -
+   * -
+     - run, 2 reset cycles and 16 after
+     - 55 s
+     - 2,530,180 KB
+     - PASS
+
+The variant F failure starts in the prefetch engine, at registers without a
+reset that the RTL reads only under a valid bit:
+
+* ``hint_ptr_reg``. The netlist of the hint pointer's lead compare joins a
+  term with its own inverse, so ``hint_ptr_valid_reg`` turns unknown in the
+  first cycle after reset, although the RTL holds it low. The FTQ read pointer is
+  then unknown whenever the walk is idle.
+* ``prev_line_reg`` and ``prev_hint_line_reg``. The load enable of
+  ``prev_line_reg[35]`` shares W's merge compare with these lines. At the
+  first prefetch block, 5 cycles after reset, that bit is loaded unknown
+  while the FTQ's start address is known. From the next cycle the merge
+  decision and T's valid bit are unknown, and Q0, Q1, the request to the miss
+  unit, the MSHRs and ARVALID follow.
+* ``q1_line_reg`` and ``filter_line_reg``. The miss unit compares the
+  unknown line with the boot fetch's MSHR from cycle 2 after reset, so
+  ``pf_match`` is unknown, and the filter compares it with unknown filter
+  lines. Neither changes a decision while the request valid is low.
+
+The engine now resets its pointers, lines, stage payloads and filter lines
+(739 flops in that netlist). We did not synthesize the full block. In a copy
+of the reset testbench that forces the D inputs of those flops of the same
+variant F netlist low during reset, as the new reset does, ``gl-reset``
+passes for 40 cycles after reset, with the boot fetch's AR in cycle 2 and the
+prefetch ARs after it. A small testbench of the engine alone, driven as in
+the full run (unwritten FTQ records and tag copy rows unknown, the boot
+fetch's MSHR live), gives the same failure on the engine of the variant F
+netlist. It gives known outputs for 58 cycles with the forced reset, and on
+the netlists of the changed RTL for both variants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - commit ``a9b8fdb``
+     - with the resets
+   * - ``make pnr-synth-dmi_prefetch``, variant F
+     - 17,185 cells
+     - 17,938 cells
+   * - ``make pnr-synth-dmi_prefetch``, variant B
+     - 18,421 cells
+     - 19,100 cells
+   * - ``make pnr-synth-timing-dmi_prefetch``, variant B
+     - -452.1 ps, 218 failing endpoints
+     - -486.3 ps, 218 failing endpoints
+
+The worst path of both timing runs starts at ``ftq_pf_start`` and runs
+through the merge compare into the load enable of ``prev_hint_line_reg``.
+
 Not run
 -------
 
 * ``make pnr`` to the end on ``dmi_prefetch`` and ``dmi_itlb``, and the
   layouts of ``dmi_icache``, ``dmi_ftq``, ``dmi_deliver`` and ``dmi_bpu``.
-* ``make gl-reset`` and ``make gl-program`` on a netlist of the current
-  design. The runs above used the netlists of commit ``55193d0``, and the
-  override flush pointer reset that came after it was checked only by
-  forcing the same reset onto that netlist in a copy of the testbench.
+* ``make gl-reset`` on a netlist of the current design, and ``make
+  gl-program`` on a netlist after commit ``55193d0``. The prefetch engine's
+  resets were checked only by forcing them onto the netlist of commit
+  ``a9b8fdb`` in a copy of the reset testbench.
 * ``make gl-program`` on the variant B netlist. Its netlist file is about 10%
   larger than variant F's, whose build already peaked at 9 GB.
 * ``make gl-program`` with Verilator 5.052 to the end.
