@@ -205,6 +205,13 @@ module dmi_prefetch_checker #(
   a_reset_quiet :
   assert property (@(posedge clk) rst && reset_edge_reg |-> !pf_valid && !m_hint_valid);
 
+  // PAYLOAD RESET
+  // The lines must leave reset at zero although no valid bit is set, because
+  // a gate-level netlist can join their compares with the load enables.
+  a_payload_reset :
+  assert property (@(posedge clk) reset_edge_reg && !rst |->
+                   pf_line == '0 && t_line_reg == '0 && q0_ppn_reg == '0);
+
   // FTQ FLUSH
   // The flush comes a cycle after the redirect or override, so Q1 may hold a
   // block of the old path and its request is held back
