@@ -340,7 +340,7 @@ module dmi_prefetch #(
   assign pf_stop_ptr   = stop_ptr_reg;
 
   // STAGE MOVES
-  wire q0_hint_move = q0_valid_reg && q0_hint_reg && q1_free;
+  wire q0_hint_move = q0_valid_reg && q0_hint_reg && q0_tlb_ok_reg && q1_free;
   wire q0_to_q1 = (q0_read_done && q1_free) || q0_hint_move;
   wire q0_leaves = q0_to_q1 || q0_stop || (q0_valid_reg && q0_hint_reg && !q0_tlb_ok_reg);
   wire q0_free = !q0_valid_reg || q0_leaves;
