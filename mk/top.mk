@@ -21,7 +21,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
-  fence_i_own_cycle fence_i_stale_set
+  fence_i_own_cycle fence_i_stale_set fence_i_window
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -128,6 +128,14 @@ TOP_ARGS_fence_i_own_cycle := +synth=bigloop +smc=40 +fence_align +max_instr=$(T
 TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +smc_after=2000 +smc_pct=100 \
   +fence_set_lines=4 +axi_prefetch_extra=200 +max_instr=$(TOP_INSTR) \
   +stale_set_min=5 +stale_t4_min=1
+
+# A program that rewrites two regions of code, each followed by a fence.i. The fence is held
+# until F2 misses in the cycle of a last R beat, a move start or a buffer refill, or with one
+# of them in the cycle after, while the L2 holds last beats for up to 30 cycles so that one is
+# at hand. Each case must occur at least 10 times.
+TOP_NEEDS_fence_i_window := programs-fence_window
+TOP_ARGS_fence_i_window := +program=$(PROGRAMS_DIR)/fence_window/fence_window +code_from_trace \
+  +fence_align +fence_window +axi_fence_hold=30 +fence_case_min=10 +t4_min_count=10 +max_instr=0
 
 TOP_NEEDS_ftq_full := programs-interp
 TOP_ARGS_ftq_full := +program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \

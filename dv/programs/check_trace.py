@@ -11,6 +11,7 @@ CAUSE_FETCH_ACCESS = 1
 CAUSE_FETCH_PAGE = 12
 MRET = 0x30200073
 SRET = 0x10200073
+FENCE_I = 0x100f
 PTE_V, PTE_R, PTE_W, PTE_X, PTE_U, PTE_A = 0x01, 0x02, 0x04, 0x08, 0x10, 0x40
 SATP_LEVELS = {8: 3, 9: 4}
 
@@ -207,7 +208,9 @@ def check(name, directory):
     allowed = {IMAGE_BASE}
     may_change = False
     last_satp_write = False
-    counts = {"I": 0, "X": 0, "P": 0, "S": 0}
+    counts = {"I": 0, "X": 0, "P": 0, "S": 0, "rewritten": 0}
+    fences = 0
+    rewritten = {}
     for number, line in enumerate(lines, 1):
         fields = line.split()
         kind = fields[0] if fields else ""
@@ -242,8 +245,18 @@ def check(name, directory):
                     raise TraceError(f"{where}: fetch fault with instruction bits")
             elif fault is not None:
                 raise TraceError(f"{where}: the image gives a fetch fault, {fault}")
+            elif fetched != bits and rewritten.get(pc, 0) < fences:
+                # code the program rewrote before a fence.i, taken into the image as the
+                # testbench takes it
+                physical = machine.translate(pc, priv, satp)
+                for byte in range(len(bits) // 2):
+                    machine.memory[physical + byte] = (int(bits, 16) >> (8 * byte)) & 0xff
+                rewritten[pc] = fences
+                counts["rewritten"] += 1
             elif fetched != bits:
                 raise TraceError(f"{where}: the image holds {fetched}")
+            if kind == "I" and len(bits) == 8 and int(bits, 16) & 0x707f == FENCE_I:
+                fences += 1
             if kind == "X":
                 allowed = {int(fields[6], 16)}
                 may_change = True
@@ -274,7 +287,8 @@ def main():
         try:
             counts = check(name, args.dir)
             print(f"PASS program {name}: {counts['I']} instructions, {counts['X']} exceptions, "
-                  f"{counts['P']} privilege and {counts['S']} satp changes")
+                  f"{counts['P']} privilege and {counts['S']} satp changes, "
+                  f"{counts['rewritten']} rewritten after a fence.i")
         except (TraceError, OSError, ValueError) as error:
             failed += 1
             print(f"FAIL program {name}: {error}")

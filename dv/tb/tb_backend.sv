@@ -161,6 +161,8 @@ module tb_backend
   bit fence_align = 0;  // hold each self-modifying-code fence.i for a refill or move start
   bit align_moves = 0;  // every other aligned fence.i waits for a move (variant B)
   int unsigned fence_set_lines = 0;  // hold a code rewrite's fence.i for this many lines of one set
+  bit fence_window = 0;  // tb_top raises each held fence.i on the case it aims at
+  bit code_from_trace = 0;  // the program rewrites its code, which the image takes at each fence.i
   longint unsigned f2_cycle;  // the latest F2 redirect accepted
   bit f2_keep;  // the entry before the pending redirect's stays live for an older one
   int unsigned remap_count = 0;
@@ -502,6 +504,22 @@ module tb_backend
     for (longint unsigned line = tb_synth_pkg::LOOP_BASE;
          line < tb_synth_pkg::LOOP_BASE + tb_synth_pkg::LOOP_BYTES; line += 64)
       tb_synth_pkg::rewrite_line(line);
+  endfunction
+
+  // A program that rewrites its own code: when a fence.i goes out, the image takes the bits
+  // that the trace executes up to the next fence.i. Bursts requested before then carry the old
+  // code, which fence.i allows.
+  function automatic void apply_trace_code();
+    if (synthetic || !code_from_trace) return;
+    for (longint unsigned i = position; i < records.size(); i++) begin
+      if (records[i].length == 4 && (records[i].bits & 32'h707f) == 32'h100f) break;
+      if (records[i].exception) continue;
+      if (records[i].length == 2) mem_write16(physical(records[i].pc), records[i].bits[15:0]);
+      else begin
+        mem_write16(physical(records[i].pc), records[i].bits[15:0]);
+        mem_write16(physical(records[i].pc + 2), records[i].bits[31:16]);
+      end
+    end
   endfunction
 
   // CORRECT-PATH ENTRY TRACKING
@@ -919,6 +937,7 @@ module tb_backend
   // Called by tb_top at the falling edge of a cycle in which F2 allocates an MSHR or starts a
   // move, so that the fence.i is accepted in that same cycle.
   function automatic void raise_aligned_fence();
+    if (action.fence_kind == 0) apply_trace_code();
     s_fence_valid = 1;
     s_fence_kind = action.fence_kind;
     s_fence_vaddr = action.fence_vaddr;
@@ -1010,6 +1029,8 @@ module tb_backend
     void'($value$plusargs("f2_twice=%d", f2_twice_pct));
     if ($test$plusargs("fence_align")) fence_align = 1;
     void'($value$plusargs("fence_set_lines=%d", fence_set_lines));
+    if ($test$plusargs("fence_window")) fence_window = 1;
+    if ($test$plusargs("code_from_trace")) code_from_trace = 1;
     void'($value$plusargs("remap=%d", remap_count));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));
     void'($value$plusargs("taken_window=%d", taken_window));
@@ -1213,6 +1234,7 @@ module tb_backend
             if (set_wait < 200) set_hold_hits++;
             rewrite_code();
           end
+          if (action.fence_kind == 0) apply_trace_code();
           s_fence_valid <= 1;
           s_fence_kind <= action.fence_kind;
           s_fence_vaddr <= action.fence_vaddr;

@@ -32,6 +32,7 @@ module tb_l2_axi
     longint unsigned due;
     longint unsigned epoch;
     int beat;
+    longint unsigned first_beat;  // cycle its first beat was taken
     bit cacheable;
     bit failed;
     bit reclaimed;  // a later AR reused the ID, so the IFU discards this burst
@@ -50,6 +51,7 @@ module tb_l2_axi
   bit align_beats = 0;  // hold beats for the next redirect cycle
   bit align_prefetch = 0;  // at a redirect, prefer a burst of a prefetch MSHR
   int unsigned prefetch_extra = 0;  // added latency for the bursts of prefetch MSHRs
+  int unsigned fence_hold = 0;  // cycles a last beat waits for a fence.i window
   bit verbose = 0;
   longint unsigned seed = 1;
   tb_random random;
@@ -84,6 +86,7 @@ module tb_l2_axi
     if ($test$plusargs("axi_align_beats")) align_beats = 1;
     if ($test$plusargs("axi_align_prefetch")) align_prefetch = 1;
     void'($value$plusargs("axi_prefetch_extra=%d", prefetch_extra));
+    void'($value$plusargs("axi_fence_hold=%d", fence_hold));
     if ($test$plusargs("verbose")) verbose = 1;
     random = new(seed, 1);
     m_axi_arready = 0;
@@ -110,15 +113,33 @@ module tb_l2_axi
     return 1;
   endfunction
 
+  // A last beat held for a fence.i window: of an L1I refill (kind 1), a prefetch MSHR (2)
+  // or either (3)
+  function automatic bit held_last(int index, int kind);
+    if (bursts[index].beat != 1 || index == active) return 0;
+    if (kind == 1 && mshr_prefetch_live[bursts[index].id]) return 0;
+    if (kind == 2 && !mshr_prefetch_live[bursts[index].id]) return 0;
+    return 1;
+  endfunction
+
   function automatic int find_ready_burst();
     int candidates[$];
+    if (fence_hold != 0 && fence_push_kind != 0)
+      for (int i = 0; i < bursts.size(); i++)
+        if (held_last(i, fence_push_kind)) candidates.push_back(i);
+    // in the window a held last beat goes out when F2 is about to miss
+    if (fence_hold != 0 && fence_window_open && f2_miss_soon && candidates.size() == 0)
+      for (int i = 0; i < bursts.size(); i++) if (held_last(i, 3)) candidates.push_back(i);
+    if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     if (align_prefetch && redirect_valid)
       for (int i = 0; i < bursts.size(); i++)
         if (bursts[i].due <= cycle && mshr_prefetch_live[bursts[i].id] && oldest_of_id(i))
           candidates.push_back(i);
     if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     for (int i = 0; i < bursts.size(); i++)
-      if (bursts[i].due <= cycle && oldest_of_id(i)) candidates.push_back(i);
+      if (bursts[i].due <= cycle && oldest_of_id(i)
+          && !(fence_hold != 0 && bursts[i].beat == 1 && cycle < bursts[i].first_beat + fence_hold))
+        candidates.push_back(i);
     if (candidates.size() == 0) return -1;
     return candidates[random.range(0, candidates.size() - 1)];
   endfunction
@@ -248,6 +269,7 @@ module tb_l2_axi
       // R beat taken
       if (m_axi_rvalid && m_axi_rready && active >= 0) begin
         bursts[active].beat++;
+        bursts[active].first_beat = cycle;
         if (bursts[active].beat == 2) finish_burst(active);
         active = -1;
       end
@@ -261,7 +283,9 @@ module tb_l2_axi
         end else if (!redirect_pending) begin
           align_hold = 0;
         end
-        if (pick >= 0 && (random.chance(rvalid_pct) || (align_beats && redirect_valid))) begin
+        if (pick >= 0 && (random.chance(rvalid_pct) || (align_beats && redirect_valid)
+                          || (fence_hold != 0 && bursts[pick].beat == 1
+                              && ((fence_window_open && f2_miss_soon) || fence_push_kind != 0)))) begin
           active = pick;
           m_axi_rvalid <= 1;
           m_axi_rid <= bursts[pick].id;
@@ -274,6 +298,11 @@ module tb_l2_axi
         end
       end
       m_axi_arready <= random.chance(arready_pct);
+      fence_push_kind = 0;
+      for (int kind = 1; kind < 4; kind++) begin
+        l2_last_ready[kind] = 0;
+        foreach (bursts[i]) if (held_last(i, kind)) l2_last_ready[kind] = 1;
+      end
     end
   end
 

@@ -210,6 +210,14 @@ package tb_pkg;
   longint unsigned tlb_walk_vpn = 0;
   longint unsigned tlb_epoch = 0;  // advanced by sfence.vma, satp changes and reset
 
+  // Fence.i window test. While an aligned fence.i waits, the L2 offers held last beats, and
+  // tb_top asks it for a last beat of one kind in the cycle after the fence (1 for an L1I
+  // refill, 2 for a prefetch buffer refill, 3 for either).
+  bit fence_window_open = 0;
+  int fence_push_kind = 0;
+  bit l2_last_ready[4];  // a held last beat of each kind can go in the next cycle
+  bit f2_miss_soon = 0;  // F1 holds a block with a line not filled since the fence
+
   // MSHR classes, from the probe bound into the miss unit (the index is the AXI ID)
   bit mshr_prefetch_live[16];
   int prefetch_mshrs = 0;

@@ -411,7 +411,7 @@ module tb_top #(
 
 `ifndef TB_SELFTEST
   always @(negedge clk) begin
-    if (!rst && backend.align_waiting && !s_fence_valid) begin
+    if (!rst && backend.align_waiting && !s_fence_valid && !backend.fence_window) begin
       if (backend.align_move ? dut.u_icache.u_refill.mv_start != 0
                              : (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0))
         backend.raise_aligned_fence();
@@ -426,6 +426,130 @@ module tb_top #(
       most = most_lines_in_one_set();
       if (most >= 4) fence_stale_sets++;
       if (most > fence_set_worst) fence_set_worst = most;
+    end
+  end
+`endif
+
+  // FENCE.I WINDOW
+  // Each held fence.i aims at one case in turn, and after 150 cycles takes any case. Every
+  // case has a demand miss in F2 in the fence's cycle, because the fence empties F2 for the
+  // cycle after it. A move in the cycle after the fence is one that started in the cycle
+  // before the fence, so that its valid write lands in the cycle after.
+  localparam int FenceCases = 6;
+  localparam int FenceBeat = 0;  // last beat of an L1I refill in the fence's cycle
+  localparam int FenceBeatNext = 1;  // and in the cycle after
+  localparam int FenceMove = 2;  // move start in the fence's cycle
+  localparam int FenceMoveNext = 3;  // move valid write in the cycle after
+  localparam int FenceBuffer = 4;  // last beat of a prefetch buffer refill in the fence's cycle
+  localparam int FenceBufferNext = 5;  // and in the cycle after
+  localparam int FenceAimed = VARIANT != 0 ? FenceCases : 2;
+  longint unsigned fence_case_count[FenceCases];
+  longint unsigned fence_case_raised[FenceCases];  // fences raised on the case, before the fence
+  int unsigned fence_case_min = 0;
+  int fence_aim = 0;
+  int fence_window_wait = 0;
+  bit move_before = 0;  // a move started in the cycle before
+  bit fence_next_open = 0;  // the fence.i of the cycle before had a demand miss in F2
+  longint unsigned fence_window_fences = 0;
+  longint unsigned fence_window_misses = 0;
+  longint unsigned fence_drop_cycle = 0;
+  bit fence_drop_valid[2];
+  longint unsigned fence_drop_line[2];
+  int fence_drop_id[2];
+  longint unsigned fence_drop_ars = 0;
+  longint unsigned fence_drop_lines = 0;
+
+  function automatic string fence_case_name(int index);
+    case (index)
+      FenceBeat: return "L1I refill last beat in the fence's cycle";
+      FenceBeatNext: return "L1I refill last beat in the cycle after";
+      FenceMove: return "move start in the fence's cycle";
+      FenceMoveNext: return "move valid write in the cycle after (start in the cycle before)";
+      FenceBuffer: return "buffer refill last beat in the fence's cycle";
+      default: return "buffer refill last beat in the cycle after";
+    endcase
+  endfunction
+
+`ifndef TB_SELFTEST
+  wire fence_f2_miss = dut.u_icache.u_refill.lk_fire
+      && (dut.u_icache.u_refill.lk_alloc | dut.u_icache.u_refill.lk_match) != 0;
+  wire fence_last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire fence_buffer_beat = VARIANT != 0 && fence_last_beat && mshr_prefetch_live[m_axi_rid];
+  wire fence_move_start = VARIANT != 0 && dut.u_icache.u_refill.mv_start != 0;
+
+  always @(negedge clk) begin
+    bit ok[FenceCases];
+    bit channel_free;
+    int pick;
+    fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
+    f2_miss_soon = dut.u_icache.ic_tlb_valid[0]
+        && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
+            || !line_resident.exists((dut.u_icache.ic_tlb_vaddr[63:0] + 31) >> 6));
+    if (!fence_window_open) fence_window_wait = 0;
+    if (fence_window_open) begin
+      channel_free = !(m_axi_rvalid && !m_axi_rready);
+      ok[FenceBeat] = fence_f2_miss && fence_last_beat && !fence_buffer_beat;
+      ok[FenceBeatNext] = fence_f2_miss && channel_free && l2_last_ready[VARIANT != 0 ? 1 : 3];
+      ok[FenceMove] = fence_f2_miss && fence_move_start;
+      ok[FenceMoveNext] = VARIANT != 0 && fence_f2_miss && move_before;
+      ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
+      ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
+      pick = -1;
+      if (ok[fence_aim]) pick = fence_aim;
+      else if (fence_window_wait >= 150)
+        for (int i = FenceAimed - 1; i >= 0; i--) if (ok[i]) pick = i;
+      if (pick >= 0) begin
+        if (pick == FenceBeatNext) fence_push_kind = VARIANT != 0 ? 1 : 3;
+        if (pick == FenceBufferNext) fence_push_kind = 2;
+        fence_case_raised[pick]++;
+        backend.raise_aligned_fence();
+        fence_window_open = 0;
+        fence_aim = (fence_aim + 1) % FenceAimed;
+        fence_window_wait = 0;
+      end else begin
+        fence_window_wait++;
+      end
+    end
+  end
+
+  // Cases are counted from what the ports and the lookup showed, and an AR of an MSHR that
+  // the fence's lookup allocated fails the test in the two cycles after the fence.
+  always @(posedge clk) begin
+    if (rst || !backend.fence_window) begin
+      fence_next_open <= 0;
+      move_before <= 0;
+    end else begin
+      if (fence_next_open && fence_last_beat)
+        fence_case_count[fence_buffer_beat ? FenceBufferNext : FenceBeatNext]++;
+      fence_next_open <= 0;
+      if (s_fence_valid && s_fence_ready && s_fence_kind == 0) begin
+        fence_window_fences++;
+        if (fence_f2_miss) begin
+          fence_window_misses++;
+          if (fence_last_beat) fence_case_count[fence_buffer_beat ? FenceBuffer : FenceBeat]++;
+          if (fence_move_start) fence_case_count[FenceMove]++;
+          if (VARIANT != 0 && move_before) fence_case_count[FenceMoveNext]++;
+          fence_next_open <= 1;
+        end
+        fence_drop_cycle = cycle;
+        for (int k = 0; k < 2; k++) begin
+          fence_drop_valid[k] = dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_alloc[k];
+          fence_drop_line[k] = k == 0 ? longint'(dut.u_icache.u_refill.line_lo)
+                                      : longint'(dut.u_icache.u_refill.line_hi);
+          fence_drop_id[k] = int'(dut.u_icache.u_refill.lk_idx[4*k+:4]);
+          if (fence_drop_valid[k]) fence_drop_lines++;
+        end
+      end else if (cycle <= fence_drop_cycle + 2 && m_axi_arvalid) begin
+        for (int k = 0; k < 2; k++)
+          if (fence_drop_valid[k] && int'(m_axi_arid) == fence_drop_id[k]
+              && (longint'(m_axi_araddr) >> 6) == fence_drop_line[k]) begin
+            fence_drop_ars++;
+            fence_drop_valid[k] = 0;
+            tb_error($sformatf("fence.i window: AR ID %0d for line %h in cycle %0d, allocated by the lookup that the fence.i of cycle %0d dropped",
+                               m_axi_arid, longint'(m_axi_araddr) & ~64'h3f, cycle, fence_drop_cycle));
+          end
+      end
+      move_before <= fence_move_start;
     end
   end
 `endif
@@ -466,6 +590,7 @@ module tb_top #(
     void'($value$plusargs("stale_move_min=%d", stale_move_min));
     void'($value$plusargs("stale_set_min=%d", stale_set_min));
     void'($value$plusargs("stale_t4_min=%d", stale_t4_min));
+    void'($value$plusargs("fence_case_min=%d", fence_case_min));
     backend.align_moves = VARIANT != 0;
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
     void'($value$plusargs("f2_case_min=%d", f2_case_min));
@@ -932,6 +1057,19 @@ module tb_top #(
     if (complete && backend.t4_stale_count < stale_t4_min)
       tb_error($sformatf("target 4: only %0d redirects to lines with a stale burst, the test needs %0d",
                          backend.t4_stale_count, stale_t4_min));
+
+    // fence.i window
+    if (backend.fence_window) begin
+      $display("  fence.i window: %0d fences, %0d with a demand miss in F2 in their cycle, %0d lines allocated by those lookups, %0d ARs from them",
+               fence_window_fences, fence_window_misses, fence_drop_lines, fence_drop_ars);
+      for (int i = 0; i < FenceAimed; i++) begin
+        $display("    %s: %0d (%0d fences raised on it)", fence_case_name(i), fence_case_count[i],
+                 fence_case_raised[i]);
+        if (complete && fence_case_count[i] < fence_case_min)
+          tb_error($sformatf("fence.i window: %s only %0d times, the test needs %0d",
+                             fence_case_name(i), fence_case_count[i], fence_case_min));
+      end
+    end
 
     // target 2
     if (complete && backend.taken_window != 0) begin

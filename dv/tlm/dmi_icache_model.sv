@@ -208,6 +208,7 @@ module dmi_icache_model #(
   int reclaims;
   int reclaims_with_beat;  // reclaims that took the first beat of the lookup cycle as owed
   int rearms;
+  int fence_lookups;  // F2 lookups in the cycle of a fence.i
   int fence_cycle = -1;  // cycle of the latest fence.i
   int reclaims_drained;
 
@@ -222,6 +223,7 @@ module dmi_icache_model #(
   bit     alloc_head_valid;
   bit     lookup_before;  // F2 looked up the head block in the cycle before
   bit     drop_before;  // and a backend redirect or fence dropped it in that cycle
+  bit     fence_lookup_before;  // F2 looked up in the cycle of a fence.i, applied in that cycle
   int     block_serial;
   bit     f1_before;
   logic [`DMI_VA_W-1:0] f1_start_before;
@@ -795,13 +797,16 @@ module dmi_icache_model #(
   // other line misses.
   function automatic bit held_packet_uses(input int entry, input bit accepted = 1'b0);
     int read_bound;
-    if (!buffer_now[entry].valid) return 1'b0;
+    if (!buffer_now[entry].valid || fn_fencei) return 1'b0;
     if (ic_pkt_valid && dl_pkt_ready == accepted) begin
+      if (ftq_partial_flush && ptr_younger(int'(ic_pkt_ptr), int'(ftq_partial_flush_ptr), FtqEntries))
+        return 1'b0;
       read_bound = 0;
       foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr)) read_bound = blocks[b].read_bound;
       return block_uses(entry, ic_pkt_start, read_bound);
     end
-    if (!accepted && !ic_pkt_valid && lk_fire && blocks.size() > 0)
+    if (!accepted && !ic_pkt_valid && lk_fire && blocks.size() > 0
+        && !(ftq_partial_flush && ptr_younger(blocks[0].ptr, int'(ftq_partial_flush_ptr), FtqEntries)))
       return block_uses(entry, blocks[0].start, blocks[0].read_bound);
     return 1'b0;
   endfunction
@@ -837,9 +842,8 @@ module dmi_icache_model #(
       owed_used++;
     end
     if (buffer[entry].valid && buffer[entry].line == line) buffer[entry].used = 1'b1;
-    // no move starts in the cycle of a fence.i
-    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0)
-        || fn_fencei)
+    // A move may start in the cycle of a fence.i, which makes it stale below before its first write
+    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0))
       return;
     way = plru_victim(set, cycle, 0);
     if (way < 0) return;
@@ -1164,6 +1168,7 @@ module dmi_icache_model #(
     alloc_head_valid = 1'b0;
     lookup_before    = 1'b0;
     drop_before      = 1'b0;
+    fence_lookup_before = 1'b0;
     f1_before        = 1'b0;
     read_pointer     = 0;
     fill_data.delete();
@@ -1209,7 +1214,10 @@ module dmi_icache_model #(
       // ALLOCATIONS OF THE PREVIOUS CYCLE
       // They come ahead of this cycle's writes, because a reclaim takes a first beat that
       // arrived in the lookup cycle as owed, and an owed beat leaves the beat buffer unwritten.
-      if (lookup_before && drop_before) begin
+      if (fence_lookup_before) begin
+        if (ic_demand_miss)
+          report("ic_demand_miss", "no event for a lookup that a fence.i dropped", "an event");
+      end else if (lookup_before && drop_before) begin
         if (ic_demand_miss)
           report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
         if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
@@ -1222,6 +1230,7 @@ module dmi_icache_model #(
       alloc_head_valid = head_valid;
       lookup_before    = lk_fire;
       drop_before      = ftq_flush_all;
+      fence_lookup_before = 1'b0;
 
       // BEAT WRITES
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
@@ -1517,6 +1526,10 @@ module dmi_icache_model #(
           report($sformatf("AR for line %s", line_str(line)), "one AR per line",
                  $sformatf("a second AR, ID %0d still outstanding", misses[m].id));
         m = pending_miss(line);
+        if (m >= 0 && misses[m].undone)
+          report($sformatf("AR ID %0d for line %s", id, line_str(line)),
+                 $sformatf("no AR for the lookup of cycle %0d, which a redirect or fence dropped",
+                           misses[m].alloc_cycle), "an AR");
         if (m >= 0) begin
           allocations_matched++;
           if (trace_set >= 0)
@@ -1658,6 +1671,26 @@ module dmi_icache_model #(
                $sformatf("%0d and none for %0d cycles", seen_unused, BacklogStall));
 `endif
 
+      // LOOKUP OF THE FENCE'S CYCLE
+      // F2 takes the fence from a register, so its lookup in the fence's cycle sees the lines and
+      // records from before the fence, and the registered fence drops it in the next cycle as a
+      // backend redirect drops one. It is applied here, ahead of the valid clear and stale marks,
+      // with the AR of this cycle standing in for the one of the lookup cycle.
+      if (fn_fencei && lk_fire && head_valid) begin
+        bit ar_valid_saved;
+        int ar_id_saved;
+        ar_valid_saved = ar_valid_prev;
+        ar_id_saved    = ar_id_prev;
+        ar_valid_prev  = m_axi_arvalid;
+        ar_id_prev     = int'(m_axi_arid);
+        demand_pulse(head, cycle, 1'b1);
+        ar_valid_prev  = ar_valid_saved;
+        ar_id_prev     = ar_id_saved;
+        fence_lookups++;
+        lookup_before       = 1'b0;
+        fence_lookup_before = 1'b1;
+      end
+
       // FENCE.I
       if (fn_fencei) begin
         if (trace_set >= 0) $display("tlm_icache %0d: fence.i", cycle);
@@ -1766,8 +1799,8 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR, %0d with a beat in the lookup cycle",
              reclaims, reclaims_drained, reclaims_with_beat);
-    $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line",
-             rearms, hits_beside_record);
+    $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
+             rearms, hits_beside_record, fence_lookups);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
