@@ -431,7 +431,7 @@ module tb_top #(
 `endif
 
   // FENCE.I WINDOW
-  // Each held fence.i aims at one case in turn, and after 150 cycles takes any case. Every
+  // A held fence.i is raised on the case raised least so far, or after 100 cycles on any. Every
   // case has a demand miss in F2 in the fence's cycle, because the fence empties F2 for the
   // cycle after it. A move in the cycle after the fence is one that started in the cycle
   // before the fence, so that its valid write lands in the cycle after.
@@ -446,7 +446,6 @@ module tb_top #(
   longint unsigned fence_case_count[FenceCases];
   longint unsigned fence_case_raised[FenceCases];  // fences raised on the case, before the fence
   int unsigned fence_case_min = 0;
-  int fence_aim = 0;
   int fence_window_wait = 0;
   bit move_before = 0;  // a move started in the cycle before
   bit fence_next_open = 0;  // the fence.i of the cycle before had a demand miss in F2
@@ -481,6 +480,7 @@ module tb_top #(
     bit ok[FenceCases];
     bit channel_free;
     int pick;
+    longint unsigned least;
     fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
     f2_miss_soon = dut.u_icache.ic_tlb_valid[0]
         && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
@@ -494,17 +494,19 @@ module tb_top #(
       ok[FenceMoveNext] = VARIANT != 0 && fence_f2_miss && move_before;
       ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
       ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
+      // the case raised least so far goes first, and after 100 cycles any case will do
       pick = -1;
-      if (ok[fence_aim]) pick = fence_aim;
-      else if (fence_window_wait >= 150)
-        for (int i = FenceAimed - 1; i >= 0; i--) if (ok[i]) pick = i;
+      for (int i = 0; i < FenceAimed; i++)
+        if (ok[i] && (pick < 0 || fence_case_raised[i] < fence_case_raised[pick])) pick = i;
+      least = fence_case_raised[0];
+      for (int i = 1; i < FenceAimed; i++) if (fence_case_raised[i] < least) least = fence_case_raised[i];
+      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < 100) pick = -1;
       if (pick >= 0) begin
         if (pick == FenceBeatNext) fence_push_kind = VARIANT != 0 ? 1 : 3;
         if (pick == FenceBufferNext) fence_push_kind = 2;
         fence_case_raised[pick]++;
         backend.raise_aligned_fence();
         fence_window_open = 0;
-        fence_aim = (fence_aim + 1) % FenceAimed;
         fence_window_wait = 0;
       end else begin
         fence_window_wait++;

@@ -794,10 +794,11 @@ module dmi_icache_model #(
   // A block in F2 that takes a line from this buffer line keeps the line valid until its packet
   // is accepted, so a first beat into it and a move's release wait. This holds for a packet held
   // by predecode backpressure and for a lookup of this cycle that drives no packet because its
-  // other line misses.
+  // other line misses, also in the cycle of a backend redirect or fence, but not for a block that
+  // a partial flush drops in that cycle.
   function automatic bit held_packet_uses(input int entry, input bit accepted = 1'b0);
     int read_bound;
-    if (!buffer_now[entry].valid || fn_fencei) return 1'b0;
+    if (!buffer_now[entry].valid) return 1'b0;
     if (ic_pkt_valid && dl_pkt_ready == accepted) begin
       if (ftq_partial_flush && ptr_younger(int'(ic_pkt_ptr), int'(ftq_partial_flush_ptr), FtqEntries))
         return 1'b0;
@@ -1671,6 +1672,15 @@ module dmi_icache_model #(
                $sformatf("%0d and none for %0d cycles", seen_unused, BacklogStall));
 `endif
 
+      // CYCLE AFTER A FENCE.I
+      // The fence emptied F2 and the prefetch engine, and the miss unit takes no prefetch.
+      if (fence_cycle >= 0 && cycle == fence_cycle + 1) begin
+        if (lk_fire) report("F2 lookup", "none in the cycle after a fence.i", "a lookup");
+`ifdef DMI_TLM_PREFETCH
+        if (pf_accept) report("prefetch acceptance", "none in the cycle after a fence.i", "an allocation");
+`endif
+      end
+
       // LOOKUP OF THE FENCE'S CYCLE
       // F2 takes the fence from a register, so its lookup in the fence's cycle sees the lines and
       // records from before the fence, and the registered fence drops it in the next cycle as a
@@ -1743,15 +1753,15 @@ module dmi_icache_model #(
       end
       // A parked head that leaves is abandoned in the cycle after its drop and its MSHRs are
       // converted in the cycle after that, so they join the prefetch class two edges after a
-      // fence or partial flush and three after a backend redirect, which drops the head a
-      // cycle late.
+      // partial flush and three after a backend redirect or fence, which drop the head a cycle
+      // late.
       if (ic_miss_parked && head_valid
           && (fn_fencei || ftq_flush_all || (ftq_f0_valid && ftq_f0_redirect)
               || (ftq_partial_flush && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries))))
         foreach (misses[i])
           if (misses[i].owner == head.serial && !misses[i].done && misses[i].demand_until == WritePending)
-            misses[i].demand_until = cycle + ((fn_fencei || (ftq_partial_flush
-                && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries))) ? 1 : 2);
+            misses[i].demand_until = cycle + ((ftq_partial_flush
+                && ptr_younger(head.ptr, int'(ftq_partial_flush_ptr), FtqEntries)) ? 1 : 2);
       if (ftq_flush_all) blocks.delete();
       if (ftq_partial_flush)
         for (int i = blocks.size() - 1; i >= 0; i--)
