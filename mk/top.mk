@@ -135,7 +135,8 @@ TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +smc_after=2000 +smc_pct=
 # at hand. Each case must occur at least 10 times.
 TOP_NEEDS_fence_i_window := programs-fence_window
 TOP_ARGS_fence_i_window := +program=$(PROGRAMS_DIR)/fence_window/fence_window +code_from_trace \
-  +fence_align +fence_window +axi_fence_hold=30 +fence_case_min=10 +t4_min_count=10 +max_instr=0
+  +fence_align +fence_window +axi_fence_hold=30 +delay_min=0 +delay_max=2 +fence_case_min=10 \
+  +t4_min_count=10 +max_instr=0
 
 TOP_NEEDS_ftq_full := programs-interp
 TOP_ARGS_ftq_full := +program=$(PROGRAMS_DIR)/interp/interp +ftq_fill=5 \

@@ -117,8 +117,8 @@ module tb_l2_axi
   // or either (3)
   function automatic bit held_last(int index, int kind);
     if (bursts[index].beat != 1 || index == active) return 0;
-    if (kind == 1 && mshr_prefetch_live[bursts[index].id]) return 0;
-    if (kind == 2 && !mshr_prefetch_live[bursts[index].id]) return 0;
+    if (kind == 1 && axi_id_buffer[bursts[index].id]) return 0;
+    if (kind == 2 && !axi_id_buffer[bursts[index].id]) return 0;
     return 1;
   endfunction
 

@@ -217,6 +217,7 @@ package tb_pkg;
   int fence_push_kind = 0;
   bit l2_last_ready[4];  // a held last beat of each kind can go in the next cycle
   bit f2_miss_soon = 0;  // F1 holds a block with a line not filled since the fence
+  bit axi_id_buffer[16];  // the burst on the ID fills the prefetch buffer (variant B)
 
   // MSHR classes, from the probe bound into the miss unit (the index is the AXI ID)
   bit mshr_prefetch_live[16];

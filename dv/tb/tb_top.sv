@@ -431,10 +431,13 @@ module tb_top #(
 `endif
 
   // FENCE.I WINDOW
-  // A held fence.i is raised on the case raised least so far, or after 100 cycles on any. Every
-  // case has a demand miss in F2 in the fence's cycle, because the fence empties F2 for the
-  // cycle after it. A move in the cycle after the fence is one that started in the cycle
-  // before the fence, so that its valid write lands in the cycle after.
+  // A held fence.i is raised on the case raised least so far, or after 30 cycles on any. Every
+  // case has a demand miss in F2 in the fence's cycle (a lookup that allocates or merges, or a
+  // parked block), because the fence empties F2 for the cycle after it. For a move the lookup
+  // that starts it is the miss. A move in the cycle after the fence is one that started in the
+  // cycle before the fence, so that its valid write lands in the cycle after, and its lookup
+  // was in that cycle. A burst fills the
+  // prefetch buffer when its MSHR was of the prefetch class at its AR.
   localparam int FenceCases = 6;
   localparam int FenceBeat = 0;  // last beat of an L1I refill in the fence's cycle
   localparam int FenceBeatNext = 1;  // and in the cycle after
@@ -448,6 +451,8 @@ module tb_top #(
   int unsigned fence_case_min = 0;
   int fence_window_wait = 0;
   bit move_before = 0;  // a move started in the cycle before
+  bit f1_held = 0;  // F1's lookup of the cycle before
+  logic [63:0] f1_held_start;
   bit fence_next_open = 0;  // the fence.i of the cycle before had a demand miss in F2
   longint unsigned fence_window_fences = 0;
   longint unsigned fence_window_misses = 0;
@@ -457,6 +462,12 @@ module tb_top #(
   int fence_drop_id[2];
   longint unsigned fence_drop_ars = 0;
   longint unsigned fence_drop_lines = 0;
+  longint unsigned fence_raised_allocs = 0;  // raised on a lookup that allocated
+  longint unsigned fence_window_cycles = 0;  // cycles a fence.i waited for its case
+  longint unsigned fence_window_allocs = 0;  // of them with an F2 allocation
+  longint unsigned fence_window_merges = 0;  // of them with an F2 merge
+  longint unsigned fence_window_parked = 0;  // of them with a parked block
+  longint unsigned fence_window_beats = 0;  // of them with an L1I refill's last beat
 
   function automatic string fence_case_name(int index);
     case (index)
@@ -470,11 +481,14 @@ module tb_top #(
   endfunction
 
 `ifndef TB_SELFTEST
-  wire fence_f2_miss = dut.u_icache.u_refill.lk_fire
-      && (dut.u_icache.u_refill.lk_alloc | dut.u_icache.u_refill.lk_match) != 0;
+  wire fence_f2_miss = dut.u_icache.ic_miss_parked || (dut.u_icache.u_refill.lk_fire
+      && (dut.u_icache.u_refill.lk_alloc | dut.u_icache.u_refill.lk_match) != 0);
   wire fence_last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  wire fence_buffer_beat = VARIANT != 0 && fence_last_beat && mshr_prefetch_live[m_axi_rid];
+  wire fence_buffer_beat = VARIANT != 0 && fence_last_beat && axi_id_buffer[m_axi_rid];
   wire fence_move_start = VARIANT != 0 && dut.u_icache.u_refill.mv_start != 0;
+
+  always @(posedge clk)
+    if (m_axi_arvalid && m_axi_arready) axi_id_buffer[m_axi_arid] = mshr_prefetch_live[m_axi_arid];
 
   always @(negedge clk) begin
     bit ok[FenceCases];
@@ -482,29 +496,46 @@ module tb_top #(
     int pick;
     longint unsigned least;
     fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
+    // F1 looks up a block that it did not hold in the cycle before, with a line not filled
     f2_miss_soon = dut.u_icache.ic_tlb_valid[0]
+        && !(f1_held && f1_held_start == dut.u_icache.ic_tlb_vaddr[63:0])
         && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
             || !line_resident.exists((dut.u_icache.ic_tlb_vaddr[63:0] + 31) >> 6));
+    f1_held = dut.u_icache.ic_tlb_valid[0];
+    f1_held_start = dut.u_icache.ic_tlb_vaddr[63:0];
     if (!fence_window_open) fence_window_wait = 0;
     if (fence_window_open) begin
+      fence_window_cycles++;
+      if (dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_alloc != 0) fence_window_allocs++;
+      if (dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_match != 0) fence_window_merges++;
+      if (dut.u_icache.ic_miss_parked) fence_window_parked++;
+      if (fence_last_beat && !fence_buffer_beat) fence_window_beats++;
       channel_free = !(m_axi_rvalid && !m_axi_rready);
       ok[FenceBeat] = fence_f2_miss && fence_last_beat && !fence_buffer_beat;
       ok[FenceBeatNext] = fence_f2_miss && channel_free && l2_last_ready[VARIANT != 0 ? 1 : 3];
-      ok[FenceMove] = fence_f2_miss && fence_move_start;
-      ok[FenceMoveNext] = VARIANT != 0 && fence_f2_miss && move_before;
+      ok[FenceMove] = fence_move_start;
+      ok[FenceMoveNext] = VARIANT != 0 && move_before;
       ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
       ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
-      // the case raised least so far goes first, and after 100 cycles any case will do
+      // the case raised least so far goes first, and after 30 cycles any case will do
       pick = -1;
       for (int i = 0; i < FenceAimed; i++)
         if (ok[i] && (pick < 0 || fence_case_raised[i] < fence_case_raised[pick])) pick = i;
       least = fence_case_raised[0];
       for (int i = 1; i < FenceAimed; i++) if (fence_case_raised[i] < least) least = fence_case_raised[i];
-      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < 100) pick = -1;
+      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < 30) pick = -1;
+      // a move start waits a cycle while moves in the cycle after lag behind
+      if (pick == FenceMove && fence_case_raised[FenceMoveNext] < fence_case_raised[FenceMove])
+        pick = -1;
+      // a quarter of the fences wait for a lookup that allocates, so that its MSHRs are dropped
+      if (pick >= 0 && dut.u_icache.u_refill.lk_alloc == 0 && fence_window_wait < 30
+          && 4 * fence_raised_allocs < fence_window_fences)
+        pick = -1;
       if (pick >= 0) begin
         if (pick == FenceBeatNext) fence_push_kind = VARIANT != 0 ? 1 : 3;
         if (pick == FenceBufferNext) fence_push_kind = 2;
         fence_case_raised[pick]++;
+        if (dut.u_icache.u_refill.lk_alloc != 0) fence_raised_allocs++;
         backend.raise_aligned_fence();
         fence_window_open = 0;
         fence_window_wait = 0;
@@ -529,10 +560,10 @@ module tb_top #(
         if (fence_f2_miss) begin
           fence_window_misses++;
           if (fence_last_beat) fence_case_count[fence_buffer_beat ? FenceBuffer : FenceBeat]++;
-          if (fence_move_start) fence_case_count[FenceMove]++;
-          if (VARIANT != 0 && move_before) fence_case_count[FenceMoveNext]++;
           fence_next_open <= 1;
         end
+        if (VARIANT != 0 && move_before) fence_case_count[FenceMoveNext]++;
+        if (fence_move_start) fence_case_count[FenceMove]++;
         fence_drop_cycle = cycle;
         for (int k = 0; k < 2; k++) begin
           fence_drop_valid[k] = dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_alloc[k];
@@ -1062,8 +1093,12 @@ module tb_top #(
 
     // fence.i window
     if (backend.fence_window) begin
-      $display("  fence.i window: %0d fences, %0d with a demand miss in F2 in their cycle, %0d lines allocated by those lookups, %0d ARs from them",
-               fence_window_fences, fence_window_misses, fence_drop_lines, fence_drop_ars);
+      $display("  fence.i window: %0d fences, %0d with a demand miss in F2 in their cycle, %0d lines allocated by those lookups (%0d raised on an allocation), %0d ARs from them",
+               fence_window_fences, fence_window_misses, fence_drop_lines, fence_raised_allocs,
+               fence_drop_ars);
+      $display("  fence.i window: %0d cycles waited, %0d with an F2 allocation, %0d with an F2 merge, %0d with a parked block, %0d with an L1I refill's last beat",
+               fence_window_cycles, fence_window_allocs, fence_window_merges, fence_window_parked,
+               fence_window_beats);
       for (int i = 0; i < FenceAimed; i++) begin
         $display("    %s: %0d (%0d fences raised on it)", fence_case_name(i), fence_case_count[i],
                  fence_case_raised[i]);

@@ -2,11 +2,14 @@
 
 /* Each round rewrites two regions of straight-line code and runs each after a fence.i.
    The words of a region are addi t1, t1, imm with an immediate that moves by 31 per
-   generation, so that every word differs from the copy the L2 held before the fence. */
+   generation, so that every word differs from the copy the L2 held before the fence. The
+   last word jumps to one of 16 pads, another each generation, so the BTB holds the jump
+   with an old target and predecode sends fetch to a line that has not been filled since
+   a fence. */
 #define ROUNDS 60
 #define REGION_WORDS 128
 #define ADDI_T1 0x00030313
-#define RET 0x00008067
+#define JAL_X0 0x6f
 
   .text
 
@@ -22,11 +25,13 @@ main:
 1:
   la a0, region_a
   mv a1, s1
+  la a2, pads_a
   call rewrite
   call enter_a
   addi s1, s1, 1
   la a0, region_b
   mv a1, s1
+  la a2, pads_b
   call rewrite
   call enter_b
   addi s1, s1, 1
@@ -40,8 +45,9 @@ main:
   ret
 
   /* REWRITE */
-  /* a0 is the region and a1 the generation. Words are stored in pairs, and the last
-     pair holds one addi and the return. */
+  /* a0 is the region, a1 the generation and a2 the first pad. Words are stored in
+     pairs, and the last pair holds one addi and the jump, whose offset stays below
+     2 KiB. */
   .balign 4
 rewrite:
   li t0, 31
@@ -63,13 +69,28 @@ rewrite:
   bne a0, t5, 2b
   slli t3, t3, 32
   srli t3, t3, 32
-  li t0, RET
-  slli t0, t0, 32
-  or t3, t3, t0
+  srli t0, a1, 1
+  andi t0, t0, 15
+  slli t0, t0, 6
+  add t0, t0, a2
+  addi t6, a0, 4
+  sub t0, t0, t6
+  andi t6, t0, 0x7fe
+  slli t6, t6, 20
+  srli t0, t0, 11
+  andi t0, t0, 1
+  slli t0, t0, 20
+  or t6, t6, t0
+  ori t6, t6, JAL_X0
+  slli t6, t6, 32
+  or t3, t3, t6
   sd t3, 0(a0)
   ret
 
   /* REGIONS */
+  /* Uncompressed, because the rewrite stores whole words. */
+  .option push
+  .option norvc
   /* The fence.i sits 44 bytes into a line, so the refetch after it starts a block that
      crosses into the region's second line, and every other block of the region crosses
      a line too. */
@@ -81,7 +102,14 @@ region_a:
   .rept REGION_WORDS - 1
   addi t1, t1, 0
   .endr
+  j pads_a
+
+  .balign 64
+pads_a:
+  .rept 16
   ret
+  .balign 64
+  .endr
 
   .balign 4096
   .skip 44
@@ -91,4 +119,12 @@ region_b:
   .rept REGION_WORDS - 1
   addi t1, t1, 0
   .endr
+  j pads_b
+
+  .balign 64
+pads_b:
+  .rept 16
   ret
+  .balign 64
+  .endr
+  .option pop
