@@ -129,6 +129,9 @@ module tb_l2_axi
         if (held_last(i, fence_push_kind)) candidates.push_back(i);
     // in the window a held last beat goes out when F2 is about to miss
     if (fence_hold != 0 && fence_window_open && f2_miss_soon && candidates.size() == 0)
+      for (int i = 0; i < bursts.size(); i++)
+        if (held_last(i, fence_soon_kind)) candidates.push_back(i);
+    if (fence_hold != 0 && fence_window_open && f2_miss_soon && candidates.size() == 0)
       for (int i = 0; i < bursts.size(); i++) if (held_last(i, 3)) candidates.push_back(i);
     if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     if (align_prefetch && redirect_valid)
@@ -285,7 +288,8 @@ module tb_l2_axi
         end
         if (pick >= 0 && (random.chance(rvalid_pct) || (align_beats && redirect_valid)
                           || (fence_hold != 0 && bursts[pick].beat == 1
-                              && ((fence_window_open && f2_miss_soon) || fence_push_kind != 0)))) begin
+                              && ((fence_window_open && f2_miss_soon && held_last(pick, 3))
+                                  || fence_push_kind != 0)))) begin
           active = pick;
           m_axi_rvalid <= 1;
           m_axi_rid <= bursts[pick].id;

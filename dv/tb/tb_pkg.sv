@@ -216,7 +216,8 @@ package tb_pkg;
   bit fence_window_open = 0;
   int fence_push_kind = 0;
   bit l2_last_ready[4];  // a held last beat of each kind can go in the next cycle
-  bit f2_miss_soon = 0;  // F1 holds a block with a line not filled since the fence
+  bit f2_miss_soon = 0;  // F1 holds a block with a line not filled since the fence, or F2 is parked
+  int fence_soon_kind = 3;  // kind of held last beat to offer then
   bit axi_id_buffer[16];  // the burst on the ID fills the prefetch buffer (variant B)
 
   // MSHR classes, from the probe bound into the miss unit (the index is the AXI ID)

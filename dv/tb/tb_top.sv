@@ -496,11 +496,16 @@ module tb_top #(
     int pick;
     longint unsigned least;
     fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
-    // F1 looks up a block that it did not hold in the cycle before, with a line not filled
+    // F1 looks up a block that it did not hold in the cycle before, with a line not filled, or
+    // F2 holds a parked block
     f2_miss_soon = dut.u_icache.ic_tlb_valid[0]
         && !(f1_held && f1_held_start == dut.u_icache.ic_tlb_vaddr[63:0])
         && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
             || !line_resident.exists((dut.u_icache.ic_tlb_vaddr[63:0] + 31) >> 6));
+    f2_miss_soon |= dut.u_icache.ic_miss_parked;
+    // the kind of the two cases in the fence's cycle that was raised less
+    fence_soon_kind = VARIANT == 0 ? 3
+        : fence_case_raised[FenceBeat] <= fence_case_raised[FenceBuffer] ? 1 : 2;
     f1_held = dut.u_icache.ic_tlb_valid[0];
     f1_held_start = dut.u_icache.ic_tlb_vaddr[63:0];
     if (!fence_window_open) fence_window_wait = 0;
