@@ -206,7 +206,7 @@ requirements and the plan alone.
    * - Variant B. F2 misses line X in the L1I, hits it in the prefetch buffer in the cycle a ``fence.i`` is accepted, and starts a move. The move was neither made stale by the fence nor overtaken by a later one, so it wrote old code, set the valid bit, and the fetch after the fence delivered it.
      - high
      - Records started in the fence's own cycle are stale too, and the fence's valid clear wins over a valid set in the same cycle. The records take the fence from a register one cycle later, every record counts as stale in that cycle, and the move record frees at its end.
-     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the registered fence drops or stales each of these starts, and the line comes back with the new code); ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start); ``formal-fencei`` and ``formal-fencei_b``; ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
+     - The miss checker (every MSHR live after a fence is stale, the move is free, no valid set beside a fence) in every simulation with the L1I; ``icache_unit`` and ``icache_unit_b`` (``fence.i`` raised in the cycle F2 allocates an MSHR for the line, in the cycle the miss unit accepts a prefetch of it and, in variant B, in the cycle a move starts; the registered fence drops or stales each of these starts, and the line comes back with the new code); ``top_fence_i_own_cycle`` and ``top_b_fence_i_own_cycle`` (each code rewrite's ``fence.i`` held for a refill or move start); ``top_fence_i_window`` and ``top_b_fence_i_window`` (a last beat, a move start and a buffer refill in the fence's cycle and in the cycle after, each with a demand miss in F2, then the refetch to those lines); ``formal-fencei`` and ``formal-fencei_b``; ``make model`` (``miss_pipe`` fails on "valid line is whole and current" when records of the fence's cycle stay live).
    * - A demand MSHR for X is stale after a ``fence.i``, and a new demand for X allocates a second MSHR at once, so X has two MSHRs, which the requirements' proof forbids. The draft weakened the proof to records that are not stale.
      - high
      - A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR. It takes a victim, presents its AR at once on its own ID (or keeps a stale AR not yet accepted) and drops the beats owed to the stale request through the drain, which relies on AXI4 returning the bursts of one ID in order. The MSHR proof keeps "at most one MSHR per line".

@@ -155,11 +155,24 @@ in the interface note, and the re-arm of a stale record follows the L1I note
 mismatch).
 The model applies a lookup before the writes of the next cycle, so a first
 beat that arrived in the lookup cycle is still in the beat buffer, is owed,
-and has its eviction and mark clear put back. A demand allocation of the
-fence's own cycle is stale from the start, and no move starts in a
-``fence.i`` cycle. A re-arm made by a lookup that a redirect or fence dropped
-frees its MSHR when it would send a new AR, and stays live in the prefetch
-class when it kept its stale AR.
+and has its eviction and mark clear put back. A re-arm made by a lookup that
+a redirect or fence dropped frees its MSHR when it would send a new AR, and
+stays live in the prefetch class when it kept its stale AR. An AR from an
+MSHR of a dropped lookup is a mismatch.
+
+F2's lookup takes ``fence.i`` from a register, so a lookup in the fence's
+cycle t runs against the lines and records from before the fence. The model
+applies it in cycle t, ahead of the valid clear and the stale marks, as a
+lookup that the registered flush drops: its new MSHRs free at t+2 without an
+AR, its merges are undone, and ``ic_demand_miss`` must stay low in t+1. A
+packet of that cycle is checked and touches its ways, a move may start and
+is freed by the fence before its first write, and a prefetch accepted in t
+goes stale with every other record. An F2 lookup or a prefetch acceptance in
+t+1 is a mismatch, because the fence empties F2 and the prefetch engine. A
+parked block that the fence drops joins the prefetch class three edges
+later, as for a backend redirect. Every record is stale from the fence's
+cycle on in the model, so a last beat, move write or buffer refill written
+in t+1 leaves its line invalid, and a packet that hits it is a mismatch.
 
 Prefetch buffer and moves (variant B)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -194,7 +207,9 @@ taken at the start of its F2 cycle.
 A line is taken from the L1I first, and from the buffer when no way holds it
 or a move made it valid after the block's F0 read. A move write in a
 ``fence.i`` cycle still takes place, and the fence's clear wins over its valid
-set. A first beat does not wait for a packet accepted in its own cycle, so a
+set. A block that a partial flush drops in F2 holds no buffer line, and a
+block in F2 in the cycle of a backend redirect or fence holds its line as
+any other. A first beat does not wait for a packet accepted in its own cycle, so a
 packet can take a buffer line in the cycle the beat clears it. The L1I note
 does not say which event that line counts. The model counts it as used and
 takes back the beat's unused count, because every prefetched line ends in
