@@ -303,6 +303,8 @@ module tb_l2_axi
       end
       m_axi_arready <= random.chance(arready_pct);
       fence_push_kind = 0;
+      l2_l1i_bursts = 0;
+      foreach (bursts[i]) if (!axi_id_buffer[bursts[i].id]) l2_l1i_bursts++;
       for (int kind = 1; kind < 4; kind++) begin
         l2_last_ready[kind] = 0;
         foreach (bursts[i]) if (held_last(i, kind)) l2_last_ready[kind] = 1;

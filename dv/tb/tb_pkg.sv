@@ -219,6 +219,7 @@ package tb_pkg;
   bit f2_miss_soon = 0;  // F1 holds a block with a line not filled since the fence, or F2 is parked
   int fence_soon_kind = 3;  // kind of held last beat to offer then
   bit axi_id_buffer[16];  // the burst on the ID fills the prefetch buffer (variant B)
+  int l2_l1i_bursts = 0;  // bursts outstanding that fill the L1I
 
   // MSHR classes, from the probe bound into the miss unit (the index is the AXI ID)
   bit mshr_prefetch_live[16];

@@ -495,6 +495,8 @@ module tb_top #(
     bit channel_free;
     int pick;
     longint unsigned least;
+    int rarest;
+    int patience;
     fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
     // F1 looks up a block that it did not hold in the cycle before, with a line not filled, or
     // F2 holds a parked block
@@ -522,18 +524,23 @@ module tb_top #(
       ok[FenceMoveNext] = VARIANT != 0 && move_before;
       ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
       ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
-      // the case raised least so far goes first, and after 30 cycles any case will do
+      // The case raised least so far goes first, and after 30 cycles any case will do. While
+      // that case is an L1I refill's and one is in flight, the wait is 150 cycles, because
+      // the prefetch buffer serves most lines in variant B.
       pick = -1;
       for (int i = 0; i < FenceAimed; i++)
         if (ok[i] && (pick < 0 || fence_case_raised[i] < fence_case_raised[pick])) pick = i;
-      least = fence_case_raised[0];
-      for (int i = 1; i < FenceAimed; i++) if (fence_case_raised[i] < least) least = fence_case_raised[i];
-      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < 30) pick = -1;
+      rarest = 0;
+      for (int i = 1; i < FenceAimed; i++)
+        if (fence_case_raised[i] < fence_case_raised[rarest]) rarest = i;
+      least = fence_case_raised[rarest];
+      patience = (rarest == FenceBeat || rarest == FenceBeatNext) && l2_l1i_bursts > 0 ? 150 : 30;
+      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < patience) pick = -1;
       // a move start waits a cycle while moves in the cycle after lag behind
       if (pick == FenceMove && fence_case_raised[FenceMoveNext] < fence_case_raised[FenceMove])
         pick = -1;
       // a quarter of the fences wait for a lookup that allocates, so that its MSHRs are dropped
-      if (pick >= 0 && dut.u_icache.u_refill.lk_alloc == 0 && fence_window_wait < 30
+      if (pick >= 0 && dut.u_icache.u_refill.lk_alloc == 0 && fence_window_wait < patience
           && 4 * fence_raised_allocs < fence_window_fences)
         pick = -1;
       if (pick >= 0) begin
