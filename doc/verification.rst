@@ -252,7 +252,7 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - the same loop; 40 rewrites with the ``fence.i`` held until F2 allocates an MSHR or, in variant B, a move starts
      - records started in the fence's cycle are stale; 10 fences on a refill start and, in variant B, 5 on a move start
    * - ``top_fence_i_window``
-     - fence_window; each ``fence.i`` held until F2 misses (a lookup that allocates or merges, or a parked block) in the cycle of a last R beat of an L1I refill or, in variant B, of a buffer refill, or with such a beat in the next cycle; in variant B also on a move start in the fence's cycle or in the cycle before it (valid write in the next cycle). The L2 holds last beats up to 30 cycles and, while a fence waits, offers them when F1 holds a block with a line not filled or F2 is parked. The image takes the trace's new code when the ``fence.i`` goes out, so bursts requested before it carry old code
+     - fence_window; each ``fence.i`` held until F2 misses (a lookup that allocates or merges, or a parked block) in the cycle of a last R beat of an L1I refill or, in variant B, of a buffer refill, or with such a beat in the next cycle; in variant B also on a move start in the fence's cycle or in the cycle before it (valid write in the next cycle). A fence goes out on the ready case raised least so far, and a quarter of them wait for a lookup that allocates. The L2 holds last beats up to 30 cycles and, while a fence waits, offers them when F1 holds a block with a line not filled or F2 is parked. Backend actions come 0 to 2 cycles after their instruction. The image takes the trace's new code when the ``fence.i`` goes out, so bursts requested before it carry old code
      - no stale byte; no AR in the two cycles after the fence from an MSHR that the fence's lookup allocated; target 4 for the refetch's miss (10 redirects, 4 cycles from the redirect); each case at least 10 times
    * - ``top_fence_i_stale_set``
      - a ring of eight blocks in L1I set 0; 40 rewrites, each ``fence.i`` held until four lines of one set are in flight; prefetch bursts 200 cycles slower

@@ -127,11 +127,13 @@ module tb_l2_axi
     if (fence_hold != 0 && fence_push_kind != 0)
       for (int i = 0; i < bursts.size(); i++)
         if (held_last(i, fence_push_kind)) candidates.push_back(i);
-    // in the window a held last beat goes out when F2 is about to miss
+    // In the window a held last beat of the wanted kind goes out when F2 is about to miss or
+    // is parked, or one of either kind when L1I beats are not being kept.
     if (fence_hold != 0 && fence_window_open && f2_miss_soon && candidates.size() == 0)
       for (int i = 0; i < bursts.size(); i++)
         if (held_last(i, fence_soon_kind)) candidates.push_back(i);
-    if (fence_hold != 0 && fence_window_open && f2_miss_soon && candidates.size() == 0)
+    if (fence_hold != 0 && fence_window_open && f2_miss_soon && fence_soon_kind == 1
+        && candidates.size() == 0)
       for (int i = 0; i < bursts.size(); i++) if (held_last(i, 3)) candidates.push_back(i);
     if (candidates.size() != 0) return candidates[random.range(0, candidates.size() - 1)];
     if (align_prefetch && redirect_valid)

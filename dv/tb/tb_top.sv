@@ -431,7 +431,7 @@ module tb_top #(
 `endif
 
   // FENCE.I WINDOW
-  // A held fence.i is raised on the case raised least so far, or after 30 cycles on any. Every
+  // A held fence.i is raised on the ready case raised least so far (see below). Every
   // case has a demand miss in F2 in the fence's cycle (a lookup that allocates or merges, or a
   // parked block), because the fence empties F2 for the cycle after it. For a move the lookup
   // that starts it is the miss. A move in the cycle after the fence is one that started in the
@@ -494,7 +494,7 @@ module tb_top #(
     bit ok[FenceCases];
     bit channel_free;
     int pick;
-    longint unsigned least;
+    longint unsigned need;
     int rarest;
     int patience;
     fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
@@ -505,8 +505,11 @@ module tb_top #(
         && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
             || !line_resident.exists((dut.u_icache.ic_tlb_vaddr[63:0] + 31) >> 6));
     f2_miss_soon |= dut.u_icache.ic_miss_parked;
-    // the kind of the two cases in the fence's cycle that was raised less
+    // The kind of the two cases in the fence's cycle that was raised less, except that L1I
+    // beats are kept for the cycle after while that case lags.
     fence_soon_kind = VARIANT == 0 ? 3
+        : fence_case_raised[FenceBeatNext] < fence_case_raised[FenceBeat]
+          && fence_case_raised[FenceBeatNext] < (fence_case_min != 0 ? fence_case_min : 10) + 5 ? 2
         : fence_case_raised[FenceBeat] <= fence_case_raised[FenceBuffer] ? 1 : 2;
     f1_held = dut.u_icache.ic_tlb_valid[0];
     f1_held_start = dut.u_icache.ic_tlb_vaddr[63:0];
@@ -524,23 +527,28 @@ module tb_top #(
       ok[FenceMoveNext] = VARIANT != 0 && move_before;
       ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
       ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
-      // The case raised least so far goes first, and after 30 cycles any case will do. While
-      // that case is an L1I refill's and one is in flight, the wait is 150 cycles, because
-      // the prefetch buffer serves most lines in variant B.
+      // The ready case raised least so far goes. While some case is short of its minimum, one
+      // that is not waits 30 cycles, or 150 while an L1I refill's case is short and one is in
+      // flight, because the prefetch buffer serves most lines in variant B.
       pick = -1;
       for (int i = 0; i < FenceAimed; i++)
         if (ok[i] && (pick < 0 || fence_case_raised[i] < fence_case_raised[pick])) pick = i;
+      need = (fence_case_min != 0 ? fence_case_min : 10) + 5;  // aim past the minimum
       rarest = 0;
       for (int i = 1; i < FenceAimed; i++)
         if (fence_case_raised[i] < fence_case_raised[rarest]) rarest = i;
-      least = fence_case_raised[rarest];
-      patience = (rarest == FenceBeat || rarest == FenceBeatNext) && l2_l1i_bursts > 0 ? 150 : 30;
-      if (pick >= 0 && fence_case_raised[pick] > least && fence_window_wait < patience) pick = -1;
+      patience = (fence_case_raised[FenceBeat] < need || fence_case_raised[FenceBeatNext] < need)
+          && l2_l1i_bursts > 0 ? 150 : 30;
+      if (pick >= 0 && fence_case_raised[pick] >= need && fence_case_raised[rarest] < need
+          && fence_window_wait < patience)
+        pick = -1;
       // a move start waits a cycle while moves in the cycle after lag behind
       if (pick == FenceMove && fence_case_raised[FenceMoveNext] < fence_case_raised[FenceMove])
         pick = -1;
-      // a quarter of the fences wait for a lookup that allocates, so that its MSHRs are dropped
-      if (pick >= 0 && dut.u_icache.u_refill.lk_alloc == 0 && fence_window_wait < patience
+      // A quarter of the fences wait for a lookup that allocates, so that its MSHRs are dropped,
+      // unless the rarest case is at hand.
+      if (pick >= 0 && fence_case_raised[pick] >= need && dut.u_icache.u_refill.lk_alloc == 0
+          && fence_window_wait < 30
           && 4 * fence_raised_allocs < fence_window_fences)
         pick = -1;
       if (pick >= 0) begin
