@@ -411,7 +411,7 @@ module tb_top #(
 
 `ifndef TB_SELFTEST
   always @(negedge clk) begin
-    if (!rst && backend.align_waiting && !s_fence_valid) begin
+    if (!rst && backend.align_waiting && !s_fence_valid && !backend.fence_window) begin
       if (backend.align_move ? dut.u_icache.u_refill.mv_start != 0
                              : (dut.u_icache.lk_fire && dut.u_icache.lk_alloc != 0))
         backend.raise_aligned_fence();
@@ -426,6 +426,183 @@ module tb_top #(
       most = most_lines_in_one_set();
       if (most >= 4) fence_stale_sets++;
       if (most > fence_set_worst) fence_set_worst = most;
+    end
+  end
+`endif
+
+  // FENCE.I WINDOW
+  // A held fence.i is raised on the ready case raised least so far (see below). Every
+  // case has a demand miss in F2 in the fence's cycle (a lookup that allocates or merges, or a
+  // parked block), because the fence empties F2 for the cycle after it. For a move the lookup
+  // that starts it is the miss. A move in the cycle after the fence is one that started in the
+  // cycle before the fence, so that its valid write lands in the cycle after, and its lookup
+  // was in that cycle. A burst fills the
+  // prefetch buffer when its MSHR was of the prefetch class at its AR.
+  localparam int FenceCases = 6;
+  localparam int FenceBeat = 0;  // last beat of an L1I refill in the fence's cycle
+  localparam int FenceBeatNext = 1;  // and in the cycle after
+  localparam int FenceMove = 2;  // move start in the fence's cycle
+  localparam int FenceMoveNext = 3;  // move valid write in the cycle after
+  localparam int FenceBuffer = 4;  // last beat of a prefetch buffer refill in the fence's cycle
+  localparam int FenceBufferNext = 5;  // and in the cycle after
+  localparam int FenceAimed = VARIANT != 0 ? FenceCases : 2;
+  longint unsigned fence_case_count[FenceCases];
+  longint unsigned fence_case_raised[FenceCases];  // fences raised on the case, before the fence
+  int unsigned fence_case_min = 0;
+  int fence_window_wait = 0;
+  bit move_before = 0;  // a move started in the cycle before
+  bit f1_held = 0;  // F1's lookup of the cycle before
+  logic [63:0] f1_held_start;
+  bit fence_next_open = 0;  // the fence.i of the cycle before had a demand miss in F2
+  longint unsigned fence_window_fences = 0;
+  longint unsigned fence_window_misses = 0;
+  longint unsigned fence_drop_cycle = 0;
+  bit fence_drop_valid[2];
+  longint unsigned fence_drop_line[2];
+  int fence_drop_id[2];
+  longint unsigned fence_drop_ars = 0;
+  longint unsigned fence_drop_lines = 0;
+  longint unsigned fence_raised_allocs = 0;  // raised on a lookup that allocated
+  longint unsigned fence_window_cycles = 0;  // cycles a fence.i waited for its case
+  longint unsigned fence_window_allocs = 0;  // of them with an F2 allocation
+  longint unsigned fence_window_merges = 0;  // of them with an F2 merge
+  longint unsigned fence_window_parked = 0;  // of them with a parked block
+  longint unsigned fence_window_beats = 0;  // of them with an L1I refill's last beat
+
+  function automatic string fence_case_name(int index);
+    case (index)
+      FenceBeat: return "L1I refill last beat in the fence's cycle";
+      FenceBeatNext: return "L1I refill last beat in the cycle after";
+      FenceMove: return "move start in the fence's cycle";
+      FenceMoveNext: return "move valid write in the cycle after (start in the cycle before)";
+      FenceBuffer: return "buffer refill last beat in the fence's cycle";
+      default: return "buffer refill last beat in the cycle after";
+    endcase
+  endfunction
+
+`ifndef TB_SELFTEST
+  wire fence_f2_miss = dut.u_icache.ic_miss_parked || (dut.u_icache.u_refill.lk_fire
+      && (dut.u_icache.u_refill.lk_alloc | dut.u_icache.u_refill.lk_match) != 0);
+  wire fence_last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire fence_buffer_beat = VARIANT != 0 && fence_last_beat && axi_id_buffer[m_axi_rid];
+  wire fence_move_start = VARIANT != 0 && dut.u_icache.u_refill.mv_start != 0;
+
+  always @(posedge clk)
+    if (m_axi_arvalid && m_axi_arready) axi_id_buffer[m_axi_arid] = mshr_prefetch_live[m_axi_arid];
+
+  always @(negedge clk) begin
+    bit ok[FenceCases];
+    bit channel_free;
+    int pick;
+    longint unsigned need;
+    int rarest;
+    int patience;
+    fence_window_open = !rst && backend.fence_window && backend.align_waiting && !s_fence_valid;
+    // F1 looks up a block that it did not hold in the cycle before, with a line not filled, or
+    // F2 holds a parked block
+    f2_miss_soon = dut.u_icache.ic_tlb_valid[0]
+        && !(f1_held && f1_held_start == dut.u_icache.ic_tlb_vaddr[63:0])
+        && (!line_resident.exists(dut.u_icache.ic_tlb_vaddr[63:6])
+            || !line_resident.exists((dut.u_icache.ic_tlb_vaddr[63:0] + 31) >> 6));
+    f2_miss_soon |= dut.u_icache.ic_miss_parked;
+    // The kind of the two cases in the fence's cycle that was raised less, except that L1I
+    // beats are kept for the cycle after while that case lags.
+    fence_soon_kind = VARIANT == 0 ? 3
+        : fence_case_raised[FenceBeatNext] < fence_case_raised[FenceBeat]
+          && fence_case_raised[FenceBeatNext] < (fence_case_min != 0 ? fence_case_min : 10) + 5 ? 2
+        : fence_case_raised[FenceBeat] <= fence_case_raised[FenceBuffer] ? 1 : 2;
+    f1_held = dut.u_icache.ic_tlb_valid[0];
+    f1_held_start = dut.u_icache.ic_tlb_vaddr[63:0];
+    if (!fence_window_open) fence_window_wait = 0;
+    if (fence_window_open) begin
+      fence_window_cycles++;
+      if (dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_alloc != 0) fence_window_allocs++;
+      if (dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_match != 0) fence_window_merges++;
+      if (dut.u_icache.ic_miss_parked) fence_window_parked++;
+      if (fence_last_beat && !fence_buffer_beat) fence_window_beats++;
+      channel_free = !(m_axi_rvalid && !m_axi_rready);
+      ok[FenceBeat] = fence_f2_miss && fence_last_beat && !fence_buffer_beat;
+      ok[FenceBeatNext] = fence_f2_miss && channel_free && l2_last_ready[VARIANT != 0 ? 1 : 3];
+      ok[FenceMove] = fence_move_start;
+      ok[FenceMoveNext] = VARIANT != 0 && move_before;
+      ok[FenceBuffer] = fence_f2_miss && fence_buffer_beat;
+      ok[FenceBufferNext] = VARIANT != 0 && fence_f2_miss && channel_free && l2_last_ready[2];
+      // The ready case raised least so far goes. While some case is short of its minimum, one
+      // that is not waits 30 cycles, or 150 while an L1I refill's case is short and one is in
+      // flight, because the prefetch buffer serves most lines in variant B.
+      pick = -1;
+      for (int i = 0; i < FenceAimed; i++)
+        if (ok[i] && (pick < 0 || fence_case_raised[i] < fence_case_raised[pick])) pick = i;
+      need = (fence_case_min != 0 ? fence_case_min : 10) + 5;  // aim past the minimum
+      rarest = 0;
+      for (int i = 1; i < FenceAimed; i++)
+        if (fence_case_raised[i] < fence_case_raised[rarest]) rarest = i;
+      patience = (fence_case_raised[FenceBeat] < need || fence_case_raised[FenceBeatNext] < need)
+          && l2_l1i_bursts > 0 ? 150 : 30;
+      if (pick >= 0 && fence_case_raised[pick] >= need && fence_case_raised[rarest] < need
+          && fence_window_wait < patience)
+        pick = -1;
+      // a move start waits a cycle while moves in the cycle after lag behind
+      if (pick == FenceMove && fence_case_raised[FenceMoveNext] < fence_case_raised[FenceMove])
+        pick = -1;
+      // A quarter of the fences wait for a lookup that allocates, so that its MSHRs are dropped,
+      // unless the rarest case is at hand.
+      if (pick >= 0 && fence_case_raised[pick] >= need && dut.u_icache.u_refill.lk_alloc == 0
+          && fence_window_wait < 30
+          && 4 * fence_raised_allocs < fence_window_fences)
+        pick = -1;
+      if (pick >= 0) begin
+        if (pick == FenceBeatNext) fence_push_kind = VARIANT != 0 ? 1 : 3;
+        if (pick == FenceBufferNext) fence_push_kind = 2;
+        fence_case_raised[pick]++;
+        if (dut.u_icache.u_refill.lk_alloc != 0) fence_raised_allocs++;
+        backend.raise_aligned_fence();
+        fence_window_open = 0;
+        fence_window_wait = 0;
+      end else begin
+        fence_window_wait++;
+      end
+    end
+  end
+
+  // Cases are counted from what the ports and the lookup showed, and an AR of an MSHR that
+  // the fence's lookup allocated fails the test in the two cycles after the fence.
+  always @(posedge clk) begin
+    if (rst || !backend.fence_window) begin
+      fence_next_open <= 0;
+      move_before <= 0;
+    end else begin
+      if (fence_next_open && fence_last_beat)
+        fence_case_count[fence_buffer_beat ? FenceBufferNext : FenceBeatNext]++;
+      fence_next_open <= 0;
+      if (s_fence_valid && s_fence_ready && s_fence_kind == 0) begin
+        fence_window_fences++;
+        if (fence_f2_miss) begin
+          fence_window_misses++;
+          if (fence_last_beat) fence_case_count[fence_buffer_beat ? FenceBuffer : FenceBeat]++;
+          fence_next_open <= 1;
+        end
+        if (VARIANT != 0 && move_before) fence_case_count[FenceMoveNext]++;
+        if (fence_move_start) fence_case_count[FenceMove]++;
+        fence_drop_cycle = cycle;
+        for (int k = 0; k < 2; k++) begin
+          fence_drop_valid[k] = dut.u_icache.u_refill.lk_fire && dut.u_icache.u_refill.lk_alloc[k];
+          fence_drop_line[k] = k == 0 ? longint'(dut.u_icache.u_refill.line_lo)
+                                      : longint'(dut.u_icache.u_refill.line_hi);
+          fence_drop_id[k] = int'(dut.u_icache.u_refill.lk_idx[4*k+:4]);
+          if (fence_drop_valid[k]) fence_drop_lines++;
+        end
+      end else if (cycle <= fence_drop_cycle + 2 && m_axi_arvalid) begin
+        for (int k = 0; k < 2; k++)
+          if (fence_drop_valid[k] && int'(m_axi_arid) == fence_drop_id[k]
+              && (longint'(m_axi_araddr) >> 6) == fence_drop_line[k]) begin
+            fence_drop_ars++;
+            fence_drop_valid[k] = 0;
+            tb_error($sformatf("fence.i window: AR ID %0d for line %h in cycle %0d, allocated by the lookup that the fence.i of cycle %0d dropped",
+                               m_axi_arid, longint'(m_axi_araddr) & ~64'h3f, cycle, fence_drop_cycle));
+          end
+      end
+      move_before <= fence_move_start;
     end
   end
 `endif
@@ -466,6 +643,7 @@ module tb_top #(
     void'($value$plusargs("stale_move_min=%d", stale_move_min));
     void'($value$plusargs("stale_set_min=%d", stale_set_min));
     void'($value$plusargs("stale_t4_min=%d", stale_t4_min));
+    void'($value$plusargs("fence_case_min=%d", fence_case_min));
     backend.align_moves = VARIANT != 0;
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
     void'($value$plusargs("f2_case_min=%d", f2_case_min));
@@ -932,6 +1110,23 @@ module tb_top #(
     if (complete && backend.t4_stale_count < stale_t4_min)
       tb_error($sformatf("target 4: only %0d redirects to lines with a stale burst, the test needs %0d",
                          backend.t4_stale_count, stale_t4_min));
+
+    // fence.i window
+    if (backend.fence_window) begin
+      $display("  fence.i window: %0d fences, %0d with a demand miss in F2 in their cycle, %0d lines allocated by those lookups (%0d raised on an allocation), %0d ARs from them",
+               fence_window_fences, fence_window_misses, fence_drop_lines, fence_raised_allocs,
+               fence_drop_ars);
+      $display("  fence.i window: %0d cycles waited, %0d with an F2 allocation, %0d with an F2 merge, %0d with a parked block, %0d with an L1I refill's last beat",
+               fence_window_cycles, fence_window_allocs, fence_window_merges, fence_window_parked,
+               fence_window_beats);
+      for (int i = 0; i < FenceAimed; i++) begin
+        $display("    %s: %0d (%0d fences raised on it)", fence_case_name(i), fence_case_count[i],
+                 fence_case_raised[i]);
+        if (complete && fence_case_count[i] < fence_case_min)
+          tb_error($sformatf("fence.i window: %s only %0d times, the test needs %0d",
+                             fence_case_name(i), fence_case_count[i], fence_case_min));
+      end
+    end
 
     // target 2
     if (complete && backend.taken_window != 0) begin
