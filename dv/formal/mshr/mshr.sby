@@ -4,9 +4,10 @@ variant_b
 
 [options]
 mode prove
+depth 10
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 variant_f: read_slang -I. -DFORMAL mshr_formal.sv dmi_miss_victim.v dmi_miss_convert.v dmi_miss_move.v dmi_miss_origin.v dmi_miss_uncached.v dmi_miss_ar.v dmi_miss_mshr.v dmi_miss_alloc.v dmi_miss_beat.v dmi_miss.v dmi_ic_plru.v dmi_ic_beat_buf.v --top mshr_formal

@@ -318,4 +318,105 @@ module mshr_formal #(
     end
   end
 
+  // INDUCTION INVARIANTS
+  // These tie the MSHRs, the beat buffer and the AR lock to the L2 model, so
+  // that the properties above close by k-induction. Each is proved with them.
+  localparam [2:0] ST_CHECK = 3'd1;
+  localparam [2:0] ST_AR = 3'd2;
+  localparam [2:0] ST_DONE = 3'd4;
+  localparam BEAT_DROP = 260;
+  localparam BEAT_ID = 259;
+  localparam BEAT_GEN = 257;
+
+  wire [1:0] rbeat = u_miss.u_mshr.rbeat_reg;
+  wire [1:0] rboth = u_miss.u_mshr.rboth_reg;
+  wire [1:0] beat_written = u_miss.beat_reg;
+  wire [3:0] gen = u_miss.gen_reg;
+  wire [1:0] beat_count = u_miss.u_beat.u_beat_buf.count_reg;
+  wire beat_rd = u_miss.u_beat.u_beat_buf.rd_idx_reg;
+  wire beat_wr = u_miss.u_beat.u_beat_buf.wr_idx_reg;
+  wire [260:0] beat_entry0 = u_miss.u_beat.u_beat_buf.entry_reg[0];
+  wire [260:0] beat_entry1 = u_miss.u_beat.u_beat_buf.entry_reg[1];
+  wire lock = u_miss.u_mshr.u_ar.lock_reg;
+  wire lock_idx = u_miss.u_mshr.u_ar.lock_idx_reg;
+
+  // valid entries of the beat buffer
+  wire entry0_valid = (beat_count == 2'd2) || (beat_count == 2'd1 && beat_rd == 1'b0);
+  wire entry1_valid = (beat_count == 2'd2) || (beat_count == 2'd1 && beat_rd == 1'b1);
+
+  // beats of the MSHR's own burst that are still to arrive, and in the buffer
+  function automatic [1:0] own_owed(input [2:0] state, input has_one, input has_both);
+    own_owed = (state == ST_DATA) ? (2'd2 - {1'b0, has_one} - {1'b0, has_both}) : 2'd0;
+  endfunction
+
+  function automatic [1:0] own_buffered(input [2:0] state, input has_one, input has_both,
+                                        input written);
+    own_buffered = (state == ST_DATA) ?
+        ({1'b0, has_one} + {1'b0, has_both} - {1'b0, written}) : 2'd0;
+  endfunction
+
+  function automatic own_entry(input valid, input [260:0] entry, input id, input [1:0] id_gen);
+    own_entry = valid && !entry[BEAT_DROP] && entry[BEAT_ID] == id &&
+        entry[BEAT_GEN+:2] == id_gen;
+  endfunction
+
+  // re-arms of the entry's MSHR since the beat was accepted
+  function automatic [1:0] entry_age(input [260:0] entry, input [3:0] gens);
+    entry_age = gens[entry[BEAT_ID]*2+:2] - entry[BEAT_GEN+:2];
+  endfunction
+
+  wire head_valid = beat_count != 2'd0;
+  wire [260:0] head_entry = beat_rd ? beat_entry1 : beat_entry0;
+  wire [260:0] second_entry = beat_rd ? beat_entry0 : beat_entry1;
+  wire [2:0] st0 = u_miss.state_reg[2:0];
+  wire [2:0] st1 = u_miss.state_reg[5:3];
+  wire [1:0] in_buffer0 = {1'b0, own_entry(entry0_valid, beat_entry0, 1'b0, gen[1:0])} +
+      {1'b0, own_entry(entry1_valid, beat_entry1, 1'b0, gen[1:0])};
+  wire [1:0] in_buffer1 = {1'b0, own_entry(entry0_valid, beat_entry0, 1'b1, gen[3:2])} +
+      {1'b0, own_entry(entry1_valid, beat_entry1, 1'b1, gen[3:2])};
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      // beat buffer pointers
+      assert (beat_count <= 2'd2);
+      assert (beat_wr == (beat_rd ^ (beat_count == 2'd1)));
+      // owed beats are the drain count and the rest of the own burst
+      assert (owed0 == drain0 + {2'd0, own_owed(st0, rbeat[0], rboth[0])});
+      assert (owed1 == drain1 + {2'd0, own_owed(st1, rbeat[1], rboth[1])});
+      // own beats accepted and written
+      assert (!rboth[0] || rbeat[0]);
+      assert (!rboth[1] || rbeat[1]);
+      assert (!(st0 == ST_CHECK || st0 == ST_AR) || (!rbeat[0] && !beat_written[0]));
+      assert (!(st1 == ST_CHECK || st1 == ST_AR) || (!rbeat[1] && !beat_written[1]));
+      assert (st0 != ST_DATA || !beat_written[0] || rbeat[0]);
+      assert (st1 != ST_DATA || !beat_written[1] || rbeat[1]);
+      assert (st0 != ST_DONE || (rboth[0] && beat_written[0]));
+      assert (st1 != ST_DONE || (rboth[1] && beat_written[1]));
+      assert (st0 <= ST_DONE && st1 <= ST_DONE);
+      // own beats waiting in the buffer
+      assert (in_buffer0 == own_buffered(st0, rbeat[0], rboth[0], beat_written[0]));
+      assert (in_buffer1 == own_buffered(st1, rbeat[1], rboth[1], beat_written[1]));
+      // A beat behind the head has been overtaken by at most one re-arm,
+      // because a re-arm needs a fence.i, which also lets the head go. The
+      // head drops as soon as a re-arm overtakes it, so the generation
+      // count never wraps onto a waiting beat.
+      assert (!head_valid || head_entry[BEAT_DROP] || entry_age(head_entry, gen) <= 2'd2);
+      assert (beat_count != 2'd2 || second_entry[BEAT_DROP] || entry_age(second_entry, gen) <= 2'd1);
+      assert (!(beat_count == 2'd2 && !second_entry[BEAT_DROP] &&
+                entry_age(second_entry, gen) == 2'd1 && u_miss.stale_reg[second_entry[BEAT_ID]]) ||
+              head_entry[BEAT_DROP] || entry_age(head_entry, gen) != 2'd0 ||
+              u_miss.stale_reg[head_entry[BEAT_ID]]);
+      // the locked AR belongs to an MSHR that presents it
+      assert (!lock || (lock_idx ? st1 : st0) == ST_AR);
+      // reclaim candidates
+      assert (!u_miss.reclaim_reg[0] || ((st0 == ST_AR || st0 == ST_DATA) &&
+                                         !u_miss.demand_reg[0] && !rbeat[0] && drain0 <= 4'd5));
+      assert (!u_miss.reclaim_reg[1] || ((st1 == ST_AR || st1 == ST_DATA) &&
+                                         !u_miss.demand_reg[1] && !rbeat[1] && drain1 <= 4'd5));
+      // a fence.i leaves its stale mark
+      assert ((fenced & live & ~u_miss.stale_reg) == 2'b00);
+      assert (!move_fenced || !move_live);
+    end
+  end
+
 endmodule
