@@ -63,6 +63,8 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] lk_merged_reg,
     input logic [           MSHR_COUNT-1:0] dropping,
     input logic [   MSHR_COUNT*DRAIN_W-1:0] drain_reg,
+    input logic [           MSHR_COUNT-1:0] reclaim_reg,
+    input logic [           MSHR_COUNT-1:0] beat_reg,
     input logic                             drop_pop,
     input logic                             wr_fire,
     input logic                             fill_data_we,
@@ -89,6 +91,8 @@ module dmi_miss_checker #(
 );
 
   localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_CHECK = 3'd1;
+  localparam [2:0] ST_AR = 3'd2;
   localparam [2:0] ST_DATA = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
 
@@ -314,7 +318,27 @@ module dmi_miss_checker #(
     assert property (@(posedge clk) disable iff (rst)
                      owed_beats(g) > drain_of(g) |-> state_reg[g*3+:3] == ST_DATA)
     else $error("MSHR %0d left its burst before the last beat", g);
+
+    // INVARIANTS OF THE MSHR PROOF
+    assert property (@(posedge clk) disable iff (rst) owed_beats(g) <= drain_of(g) + 2)
+    else $error("ID %0d owes more than the drain count and one burst", g);
+
+    assert property (@(posedge clk) disable iff (rst)
+                     reclaim_reg[g] |-> state_reg[g*3+:3] inside {ST_AR, ST_DATA} &&
+                     !demand_reg[g] && drain_of(g) <= 5)
+    else $error("MSHR %0d is a reclaim candidate it cannot be", g);
+
+    assert property (@(posedge clk) disable iff (rst)
+                     state_reg[g*3+:3] inside {ST_CHECK, ST_AR} |-> !beat_reg[g])
+    else $error("MSHR %0d wrote a beat before its AR", g);
+
+    assert property (@(posedge clk) disable iff (rst) state_reg[g*3+:3] == ST_DONE |-> beat_reg[g])
+    else $error("MSHR %0d finished without its first write", g);
   end
+
+  assert property (@(posedge clk) disable iff (rst)
+                   lock_reg |-> state_reg[m_axi_arid[IDX_W-1:0]*3+:3] == ST_AR)
+  else $error("locked AR of an MSHR that is not presenting one");
 
   // DRAIN: a discarded beat writes nothing and reports nothing
   assert property (@(posedge clk) disable iff (rst)
