@@ -14,6 +14,7 @@ const
   STALE_REARM: true;                       -- false allocates a second MSHR beside a stale one
   PROBE_REARM: true;                       -- false lets the probe drop a line a stale MSHR holds
   SAME_CYCLE_STALE: true;                  -- false spares records started in the fence's cycle
+  STALE_WINDOW: true;                      -- false writes in the cycle after a fence.i by the stale bit alone
 
 type
   LineT: scalarset(2);                     -- two lines of one set
@@ -109,6 +110,11 @@ var
   q0: StageT;
   q1: StageT;
   quiesce: boolean;
+  -- fence.i register, high in the cycle after the fence, with what that cycle undoes
+  fence_reg: boolean;
+  fence_new: array[RecT] of boolean;       -- started in the fence's cycle
+  fence_drop: array[MshrT] of boolean;     -- allocated by the fence cycle's lookup, freed
+  fence_merge: array[MshrT] of boolean;    -- made demand by the fence cycle's lookup, undone
 
 -- HELPERS
 function live(r: RecT): boolean;
@@ -286,6 +292,24 @@ begin
   undefine rec[r].hold;
 end;
 
+procedure clear_fence();
+begin
+  fence_reg := false;
+  for r: RecT do undefine fence_new[r]; endfor;
+  for m: MshrT do
+    undefine fence_drop[m];
+    undefine fence_merge[m];
+  endfor;
+end;
+
+-- a record counts as stale for its writes in the cycle after a fence.i
+function writes_stale(r: RecT): boolean;
+begin
+  if rec[r].stale then return true; endif;
+  if !STALE_WINDOW | !fence_reg then return false; endif;
+  return SAME_CYCLE_STALE | !fence_new[r];
+end;
+
 procedure clear_park();
 begin
   park.state := P_NONE;
@@ -454,6 +478,7 @@ begin
   clear_stage(q0);
   clear_stage(q1);
   quiesce := false;
+  clear_fence();
 end;
 
 -- CLOCK CYCLE
@@ -488,6 +513,9 @@ do
     write_go: boolean;
     write_move: boolean;
     demand_alloc: boolean;
+    lookup_merge: MatchT;                  -- made demand without a new AR
+    move_late: boolean;
+    beat_late: boolean;
     move_started: boolean;
     f0_next: StageT;
     f1_next: StageT;
@@ -502,6 +530,22 @@ do
     h: HalfT;
     hit: boolean;
   begin
+    -- REGISTERED FENCE.I, DROP OF THE FENCE CYCLE'S LOOKUP
+    -- The lookup of the fence's cycle is dropped as a redirect drops one: its new MSHRs present no
+    -- AR and free with their ways, and its merges return to the prefetch class. Nothing looks them
+    -- up in this cycle, because F2 and Q1 are empty, so they are freed before the AR choice.
+    if fence_reg then
+      for n: MshrT do
+        if fence_merge[n] & live(n) then
+          rec[n].demand := false;
+        endif;
+        if fence_drop[n] & live(n) then
+          clear_record(n);
+        endif;
+      endfor;
+      abandon();
+    endif;
+
     -- AR, ONE A CYCLE, DEMAND FIRST
     ar_sent := false;
     for n: MshrT do
@@ -599,6 +643,9 @@ do
 
     -- F2 COMPARE AND MSHR CHECK
     demand_alloc := false;
+    lookup_merge := MSHRS + 1;
+    move_late := false;
+    beat_late := false;
     probe_done := false;
     move_started := false;
     replay := false;
@@ -623,6 +670,7 @@ do
           else
             if !rec[r].demand then
               rec[r].demand := true;       -- late prefetch
+              lookup_merge := r;
             endif;
             park.state := P_PARKED;
             park.line := f2.line;
@@ -648,6 +696,7 @@ do
               rec[r].stale := false;
               demand_alloc := true;
               alloc_mshr := r;
+              lookup_merge := r;
               park.state := P_PARKED;
               park.line := f2.line;
               park.owner := r;
@@ -753,7 +802,8 @@ do
     -- REFILL WRITE
     if write_go & write_move then
       h := rec[MOVE].written;
-      if !rec[MOVE].stale then
+      move_late := fence_reg & h = 1;
+      if !writes_stale(MOVE) then
         alias e: cache[rec[MOVE].way] do
           alias b: buffer[rec[MOVE].slot] do
             if h = 0 then
@@ -787,7 +837,8 @@ do
       if beat.failed then
         rec[m].failed := true;
       endif;
-      if !rec[m].stale then
+      beat_late := fence_reg & h = 1;
+      if !writes_stale(m) then
         if rec[m].to_buffer then
           alias e: buffer[rec[m].slot] do
             if h = 0 then
@@ -925,9 +976,32 @@ do
       undefine f0.good;
     endif;
 
+    cover "a last beat is written in the cycle after a fence.i" beat_late;
+    cover "a move writes its second half in the cycle after a fence.i (variant B)"
+      !VARIANT_B | move_late;
+
+    -- REGISTERED FENCE.I, STALE MARK AT THE END OF THE CYCLE AFTER THE FENCE
+    -- Every live record becomes stale, those started in the fence's cycle too. A stale move
+    -- frees, and no stale record holds a way or buffer line.
+    if fence_reg then
+      for n: RecT do
+        if checked(n) & (SAME_CYCLE_STALE | !fence_new[n]) then
+          if n = MOVE then
+            clear_record(n);
+          else
+            rec[n].stale := true;
+            undefine rec[n].way;
+            undefine rec[n].slot;
+          endif;
+        endif;
+      endfor;
+      clear_fence();
+    endif;
+
     -- FENCE.I, AFTER ANY WRITE OF THE SAME CYCLE
+    -- The valid clear wins over a valid set of the cycle. F2's lookup and Q1's allocation of this
+    -- cycle ran without the fence, and the fence register handles them in the next cycle.
     if front = IN_FENCE then
-      abandon();
       clear_stage(f0);
       clear_stage(f1);
       clear_stage(f2);
@@ -943,26 +1017,19 @@ do
         buffer[t].good[0] := false;
         buffer[t].good[1] := false;
       endfor;
-      -- Records started in this cycle are stale too. A stale move frees at once, and no stale
-      -- record holds a way or buffer line.
       if move_started | demand_alloc | probe_done then
         cover "a record starts in the fence's cycle" true;
       endif;
       cover "a move starts in the fence's cycle (variant B)" !VARIANT_B | move_started;
       cover "a refill starts in the fence's cycle" demand_alloc;
+      fence_reg := true;
       for n: RecT do
-        if checked(n)
-           & (SAME_CYCLE_STALE
-              | !(n = MOVE & move_started | demand_alloc & n = alloc_mshr
-                  | probe_done & n = probe_mshr)) then
-          if n = MOVE then
-            clear_record(n);
-          else
-            rec[n].stale := true;
-            undefine rec[n].way;
-            undefine rec[n].slot;
-          endif;
-        endif;
+        fence_new[n] := n = MOVE & move_started | demand_alloc & n = alloc_mshr
+                        | probe_done & n = probe_mshr;
+      endfor;
+      for n: MshrT do
+        fence_drop[n] := demand_alloc & n = alloc_mshr & lookup_merge != n;
+        fence_merge[n] := lookup_merge = n;
       endfor;
       if beat.full then beat.current := false; endif;
       for n: MshrT do

@@ -21,6 +21,7 @@ case $name in
       "no_drain|DRAIN_OWED=false|beat for an MSHR that does not expect it;valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
       "stale_holds_way|STALE_HOLDS_WAY=true|a demand waits for a way that a stale record holds"
+      "no_stale_window|STALE_WINDOW=false|valid line is whole and current;valid buffer line is whole and current"
     )
     ;;
   miss_pipe)
@@ -31,6 +32,7 @@ case $name in
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
       "same_cycle_spared|SAME_CYCLE_STALE=false|valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
+      "no_stale_window|STALE_WINDOW=false|valid line is whole and current"
     )
     ;;
   *)
