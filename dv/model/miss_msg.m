@@ -19,6 +19,7 @@ const
   SERIAL_BURSTS: false;                    -- the L2 answers the lowest busy ID first
   PROBES: true;                            -- prefetch probes
   REDIRECT_BUSY: true;                     -- false takes a new block only while fetch is idle
+  STALE_WINDOW: true;                      -- false writes after a fence.i by the stale bit alone
 
 type
   LineT: scalarset(LINES);                 -- lines of one set
@@ -98,8 +99,28 @@ var
   fetch: FetchT;
   quiesce: boolean;                        -- no more blocks, probes, redirects or fences
   fenced: boolean;                         -- a fence.i was taken (FENCE_ONCE only)
+  -- fence.i register, set from the fence's valid clear to its stale mark one cycle later
+  fence_reg: boolean;
+  fence_drop: array[MshrT] of boolean;     -- allocated by the fence cycle's lookup, freed
+  fence_merge: array[MshrT] of boolean;    -- made demand by the fence cycle's lookup, undone
 
 -- HELPERS
+procedure clear_fence();
+begin
+  fence_reg := false;
+  for m: MshrT do
+    undefine fence_drop[m];
+    undefine fence_merge[m];
+  endfor;
+end;
+
+-- an MSHR that the fence cycle's lookup allocated presents no AR
+function dropped(m: MshrT): boolean;
+begin
+  if !fence_reg then return false; endif;
+  return fence_drop[m];
+end;
+
 function live(r: RecT): boolean;
 begin
   return rec[r].state != R_FREE;
@@ -467,6 +488,7 @@ begin
   undefine fetch.owner;
   quiesce := false;
   fenced := false;
+  clear_fence();
 end;
 
 -- With FOUR_STALE_START the check starts just after a fence.i that found three engine
@@ -507,7 +529,8 @@ end;
 -- NEW BLOCK OR REDIRECT
 ruleset x: LineT do
   rule "new block or redirect"
-    !quiesce & (REDIRECT_BUSY | fetch.state = F_IDLE) & (!FOUR_STALE_START | match_stale(x) < MSHRS)
+    !quiesce & !fence_reg & (REDIRECT_BUSY | fetch.state = F_IDLE)
+    & (!FOUR_STALE_START | match_stale(x) < MSHRS)
   ==>
   begin
     abandon();
@@ -519,9 +542,9 @@ ruleset x: LineT do
 end;
 
 -- DEMAND LOOKUP
-rule "demand lookup"
-  fetch.state = F_LOOKUP
-==>
+-- The lookup of a fence's cycle runs without the fence, and what it allocates or merges is undone
+-- by the fence register.
+procedure lookup(in_fence: boolean);
 var
   x: LineT;
   r: MatchT;
@@ -571,6 +594,7 @@ begin
     else
       if !rec[r].demand then
         rec[r].demand := true;             -- late prefetch
+        if in_fence then fence_merge[r] := true; endif;
       endif;
       fetch.state := F_PARKED;
     endif;
@@ -595,6 +619,7 @@ begin
     cover "a demand takes a way with as many MSHRs stale as ways" stale_count() >= WAYS;
     cover "a demand re-arms a stale MSHR with beats owed" l2[r].busy;
     rearm(r, true, false);
+    if in_fence then fence_drop[r] := true; endif;
     fetch.state := F_PARKED;
     fetch.owner := r;
     return;
@@ -628,8 +653,16 @@ begin
   else
     allocate(m, x, true, false);
   endif;
+  if in_fence then fence_drop[m] := true; endif;
   fetch.state := F_PARKED;
   fetch.owner := m;
+end;
+
+rule "demand lookup"
+  fetch.state = F_LOOKUP & !fence_reg
+==>
+begin
+  lookup(false);
 end;
 
 -- PREFETCH PROBE
@@ -687,7 +720,7 @@ end;
 -- AR
 ruleset m: MshrT do
   rule "send AR"
-    rec[m].state = R_WAIT_AR
+    rec[m].state = R_WAIT_AR & !dropped(m)
     & (rec[m].demand | !exists n: MshrT do rec[n].state = R_WAIT_AR & rec[n].demand endexists)
   ==>
   begin
@@ -776,11 +809,13 @@ begin
   m := beat.id;
   h := beat.index;
   assert rec[m].state = R_WAIT_R & rec[m].written = h "beat for an MSHR that does not expect it";
+  cover "a last beat is written before the stale mark of a fence.i (when fences come)"
+    FENCE_ONCE | fence_reg & h = 1;
   if beat.failed then
     rec[m].failed := true;
   endif;
 
-  if !rec[m].stale then
+  if !rec[m].stale & !(STALE_WINDOW & fence_reg) then
     if rec[m].to_buffer then
       alias e: buffer[rec[m].slot] do
         if h = 0 then
@@ -828,7 +863,7 @@ rule "move write"
 var h: HalfT;
 begin
   h := rec[MOVE].written;
-  if !rec[MOVE].stale then
+  if !rec[MOVE].stale & !(STALE_WINDOW & fence_reg) then
     alias e: cache[rec[MOVE].way] do
       alias b: buffer[rec[MOVE].slot] do
         if h = 0 then
@@ -870,24 +905,60 @@ ruleset r: RecT do
 end;
 
 -- FENCE.I
-rule "fence.i"
-  !quiesce & !fenced
+-- The fence clears the valid bits at once and marks the records stale one cycle later, from its
+-- register. Between the two only beats, moves, probes and releases of the fence's cycle and the
+-- next can happen, and a write by any record then counts as stale. A block in F2 in the fence's
+-- cycle may look up first, against the state before the clear.
+ruleset with_lookup: boolean do
+  rule "fence.i"
+    !quiesce & !fenced & !fence_reg & (with_lookup -> fetch.state = F_LOOKUP)
+  ==>
+  begin
+    fenced := FENCE_ONCE;
+    fence_reg := true;
+    for m: MshrT do
+      fence_drop[m] := false;
+      fence_merge[m] := false;
+    endfor;
+    if with_lookup then
+      lookup(true);
+    endif;
+    for w: WayT do
+      cache[w].valid := false;
+      cache[w].good[0] := false;
+      cache[w].good[1] := false;
+    endfor;
+    for s: SlotT do
+      buffer[s].valid := false;
+      buffer[s].good[0] := false;
+      buffer[s].good[1] := false;
+    endfor;
+    if beat.full then beat.current := false; endif;
+    for m: MshrT do
+      if l2[m].busy then l2[m].current := false; endif;
+    endfor;
+    canonical();
+  end;
+end;
+
+-- The fence register drops the fence cycle's lookup as a redirect drops one, frees the move and
+-- makes every live MSHR stale, those started in the fence's cycle too. No stale record holds a
+-- way or buffer line.
+rule "fence.i register"
+  fence_reg
 ==>
 begin
-  fenced := FENCE_ONCE;
+  for m: MshrT do
+    if fence_merge[m] & live(m) then
+      rec[m].demand := false;
+    endif;
+    if fence_drop[m] & live(m) then
+      assert rec[m].state = R_WAIT_AR "dropped MSHR presented its AR";
+      clear_record(m);
+    endif;
+  endfor;
   abandon();
   fetch_idle();
-  for w: WayT do
-    cache[w].valid := false;
-    cache[w].good[0] := false;
-    cache[w].good[1] := false;
-  endfor;
-  for s: SlotT do
-    buffer[s].valid := false;
-    buffer[s].good[0] := false;
-    buffer[s].good[1] := false;
-  endfor;
-  -- a stale move frees at once, and no stale record holds a way or buffer line
   for r: RecT do
     if checked(r) then
       if r = MOVE then
@@ -901,10 +972,7 @@ begin
       endif;
     endif;
   endfor;
-  if beat.full then beat.current := false; endif;
-  for m: MshrT do
-    if l2[m].busy then l2[m].current := false; endif;
-  endfor;
+  clear_fence();
   canonical();
 end;
 
@@ -994,3 +1062,6 @@ cover "as many MSHRs stale as ways"
 
 cover "an ID owes every burst it can"
   exists m: MshrT do l2_old[m].count = OWED_BURSTS endexists;
+
+cover "the lookup of a fence's cycle allocates an MSHR that the register frees (when fences come)"
+  FENCE_ONCE | exists m: MshrT do dropped(m) endexists;
