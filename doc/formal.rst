@@ -37,13 +37,13 @@ Proofs
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw since it was allocated or re-armed
-     - abc pdr
-     - unbounded
+     - smtbmc, yices
+     - k-induction at depth 10
    * - ``formal-mshr_b``
      - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record
      - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
-     - abc pdr
-     - unbounded
+     - smtbmc, yices
+     - k-induction at depth 10
    * - ``formal-fencei``
      - ``dmi_icache`` with its miss unit, 8-entry FTQ, 2 MSHRs, prefetch cap 1, four pages in two sets, reduced arrays
      - no packet byte of a line, from the cycle of a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``
@@ -67,8 +67,8 @@ Proofs
    * - ``formal-deliver_ibuf``
      - ``dmi_ibuf``, 48 entries
      - lanes leave in order with nothing lost or duplicated, valid lanes form a prefix, the pointers agree with the count, and ``empty`` is exact
-     - smtbmc, yices
-     - k-induction at depth 4, cover of a full buffer to depth 16
+     - abc bmc3 (covers smtbmc, yices)
+     - bounded at depth 9, cover of a full buffer to depth 16
    * - ``formal-latency_ftq``
      - ``dmi_ftq``, 8 entries
      - step 1 of the redirect chain below
@@ -87,6 +87,113 @@ Proofs
 
 A k-induction pass is a complete proof. The depth is the length of the
 base case and of the induction step.
+
+Run times
+~~~~~~~~~
+
+Each proof was run alone with ``time make formal-<name>``, one after the
+other, on a machine shared with a full-block synthesis and other jobs (load
+average 11 to 16 on 8 cores). A target's time includes its covers where it
+has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - engine
+     - wall time
+     - process time
+   * - ``formal-fencei``
+     - smtbmc, yices
+     - 290 s
+     - 178 s
+   * - ``formal-fencei_b``
+     - smtbmc, yices
+     - 104 s
+     - 97 s
+   * - ``formal-latency_ftq``
+     - abc pdr (covers smtbmc, yices)
+     - 101 s
+     - 98 s
+   * - ``formal-latency_deliver``
+     - smtbmc, bitwuzla (covers yices)
+     - 41 s
+     - 36 s
+   * - ``formal-mshr``
+     - smtbmc, yices
+     - 39 s
+     - 38 s
+   * - ``formal-mshr_b``
+     - smtbmc, yices
+     - 32 s
+     - 35 s
+   * - ``formal-deliver_ibuf``
+     - abc bmc3 (covers smtbmc, yices)
+     - 27 s
+     - 26 s
+   * - ``formal-latency_icache``
+     - smtbmc, yices
+     - 22 s
+     - 18 s
+   * - ``formal-ftq``
+     - smtbmc, yices
+     - 17 s
+     - 19 s
+   * - ``formal-prefetch``
+     - smtbmc, bitwuzla (covers yices)
+     - 7 s
+     - 7 s
+   * - ``formal-bpu_queue``
+     - smtbmc, yices
+     - 3 s
+     - 3 s
+   * - ``formal-itlb_walk``
+     - abc pdr
+     - 2 s
+     - 1 s
+
+One MSHR per line and one response per request
+----------------------------------------------
+
+``formal-mshr`` and ``formal-mshr_b`` prove the miss unit (``dmi_miss``) alone
+in variant F and variant B, from the harness ``dv/formal/mshr/mshr_formal.sv``.
+Every input is free: lookups with one or two lines, drops of the previous
+lookup, protection results, prefetch requests, abandons, ``fence.i``, write
+blocks, ``ARREADY`` and R beats of any outstanding ID in any interleaving.
+The L2 model counts the bursts outstanding on each ID, those of reclaimed and
+re-armed requests included, and answers them in order with ``RLAST`` on the
+second beat. Lines take four values in two sets, which is enough for every
+collision at two MSHRs. Beat data plays no part in the properties and is held
+at zero, and in variant B the buffer victim is a line that no record holds.
+
+The properties alone are not inductive, so the harness proves them together
+with invariants that tie the state of each MSHR to the L2 model and the beat
+buffer:
+
+* the beats still owed on an ID equal its drain count plus the beats of the
+  MSHR's own burst that have not arrived (two, one or none in the data state,
+  none in any other state);
+* the own beats waiting in the beat buffer (not marked to drop, of the MSHR's
+  current generation) are the beats accepted less the beats written, and an
+  MSHR out of its data state has none;
+* a beat behind the head has been overtaken by at most one re-arm of its
+  MSHR, and by one only while the head can still leave, so the two-bit
+  generation count never wraps onto a waiting beat (a re-arm needs a
+  ``fence.i``, which makes the head's own MSHR stale as well);
+* the beat buffer pointers agree with its count, a locked AR belongs to an
+  MSHR in the AR state, and a reclaim candidate is a prefetch in the AR or
+  data state with no own beat and at most 5 beats to drain;
+* an MSHR that a ``fence.i`` saw is stale, and a move that one saw is gone.
+
+With them the induction closes at depth 10, the first depth at which each of
+three faults planted by hand ends in a base-case trace instead of a failed
+step: allocation ignoring the line match (step 4), beats of stale MSHRs
+written to the L1I (step 6), and a re-arm that does not advance the
+generation (step 5). At depth 4 the proof passes as well, but the same faults
+fail only the induction step.
+
+The same properties are concurrent assertions in ``dmi_miss_checker``, bound
+into the miss unit in every simulation that contains it.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------
@@ -128,13 +235,10 @@ We take the proof at 2 entries and 2 regions to stand for the shipped 16 and
 8 on that argument. The checks themselves are compared with a model at full
 size in ``test-itlb_pmp_pma``.
 
-``make formal-prefetch`` took 15 s of process time (12 s for the proof and
-3 s for the covers) and 157 s of wall time on a machine loaded with other
-jobs. Bitwuzla decides the induction step in seconds. With yices the step was
-still undecided when we stopped it, after 4 minutes at depth 1 and 14 minutes
-at depth 4, and so was boolector after 40 s at depth 1, on a machine with
-other jobs running. The step has to show that the same check, applied to
-equal inputs in two cycles, gives the same result.
+``make formal-prefetch`` takes 7 s (see the run times above). Bitwuzla
+decides the induction step in seconds, where yices and boolector leave it
+undecided for many minutes. The step has to show that the same check,
+applied to equal inputs in two cycles, gives the same result.
 
 ``dmi_prefetch_checker`` holds the three properties and the four invariants as
 concurrent assertions (``a_request_translated``, ``a_request_allowed``,
@@ -346,17 +450,17 @@ Results
    * - ``formal-latency_ftq``
      - pass, unbounded (abc pdr)
      - 4 of 4 reached (redirect, pointer wrap, with a fence, with P2, P3 and a predecode correction in the same cycle)
-     - 48 s
+     - 101 s
    * - ``formal-latency_icache``
      - pass, k-induction at depth 6
      - 6 of 6 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1, a redirect read dropped in t+1)
-     - 260 s (a load of about 40 on 8 cores)
+     - 22 s
    * - ``formal-latency_deliver``
      - pass, k-induction at depth 6
      - 3 of 3 reached (delivery, eight lanes in the first bundle, decode stalled after delivery)
-     - 203 s
+     - 41 s
 
-Times were taken on a shared machine with other jobs running.
+Times are from the run times table above.
 
 Simulation of the SVA
 ~~~~~~~~~~~~~~~~~~~~~

@@ -987,8 +987,8 @@ one, that a use reads a valid line, and that no line is valid after
 Proofs
 ------
 
-``make formal-mshr`` proves ``dmi_miss`` at 2 MSHRs and a prefetch cap of 1
-with ``abc pdr`` (unbounded, 222 s of process time). The harness
+``make formal-mshr`` proves ``dmi_miss`` at 2 MSHRs and a prefetch cap of 1,
+unbounded by k-induction with the invariants that the formal note lists. The harness
 (``dv/formal/mshr/mshr_formal.sv``) drives every input freely, with an L2 that
 answers only outstanding ARs, returns the bursts of one ID in order, and draws
 lines from four values in two sets. Lookups may reclaim, so reclaimed bursts
@@ -1005,8 +1005,8 @@ and drain counts are part of the proof. It proves:
 lines, free move requests and a free buffer victim that is never held. The
 move record counts in the one-record-per-line property, and it also proves
 that no L1I valid bit is set by a move that a ``fence.i`` saw and that no
-buffer line is made valid by an MSHR that a ``fence.i`` saw (unbounded, 457 s
-of process time).
+buffer line is made valid by an MSHR that a ``fence.i`` saw (unbounded as
+well).
 
 Each is also a concurrent assertion in the bound checker. Two one-line
 mutants (allocation ignoring the line match, beats of stale MSHRs written)

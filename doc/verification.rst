@@ -1326,9 +1326,9 @@ runs even after an earlier one fails, the time of each is printed, and the
 run fails at the end if any target failed.
 
 Each test and proof is stopped and failed after its time limit, half an hour
-for a test and an hour for a proof (``FORMAL_TIMEOUT``). PDR on
-``formal-mshr_b`` took more than half an hour on a loaded machine after the
-miss unit split, which changes the order of its netlist.
+for a test and 15 minutes for a proof (``FORMAL_TIMEOUT``). Every proof runs
+in under ten minutes alone on a loaded machine (the formal note gives each
+one's time), so a proof that slows down fails instead of stretching the run.
 
 Each test runs once per CI run. ``make test`` runs it on the coverage build
 and records its verdict and its data, and ``make coverage`` merges and checks
