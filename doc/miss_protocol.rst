@@ -32,7 +32,7 @@ into F0, fence.i, a probe line into Q0, an R beat and its ID). It holds:
   after their last write.
 
 F2 and Q1 decide on the state at the start of the cycle, and allocations,
-writes and fence.i take effect at its end.
+writes and the valid clear of a fence.i take effect at its end.
 
 Each data half carries a flag that is true while it holds the current data
 of its entry's tag. A fence.i clears the flag everywhere (L1I, prefetch
@@ -40,11 +40,21 @@ buffer, beat buffer and bursts in the L2), which stands for the code store
 that precedes it. An R beat carries the flag as it was when the AR was
 accepted.
 
-Both models follow the stale-record rule (rules 4, 11, 12, 18 and 19). A
-fence.i makes every live MSHR stale and frees the move record. In
-``miss_pipe`` it acts at the end of its cycle, after that cycle's
-allocations, move start and writes, so a record started in the fence's own
-cycle is stale too and the fence's valid clear comes after any valid set.
+Both models follow the stale-record rule (rules 4, 11, 12, 18 and 19) with
+the fence taken from a register. In the fence's cycle f the valid bits clear
+(after any valid set of that cycle), the prefetch buffer empties and fetch and
+the probe pipeline are flushed, while F2's lookup and Q1's allocation of that
+cycle run without the fence. In f+1 the fence register drops f's lookup as a
+redirect drops one (its new MSHRs present no AR and free, its merges return
+to the prefetch class, its park goes), abandons a parked block, frees the
+move record and makes every live MSHR stale, those started in f included. In
+f+1 a record counts as stale for every L1I and buffer write when its stale
+bit or the fence register is set, so nothing is written between the valid
+clear and the stale mark. ``miss_msg`` has no cycles, so its fence is two
+steps: the clear (with f's lookup run first, against the state before it)
+and the register. Every step between them stands for the rest of f or for
+f+1, and a write in one of them counts as stale.
+
 A stale MSHR's way and buffer line are left undefined. A lookup or probe
 that finds a stale MSHR for its line re-arms it. The rest of the stale burst
 joins the bursts that its ID owes (at most ``OWED_BURSTS``, returned ahead of
@@ -159,8 +169,10 @@ state has no step that changes it.
 Cover properties show that each case of the stale-record rule is reached: a
 demand re-arming a stale MSHR (with and without beats owed), a prefetch
 re-arming one, a demand taking a way while as many MSHRs are stale as the
-set has ways, an ID owing a burst, and in ``miss_pipe`` a refill start and a
-move start in the cycle of a fence.i. rumur reports a cover that is never hit
+set has ways, an ID owing a burst, a last beat written between a fence.i and its stale
+mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
+register freed, and in ``miss_pipe`` a refill start and a move start in the
+cycle of a fence.i and a move's second write in the cycle after it. rumur reports a cover that is never hit
 as an error, so a configuration that misses one fails. A cover that some
 configurations cannot reach names, in parentheses, the condition under
 which it applies, and is hit at once where that condition does not hold.
@@ -175,10 +187,11 @@ Configurations and results
 ``make model`` runs every configuration below. A configuration marked with
 an expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard. Every cover must be hit in a passing configuration.
-Results are from ``make model`` with two checker threads, on the design with
-the stale-record rule. The times are wall-clock for the check alone, on a
-machine with a load average of 12 to 15 on 8 cores. Generating and compiling
-each configuration's checker (``-O2 -mcx16``) takes another 10 to 17 s.
+Results are from ``make model-miss_msg`` and ``make model-miss_pipe`` with two
+checker threads, on the models with the fence taken from a register. The
+times are wall-clock for the check alone, on a machine with a load average of
+10 to 15 on 8 cores. Generating and compiling each configuration's checker
+(``-O2 -mcx16``) takes another 5 to 6 s.
 
 .. list-table::
    :header-rows: 1
@@ -189,24 +202,24 @@ each configuration's checker (``-O2 -mcx16``) takes another 10 to 17 s.
      - Time
    * - miss_msg, variant B (no error responses)
      - pass
-     - 605,712
-     - 68 s
+     - 1,540,888
+     - 118 s
    * - miss_msg, variant F
      - pass
-     - 519,612
-     - 58 s
+     - 1,317,168
+     - 104 s
    * - miss_msg, four stale records in one set, no probes (``four_stale_demand``)
      - pass
-     - 218,610
-     - 41 s
+     - 218,612
+     - 27 s
    * - miss_msg, four stale records in one set, no abandoned block (``four_stale_probe``)
      - pass
-     - 705,502
-     - 147 s
+     - 705,504
+     - 72 s
    * - miss_msg, move without record
      - fails "valid line is whole and current" or "one fill per way"
      - varies
-     - 6 s
+     - 3 s
    * - miss_msg, owed beats written (``DRAIN_OWED`` false)
      - fails "beat for an MSHR that does not expect it" or "valid line is whole and current"
      - varies
@@ -219,18 +232,22 @@ each configuration's checker (``-O2 -mcx16``) takes another 10 to 17 s.
      - fails "a demand waits for a way that a stale record holds"
      - varies
      - 1 s
+   * - miss_msg, writes after a fence.i judged by the stale bit alone (``STALE_WINDOW`` false)
+     - fails "valid line is whole and current" or "valid buffer line is whole and current"
+     - varies
+     - 1 s
    * - miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)
      - pass
-     - 240,788
-     - 62 s
+     - 370,436
+     - 66 s
    * - miss_pipe, variant F
      - pass
-     - 306,816
-     - 107 s
+     - 303,172
+     - 54 s
    * - miss_pipe, move without record
      - fails "valid line is whole and current"
      - varies
-     - 1 s
+     - 2 s
    * - miss_pipe, probe allocating beside a move start
      - fails "one fill per buffer slot"
      - varies
@@ -238,17 +255,21 @@ each configuration's checker (``-O2 -mcx16``) takes another 10 to 17 s.
    * - miss_pipe, records of the fence's cycle left live (``SAME_CYCLE_STALE`` false)
      - fails "valid line is whole and current"
      - varies
-     - 13 s
+     - 2 s
    * - miss_pipe, second MSHR beside a stale one (``STALE_REARM`` false)
      - fails "one record per line"
      - varies
      - 1 s
+   * - miss_pipe, writes in the cycle after a fence.i judged by the stale bit alone (``STALE_WINDOW`` false)
+     - fails "valid line is whole and current"
+     - varies
+     - 1 s
 
-Every configuration gives its expected result within the five minutes, and
-the whole of ``make model`` took 700 s. Before the liveness property was
-restricted to quiesced states and the lines of ``miss_pipe`` became a
-scalarset, ``miss_pipe`` had twice the states (481,572 in variant B and
-613,628 in variant F), and variant F took 879 s when run alone. The state
+Every configuration gives its expected result within the five minutes.
+``make model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s. The
+fence register's window roughly doubles the states of ``miss_msg`` in
+variants B and F, because every record can now be met between a fence.i and
+its stale mark. The state
 counts of ``miss_pipe`` can differ by a few states from run to run, because
 rumur's symmetry reduction sorts the state heuristically and the two threads
 race. The state counts of a failing configuration vary from run to run,
@@ -307,6 +328,12 @@ Left out
   that another line of the lookup matches are not modelled, because a lookup
   has one line.
 - PLRU is a pointer to the next way, updated at allocation and at every hit.
+- ``miss_msg`` takes no second fence.i before the register step of the
+  first. ``miss_pipe`` takes fence.i in any cycle, also in f+1.
+- Every write between the two fence steps of ``miss_msg`` counts as stale,
+  also one that the RTL makes later in f itself. Such a write in f loses its
+  valid set to the clear in the RTL, and the model reaches the same state
+  by taking the write before the clear.
 - The prefetch buffer has one line, so its victim choice (an invalid line
   first, then PLRU) is not modelled.
 - The RTL holds back anything that would clear a buffer line (the first beat
@@ -338,8 +365,19 @@ does, it checks a larger set of behaviours.
 - The models let a prefetch re-arm whenever an allocation would be allowed
   without counting the re-armed MSHR against the cap. The RTL's compare
   counts it, which allows fewer re-arms.
-- ``miss_pipe`` lets a move start in the cycle of a fence.i and frees it at
-  the end of that cycle. The RTL starts no move in that cycle.
+- The MSHRs that the fence cycle's lookup allocated are freed at the start
+  of f+1, before the AR choice, where the RTL frees them at its end. Nothing
+  can see the difference, because F2 and Q1 are empty in f+1 and the MSHRs
+  present no AR.
+- A re-arm that ``miss_pipe`` makes in f with the stale AR accepted in that
+  cycle keeps that AR, so the drop undoes it like a merge and the register
+  makes it stale again. Every other dropped re-arm frees with its old burst
+  owed.
+- ``miss_msg`` runs the fence cycle's lookup inside the fence step, before
+  the clear, so that it sees the lines valid at F0 and the buffer line it
+  may move. Between the two fence steps it takes probes (a prefetch
+  accepted in f) but no new block, because fetch restarts only at the
+  redirect after the fence.
 - PLRU is a pointer to the next way, stepped past the way an allocation or
   hit takes, so that the model runs at four ways as well as two.
 
@@ -508,6 +546,25 @@ four_stale_one_set below, and stale_then_demand) and of the top-level
 testbench (``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both
 variants). The models found no fault of the stale-record rule itself.
 
+With the fence taken from a register, both models pass, and two
+configurations fail as the review of the change (its row on a last beat in
+the cycle after the fence) predicts:
+
+- With writes in f+1 judged by the stale bit alone (``STALE_WINDOW`` false),
+  ``miss_pipe`` fails on "valid line is whole and current" in ten cycles: a
+  demand refill's second beat arrives in the fence's cycle, is written in
+  f+1 before the stale mark and sets the valid bit over old code.
+  ``miss_msg`` fails the same way, in variant B on "valid buffer line is
+  whole and current" when the beat belongs to a buffer refill.
+- With the stale mark of f+1 sparing records started in f
+  (``SAME_CYCLE_STALE`` false), ``miss_pipe`` still fails on "valid line is
+  whole and current": a move that F2 starts in f writes the emptied buffer
+  line into the L1I in f+1 and f+2.
+
+The models found no fault of the registered timing itself. The lookup of
+the fence's cycle may allocate, re-arm, reclaim or merge, and the
+register's drop leaves no second MSHR, no AR and no held way behind.
+
 The following were run by hand, each by changing one line of a model, to
 see that the models detect the hazards named in the architecture. They are
 not part of ``make model``.
@@ -598,6 +655,18 @@ model is set to return beats in the order given.
      - The stale MSHRs hold no way, so the first demand allocates and the
        second re-arms at once, and each AR follows its detection within 2
        cycles.
+   * - fence_window_last_beat
+     - Demand X misses and its first beat is written. The second beat
+       arrives in the cycle of a fence.i and is written in the next cycle.
+       In variant B, the same with a prefetch refill of X into the buffer.
+       Then the redirect after the fence fetches X.
+     - X stays invalid in the L1I and the buffer, the MSHR drains and frees,
+       and the fetch misses and is delivered with the new code.
+   * - fence_window_move
+     - Variant B. A move of X writes its first half in the cycle before a
+       fence.i, and its second write is held to the cycle after it.
+     - The second write counts as stale and X stays invalid. The move
+       frees, and a fetch of X misses.
    * - wake_on_resources
      - Both MSHRs live for other lines of the set (one of them an abandoned
        demand), then demand a third line.
