@@ -193,7 +193,12 @@ generation (step 5). At depth 4 the proof passes as well, but the same faults
 fail only the induction step.
 
 The same properties are concurrent assertions in ``dmi_miss_checker``, bound
-into the miss unit in every simulation that contains it.
+into the miss unit in every simulation that contains it, and so are the
+invariants that the miss unit's own signals can express: at most one burst
+owed beyond the drain count, the reclaim candidates, no beat written before
+an AR, a finished MSHR with its first write done, and the locked AR. The
+invariants on the beat buffer entries and on the own beats received stay in
+the harness, because they read registers inside the submodules.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------
