@@ -413,9 +413,10 @@ module mshr_formal #(
                                          !u_miss.demand_reg[0] && !rbeat[0] && drain0 <= 4'd5));
       assert (!u_miss.reclaim_reg[1] || ((st1 == ST_AR || st1 == ST_DATA) &&
                                          !u_miss.demand_reg[1] && !rbeat[1] && drain1 <= 4'd5));
-      // a fence.i leaves its stale mark
-      assert ((fenced & live & ~u_miss.stale_reg) == 2'b00);
-      assert (!move_fenced || !move_live);
+      // a fence.i leaves its stale mark from the cycle after, when its
+      // register stands in for it
+      assert ((fenced & live & ~u_miss.stale_reg & ~{2{u_miss.fencei_reg}}) == 2'b00);
+      assert (!move_fenced || !move_live || u_miss.fencei_reg);
     end
   end
 

@@ -45,6 +45,7 @@ module tb_icache #(
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
   wire [1:0] ic_tlb_valid;
+  wire ic_pf_done;
   wire [127:0] ic_tlb_vaddr;
   wire ic_tlb_cancel;
   logic [1:0] tlb_hit;
@@ -177,8 +178,12 @@ module tb_icache #(
       .ic_pf_used        (),
       .ic_pf_late        (),
       .ic_pf_unused      (),
-      .ic_pf_done        ()
+      .ic_pf_done        (ic_pf_done)
   );
+
+  // Prefetch completions, counted for the directed cases
+  int pf_done_count = 0;
+  always @(posedge clk) if (!rst && ic_pf_done) pf_done_count++;
 
   // ERRORS
   int errors = 0;
@@ -1309,6 +1314,75 @@ module tb_icache #(
     l2_latency_min = 14;
   endtask
 
+  // A demand that merges into an abandoned demand miss is neither late nor a
+  // prefetch completion, even after a prefetch has started on another MSHR
+  task automatic test_abandoned_merge();
+    logic [63:0] code = va_at(9, 52, 0);
+    logic [49:0] line = pa_of(code) >> 6;
+    int idx = -1;
+    int ars;
+    int waited = 0;
+    int done_before = pf_done_count;
+    bit merged = 1'b0;
+    l2_latency_min = 150;
+    l2_latency_max = 160;
+    present[9] = 1'b1;
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    run_block(code, 1);
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == line) && waited < 500);
+    if (waited >= 500) fail("abandoned_merge: the demand never allocated");
+    idx = int'(dut.lk_idx[0+:IDX_W]);
+
+    // abandon the parked block with a redirect to a warm block
+    step(2);
+    push_cmd(CMD_REDIRECT, va_at(0, 0, 0));
+    waited = 0;
+    while (dut.u_refill.u_miss.demand_reg[idx] && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 200 || !dut.mshr_live[idx])
+      fail("abandoned_merge: the demand miss did not become a prefetch");
+    prefetch({PREFETCH_PPN + 44'd9, 6'd3}, 8'd77);
+
+    // the same line again, while its MSHR still waits for data
+    run_block(code, 1);
+    waited = 0;
+    while (!merged && waited < 500) begin
+      @(negedge clk);
+      merged = dut.lk_fire && dut.lk_need[0] && dut.line_lo == line && dut.mshr_live[idx];
+      waited++;
+    end
+    if (!merged) fail("abandoned_merge: the second demand did not meet the abandoned MSHR");
+    wait_idle("abandoned_merge");
+    if (ar_count[line] != ars + 1) fail("abandoned_merge: the line got more than one AR");
+    // only the prefetch that the testbench started completes as one
+    if (pf_done_count != done_before + 1)
+      fail($sformatf("abandoned_merge: %0d prefetch completions, expected 1",
+                     pf_done_count - done_before));
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+  endtask
+
+  // An idle fetch pipeline translates nothing, also after a block that
+  // crossed a page left F1
+  task automatic test_idle_lookup();
+    int lookups = 0;
+    run_block(va_at(3, 63, 62), 1);
+    wait_idle("idle lookup");
+    run_block(va_at(3, 63, 62), 1);
+    wait_idle("idle lookup warm");
+    repeat (20) begin
+      @(negedge clk);
+      if (ic_tlb_valid != 2'b00) lookups++;
+    end
+    if (lookups != 0)
+      fail($sformatf("idle lookup: %0d cycles of ITLB lookups with no block to fetch", lookups));
+  endtask
+
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
   task automatic test_probe_beside_demand();
     logic [63:0] code = va_at(10, 50, 8);
@@ -1515,12 +1589,19 @@ module tb_icache #(
   // Armed by a test, the watcher raises fence.i at the falling edge of the cycle in which F2
   // allocates an MSHR for the armed line (kind 0), starts a move (kind 1) or the miss unit
   // accepts a prefetch of the line (kind 2), so that the fence meets the record in its first
-  // cycle. The L1I may then drop the start, which the counts of starts show.
+  // cycle. The L1I may then drop the start, which the counts of starts show. Kinds 3 (demand)
+  // and 4 (prefetch) raise it in the cycle in which the line's last R beat is accepted, so that
+  // the beat's write falls in the cycle after the fence.
   logic [49:0] same_fence_line;
   bit same_fence_armed = 1'b0;
   int same_fence_kind = 0;
-  int same_fence_tries[3] = '{0, 0, 0};  // fence.i raised on a start of each kind
-  int same_fence_starts[3] = '{0, 0, 0};  // starts that stood in the fence's cycle
+  int same_fence_tries[5] = '{0, 0, 0, 0, 0};  // fence.i raised on a start of each kind
+  int same_fence_starts[5] = '{0, 0, 0, 0, 0};  // starts that stood in the fence's cycle
+  int after_fence_writes[5] = '{0, 0, 0, 0, 0};  // last beats of the line written after it
+
+  wire [49:0] r_line = dut.u_refill.u_miss.line_reg[m_axi_rid[3:0]*50+:50];
+  wire [49:0] head_line = dut.u_refill.u_miss.line_reg[dut.u_refill.u_miss.head_id*50+:50];
+  wire last_beat_now = m_axi_rvalid && m_axi_rready && m_axi_rlast && r_line == same_fence_line;
 
   always @(negedge clk) begin
     if (rst) begin
@@ -1528,7 +1609,8 @@ module tb_icache #(
     end else if (same_fence_armed && !fn_fencei) begin
       if (same_fence_kind == 0 ? (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line)
         : same_fence_kind == 1 ? (dut.u_refill.mv_start != 1'b0)
-        : (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept)) begin
+        : same_fence_kind == 2 ? (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept)
+        : last_beat_now) begin
         // the code is rewritten before the fence, as the backend's store would be
         fence_lines.push_back(same_fence_line);
         fn_fencei = 1'b1;
@@ -1545,7 +1627,11 @@ module tb_icache #(
       if (dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == same_fence_line) same_fence_starts[0]++;
       if (dut.u_refill.mv_start) same_fence_starts[1]++;
       if (pf_valid && pf_line == same_fence_line && dut.u_refill.pf_req_accept) same_fence_starts[2]++;
+      if (last_beat_now) same_fence_starts[same_fence_kind]++;
     end
+    if (!rst && $past(fn_fencei) && dut.u_refill.u_miss.wr_fire && !dut.u_refill.u_miss.wr_first &&
+        head_line == same_fence_line)
+      after_fence_writes[same_fence_kind]++;
   end
 
   // Target 4 after a fence.i: from F2's detection of a miss of the watched line to ARVALID with
@@ -1600,14 +1686,15 @@ module tb_icache #(
   // refill (kind 2) starts in the cycle of the fence.i. The line must come back from the L2 with
   // the new code, its AR within target 4's bound.
   task automatic test_fence_same_cycle(input int kind);
-    string name = kind == 0 ? "refill" : kind == 1 ? "move" : "prefetch";
-    logic [63:0] code = va_at(13 + kind, 30, 0);
+    string name = kind == 0 ? "refill" : kind == 1 ? "move" : kind == 2 ? "prefetch" :
+        kind == 3 ? "last demand beat" : "last prefetch beat";
+    logic [63:0] code = va_at(13 + kind % 3, 30 + 4 * (kind / 3), 0);
     logic [49:0] line = pa_of(code) >> 6;
     int ars;
     int waited = 0;
     int tries = same_fence_tries[kind];
     int starts = same_fence_starts[kind];
-    present[13 + kind] = 1'b1;
+    present[13 + kind % 3] = 1'b1;
     arready_pct = 100;
     l2_latency_min = 30;
     l2_latency_max = 40;
@@ -1619,7 +1706,7 @@ module tb_icache #(
     same_fence_line = line;
     same_fence_kind = kind;
     same_fence_armed = 1'b1;
-    if (kind == 2) prefetch(line, set_of(code));
+    if (kind == 2 || kind == 4) prefetch(line, set_of(code));
     else run_block(code, 1);
     while (same_fence_armed && waited < 500) begin
       step(1);
@@ -1631,8 +1718,9 @@ module tb_icache #(
     end
     step(1);
     // a prefetch that the fence turned away is accepted later and fills the line
-    if (kind == 2) wait_idle("row 14 prefetch drain");
-    if (kind != 2 || same_fence_starts[kind] != starts) stale_t4(code, {"row 14 ", name});
+    if (kind == 2 || kind == 4) wait_idle("row 14 prefetch drain");
+    // a demand that meets the finished stale MSHR waits for it, so target 4 is not measured
+    if (kind < 3 && (kind != 2 || same_fence_starts[kind] != starts)) stale_t4(code, {"row 14 ", name});
     wait_idle("row 14 refetch");
     run_block(code, 2);
     wait_idle("row 14 check");
@@ -1641,6 +1729,8 @@ module tb_icache #(
       fail($sformatf("row 14 %s: %0d ARs for the line after the fence", name,
                      ar_count.exists(line) ? ar_count[line] - ars : 0));
     if (same_fence_tries[kind] == tries) fail("row 14: no fence.i was raised");
+    if (kind >= 3 && after_fence_writes[kind] == 0)
+      fail($sformatf("row 19 %s: the last beat was not written in the cycle after the fence", name));
     arready_pct = 80;
     l2_latency_min = 14;
     l2_latency_max = 40;
@@ -1923,6 +2013,8 @@ module tb_icache #(
     test_protection();
     test_uncached_after_fault();
     test_merge();
+    test_abandoned_merge();
+    test_idle_lookup();
     test_probe_beside_demand();
     test_demand_first();
     test_victim_after_hits();
@@ -1934,6 +2026,8 @@ module tb_icache #(
     test_fence_same_cycle(0);
     if (VARIANT != 0) test_fence_same_cycle(1);
     test_fence_same_cycle(2);
+    test_fence_same_cycle(3);
+    test_fence_same_cycle(4);
     test_four_stale_one_set();
     test_reset();
     if (VARIANT != 0) test_buffer_replace();
@@ -1967,6 +2061,8 @@ module tb_icache #(
     $display("stale records: fence.i raised on %0d demand refill, %0d move and %0d prefetch starts, of which %0d, %0d and %0d stood in its cycle; %0d demand ARs after a fence.i measured, worst %0d cycles",
              same_fence_tries[0], same_fence_tries[1], same_fence_tries[2], same_fence_starts[0],
              same_fence_starts[1], same_fence_starts[2], stale_t4_count, stale_t4_worst);
+    $display("stale window: last beats written in the cycle after the fence, demand %0d, prefetch %0d",
+             after_fence_writes[3], after_fence_writes[4]);
     if (same_fence_tries[0] == 0 || same_fence_tries[2] == 0) fail("no fence.i met a refill start");
     if (VARIANT != 0 && same_fence_tries[1] == 0) fail("no fence.i met a move start");
     if (stale_t4_count < (VARIANT != 0 ? 4 : 3)) fail("a demand AR after a fence.i was not measured");
