@@ -571,9 +571,11 @@ the cycle after the fence) predicts:
   whole and current": a move that F2 starts in f writes the emptied buffer
   line into the L1I in f+1 and f+2.
 
-The models found no fault of the registered timing itself. The lookup of
-the fence's cycle may allocate, re-arm, reclaim or merge, and the
-register's drop leaves no second MSHR, no AR and no held way behind.
+The first is the test fence_stale_window below, and the move of the second
+is fence_same_cycle, with fence_window_move for a move's second write held
+into the window. The models found no fault of the registered timing itself.
+The lookup of the fence's cycle may allocate, re-arm, reclaim or merge, and
+the register's drop leaves no second MSHR, no AR and no held way behind.
 
 The following were run by hand, each by changing one line of a model, to
 see that the models detect the hazards named in the architecture. They are
@@ -672,13 +674,6 @@ model is set to return beats in the order given.
      - The stale MSHRs hold no way, so the first demand allocates and the
        second re-arms at once, and each AR follows its detection within 2
        cycles.
-   * - fence_window_last_beat
-     - Demand X misses and its first beat is written. The second beat
-       arrives in the cycle of a fence.i and is written in the next cycle.
-       In variant B, the same with a prefetch refill of X into the buffer.
-       Then the redirect after the fence fetches X.
-     - X stays invalid in the L1I and the buffer, the MSHR drains and frees,
-       and the fetch misses and is delivered with the new code.
    * - fence_window_move
      - Variant B. A move of X writes its first half in the cycle before a
        fence.i, and its second write is held to the cycle after it.
