@@ -93,7 +93,7 @@ Run times
 
 Each proof was run alone with ``time make formal-<name>``, one after the
 other, on a machine shared with a full-block synthesis and other jobs (load
-average 11 to 16 on 8 cores). A target's time includes its covers where it
+average 9 to 16 on 8 cores), on the RTL with fence.i taken from a register. A target's time includes its covers where it
 has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
 
 .. list-table::
@@ -105,12 +105,12 @@ has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
      - process time
    * - ``formal-fencei``
      - smtbmc, yices
-     - 290 s
-     - 178 s
+     - 224 s
+     - 221 s
    * - ``formal-fencei_b``
      - smtbmc, yices
-     - 104 s
-     - 97 s
+     - 199 s
+     - 171 s
    * - ``formal-latency_ftq``
      - abc pdr (covers smtbmc, yices)
      - 101 s
@@ -121,20 +121,20 @@ has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
      - 36 s
    * - ``formal-mshr``
      - smtbmc, yices
-     - 39 s
-     - 38 s
+     - 32 s
+     - 41 s
    * - ``formal-mshr_b``
      - smtbmc, yices
-     - 32 s
-     - 35 s
+     - 31 s
+     - 38 s
    * - ``formal-deliver_ibuf``
      - abc bmc3 (covers smtbmc, yices)
      - 27 s
      - 26 s
    * - ``formal-latency_icache``
      - smtbmc, yices
-     - 22 s
-     - 18 s
+     - 24 s
+     - 27 s
    * - ``formal-ftq``
      - smtbmc, yices
      - 17 s
@@ -310,46 +310,22 @@ Both proofs are bounded. The depth counts cycles from the first reset cycle:
 12 in variant F and 10 in variant B. Within it a line can be refilled and
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
-set by run time. One more cycle roughly doubles the time of the last one.
-With the fence taken from a register, the proofs took 141 s (variant F) and
-44 s (variant B) of process time with yices, and their covers 42 s and 54 s
-(233 s and 53 s of wall time for the proofs, at a load of about 9 on 8
-cores).
-``abc bmc3`` checked variant F through cycle 12 in 74 s, but only after
-about ten minutes of Yosys netlist conversion, so it is not used.
-Aliases of one physical line in two sets are not reached, because the pages
-used put zeros in bits 13:12 of the virtual address.
+set by run time. One more cycle roughly doubles the time of the last one,
+and the run times table gives each target's time. ``abc bmc3`` is not used,
+because the Yosys conversion of this netlist to AIGER takes about ten
+minutes. Aliases of one physical line in two sets are not reached, because
+the pages used put zeros in bits 13:12 of the virtual address.
 
-We tried to make both proofs unbounded, without success:
-
-* k-induction with smtbmc and yices at depth 12 in variant F. The base case
-  passed and the induction step failed, after 16 minutes of wall time and
-  5.4 minutes of process time. The failing step starts from a state that
-  reset cannot reach (for example a packet register holding an address
-  outside the four pages of the harness, with the tracked fence already
-  seen) and ends with a packet of the tracked line with old data eleven
-  cycles later.
-* k-induction at depth 10 in variant B. The base case passed and the step
-  failed on the assertion that data macro writes are repeated bits, again
-  from a state that reset cannot reach, after 37 minutes of wall time and
-  5.6 minutes of process time.
-* ``abc pdr`` in variant F. The SymbiYosys conversion to AIGER ran for 13
-  minutes and stopped on undefined constants left in the netlist. With one
-  more ``setundef -anyseq`` before ``write_aiger`` the conversion took
-  20 minutes and gave 7,173 latches and 162,071 AND gates. PDR then ran for
-  33 minutes of wall time (about 3.5 minutes of process time) and was
-  stopped at that limit, still in frame 4, without a result.
-
-The induction steps can only close with invariants that tie every holder of
-line data to the tracked fence: the valid bits with the tags and data rows,
-F1 and F2, the beat buffer, the MSHRs with their stale marks, the uncached
-line buffers and, in variant B, the prefetch buffer and the move record. We
-have not written them. A deeper bound does not fit either: a run of variant
-F to depth 14 was stopped undecided in step 13 after 57 minutes of wall time
-and 6 minutes of solver time. All these runs shared the machine with other
-jobs at a load of 30 to 50 on 8 cores, so their wall times are long. Because
-none of them finished, there is no longer run behind a make target, and the
-CI proofs keep their depths of 12 and 10.
+The proofs stay bounded because their induction step starts from states
+that reset cannot reach (for example a packet register holding an address
+outside the four pages of the harness, with the tracked fence already seen).
+Closing it needs invariants that tie every holder of line data to the
+tracked fence: the valid bits with the tags and data rows, F1 and F2, the
+beat buffer, the MSHRs with their stale marks, the uncached line buffers
+and, in variant B, the prefetch buffer and the move record. They are not
+written. PDR does not finish either: on this netlist (7,173 latches and
+162,071 AND gates after conversion) it stays in its first frames for more
+than half an hour.
 
 The covers reach a beat of an old burst arriving after the fence (cycle 4),
 a packet of the tracked line with its old content before the fence (cycle 9
@@ -469,7 +445,7 @@ Results
    * - ``formal-latency_icache``
      - pass, k-induction at depth 6
      - 6 of 6 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1, a redirect read dropped in t+1)
-     - 22 s
+     - 24 s
    * - ``formal-latency_deliver``
      - pass, k-induction at depth 6
      - 3 of 3 reached (delivery, eight lanes in the first bundle, decode stalled after delivery)
