@@ -168,18 +168,18 @@ state has no step that changes it.
 
 Cover properties show that each case of the stale-record rule is reached: a
 demand re-arming a stale MSHR (with and without beats owed), a prefetch
-re-arming one, a demand taking a way while as many MSHRs are stale as the
-set has ways, an ID owing a burst, a last beat written between a fence.i and its stale
-mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
+re-arming one, a demand taking a way while as many MSHRs are stale as the set
+has ways, an ID owing a burst, a last beat written between a fence.i and its
+stale mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
 register freed, and in ``miss_pipe`` a refill start and a move start in the
-cycle of a fence.i and a move's second write in the cycle after it. rumur reports a cover that is never hit
-as an error, so a configuration that misses one fails. A cover that some
-configurations cannot reach names, in parentheses, the condition under
-which it applies, and is hit at once where that condition does not hold.
-A prefetch re-arm applies only with probes, and a demand allocating while
-as many MSHRs are stale as the set has ways applies only with more lines
-than ways, because at four lines and four ways every line then has a stale
-MSHR.
+cycle of a fence.i and a move's second write in the cycle after it. rumur
+reports a cover that is never hit as an error, so a configuration that misses
+one fails. A cover that some configurations cannot reach names, in
+parentheses, the condition under which it applies, and is hit at once where
+that condition does not hold. A prefetch re-arm applies only with probes, and
+a demand allocating while as many MSHRs are stale as the set has ways applies
+only with more lines than ways, because at four lines and four ways every
+line then has a stale MSHR.
 
 Configurations and results
 --------------------------
@@ -561,7 +561,7 @@ configurations fail as the review of the change (its row on a last beat in
 the cycle after the fence) predicts:
 
 - With writes in f+1 judged by the stale bit alone (``STALE_WINDOW`` false),
-  ``miss_pipe`` fails on "valid line is whole and current" in ten cycles: a
+  ``miss_pipe`` fails on "valid line is whole and current" in nine cycles: a
   demand refill's second beat arrives in the fence's cycle, is written in
   f+1 before the stale mark and sets the valid bit over old code.
   ``miss_msg`` fails the same way, in variant B on "valid buffer line is
