@@ -196,11 +196,13 @@ fail only the induction step.
 
 The same properties are concurrent assertions in ``dmi_miss_checker``, bound
 into the miss unit in every simulation that contains it, and so are the
-invariants that the miss unit's own signals can express: at most one burst
-owed beyond the drain count, the reclaim candidates, no beat written before
-an AR, a finished MSHR with its first write done, and the locked AR. The
-invariants on the beat buffer entries and on the own beats received stay in
-the harness, because they read registers inside the submodules.
+invariants that hold at every size: the owed beats equal to the drain count
+plus the rest of the own burst (read from the MSHR's receive flags), the
+reclaim candidates, no beat written before an AR, a finished MSHR with its
+first write done, and the locked AR. In place of the harness's bounds on how
+far a waiting beat falls behind, which it proves for a two-entry beat
+buffer, the checker counts re-arms without wrapping and asserts that every
+beat written as an MSHR's own was received for its current request.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------

@@ -68,6 +68,9 @@ module dmi_miss_checker #(
     input logic [           MSHR_COUNT-1:0] beat_reg,
     input logic                             drop_pop,
     input logic                             wr_fire,
+    input logic                             head_valid,
+    input logic [                IDX_W-1:0] head_id,
+    input logic [         MSHR_COUNT*2-1:0] gen_reg,
     input logic                             fill_data_we,
     input logic                             fill_tag_we,
     input logic [           MSHR_COUNT-1:0] done_error,
@@ -321,8 +324,11 @@ module dmi_miss_checker #(
     else $error("MSHR %0d left its burst before the last beat", g);
 
     // INVARIANTS OF THE MSHR PROOF
-    assert property (@(posedge clk) disable iff (rst) owed_beats(g) <= drain_of(g) + 2)
-    else $error("ID %0d owes more than the drain count and one burst", g);
+    // The own beats still to come are read from the MSHR's receive flags
+    assert property (@(posedge clk) disable iff (rst)
+                     owed_beats(g) == drain_of(g) + ((state_reg[g*3+:3] == ST_DATA) ?
+                         2 - int'(u_mshr.rbeat_reg[g]) - int'(u_mshr.rboth_reg[g]) : 0))
+    else $error("ID %0d owes beats that neither its drain count nor its own burst explains", g);
 
     assert property (@(posedge clk) disable iff (rst)
                      reclaim_reg[g] |-> state_reg[g*3+:3] inside {ST_AR, ST_DATA} &&
@@ -340,6 +346,42 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    lock_reg |-> state_reg[m_axi_arid[IDX_W-1:0]*3+:3] == ST_AR)
   else $error("locked AR of an MSHR that is not presenting one");
+
+  // GENERATIONS
+  // Each beat carries its MSHR's two-bit request generation. The checker
+  // counts re-arms without wrapping and keeps the count of every beat in the
+  // buffer, so a beat written as its MSHR's own must be of the current count.
+  localparam WIDE_W = 8;
+  localparam SHADOW = 8;  // at least the beat buffer depth
+  logic [WIDE_W-1:0] wide_gen[MSHR_COUNT];
+  logic [MSHR_COUNT*2-1:0] gen_seen;
+  logic [WIDE_W-1:0] beat_gen[SHADOW];
+  logic [2:0] shadow_rd;
+  logic [2:0] shadow_wr;
+
+  function automatic logic [WIDE_W-1:0] wide_now(int id);
+    return wide_gen[id] + WIDE_W'(gen_reg[id*2+:2] != gen_seen[id*2+:2]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (wide_gen[i]) wide_gen[i] <= '0;
+      shadow_rd <= '0;
+      shadow_wr <= '0;
+    end else begin
+      for (int i = 0; i < MSHR_COUNT; i++) wide_gen[i] <= wide_now(i);
+      if (r_fire) begin
+        beat_gen[shadow_wr] <= wide_now(int'(r_id));
+        shadow_wr <= shadow_wr + 1'b1;
+      end
+      if (wr_fire || drop_pop) shadow_rd <= shadow_rd + 1'b1;
+    end
+    gen_seen <= rst ? '0 : gen_reg;
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+                   wr_fire |-> head_valid && beat_gen[shadow_rd] == wide_now(int'(head_id)))
+  else $error("beat of an overtaken request written as MSHR %0d's own", head_id);
 
   // DRAIN: a discarded beat writes nothing and reports nothing
   assert property (@(posedge clk) disable iff (rst)
