@@ -42,7 +42,7 @@ TESTS_FIRST ?= top_target3 top_b_target3 top_b_t4_prefetch_busy top_t4_prefetch_
   top_b_override_first top_b_far_dispatch itlb_pmp_pma top_override_first top_b_hint_ready_low \
   itlb_tlb top_b_redirect_latency_traffic top_b_redirect_flushed_prefetch top_hint_ready_low \
   top_arready_high top_b_arready_high top_far_dispatch
-FORMAL_FIRST ?= fencei fencei_b latency_ftq latency_deliver mshr mshr_b deliver_ibuf latency_icache
+FORMAL_FIRST ?= fencei fencei_b mshr_b mshr latency_ftq latency_deliver deliver_ibuf latency_icache
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \

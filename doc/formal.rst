@@ -38,12 +38,12 @@ Proofs
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw since it was allocated or re-armed
      - smtbmc, yices
-     - k-induction at depth 10
+     - k-induction at depth 10, covers to depth 12
    * - ``formal-mshr_b``
      - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record
      - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
      - smtbmc, yices
-     - k-induction at depth 10
+     - k-induction at depth 10, covers to depth 12
    * - ``formal-fencei``
      - ``dmi_icache`` with its miss unit, 8-entry FTQ, 2 MSHRs, prefetch cap 1, four pages in two sets, reduced arrays
      - no packet byte of a line, from the cycle after a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``; in the cycle after every ``fence.i`` no packet, no F2 lookup and no data, tag or valid write
@@ -111,6 +111,14 @@ has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
      - smtbmc, yices
      - 199 s
      - 171 s
+   * - ``formal-mshr``
+     - smtbmc, yices
+     - 72 s
+     - 87 s
+   * - ``formal-mshr_b``
+     - smtbmc, yices
+     - 84 s
+     - 105 s
    * - ``formal-latency_ftq``
      - abc pdr (covers smtbmc, yices)
      - 101 s
@@ -119,14 +127,6 @@ has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
      - smtbmc, bitwuzla (covers yices)
      - 41 s
      - 36 s
-   * - ``formal-mshr``
-     - smtbmc, yices
-     - 32 s
-     - 41 s
-   * - ``formal-mshr_b``
-     - smtbmc, yices
-     - 31 s
-     - 38 s
    * - ``formal-deliver_ibuf``
      - abc bmc3 (covers smtbmc, yices)
      - 27 s
@@ -192,7 +192,11 @@ three faults planted by hand ends in a base-case trace instead of a failed
 step: allocation ignoring the line match (step 4), beats of stale MSHRs
 written to the L1I (step 6), and a re-arm that does not advance the
 generation (step 5). At depth 4 the proof passes as well, but the same faults
-fail only the induction step.
+fail only the induction step. Covers to depth 12 reach a re-arm and a reclaim
+of an MSHR whose AR is out, an AR on an ID that still owes drained beats, a
+discarded beat, an overtaken beat at the head of the beat buffer and a line
+made valid, and in variant B a move and a buffer refill that set their valid
+bits.
 
 The same properties are concurrent assertions in ``dmi_miss_checker``, bound
 into the miss unit in every simulation that contains it, and so are the

@@ -70,17 +70,19 @@ $(ICACHE_BUILD)/events/Vtb_ic_events: $(ICACHE_EVENTS_SRCS)
 test-icache_events: $(ICACHE_BUILD)/events/Vtb_ic_events
 	$< +seed=$(ICACHE_SEED)
 
-formal-mshr:
-	@mkdir -p $(ICACHE_BUILD)/formal
-	rm -rf $(ICACHE_BUILD)/formal/mshr
-	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr mshr.sby variant_f \
-	  && echo "PASS formal-mshr" || { echo "FAIL formal-mshr"; exit 1; }
+# One MSHR per line and one response per request: a k-induction proof and its covers
+MSHR_TASKS_mshr := variant_f cover_f
+MSHR_TASKS_mshr_b := variant_b cover_b
 
-formal-mshr_b:
+formal-mshr formal-mshr_b: formal-%:
 	@mkdir -p $(ICACHE_BUILD)/formal
-	rm -rf $(ICACHE_BUILD)/formal/mshr_b
-	cd dv/formal/mshr && sby -f -d $(abspath $(ICACHE_BUILD))/formal/mshr_b mshr.sby variant_b \
-	  && echo "PASS formal-mshr_b" || { echo "FAIL formal-mshr_b"; exit 1; }
+	@status=0; for task in $(MSHR_TASKS_$*); do \
+	  run=$(abspath $(ICACHE_BUILD))/formal/$*_$$task; rm -rf $$run; \
+	  (cd dv/formal/mshr && TMPDIR=/tmp sby -f -d $$run mshr.sby $$task > $$run.log 2>&1) || status=1; \
+	  grep -E 'summary: .*(returned|failed|reached|unreached)|DONE' $$run.log; \
+	  grep -q 'DONE (PASS' $$run.log || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS formal-$*"; else echo "FAIL formal-$*"; exit 1; fi
 
 # No stale line after fence.i, on the whole L1I: a bounded proof and its covers
 FENCEI_TASKS_fencei := variant_f cover_f

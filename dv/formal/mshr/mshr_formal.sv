@@ -420,4 +420,29 @@ module mshr_formal #(
     end
   end
 
+  // COVERS
+  wire ar_reused = ar_fire && (m_axi_arid[0] ? drain1 : drain0) != 4'd0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      cover ((u_miss.rearm_now & u_miss.data_st) != 2'b00);
+      cover ((u_miss.reclaim_now & u_miss.data_st) != 2'b00);
+      cover (ar_reused);
+      cover (u_miss.drop_pop);
+      cover (head_valid && !head_entry[BEAT_DROP] && entry_age(head_entry, gen) != 2'd0);
+      cover (fill_valid_set && !fill_move);
+    end
+  end
+
+  generate
+    if (VARIANT != 0) begin : g_move_cover
+      always @(posedge clk) begin
+        if (!rst) begin
+          cover (fill_valid_set && fill_move);
+          cover (pb_wr_en && pb_wr_set_valid);
+        end
+      end
+    end
+  endgenerate
+
 endmodule
