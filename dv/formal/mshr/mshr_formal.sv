@@ -319,12 +319,13 @@ module mshr_formal #(
   end
 
   // INDUCTION INVARIANTS
-  // These tie the MSHRs, the beat buffer and the AR lock to the L2 model, so
-  // that the properties above close by k-induction. Each is proved with them.
+  // The properties above close by k-induction only with these, which tie the
+  // MSHRs, the beat buffer and the AR lock to the L2 model. They are proved
+  // along with the properties.
   localparam [2:0] ST_CHECK = 3'd1;
   localparam [2:0] ST_AR = 3'd2;
   localparam [2:0] ST_DONE = 3'd4;
-  localparam BEAT_DROP = 260;
+  localparam BEAT_DROP = 260;  // fields of a beat buffer entry
   localparam BEAT_ID = 259;
   localparam BEAT_GEN = 257;
 
