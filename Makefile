@@ -42,17 +42,16 @@ TESTS_FIRST ?= top_target3 top_b_target3 top_b_t4_prefetch_busy top_t4_prefetch_
   top_b_override_first top_b_far_dispatch itlb_pmp_pma top_override_first top_b_hint_ready_low \
   itlb_tlb top_b_redirect_latency_traffic top_b_redirect_flushed_prefetch top_hint_ready_low \
   top_arready_high top_b_arready_high top_far_dispatch
-FORMAL_FIRST ?= fencei fencei_b mshr_b mshr latency_deliver deliver_ibuf latency_ftq latency_icache
+FORMAL_FIRST ?= fencei fencei_b mshr_b mshr latency_ftq latency_deliver deliver_ibuf latency_icache
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py --kind test --make "$(MAKE)" --timeout $(COVERAGE_TIMEOUT) \
 	  --jobs $(TEST_JOBS) --coverage $(COVERAGE_BUILD) --verilator "$(COVERAGE_VERILATOR)" \
 	  --first "$(TESTS_FIRST)" $(TESTS)
 
-# The proofs write to folders of their own, so they run side by side too.
-# PDR on formal-mshr_b can run past half an hour on a
-# loaded machine, so the proofs get an hour each.
-FORMAL_TIMEOUT ?= 3600
+# The proofs write to folders of their own, so they run side by side too. Each proof took
+# under ten minutes alone on a loaded machine, so one that slows down fails at 15 minutes.
+FORMAL_TIMEOUT ?= 900
 formal:
 	$(PYTHON) dv/scripts/run_tests.py --kind formal --make "$(MAKE)" --jobs $(TEST_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) --first "$(FORMAL_FIRST)" $(FORMAL)

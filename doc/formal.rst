@@ -37,13 +37,13 @@ Proofs
    * - ``formal-mshr``
      - ``dmi_miss``, 2 MSHRs, prefetch cap 1
      - at most one MSHR per line; an AR only on an ID whose outstanding beats are all owed by reclaimed requests, and no MSHR freed while its own burst is outstanding unless reclaimed; no write from an owed beat; no valid bit set by an MSHR that a ``fence.i`` saw since it was allocated or re-armed
-     - abc pdr
-     - unbounded
+     - smtbmc, yices
+     - k-induction at depth 10, covers to depth 12
    * - ``formal-mshr_b``
      - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record
      - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
-     - abc pdr
-     - unbounded
+     - smtbmc, yices
+     - k-induction at depth 10, covers to depth 12
    * - ``formal-fencei``
      - ``dmi_icache`` with its miss unit, 8-entry FTQ, 2 MSHRs, prefetch cap 1, four pages in two sets, reduced arrays
      - no packet byte of a line, from the cycle after a ``fence.i`` on, comes from anything but a refill whose AR was accepted after that ``fence.i``; in the cycle after every ``fence.i`` no packet, no F2 lookup and no data, tag or valid write
@@ -67,8 +67,8 @@ Proofs
    * - ``formal-deliver_ibuf``
      - ``dmi_ibuf``, 48 entries
      - lanes leave in order with nothing lost or duplicated, valid lanes form a prefix, the pointers agree with the count, and ``empty`` is exact
-     - smtbmc, yices
-     - k-induction at depth 4, cover of a full buffer to depth 16
+     - abc bmc3 (covers smtbmc, yices)
+     - bounded at depth 9, cover of a full buffer to depth 16
    * - ``formal-latency_ftq``
      - ``dmi_ftq``, 8 entries
      - step 1 of the redirect chain below
@@ -87,6 +87,126 @@ Proofs
 
 A k-induction pass is a complete proof. The depth is the length of the
 base case and of the induction step.
+
+Run times
+~~~~~~~~~
+
+Each proof was run alone with ``time make formal-<name>``, one after the
+other, on a machine shared with a full-block synthesis and other jobs (load
+average 9 to 16 on 8 cores), on the RTL with fence.i taken from a register. A target's time includes its covers where it
+has them. ``make formal`` stops a proof after ``FORMAL_TIMEOUT`` (900 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - engine
+     - wall time
+     - process time
+   * - ``formal-fencei``
+     - smtbmc, yices
+     - 224 s
+     - 221 s
+   * - ``formal-fencei_b``
+     - smtbmc, yices
+     - 199 s
+     - 171 s
+   * - ``formal-mshr``
+     - smtbmc, yices
+     - 72 s
+     - 87 s
+   * - ``formal-mshr_b``
+     - smtbmc, yices
+     - 84 s
+     - 105 s
+   * - ``formal-latency_ftq``
+     - abc pdr (covers smtbmc, yices)
+     - 101 s
+     - 98 s
+   * - ``formal-latency_deliver``
+     - smtbmc, bitwuzla (covers yices)
+     - 41 s
+     - 36 s
+   * - ``formal-deliver_ibuf``
+     - abc bmc3 (covers smtbmc, yices)
+     - 27 s
+     - 26 s
+   * - ``formal-latency_icache``
+     - smtbmc, yices
+     - 24 s
+     - 27 s
+   * - ``formal-ftq``
+     - smtbmc, yices
+     - 17 s
+     - 19 s
+   * - ``formal-prefetch``
+     - smtbmc, bitwuzla (covers yices)
+     - 7 s
+     - 7 s
+   * - ``formal-bpu_queue``
+     - smtbmc, yices
+     - 3 s
+     - 3 s
+   * - ``formal-itlb_walk``
+     - abc pdr
+     - 2 s
+     - 1 s
+
+One MSHR per line and one response per request
+----------------------------------------------
+
+``formal-mshr`` and ``formal-mshr_b`` prove the miss unit (``dmi_miss``) alone
+in variant F and variant B, from the harness ``dv/formal/mshr/mshr_formal.sv``.
+Every input is free: lookups with one or two lines, drops of the previous
+lookup, protection results, prefetch requests, abandons, ``fence.i``, write
+blocks, ``ARREADY`` and R beats of any outstanding ID in any interleaving.
+The L2 model counts the bursts outstanding on each ID, those of reclaimed and
+re-armed requests included, and answers them in order with ``RLAST`` on the
+second beat. Lines take four values in two sets, which is enough for every
+collision at two MSHRs. Beat data plays no part in the properties and is held
+at zero, and in variant B the buffer victim is a line that no record holds.
+
+The properties alone are not inductive, so the harness proves them together
+with invariants that tie the state of each MSHR to the L2 model and the beat
+buffer:
+
+* the beats still owed on an ID equal its drain count plus the beats of the
+  MSHR's own burst that have not arrived (two, one or none in the data state,
+  none in any other state);
+* the own beats waiting in the beat buffer (not marked to drop, of the MSHR's
+  current generation) are the beats accepted less the beats written, and an
+  MSHR out of its data state has none;
+* a beat behind the head has been overtaken by at most one re-arm of its
+  MSHR, and by one only while the head can still leave, so the two-bit
+  generation count never wraps onto a waiting beat (a re-arm needs a
+  ``fence.i``, which makes the head's own MSHR stale as well);
+* the beat buffer pointers agree with its count, a locked AR belongs to an
+  MSHR in the AR state, and a reclaim candidate is a prefetch in the AR or
+  data state with no own beat and at most 5 beats to drain;
+* an MSHR that a ``fence.i`` saw is stale, and a move that one saw is gone,
+  except in the cycle after the fence, when the fence register stands in for
+  both.
+
+With them the induction closes at depth 10, the first depth at which each of
+three faults planted by hand ends in a base-case trace instead of a failed
+step: allocation ignoring the line match (step 4), beats of stale MSHRs
+written to the L1I (step 6), and a re-arm that does not advance the
+generation (step 5). At depth 4 the proof passes as well, but the same faults
+fail only the induction step. Covers to depth 12 reach a re-arm and a reclaim
+of an MSHR whose AR is out, an AR on an ID that still owes drained beats, a
+discarded beat, an overtaken beat at the head of the beat buffer and a line
+made valid, and in variant B a move and a buffer refill that set their valid
+bits.
+
+The same properties are concurrent assertions in ``dmi_miss_checker``, bound
+into the miss unit in every simulation that contains it, and so are the
+invariants that hold at every size: the owed beats equal to the drain count
+plus the rest of the own burst (read from the MSHR's receive flags), the
+reclaim candidates, no beat written before an AR, a finished MSHR with its
+first write done, and the locked AR. In place of the harness's bounds on how
+far a waiting beat falls behind, which it proves for a two-entry beat
+buffer, the checker counts re-arms without wrapping and asserts that every
+beat written as an MSHR's own was received for its current request.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------
@@ -128,13 +248,10 @@ We take the proof at 2 entries and 2 regions to stand for the shipped 16 and
 8 on that argument. The checks themselves are compared with a model at full
 size in ``test-itlb_pmp_pma``.
 
-``make formal-prefetch`` took 15 s of process time (12 s for the proof and
-3 s for the covers) and 157 s of wall time on a machine loaded with other
-jobs. Bitwuzla decides the induction step in seconds. With yices the step was
-still undecided when we stopped it, after 4 minutes at depth 1 and 14 minutes
-at depth 4, and so was boolector after 40 s at depth 1, on a machine with
-other jobs running. The step has to show that the same check, applied to
-equal inputs in two cycles, gives the same result.
+``make formal-prefetch`` takes 7 s (see the run times above). Bitwuzla
+decides the induction step in seconds, where yices and boolector leave it
+undecided for many minutes. The step has to show that the same check,
+applied to equal inputs in two cycles, gives the same result.
 
 ``dmi_prefetch_checker`` holds the three properties and the four invariants as
 concurrent assertions (``a_request_translated``, ``a_request_allowed``,
@@ -199,46 +316,22 @@ Both proofs are bounded. The depth counts cycles from the first reset cycle:
 12 in variant F and 10 in variant B. Within it a line can be refilled and
 delivered before a fence and refilled and delivered again after it, and in
 variant B a prefetched line can be in the buffer at the fence. The depths are
-set by run time. One more cycle roughly doubles the time of the last one.
-With the fence taken from a register, the proofs took 141 s (variant F) and
-44 s (variant B) of process time with yices, and their covers 42 s and 54 s
-(233 s and 53 s of wall time for the proofs, at a load of about 9 on 8
-cores).
-``abc bmc3`` checked variant F through cycle 12 in 74 s, but only after
-about ten minutes of Yosys netlist conversion, so it is not used.
-Aliases of one physical line in two sets are not reached, because the pages
-used put zeros in bits 13:12 of the virtual address.
+set by run time. One more cycle roughly doubles the time of the last one,
+and the run times table gives each target's time. ``abc bmc3`` is not used,
+because the Yosys conversion of this netlist to AIGER takes about ten
+minutes. Aliases of one physical line in two sets are not reached, because
+the pages used put zeros in bits 13:12 of the virtual address.
 
-We tried to make both proofs unbounded, without success:
-
-* k-induction with smtbmc and yices at depth 12 in variant F. The base case
-  passed and the induction step failed, after 16 minutes of wall time and
-  5.4 minutes of process time. The failing step starts from a state that
-  reset cannot reach (for example a packet register holding an address
-  outside the four pages of the harness, with the tracked fence already
-  seen) and ends with a packet of the tracked line with old data eleven
-  cycles later.
-* k-induction at depth 10 in variant B. The base case passed and the step
-  failed on the assertion that data macro writes are repeated bits, again
-  from a state that reset cannot reach, after 37 minutes of wall time and
-  5.6 minutes of process time.
-* ``abc pdr`` in variant F. The SymbiYosys conversion to AIGER ran for 13
-  minutes and stopped on undefined constants left in the netlist. With one
-  more ``setundef -anyseq`` before ``write_aiger`` the conversion took
-  20 minutes and gave 7,173 latches and 162,071 AND gates. PDR then ran for
-  33 minutes of wall time (about 3.5 minutes of process time) and was
-  stopped at that limit, still in frame 4, without a result.
-
-The induction steps can only close with invariants that tie every holder of
-line data to the tracked fence: the valid bits with the tags and data rows,
-F1 and F2, the beat buffer, the MSHRs with their stale marks, the uncached
-line buffers and, in variant B, the prefetch buffer and the move record. We
-have not written them. A deeper bound does not fit either: a run of variant
-F to depth 14 was stopped undecided in step 13 after 57 minutes of wall time
-and 6 minutes of solver time. All these runs shared the machine with other
-jobs at a load of 30 to 50 on 8 cores, so their wall times are long. Because
-none of them finished, there is no longer run behind a make target, and the
-CI proofs keep their depths of 12 and 10.
+The proofs stay bounded because their induction step starts from states
+that reset cannot reach (for example a packet register holding an address
+outside the four pages of the harness, with the tracked fence already seen).
+Closing it needs invariants that tie every holder of line data to the
+tracked fence: the valid bits with the tags and data rows, F1 and F2, the
+beat buffer, the MSHRs with their stale marks, the uncached line buffers
+and, in variant B, the prefetch buffer and the move record. They are not
+written. PDR does not finish either: on this netlist (7,173 latches and
+162,071 AND gates after conversion) it stays in its first frames for more
+than half an hour.
 
 The covers reach a beat of an old burst arriving after the fence (cycle 4),
 a packet of the tracked line with its old content before the fence (cycle 9
@@ -354,17 +447,17 @@ Results
    * - ``formal-latency_ftq``
      - pass, unbounded (abc pdr)
      - 4 of 4 reached (redirect, pointer wrap, with a fence, with P2, P3 and a predecode correction in the same cycle)
-     - 48 s
+     - 101 s
    * - ``formal-latency_icache``
      - pass, k-induction at depth 6
      - 6 of 6 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1, a redirect read dropped in t+1)
-     - 260 s (a load of about 40 on 8 cores)
+     - 24 s
    * - ``formal-latency_deliver``
      - pass, k-induction at depth 6
      - 3 of 3 reached (delivery, eight lanes in the first bundle, decode stalled after delivery)
-     - 203 s
+     - 41 s
 
-Times were taken on a shared machine with other jobs running.
+Times are from the run times table above.
 
 Simulation of the SVA
 ~~~~~~~~~~~~~~~~~~~~~

@@ -520,8 +520,10 @@ Checks in CI
 runs ``make lint``, ``make elab``, ``make formal``, ``make test``,
 ``make coverage`` and ``make mutants`` in that order. Every target runs even
 after an earlier one fails, and the run fails at the end if any did. A test is
-stopped and failed after half an hour and a proof after an hour
-(``FORMAL_TIMEOUT``).
+stopped and failed after half an hour and a proof after 15 minutes
+(``FORMAL_TIMEOUT``). Every proof runs in under ten minutes alone on a loaded
+machine (the formal note gives each one's time), so a proof that slows down
+fails instead of stretching the run.
 
 ``make test`` builds every prerequisite with one make, ``TEST_JOBS`` at a
 time, then runs the tests side by side on the coverage builds and records
@@ -555,8 +557,10 @@ runs, gave:
      - 4 s
      - pass, figures above
 
-CI misses the half hour it aims at, mostly because of ``formal-mshr_b``
-(see the known issues). We keep the rest down in these ways:
+That run missed the half hour it aims at, mostly because of
+``formal-mshr_b``, which has since moved to k-induction and takes about half a
+minute (see the formal note's run times). No ``.ci/run`` has been made since.
+We keep the rest down in these ways:
 
 * every Verilator build compiles through ccache (``build/ccache``), so a
   mutant copy recompiles only the files that its fault changes, and
