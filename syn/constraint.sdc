@@ -151,10 +151,14 @@ dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
 dmi_port_time {pf_rd_ptr} 1200
 dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
 
-# D2's FTQ read. The pointer leaves a D2 register and the record goes
-# into D2's checks, which end in registers.
-dmi_port_time {dl_d2_ptr} 300
-dmi_port_time {ftq_d2_*} 1000
+# Exit record reads. The pointer leaves D1's register and the record goes
+# into D2's exit registers. The load enable is D2's ready, which leaves D2's
+# registers through the item count compare and ends in the FTQ's target
+# register. That register feeds D2's exit select and the buffer.
+dmi_port_time {dl_d1_ptr} 300
+dmi_port_time {dl_d2_load} 1000
+dmi_port_time {ftq_d1_*} 1000
+dmi_port_time {ftq_d2_target} 300
 
 # Prefetched-mark reads of the L1I event block. The prefetch engine's set
 # and F2's sets leave registers (the second after an increment), and the
@@ -302,9 +306,10 @@ dmi_stage_time dmi_d1 {ic_pkt_valid} 2000
 # The partial flush keeps the FTQ's time through its port name.
 dmi_stage_time dmi_d1 {ftq_flush_all} 550
 
-# D2 to D1 and back, or on into the L1I. The ready and the correction
-# follow the FTQ's D2 read in the same cycle, and those two chains do not
-# fit.
+# D2 to D1 and back, or on into the L1I. The ready and the correction leave
+# D2's registers, and the packet ready leaves D1's skid entry and D2's
+# correction register. These times are still those of the full-block run
+# in which the ready and the correction followed the FTQ's D2 read.
 dmi_stage_time dmi_d1 {d2_hold} 140
 dmi_stage_time dmi_d1 {straddle_parcel} 470
 dmi_stage_time dmi_d1 {straddle_ptr} 930

@@ -11,9 +11,24 @@ module dmi_deliver_checker #(
     input logic                                ftq_partial_flush,
     input logic                                flush_all_reg,
     input logic                                ic_pkt_valid,
-    input logic [               `DMI_VA_W-1:0] ftq_d2_start,
+    input logic [               `DMI_VA_W-1:0] ftq_d1_start,
+    input logic [                 FTQ_IDX_W:0] ftq_partial_flush_ptr,
+    input logic [                 FTQ_IDX_W:0] ic_pkt_ptr,
+    input logic [       `DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
+    input logic                                d1_valid,
+    input logic [                 FTQ_IDX_W:0] d1_ptr,
+    input logic [               `DMI_VA_W-1:0] d1_start,
+    input logic [       `DMI_BLOCK_DATA_W-1:0] d1_data,
+    input logic                                d1_move,
+    input logic                                skid_valid,
+    input logic [                 FTQ_IDX_W:0] skid_ptr,
+    input logic [       `DMI_BLOCK_DATA_W-1:0] skid_data,
     input logic                                d2_valid,
-    input logic [               `DMI_VA_W-1:0] d2_start,
+    input logic                                d2_second,
+    input logic                                d2_correct,
+    input logic                                d2_need_second,
+    input logic                                d2_hold,
+    input logic                                d2_load,
     input logic                                dl_pd_valid,
     input logic                                dl_pdr_valid,
     input logic                                ftq_pdr_ready,
@@ -113,8 +128,85 @@ module dmi_deliver_checker #(
   else $error("decode bundle within four cycles of a flush of every block");
 
   assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
-      d2_valid |-> ftq_d2_start == d2_start)
-  else $error("FTQ start differs from the block in D2");
+      d2_load |-> ftq_d1_start == d1_start)
+  else $error("FTQ start differs from the block that enters D2");
+
+  // SKID ENTRY
+  function automatic logic younger(logic [FTQ_IDX_W:0] a, logic [FTQ_IDX_W:0] b);
+    logic [FTQ_IDX_W:0] diff;
+    diff = a - b;
+    return (diff != '0) && (!diff[FTQ_IDX_W] || (diff[FTQ_IDX_W-1:0] == '0));
+  endfunction
+
+  logic clear;
+  logic pkt_fire;
+  logic pkt_kept;
+  logic skid_kept;
+  assign clear = flush_all_reg || d2_correct;
+  assign pkt_fire = ic_pkt_valid && dl_pkt_ready;
+  assign pkt_kept = !(ftq_partial_flush && younger(ic_pkt_ptr, ftq_partial_flush_ptr));
+  assign skid_kept = !(ftq_partial_flush && younger(skid_ptr, ftq_partial_flush_ptr));
+
+  // The ready is a function of the skid and correction registers, so no
+  // same-cycle term of D2, the FTQ or the buffer reaches the L1I.
+  a_pkt_ready_registered :
+  assert property (@(posedge clk) disable iff (rst) dl_pkt_ready == (!skid_valid && !d2_hold))
+  else $error("packet ready is not a function of the skid and correction registers");
+
+  a_skid_no_overwrite :
+  assert property (@(posedge clk) disable iff (rst) skid_valid |-> !dl_pkt_ready)
+  else $error("packet accepted over a full skid entry");
+
+  a_skid_capture :
+  assert property (@(posedge clk) disable iff (rst)
+                   pkt_fire && !d1_move && !clear && pkt_kept |=>
+                   skid_valid && skid_ptr == $past(ic_pkt_ptr) && skid_data == $past(ic_pkt_data))
+  else $error("packet lost on its way into the skid entry");
+
+  a_skid_pass_through :
+  assert property (@(posedge clk) disable iff (rst)
+                   pkt_fire && d1_move && !clear && pkt_kept |=>
+                   d1_valid && !skid_valid && d1_ptr == $past(ic_pkt_ptr) &&
+                   d1_data == $past(ic_pkt_data))
+  else $error("packet lost on its way through the empty skid entry");
+
+  a_skid_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   skid_valid && !d1_move && !clear && skid_kept |=>
+                   skid_valid && $stable(skid_ptr) && $stable(skid_data))
+  else $error("skid entry lost or changed while D1 is held");
+
+  a_skid_drain :
+  assert property (@(posedge clk) disable iff (rst)
+                   skid_valid && d1_move && !clear && skid_kept |=>
+                   !skid_valid && d1_valid && d1_ptr == $past(skid_ptr) && d1_data == $past(skid_data))
+  else $error("skid entry not moved into D1 exactly once");
+
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
+                   skid_valid && d1_valid |-> younger(skid_ptr, d1_ptr))
+  else $error("skid entry holds a block older than D1's");
+
+  // Every flush that empties D1 empties the skid entry in the same cycle.
+  a_skid_clear :
+  assert property (@(posedge clk) disable iff (rst) clear |=> !skid_valid && !d1_valid)
+  else $error("skid entry or D1 kept through a flush of every block or a correction");
+
+  a_skid_partial_flush :
+  assert property (@(posedge clk) disable iff (rst) skid_valid && !skid_kept |=> !skid_valid)
+  else $error("skid entry kept through a partial flush that names it");
+
+  // COVERS
+  c_skid_full_at_correction :
+  cover property (@(posedge clk) disable iff (rst) skid_valid && d2_correct);
+  c_skid_full_at_flush_all :
+  cover property (@(posedge clk) disable iff (rst) skid_valid && flush_all_reg);
+  c_skid_full_at_override_flush :
+  cover property (@(posedge clk) disable iff (rst) skid_valid && ftq_partial_flush && !dl_pdr_valid);
+  c_skid_drain :
+  cover property (@(posedge clk) disable iff (rst) skid_valid && d1_move && !clear);
+  c_correct_first_of_two :
+  cover property (@(posedge clk) disable iff (rst) d2_correct && !d2_second && d2_need_second);
 
 endmodule
 
@@ -128,9 +220,24 @@ bind dmi_deliver dmi_deliver_checker #(
     .ftq_partial_flush(ftq_partial_flush),
     .flush_all_reg    (flush_all_reg),
     .ic_pkt_valid     (ic_pkt_valid),
-    .ftq_d2_start     (ftq_d2_start),
+    .ftq_d1_start     (ftq_d1_start),
+    .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
+    .ic_pkt_ptr       (ic_pkt_ptr),
+    .ic_pkt_data      (ic_pkt_data),
+    .d1_valid         (u_d1.valid_reg),
+    .d1_ptr           (u_d1.ptr_reg),
+    .d1_start         (u_d1.start_reg),
+    .d1_data          (u_d1.data_reg),
+    .d1_move          (u_d1.move),
+    .skid_valid       (u_d1.skid_valid_reg),
+    .skid_ptr         (u_d1.skid_ptr_reg),
+    .skid_data        (u_d1.skid_data_reg),
     .d2_valid         (u_d2.u_exit.valid_reg),
-    .d2_start         (u_d2.u_exit.start_reg),
+    .d2_second        (u_d2.u_exit.second_reg),
+    .d2_correct       (u_d2.u_exit.correct_now),
+    .d2_need_second   (u_d2.u_exit.need_second),
+    .d2_hold          (d2_hold),
+    .d2_load          (u_d2.block_load),
     .dl_pd_valid      (dl_pd_valid),
     .dl_pdr_valid     (dl_pdr_valid),
     .ftq_pdr_ready    (ftq_pdr_ready),

@@ -22,7 +22,7 @@ module dmi_d1 #(
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
     // D2 HANDSHAKE
-    input wire d2_ready,  // D2 takes the D1 block unless it is dropped
+    input wire d2_ready,  // D2 takes the D1 block unless it is dropped, from registers
     input wire d2_correct,  // D2 corrects an older block, so D1 is wrong path
     input wire d2_hold,  // a correction waits for the FTQ
 
@@ -80,43 +80,85 @@ module dmi_d1 #(
     end
   endfunction
 
+  // SKID ENTRY
+  // The packet ready leaves registers only. A packet that arrives while D1
+  // cannot move waits here, and the L1I sees the stall in the next cycle.
+  reg skid_valid_reg;
+  reg skid_valid_next;
+  reg [FTQ_IDX_W:0] skid_ptr_reg;
+  reg [`DMI_VA_W-1:0] skid_start_reg;
+  reg [`DMI_BLOCK_DATA_W-1:0] skid_data_reg;
+  reg [`DMI_FAULT_W-1:0] skid_fault_lo_reg;
+  reg [`DMI_FAULT_W-1:0] skid_fault_hi_reg;
+
   // PACKET REGISTER
   reg valid_reg;
   reg valid_next;
   reg [FTQ_IDX_W:0] ptr_reg;
   reg [`DMI_VA_W-1:0] start_reg;
+  reg [`DMI_VA_W-1:0] straddle_pc_reg;
   reg [`DMI_BLOCK_DATA_W-1:0] data_reg;
   reg [`DMI_FAULT_W-1:0] fault_lo_reg;
   reg [`DMI_FAULT_W-1:0] fault_hi_reg;
 
-  wire pkt_ready = !d2_hold && (!valid_reg || d2_ready);
+  wire pkt_ready = !d2_hold && !skid_valid_reg;
   wire pkt_fire = ic_pkt_valid && pkt_ready;
   wire pkt_flushed = ftq_partial_flush && younger(ic_pkt_ptr, ftq_partial_flush_ptr);
+  wire skid_flushed = ftq_partial_flush && younger(skid_ptr_reg, ftq_partial_flush_ptr);
   wire held_flushed = ftq_partial_flush && younger(ptr_reg, ftq_partial_flush_ptr);
+  wire clear = ftq_flush_all || d2_correct;
+  wire move = !valid_reg || d2_ready;  // D1 empties at the end of the cycle
 
   assign dl_pkt_ready = pkt_ready;
-  assign d1_keep = valid_reg && !held_flushed && !ftq_flush_all && !d2_correct;
+  assign d1_keep = valid_reg && !held_flushed && !clear;
 
+  // D1 takes the skid entry first, so packets keep their order.
   always @* begin
-    if (ftq_flush_all || d2_correct) valid_next = 1'b0;
-    else if (!valid_reg || d2_ready) valid_next = pkt_fire && !pkt_flushed;
+    if (clear) valid_next = 1'b0;
+    else if (move && skid_valid_reg) valid_next = !skid_flushed;
+    else if (move) valid_next = pkt_fire && !pkt_flushed;
     else valid_next = !held_flushed;
   end
 
-  always @(posedge clk) begin
-    if (rst) valid_reg <= 1'b0;
-    else valid_reg <= valid_next;
+  always @* begin
+    if (clear) skid_valid_next = 1'b0;
+    else if (skid_valid_reg) skid_valid_next = !move && !skid_flushed;
+    else skid_valid_next = pkt_fire && !move && !pkt_flushed;
   end
 
-  // The payload is taken whenever D1 can take a packet, so the packet valid,
-  // which waits on the L1I's flushes, reaches only the valid bit.
   always @(posedge clk) begin
-    if (pkt_ready) begin
-      ptr_reg <= ic_pkt_ptr;
-      start_reg <= ic_pkt_start;
-      data_reg <= ic_pkt_data;
-      fault_lo_reg <= ic_pkt_fault_lo;
-      fault_hi_reg <= ic_pkt_fault_hi;
+    if (rst) begin
+      valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      valid_reg <= valid_next;
+      skid_valid_reg <= skid_valid_next;
+    end
+  end
+
+  // Payloads load on register terms alone, so the packet valid, which waits
+  // on the L1I's flushes, reaches only the valid bits.
+  always @(posedge clk) begin
+    if (!skid_valid_reg) begin
+      skid_ptr_reg <= ic_pkt_ptr;
+      skid_start_reg <= ic_pkt_start;
+      skid_data_reg <= ic_pkt_data;
+      skid_fault_lo_reg <= ic_pkt_fault_lo;
+      skid_fault_hi_reg <= ic_pkt_fault_hi;
+    end
+  end
+
+  wire [FTQ_IDX_W:0] in_ptr = skid_valid_reg ? skid_ptr_reg : ic_pkt_ptr;
+  wire [`DMI_VA_W-1:0] in_start = skid_valid_reg ? skid_start_reg : ic_pkt_start;
+
+  always @(posedge clk) begin
+    if (move) begin
+      ptr_reg <= in_ptr;
+      start_reg <= in_start;
+      straddle_pc_reg <= in_start - 64'd2;
+      data_reg <= skid_valid_reg ? skid_data_reg : ic_pkt_data;
+      fault_lo_reg <= skid_valid_reg ? skid_fault_lo_reg : ic_pkt_fault_lo;
+      fault_hi_reg <= skid_valid_reg ? skid_fault_hi_reg : ic_pkt_fault_hi;
     end
   end
 
@@ -160,7 +202,6 @@ module dmi_d1 #(
 
   // STRADDLER
   // Always a full-length instruction, so its length bit is not used.
-  wire [`DMI_VA_W-1:0] straddle_pc = start_reg - 64'd2;
   wire unused_straddle_rvc;
 
   dmi_predecode u_straddle (
@@ -175,7 +216,7 @@ module dmi_d1 #(
 
   assign d1_rec_rvc[0] = 1'b0;
   assign d1_rec_raw[0+:16] = 16'd0;
-  assign d1_rec_pc[0+:`DMI_VA_W] = straddle_pc;
+  assign d1_rec_pc[0+:`DMI_VA_W] = straddle_pc_reg;
   assign d1_rec_end[0+:HW_W] = {HW_W{1'b0}};
 
   // BOUNDARY CHAINS

@@ -52,10 +52,11 @@ module dmi_d2 #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
-    // D2 EXIT READ
-    output wire [      FTQ_IDX_W:0] dl_d2_ptr,
-    input  wire                     ftq_d2_taken,
-    input  wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
+    // EXIT RECORD READS
+    output wire                     dl_d2_load,
+    input  wire                     ftq_d1_taken,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    input  wire [    `DMI_VA_W-1:0] ftq_d1_target,
     input  wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
@@ -140,9 +141,10 @@ module dmi_d2 #(
       .ftq_flush_all        (ftq_flush_all),
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-      .dl_d2_ptr            (dl_d2_ptr),
-      .ftq_d2_taken         (ftq_d2_taken),
-      .ftq_d2_offset        (ftq_d2_offset),
+      .dl_d2_load           (dl_d2_load),
+      .ftq_d1_taken         (ftq_d1_taken),
+      .ftq_d1_offset        (ftq_d1_offset),
+      .ftq_d1_target        (ftq_d1_target),
       .ftq_d2_target        (ftq_d2_target),
       .dl_pd_valid          (dl_pd_valid),
       .dl_pd_ptr            (dl_pd_ptr),

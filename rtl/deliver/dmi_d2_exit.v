@@ -48,10 +48,11 @@ module dmi_d2_exit #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
-    // D2 EXIT READ
-    output wire [      FTQ_IDX_W:0] dl_d2_ptr,
-    input  wire                     ftq_d2_taken,
-    input  wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
+    // EXIT RECORD READS
+    output wire                     dl_d2_load,
+    input  wire                     ftq_d1_taken,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    input  wire [    `DMI_VA_W-1:0] ftq_d1_target,
     input  wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
@@ -142,7 +143,11 @@ module dmi_d2_exit #(
   reg                        tail32_n_reg;
   reg                        tail32_p_reg;
 
-  // Exit and path of a block that needs a second cycle.
+  // EXIT RECORD
+  // The predicted exit read at D1's pointer, replaced by the checked exit in
+  // the block's first cycle, so that a second cycle delivers up to the
+  // corrected exit. The target is the one the check compares. The target
+  // that the buffer takes comes from the FTQ's own register.
   reg                        path_p_reg;
   reg     [        HW_W-1:0] exit_offset_reg;
   reg                        exit_taken_reg;
@@ -198,9 +203,9 @@ module dmi_d2_exit #(
       slot_cfi[class_slot] = (cfi != `DMI_CFI_NONE);
       slot_jump[class_slot] = (cfi == `DMI_CFI_JUMP) || (cfi == `DMI_CFI_CALL);
       slot_direct[class_slot] = slot_jump[class_slot] || (cfi == `DMI_CFI_BRANCH);
-      slot_before_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] < ftq_d2_offset);
-      slot_at_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] == ftq_d2_offset);
-      slot_target_differs[class_slot] = (rec_target_reg[VA_W*class_slot+:VA_W] != ftq_d2_target);
+      slot_before_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] < exit_offset_reg);
+      slot_at_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] == exit_offset_reg);
+      slot_target_differs[class_slot] = (rec_target_reg[VA_W*class_slot+:VA_W] != exit_target_reg);
     end
   end
 
@@ -211,15 +216,15 @@ module dmi_d2_exit #(
 
   // EXIT CHECK
   wire [SLOTS-1:0] at_exit = inst_slots & slot_at_exit;
-  wire [SLOTS-1:0] jump_early = jumps & (slot_before_exit | (ftq_d2_taken ? {SLOTS{1'b0}} : slot_at_exit));
-  wire exit_before_cut = !fault_valid_reg || (ftq_d2_offset < fault_offset_reg);
+  wire [SLOTS-1:0] jump_early = jumps & (slot_before_exit | (exit_taken_reg ? {SLOTS{1'b0}} : slot_at_exit));
+  wire exit_before_cut = !fault_valid_reg || (exit_offset_reg < fault_offset_reg);
   wire exit_is_cfi = |(at_exit & slot_cfi);
   wire exit_ends_inst = |at_exit;
 
   wire case_missed_jump = |jump_early;
   wire case_bad_exit = exit_before_cut &&
-      (ftq_d2_taken ? !exit_is_cfi : ((ftq_d2_offset != LAST_OFFSET) && !exit_ends_inst));
-  wire case_bad_target = ftq_d2_taken && |(at_exit & slot_direct & slot_target_differs);
+      (exit_taken_reg ? !exit_is_cfi : ((exit_offset_reg != LAST_OFFSET) && !exit_ends_inst));
+  wire case_bad_target = exit_taken_reg && |(at_exit & slot_direct & slot_target_differs);
   wire needs_fix = case_missed_jump || case_bad_exit || case_bad_target;
   wire exit_at_jump = case_missed_jump || (case_bad_exit && jump_found);
 
@@ -268,13 +273,13 @@ module dmi_d2_exit #(
       check_target = end_full;
       check_cfi = `DMI_CFI_NONE;
     end else if (case_bad_target) begin
-      check_offset = ftq_d2_offset;
+      check_offset = exit_offset_reg;
       check_taken = 1'b1;
       check_target = exit_slot_target;
       check_cfi = exit_slot_cfi;
     end else begin
-      check_offset = ftq_d2_offset;
-      check_taken = ftq_d2_taken;
+      check_offset = exit_offset_reg;
+      check_taken = exit_taken_reg;
       check_target = ftq_d2_target;
       check_cfi = exit_slot_cfi;
     end
@@ -293,14 +298,14 @@ module dmi_d2_exit #(
   wire has_ninth = (item_count > 5'd8);
   wire [HW_W-1:0] ninth_end = item_end[HW_W*8+:HW_W];
   wire need_second = has_ninth && (ninth_end <= exit_offset);
-  wire need_second_predicted = has_ninth && (ninth_end <= ftq_d2_offset);
+  wire need_second_predicted = has_ninth && (ninth_end <= exit_offset_reg);
   wire last = second_reg || !need_second;
   wire done = fire && last;
   wire correct_now = first_fire && needs_fix;
   wire load = d1_keep && d2_ready;
 
-  // The ready path uses the predicted exit. A correction drops D1, so a
-  // different real exit never lets D1 move early.
+  // The ready leaves registers. It uses the predicted exit, and a correction
+  // drops D1, so a different real exit never lets D1 move early.
   assign d2_ready = !pdr_valid_reg && space_ok &&
       (!valid_reg || second_reg || !need_second_predicted);
   assign d2_correct = correct_now;
@@ -350,13 +355,20 @@ module dmi_d2_exit #(
     end
     if (first_fire) begin
       path_p_reg <= path_p;
+    end
+    if (load) begin
+      exit_offset_reg <= ftq_d1_offset;
+      exit_taken_reg <= ftq_d1_taken;
+      exit_target_reg <= ftq_d1_target;
+    end else if (first_fire) begin
       exit_offset_reg <= check_offset;
       exit_taken_reg <= check_taken;
       exit_target_reg <= check_target;
     end
   end
 
-  assign dl_d2_ptr  = ptr_reg;
+  // The FTQ's target register follows D2's ready, a superset of the load.
+  assign dl_d2_load = d2_ready;
   assign block_load = load;
 
   // PENDING HALF UPDATE

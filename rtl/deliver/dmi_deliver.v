@@ -23,12 +23,13 @@ module dmi_deliver #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
-    // D2 EXIT READ
-    output wire [      FTQ_IDX_W:0] dl_d2_ptr,
-    input  wire [    `DMI_VA_W-1:0] ftq_d2_start,
-    input  wire                     ftq_d2_taken,
-    input  wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
-    input  wire [   `DMI_CFI_W-1:0] ftq_d2_cfi,
+    // EXIT RECORD READS
+    output wire [      FTQ_IDX_W:0] dl_d1_ptr,
+    output wire                     dl_d2_load,
+    input  wire [    `DMI_VA_W-1:0] ftq_d1_start,
+    input  wire                     ftq_d1_taken,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    input  wire [    `DMI_VA_W-1:0] ftq_d1_target,
     input  wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
@@ -238,9 +239,10 @@ module dmi_deliver #(
       .ftq_flush_all        (flush_all_reg),
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-      .dl_d2_ptr            (dl_d2_ptr),
-      .ftq_d2_taken         (ftq_d2_taken),
-      .ftq_d2_offset        (ftq_d2_offset),
+      .dl_d2_load           (dl_d2_load),
+      .ftq_d1_taken         (ftq_d1_taken),
+      .ftq_d1_offset        (ftq_d1_offset),
+      .ftq_d1_target        (ftq_d1_target),
       .ftq_d2_target        (ftq_d2_target),
       .dl_pd_valid          (d2_pd_valid),
       .dl_pd_ptr            (dl_pd_ptr),
@@ -322,7 +324,9 @@ module dmi_deliver #(
   assign m_dec_valid = ibuf_dec_valid && !flush_all_reg;
   assign m_dec_lane_valid = ibuf_lane_valid & {LANES{!flush_all_reg}};
 
-  // The entry's start and type are known locally, so only the exit is read.
-  wire unused_d2_fields = &{1'b0, ftq_d2_start, ftq_d2_cfi, FTQ_ENTRIES[0]};
+  // The start is known locally and only the checker compares it.
+  wire unused_d1_fields = &{1'b0, ftq_d1_start, FTQ_ENTRIES[0]};
+
+  assign dl_d1_ptr = d1_ptr;
 
 endmodule

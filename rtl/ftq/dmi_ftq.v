@@ -85,12 +85,13 @@ module dmi_ftq #(
     output wire               ftq_partial_flush,
     output wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
-    // D2 EXIT READ
-    input  wire [      FTQ_IDX_W:0] dl_d2_ptr,
-    output wire [    `DMI_VA_W-1:0] ftq_d2_start,
-    output wire                     ftq_d2_taken,
-    output wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
-    output wire [   `DMI_CFI_W-1:0] ftq_d2_cfi,
+    // EXIT RECORD READS
+    input  wire [      FTQ_IDX_W:0] dl_d1_ptr,
+    input  wire                     dl_d2_load,
+    output wire [    `DMI_VA_W-1:0] ftq_d1_start,
+    output wire                     ftq_d1_taken,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    output wire [    `DMI_VA_W-1:0] ftq_d1_target,
     output wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
@@ -371,18 +372,29 @@ module dmi_ftq #(
   assign ftq_partial_flush = pdr_request || override_flush_reg;
   assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
 
-  // D2 EXIT READ
-  // Delivery flushes every block that leaves the live range, so the D2 read
-  // needs no age check and the wrap bit goes unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PTR_W-1:0] d2_ptr = dl_d2_ptr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FTQ_IDX_W-1:0] d2_idx = d2_ptr[FTQ_IDX_W-1:0];
-  assign ftq_d2_start  = start_mem[d2_idx];
-  assign ftq_d2_taken  = taken_reg[d2_idx];
-  assign ftq_d2_offset = offset_mem[d2_idx];
-  assign ftq_d2_cfi    = cfi_mem[d2_idx];
-  assign ftq_d2_target = target_mem[d2_idx];
+  // EXIT RECORD READS
+  // Delivery registers the compared exit fields of D1's entry on its own
+  // side. The target that goes into the buffer is registered here as the
+  // block enters D2. The one write that can land on D1's entry in that cycle
+  // is P3's override of a redirect's first block, so its target is bypassed.
+  // The bypass leaves out the arbitration. A P3 request that loses to a
+  // redirect, a correction or an older P2 override names a block that the
+  // same or the next cycle's flush drops from D2 before it fires.
+  wire [FTQ_IDX_W-1:0] d1_idx = dl_d1_ptr[FTQ_IDX_W-1:0];
+  wire d1_p3_write = p3_request && (bp_p3_ptr == dl_d1_ptr);
+  reg [`DMI_VA_W-1:0] d2_target_reg;
+
+  always @(posedge clk) begin
+    if (dl_d2_load) begin
+      d2_target_reg <= d1_p3_write ? bp_p3_target : target_mem[d1_idx];
+    end
+  end
+
+  assign ftq_d1_start  = start_mem[d1_idx];
+  assign ftq_d1_taken  = taken_reg[d1_idx];
+  assign ftq_d1_offset = offset_mem[d1_idx];
+  assign ftq_d1_target = target_mem[d1_idx];
+  assign ftq_d2_target = d2_target_reg;
 
   // POINTER UPDATE
   wire commit_fire = s_commit_valid && s_commit_ready && !queue_empty;

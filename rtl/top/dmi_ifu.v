@@ -250,11 +250,12 @@ module dmi_ifu #(
   wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data;
   wire [`DMI_FAULT_W-1:0]      ic_pkt_fault_lo;
   wire [`DMI_FAULT_W-1:0]      ic_pkt_fault_hi;
-  wire [FTQ_IDX_W:0]           dl_d2_ptr;
-  wire [`DMI_VA_W-1:0]         ftq_d2_start;
-  wire                         ftq_d2_taken;
-  wire [`DMI_HW_IDX_W-1:0]     ftq_d2_offset;
-  wire [`DMI_CFI_W-1:0]        ftq_d2_cfi;
+  wire [FTQ_IDX_W:0]           dl_d1_ptr;
+  wire                         dl_d2_load;
+  wire [`DMI_VA_W-1:0]         ftq_d1_start;
+  wire                         ftq_d1_taken;
+  wire [`DMI_HW_IDX_W-1:0]     ftq_d1_offset;
+  wire [`DMI_VA_W-1:0]         ftq_d1_target;
   wire [`DMI_VA_W-1:0]         ftq_d2_target;
   wire                         dl_pd_valid;
   wire [FTQ_IDX_W:0]           dl_pd_ptr;
@@ -474,11 +475,12 @@ module dmi_ifu #(
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-      .dl_d2_ptr        (dl_d2_ptr),
-      .ftq_d2_start     (ftq_d2_start),
-      .ftq_d2_taken     (ftq_d2_taken),
-      .ftq_d2_offset    (ftq_d2_offset),
-      .ftq_d2_cfi       (ftq_d2_cfi),
+      .dl_d1_ptr        (dl_d1_ptr),
+      .dl_d2_load       (dl_d2_load),
+      .ftq_d1_start     (ftq_d1_start),
+      .ftq_d1_taken     (ftq_d1_taken),
+      .ftq_d1_offset    (ftq_d1_offset),
+      .ftq_d1_target    (ftq_d1_target),
       .ftq_d2_target    (ftq_d2_target),
       .dl_pd_valid      (dl_pd_valid),
       .dl_pd_ptr        (dl_pd_ptr),
@@ -643,11 +645,12 @@ module dmi_ifu #(
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-      .dl_d2_ptr        (dl_d2_ptr),
-      .ftq_d2_start     (ftq_d2_start),
-      .ftq_d2_taken     (ftq_d2_taken),
-      .ftq_d2_offset    (ftq_d2_offset),
-      .ftq_d2_cfi       (ftq_d2_cfi),
+      .dl_d1_ptr        (dl_d1_ptr),
+      .dl_d2_load       (dl_d2_load),
+      .ftq_d1_start     (ftq_d1_start),
+      .ftq_d1_taken     (ftq_d1_taken),
+      .ftq_d1_offset    (ftq_d1_offset),
+      .ftq_d1_target    (ftq_d1_target),
       .ftq_d2_target    (ftq_d2_target),
       .dl_pd_valid      (dl_pd_valid),
       .dl_pd_ptr        (dl_pd_ptr),

@@ -34,7 +34,8 @@ module ftq_formal (
     input logic [      `DMI_VA_W-1:0] bp_p3_target,
     input logic                       bp_cm_ready,
     input logic                       ic_f0_ready,
-    input logic [                3:0] dl_d2_ptr,
+    input logic [                3:0] dl_d1_ptr,
+    input logic                       dl_d2_load,
     input logic                       dl_pd_valid,
     input logic [                3:0] dl_pd_ptr,
     input logic [                1:0] dl_pd_br_valid,
@@ -91,10 +92,10 @@ module ftq_formal (
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [                3:0] ftq_partial_flush_ptr;
-  logic [      `DMI_VA_W-1:0] ftq_d2_start;
-  logic                       ftq_d2_taken;
-  logic [  `DMI_HW_IDX_W-1:0] ftq_d2_offset;
-  logic [     `DMI_CFI_W-1:0] ftq_d2_cfi;
+  logic [      `DMI_VA_W-1:0] ftq_d1_start;
+  logic                       ftq_d1_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_d1_offset;
+  logic [      `DMI_VA_W-1:0] ftq_d1_target;
   logic [      `DMI_VA_W-1:0] ftq_d2_target;
   logic                       ftq_pdr_ready;
   logic [                3:0] ftq_pf_ptr;

@@ -15,10 +15,10 @@ module latency_deliver_formal (
     input logic                         ftq_flush_all,
     input logic                         ftq_partial_flush,
     input logic [                  3:0] ftq_partial_flush_ptr,
-    input logic [        `DMI_VA_W-1:0] ftq_d2_start,
-    input logic                         ftq_d2_taken,
-    input logic [   `DMI_HW_IDX_W-1:0] ftq_d2_offset,
-    input logic [      `DMI_CFI_W-1:0] ftq_d2_cfi,
+    input logic [        `DMI_VA_W-1:0] ftq_d1_start,
+    input logic                         ftq_d1_taken,
+    input logic [   `DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    input logic [        `DMI_VA_W-1:0] ftq_d1_target,
     input logic [        `DMI_VA_W-1:0] ftq_d2_target,
     input logic                         ftq_pdr_ready,
     input logic                         m_dec_ready
@@ -32,7 +32,8 @@ module latency_deliver_formal (
 
   // OUTPUTS
   logic                                dl_pkt_ready;
-  logic [                   PTR_W-1:0] dl_d2_ptr;
+  logic [                   PTR_W-1:0] dl_d1_ptr;
+  logic                                dl_d2_load;
   logic                                dl_pd_valid;
   logic [                   PTR_W-1:0] dl_pd_ptr;
   logic [                         1:0] dl_pd_br_valid;

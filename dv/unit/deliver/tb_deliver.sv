@@ -27,11 +27,12 @@ module tb_deliver;
   logic ftq_flush_all = 0;
   logic ftq_partial_flush = 0;
   ptr_t ftq_partial_flush_ptr = 0;
-  ptr_t dl_d2_ptr;
-  logic [63:0] ftq_d2_start;
-  logic ftq_d2_taken;
-  logic [3:0] ftq_d2_offset;
-  logic [2:0] ftq_d2_cfi;
+  ptr_t dl_d1_ptr;
+  logic dl_d2_load;
+  logic [63:0] ftq_d1_start;
+  logic ftq_d1_taken;
+  logic [3:0] ftq_d1_offset;
+  logic [63:0] ftq_d1_target;
   logic [63:0] ftq_d2_target;
   logic dl_pd_valid;
   ptr_t dl_pd_ptr;
@@ -79,11 +80,12 @@ module tb_deliver;
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-      .dl_d2_ptr        (dl_d2_ptr),
-      .ftq_d2_start     (ftq_d2_start),
-      .ftq_d2_taken     (ftq_d2_taken),
-      .ftq_d2_offset    (ftq_d2_offset),
-      .ftq_d2_cfi       (ftq_d2_cfi),
+      .dl_d1_ptr        (dl_d1_ptr),
+      .dl_d2_load       (dl_d2_load),
+      .ftq_d1_start     (ftq_d1_start),
+      .ftq_d1_taken     (ftq_d1_taken),
+      .ftq_d1_offset    (ftq_d1_offset),
+      .ftq_d1_target    (ftq_d1_target),
       .ftq_d2_target    (ftq_d2_target),
       .dl_pd_valid      (dl_pd_valid),
       .dl_pd_ptr        (dl_pd_ptr),
@@ -218,12 +220,17 @@ module tb_deliver;
   exit_t ftq_exit[FTQ_ENTRIES];
   logic [63:0] ftq_start[FTQ_ENTRIES];
 
+  // D1's entry is read in the same cycle, and the buffer's target is
+  // registered as the block enters D2, as the FTQ does.
   always_comb begin
-    ftq_d2_taken = ftq_exit[dl_d2_ptr[IDX_W-1:0]].taken;
-    ftq_d2_offset = 4'(ftq_exit[dl_d2_ptr[IDX_W-1:0]].offset);
-    ftq_d2_cfi = 3'(ftq_exit[dl_d2_ptr[IDX_W-1:0]].cfi);
-    ftq_d2_target = ftq_exit[dl_d2_ptr[IDX_W-1:0]].target;
-    ftq_d2_start = ftq_start[dl_d2_ptr[IDX_W-1:0]];
+    ftq_d1_taken = ftq_exit[dl_d1_ptr[IDX_W-1:0]].taken;
+    ftq_d1_offset = 4'(ftq_exit[dl_d1_ptr[IDX_W-1:0]].offset);
+    ftq_d1_target = ftq_exit[dl_d1_ptr[IDX_W-1:0]].target;
+    ftq_d1_start = ftq_start[dl_d1_ptr[IDX_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (dl_d2_load) ftq_d2_target <= ftq_exit[dl_d1_ptr[IDX_W-1:0]].target;
   end
 
   // PLAN OF BLOCKS
@@ -296,6 +303,8 @@ module tb_deliver;
   int cover_resets = 0;
   int cover_full_buffer = 0;
   int cover_pdr_stall = 0;
+  int cover_skid[4];  // full at a correction, flush of every block, override flush; drained
+  int cover_correct_two = 0;
   int lanes_checked = 0;
 
   function automatic void error(string text);
@@ -672,7 +681,7 @@ module tb_deliver;
           u_dut.u_d2.u_exit.valid_reg,
           u_dut.u_d2.u_exit.ptr_reg,
           u_dut.u_d2.u_exit.start_reg,
-          ftq_d2_start,
+          ftq_d1_start,
           dl_pdr_valid,
           ftq_pdr_ready,
           waiting_pdr,
@@ -743,6 +752,14 @@ module tb_deliver;
     offer_held = ic_pkt_valid && !dl_pkt_ready;
 
     if (!u_dut.u_ibuf.space_ok) cover_full_buffer++;
+
+    if (u_dut.u_d1.skid_valid_reg) begin
+      if (u_dut.u_d2.u_exit.correct_now) cover_skid[0]++;
+      if (u_dut.flush_all_reg) cover_skid[1]++;
+      if (ftq_partial_flush && !dl_pdr_valid) cover_skid[2]++;
+      if (u_dut.u_d1.move) cover_skid[3]++;
+    end
+    if (u_dut.u_d2.u_exit.correct_now && u_dut.u_d2.u_exit.need_second) cover_correct_two++;
 
     if (override_now) cover_overrides++;
 
@@ -852,6 +869,9 @@ module tb_deliver;
              cover_corrections[0], cover_corrections[1], cover_corrections[2], cover_pdr_stall);
     $display("pending halves %0d, blocks over 8 lanes %0d, buffer full cycles %0d", cover_pend,
              cover_long_blocks, cover_full_buffer);
+    $display("skid full at a correction %0d, a flush of every block %0d, an override flush %0d, drained %0d",
+             cover_skid[0], cover_skid[1], cover_skid[2], cover_skid[3]);
+    $display("corrections in the first of two D2 cycles %0d", cover_correct_two);
     $display(
         "faults: across blocks %0d, upper in block %0d, at start %0d, skipped by an early exit %0d",
         cover_fault_cross_block, cover_fault_upper, cover_fault_start, cover_fault_skipped);
@@ -860,7 +880,9 @@ module tb_deliver;
       covered = cover_corrections[0] > 0 && cover_corrections[1] > 0 && cover_corrections[2] > 0 &&
           cover_pend > 0 && cover_long_blocks > 0 && cover_full_buffer > 0 &&
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
-          cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0;
+          cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0 &&
+          cover_skid[0] > 0 && cover_skid[1] > 0 && cover_skid[2] > 0 && cover_skid[3] > 0 &&
+          cover_correct_two > 0;
     if (!covered) error("a required case was not reached");
     name = latency_mode ? "deliver_latency" : "deliver_flow";
     if (errors == 0) $display("PASS %s", name);

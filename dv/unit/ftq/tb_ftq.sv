@@ -75,11 +75,12 @@ module tb_ftq;
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [        FTQ_IDX_W:0] ftq_partial_flush_ptr;
-  logic [        FTQ_IDX_W:0] dl_d2_ptr;
-  logic [      `DMI_VA_W-1:0] ftq_d2_start;
-  logic                       ftq_d2_taken;
-  logic [  `DMI_HW_IDX_W-1:0] ftq_d2_offset;
-  logic [     `DMI_CFI_W-1:0] ftq_d2_cfi;
+  logic [        FTQ_IDX_W:0] dl_d1_ptr;
+  logic                       dl_d2_load;
+  logic [      `DMI_VA_W-1:0] ftq_d1_start;
+  logic                       ftq_d1_taken;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_d1_offset;
+  logic [      `DMI_VA_W-1:0] ftq_d1_target;
   logic [      `DMI_VA_W-1:0] ftq_d2_target;
   logic                       dl_pd_valid;
   logic [        FTQ_IDX_W:0] dl_pd_ptr;
@@ -641,7 +642,8 @@ module tb_ftq;
     ic_f0_ready = !rst && pipe.size() < FETCH_BUFFER;
     dl_pdr_valid = 0;
     dl_pd_valid = 0;
-    dl_d2_ptr = (FTQ_IDX_W + 1)'($urandom);
+    dl_d1_ptr = (FTQ_IDX_W + 1)'($urandom);
+    dl_d2_load = 1'($urandom);
     dl_pdr_ptr = (FTQ_IDX_W + 1)'($urandom);
     dl_pd_ptr = (FTQ_IDX_W + 1)'($urandom);
     dl_pd_br_valid = 2'($urandom);
@@ -653,7 +655,7 @@ module tb_ftq;
     dl_pdr_offset = 0;
     dl_pdr_cfi = 0;
     dl_pdr_target = rnd_addr();
-    if (d2_have) dl_d2_ptr = (FTQ_IDX_W + 1)'(d2_block.ptr);
+    if (d1_have) dl_d1_ptr = (FTQ_IDX_W + 1)'(d1_block.ptr);
     if (!out_have) return;
     dl_pd_ptr  = (FTQ_IDX_W + 1)'(out_block.ptr);
     dl_pdr_ptr = dl_pd_ptr;
@@ -671,19 +673,31 @@ module tb_ftq;
     dl_pd_valid = out_have && !out_pd_done;
   endtask
 
-  task automatic check_d2();
+  // D1's entry is read in its cycle. The D2 target register takes the
+  // entry's target as the cycle starts, or the target of a P3 request for the
+  // same entry in that cycle.
+  bit d2_target_expected;
+  logic [63:0] d2_target_expect;
+
+  task automatic check_d1();
     int pos;
-    if (!d2_have) return;
-    pos = pos_of(d2_block.ptr);
+    if (d2_target_expected && ftq_d2_target !== d2_target_expect) fail("ftq_d2_target");
+    pos = pos_of(int'(dl_d1_ptr));
+    d2_target_expected = dl_d2_load ? 0 : d2_target_expected;
+    if (dl_d2_load && pos < q.size()) begin
+      d2_target_expected = 1;
+      d2_target_expect = (bp_p3_valid && bp_p3_ptr == dl_d1_ptr) ? bp_p3_target : q[pos].target;
+    end
+    if (!d1_have) return;
+    pos = pos_of(d1_block.ptr);
     if (pos >= q.size()) begin
-      fail($sformatf("block %0d in D2 is not live", d2_block.ptr));
+      fail($sformatf("block %0d in D1 is not live", d1_block.ptr));
       return;
     end
-    if (ftq_d2_start !== q[pos].start) fail("ftq_d2_start");
-    if (ftq_d2_taken !== q[pos].taken) fail("ftq_d2_taken");
-    if (ftq_d2_offset !== q[pos].offset) fail("ftq_d2_offset");
-    if (ftq_d2_cfi !== q[pos].cfi) fail("ftq_d2_cfi");
-    if (ftq_d2_target !== q[pos].target) fail("ftq_d2_target");
+    if (ftq_d1_start !== q[pos].start) fail("ftq_d1_start");
+    if (ftq_d1_taken !== q[pos].taken) fail("ftq_d1_taken");
+    if (ftq_d1_offset !== q[pos].offset) fail("ftq_d1_offset");
+    if (ftq_d1_target !== q[pos].target) fail("ftq_d1_target");
   endtask
 
   // Outputs seen before the clock edge
@@ -981,6 +995,7 @@ module tb_ftq;
     pipe.delete();
     d1_have = 0;
     d2_have = 0;
+    d2_target_expected = 0;
     out_have = 0;
     engine_reset();
     redirect_have = 0;
@@ -1119,7 +1134,7 @@ module tb_ftq;
       #1;
       model_eval();
       compare();
-      check_d2();
+      check_d1();
       check_chain();
       full_check();
       count_events();
