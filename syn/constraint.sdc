@@ -340,6 +340,13 @@ dmi_stage_time dmi_d1 {d1_item_end_n d1_item_count_n} 1700
 dmi_stage_time dmi_d1 {d1_item_slot_p d1_item_end_p} 1750
 dmi_stage_time dmi_d1 {d1_item_count_p} 1800
 
+# D2's exit half takes the buffer's room test and gives the buffer its lane
+# count at the buffer's own times below, so that both halves of those two
+# paths are split alike. Its other ports keep 40 percent until D2 has
+# budgets from a full-block run.
+dmi_stage_time dmi_d2_exit {space_ok} 260
+dmi_stage_time dmi_d2_exit {lane_count} 2050
+
 # Instruction buffer. The lane data leave D2's lane select from registers.
 # The count, the predicted taken bit and its target follow the FTQ's D2
 # read through D2's exit check in the same cycle, and do not fit. The room

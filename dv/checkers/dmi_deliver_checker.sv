@@ -160,31 +160,48 @@ module dmi_deliver_checker #(
   a_skid_capture :
   assert property (@(posedge clk) disable iff (rst)
                    pkt_fire && !d1_move && !clear && pkt_kept |=>
-                   skid_valid && skid_ptr == $past(ic_pkt_ptr) && skid_data == $past(ic_pkt_data))
+                   skid_valid && skid_ptr == $past(
+      ic_pkt_ptr
+  ) && skid_data == $past(
+      ic_pkt_data
+  ))
   else $error("packet lost on its way into the skid entry");
 
   a_skid_pass_through :
   assert property (@(posedge clk) disable iff (rst)
                    pkt_fire && d1_move && !clear && pkt_kept |=>
-                   d1_valid && !skid_valid && d1_ptr == $past(ic_pkt_ptr) &&
-                   d1_data == $past(ic_pkt_data))
+                   d1_valid && !skid_valid && d1_ptr == $past(
+      ic_pkt_ptr
+  ) && d1_data == $past(
+      ic_pkt_data
+  ))
   else $error("packet lost on its way through the empty skid entry");
 
   a_skid_hold :
   assert property (@(posedge clk) disable iff (rst)
                    skid_valid && !d1_move && !clear && skid_kept |=>
-                   skid_valid && $stable(skid_ptr) && $stable(skid_data))
+                   skid_valid && $stable(
+      skid_ptr
+  ) && $stable(
+      skid_data
+  ))
   else $error("skid entry lost or changed while D1 is held");
 
   a_skid_drain :
   assert property (@(posedge clk) disable iff (rst)
                    skid_valid && d1_move && !clear && skid_kept |=>
-                   !skid_valid && d1_valid && d1_ptr == $past(skid_ptr) && d1_data == $past(skid_data))
+                   !skid_valid && d1_valid && d1_ptr == $past(
+      skid_ptr
+  ) && d1_data == $past(
+      skid_data
+  ))
   else $error("skid entry not moved into D1 exactly once");
 
   a_skid_order :
   assert property (@(posedge clk) disable iff (rst || ftq_flush_all || flush_all_reg)
-                   skid_valid && d1_valid |-> younger(skid_ptr, d1_ptr))
+                   skid_valid && d1_valid |-> younger(
+      skid_ptr, d1_ptr
+  ))
   else $error("skid entry holds a block older than D1's");
 
   // Every flush that empties D1 empties the skid entry in the same cycle.
@@ -213,45 +230,45 @@ endmodule
 bind dmi_deliver dmi_deliver_checker #(
     .FTQ_IDX_W(FTQ_IDX_W)
 ) u_deliver_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .dl_pkt_ready     (dl_pkt_ready),
-    .ftq_flush_all    (ftq_flush_all),
-    .ftq_partial_flush(ftq_partial_flush),
-    .flush_all_reg    (flush_all_reg),
-    .ic_pkt_valid     (ic_pkt_valid),
-    .ftq_d1_start     (ftq_d1_start),
+    .clk                  (clk),
+    .rst                  (rst),
+    .dl_pkt_ready         (dl_pkt_ready),
+    .ftq_flush_all        (ftq_flush_all),
+    .ftq_partial_flush    (ftq_partial_flush),
+    .flush_all_reg        (flush_all_reg),
+    .ic_pkt_valid         (ic_pkt_valid),
+    .ftq_d1_start         (ftq_d1_start),
     .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
-    .ic_pkt_ptr       (ic_pkt_ptr),
-    .ic_pkt_data      (ic_pkt_data),
-    .d1_valid         (u_d1.valid_reg),
-    .d1_ptr           (u_d1.ptr_reg),
-    .d1_start         (u_d1.start_reg),
-    .d1_data          (u_d1.data_reg),
-    .d1_move          (u_d1.move),
-    .skid_valid       (u_d1.skid_valid_reg),
-    .skid_ptr         (u_d1.skid_ptr_reg),
-    .skid_data        (u_d1.skid_data_reg),
-    .d2_valid         (u_d2.u_exit.valid_reg),
-    .d2_second        (u_d2.u_exit.second_reg),
-    .d2_correct       (u_d2.u_exit.correct_now),
-    .d2_need_second   (u_d2.u_exit.need_second),
-    .d2_hold          (d2_hold),
-    .d2_load          (u_d2.block_load),
-    .dl_pd_valid      (dl_pd_valid),
-    .dl_pdr_valid     (dl_pdr_valid),
-    .ftq_pdr_ready    (ftq_pdr_ready),
-    .dl_pdr_ptr       (dl_pdr_ptr),
-    .dl_pdr_taken     (dl_pdr_taken),
-    .dl_pdr_offset    (dl_pdr_offset),
-    .dl_pdr_target    (dl_pdr_target),
-    .dl_ibuf_empty    (dl_ibuf_empty),
-    .m_dec_valid      (m_dec_valid),
-    .m_dec_ready      (m_dec_ready),
-    .m_dec_lane_valid (m_dec_lane_valid),
-    .m_dec_inst       (m_dec_inst),
-    .m_dec_pc         (m_dec_pc),
-    .m_dec_offset     (m_dec_offset),
-    .m_dec_pred_taken (m_dec_pred_taken),
-    .m_dec_fault      (m_dec_fault)
+    .ic_pkt_ptr           (ic_pkt_ptr),
+    .ic_pkt_data          (ic_pkt_data),
+    .d1_valid             (u_d1.valid_reg),
+    .d1_ptr               (u_d1.ptr_reg),
+    .d1_start             (u_d1.start_reg),
+    .d1_data              (u_d1.data_reg),
+    .d1_move              (u_d1.move),
+    .skid_valid           (u_d1.skid_valid_reg),
+    .skid_ptr             (u_d1.skid_ptr_reg),
+    .skid_data            (u_d1.skid_data_reg),
+    .d2_valid             (u_d2.u_exit.valid_reg),
+    .d2_second            (u_d2.u_exit.second_reg),
+    .d2_correct           (d2_correct),
+    .d2_need_second       (u_d2.u_exit.need_second),
+    .d2_hold              (d2_hold),
+    .d2_load              (u_d2.block_load),
+    .dl_pd_valid          (dl_pd_valid),
+    .dl_pdr_valid         (dl_pdr_valid),
+    .ftq_pdr_ready        (ftq_pdr_ready),
+    .dl_pdr_ptr           (dl_pdr_ptr),
+    .dl_pdr_taken         (dl_pdr_taken),
+    .dl_pdr_offset        (dl_pdr_offset),
+    .dl_pdr_target        (dl_pdr_target),
+    .dl_ibuf_empty        (dl_ibuf_empty),
+    .m_dec_valid          (m_dec_valid),
+    .m_dec_ready          (m_dec_ready),
+    .m_dec_lane_valid     (m_dec_lane_valid),
+    .m_dec_inst           (m_dec_inst),
+    .m_dec_pc             (m_dec_pc),
+    .m_dec_offset         (m_dec_offset),
+    .m_dec_pred_taken     (m_dec_pred_taken),
+    .m_dec_fault          (m_dec_fault)
 );

@@ -13,22 +13,22 @@ module dmi_exit_record_checker #(
     input logic pdr_request,
 
     // DELIVERY STATE
-    input logic                 flush_all_reg,
-    input logic                 skid_valid,
-    input logic                 d2_valid,
-    input logic                 d2_second,
-    input logic                 d2_flushed,
-    input logic                 d2_correct,
-    input logic                 d2_need_second,
-    input logic [FTQ_IDX_W:0]   d2_ptr,
-    input logic                 d2_exit_taken,
-    input logic [          3:0] d2_exit_offset,
+    input logic               flush_all_reg,
+    input logic               skid_valid,
+    input logic               d2_valid,
+    input logic               d2_second,
+    input logic               d2_flushed,
+    input logic               d2_correct,
+    input logic               d2_need_second,
+    input logic [FTQ_IDX_W:0] d2_ptr,
+    input logic               d2_exit_taken,
+    input logic [        3:0] d2_exit_offset,
 
     // FTQ ENTRY OF THE BLOCK IN D2
-    input logic                 entry_taken,
-    input logic [          3:0] entry_offset,
-    input logic [         63:0] entry_target,
-    input logic [         63:0] ftq_d2_target
+    input logic        entry_taken,
+    input logic [ 3:0] entry_offset,
+    input logic [63:0] entry_target,
+    input logic [63:0] ftq_d2_target
 );
 
   logic backend_reg = 1'b0;

@@ -148,7 +148,7 @@ module dmi_d1 #(
     end
   end
 
-  wire [FTQ_IDX_W:0] in_ptr = skid_valid_reg ? skid_ptr_reg : ic_pkt_ptr;
+  wire [  FTQ_IDX_W:0] in_ptr = skid_valid_reg ? skid_ptr_reg : ic_pkt_ptr;
   wire [`DMI_VA_W-1:0] in_start = skid_valid_reg ? skid_start_reg : ic_pkt_start;
 
   always @(posedge clk) begin

@@ -308,7 +308,10 @@ module dmi_d2_exit #(
   // drops D1, so a different real exit never lets D1 move early.
   assign d2_ready = !pdr_valid_reg && space_ok &&
       (!valid_reg || second_reg || !need_second_predicted);
-  assign d2_correct = correct_now;
+  // D1 and the skid entry hold younger blocks, so every flush that drops D2
+  // drops them as well. The correction into D1 therefore leaves out the
+  // flush terms, which keeps the FTQ's partial flush off D1's keep.
+  assign d2_correct = valid_reg && !second_reg && space_ok && needs_fix;
   assign d2_hold = pdr_valid_reg;
 
   always @(posedge clk) begin
@@ -358,11 +361,11 @@ module dmi_d2_exit #(
     end
     if (load) begin
       exit_offset_reg <= ftq_d1_offset;
-      exit_taken_reg <= ftq_d1_taken;
+      exit_taken_reg  <= ftq_d1_taken;
       exit_target_reg <= ftq_d1_target;
     end else if (first_fire) begin
       exit_offset_reg <= check_offset;
-      exit_taken_reg <= check_taken;
+      exit_taken_reg  <= check_taken;
       exit_target_reg <= check_target;
     end
   end
