@@ -14,10 +14,10 @@ instruction buffer. It has three stages, all in flops:
      - work
    * - D1
      - ``dmi_d1``
-     - packet register, predecode of every parcel and of the straddler, both boundary chains, fault cut, item lists
+     - skid entry, packet register, predecode of every parcel and of the straddler, both boundary chains, fault cut, item lists
    * - D2
      - ``dmi_d2_exit``
-     - FTQ exit read, exit check and correction, stage control, lane valids and slot selects, predecode records, pending half
+     - exit record register, exit check and correction, stage control, lane valids and slot selects, predecode records, pending half
    * - D2
      - ``dmi_d2_lanes``
      - instruction, RVC flag, raw parcel and PC of the 17 slots, and the lane select of those fields
@@ -30,6 +30,12 @@ alone. A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and o
 the decode port in cycle 5 when the buffer is empty, which is the redirect
 chain of the microarchitecture note. Ports are those of the interface and
 microarchitecture notes.
+
+Every control signal that leaves a stage for another unit comes from
+registers or crosses one more stage at most. ``dl_pkt_ready`` depends on
+D1's skid entry and D2's correction register alone, D2's ready on D2's
+registers and the buffer's registered room test, and D2's exit check on the
+exit record that D2 holds in its own registers.
 
 D1
 --
@@ -58,6 +64,64 @@ instruction starting at parcel s), and each path lists its slots in order
 with the offset each one ends at. D2 can then select lanes with muxes whose
 selects are all registered.
 
+The straddler's PC (``start - 2``) is computed as the packet enters D1 and
+held in its own register, so the subtract is off the predecode outputs.
+
+Skid entry
+~~~~~~~~~~
+
+D1 has one skid entry in front of its packet register. ``dl_pkt_ready`` is
+high when the skid entry is empty and no correction waits, whether or not D1
+can move. D1 moves when it is empty or D2 is ready (``d2_ready``, from D2's
+registers). An accepted packet goes straight into D1 when D1 moves, and into
+the skid entry when it does not. The L1I therefore sees a stall one cycle
+after the cycle that needed it:
+
+* a block that takes a second D2 cycle holds D1, so the packet of that cycle
+  waits in the skid entry;
+* a buffer without room holds D2 and D1 in the same way;
+* a correction drops D1, and the packet of the correcting cycle is dropped
+  with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - skid entry
+     - D1 moves
+     - D1 takes
+     - skid entry next
+   * - empty
+     - yes
+     - the packet, if one is accepted
+     - empty
+   * - empty
+     - no
+     - nothing, D1 holds its block
+     - the packet, if one is accepted
+   * - full
+     - yes
+     - the skid entry
+     - empty
+   * - full
+     - no
+     - nothing, D1 holds its block
+     - full
+
+A full skid entry keeps ``dl_pkt_ready`` low, so D1 always takes the skid
+entry before a new packet and packets never pass each other. Nothing is
+taken over a full entry, and the entry empties exactly when D1 takes it.
+When the skid entry is empty it is passed through, so the redirect chain
+keeps its five cycles and one block per cycle flows in steady state. The
+payload registers of both load on register terms alone (the skid entry when
+it is empty, D1 when it moves), and the packet valid reaches only the valid
+bits.
+
+Every flush that drops D1 drops the skid entry in the same cycle: the
+registered flush of every block (backend redirect and fences), a correction
+in D2, and a partial flush (predecode correction or registered override
+flush) that names the skid entry's block. A skid entry is never older than
+D1's block, so a partial flush that drops D1 drops it too.
+
 Faults
 ~~~~~~
 
@@ -72,11 +136,48 @@ Items ending at or after L are dropped, and no item follows the fault lane.
 D2
 --
 
-D2 reads the block's exit from the FTQ in the same cycle (``dl_d2_ptr``) and
-picks path p when the pending half belongs to the block. The pending half is
+D2 takes its block's exit from its own exit record register and picks path p
+when the pending half belongs to the block. The pending half is
 used only when the block's pointer is one past the pending block's and its
 start equals that block's end. This match is computed in D1, against the block
 in D2 or against the pending register, and registered.
+
+Exit record
+~~~~~~~~~~~
+
+D1 presents its pointer to the FTQ (``dl_d1_ptr``), and the FTQ answers in the
+same cycle with the entry's exit (``ftq_d1_*``). When the block enters D2, the
+taken bit, offset and target go into D2's exit record register. The FTQ
+registers the target a second time (``ftq_d2_target``) on D2's ready
+(``dl_d2_load``), with the bypass of a P3 override of the same cycle that the
+FTQ note describes. D2's check compares its own register, and a lane that
+ends at a taken exit carries ``ftq_d2_target``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - loads
+     - value
+   * - ``exit_taken_reg``, ``exit_offset_reg``, ``exit_target_reg``
+     - block enters D2
+     - ``ftq_d1_taken``, ``ftq_d1_offset``, ``ftq_d1_target``
+   * - same
+     - first D2 cycle fires, block stays
+     - the checked exit, with ``ftq_d2_target`` as the target when no correction is made
+   * - ``path_p_reg``
+     - first D2 cycle fires
+     - the path of the block
+   * - ``straddle_pc_reg`` (D1)
+     - D1 moves
+     - start of the incoming packet less 2
+
+The compared fields are final when D1 reads them, because a block reaches D1
+after its P2, and its P3 can rewrite only the target of an indirect exit,
+which the check never compares. In a block's first D2 cycle the checked exit
+goes into the exit record in the same cycle in which the correction register
+takes it, so a second D2 cycle delivers up to the corrected exit and never
+corrects again.
 
 Halves of D2
 ~~~~~~~~~~~~
@@ -98,7 +199,7 @@ from the first to the second:
    * - ``block_load``
      - 1
      - the block in D1 enters D2
-     - D1's ``d1_keep``, which follows ``d2_correct`` in the same cycle, and ``d2_ready``
+     - D1's ``d1_keep``, which follows ``d2_correct`` and the partial flush in the same cycle, and ``d2_ready``
    * - ``lane_slot``
      - 8 x 5
      - the slot of each lane's item
@@ -109,13 +210,7 @@ from the first to the second:
      - registers through the path and item selects
 
 The lane valids, the lane count and the predicted exit of each lane stay in
-``dmi_d2_exit``, so the FTQ exit reaches the second half only through
-``block_load``.
-
-We proved the two halves equivalent to the single D2 module they replace
-with Yosys at the default parameters (``equiv_make`` with every register
-paired by name, then ``equiv_simple``, which proved all 5,874 equivalence
-points).
+``dmi_d2_exit``.
 
 Exit check
 ~~~~~~~~~~
@@ -136,16 +231,19 @@ Conditional branches missing from the BTB, and indirect jumps past an
 extended exit, are left to the backend. A correction is registered and
 driven on ``dl_pdr_*`` from the next cycle, with ``dl_pdr_target`` the next
 block's start (``start + 32`` for a fall-through). It is held until
-``ftq_pdr_ready``. The younger block in D1 and the packet arriving in the
-correcting cycle are dropped, and ``dl_pkt_ready`` stays low while the
-correction waits, so no wrong-path block enters D1.
+``ftq_pdr_ready``. The younger block in D1, the skid entry and the packet
+arriving in the correcting cycle are dropped, and ``dl_pkt_ready`` stays low
+while the correction waits, so no wrong-path block enters D1. The drop of D1
+(``d2_correct``) leaves out D2's flush terms, because D1 and the skid entry
+only hold younger blocks, and every flush that drops D2 drops them too. It
+therefore depends on D2's registers and the buffer's room test alone.
 
 Lanes
 ~~~~~
 
 Items ending at or before the final exit are delivered, at most 8 per cycle.
 The first cycle takes items 0 to 7 and a second cycle takes the rest, with the
-exit and path held in registers while D1 waits. The lane that ends at
+checked exit and the path held in registers while D1 waits. The lane that ends at
 a taken exit carries ``pred_taken`` and the exit's target, and every other lane
 has a zero target.
 
@@ -190,8 +288,8 @@ can hold fewer than eight lanes while the buffer refills.
 Flushes and reset
 -----------------
 
-``ftq_flush_all`` empties D1, D2, the pending register, a waiting correction,
-the buffer and the decode register. For a backend redirect the flush comes
+``ftq_flush_all`` empties the skid entry, D1, D2, the pending register, a
+waiting correction, the buffer and the decode register. For a backend redirect the flush comes
 from the redirect port late in the cycle, so delivery registers
 ``ftq_flush_all`` (fence flushes included) and empties its stages at the end
 of the next cycle (t+1).
@@ -203,8 +301,8 @@ does not wait on the redirect, and D1 takes it and drops it in cycle t+1. A
 packet offered in cycle t+1 would be taken and dropped. The L1I offers none
 then, because F2's valid bit clears in cycle t and the target's packet leaves
 F2 in cycle t+2 at the earliest.
-``ftq_partial_flush`` drops D1, the incoming packet and D2 when they are
-younger than ``ftq_partial_flush_ptr``, and the pending half and a waiting
+``ftq_partial_flush`` drops the skid entry, D1, the incoming packet and D2
+when they are younger than ``ftq_partial_flush_ptr``, and the pending half and a waiting
 correction of a younger block. The buffer is not touched. The FTQ presents a
 correction's flush here whether or not a backend redirect fires in the same
 cycle, so the backend redirect stays off this port. Such a flush drops less
@@ -231,8 +329,12 @@ Decisions left open by the interface
   flow type.
 * Corrections and predecode records leave D2 through registers, one cycle
   after the check, to keep the FTQ's write paths off the D2 logic.
-* ``ftq_d2_start`` and ``ftq_d2_cfi`` are not used by the logic. The checker
-  compares the start with the block in D2.
+* ``ftq_d1_start`` is not used by the logic. The checker compares it with the
+  start of every block that enters D2.
+* The skid entry is one deep and D1 does not refill from it in the cycle a
+  partial flush drops D1's block while D2 holds, so that cycle costs a bubble.
+  A partial flush that drops D1 drops every younger packet as well, so the
+  bubble never delays a correct-path block.
 
 Timing
 ------
@@ -240,24 +342,76 @@ Timing
 D1 holds 17 predecode blocks and target adders in parallel with the two
 boundary ripples and the item lists. The parcel offset is added to the
 immediate before the 64-bit add, so one carry chain crosses the address, and
-each item rank is its own population count. D2 is the deeper stage: FTQ exit
-read, slot compares, the correction decision, the lane valid thermometer and
-the bypass mux into the decode register. The buffer write enables come from
-the D2 valid register and the registered room test alone. D2 checks its
-block against ``ftq_partial_flush_ptr`` by selecting from a mask of lower indices
+each item rank is its own population count. The straddler's PC comes from a
+register. D2 is the deeper stage: slot compares against the exit record
+register, the correction decision, the lane valid thermometer and the bypass
+mux into the decode register. The buffer write enables come from the D2
+valid register and the registered room test alone. D2 checks its block
+against ``ftq_partial_flush_ptr`` by selecting from a mask of lower indices
 decoded from its pointer register, so the late flush pointer passes only the
-select and the wrap bit compare. Lane data
-selects are registered, so only the valid bits wait for the exit.
-``dl_pkt_ready`` depends on the FTQ exit offset through a 4-bit compare with
-the ninth item's end.
+select and the wrap bit compare. Lane data selects are registered, so only
+the valid bits wait for the exit check.
 
-We synthesized D1 and D2 alone with Yosys and ABC on the ASAP7 slow-corner
-libraries and buffered them with OpenROAD ``repair_design``, with no placement
-or wires, an FTQ exit arriving 800 ps into the cycle and 200 ps left for the
-D2 load mux. At 2604 ps the worst D1 output arrived at 2212 ps, D2's worst
-register input at 2381 ps, its lane count at 1795 ps and ``d2_ready`` at
-979 ps. These figures come from that run only, not from the project flow, and
-wires will use up part of the margin.
+The chains that leave delivery in one cycle are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - chain
+     - edges
+   * - D1's pointer through the FTQ's D1 read into D2's exit record and the FTQ's target register
+     - 2
+   * - D2's and the skid's registers through ``dl_pkt_ready`` into the L1I's F2
+     - 2
+   * - D2's registers through ``d2_correct`` and ``d1_keep`` into D2's load
+     - 2
+   * - ``ftq_d2_target`` through D2's exit select into the buffer
+     - 2
+   * - D2's correction register through the FTQ into F0 and the L1I
+     - 2
+
+We synthesized each stage alone with the project flow and timed it before
+placement against the split times of the one SDC (``make pnr-synth-dmi_d1``
+then ``make pnr-synth-timing-dmi_d1``, and the same for ``dmi_d2_exit`` and
+``dmi_d2_lanes``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cells
+     - WC setup (ps)
+     - failing endpoints
+     - worst path
+   * - ``dmi_d1``
+     - 21,690
+     - -46.0
+     - 2
+     - ``straddle_end`` to ``d1_succ``
+   * - ``dmi_d2_exit``
+     - 18,694
+     - +233.5
+     - 0
+     - ``ftq_partial_flush_ptr`` to ``lane_count``
+   * - ``dmi_d2_lanes``
+     - 31,477
+     - +203.2
+     - 0
+     - ``lane_slot`` to ``lane_inst``
+
+``dmi_d2_exit`` is timed with the buffer's own times on ``space_ok`` and
+``lane_count`` and 40% on its other unit ports. With 40% on every port, as
+before the buffer's times were added, its worst slack is -286.3 ps with 5
+failing endpoints: ``dl_d2_load`` from ``space_ok`` arriving at 40%, and the
+four ``lane_count`` bits from ``ftq_partial_flush_ptr`` into a 40% output.
+Every register input meets its time in both runs.
+
+The split times of the D1 ports still come from the full-block run in which
+D2's ready and correction followed the FTQ's D2 read. Both D1 failures are
+on chains that run from D2 through D1 back into D2 (``straddle_end`` into
+``d1_succ``, and ``d2_correct`` into ``d1_keep``), whose D2 side is now
+shorter than those times assume. They need new split times from the next
+full-block synthesis, which we did not run.
 
 Verification
 ------------
@@ -284,7 +438,62 @@ Every redirect and reset in ``deliver_flow`` also checks the cycle 5 bound.
 ``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
 checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
 check the decode handshake and lane order, the correction handshake, buffer
-occupancy and pointers, the empty flag and the reset outputs.
+occupancy and pointers, the empty flag and the reset outputs. The FTQ
+stand-in registers ``ftq_d2_target`` on ``dl_d2_load`` as the FTQ does.
+``deliver_flow`` also prints how often the skid entry was full at each flush
+kind and how many corrections came in the first of two D2 cycles.
+
+The skid entry and the exit record have these concurrent assertions and
+named covers. The ones in ``dmi_deliver_checker`` run in the unit tests and
+at the top level. ``dmi_exit_record_checker`` is bound into ``dmi_ifu`` and
+runs in the top-level tests only, because it needs the FTQ's entries and the
+kind of each flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checker
+     - rule
+   * - ``a_pkt_ready_registered``
+     - ``dmi_deliver_checker``
+     - ``dl_pkt_ready`` is high exactly when the skid entry is empty and no correction waits
+   * - ``a_skid_no_overwrite``
+     - ``dmi_deliver_checker``
+     - no packet is accepted while the skid entry is full
+   * - ``a_skid_capture``, ``a_skid_pass_through``
+     - ``dmi_deliver_checker``
+     - an accepted packet that no flush drops is in the skid entry or in D1 in the next cycle, with its pointer and data
+   * - ``a_skid_hold``, ``a_skid_drain``
+     - ``dmi_deliver_checker``
+     - a full skid entry stays unchanged while D1 holds, and moves into D1 exactly once when D1 moves
+   * - ``a_skid_order``
+     - ``dmi_deliver_checker``
+     - the skid entry's block is younger than D1's
+   * - ``a_skid_clear``, ``a_skid_partial_flush``
+     - ``dmi_deliver_checker``
+     - the registered flush of every block and a correction leave the skid entry and D1 empty, and a partial flush that names the skid entry's block empties it
+   * - ``a_record_final``, ``a_target_final``
+     - ``dmi_exit_record_checker``
+     - in every first D2 cycle that no flush drops, D2's taken bit and offset and ``ftq_d2_target`` equal the FTQ entry
+   * - ``c_skid_full_at_correction``
+     - both
+     - the skid entry is full when D2 corrects
+   * - ``c_skid_full_at_flush_all``
+     - ``dmi_deliver_checker``
+     - the skid entry is full in the cycle of the registered flush of every block
+   * - ``c_skid_full_at_redirect``, ``c_skid_full_at_fence``
+     - ``dmi_exit_record_checker``
+     - the same, for a backend redirect and for a fence
+   * - ``c_skid_full_at_override_flush``
+     - both
+     - the skid entry is full at a registered override flush
+   * - ``c_skid_drain``
+     - ``dmi_deliver_checker``
+     - a full skid entry moves into D1
+   * - ``c_correct_first_of_two``
+     - both
+     - a correction in the first of two D2 cycles
 
 ``formal-deliver_ibuf`` is a bounded proof of the buffer and decode register
 over 9 cycles from reset. The harness numbers every lane it writes and asserts
@@ -294,5 +503,5 @@ fills the buffer. The 9-cycle bound does not reach a pointer wrap, so wraps
 are checked by simulation only. Induction and deeper bounds did not finish in
 minutes and are not part of the target.
 
-Not built or not run: synthesis in the project flow, and a top-level run with
-the real FTQ and icache.
+The skid entry has no formal proof of its own. ``formal-latency_deliver``
+covers it on the redirect chain, where it must be passed through.

@@ -2,8 +2,8 @@ Fetch target queue
 ==================
 
 The FTQ (``dmi_ftq``) holds the predicted fetch blocks from P1 until the
-backend commits them. It hands the blocks to F0 in order, answers the D2 exit
-read, arbitrates the four sources that rewrite an entry, and passes committed
+backend commits them. It hands the blocks to F0 in order, answers delivery's
+exit record read, arbitrates the four sources that rewrite an entry, and passes committed
 entries to training. Its ports are listed in the interface note and the
 microarchitecture note, and this note covers what those leave to the unit.
 
@@ -48,6 +48,48 @@ The predecode records are read only at commit, so they go into a
 
 The per-entry flags are reset. The payload is not, because an entry is always
 written by P1 before anything reads it.
+
+Exit record read
+----------------
+
+Delivery reads a block's exit one stage early, at the pointer of the block
+in D1 (``dl_d1_ptr``), so that D2 works from registers alone. The FTQ
+answers in the same cycle with the entry's start, taken bit, offset and
+target (``ftq_d1_*``). Delivery registers the taken bit, offset and target on
+its own side when the block enters D2 and runs its exit check on them.
+
+The target that the instruction buffer takes for a predicted-taken lane is
+registered inside the FTQ instead (``ftq_d2_target``). The register loads at
+the end of every cycle in which ``dl_d2_load`` (D2's ready) is high, which
+includes every cycle in which a block enters D2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - loads
+     - value
+   * - ``d2_target_reg``
+     - ``dl_d2_load``
+     - ``bp_p3_target`` when a P3 request for a live entry names ``dl_d1_ptr`` in the cycle, otherwise the entry's target
+
+The fields are final when D1 reads them, except for one case. The first
+block after a backend redirect or predecode correction is in D1 in cycle 3,
+the cycle of its own P3, and an ITTAGE override rewrites only the target of
+an indirect exit. The taken bit and offset that D2 compares are unchanged,
+and D2 never compares the target of an indirect exit, so only the buffer's
+target needs the bypass. Every other block reaches D1 at least one cycle
+after its P3.
+
+The bypass takes the P3 request without the arbitration, so that the
+backend redirect port stays off the register. A P3 request that loses names
+a block that is dropped before it fires in D2: a backend redirect flushes
+delivery in the next cycle, before D2's first cycle can fire, a predecode
+correction keeps D1's block out of D2 in the same cycle, and a P2 override
+of an older block reaches D2 through the registered partial flush in the
+next cycle. The top-level checker asserts that in every first D2 cycle that
+is not flushed, the D2 registers equal the entry's taken bit and offset and
+``ftq_d2_target`` equals its target.
 
 Pointers
 --------
@@ -221,8 +263,10 @@ youngest entry, the ready and the arbitration to the pointer registers,
 ``ftq_flush_all`` and ``ftq_f0_valid``. The backend fire has no live select,
 and ``ftq_partial_flush`` does not depend on the redirect port. The override
 inputs reach only the entry fields, the pointer registers and the flush
-registers. The ``ftq_rec_start`` and D2
-reads are 64-to-1 multiplexers on the entry flops.
+registers. The ``ftq_rec_start`` and D1
+reads are 64-to-1 multiplexers on the entry flops. The D1 read ends in
+delivery's D2 registers and in ``d2_target_reg``, so no exit field reaches
+D2's check, D1 or the L1I in the cycle of the read.
 
 Verification
 ------------
@@ -237,9 +281,11 @@ the neighbouring units can do:
 * the icache holds handed-over blocks in a 4-entry fetch buffer, raises
   ``ic_f0_ready`` while it has room (never in reset), and parks a block now
   and then for a miss;
-* delivery reads D2 two cycles after F2, writes the records in the next
-  cycle, and raises a correction there (a direct jump at any offset, or a
-  fall-through at offset 15) that it holds until ``ftq_pdr_ready``;
+* delivery reads D1's entry one cycle after F2 with a random
+  ``dl_d2_load``, takes the block into D2 in the next cycle, writes the
+  records in the cycle after, and raises a correction there (a direct jump
+  at any offset, or a fall-through at offset 15) that it holds until
+  ``ftq_pdr_ready``;
 * the prefetch engine walks written blocks within its lead of fetch, sends
   advances and stops of walked blocks from flops one cycle later, and decides
   nothing in a flush cycle;
@@ -252,7 +298,9 @@ notes predicts every output every cycle. On top of it, each committed entry
 must have been fetched exactly once on its final path, the committed blocks
 must chain through their final exits from the boot address, and no block
 handed to F0 two or more cycles before an override may be younger than the
-override's entry.
+override's entry. The model also checks the D1 read of every live block in
+D1 and, after every cycle with ``dl_d2_load`` high on a live pointer,
+``ftq_d2_target`` against the entry's target or the P3 target of that cycle.
 
 .. list-table::
    :header-rows: 1

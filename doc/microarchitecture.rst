@@ -168,7 +168,9 @@ Fetch requests and flushes
 Fetch to delivery
 ~~~~~~~~~~~~~~~~~
 
-* ``ic_pkt_valid`` and ``dl_pkt_ready`` hand over one block. ``ic_pkt_data``
+* ``ic_pkt_valid`` and ``dl_pkt_ready`` hand over one block. ``dl_pkt_ready``
+  is low while delivery's skid entry holds a packet or a correction waits,
+  and depends on nothing else. ``ic_pkt_data``
   holds the 32 bytes from ``ic_pkt_start`` (byte 0 at bits 7:0).
   ``ic_pkt_fault_lo`` applies to the bytes in the line of the start and
   ``ic_pkt_fault_hi`` to the bytes in the next line, when the window crosses
@@ -179,8 +181,14 @@ Fetch to delivery
 Delivery to FTQ
 ~~~~~~~~~~~~~~~
 
-* ``dl_d2_ptr`` is the pointer of the block in D2. The FTQ answers in the same
-  cycle with the entry's start and exit (``ftq_d2_*``).
+* ``dl_d1_ptr`` is the pointer of the block in D1. The FTQ answers in the same
+  cycle with the entry's start and exit (``ftq_d1_*``), which delivery
+  registers as the block enters D2.
+* ``ftq_d2_target`` is a register in the FTQ. It takes the target of the
+  entry at ``dl_d1_ptr`` at the end of every cycle with ``dl_d2_load`` (D2's
+  ready) high, or ``bp_p3_target`` when a P3 request for that live entry
+  comes in the same cycle. It is the target of the lane that ends at a
+  predicted-taken exit.
 * ``dl_pd_valid`` writes the predecode records of a block once, in its last D2
   cycle: the first two control-flow instructions up to the block's exit
   (offset, type, and target when direct) and ``dl_pd_br_more`` when there is a
