@@ -315,7 +315,6 @@ dmi_stage_time dmi_d1 {straddle_parcel} 470
 dmi_stage_time dmi_d1 {straddle_ptr} 930
 dmi_stage_time dmi_d1 {straddle_valid} 960
 dmi_stage_time dmi_d1 {d2_ready} 1470
-dmi_stage_time dmi_d1 {straddle_end} 1650
 dmi_stage_time dmi_d1 {d2_correct} 1830
 dmi_stage_time dmi_d1 {dl_pkt_ready} 1830
 dmi_stage_time dmi_d1 {d1_keep} 2140
@@ -323,6 +322,10 @@ dmi_stage_time dmi_d1 {d1_rec_cfi} 2160
 dmi_stage_time dmi_d1 {d1_rec_inst} 2220
 dmi_stage_time dmi_d1 {d1_rec_target} 2240
 dmi_stage_time dmi_d1 {d1_succ} 2250
+
+# The straddle end leaves D2's end register or the pending register through
+# one select, so it is timed as a register output.
+dmi_stage_time dmi_d1 {straddle_end} 300
 
 # D1 to D2's block register
 dmi_stage_time dmi_d1 {d1_ptr d1_tail_parcel d1_fault_code} 300

@@ -33,7 +33,7 @@ module dmi_d1 #(
     input wire [         15:0] straddle_parcel,
 
     // TO D2
-    output wire                        d1_keep,           // block survives this cycle
+    output wire                        d1_keep,           // block survives the flushes
     output wire [         FTQ_IDX_W:0] d1_ptr,
     output wire [       `DMI_VA_W-1:0] d1_start,
     output wire                        d1_succ,
@@ -110,7 +110,8 @@ module dmi_d1 #(
   wire move = !valid_reg || d2_ready;  // D1 empties at the end of the cycle
 
   assign dl_pkt_ready = pkt_ready;
-  assign d1_keep = valid_reg && !held_flushed && !clear;
+  // D2 leaves its own correction out of the load, so the keep has no D2 term.
+  assign d1_keep = valid_reg && !held_flushed && !ftq_flush_all;
 
   // D1 takes the skid entry first, so packets keep their order.
   always @* begin

@@ -119,7 +119,6 @@ module dmi_d2_exit #(
   reg                        valid_reg;
   reg                        second_reg;
   reg     [     FTQ_IDX_W:0] ptr_reg;
-  reg     [        VA_W-1:0] start_reg;
   reg                        succ_reg;
   reg     [            15:0] tail_parcel_reg;
   reg     [ SLOTS*CFI_W-1:0] rec_cfi_reg;
@@ -174,7 +173,9 @@ module dmi_d2_exit #(
   reg     [      2*VA_W-1:0] pd_br_target_reg;
   reg                        pd_br_more_reg;
 
-  wire    [        VA_W-1:0] end_full = start_reg + BLOCK_BYTES;
+  // The end of a full block is registered with the block, so that the
+  // successor compare in D1 starts from registers.
+  reg     [        VA_W-1:0] end_full_reg;
 
   // PATH SELECT
   wire                       path_p = second_reg ? path_p_reg : (pend_valid_reg && succ_reg);
@@ -270,7 +271,7 @@ module dmi_d2_exit #(
     end else if (case_bad_exit) begin
       check_offset = LAST_OFFSET;
       check_taken = 1'b0;
-      check_target = end_full;
+      check_target = end_full_reg;
       check_cfi = `DMI_CFI_NONE;
     end else if (case_bad_target) begin
       check_offset = exit_offset_reg;
@@ -302,7 +303,7 @@ module dmi_d2_exit #(
   wire last = second_reg || !need_second;
   wire done = fire && last;
   wire correct_now = first_fire && needs_fix;
-  wire load = d1_keep && d2_ready;
+  wire load = d1_keep && d2_ready && !d2_correct;
 
   // The ready leaves registers. It uses the predicted exit, and a correction
   // drops D1, so a different real exit never lets D1 move early.
@@ -332,7 +333,7 @@ module dmi_d2_exit #(
   always @(posedge clk) begin
     if (load) begin
       ptr_reg <= d1_ptr;
-      start_reg <= d1_start;
+      end_full_reg <= d1_start + BLOCK_BYTES;
       succ_reg <= d1_succ;
       tail_parcel_reg <= d1_tail_parcel;
       rec_cfi_reg <= d1_rec_cfi;
@@ -387,7 +388,7 @@ module dmi_d2_exit #(
   always @(posedge clk) begin
     if (done) begin
       pend_ptr_reg <= ptr_reg;
-      pend_end_reg <= end_full;
+      pend_end_reg <= end_full_reg;
       pend_parcel_reg <= tail_parcel_reg;
     end
   end
@@ -395,7 +396,7 @@ module dmi_d2_exit #(
   // The block ahead of D1 is the one in D2, or the one that left a pending half.
   assign straddle_valid = valid_reg || pend_valid_reg;
   assign straddle_ptr = valid_reg ? ptr_reg : pend_ptr_reg;
-  assign straddle_end = valid_reg ? end_full : pend_end_reg;
+  assign straddle_end = valid_reg ? end_full_reg : pend_end_reg;
   assign straddle_parcel = valid_reg ? tail_parcel_reg : pend_parcel_reg;
 
   // LANE SELECT

@@ -680,7 +680,7 @@ module tb_deliver;
           u_dut.u_d1.ptr_reg,
           u_dut.u_d2.u_exit.valid_reg,
           u_dut.u_d2.u_exit.ptr_reg,
-          u_dut.u_d2.u_exit.start_reg,
+          u_dut.u_d2.u_exit.end_full_reg,
           ftq_d1_start,
           dl_pdr_valid,
           ftq_pdr_ready,
