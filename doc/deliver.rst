@@ -140,7 +140,9 @@ D2 takes its block's exit from its own exit record register and picks path p
 when the pending half belongs to the block. The pending half is
 used only when the block's pointer is one past the pending block's and its
 start equals that block's end. This match is computed in D1, against the block
-in D2 or against the pending register, and registered.
+in D2 or against the pending register, and registered. Both ends come from
+registers (D2's ``end_full_reg`` and the pending register), so the compare is
+the only logic on that path in D1.
 
 Exit record
 ~~~~~~~~~~~
@@ -168,6 +170,9 @@ ends at a taken exit carries ``ftq_d2_target``.
    * - ``path_p_reg``
      - first D2 cycle fires
      - the path of the block
+   * - ``end_full_reg``
+     - block enters D2
+     - ``d1_start + 32``, the block's end when it runs to its last halfword
    * - ``straddle_pc_reg`` (D1)
      - D1 moves
      - start of the incoming packet less 2
@@ -199,7 +204,7 @@ from the first to the second:
    * - ``block_load``
      - 1
      - the block in D1 enters D2
-     - D1's ``d1_keep``, which follows ``d2_correct`` and the partial flush in the same cycle, and ``d2_ready``
+     - D1's ``d1_keep``, which follows the partial flush in the same cycle, ``d2_ready`` and D2's own correction
    * - ``lane_slot``
      - 8 x 5
      - the slot of each lane's item
@@ -236,7 +241,10 @@ arriving in the correcting cycle are dropped, and ``dl_pkt_ready`` stays low
 while the correction waits, so no wrong-path block enters D1. The drop of D1
 (``d2_correct``) leaves out D2's flush terms, because D1 and the skid entry
 only hold younger blocks, and every flush that drops D2 drops them too. It
-therefore depends on D2's registers and the buffer's room test alone.
+therefore depends on D2's registers and the buffer's room test alone. It
+reaches only D1's valid bits. In a correcting cycle D2 leaves D1's block out of
+its own load, so ``d1_keep`` carries no D2 term and the correction never runs
+from D2 through D1 back into D2.
 
 Lanes
 ~~~~~
@@ -363,7 +371,9 @@ The chains that leave delivery in one cycle are:
      - 2
    * - D2's and the skid's registers through ``dl_pkt_ready`` into the L1I's F2
      - 2
-   * - D2's registers through ``d2_correct`` and ``d1_keep`` into D2's load
+   * - the partial flush through ``d1_keep`` into D2's load
+     - 2
+   * - D2's and the pending registers through D1's successor compare into D2's block register
      - 2
    * - ``ftq_d2_target`` through D2's exit select into the buffer
      - 2
@@ -384,13 +394,13 @@ then ``make pnr-synth-timing-dmi_d1``, and the same for ``dmi_d2_exit`` and
      - failing endpoints
      - worst path
    * - ``dmi_d1``
-     - 21,690
-     - -46.0
-     - 2
-     - ``straddle_end`` to ``d1_succ``
+     - 22,155
+     - +66.1
+     - 0
+     - ``ic_pkt_valid`` to ``valid_reg``
    * - ``dmi_d2_exit``
-     - 18,694
-     - +233.5
+     - 18,247
+     - +143.1
      - 0
      - ``ftq_partial_flush_ptr`` to ``lane_count``
    * - ``dmi_d2_lanes``
@@ -401,16 +411,16 @@ then ``make pnr-synth-timing-dmi_d1``, and the same for ``dmi_d2_exit`` and
 
 ``dmi_d2_exit`` is timed with the buffer's own times on ``space_ok`` and
 ``lane_count`` and 40% on its other unit ports. With 40% on every port, as
-before the buffer's times were added, its worst slack is -286.3 ps with 5
-failing endpoints: ``dl_d2_load`` from ``space_ok`` arriving at 40%, and the
-four ``lane_count`` bits from ``ftq_partial_flush_ptr`` into a 40% output.
-Every register input meets its time in both runs.
+before the buffer's times were added, the same netlist has a worst slack of
+-344.5 ps with 5 failing endpoints: the four ``lane_count`` bits from
+``ftq_partial_flush_ptr`` into a 40% output, and ``dl_d2_load`` from
+``space_ok`` arriving at 40%. Every register input meets its time in both
+runs (worst +231.5 ps, into ``end_full_reg``).
 
 The split times of the D1 ports still come from the full-block run in which
-D2's ready and correction followed the FTQ's D2 read. Both D1 failures are
-on chains that run from D2 through D1 back into D2 (``straddle_end`` into
-``d1_succ``, and ``d2_correct`` into ``d1_keep``), whose D2 side is now
-shorter than those times assume. They need new split times from the next
+D2's ready and correction followed the FTQ's D2 read, except ``straddle_end``,
+which now leaves registers and is timed as a register output. They are
+conservative for the new design and need new values from the next
 full-block synthesis, which we did not run.
 
 Verification
