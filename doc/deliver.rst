@@ -153,7 +153,8 @@ taken bit, offset and target go into D2's exit record register. The FTQ
 registers the target a second time (``ftq_d2_target``) on D2's ready
 (``dl_d2_load``), with the bypass of a P3 override of the same cycle that the
 FTQ note describes. D2's check compares its own register, and a lane that
-ends at a taken exit carries ``ftq_d2_target``.
+ends at a taken exit carries ``ftq_d2_target``, or the corrected target when
+D2 corrects the exit.
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +165,7 @@ ends at a taken exit carries ``ftq_d2_target``.
    * - ``exit_taken_reg``, ``exit_offset_reg``, ``exit_target_reg``
      - block enters D2
      - ``ftq_d1_taken``, ``ftq_d1_offset``, ``ftq_d1_target``
-   * - same
+   * - the same three
      - first D2 cycle fires, block stays
      - the checked exit, with ``ftq_d2_target`` as the target when no correction is made
    * - ``path_p_reg``
