@@ -10,8 +10,8 @@ microarchitecture note, and this note covers what those leave to the unit.
 Storage
 -------
 
-Every field that fetch, D2 or recovery reads in the same cycle sits in flops.
-The predecode records are read only at commit, so they go into a
+Every field that fetch, delivery or recovery reads in the same cycle sits in
+flops. The predecode records are read only at commit, so they go into a
 ``dmi_ram_1r1w`` regfile.
 
 .. list-table::
