@@ -151,10 +151,14 @@ dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
 dmi_port_time {pf_rd_ptr} 1200
 dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
 
-# D2's FTQ read. The pointer leaves a D2 register and the record goes
-# into D2's checks, which end in registers.
-dmi_port_time {dl_d2_ptr} 300
-dmi_port_time {ftq_d2_*} 1000
+# Exit record reads. The pointer leaves D1's register and the record goes
+# into D2's exit registers. The load enable is D2's ready, which leaves D2's
+# registers through the item count compare and ends in the FTQ's target
+# register. That register feeds D2's exit select and the buffer.
+dmi_port_time {dl_d1_ptr} 300
+dmi_port_time {dl_d2_load} 1000
+dmi_port_time {ftq_d1_*} 1000
+dmi_port_time {ftq_d2_target} 300
 
 # Prefetched-mark reads of the L1I event block. The prefetch engine's set
 # and F2's sets leave registers (the second after an increment), and the
@@ -302,15 +306,15 @@ dmi_stage_time dmi_d1 {ic_pkt_valid} 2000
 # The partial flush keeps the FTQ's time through its port name.
 dmi_stage_time dmi_d1 {ftq_flush_all} 550
 
-# D2 to D1 and back, or on into the L1I. The ready and the correction
-# follow the FTQ's D2 read in the same cycle, and those two chains do not
-# fit.
+# D2 to D1 and back, or on into the L1I. The ready and the correction leave
+# D2's registers, and the packet ready leaves D1's skid entry and D2's
+# correction register. These times are still those of the full-block run
+# in which the ready and the correction followed the FTQ's D2 read.
 dmi_stage_time dmi_d1 {d2_hold} 140
 dmi_stage_time dmi_d1 {straddle_parcel} 470
 dmi_stage_time dmi_d1 {straddle_ptr} 930
 dmi_stage_time dmi_d1 {straddle_valid} 960
 dmi_stage_time dmi_d1 {d2_ready} 1470
-dmi_stage_time dmi_d1 {straddle_end} 1650
 dmi_stage_time dmi_d1 {d2_correct} 1830
 dmi_stage_time dmi_d1 {dl_pkt_ready} 1830
 dmi_stage_time dmi_d1 {d1_keep} 2140
@@ -318,6 +322,10 @@ dmi_stage_time dmi_d1 {d1_rec_cfi} 2160
 dmi_stage_time dmi_d1 {d1_rec_inst} 2220
 dmi_stage_time dmi_d1 {d1_rec_target} 2240
 dmi_stage_time dmi_d1 {d1_succ} 2250
+
+# The straddle end leaves D2's end register or the pending register through
+# one select, so it is timed as a register output.
+dmi_stage_time dmi_d1 {straddle_end} 300
 
 # D1 to D2's block register
 dmi_stage_time dmi_d1 {d1_ptr d1_tail_parcel d1_fault_code} 300
@@ -334,6 +342,13 @@ dmi_stage_time dmi_d1 {d1_item_slot_n} 1650
 dmi_stage_time dmi_d1 {d1_item_end_n d1_item_count_n} 1700
 dmi_stage_time dmi_d1 {d1_item_slot_p d1_item_end_p} 1750
 dmi_stage_time dmi_d1 {d1_item_count_p} 1800
+
+# D2's exit half takes the buffer's room test and gives the buffer its lane
+# count at the buffer's own times below, so that both halves of those two
+# paths are split alike. Its other ports keep 40 percent until D2 has
+# budgets from a full-block run.
+dmi_stage_time dmi_d2_exit {space_ok} 260
+dmi_stage_time dmi_d2_exit {lane_count} 2050
 
 # Instruction buffer. The lane data leave D2's lane select from registers.
 # The count, the predicted taken bit and its target follow the FTQ's D2

@@ -48,10 +48,11 @@ module dmi_d2_exit #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
-    // D2 EXIT READ
-    output wire [      FTQ_IDX_W:0] dl_d2_ptr,
-    input  wire                     ftq_d2_taken,
-    input  wire [`DMI_HW_IDX_W-1:0] ftq_d2_offset,
+    // EXIT RECORD READS
+    output wire                     dl_d2_load,
+    input  wire                     ftq_d1_taken,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_d1_offset,
+    input  wire [    `DMI_VA_W-1:0] ftq_d1_target,
     input  wire [    `DMI_VA_W-1:0] ftq_d2_target,
 
     // PREDECODE BRANCH RECORDS
@@ -118,7 +119,6 @@ module dmi_d2_exit #(
   reg                        valid_reg;
   reg                        second_reg;
   reg     [     FTQ_IDX_W:0] ptr_reg;
-  reg     [        VA_W-1:0] start_reg;
   reg                        succ_reg;
   reg     [            15:0] tail_parcel_reg;
   reg     [ SLOTS*CFI_W-1:0] rec_cfi_reg;
@@ -142,7 +142,11 @@ module dmi_d2_exit #(
   reg                        tail32_n_reg;
   reg                        tail32_p_reg;
 
-  // Exit and path of a block that needs a second cycle.
+  // EXIT RECORD
+  // The predicted exit read at D1's pointer, replaced by the checked exit in
+  // the block's first cycle, so that a second cycle delivers up to the
+  // corrected exit. The target is the one the check compares. The target
+  // that the buffer takes comes from the FTQ's own register.
   reg                        path_p_reg;
   reg     [        HW_W-1:0] exit_offset_reg;
   reg                        exit_taken_reg;
@@ -169,7 +173,9 @@ module dmi_d2_exit #(
   reg     [      2*VA_W-1:0] pd_br_target_reg;
   reg                        pd_br_more_reg;
 
-  wire    [        VA_W-1:0] end_full = start_reg + BLOCK_BYTES;
+  // The end of a full block is registered with the block, so that the
+  // successor compare in D1 starts from registers.
+  reg     [        VA_W-1:0] end_full_reg;
 
   // PATH SELECT
   wire                       path_p = second_reg ? path_p_reg : (pend_valid_reg && succ_reg);
@@ -198,9 +204,9 @@ module dmi_d2_exit #(
       slot_cfi[class_slot] = (cfi != `DMI_CFI_NONE);
       slot_jump[class_slot] = (cfi == `DMI_CFI_JUMP) || (cfi == `DMI_CFI_CALL);
       slot_direct[class_slot] = slot_jump[class_slot] || (cfi == `DMI_CFI_BRANCH);
-      slot_before_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] < ftq_d2_offset);
-      slot_at_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] == ftq_d2_offset);
-      slot_target_differs[class_slot] = (rec_target_reg[VA_W*class_slot+:VA_W] != ftq_d2_target);
+      slot_before_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] < exit_offset_reg);
+      slot_at_exit[class_slot] = (rec_end_reg[HW_W*class_slot+:HW_W] == exit_offset_reg);
+      slot_target_differs[class_slot] = (rec_target_reg[VA_W*class_slot+:VA_W] != exit_target_reg);
     end
   end
 
@@ -211,15 +217,15 @@ module dmi_d2_exit #(
 
   // EXIT CHECK
   wire [SLOTS-1:0] at_exit = inst_slots & slot_at_exit;
-  wire [SLOTS-1:0] jump_early = jumps & (slot_before_exit | (ftq_d2_taken ? {SLOTS{1'b0}} : slot_at_exit));
-  wire exit_before_cut = !fault_valid_reg || (ftq_d2_offset < fault_offset_reg);
+  wire [SLOTS-1:0] jump_early = jumps & (slot_before_exit | (exit_taken_reg ? {SLOTS{1'b0}} : slot_at_exit));
+  wire exit_before_cut = !fault_valid_reg || (exit_offset_reg < fault_offset_reg);
   wire exit_is_cfi = |(at_exit & slot_cfi);
   wire exit_ends_inst = |at_exit;
 
   wire case_missed_jump = |jump_early;
   wire case_bad_exit = exit_before_cut &&
-      (ftq_d2_taken ? !exit_is_cfi : ((ftq_d2_offset != LAST_OFFSET) && !exit_ends_inst));
-  wire case_bad_target = ftq_d2_taken && |(at_exit & slot_direct & slot_target_differs);
+      (exit_taken_reg ? !exit_is_cfi : ((exit_offset_reg != LAST_OFFSET) && !exit_ends_inst));
+  wire case_bad_target = exit_taken_reg && |(at_exit & slot_direct & slot_target_differs);
   wire needs_fix = case_missed_jump || case_bad_exit || case_bad_target;
   wire exit_at_jump = case_missed_jump || (case_bad_exit && jump_found);
 
@@ -265,16 +271,16 @@ module dmi_d2_exit #(
     end else if (case_bad_exit) begin
       check_offset = LAST_OFFSET;
       check_taken = 1'b0;
-      check_target = end_full;
+      check_target = end_full_reg;
       check_cfi = `DMI_CFI_NONE;
     end else if (case_bad_target) begin
-      check_offset = ftq_d2_offset;
+      check_offset = exit_offset_reg;
       check_taken = 1'b1;
       check_target = exit_slot_target;
       check_cfi = exit_slot_cfi;
     end else begin
-      check_offset = ftq_d2_offset;
-      check_taken = ftq_d2_taken;
+      check_offset = exit_offset_reg;
+      check_taken = exit_taken_reg;
       check_target = ftq_d2_target;
       check_cfi = exit_slot_cfi;
     end
@@ -293,17 +299,20 @@ module dmi_d2_exit #(
   wire has_ninth = (item_count > 5'd8);
   wire [HW_W-1:0] ninth_end = item_end[HW_W*8+:HW_W];
   wire need_second = has_ninth && (ninth_end <= exit_offset);
-  wire need_second_predicted = has_ninth && (ninth_end <= ftq_d2_offset);
+  wire need_second_predicted = has_ninth && (ninth_end <= exit_offset_reg);
   wire last = second_reg || !need_second;
   wire done = fire && last;
   wire correct_now = first_fire && needs_fix;
-  wire load = d1_keep && d2_ready;
+  wire load = d1_keep && d2_ready && !d2_correct;
 
-  // The ready path uses the predicted exit. A correction drops D1, so a
-  // different real exit never lets D1 move early.
+  // The ready leaves registers. It uses the predicted exit, and a correction
+  // drops D1, so a different real exit never lets D1 move early.
   assign d2_ready = !pdr_valid_reg && space_ok &&
       (!valid_reg || second_reg || !need_second_predicted);
-  assign d2_correct = correct_now;
+  // D1 and the skid entry hold younger blocks, so every flush that drops D2
+  // drops them as well. The correction into D1 therefore leaves out the
+  // flush terms, which keeps the FTQ's partial flush off D1's keep.
+  assign d2_correct = valid_reg && !second_reg && space_ok && needs_fix;
   assign d2_hold = pdr_valid_reg;
 
   always @(posedge clk) begin
@@ -324,7 +333,7 @@ module dmi_d2_exit #(
   always @(posedge clk) begin
     if (load) begin
       ptr_reg <= d1_ptr;
-      start_reg <= d1_start;
+      end_full_reg <= d1_start + BLOCK_BYTES;
       succ_reg <= d1_succ;
       tail_parcel_reg <= d1_tail_parcel;
       rec_cfi_reg <= d1_rec_cfi;
@@ -350,13 +359,20 @@ module dmi_d2_exit #(
     end
     if (first_fire) begin
       path_p_reg <= path_p;
+    end
+    if (load) begin
+      exit_offset_reg <= ftq_d1_offset;
+      exit_taken_reg  <= ftq_d1_taken;
+      exit_target_reg <= ftq_d1_target;
+    end else if (first_fire) begin
       exit_offset_reg <= check_offset;
-      exit_taken_reg <= check_taken;
+      exit_taken_reg  <= check_taken;
       exit_target_reg <= check_target;
     end
   end
 
-  assign dl_d2_ptr  = ptr_reg;
+  // The FTQ's target register follows D2's ready, a superset of the load.
+  assign dl_d2_load = d2_ready;
   assign block_load = load;
 
   // PENDING HALF UPDATE
@@ -372,7 +388,7 @@ module dmi_d2_exit #(
   always @(posedge clk) begin
     if (done) begin
       pend_ptr_reg <= ptr_reg;
-      pend_end_reg <= end_full;
+      pend_end_reg <= end_full_reg;
       pend_parcel_reg <= tail_parcel_reg;
     end
   end
@@ -380,7 +396,7 @@ module dmi_d2_exit #(
   // The block ahead of D1 is the one in D2, or the one that left a pending half.
   assign straddle_valid = valid_reg || pend_valid_reg;
   assign straddle_ptr = valid_reg ? ptr_reg : pend_ptr_reg;
-  assign straddle_end = valid_reg ? end_full : pend_end_reg;
+  assign straddle_end = valid_reg ? end_full_reg : pend_end_reg;
   assign straddle_parcel = valid_reg ? tail_parcel_reg : pend_parcel_reg;
 
   // LANE SELECT
