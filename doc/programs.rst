@@ -271,6 +271,11 @@ far_dispatch      4,000 indirect calls from one site through a table to two
                   handlers near the call and two at ``0x8080_0000``, 8 MiB
                   away, in the order 0, 2, 1, 3, so that each handler's two
                   branches name the next target
+correct_long      256 blocks of 16 RVC instructions with a ``c.j`` at the tenth
+                  to the next block, run twice. The first pass enters each
+                  block after its ``c.j``, which fills the L1I, and the second
+                  enters at the block start, so every block is a BTB miss that
+                  predecode corrects in the first of its two D2 cycles
 ================  =============================================================
 
 Results of the last run of ``make test-programs``:
@@ -288,4 +293,5 @@ vm_sv39        480           15          14          9
 vm_sv48        466           13          14          9
 pagecross      356           4           2           2
 pmpfault       228           7           13          0
+correct_long   4,128         0           0           0
 =============  ============  ==========  ==========  ============

@@ -186,6 +186,21 @@ the delivery, and ``m_dec_ready`` stays high. A qualified redirect over 5
 cycles is an error. The summary gives the count, the worst case, a histogram
 and the reasons for every redirect that did not qualify.
 
+Target 1 from predecode corrections. A monitor bound into delivery
+(``dv/tb/tb_pdr_monitor.sv``) reports every correction that the FTQ takes,
+and the backend measures from that cycle (cycle 0) to the first cycle in which
+the decode port shows the correction's target in the next entry. A correction
+qualifies by the same line, page and ``m_dec_ready`` rules as a backend
+redirect, and also only when it is on the correct path and the instruction
+buffer and decode port were empty in some cycle from 1 to 4, because older
+instructions still waiting for decode go first. A backend redirect or fence
+before the target ends the measurement unqualified. A qualified correction
+over 5 cycles is an error, and so is a second correction of the same entry
+within 32 cycles without a backend redirect between them. The summary also
+counts corrected blocks that delivered more than 8 lanes, which took two D2
+cycles with the correction in the first. ``+pdr_latency_min`` and
+``+pdr_long_min`` set the counts that a test must reach.
+
 Target 2. The directed ring programs are run with decode and commit always
 ready. After a warm-up of taken branches, the testbench takes the retire
 cycles of the next 2,000 taken branches and divides the span by their number.
@@ -377,6 +392,12 @@ Tests
    * - ``top_override_first``
      - the first 10,000 of the 16,142 instructions of override_first (``TOP_OVERRIDE_FIRST_INSTR``)
      - the first block after a redirect overridden (review of the override timing change); fails unless each of the ten first block cases occurs 20 times
+   * - ``top_correct_long``
+     - correct_long to its end with decode always ready
+     - target 1 from a predecode correction in the first of two D2 cycles (review row 20); fails unless 400 corrections qualify, 240 of them of blocks of more than 8 lanes
+   * - ``top_rvc_correct_long``
+     - rvc with decode always ready
+     - the same in RVC-dense code; fails unless 200 corrections qualify, 10 of them of blocks of more than 8 lanes
    * - ``top_far_dispatch``
      - far_dispatch to its end
      - indirect calls to targets out of the main BTB's reach, predicted by ITTAGE; fails unless the prediction model counts at least 1,800 far targets (90% of the 2,000 far calls) that P3 took from ITTAGE and the block committed with. The indirect misprediction rate is printed as information

@@ -4,7 +4,7 @@ PROGRAMS_SCRIPTS := dv/programs
 
 PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross \
   pmpfault ittage_itlb ras_wrongpath override_first \
-  far_dispatch
+  far_dispatch correct_long
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb override_first
@@ -73,6 +73,7 @@ PROGRAM_SOURCES_ittage_itlb := $(PROGRAMS_CASES)/ittage_itlb.S
 PROGRAM_SOURCES_ras_wrongpath := $(PROGRAMS_CASES)/ras_wrongpath.S
 PROGRAM_SOURCES_override_first := $(PROGRAMS_CASES)/override_first.S
 PROGRAM_SOURCES_far_dispatch := $(PROGRAMS_CASES)/far_dispatch.S
+PROGRAM_SOURCES_correct_long := $(PROGRAMS_CASES)/correct_long.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \

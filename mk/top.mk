@@ -21,7 +21,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
-  fence_i_own_cycle fence_i_stale_set
+  fence_i_own_cycle fence_i_stale_set correct_long rvc_correct_long
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -219,6 +219,17 @@ TOP_NEEDS_redirect_f2_miss := programs-callgraph512
 TOP_ARGS_redirect_f2_miss := +program=$(PROGRAMS_DIR)/callgraph512/callgraph512 \
   +lead=202020 +axi_prefetch_extra=200 +axi_arready_pct=100 +refetch_pct=5 \
   +f2_redirect=100 +f2_twice=50 +f2_case_min=20 +max_instr=20000
+
+# Target 1 measured from predecode corrections of blocks that take two D2 cycles: every block
+# of correct_long's second pass is cold and is corrected at its tenth instruction, and rvc
+# has such blocks among its own. Decode is always ready, so that the corrections qualify.
+TOP_NEEDS_correct_long := programs-correct_long
+TOP_ARGS_correct_long := +program=$(PROGRAMS_DIR)/correct_long/correct_long \
+  +dec_ready_pct=100 +dec_stall_permille=0 +pdr_latency_min=400 +pdr_long_min=240 +max_instr=0
+
+TOP_NEEDS_rvc_correct_long := programs-rvc
+TOP_ARGS_rvc_correct_long := +program=$(PROGRAMS_DIR)/rvc/rvc +dec_ready_pct=100 \
+  +dec_stall_permille=0 +pdr_latency_min=200 +pdr_long_min=10 +max_instr=$(TOP_INSTR)
 
 # RULES OF BOTH VARIANTS
 define top_test_rule

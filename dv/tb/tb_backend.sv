@@ -271,6 +271,38 @@ module tb_backend
   longint unsigned t4_full_count = 0;
   int t4_full_worst = 0;
 
+  // TARGET 1 FROM PREDECODE CORRECTIONS
+  bit pdr_open;
+  bit pdr_ready_window;
+  bit pdr_drained;  // buffer and decode port empty in some cycle before the target's D2
+  longint unsigned pdr_start;
+  longint unsigned pdr_target;
+  int pdr_idx;
+  string pdr_reason;
+  int pdr_last_ptr = -1;
+  longint unsigned pdr_last_cycle;
+  longint unsigned pdr_last_serial;
+  int run_idx = -1;  // entry of the latest lane taken by decode, and its lanes so far
+  int run_lanes = 0;
+  longint unsigned pdr_count = 0;
+  longint unsigned pdr_measured = 0;
+  longint unsigned pdr_qualified = 0;
+  longint unsigned pdr_long = 0;  // corrected blocks of more than 8 lanes
+  longint unsigned pdr_long_qualified = 0;
+  longint unsigned pdr_repeats = 0;
+  int pdr_worst = 0;
+  longint unsigned pdr_over = 0;
+  longint unsigned pdr_histogram[16];
+  int pdr_unqualified[string];
+  string pdr_examples[$];
+  longint unsigned pdr_lines[2];
+  longint unsigned pdr_vpns[2];
+  bit pdr_translated;
+  longint unsigned saved_lines[2];
+  longint unsigned saved_vpns[2];
+  bit saved_translated;
+  longint unsigned saved_start;
+
   // TARGET 2 MEASUREMENT
   longint unsigned taken_seen = 0;
   longint unsigned taken_window_first = 0;
@@ -885,6 +917,137 @@ module tb_backend
     end
   endtask
 
+  // A correction in cycle 0 reads its target in cycle 0, as a backend redirect does, so the
+  // target's first lane must be on the decode port by cycle 5. Older lanes still in the buffer
+  // go first, so the bound applies only when the buffer and decode port ran empty before the
+  // target reached D2 (cycles 1 to 4).
+  task automatic open_correction();
+    pdr_count++;
+    if (pdr_last_ptr == tb_pdr_pkg::ptr && redirect_serial == pdr_last_serial
+        && cycle - pdr_last_cycle < 32)
+      begin
+        pdr_repeats++;
+        tb_error($sformatf("predecode correction of entry %0d taken twice, in cycles %0d and %0d",
+                           tb_pdr_pkg::ptr % FTQ_ENTRIES, pdr_last_cycle, cycle));
+      end
+    pdr_last_ptr = tb_pdr_pkg::ptr;
+    pdr_last_cycle = cycle;
+    pdr_last_serial = redirect_serial;
+    if (pdr_open) close_correction(-1, 0, "next correction before the target");
+    pdr_open = 1;
+    pdr_start = cycle;
+    pdr_target = tb_pdr_pkg::target;
+    pdr_idx = tb_pdr_pkg::ptr % FTQ_ENTRIES;
+    pdr_ready_window = 1;
+    pdr_drained = 0;
+    save_latency();
+    latency_start = cycle;
+    pdr_reason = waiting || fence_idle ? "on a wrong path" : block_misses(pdr_target);
+    pdr_lines = latency_lines;
+    pdr_vpns = latency_vpns;
+    pdr_translated = latency_translated;
+    restore_latency();
+  endtask
+
+  // The line checks share their state with the measurement of backend redirects
+  function automatic void save_latency();
+    saved_lines = latency_lines;
+    saved_vpns = latency_vpns;
+    saved_translated = latency_translated;
+    saved_start = latency_start;
+  endfunction
+
+  function automatic void restore_latency();
+    latency_lines = saved_lines;
+    latency_vpns = saved_vpns;
+    latency_translated = saved_translated;
+    latency_start = saved_start;
+  endfunction
+
+  task automatic close_correction(int latency, bit long_block, string reason);
+    pdr_open = 0;
+    pdr_measured++;
+    if (long_block) pdr_long++;
+    if (reason == "") reason = pdr_reason;
+    if (reason == "" && latency >= 0) begin
+      save_latency();
+      latency_start = pdr_start;
+      latency_lines = pdr_lines;
+      latency_vpns = pdr_vpns;
+      latency_translated = pdr_translated;
+      reason = window_misses();
+      restore_latency();
+    end
+    if (reason == "" && !pdr_ready_window) reason = "decode ready low after the correction";
+    if (reason == "" && !pdr_drained) reason = "older lanes in the buffer";
+    if (reason != "") begin
+      if (!pdr_unqualified.exists(reason)) pdr_unqualified[reason] = 0;
+      pdr_unqualified[reason]++;
+      return;
+    end
+    pdr_qualified++;
+    if (long_block) pdr_long_qualified++;
+    pdr_histogram[latency > 15 ? 15 : latency]++;
+    if (latency > pdr_worst) pdr_worst = latency;
+    if (latency > 5) begin
+      pdr_over++;
+      if (pdr_examples.size() < 8)
+        pdr_examples.push_back($sformatf("correction of entry %0d to %h in cycle %0d took %0d cycles",
+                                         (pdr_idx + FTQ_ENTRIES - 1) % FTQ_ENTRIES, pdr_target,
+                                         pdr_start, latency));
+      tb_error($sformatf("target 1: predecode correction to %h hit in the L1I and ITLB and took %0d cycles",
+                         pdr_target, latency));
+    end
+  endtask
+
+  task automatic track_correction(bit redirect_accepted, bit fence_accepted);
+    int last_idx;
+    int last_lanes;
+    lane_t lane;
+    if (pdr_open) begin
+      longint unsigned age = cycle - pdr_start;
+      if (age >= 1 && age <= 4 && tb_pdr_pkg::ibuf_empty) pdr_drained = 1;
+      last_idx = run_idx;
+      last_lanes = run_lanes;
+      if (m_dec_valid)
+        for (int i = 0; i < 8 && pdr_open; i++) begin
+          if (!m_dec_lane_valid[i]) break;
+          lane = get_lane(i);
+          if (lane.pc == pdr_target && lane.idx == pdr_idx) begin
+            close_correction(int'(age), last_idx == (pdr_idx + FTQ_ENTRIES - 1) % FTQ_ENTRIES
+                             && last_lanes > 8, "");
+          end else if (lane.idx == last_idx) begin
+            last_lanes++;
+          end else begin
+            last_idx = lane.idx;
+            last_lanes = 1;
+          end
+        end
+      if (pdr_open && !m_dec_ready) pdr_ready_window = 0;
+      if (pdr_open && (redirect_accepted || fence_accepted))
+        close_correction(-1, 0, "backend redirect or fence before the target");
+      if (pdr_open && age > 64) close_correction(-1, 0, "target not delivered within 64 cycles");
+    end
+
+    // lane runs of the entries taken by decode
+    if (m_dec_valid && m_dec_ready)
+      for (int i = 0; i < 8; i++) begin
+        if (!m_dec_lane_valid[i]) break;
+        lane = get_lane(i);
+        if (lane.idx == run_idx) run_lanes++;
+        else begin
+          run_idx = lane.idx;
+          run_lanes = 1;
+        end
+      end
+
+    // The entry after the corrected one holds the target
+    if (tb_pdr_pkg::accepted && !redirect_accepted && !fence_accepted) begin
+      open_correction();
+      pdr_idx = (pdr_idx + 1) % FTQ_ENTRIES;
+    end
+  endtask
+
   task automatic track_t4();
     int latency;
     longint unsigned blocked;
@@ -956,6 +1119,7 @@ module tb_backend
     fill_quiet = 0;
     fill_release = -1;
     latency_open = 0;
+    pdr_open = 0;
     t4_open = 0;
     f2_redirect_armed = 0;
     taken.delete();
@@ -1042,6 +1206,7 @@ module tb_backend
     for (int i = 0; i < 10; i++) redirects[i] = 0;
     for (int i = 0; i < 16; i++) begin
       latency_histogram[i] = 0;
+      pdr_histogram[i] = 0;
       t4_histogram[i] = 0;
     end
     reset_state();
@@ -1137,6 +1302,7 @@ module tb_backend
       if (latency_open && m_dec_valid) close_latency();
       if (latency_open && !m_dec_ready) m_dec_ready_window = 0;
       track_t4();
+      track_correction(redirect_accepted, fence_accepted);
 
       // bundle, dropped when a redirect is accepted in the same cycle
       if (m_dec_valid && m_dec_ready) last_progress = cycle;

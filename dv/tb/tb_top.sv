@@ -108,6 +108,8 @@ module tb_top #(
   int unsigned reset_gap_max = 4000;
   int unsigned latency_min_count = 0;
   bit latency_cover = 0;
+  int unsigned pdr_latency_min = 0;  // qualified predecode corrections
+  int unsigned pdr_long_min = 0;  // of them, corrections of blocks of more than 8 lanes
   int unsigned taken_limit_milli = 0;
   int unsigned t4_limit = 4;
   int unsigned t4_min_count = 0;
@@ -451,6 +453,8 @@ module tb_top #(
     void'($value$plusargs("reset_gap_min=%d", reset_gap_min));
     void'($value$plusargs("reset_gap_max=%d", reset_gap_max));
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
+    void'($value$plusargs("pdr_latency_min=%d", pdr_latency_min));
+    void'($value$plusargs("pdr_long_min=%d", pdr_long_min));
     void'($value$plusargs("override_min_count=%d", override_min_count));
     void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
@@ -858,6 +862,27 @@ module tb_top #(
       tb_error($sformatf("target 1: only %0d qualified redirects, the test needs %0d",
                          backend.latency_qualified, latency_min_count));
     if (complete && latency_cover) check_offset_cover();
+
+    // target 1 from predecode corrections
+    $display("  target 1 from predecode corrections: %0d taken, %0d measured, %0d qualified, worst %0d cycles (bound 5), over bound %0d, taken twice %0d",
+             backend.pdr_count, backend.pdr_measured, backend.pdr_qualified, backend.pdr_worst,
+             backend.pdr_over, backend.pdr_repeats);
+    $display("  corrected blocks of more than 8 lanes: %0d measured, %0d qualified",
+             backend.pdr_long, backend.pdr_long_qualified);
+    line = "  target 1 from corrections histogram (cycles:count):";
+    for (int i = 0; i < 16; i++)
+      if (backend.pdr_histogram[i] != 0)
+        line = {line, $sformatf(" %0d:%0d", i, backend.pdr_histogram[i])};
+    $display("%s", line);
+    foreach (backend.pdr_unqualified[reason])
+      $display("  correction not qualified, %s: %0d", reason, backend.pdr_unqualified[reason]);
+    foreach (backend.pdr_examples[i]) $display("    %s", backend.pdr_examples[i]);
+    if (complete && backend.pdr_qualified < pdr_latency_min)
+      tb_error($sformatf("target 1: only %0d qualified predecode corrections, the test needs %0d",
+                         backend.pdr_qualified, pdr_latency_min));
+    if (complete && backend.pdr_long_qualified < pdr_long_min)
+      tb_error($sformatf("target 1: only %0d qualified corrections of blocks of more than 8 lanes, the test needs %0d",
+                         backend.pdr_long_qualified, pdr_long_min));
 
     // A return that was not predicted taken missed in the micro BTB and the main BTB (a cold
     // block, or any block of the init sweep), so only taken returns measure the return stack.
