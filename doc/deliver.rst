@@ -279,8 +279,15 @@ time and never reads a parcel of a faulting line.
      - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; every lane, record and correction is checked, and the run fails if any of these cases is not reached
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
+   * - ``deliver_skid``
+     - 20,000 blocks of code that is mostly RVC, so that most blocks take two D2 cycles, with the L1I stand-in offering a packet nearly every cycle, two wrong-path packets behind most corrections, phases of heavy decode backpressure between phases of none, backend redirects every 12 to 60 cycles (30% of them after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through (review row 20), and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; every lane, record and correction is checked, and the run fails unless each flush kind meets a packet taken behind a stalled D1 20 times, 20 corrections of blocks of more than 8 lanes and 20 such blocks taken behind another packet are reached, and every cover property in ``DELIVER_SKID_COVERS`` is hit
 
-Every redirect and reset in ``deliver_flow`` also checks the cycle 5 bound.
+Every redirect and reset in ``deliver_flow`` and ``deliver_skid`` also
+checks the cycle 5 bound. The ports do not show the skid entry, so
+``deliver_skid`` counts from the stimulus a packet taken in the cycle before a
+registered flush or in the correcting cycle, with the packet of the cycle
+before still in D1, and reads the rest from the cover properties of the
+checkers, which its build counts.
 ``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
 checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
 check the decode handshake and lane order, the correction handshake, buffer

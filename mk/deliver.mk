@@ -12,9 +12,14 @@ DELIVER_FLOW_BIN := $(DELIVER_BUILD)/flow/Vtb_deliver
 DELIVER_FLOW_SRC := $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model_pkg.sv $(DELIVER_RTL) \
   $(shell cat dv/checkers/deliver.f 2>/dev/null) $(DELIVER_TB)/tb_deliver.sv
 
-TESTS += deliver_predecode deliver_flow deliver_latency
+DELIVER_SKID_BLOCKS ?= 20000
+DELIVER_SKID_BIN := $(DELIVER_BUILD)/skid/Vtb_deliver
+# Cases inside delivery that the ports do not show, by the cover properties of its checkers
+DELIVER_SKID_COVERS ?=
 
-.PHONY: test-deliver_predecode test-deliver_flow test-deliver_latency
+TESTS += deliver_predecode deliver_flow deliver_latency deliver_skid
+
+.PHONY: test-deliver_predecode test-deliver_flow test-deliver_latency test-deliver_skid
 
 test-deliver_predecode:
 	@mkdir -p $(DELIVER_BUILD)
@@ -34,6 +39,23 @@ test-deliver_flow: $(DELIVER_FLOW_BIN)
 
 test-deliver_latency: $(DELIVER_FLOW_BIN)
 	$(DELIVER_FLOW_BIN) +latency $(DELIVER_RANDOM_INIT)
+
+# Stalls in D2 with packets behind them, and every flush kind around them. The build counts
+# cover properties, and the run fails unless each of DELIVER_SKID_COVERS was hit. Under make
+# test the coverage build writes its data to DMI_COVERAGE_DIR instead of the run folder.
+$(DELIVER_SKID_BIN): $(DELIVER_FLOW_SRC) rtl/include/dmi_defs.vh
+	@mkdir -p $(DELIVER_BUILD)
+	$(VERILATOR) $(DELIVER_VFLAGS) --coverage-user --top-module tb_deliver -Mdir $(DELIVER_BUILD)/skid \
+	  $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model_pkg.sv $(DELIVER_RTL) \
+	  -f dv/checkers/deliver.f $(DELIVER_TB)/tb_deliver.sv
+
+test-deliver_skid: $(DELIVER_SKID_BIN)
+	rm -f $(DELIVER_BUILD)/skid/coverage.dat
+	cd $(DELIVER_BUILD)/skid && ./Vtb_deliver +skid +seed=$(DELIVER_SEED) \
+	  +blocks=$(DELIVER_SKID_BLOCKS) $(DELIVER_RANDOM_INIT)
+	data=$${DMI_COVERAGE_DIR:+$$(ls -t $$DMI_COVERAGE_DIR/*.dat 2>/dev/null | head -1)}; \
+	  $(PYTHON) dv/scripts/cover_hits.py --test deliver_skid \
+	  --data $${data:-$(DELIVER_BUILD)/skid/coverage.dat} $(DELIVER_SKID_COVERS)
 
 # Buffer order and occupancy, bounded proof of 9 cycles from reset (abc bmc3),
 # with a cover of a full buffer

@@ -162,11 +162,18 @@ module tb_deliver;
     return enc_j(offset, regs[$urandom_range(0, 3)]);
   endfunction
 
+  function automatic logic [15:0] enc_cj(int offset);
+    logic [11:0] i = 12'(offset);
+    return {3'b101, i[11], i[4], i[9:8], i[10], i[6], i[7], i[3:1], i[5], 2'b01};
+  endfunction
+
   task automatic fill_image();
     int addr = 0;
     while (addr < MEM_BYTES) begin
       int pick = $urandom_range(0, 99);
       logic [63:0] a = BASE + addr;
+      // Dense RVC makes most blocks take two D2 cycles
+      if (skid_mode && $urandom_range(0, 99) < 60) pick = 0;
       if (pick < 35) begin
         put16(a, random_rvc());
         addr += 2;
@@ -234,6 +241,7 @@ module tb_deliver;
     int fault_lo;
     int fault_hi;
     bit wrong_path;
+    bit long_block;  // more than 8 lanes
   } packet_t;
 
   typedef struct {
@@ -258,6 +266,8 @@ module tb_deliver;
   bit waiting_pdr = 0;
   int pdr_full_left = 0;  // cycles the FTQ stays full behind a correcting youngest entry
   int pdr_taken_at = -100;
+  bit pdr_long_expected;
+  bit plan_fall_through = 0;  // the next planned block is predicted to fall through
   ptr_t pdr_ptr_expected;
   exit_t pdr_exit_expected;
   logic [63:0] pdr_target_expected;
@@ -267,6 +277,8 @@ module tb_deliver;
   logic [15:0] pend_parcel_state;
   int errors = 0;
   int max_errors;  // the run stops here, so a broken design does not run to the end
+  bit skid_mode = 0;  // stalls in D2 with packets behind, flushes of every kind around them
+  bit stream_phase = 0;  // short perfect blocks after the redirect, one a cycle
 
   // L1I OFFER STATE
   bit offered_any = 0;  // a packet of this path has been offered
@@ -297,6 +309,19 @@ module tb_deliver;
   int cover_full_buffer = 0;
   int cover_pdr_stall = 0;
   int lanes_checked = 0;
+  // A packet taken in the cycle D2 stalls or corrects, with D1 full, goes into the skid entry.
+  // These count the flushes that meet such a packet, from the stimulus and the ports.
+  int cover_row20_planned = 0;
+  int cover_row20 = 0;  // corrections of blocks that deliver more than 8 lanes
+  int cover_skid_correction = 0;
+  int cover_skid_redirect = 0;
+  int cover_skid_fence = 0;
+  int cover_skid_override = 0;
+  int cover_skid_long = 0;
+  int cover_fences = 0;
+  int cover_streams = 0;
+  bit accepted_before[2];  // packets taken one and two cycles ago
+  bit pdr_valid_before = 0;
 
   function automatic void error(string text);
     errors++;
@@ -348,7 +373,7 @@ module tb_deliver;
   function automatic void plan_block(bit force_perfect);
     plan_t b;
     b.packet = make_packet(next_ptr, next_start, 0);
-    b.predicted = force_perfect ? run_block(
+    b.predicted = plan_fall_through ? fall_through() : force_perfect ? run_block(
         next_start,
         b.packet.data,
         b.packet.fault_lo,
@@ -368,6 +393,8 @@ module tb_deliver;
         pend_parcel_state,
         b.predicted
     );
+    plan_fall_through = 0;
+    b.packet.long_block = b.result.lanes.size() > 8;
     ftq_exit[next_ptr[IDX_W-1:0]] = b.predicted;
     ftq_start[next_ptr[IDX_W-1:0]] = next_start;
     packets.push_back(b.packet);
@@ -395,12 +422,15 @@ module tb_deliver;
       logic [63:0] wrong = b.predicted.taken ? b.predicted.target :
           next_start + 2 * (b.predicted.offset + 1);
       int fillers = $urandom_range(0, 2);
+      // Two wrong-path packets keep D1 and the incoming port busy in the correcting cycle
+      if (skid_mode && $urandom_range(0, 3) != 0) fillers = 2;
       waiting_pdr = 1;
       // The FTQ holds a correction back only when it is full and the corrected
       // block is its youngest entry, until a commit frees a slot.
       if (fillers == 0 && $urandom_range(0, 1) == 1) pdr_full_left = $urandom_range(1, 12);
       pdr_ptr_expected = next_ptr;
       pdr_exit_expected = b.result.final_exit;
+      pdr_long_expected = b.packet.long_block;
       if (b.result.final_exit.cfi == CFI_JUMP || b.result.final_exit.cfi == CFI_CALL)
         cover_corrections[0]++;
       if (!b.result.final_exit.taken) cover_corrections[1]++;
@@ -442,6 +472,29 @@ module tb_deliver;
     logic [63:0] s;
     int pick = $urandom_range(0, 5);
     perfect = 0;
+    stream_phase = 0;
+    if (skid_mode && sweep.size() == 0) begin
+      int choice = $urandom_range(0, 9);
+      if (choice < 4) begin
+        // 16 RVC instructions with a c.j at the tenth, predicted to fall through, so the
+        // correction comes in the first of two D2 cycles
+        s = BASE + 64 * $urandom_range(20, 60) + 2 * $urandom_range(0, 31);
+        for (int n = 0; n < 9; n++) put16(s + 2 * n, 16'h0505);
+        put16(s + 18, enc_cj(2 * $urandom_range(2, 60)));
+        for (int n = 10; n < 16; n++) put16(s + 2 * n, 16'h0585);
+        plan_fall_through = 1;
+        cover_row20_planned++;
+        return s;
+      end
+      if (choice < 6) begin
+        // 12 blocks of eight 32-bit instructions with no control flow, one a cycle
+        s = BASE + 64 * $urandom_range(70, 90);
+        for (int n = 0; n < 96; n++) put32(s + 4 * n, 32'h00150513);
+        perfect = 1;
+        stream_phase = 1;
+        return s;
+      end
+    end
     if (sweep.size() > 0) begin
       s = sweep.pop_front();
       if (s[5:0] == 6'd62) put32(s, 32'h00108093);
@@ -498,6 +551,7 @@ module tb_deliver;
     if (!$value$plusargs("blocks=%d", blocks_limit)) blocks_limit = 4000;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 100;
     latency_mode = $test$plusargs("latency");
+    skid_mode = $test$plusargs("skid");
     trace = $test$plusargs("trace");
     process::self().srandom(seed);
 
@@ -538,18 +592,28 @@ module tb_deliver;
   end
 
   // INPUTS FOR THIS CYCLE
+  localparam int STREAM_CYCLES = 12;
   bit   flush_all_now;
+  bit   fence_now;
+  bit   fence_idle = 0;  // between a fence and its redirect
+  int   fence_redirect_at = -1;
+  bit   backpressure_phase = 0;
+  int   phase_end = 0;
   bit   override_now;
   ptr_t override_ptr;
 
   task automatic drive_cycle();
     int since = cycle - redirect_at;
+    int quiet;
     bit pdr_take;
+    if (stream_phase && since > STREAM_CYCLES + 2) stream_phase = 0;
+    quiet = stream_phase ? STREAM_CYCLES + 2 : 6;
     flush_all_now = 0;
+    fence_now = 0;
     override_now  = 0;
 
     // Reset in mid-traffic. The L1I offers nothing while it is in reset.
-    if (reset_left == 0 && !latency_mode && since > 6 && $urandom_range(0, 599) == 0) begin
+    if (reset_left == 0 && !latency_mode && since > quiet && $urandom_range(0, 599) == 0) begin
       reset_left = $urandom_range(1, 3);
       cover_resets++;
     end
@@ -568,18 +632,26 @@ module tb_deliver;
     end
     rst = 0;
 
-    // Backend redirect
-    if (cycle >= next_redirect && !waiting_pdr && since > 6) begin
+    // Backend redirect, in skid mode sometimes a fence first. The fence flushes delivery, the
+    // L1I offers nothing more, and the redirect that follows comes 1 to 4 cycles later.
+    if (fence_idle) begin
+      if (cycle == fence_redirect_at) flush_all_now = 1;
+    end else if (cycle >= next_redirect && !waiting_pdr && since > quiet) begin
       flush_all_now = 1;
-      next_redirect = cycle + (latency_mode ? 30 : $urandom_range(20, 200));
+      next_redirect = cycle + (latency_mode ? 30 : skid_mode ? $urandom_range(12, 60) :
+          $urandom_range(20, 200));
+      if (skid_mode && $urandom_range(0, 99) < 30) begin
+        fence_now = 1;
+        fence_redirect_at = cycle + $urandom_range(1, 4);
+      end
     end
 
     // Registered flush of an override. The overriding block was written by P1
     // at least two cycles ago, after every block that fetch has offered, so the
     // flush names the youngest offered block or one not yet offered. Only a
     // P3 override of the block that P2 overrode can follow in the next cycle.
-    if (!flush_all_now && !waiting_pdr && !dl_pdr_valid && offered_any && since > 6 &&
-        cycle - pdr_taken_at > 2) begin
+    if (!flush_all_now && !fence_idle && !waiting_pdr && !dl_pdr_valid && offered_any &&
+        since > quiet && cycle - pdr_taken_at > 2) begin
       if (cycle == override_at + 1) begin
         if ($urandom_range(0, 99) < 20) begin
           override_now = 1;
@@ -619,15 +691,22 @@ module tb_deliver;
       ftq_partial_flush_ptr = override_ptr;
     end
 
-    // Decode backpressure in bursts
+    // Decode backpressure in bursts. Skid mode alternates phases of heavy backpressure,
+    // which fill the buffer, with phases of none, in which D2 stalls only on long blocks.
+    if (skid_mode && cycle >= phase_end) begin
+      backpressure_phase = !backpressure_phase;
+      phase_end = cycle + $urandom_range(50, 300);
+    end
     if (stall_left > 0) begin
       stall_left--;
       m_dec_ready = 0;
+    end else if (skid_mode && !backpressure_phase) begin
+      m_dec_ready = 1;
     end else begin
-      m_dec_ready = $urandom_range(0, 99) < 80;
+      m_dec_ready = $urandom_range(0, 99) < (skid_mode ? 40 : 80);
       if ($urandom_range(0, 199) == 0) stall_left = $urandom_range(5, 40);
     end
-    if (latency_mode || since <= 6) m_dec_ready = 1;
+    if (latency_mode || since <= quiet) m_dec_ready = 1;
 
     // Packet offer. F2 holds its first packet two cycles after the F0 read of
     // a redirect, a correction or the boot block, keeps a packet that waits
@@ -635,12 +714,16 @@ module tb_deliver;
     // which every queued packet is in a correction cycle. The blocks after an
     // override are read again from F0 in the flush cycle, so they reach F2
     // two cycles later.
-    while (packets.size() < 3 && !waiting_pdr && !flush_all_now && since >= 2) plan_block(0);
+    // In skid mode the L1I also hands over a packet in the cycle of a backend redirect or
+    // fence, which the interface allows because F2's packet does not wait on the flush.
+    while (packets.size() < 3 && !waiting_pdr && !flush_all_now && !fence_idle && since >= 2)
+      plan_block(stream_phase);
     ic_pkt_valid = 0;
-    if (packets.size() > 0 && !flush_all_now && !pdr_take && since >= 2 &&
-        cycle - pdr_taken_at >= 2 &&
+    if (packets.size() > 0 && (!flush_all_now || (skid_mode && !fence_idle)) && !fence_idle &&
+        !pdr_take && since >= 2 && cycle - pdr_taken_at >= 2 &&
         !(cycle < hold_until && is_younger(packets[0].ptr, hold_ptr))) begin
-      ic_pkt_valid = offer_held || (since == 2) || latency_mode || ($urandom_range(0, 99) < 85);
+      ic_pkt_valid = offer_held || (since == 2) || latency_mode || stream_phase ||
+          ($urandom_range(0, 99) < (skid_mode ? 95 : 85));
       ic_pkt_ptr = packets[0].ptr;
       ic_pkt_start = packets[0].start;
       ic_pkt_data = packets[0].data;
@@ -730,12 +813,40 @@ module tb_deliver;
                 t
                 ));
         ftq_exit[pdr_ptr_expected[IDX_W-1:0]] = pdr_exit_expected;
+        if (pdr_long_expected) cover_row20++;
         waiting_pdr = 0;
         packets.delete();
         next_ptr = pdr_ptr_expected + 1'b1;
         pdr_taken_at = cycle;
         youngest_offered = pdr_ptr_expected;
       end
+    end
+
+    // Skid entry cases
+    if (skid_mode) begin
+      bit accepted_now = !in_reset && ic_pkt_valid && dl_pkt_ready;
+      if (dl_pdr_valid && !pdr_valid_before && accepted_before[0] && accepted_before[1])
+        cover_skid_correction++;
+      if (flush_all_now && accepted_now && accepted_before[0]) begin
+        if (fence_now) cover_skid_fence++;
+        else cover_skid_redirect++;
+      end
+      if (override_now && accepted_before[0] && accepted_before[1]) cover_skid_override++;
+      if (accepted_now && accepted_before[0] && packets.size() > 0 && packets[0].long_block &&
+          !packets[0].wrong_path)
+        cover_skid_long++;
+      accepted_before[1] = accepted_before[0];
+      accepted_before[0] = accepted_now;
+      pdr_valid_before = dl_pdr_valid;
+    end
+
+    // One block a cycle while short blocks stream
+    if (stream_phase && since >= 2 && since < 2 + STREAM_CYCLES) begin
+      if (!(ic_pkt_valid && dl_pkt_ready))
+        error($sformatf("stream: packet not taken %0d cycles after the redirect", since));
+      if (since >= 5 && !(m_dec_valid && &m_dec_lane_valid))
+        error($sformatf("stream: no full bundle %0d cycles after the redirect", since));
+      if (since == 1 + STREAM_CYCLES) cover_streams++;
     end
 
     // Packet accepted
@@ -748,6 +859,8 @@ module tb_deliver;
 
     // The boot block is read in the first cycle after reset
     if (in_reset) begin
+      fence_idle = 0;
+      stream_phase = 0;
       if (reset_left == 0) begin
         redirect_at = cycle + 1;
         redirect_start = BASE + 2 * $urandom_range(0, MEM_BYTES / 2 - 1);
@@ -757,9 +870,23 @@ module tb_deliver;
       return;
     end
 
+    // Fence: everything in flight is dropped, and nothing comes until the redirect
+    if (fence_now) begin
+      cover_fences++;
+      packets.delete();
+      expect_lanes.delete();
+      expect_pd.delete();
+      waiting_pdr = 0;
+      offered_any = 0;
+      offer_held = 0;
+      fence_idle = 1;
+      return;
+    end
+
     // Backend redirect
     if (flush_all_now) begin
       bit perfect;
+      fence_idle = 0;
       cover_redirects++;
       redirect_at = cycle;
       redirect_start = redirect_target(perfect);
@@ -855,14 +982,23 @@ module tb_deliver;
     $display(
         "faults: across blocks %0d, upper in block %0d, at start %0d, skipped by an early exit %0d",
         cover_fault_cross_block, cover_fault_upper, cover_fault_start, cover_fault_skipped);
+    if (skid_mode)
+      $display(
+          "skid cases: corrections of blocks over 8 lanes %0d (directed %0d), packets taken behind a stalled D1 at a correction %0d, a redirect flush %0d, a fence flush %0d, an override flush %0d, long blocks %0d; fences %0d, streams %0d",
+          cover_row20, cover_row20_planned, cover_skid_correction, cover_skid_redirect,
+          cover_skid_fence, cover_skid_override, cover_skid_long, cover_fences, cover_streams);
     if (latency_mode) covered = cover_latency == 34;
+    else if (skid_mode)
+      covered = cover_row20 >= 20 && cover_skid_correction >= 20 && cover_skid_redirect >= 20 &&
+          cover_skid_fence >= 20 && cover_skid_override >= 20 && cover_skid_long >= 20 &&
+          cover_streams >= 10 && cover_latency > 0 && cover_resets > 0;
     else
       covered = cover_corrections[0] > 0 && cover_corrections[1] > 0 && cover_corrections[2] > 0 &&
           cover_pend > 0 && cover_long_blocks > 0 && cover_full_buffer > 0 &&
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
           cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0;
     if (!covered) error("a required case was not reached");
-    name = latency_mode ? "deliver_latency" : "deliver_flow";
+    name = latency_mode ? "deliver_latency" : skid_mode ? "deliver_skid" : "deliver_flow";
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s: %0d errors", name, errors);
     if (errors != 0) $fatal(1);
