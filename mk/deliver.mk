@@ -3,8 +3,13 @@
 DELIVER_BUILD := $(BUILD_DIR)/deliver
 DELIVER_RTL := $(shell cat rtl/deliver/deliver.f 2>/dev/null)
 DELIVER_TB := dv/unit/deliver
+# Delivery reads the exit of the block in D1 where its port list has dl_d1_ptr, and the exit of
+# the block in D2 before that
+DELIVER_COMMA := ,
+DELIVER_PORT_LIST := $(shell sed -n '/^module/,/^);/p' rtl/deliver/dmi_deliver.v 2>/dev/null)
+DELIVER_EXIT_READ := $(if $(filter dl_d1_ptr dl_d1_ptr$(DELIVER_COMMA),$(DELIVER_PORT_LIST)),+define+DELIVER_D1_EXIT_READ)
 DELIVER_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include --x-assign unique --x-initial unique \
-  -j $(JOBS) --build-jobs $(JOBS)
+  -j $(JOBS) --build-jobs $(JOBS) $(DELIVER_EXIT_READ)
 DELIVER_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(DELIVER_SEED)
 DELIVER_SEED ?= 1
 DELIVER_BLOCKS ?= 20000

@@ -27,12 +27,22 @@ module tb_deliver;
   logic ftq_flush_all = 0;
   logic ftq_partial_flush = 0;
   ptr_t ftq_partial_flush_ptr = 0;
+`ifdef DELIVER_D1_EXIT_READ
+  ptr_t dl_d1_ptr;
+  logic dl_d2_load;
+  logic [63:0] ftq_d1_start;
+  logic ftq_d1_taken;
+  logic [3:0] ftq_d1_offset;
+  logic [63:0] ftq_d1_target;
+  logic [63:0] ftq_d2_target;
+`else
   ptr_t dl_d2_ptr;
   logic [63:0] ftq_d2_start;
   logic ftq_d2_taken;
   logic [3:0] ftq_d2_offset;
   logic [2:0] ftq_d2_cfi;
   logic [63:0] ftq_d2_target;
+`endif
   logic dl_pd_valid;
   ptr_t dl_pd_ptr;
   logic [1:0] dl_pd_br_valid;
@@ -79,12 +89,22 @@ module tb_deliver;
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
+`ifdef DELIVER_D1_EXIT_READ
+      .dl_d1_ptr        (dl_d1_ptr),
+      .dl_d2_load       (dl_d2_load),
+      .ftq_d1_start     (ftq_d1_start),
+      .ftq_d1_taken     (ftq_d1_taken),
+      .ftq_d1_offset    (ftq_d1_offset),
+      .ftq_d1_target    (ftq_d1_target),
+      .ftq_d2_target    (ftq_d2_target),
+`else
       .dl_d2_ptr        (dl_d2_ptr),
       .ftq_d2_start     (ftq_d2_start),
       .ftq_d2_taken     (ftq_d2_taken),
       .ftq_d2_offset    (ftq_d2_offset),
       .ftq_d2_cfi       (ftq_d2_cfi),
       .ftq_d2_target    (ftq_d2_target),
+`endif
       .dl_pd_valid      (dl_pd_valid),
       .dl_pd_ptr        (dl_pd_ptr),
       .dl_pd_br_valid   (dl_pd_br_valid),
@@ -225,6 +245,19 @@ module tb_deliver;
   exit_t ftq_exit[FTQ_ENTRIES];
   logic [63:0] ftq_start[FTQ_ENTRIES];
 
+`ifdef DELIVER_D1_EXIT_READ
+  // The exit of the block in D1 is read in the same cycle, and the target that D2 hands to
+  // the buffer is a register of the FTQ that follows D2's load. No entry of the table changes
+  // while its block is in D1, so the stand-in needs no P3 bypass.
+  always_comb begin
+    ftq_d1_taken = ftq_exit[dl_d1_ptr[IDX_W-1:0]].taken;
+    ftq_d1_offset = 4'(ftq_exit[dl_d1_ptr[IDX_W-1:0]].offset);
+    ftq_d1_target = ftq_exit[dl_d1_ptr[IDX_W-1:0]].target;
+    ftq_d1_start = ftq_start[dl_d1_ptr[IDX_W-1:0]];
+  end
+
+  always @(posedge clk) if (dl_d2_load) ftq_d2_target <= ftq_d1_target;
+`else
   always_comb begin
     ftq_d2_taken = ftq_exit[dl_d2_ptr[IDX_W-1:0]].taken;
     ftq_d2_offset = 4'(ftq_exit[dl_d2_ptr[IDX_W-1:0]].offset);
@@ -232,6 +265,7 @@ module tb_deliver;
     ftq_d2_target = ftq_exit[dl_d2_ptr[IDX_W-1:0]].target;
     ftq_d2_start = ftq_start[dl_d2_ptr[IDX_W-1:0]];
   end
+`endif
 
   // PLAN OF BLOCKS
   typedef struct {
@@ -322,6 +356,9 @@ module tb_deliver;
   int cover_streams = 0;
   bit accepted_before[2];  // packets taken one and two cycles ago
   bit pdr_valid_before = 0;
+  int flush_before[2];  // kind of the full flush one and two cycles ago, 0 for none
+  bit skid_full_before;
+  bit last_taken_long = 0;  // the latest packet taken is a correct-path block of over 8 lanes
 
   function automatic void error(string text);
     errors++;
@@ -739,6 +776,29 @@ module tb_deliver;
   // HANDSHAKES AT THE COMING EDGE
   task automatic sample_cycle();
     int since = cycle - redirect_at;
+`ifdef DELIVER_D1_EXIT_READ
+    if (trace)
+      $display(
+          "%0d: fa %0d fv %0d/%0d pkt %0d/%0d ptr %0d start %h | d1 %0d load %0d ftq %h | pdr %0d/%0d wait %0d | dec %0d/%0d %b",
+          cycle,
+          ftq_flush_all,
+          ftq_partial_flush,
+          ftq_partial_flush_ptr,
+          ic_pkt_valid,
+          dl_pkt_ready,
+          ic_pkt_ptr,
+          ic_pkt_start,
+          dl_d1_ptr,
+          dl_d2_load,
+          ftq_d1_start,
+          dl_pdr_valid,
+          ftq_pdr_ready,
+          waiting_pdr,
+          m_dec_valid,
+          m_dec_ready,
+          m_dec_lane_valid
+      );
+`else
     if (trace)
       $display(
           "%0d: fa %0d fv %0d/%0d pkt %0d/%0d ptr %0d start %h | d1 %0d/%0d d2 %0d/%0d %h ftq %h | pdr %0d/%0d wait %0d | dec %0d/%0d %b",
@@ -763,6 +823,7 @@ module tb_deliver;
           m_dec_ready,
           m_dec_lane_valid
       );
+`endif
 
     // Decode transfers
     if (m_dec_valid && m_dec_ready) begin
@@ -835,6 +896,9 @@ module tb_deliver;
       if (accepted_now && accepted_before[0] && packets.size() > 0 && packets[0].long_block &&
           !packets[0].wrong_path)
         cover_skid_long++;
+`ifdef DELIVER_D1_EXIT_READ
+      check_skid(accepted_now);
+`endif
       accepted_before[1] = accepted_before[0];
       accepted_before[0] = accepted_now;
       pdr_valid_before = dl_pdr_valid;
@@ -850,7 +914,10 @@ module tb_deliver;
     end
 
     // Packet accepted
-    if (ic_pkt_valid && dl_pkt_ready && packets.size() > 0) void'(packets.pop_front());
+    if (ic_pkt_valid && dl_pkt_ready && packets.size() > 0) begin
+      last_taken_long = packets[0].long_block && !packets[0].wrong_path;
+      void'(packets.pop_front());
+    end
     offer_held = ic_pkt_valid && !dl_pkt_ready;
 
     if (!u_dut.u_ibuf.space_ok) cover_full_buffer++;
@@ -895,6 +962,33 @@ module tb_deliver;
       plan_block(perfect);
     end
   endtask
+
+`ifdef DELIVER_D1_EXIT_READ
+  // dl_pkt_ready is low exactly while the skid entry is full or a correction waits, so with
+  // no correction planned or presented a low ready shows a full skid entry.
+  int skid_full_at_redirect = 0;
+  int skid_full_at_fence = 0;
+  int skid_full_at_override = 0;
+  int skid_long = 0;
+
+  // Delivery drops the old path in the cycle after a backend redirect or fence, and no
+  // correction can wait then, because none was planned when the flush was issued.
+  function automatic void check_skid(bit accepted_now);
+    bit full = !in_reset && !dl_pkt_ready && !dl_pdr_valid;
+    if (full && flush_before[0] == 1) skid_full_at_redirect++;
+    if (full && flush_before[0] == 2) skid_full_at_fence++;
+    if (full && override_now) skid_full_at_override++;
+    if (full && !waiting_pdr && !skid_full_before && accepted_before[0] && last_taken_long)
+      skid_long++;
+    if (full && skid_full_before && flush_before[1] != 0)
+      error("skid entry still full two cycles after a backend redirect or fence flush");
+    if (!in_reset && !dl_pkt_ready && !dl_pdr_valid && cycle == pdr_taken_at + 1)
+      error("packet ready low in the cycle after a correction was taken");
+    flush_before[1] = flush_before[0];
+    flush_before[0] = !flush_all_now ? 0 : fence_now ? 2 : 1;
+    skid_full_before = full;
+  endfunction
+`endif
 
   function automatic void check_lane(int n);
     expect_t e;
@@ -987,10 +1081,19 @@ module tb_deliver;
           "skid cases: corrections of blocks over 8 lanes %0d (directed %0d), packets taken behind a stalled D1 at a correction %0d, a redirect flush %0d, a fence flush %0d, an override flush %0d, long blocks %0d; fences %0d, streams %0d",
           cover_row20, cover_row20_planned, cover_skid_correction, cover_skid_redirect,
           cover_skid_fence, cover_skid_override, cover_skid_long, cover_fences, cover_streams);
+`ifdef DELIVER_D1_EXIT_READ
+    if (skid_mode)
+      $display("skid entry full at a redirect flush %0d, a fence flush %0d, an override flush %0d; long blocks taken into it %0d",
+               skid_full_at_redirect, skid_full_at_fence, skid_full_at_override, skid_long);
+`endif
     if (latency_mode) covered = cover_latency == 34;
     else if (skid_mode)
       covered = cover_row20 >= 20 && cover_skid_correction >= 20 && cover_skid_redirect >= 20 &&
           cover_skid_fence >= 20 && cover_skid_override >= 20 && cover_skid_long >= 20 &&
+`ifdef DELIVER_D1_EXIT_READ
+          skid_full_at_redirect >= 20 && skid_full_at_fence >= 20 &&
+          skid_full_at_override >= 20 && skid_long >= 20 &&
+`endif
           cover_streams >= 10 && cover_latency > 0 && cover_resets > 0;
     else
       covered = cover_corrections[0] > 0 && cover_corrections[1] > 0 && cover_corrections[2] > 0 &&
