@@ -280,14 +280,16 @@ time and never reads a parcel of a faulting line.
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
    * - ``deliver_skid``
-     - 20,000 blocks of code that is mostly RVC, so that most blocks take two D2 cycles, with the L1I stand-in offering a packet nearly every cycle, two wrong-path packets behind most corrections, phases of heavy decode backpressure between phases of none, backend redirects every 12 to 60 cycles (30% of them after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through (review row 20), and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; every lane, record and correction is checked, and the run fails unless each flush kind meets a packet taken behind a stalled D1 20 times, 20 corrections of blocks of more than 8 lanes and 20 such blocks taken behind another packet are reached, and every cover property in ``DELIVER_SKID_COVERS`` is hit
+     - 20,000 blocks of code that is mostly RVC, so that most blocks take two D2 cycles, with the L1I stand-in offering a packet nearly every cycle, two wrong-path packets behind most corrections, phases of heavy decode backpressure between phases of none, backend redirects every 12 to 60 cycles (30% of them after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through (review row 20), and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; backend redirects and fences wait up to 20 cycles for a packet taken in the cycle before, one about to be taken and D2 not loading, and override flushes come often while the packet ready is low; every lane, record and correction is checked, and the run fails unless 20 corrections of blocks of more than 8 lanes, 20 flushes of each kind just after two packets taken in a row, 20 such blocks taken right behind another packet and 10 streams are reached, and, where delivery reads the exit at D1, 20 full skid entries in the cycle after a redirect flush, after a fence flush and at an override flush and 20 blocks of more than 8 lanes taken into the skid entry, and every cover property in ``DELIVER_SKID_COVERS`` is hit
 
 Every redirect and reset in ``deliver_flow`` and ``deliver_skid`` also
-checks the cycle 5 bound. The ports do not show the skid entry, so
-``deliver_skid`` counts from the stimulus a packet taken in the cycle before a
-registered flush or in the correcting cycle, with the packet of the cycle
-before still in D1, and reads the rest from the cover properties of the
-checkers, which its build counts.
+checks the cycle 5 bound. ``dl_pkt_ready`` is low exactly while the skid entry
+is full or a correction waits, so ``deliver_skid`` reads a full skid entry
+from a low ready while no correction is planned or presented. It fails when
+the skid entry is still full two cycles after a backend redirect or fence
+flush, or the ready is low in the cycle after a correction was taken. A full
+skid entry in the cycle D2 corrects is not seen at the ports, and the test
+takes it from the cover properties of the checkers, which its build counts.
 ``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
 checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
 check the decode handshake and lane order, the correction handshake, buffer

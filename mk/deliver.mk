@@ -6,7 +6,7 @@ DELIVER_TB := dv/unit/deliver
 # Delivery reads the exit of the block in D1 where its port list has dl_d1_ptr, and the exit of
 # the block in D2 before that
 DELIVER_COMMA := ,
-DELIVER_PORT_LIST := $(shell sed -n '/^module/,/^);/p' rtl/deliver/dmi_deliver.v 2>/dev/null)
+DELIVER_PORT_LIST := $(shell sed -n '/^module/,/^.;/p' rtl/deliver/dmi_deliver.v 2>/dev/null)
 DELIVER_EXIT_READ := $(if $(filter dl_d1_ptr dl_d1_ptr$(DELIVER_COMMA),$(DELIVER_PORT_LIST)),+define+DELIVER_D1_EXIT_READ)
 DELIVER_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include --x-assign unique --x-initial unique \
   -j $(JOBS) --build-jobs $(JOBS) $(DELIVER_EXIT_READ)

@@ -342,9 +342,14 @@ module tb_deliver;
   int cover_resets = 0;
   int cover_full_buffer = 0;
   int cover_pdr_stall = 0;
+`ifdef DELIVER_D1_EXIT_READ
+  int cover_skid[4];  // full at a correction, flush of every block, override flush; drained
+  int cover_correct_two = 0;
+`endif
   int lanes_checked = 0;
   // A packet taken in the cycle D2 stalls or corrects, with D1 full, goes into the skid entry.
-  // These count the flushes that meet such a packet, from the stimulus and the ports.
+  // These count, from the stimulus and the ports, flushes that come just after two packets
+  // were taken in a row, where the second may be in the skid entry.
   int cover_row20_planned = 0;
   int cover_row20 = 0;  // corrections of blocks that deliver more than 8 lanes
   int cover_skid_correction = 0;
@@ -643,6 +648,7 @@ module tb_deliver;
     int since = cycle - redirect_at;
     int quiet;
     bit pdr_take;
+    bit stalled = 1;  // D2 does not take the block in D1 in this cycle
     if (stream_phase && since > STREAM_CYCLES + 2) stream_phase = 0;
     quiet = stream_phase ? STREAM_CYCLES + 2 : 6;
     flush_all_now = 0;
@@ -671,13 +677,20 @@ module tb_deliver;
 
     // Backend redirect, in skid mode sometimes a fence first. The fence flushes delivery, the
     // L1I offers nothing more, and the redirect that follows comes 1 to 4 cycles later.
+    // In skid mode the flush waits a few cycles for a packet taken in the cycle before and one
+    // about to be taken, so that the flush often meets a packet behind a stalled D1.
+`ifdef DELIVER_D1_EXIT_READ
+    stalled = !dl_d2_load;
+`endif
     if (fence_idle) begin
       if (cycle == fence_redirect_at) flush_all_now = 1;
-    end else if (cycle >= next_redirect && !waiting_pdr && since > quiet) begin
+    end else if (cycle >= next_redirect && !waiting_pdr && since > quiet &&
+                 (!skid_mode || (accepted_before[0] && dl_pkt_ready && stalled && packets.size() > 0) ||
+                  cycle > next_redirect + 20)) begin
       flush_all_now = 1;
       next_redirect = cycle + (latency_mode ? 30 : skid_mode ? $urandom_range(12, 60) :
           $urandom_range(20, 200));
-      if (skid_mode && $urandom_range(0, 99) < 30) begin
+      if (skid_mode && $urandom_range(0, 99) < 40) begin
         fence_now = 1;
         fence_redirect_at = cycle + $urandom_range(1, 4);
       end
@@ -694,7 +707,8 @@ module tb_deliver;
           override_now = 1;
           override_ptr = hold_ptr;
         end
-      end else if (cycle > override_at + 1 && $urandom_range(0, 99) < 3) begin
+      end else if (cycle > override_at + 1 && ($urandom_range(0, 99) < 3 ||
+                   (skid_mode && !dl_pkt_ready && $urandom_range(0, 99) < 30))) begin
         override_now = 1;
         override_ptr = youngest_offered;
         if (packets.size() > 0 && $urandom_range(0, 1) == 1)
@@ -922,6 +936,16 @@ module tb_deliver;
 
     if (!u_dut.u_ibuf.space_ok) cover_full_buffer++;
 
+`ifdef DELIVER_D1_EXIT_READ
+    if (u_dut.u_d1.skid_valid_reg) begin
+      if (u_dut.u_d2.u_exit.correct_now) cover_skid[0]++;
+      if (u_dut.flush_all_reg) cover_skid[1]++;
+      if (ftq_partial_flush && !dl_pdr_valid) cover_skid[2]++;
+      if (u_dut.u_d1.move) cover_skid[3]++;
+    end
+    if (u_dut.u_d2.u_exit.correct_now && u_dut.u_d2.u_exit.need_second) cover_correct_two++;
+`endif
+
     if (override_now) cover_overrides++;
 
     // The boot block is read in the first cycle after reset
@@ -1073,12 +1097,17 @@ module tb_deliver;
              cover_corrections[0], cover_corrections[1], cover_corrections[2], cover_pdr_stall);
     $display("pending halves %0d, blocks over 8 lanes %0d, buffer full cycles %0d", cover_pend,
              cover_long_blocks, cover_full_buffer);
+`ifdef DELIVER_D1_EXIT_READ
+    $display("skid full at a correction %0d, a flush of every block %0d, an override flush %0d, drained %0d",
+             cover_skid[0], cover_skid[1], cover_skid[2], cover_skid[3]);
+    $display("corrections in the first of two D2 cycles %0d", cover_correct_two);
+`endif
     $display(
         "faults: across blocks %0d, upper in block %0d, at start %0d, skipped by an early exit %0d",
         cover_fault_cross_block, cover_fault_upper, cover_fault_start, cover_fault_skipped);
     if (skid_mode)
       $display(
-          "skid cases: corrections of blocks over 8 lanes %0d (directed %0d), packets taken behind a stalled D1 at a correction %0d, a redirect flush %0d, a fence flush %0d, an override flush %0d, long blocks %0d; fences %0d, streams %0d",
+          "skid cases: corrections of blocks over 8 lanes %0d (directed %0d); packets taken in two cycles in a row before a correction %0d, a redirect flush %0d, a fence flush %0d, an override flush %0d; blocks over 8 lanes taken right behind another %0d; fences %0d, streams %0d",
           cover_row20, cover_row20_planned, cover_skid_correction, cover_skid_redirect,
           cover_skid_fence, cover_skid_override, cover_skid_long, cover_fences, cover_streams);
 `ifdef DELIVER_D1_EXIT_READ
@@ -1099,7 +1128,12 @@ module tb_deliver;
       covered = cover_corrections[0] > 0 && cover_corrections[1] > 0 && cover_corrections[2] > 0 &&
           cover_pend > 0 && cover_long_blocks > 0 && cover_full_buffer > 0 &&
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
-          cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0;
+          cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0
+`ifdef DELIVER_D1_EXIT_READ
+          && cover_skid[0] > 0 && cover_skid[1] > 0 && cover_skid[2] > 0 && cover_skid[3] > 0 &&
+          cover_correct_two > 0
+`endif
+          ;
     if (!covered) error("a required case was not reached");
     name = latency_mode ? "deliver_latency" : skid_mode ? "deliver_skid" : "deliver_flow";
     if (errors == 0) $display("PASS %s", name);
