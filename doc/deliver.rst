@@ -289,7 +289,9 @@ from a low ready while no correction is planned or presented. It fails when
 the skid entry is still full two cycles after a backend redirect or fence
 flush, or the ready is low in the cycle after a correction was taken. A full
 skid entry in the cycle D2 corrects is not seen at the ports, and the test
-takes it from the cover properties of the checkers, which its build counts.
+takes it from the cover properties of the checkers. The testbench build
+counts cover properties, and outside ``make test`` each run writes its data to
+``build/deliver/<test>.dat``.
 ``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
 checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
 check the decode handshake and lane order, the correction handshake, buffer

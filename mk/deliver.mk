@@ -18,7 +18,6 @@ DELIVER_FLOW_SRC := $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model
   $(shell cat dv/checkers/deliver.f 2>/dev/null) $(DELIVER_TB)/tb_deliver.sv
 
 DELIVER_SKID_BLOCKS ?= 20000
-DELIVER_SKID_BIN := $(DELIVER_BUILD)/skid/Vtb_deliver
 # Cases inside delivery that the ports do not show, by the cover properties of its checkers
 DELIVER_SKID_COVERS ?=
 
@@ -33,34 +32,32 @@ test-deliver_predecode:
 	  $(DELIVER_TB)/tb_predecode.sv
 	$(DELIVER_BUILD)/predecode/Vtb_predecode
 
-$(DELIVER_FLOW_BIN): $(DELIVER_FLOW_SRC) rtl/include/dmi_defs.vh
+# The build counts cover properties for deliver_skid. Outside make test, where the coverage
+# build names a data file per run, each test writes its data to a file of its own.
+DELIVER_COVERAGE_FILE = $(if $(DMI_COVERAGE_DIR),,+verilator+coverage+file+$(DELIVER_BUILD)/$(1).dat)
+
+$(DELIVER_FLOW_BIN): $(DELIVER_FLOW_SRC) rtl/include/dmi_defs.vh mk/deliver.mk
 	@mkdir -p $(DELIVER_BUILD)
-	$(VERILATOR) $(DELIVER_VFLAGS) --top-module tb_deliver -Mdir $(DELIVER_BUILD)/flow \
+	$(VERILATOR) $(DELIVER_VFLAGS) --coverage-user --top-module tb_deliver -Mdir $(DELIVER_BUILD)/flow \
 	  $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model_pkg.sv $(DELIVER_RTL) \
 	  -f dv/checkers/deliver.f $(DELIVER_TB)/tb_deliver.sv
 
 test-deliver_flow: $(DELIVER_FLOW_BIN)
-	$(DELIVER_FLOW_BIN) +seed=$(DELIVER_SEED) +blocks=$(DELIVER_BLOCKS) $(DELIVER_RANDOM_INIT)
+	$(DELIVER_FLOW_BIN) +seed=$(DELIVER_SEED) +blocks=$(DELIVER_BLOCKS) $(DELIVER_RANDOM_INIT) \
+	  $(call DELIVER_COVERAGE_FILE,flow)
 
 test-deliver_latency: $(DELIVER_FLOW_BIN)
-	$(DELIVER_FLOW_BIN) +latency $(DELIVER_RANDOM_INIT)
+	$(DELIVER_FLOW_BIN) +latency $(DELIVER_RANDOM_INIT) $(call DELIVER_COVERAGE_FILE,latency)
 
-# Stalls in D2 with packets behind them, and every flush kind around them. The build counts
-# cover properties, and the run fails unless each of DELIVER_SKID_COVERS was hit. Under make
-# test the coverage build writes its data to DMI_COVERAGE_DIR instead of the run folder.
-$(DELIVER_SKID_BIN): $(DELIVER_FLOW_SRC) rtl/include/dmi_defs.vh
-	@mkdir -p $(DELIVER_BUILD)
-	$(VERILATOR) $(DELIVER_VFLAGS) --coverage-user --top-module tb_deliver -Mdir $(DELIVER_BUILD)/skid \
-	  $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model_pkg.sv $(DELIVER_RTL) \
-	  -f dv/checkers/deliver.f $(DELIVER_TB)/tb_deliver.sv
-
-test-deliver_skid: $(DELIVER_SKID_BIN)
-	rm -f $(DELIVER_BUILD)/skid/coverage.dat
-	cd $(DELIVER_BUILD)/skid && ./Vtb_deliver +skid +seed=$(DELIVER_SEED) \
-	  +blocks=$(DELIVER_SKID_BLOCKS) $(DELIVER_RANDOM_INIT)
+# Stalls in D2 with packets behind them, and every flush kind around them. The run fails unless
+# each of DELIVER_SKID_COVERS was hit.
+test-deliver_skid: $(DELIVER_FLOW_BIN)
+	rm -f $(DELIVER_BUILD)/skid.dat
+	$(DELIVER_FLOW_BIN) +skid +seed=$(DELIVER_SEED) +blocks=$(DELIVER_SKID_BLOCKS) \
+	  $(DELIVER_RANDOM_INIT) $(call DELIVER_COVERAGE_FILE,skid)
 	data=$${DMI_COVERAGE_DIR:+$$(ls -t $$DMI_COVERAGE_DIR/*.dat 2>/dev/null | head -1)}; \
 	  $(PYTHON) dv/scripts/cover_hits.py --test deliver_skid \
-	  --data $${data:-$(DELIVER_BUILD)/skid/coverage.dat} $(DELIVER_SKID_COVERS)
+	  --data $${data:-$(DELIVER_BUILD)/skid.dat} $(DELIVER_SKID_COVERS)
 
 # Buffer order and occupancy, bounded proof of 9 cycles from reset (abc bmc3),
 # with a cover of a full buffer
