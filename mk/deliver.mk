@@ -19,7 +19,8 @@ DELIVER_FLOW_SRC := $(DELIVER_TB)/deliver_ref_pkg.sv $(DELIVER_TB)/deliver_model
 
 DELIVER_SKID_BLOCKS ?= 20000
 # Cases inside delivery that the ports do not show, by the cover properties of its checkers
-DELIVER_SKID_COVERS ?=
+DELIVER_SKID_COVERS ?= c_skid_full_at_correction c_skid_full_at_flush_all c_skid_full_at_override_flush \
+  c_skid_drain c_correct_first_of_two
 
 TESTS += deliver_predecode deliver_flow deliver_latency deliver_skid
 
