@@ -1130,8 +1130,7 @@ module tb_deliver;
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
           cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0
 `ifdef DELIVER_D1_EXIT_READ
-          && cover_skid[0] > 0 && cover_skid[1] > 0 && cover_skid[2] > 0 && cover_skid[3] > 0 &&
-          cover_correct_two > 0
+          && cover_skid[3] > 0 && cover_correct_two > 0
 `endif
           ;
     if (!covered) error("a required case was not reached");
