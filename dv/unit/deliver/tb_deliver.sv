@@ -359,7 +359,8 @@ module tb_deliver;
   int cover_skid_long = 0;
   int cover_fences = 0;
   int cover_streams = 0;
-  bit accepted_before[2];  // packets taken one and two cycles ago
+  bit accepted_before[3];  // packets taken one, two and three cycles ago
+  bit long_before[3];  // and whether each was a correct-path block of over 8 lanes
   bit pdr_valid_before = 0;
   int flush_before[2];  // kind of the full flush one and two cycles ago, 0 for none
   bit skid_full_before;
@@ -913,8 +914,13 @@ module tb_deliver;
 `ifdef DELIVER_D1_EXIT_READ
       check_skid(accepted_now);
 `endif
+      accepted_before[2] = accepted_before[1];
       accepted_before[1] = accepted_before[0];
       accepted_before[0] = accepted_now;
+      long_before[2] = long_before[1];
+      long_before[1] = long_before[0];
+      long_before[0] = accepted_now && packets.size() > 0 && packets[0].long_block &&
+          !packets[0].wrong_path;
       pdr_valid_before = dl_pdr_valid;
     end
 
@@ -994,6 +1000,7 @@ module tb_deliver;
   int skid_full_at_fence = 0;
   int skid_full_at_override = 0;
   int skid_long = 0;
+  int skid_behind_long = 0;
 
   // Delivery drops the old path in the cycle after a backend redirect or fence, and no
   // correction can wait then, because none was planned when the flush was issued.
@@ -1004,6 +1011,10 @@ module tb_deliver;
     if (full && override_now) skid_full_at_override++;
     if (full && !waiting_pdr && !skid_full_before && accepted_before[0] && last_taken_long)
       skid_long++;
+    // Three packets taken in a row: the first is in its first D2 cycle when the third arrives
+    if (full && !waiting_pdr && !skid_full_before && accepted_before[0] && accepted_before[1] &&
+        accepted_before[2] && long_before[2])
+      skid_behind_long++;
     if (full && skid_full_before && flush_before[1] != 0)
       error("skid entry still full two cycles after a backend redirect or fence flush");
     if (!in_reset && !dl_pkt_ready && !dl_pdr_valid && cycle == pdr_taken_at + 1)
@@ -1112,8 +1123,9 @@ module tb_deliver;
           cover_skid_fence, cover_skid_override, cover_skid_long, cover_fences, cover_streams);
 `ifdef DELIVER_D1_EXIT_READ
     if (skid_mode)
-      $display("skid entry full at a redirect flush %0d, a fence flush %0d, an override flush %0d; long blocks taken into it %0d",
-               skid_full_at_redirect, skid_full_at_fence, skid_full_at_override, skid_long);
+      $display("skid entry full at a redirect flush %0d, a fence flush %0d, an override flush %0d; long blocks taken into it %0d, filled behind a long block in D2 %0d",
+               skid_full_at_redirect, skid_full_at_fence, skid_full_at_override, skid_long,
+               skid_behind_long);
 `endif
     if (latency_mode) covered = cover_latency == 34;
     else if (skid_mode)
@@ -1121,7 +1133,7 @@ module tb_deliver;
           cover_skid_fence >= 20 && cover_skid_override >= 20 && cover_skid_long >= 20 &&
 `ifdef DELIVER_D1_EXIT_READ
           skid_full_at_redirect >= 20 && skid_full_at_fence >= 20 &&
-          skid_full_at_override >= 20 && skid_long >= 20 &&
+          skid_full_at_override >= 20 && skid_long >= 20 && skid_behind_long >= 20 &&
 `endif
           cover_streams >= 10 && cover_latency > 0 && cover_resets > 0;
     else
