@@ -1,11 +1,5 @@
 #include "test_macros.h"
 
-/* Each block of the region is 32 bytes of RVC: nine c.addi and a c.j to the next block
- * (instructions 1 to 10), then five c.addi and a c.j to the next block's sixth halfword pair
- * (instructions 11 to 16). The warm pass enters every block at byte 20, so the L1I holds the
- * region and the BTB knows only the blocks that start there. The second pass enters at
- * byte 0, so every block starts cold and predecode corrects it at its c.j, ten instructions
- * in, which takes both D2 cycles. */
 #define BLOCKS 256
 
   .option rvc
@@ -37,6 +31,9 @@ cold_done:
   ret
 
   /* REGION */
+  /* The warm pass enters every block at byte 20 and runs its last six instructions, so the
+   * second pass finds the region in the L1I but each block start missing from the BTB, and
+   * predecode corrects every block at its tenth instruction. */
   .balign 64
 region:
   .rept BLOCKS
