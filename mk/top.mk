@@ -21,7 +21,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   dec_ready_low l2_errors \
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
-  fence_i_own_cycle fence_i_stale_set correct_long rvc_correct_long
+  fence_i_own_cycle fence_i_stale_set correct_long rvc_correct_long redirect_latency_backpressure
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -91,6 +91,12 @@ TOP_ARGS_redirect_latency := +synth=latency $(TOP_LATENCY_ARGS) \
 
 TOP_ARGS_redirect_latency_sv39 := +synth=latency_sv39 $(TOP_LATENCY_ARGS) \
   +max_instr=600 +latency_min_count=300 +latency_cover
+
+# Decode mostly stalled between redirects, so that the instruction buffer, D1 and its skid
+# entry are full when a redirect comes, and ready for 8 cycles after each, so that it counts
+TOP_ARGS_redirect_latency_backpressure := +synth=latency +refetch_pct=100 +dec_ready_pct=30 \
+  +dec_stall_permille=20 +dec_ready_after_redirect=8 +axi_align_beats +max_instr=600 \
+  +latency_min_count=300
 
 # The two tests of target 1 under refill traffic measure about 2,200 redirects in 20,000
 # instructions. CI stops them after 5,000, and make top-full runs TOP_INSTR.

@@ -145,6 +145,7 @@ module tb_backend
   longint unsigned max_instr = 0;
   int unsigned dec_ready_pct = 80;
   int unsigned dec_stall_permille = 5;
+  int unsigned dec_ready_after_redirect = 0;  // cycles of decode ready forced after each redirect
   int unsigned commit_pct = 70;
   int unsigned refetch_pct = 0;
   int unsigned delay_min = 10;
@@ -203,6 +204,7 @@ module tb_backend
   lane_t held_lanes[8];
   int held_count;
   int stall_left;
+  int ready_hold_left;
   bit commit_hold;
   int fill_episodes;
   int fill_quiet;
@@ -1115,6 +1117,7 @@ module tb_backend
     entry_open = 0;
     hold_valid = 0;
     stall_left = 0;
+    ready_hold_left = 0;
     commit_hold = 0;
     fill_quiet = 0;
     fill_release = -1;
@@ -1160,6 +1163,7 @@ module tb_backend
     void'($value$plusargs("max_instr=%d", max_instr));
     void'($value$plusargs("dec_ready_pct=%d", dec_ready_pct));
     void'($value$plusargs("dec_stall_permille=%d", dec_stall_permille));
+    void'($value$plusargs("dec_ready_after_redirect=%d", dec_ready_after_redirect));
     void'($value$plusargs("commit_pct=%d", commit_pct));
     void'($value$plusargs("refetch_pct=%d", refetch_pct));
     void'($value$plusargs("delay_min=%d", delay_min));
@@ -1345,6 +1349,10 @@ module tb_backend
         if (action.set_satp) scoreboard_sfence();
         open_measurements(s_redirect_target);
         m_dec_ready_window = 1;
+        if (dec_ready_after_redirect != 0) begin
+          ready_hold_left = dec_ready_after_redirect;
+          stall_left = 0;
+        end
         if (f2_redirect_now) begin
           f2_cycle = cycle;
           if (!synthetic && random.chance(f2_twice_pct))
@@ -1436,7 +1444,10 @@ module tb_backend
         s_redirect_idx <= FTQ_IDX_W'(oldest_idx);
 
       // decode ready
-      if (stall_left > 0) begin
+      if (ready_hold_left > 0) begin
+        ready_hold_left--;
+        m_dec_ready <= 1;
+      end else if (stall_left > 0) begin
         stall_left--;
         m_dec_ready <= 0;
       end else if (dec_stall_permille != 0 && random.range(0, 999) < dec_stall_permille) begin
