@@ -248,6 +248,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
    * - ``top_redirect_latency_sv39``
      - the same in S mode with Sv39 4 KiB pages
      - target 1 with ITLB hits
+   * - ``top_redirect_latency_backpressure``
+     - the latency lines with ``m_dec_ready`` high 30% of the time and long stalls, except for 8 cycles after each redirect (``+dec_ready_after_redirect``)
+     - target 1 with the instruction buffer, D1 and its skid entry full at the redirect; 300 qualified redirects
    * - ``top_redirect_latency_traffic``
      - callgraph with extra refetch redirects and R beats forced into cycles 0 and 1
      - target 1 under miss traffic, a redirect in the cycle of a refill
