@@ -283,9 +283,10 @@ time and never reads a parcel of a faulting line.
      - 20,000 blocks of code that is mostly RVC, so that most blocks take two D2 cycles, with the L1I stand-in offering a packet nearly every cycle, two wrong-path packets behind most corrections, phases of heavy decode backpressure between phases of none, backend redirects every 12 to 60 cycles (40% of them after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through, so that the correction comes in the first of two D2 cycles, and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; backend redirects and fences wait up to 20 cycles for a packet taken in the cycle before, one about to be taken and D2 not loading, and override flushes come often while the packet ready is low; every lane, record and correction is checked, and the run fails unless 20 corrections of blocks of more than 8 lanes, 20 flushes of each kind just after two packets taken in a row, 20 such blocks taken right behind another packet and 10 streams are reached, and, where delivery reads the exit at D1, 20 full skid entries in the cycle after a redirect flush, after a fence flush and at an override flush 20 blocks of more than 8 lanes taken into the skid entry and 20 skid entries filled while such a block is in its first D2 cycle, and every cover property in ``DELIVER_SKID_COVERS`` is hit (by default ``c_skid_full_at_correction``, ``c_skid_full_at_flush_all``, ``c_skid_full_at_override_flush``, ``c_skid_drain`` and ``c_correct_first_of_two`` of ``dmi_deliver_checker``)
 
 Every redirect and reset in ``deliver_flow`` and ``deliver_skid`` also
-checks the cycle 5 bound. ``dl_pkt_ready`` is low exactly while the skid entry
-is full or a correction waits, so ``deliver_skid`` reads a full skid entry
-from a low ready while no correction is planned or presented. It fails when
+checks the cycle 5 bound. Where delivery reads the exit at D1,
+``dl_pkt_ready`` is low exactly while the skid entry is full or a correction
+waits, so ``deliver_skid`` reads a full skid entry from a low ready while no
+correction is planned or presented. It fails when
 the skid entry is still full two cycles after a backend redirect or fence
 flush, or the ready is low in the cycle after a correction was taken. A full
 skid entry in the cycle D2 corrects is not seen at the ports, and the test
