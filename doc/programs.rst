@@ -79,6 +79,11 @@ far_dispatch        4,000 indirect calls from one site to two handlers near it
 fence_window        100 rounds, each rewriting two regions of 128 words (a new
                     ``addi`` immediate per generation and a jump to one of 16
                     pads) and running each after its ``fence.i``
+correct_long        256 blocks of 16 RVC instructions with a ``c.j`` at the
+                    tenth to the next block, run twice: the first pass enters
+                    each block after its ``c.j`` and fills the L1I, the second
+                    enters at the start, so predecode corrects every block in
+                    the first of its two D2 cycles
 ==================  ===========================================================
 
 The program sources are in ``dv/tests/cases/``, and the call graphs are
@@ -264,4 +269,5 @@ ras_wrongpath      39,016        0           0           0
 override_first     16,141        1           2           1
 far_dispatch       52,031        0           0           0
 fence_window       85,226        0           0           0
+correct_long       4,128         0           0           0
 =================  ============  ==========  ==========  ============

@@ -34,6 +34,8 @@ F2 redirect tap    ``dv/tb/tb_f2_redirect.sv``       bound into the miss unit, r
                                                      misses
 override monitor   ``dv/tb/tb_override_monitor.sv``  bound into the FTQ and the L1I, records the
                                                      first block after every redirect
+correction tap     ``dv/tb/tb_pdr_monitor.sv``       bound into delivery, reports every predecode
+                                                     correction the FTQ takes
 directed programs  ``dv/tb/tb_synth.sv``             code images for the latency, loop,
                                                      self-modifying code and remap tests
 behavioural IFU    ``dv/tb/tb_ifu_model.sv``         fall-through stand-in for the RTL that checks
@@ -160,6 +162,19 @@ and ``m_dec_ready`` stays high. A qualified redirect over 5 cycles is an
 error. The summary gives the count, the worst case, a histogram and why each
 other redirect did not qualify.
 
+Target 1 is also measured from every predecode correction that the FTQ takes
+(cycle 0) to the first cycle in which the decode port shows its target in the
+next entry. A correction qualifies by the same line, page and ``m_dec_ready``
+rules, when it is on the correct path and when the instruction buffer and
+decode port ran empty in some cycle from 1 to 4, because older instructions
+still waiting for decode go first. A backend redirect or fence before the
+target ends the measurement unqualified. A qualified correction over 5 cycles
+is an error, and so is a second correction of the same entry within 32
+cycles with no backend redirect between them. The summary also counts the
+corrected blocks that delivered more than 8 lanes, which took two D2 cycles
+with the correction in the first. ``+pdr_latency_min`` and ``+pdr_long_min``
+set the counts that a test must reach.
+
 Target 2. The ring programs run with decode and commit always ready. After a
 warm-up, the span of the retire cycles of the next 2,000 taken branches is
 divided by their number. The limit is 1.0 cycle per taken branch on a ring of
@@ -233,6 +248,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
    * - ``top_redirect_latency_sv39``
      - the same in S mode with Sv39 4 KiB pages
      - target 1 with ITLB hits
+   * - ``top_redirect_latency_backpressure``
+     - the latency lines with ``m_dec_ready`` high 30% of the time and long stalls, except for 8 cycles after each redirect (``+dec_ready_after_redirect``)
+     - target 1 with the instruction buffer, D1 and its skid entry full at the redirect; 300 qualified redirects
    * - ``top_redirect_latency_traffic``
      - callgraph with extra refetch redirects and R beats forced into cycles 0 and 1
      - target 1 under miss traffic, a redirect in the cycle of a refill
@@ -302,6 +320,12 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
    * - ``top_far_dispatch``
      - far_dispatch
      - 1,800 far targets taken from ITTAGE and committed
+   * - ``top_correct_long``
+     - correct_long with decode always ready
+     - target 1 from a correction in the first of two D2 cycles; 400 qualified corrections, 240 of them of blocks of more than 8 lanes
+   * - ``top_rvc_correct_long``
+     - rvc with decode always ready
+     - the same in RVC-dense code; 200 qualified corrections, 10 of them of blocks of more than 8 lanes
    * - ``top_hint_ready_low``
      - callgraph with ``CTRL`` 3, once with ``m_hint_ready`` high and once low for 500 to 3,000 cycles at a time
      - nothing waits on hints (the same signature); in variant B 50 hints and one held for 500 cycles
