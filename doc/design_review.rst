@@ -244,6 +244,46 @@ plan alone.
      - The port table states both cases, and target 1 is counted from the transfer.
      - The backend redirect port section of the interface specification (both cases, the ready depends only on the index and the FTQ's state, target 1 counted from the transfer). ``top_ftq_full``, ``top_ftq_full_refill`` and their variant B runs hold redirects on the youngest entry of a full FTQ, check the ready rule in every cycle and count target 1 from the transfer.
 
+Review of the paths between layout partitions
+---------------------------------------------
+
+The stage budgets read from the full-block netlist showed delivery chains
+that cross two or more unit or stage edges in one cycle, and fence.i still
+reached F2's lookup and the miss unit in its own cycle. We changed the plan so
+that no same-cycle path crosses more than two partition edges, and so that
+each unit's ports are timed against its own clock tree at each corner. One
+reviewer with only the requirements and the plan looked for faults in the
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - MSHR M for line X has its AR out before a fence.i. Its last beat is written in the cycle after the fence, after the valid clear and before the registered fence marks M stale, so X is set valid with old code and the fetch after the fence delivers it. A move or a prefetch buffer refill in that cycle does the same.
+     - high
+     - In the cycle after the fence a record counts as stale when its stale bit or the fence register is set, for every data, tag, valid and prefetch buffer write enable.
+     - ``icache_unit`` and ``icache_unit_b`` (``fence_stale_window``: a demand last beat and a prefetch last beat written in the cycle after the fence; removing the window fails the bound fence.i checker), ``top_fence_i_window`` and ``top_b_fence_i_window`` (a last beat, a move start and a buffer refill in the fence's cycle and in the cycle after, each with a demand miss in F2, then the refetch to those lines, every case at least 10 times, no stale byte, no AR from the fence cycle's lookup, target 4 for the refetch), ``formal-fencei`` and ``formal-fencei_b`` (no array write in the cycle after a fence), and ``make model``, where the ``no_stale_window`` configuration of each Murphi model fails on a last beat written over old code.
+   * - A block of 16 RVC instructions with a cold ``c.j`` at instruction 10 is corrected in its first D2 cycle, but the exit record register read in D1 still holds the old exit, so the second D2 cycle delivers past the ``c.j`` or corrects a second time and pushes the target to cycle 6.
+     - high
+     - D2's correction writes its new exit into D2's exit register in the cycle it writes the FTQ entry, so the second cycle uses the corrected exit.
+     - ``deliver_skid`` (directed redirects to 16 RVC instructions with a cold ``c.j`` at the tenth; a second correction of the block is an error, and the cover ``c_correct_first_of_two`` must be hit), ``top_correct_long`` and ``top_b_correct_long`` (at least 400 corrections with target 1 measured from the correction, 240 of them in blocks of more than eight lanes) and ``top_rvc_correct_long`` and ``top_b_rvc_correct_long`` on the rvc program.
+   * - With the D1 skid entry full of packet C, a backend redirect clears D1, D2 and the buffer, but C stays in the skid entry and is delivered on the wrong path under a freed FTQ index, and the redirect's target waits a cycle.
+     - high
+     - Every flush that clears D1 clears the skid entry in the same cycle.
+     - The assertion ``a_skid_clear`` of ``dmi_deliver_checker`` in every simulation with delivery; ``deliver_skid`` (the skid entry full at a correction, at the registered redirect and fence flushes and at the override flush, read from the ports and from the covers ``c_skid_full_at_correction``, ``c_skid_full_at_flush_all`` and ``c_skid_full_at_override_flush``); ``top_redirect_latency_backpressure`` and ``top_b_redirect_latency_backpressure`` (target 1 with decode stalled between redirects).
+   * - With the exit record register in the FTQ, a predecode correction would run from the FTQ through D2's check and back through the FTQ into the L1I in one cycle, three partition edges.
+     - medium
+     - The compared fields are registered on D2's side (final before the D1 read, because P3 changes only indirect targets). Only the buffer's target is registered in the FTQ, with the P3 write bypassed, and D2 presents the correction from registers.
+     - ``make pnr-synth-timing-dmi_d2_exit`` (D2's exit half before placement on its split times) and ``make synth`` of the full block in both variants, whose worst slow-corner arrival is checked against the 2,350 ps budget.
+   * - A minimum and maximum latency pair on the virtual unit clock is applied by launch and capture role, not by corner, so every unit output is charged the difference between the slow and fast trees at slow-corner setup. Read as SDC values, the split sentence also gave each path two wire allowances too few.
+     - medium
+     - Each corner is signed off with its own virtual clock latency. The split rule states the two shares, so the two SDC delays of a crossing add up to the period plus the allowance.
+     - ``syn/constraint.sdc`` and ``syn/unit_clock.tcl``, which time unit ports against the clock tree's own arrival at each corner, and the unit layouts of ``make pnr`` listed in the synthesis note.
+
 Faults found by tests
 ---------------------
 
