@@ -663,7 +663,7 @@ M44 is waived because its loop reads bits past the end of 16-bit vectors,
 which Verilog leaves undefined, so neither a simulation nor an equivalence
 proof can decide it.
 
-Rows M45 to M60 were drawn over files that held no row, one draw per group
+Rows M45 to M61 were drawn over files that held no row, one draw per group
 with ``--new-files``: six over the miss unit, and two each over the L1I
 pipeline and F2, D1 and D2, the micro BTB and main BTB files, the return
 stack, and P2 and P3. The last two draws gave only micro BTB and P2 lines, so
@@ -679,69 +679,69 @@ exists only in variant B.
      - test
      - result
    * - M45
-     - ``dmi_miss_victim.v`` 66, move record's set against the prefetch set, ``==`` to ``!=``
+     - ``dmi_miss_victim.v``, move record's set against the prefetch set, ``==`` to ``!=``
      - ``icache_unit_b``
      - equivalent, ``M45.sby``: no move in variant F, and in variant B the prefetch victim only sets the way of a buffer MSHR, which holds no prefetched mark and makes no L1I write (L1I with 4 MSHRs, 8 FTQ entries and 4 buffer lines, k-induction at depth 3 in both variants)
    * - M46
-     - ``dmi_miss_origin.v`` 58, origin set on prefetch acceptance, ``==`` to ``!=``
+     - ``dmi_miss_origin.v``, origin set on prefetch acceptance, ``==`` to ``!=``
      - ``icache_unit``
      - killed by the new case abandoned_merge (3 prefetch completions, expected 1)
    * - M47
-     - ``dmi_miss_mshr.v`` 320, generation step of a re-arm, ``&&`` to ``||``
+     - ``dmi_miss_mshr.v``, generation step of a re-arm, ``&&`` to ``||``
      - ``icache_unit``
      - killed (no progress)
    * - M48
-     - ``dmi_miss_mshr.v`` 234, owed-beat drain, ``&&`` to ``||``
+     - ``dmi_miss_mshr.v``, owed-beat drain, ``&&`` to ``||``
      - ``icache_unit``
      - killed (miss unit checker, drain of more beats than are owed)
    * - M49
-     - ``dmi_miss.v`` 597, ``mshr_prefetch`` status, ``~demand_reg`` to ``demand_reg``
+     - ``dmi_miss.v``, ``mshr_prefetch`` status, ``~demand_reg`` to ``demand_reg``
      - ``icache_unit``
      - equivalent, ``M49.eqy``: the refill unit, cut at its registers and submodules, is unchanged, because no logic reads that status (4 MSHRs, SAT at depth 1)
    * - M50
-     - ``dmi_miss_mshr.v`` 413, reset value of ``reclaim_reg``, zeros to ones
+     - ``dmi_miss_mshr.v``, reset value of ``reclaim_reg``, zeros to ones
      - ``icache_unit``
      - equivalent, ``M50.sby``: in the two cycles after reset that the value reaches, no lookup fires and no block is parked (L1I with 4 MSHRs and 8 FTQ entries, k-induction at depth 3)
    * - M51
-     - ``dmi_ic_f2.v`` 156, upper line tag compare, ``==`` to ``!=``
+     - ``dmi_ic_f2.v``, upper line tag compare, ``==`` to ``!=``
      - ``icache_unit``
      - killed (reference model, demand miss of a hitting line)
    * - M52
-     - ``dmi_ic_pipe.v`` 141, second ITLB lookup valid, ``&&`` to ``||``
+     - ``dmi_ic_pipe.v``, second ITLB lookup valid, ``&&`` to ``||``
      - ``icache_unit``
      - killed by the new case idle_lookup (ITLB lookups with no block to fetch)
-   * - M53
-     - ``dmi_d1.v`` 101, D1 cleared by a flush or a correction, ``||`` to ``&&``
-     - ``deliver_flow``
-     - killed (instruction mismatch)
    * - M54
-     - ``dmi_d2_lanes.v`` 54, RVC flag of a lane, ``&&`` to ``||``
+     - ``dmi_d2_lanes.v``, RVC flag of a lane, ``&&`` to ``||``
      - ``deliver_flow``
      - killed (instruction mismatch)
    * - M55
-     - ``dmi_ubtb.v`` 80, default CFI type of a hit, zeros to ones
+     - ``dmi_ubtb.v``, default CFI type of a hit, zeros to ones
      - ``tlm_bpu_random``
      - killed (P1 exit mismatch)
    * - M56
-     - ``dmi_ubtb.v`` 110, default update hit, ``1'b0`` to ``1'b1``
+     - ``dmi_ubtb.v``, default update hit, ``1'b0`` to ``1'b1``
      - ``tlm_bpu_random``
      - killed (P1 exit mismatch)
    * - M57
-     - ``dmi_ras.v`` 128, dropped push, first ``&&`` to ``||``
+     - ``dmi_ras.v``, dropped push, first ``&&`` to ``||``
      - ``tlm_bpu_ras``
      - killed (return stack drop mismatch)
    * - M58
-     - ``dmi_ras.v`` 81, low bit of a return address taken from the committed stack, ``1'b0`` to ``1'b1``
+     - ``dmi_ras.v``, low bit of a return address taken from the committed stack, ``1'b0`` to ``1'b1``
      - ``tlm_bpu_ras``
      - killed (P2 exit mismatch)
    * - M59
-     - ``dmi_bpu_p2.v`` 296, way target select, ``&`` to ``|``
+     - ``dmi_bpu_p2.v``, way target select, ``&`` to ``|``
      - ``tlm_bpu_random``
      - killed (P3 block mismatch)
    * - M60
-     - ``dmi_bpu_p2.v`` 149, slot loop, ``<`` to ``>=``
+     - ``dmi_bpu_p2.v``, slot loop, ``<`` to ``>=``
      - ``tlm_bpu_random``
      - killed (history pointer mismatch)
+   * - M61
+     - ``dmi_d1.v``, skid entry cleared by a flush, ``1'b0`` to ``1'b1``
+     - ``deliver_flow``
+     - killed
 
 M46 and M52 are killed by two directed cases of the L1I unit testbench
 (``abandoned_merge`` and ``idle_lookup``) that were written for them.
