@@ -669,7 +669,8 @@ pipeline and F2, D1 and D2, the micro BTB and main BTB files, the return
 stack, and P2 and P3. The last two draws gave only micro BTB and P2 lines, so
 ``dmi_bpu_table.v``, ``dmi_bpu_tables.v`` and ``dmi_bpu_p3.v`` hold no row.
 M45 runs ``icache_unit_b``, because the move record that its line reads
-exists only in variant B.
+exists only in variant B. M53 left the table when the D1 skid entry replaced
+its line, and M61 was drawn over D1 and D2 in its place.
 
 .. list-table::
    :header-rows: 1
