@@ -17,6 +17,8 @@ DMI_VARIANT ?= 0
 DMI_TOP_PARAMS ?= VARIANT $(DMI_VARIANT)
 export VERILOG_TOP_PARAMS = $(DMI_TOP_PARAMS)
 export SDC_FILE = $(DMI_ROOT)/syn/constraint.sdc
+# The flow drops SDC_FILE after synthesis, and the clock tree hook reads it again
+export DMI_SDC_FILE = $(SDC_FILE)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= $(if $(filter dmi_ifu,$(DMI_DESIGN)),1,0)
@@ -31,6 +33,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
+
+# The unit ports are retimed against the clock tree once it is built, so
+# the clock tree step's own timing repair is skipped and global routing
+# repairs setup and hold on the retimed ports.
+export POST_CTS_TCL = $(DMI_ROOT)/syn/unit_clock.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

@@ -51,29 +51,35 @@ if { [llength $block_outputs] > 0 } {
 # A port between two units of a unit run keeps the 40 percent maximum but no
 # minimum delay, because the far side may be a flop with no logic in front
 # of it and hold must not be credited with delay that the block lacks.
-# The far side's flop is clocked through a tree like this unit's own, so
-# these ports are timed against a virtual clock with a latency of 78 ps, the
-# BC minimum of the dmi_fence_mon tree. Against the ideal clock every unit
-# input needed its own hold buffers worth a whole clock tree, and the
-# prefetch engine's clock tree step gave up after 4,150 of them. The full
-# block has no such ports.
-# The latency is source latency because the clock tree step makes every
-# clock propagated, which drops network latency from then on. It is one
-# value because the STA takes a maximum as late launch and a minimum as
-# early capture in one corner, while the WC maximum and the BC minimum of a
-# tree never meet in one corner. What a producer's output loses against it,
-# its consumer's input gains, so the halves of a split still add up.
+# In the full block the flops on both sides of such a port sit behind one
+# balanced tree, so the far side's flop is clocked like one of this unit's
+# own. Before the clock tree there is no tree on either side, and the ports
+# are timed against a virtual clock with no latency, as ideal as the unit's
+# own clock. After the clock tree step, syn/unit_clock.tcl names the unit's
+# clock sink with the least fast-corner insertion delay and reads this file
+# again, and the ports are then timed against the core clock as it arrives
+# at that sink. Its arrival is computed at each corner from the tree itself,
+# so setup at WC sees the slow tree and hold at BC is credited with no more
+# delay than the shortest branch of the fast tree. A latency set on the
+# virtual clock could not do this, because OpenSTA takes one latency for
+# every corner and applies a minimum and maximum pair by launch and capture
+# role. The full block has no such ports.
+set unit_clock_args {}
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
-  create_clock -name unit_clock -period $clk_period
-  set_clock_latency -source 78 unit_clock
+  if { [info exists dmi_clock_reference] } {
+    set unit_clock_args [list -clock core_clock -reference_pin [get_pins $dmi_clock_reference]]
+  } else {
+    create_clock -name unit_clock -period $clk_period
+    set unit_clock_args [list -clock unit_clock]
+  }
 }
 if { [llength $unit_inputs] > 0 } {
-  set_input_delay -max $io_max -clock unit_clock $unit_inputs
-  set_input_delay -min 0 -clock unit_clock $unit_inputs
+  set_input_delay -max $io_max {*}$unit_clock_args $unit_inputs
+  set_input_delay -min 0 {*}$unit_clock_args $unit_inputs
 }
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max $io_max -clock unit_clock $unit_outputs
-  set_output_delay -min 0 -clock unit_clock $unit_outputs
+  set_output_delay -max $io_max {*}$unit_clock_args $unit_outputs
+  set_output_delay -min 0 {*}$unit_clock_args $unit_outputs
 }
 
 # SPLIT BUDGETS
@@ -86,12 +92,12 @@ if { [llength $unit_outputs] > 0 } {
 set wire_allowance [expr $clk_period * 0.10]
 
 proc dmi_port_time { patterns arrival } {
-  global clk_period wire_allowance
+  global clk_period wire_allowance unit_clock_args
   foreach port [get_ports -quiet $patterns] {
     if { [get_property $port direction] == "input" } {
-      set_input_delay -max [expr $arrival + $wire_allowance] -clock unit_clock $port
+      set_input_delay -max [expr $arrival + $wire_allowance] {*}$unit_clock_args $port
     } else {
-      set_output_delay -max [expr $clk_period - $arrival] -clock unit_clock $port
+      set_output_delay -max [expr $clk_period - $arrival] {*}$unit_clock_args $port
     }
   }
 }
@@ -165,8 +171,10 @@ dmi_port_time {pf_marks lk_marks} 1900
 # STAGE BUDGETS
 # The prediction unit is laid out stage by stage, and a stage port name such
 # as p1_fire or wr_ready repeats across stages, so each budget below applies
-# only in the run of its own stage. A pattern that matches no port of its
-# stage stops the SDC read, so a renamed port cannot drop its budget.
+# only in the runs of the stages it names. Both sides of a crossing between
+# two stage runs are named, so that its two delays add up to the period plus
+# one wire allowance. A pattern that matches no port of a named stage stops
+# the SDC read, so a renamed port cannot drop its budget.
 # The times were read with make pnr-port-times from the full-block netlist
 # of variant F. A producer time is the full-block arrival at the port's net
 # plus 150 ps for placement, rounded up to 50 ps, and cut to the slack less
@@ -175,14 +183,14 @@ dmi_port_time {pf_marks lk_marks} 1900
 # allowance (410 ps), because the path crosses two stage edges.
 set dmi_design [current_design]
 
-proc dmi_stage_time { design patterns arrival } {
+proc dmi_stage_time { designs patterns arrival } {
   global dmi_design
-  if { $dmi_design != $design } {
+  if { [lsearch -exact $designs $dmi_design] < 0 } {
     return
   }
   foreach pattern $patterns {
     if { [llength [get_ports -quiet $pattern]] == 0 } {
-      error "dmi_stage_time: no port $pattern in $design"
+      error "dmi_stage_time: no port $pattern in $dmi_design"
     }
   }
   dmi_port_time $patterns $arrival
@@ -287,67 +295,80 @@ dmi_stage_time dmi_bpu_train {btb_write_count use_alt} 300
 # to 10 ps. An edge of the chain that already has a split time (the FTQ's D2
 # read and partial flush) keeps it, and the chain is shared from there. A
 # chain that does not fit gets negative shares, so each stage fails on it by
-# its own share, and the synthesis note lists it. D2 gets its budgets once
-# it has been split into its submodules.
+# its own share, and the synthesis note lists it. The ports between the two
+# halves of D2 keep the generic unit delays, because their paths have not
+# been traced in a full-block run.
 
 # D1 packet. The faults come from F2's PMP check, and the valid from the
 # fence port through the monitor and F2 (a chain).
-dmi_stage_time dmi_d1 {ic_pkt_ptr ic_pkt_start} 300
-dmi_stage_time dmi_d1 {ic_pkt_data} 1350
-dmi_stage_time dmi_d1 {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
-dmi_stage_time dmi_d1 {ic_pkt_valid} 2000
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_ptr ic_pkt_start} 300
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_data} 1350
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_valid} 2000
 
-# D1 flushes. D1's flush of every block is the delivery unit's own
+# D1 and D2 flushes. The flush of every block is the delivery unit's own
 # register, so it replaces the FTQ's 1,300 ps that the port name picks up.
 # The partial flush keeps the FTQ's time through its port name.
-dmi_stage_time dmi_d1 {ftq_flush_all} 550
+dmi_stage_time {dmi_d1 dmi_d2_exit} {ftq_flush_all} 550
 
 # D2 to D1 and back, or on into the L1I. The ready and the correction
 # follow the FTQ's D2 read in the same cycle, and those two chains do not
 # fit.
-dmi_stage_time dmi_d1 {d2_hold} 140
-dmi_stage_time dmi_d1 {straddle_parcel} 470
-dmi_stage_time dmi_d1 {straddle_ptr} 930
-dmi_stage_time dmi_d1 {straddle_valid} 960
-dmi_stage_time dmi_d1 {d2_ready} 1470
-dmi_stage_time dmi_d1 {straddle_end} 1650
-dmi_stage_time dmi_d1 {d2_correct} 1830
-dmi_stage_time dmi_d1 {dl_pkt_ready} 1830
-dmi_stage_time dmi_d1 {d1_keep} 2140
-dmi_stage_time dmi_d1 {d1_rec_cfi} 2160
-dmi_stage_time dmi_d1 {d1_rec_inst} 2220
-dmi_stage_time dmi_d1 {d1_rec_target} 2240
-dmi_stage_time dmi_d1 {d1_succ} 2250
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_hold} 140
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_parcel} 470
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_ptr} 930
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_valid} 960
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_ready} 1470
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_end} 1650
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_correct} 1830
+dmi_stage_time {dmi_d1 dmi_icache} {dl_pkt_ready} 1830
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_keep} 2140
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_cfi} 2160
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_inst} 2220
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_target} 2240
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_succ} 2250
 
 # D1 to D2's block register
-dmi_stage_time dmi_d1 {d1_ptr d1_tail_parcel d1_fault_code} 300
-dmi_stage_time dmi_d1 {d1_start d1_rec_rvc} 450
-dmi_stage_time dmi_d1 {d1_rec_end} 500
-dmi_stage_time dmi_d1 {d1_rec_raw} 550
-dmi_stage_time dmi_d1 {d1_fault_valid} 600
-dmi_stage_time dmi_d1 {d1_fault_offset d1_tail32_n d1_tail32_p} 700
-dmi_stage_time dmi_d1 {d1_fault_upper_n d1_fault_upper_p} 750
-dmi_stage_time dmi_d1 {d1_fault_slot_n} 850
-dmi_stage_time dmi_d1 {d1_items_n d1_fault_slot_p} 900
-dmi_stage_time dmi_d1 {d1_items_p d1_rec_pc} 950
-dmi_stage_time dmi_d1 {d1_item_slot_n} 1650
-dmi_stage_time dmi_d1 {d1_item_end_n d1_item_count_n} 1700
-dmi_stage_time dmi_d1 {d1_item_slot_p d1_item_end_p} 1750
-dmi_stage_time dmi_d1 {d1_item_count_p} 1800
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_ptr d1_tail_parcel d1_fault_code} 300
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_start} 450
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_rvc} 450
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_end} 500
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_raw} 550
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_valid} 600
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_offset d1_tail32_n d1_tail32_p} 700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_upper_n d1_fault_upper_p} 750
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_slot_n} 850
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_items_n d1_fault_slot_p} 900
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_items_p} 950
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_pc} 950
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_slot_n} 1650
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_end_n d1_item_count_n} 1700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_slot_p d1_item_end_p} 1750
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_count_p} 1800
 
 # Instruction buffer. The lane data leave D2's lane select from registers.
 # The count, the predicted taken bit and its target follow the FTQ's D2
 # read through D2's exit check in the same cycle, and do not fit. The room
 # test goes through D2's ready and D1 into the L1I (short by 11.7 ps), and
-# the write enable back into the buffer.
+# the write enable back into the buffer. The buffer names its inputs in_*
+# where the D2 halves name the same nets lane_*.
 dmi_stage_time dmi_ibuf {flush} 300
 dmi_stage_time dmi_ibuf {in_ftq_idx} 350
+dmi_stage_time dmi_d2_exit {lane_ftq_idx} 350
 dmi_stage_time dmi_ibuf {in_offset} 650
+dmi_stage_time dmi_d2_exit {lane_offset} 650
 dmi_stage_time dmi_ibuf {in_fault in_fault_upper} 900
+dmi_stage_time dmi_d2_exit {lane_fault lane_fault_upper} 900
 dmi_stage_time dmi_ibuf {in_inst in_rvc in_raw in_cfi in_pc} 950
+dmi_stage_time dmi_d2_exit {lane_cfi} 950
+dmi_stage_time dmi_d2_lanes {lane_inst lane_rvc lane_raw lane_pc} 950
 dmi_stage_time dmi_ibuf {in_write} 1240
+dmi_stage_time dmi_d2_exit {lane_write} 1240
 dmi_stage_time dmi_ibuf {in_count} 2050
+dmi_stage_time dmi_d2_exit {lane_count} 2050
 dmi_stage_time dmi_ibuf {in_pred_taken} 2120
+dmi_stage_time dmi_d2_exit {lane_pred_taken} 2120
 dmi_stage_time dmi_ibuf {in_pred_target} 2130
-dmi_stage_time dmi_ibuf {space_ok} 260
+dmi_stage_time dmi_d2_exit {lane_pred_target} 2130
+dmi_stage_time {dmi_ibuf dmi_d2_exit} {space_ok} 260
 dmi_stage_time dmi_ibuf {empty} 550

@@ -19,6 +19,33 @@ if { [file exists $spef] } {
 }
 set_propagated_clock [all_clocks]
 
+# UNIT CLOCK
+# A unit run must have had its ports moved onto the clock tree (see the
+# unit ports of the SDC), and its reference sink's arrival at each corner
+# is the latency its ports were signed off with.
+set reference_file $::env(REPORTS_DIR)/4_unit_clock.txt
+if { [llength [get_clocks -quiet unit_clock]] > 0 } {
+  puts $data "clock\tvirtual"
+} elseif { [file exists $reference_file] } {
+  set note [open $reference_file]
+  set reference [lindex [split [gets $note] "\t"] 1]
+  close $note
+  set line "clock\t$reference"
+  foreach corner $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_arrival -scene $corner -digits 1 [get_pins $reference]
+    set text [sta::redirect_string_end]
+    if { [regexp {\(core_clock \^\) r ([0-9.]+):([0-9.]+)} $text -> early late] } {
+      append line "\t$corner\t$early\t$late"
+    } else {
+      append line "\t$corner\tnone\tnone"
+    }
+  }
+  puts $data $line
+} else {
+  puts $data "clock\tnone"
+}
+
 # SLACK PER CORNER
 set report_file $::env(REPORTS_DIR)/pnr_paths.rpt
 close [open $report_file w]

@@ -13,7 +13,8 @@ ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\
 
 
 def read_data(path, problems):
-    run = {"slack": {}, "design": None, "params": "", "parasitics": None, "nets": None, "cells": None}
+    run = {"slack": {}, "design": None, "params": "", "parasitics": None, "clock": None, "nets": None,
+           "cells": None}
     try:
         with open(path) as handle:
             lines = handle.read().splitlines()
@@ -30,6 +31,16 @@ def read_data(path, problems):
                 run["design"], run["params"] = fields[1], fields[2]
             elif fields[0] == "parasitics" and len(fields) == 2:
                 run["parasitics"] = fields[1]
+            elif fields[0] == "clock" and len(fields) == 2 and fields[1] in ("none", "virtual"):
+                run["clock"] = fields[1]
+            elif fields[0] == "clock" and len(fields) == 2 + 3 * len(CORNERS):
+                latency = {}
+                for index, corner in enumerate(CORNERS):
+                    name, early, late = fields[2 + 3 * index:5 + 3 * index]
+                    if name != corner:
+                        raise ValueError
+                    latency[corner] = (float(early), float(late))
+                run["clock"] = (fields[1], latency)
             elif fields[0] == "slack" and len(fields) == 4 and fields[3] == "none":
                 run["slack"][(fields[1], fields[2])] = None
             elif fields[0] == "slack" and len(fields) == 6:
@@ -98,6 +109,12 @@ def summarize(work, design):
 
     if run["design"] is not None and run["design"] != design:
         problems.append(f"summary data is of {run['design']}")
+    if not os.path.exists(os.path.join(work, "reports", base, "pnr_paths.rpt")):
+        problems.append("no path report")
+    if run["clock"] is None:
+        problems.append("no clock line")
+    elif run["clock"] == "virtual":
+        problems.append("unit ports still on the virtual clock (clock tree hook did not run)")
     if run["parasitics"] != "spef":
         problems.append(f"slack not from extracted parasitics ({run['parasitics']})")
     for corner in CORNERS:
@@ -128,9 +145,10 @@ def main():
     args = parser.parse_args()
 
     header = (f"{'unit':<15}{'cells':>8}{'cell um2':>10}{'macros':>7}"
+              + "".join(f"{corner + ' clock':>9}" for corner in CORNERS)
               + "".join(f"{corner + ' ' + check:>11}" for corner in CORNERS for check in CHECKS)
               + f"{'unrouted':>9}{'DRC':>6}{'time h':>7}{'peak GB':>8}")
-    print("Unit layouts (slack in ps)")
+    print("Unit layouts (clock arrival at the unit ports' reference sink and slack in ps)")
     print(header)
     failed = []
     details = []
@@ -140,17 +158,21 @@ def main():
         cells = run["cells"] or (None, None, None, None, None)
         slacks = [run["slack"].get((corner, check)) for corner in CORNERS for check in CHECKS]
         unrouted = run["nets"][1] if run["nets"] else None
+        latency = run["clock"][1] if isinstance(run["clock"], tuple) else {}
         print(f"{design:<15}{cell(cells[0], 'd'):>8}{cell(cells[1], '.1f'):>10}{cell(cells[2], 'd'):>7}"
+              + "".join(f"{cell(latency.get(corner, (None,))[0], '.1f'):>9}" for corner in CORNERS)
               + "".join(f"{cell(slack and slack[0], '.1f'):>11}" for slack in slacks)
               + f"{cell(unrouted, 'd'):>9}{cell(drc, 'd'):>6}"
               + f"{cell(elapsed and elapsed / 3600, '.2f'):>7}{cell(peak and peak / 1048576, '.1f'):>8}")
-        details.append((design, run["params"], problems))
+        details.append((design, run["params"], run["clock"], problems))
         if problems:
             failed.append(design)
 
     print()
-    for design, params, problems in details:
+    for design, params, clock, problems in details:
         print(f"{design}: parameters {params or 'default'}")
+        if isinstance(clock, tuple):
+            print(f"  unit ports against the clock at {clock[0]}")
         for problem in problems:
             print(f"  FAIL {design}: {problem}")
     print()
