@@ -40,7 +40,10 @@ synth-timing: check-flow
 # they are laid out stage by stage, each stage module as its own top level.
 # D2 is past 40,000 cells alone, so it runs as its two halves.
 PNR_DELIVER_STAGES = dmi_d1 dmi_d2_exit dmi_d2_lanes dmi_ibuf
-PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train
+# P1, P3 and the recovery stage hold the micro BTB, ITTAGE and the return
+# stack, which also run alone.
+PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train \
+  dmi_bpu_p1 dmi_bpu_p3 dmi_bpu_recover
 PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache \
   $(PNR_DELIVER_STAGES) $(PNR_BPU_STAGES)
 PNR_DESIGN ?= $(PNR_UNITS)
@@ -124,6 +127,8 @@ PNR_INSTANCE_dmi_bpu = u_bpu
 PNR_INSTANCE_dmi_ubtb = u_bpu/u_p1/u_ubtb
 PNR_INSTANCE_dmi_bpu_hist = u_bpu/u_hist
 PNR_INSTANCE_dmi_ittage = u_bpu/u_p3/u_ittage
+PNR_INSTANCE_dmi_bpu_p1 = u_bpu/u_p1
+PNR_INSTANCE_dmi_bpu_p3 = u_bpu/u_p3
 PNR_INSTANCE_dmi_ras = u_bpu/u_recover.u_ras
 PNR_INSTANCE_dmi_bpu_train = u_bpu/u_tables/u_train
 PNR_INSTANCE_dmi_d1 = u_deliver.u_d1

@@ -264,8 +264,15 @@ dmi_stage_time dmi_ittage {wr_valid sweep_valid} 400
 dmi_stage_time dmi_ittage {p1_sweep} 350
 dmi_stage_time dmi_ittage {p3_next p2_valid sweep_row} 300
 dmi_stage_time dmi_ittage {wr_ready} 2050
-dmi_stage_time dmi_ittage {p3_meta} 700
 dmi_stage_time dmi_ittage {p3_predict p3_target} 300
+
+# The top bit of the ITTAGE metadata compares the P3 target input with the
+# provider's field, so it crosses two stage edges and carries the 410 ps
+# margin (1,100 ps). The training queue writes it into its metadata regfile
+# behind no logic, so the ITTAGE side is given another 200 ps for the wire
+# from the macros to its port, which the first layout at 700 ps missed by
+# 312.4 ps.
+dmi_stage_time dmi_ittage {p3_meta} 1300
 
 # Training queue ports to the table stages. The write readies are those of
 # the TAGE and ITTAGE stages above, and the main BTB and bimodal readies
@@ -274,7 +281,7 @@ dmi_stage_time dmi_ittage {p3_predict p3_target} 300
 dmi_stage_time dmi_bpu_train {tage_wr_ready} 2100
 dmi_stage_time dmi_bpu_train {itt_wr_ready} 2050
 dmi_stage_time dmi_bpu_train {btb_wr_ready bim_wr_ready} 1600
-dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 700
+dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 1300
 dmi_stage_time dmi_bpu_train {btb_sweep} 400
 dmi_stage_time dmi_bpu_train {meta_wr_valid meta_wr_index} 350
 dmi_stage_time dmi_bpu_train {meta_wr_data} 300
