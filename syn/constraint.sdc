@@ -254,7 +254,11 @@ dmi_stage_time dmi_bpu_tage {alt_pred} 900
 dmi_stage_time dmi_bpu_tage {provider} 800
 dmi_stage_time dmi_bpu_tage {snapshot} 500
 
-# ITTAGE lookup and write port, timed like the TAGE stage's (ready 1,452 ps)
+# ITTAGE lookup and write port, timed like the TAGE stage's (ready 1,452 ps).
+# The ready's bank compare takes the lookup start across a die that the ten
+# macros make large, and its first layout at 2,050 ps missed by 52.5 ps
+# after global routing, so it gets the TAGE ready's 2,100 ps. The training
+# queue behind it took 226 ps in the full block and keeps 244 ps.
 dmi_stage_time dmi_ittage {p1_fire} 1600
 dmi_stage_time dmi_ittage {lookup_start} 1400
 dmi_stage_time dmi_ittage {hist_folds} 1100
@@ -263,7 +267,7 @@ dmi_stage_time dmi_ittage {wr_index wr_entry} 500
 dmi_stage_time dmi_ittage {wr_valid sweep_valid} 400
 dmi_stage_time dmi_ittage {p1_sweep} 350
 dmi_stage_time dmi_ittage {p3_next p2_valid sweep_row} 300
-dmi_stage_time dmi_ittage {wr_ready} 2050
+dmi_stage_time dmi_ittage {wr_ready} 2100
 dmi_stage_time dmi_ittage {p3_predict p3_target} 300
 
 # The top bit of the ITTAGE metadata compares the P3 target input with the
@@ -279,7 +283,7 @@ dmi_stage_time dmi_ittage {p3_meta} 1300
 # follow P1's fire (1,402 and 1,423 ps). The return stack's commit port
 # keeps the generic time of the return stack's own run.
 dmi_stage_time dmi_bpu_train {tage_wr_ready} 2100
-dmi_stage_time dmi_bpu_train {itt_wr_ready} 2050
+dmi_stage_time dmi_bpu_train {itt_wr_ready} 2100
 dmi_stage_time dmi_bpu_train {btb_wr_ready bim_wr_ready} 1600
 dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 1300
 dmi_stage_time dmi_bpu_train {btb_sweep} 400
