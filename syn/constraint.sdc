@@ -142,8 +142,14 @@ dmi_port_time {ic_f0_ready} 800
 dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
 dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
 
+# Control bits of the fence and monitor unit. They leave its registers, and
+# the prefetch engine takes the enable through its pointer select into
+# pf_rd_ptr in the same cycle, which the generic 40 percent made miss by
+# 198.0 ps in the engine's first run on the clock tree reference.
+dmi_port_time {ctrl_*} 300
+
 # The lookup valids only gate the hits and faults and start a walk. The
-# engine's valid follows ctrl_pf_enable at 40 percent. The L1I's valid
+# engine's valid is its T register gated by the enable. The L1I's valid
 # follows the FTQ flush (f1_named), which reaches the L1I later than this,
 # so the L1I run fails here until that term is taken from registers.
 dmi_port_time {pf_tlb_valid} 1400
@@ -151,8 +157,11 @@ dmi_port_time {ic_tlb_valid} 1750
 
 # The prefetch engine's FTQ read. The FTQ pointers leave registers, the
 # engine selects the block with a subtract and compare (about 560 ps at WC
-# in its own layout) and the enable at 40 percent, the FTQ reads its record
-# and the engine forms the line for its T registers.
+# in its own layout) and the enable, the FTQ reads its record and the
+# engine forms the line for its T registers. The engine also merges that
+# line with the previous one and decides its advance from the record in the
+# same cycle, which crosses a third edge, so this chain does not fit until
+# the engine registers the record first.
 dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
 dmi_port_time {pf_rd_ptr} 1200
 dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
