@@ -665,11 +665,11 @@ as missed after two attempts on one set of constraints.
      - BC setup / hold (ps)
      - result
    * - ``dmi_fence_mon``, full size
-     - clock tree reference, ``9e33be3``
-     - 4,018 (590.7 um2)
-     - +300.2 / +11.6
-     - +434.8 / +6.7
-     - passes, every net routed, no DRC violation, 0.17 h, 2.0 GB
+     - clock tree reference, ``b311efa``
+     - 4,055 (593.0 um2)
+     - +158.3 / +6.3
+     - +233.0 / +2.7
+     - passes, every net routed, no DRC violation, 0.22 h, 2.0 GB
    * - ``dmi_prefetch``, full size, variant B
      - clock tree reference, ``a4f1751``
      - 18,421 after synthesis
@@ -744,9 +744,13 @@ as missed after two attempts on one set of constraints.
      - not run
 
 The fence and monitor unit is the check of the clock tree reference. Its
-reference sink arrives at 131.7 ps at WC and 68.5 ps at BC after routing
-(141.9 and 78.6 ps at the clock tree step), and global routing's repair
-added 146 hold buffers for 146 endpoints.
+reference sink arrives at 130.3 ps at WC and 66.7 ps at BC after routing
+(142.3 and 78.4 ps at the clock tree step). Its worst setup path is a
+control register into ``ctrl_lead_init``, which now has to leave by
+300 ps. The run before the control bits had their split time
+(``9e33be3``, 4,018 cells) passed with +300.2 and +11.6 ps at WC and +434.8
+and +6.7 ps at BC, and its global routing added 146 hold buffers for 146
+endpoints.
 
 ITTAGE's clock tree has a part for its ten macros and a part for its
 registers, and the macro part reaches the macros over long unbuffered wires
