@@ -346,6 +346,8 @@ named by their neighbours' pins, and the recovery stage has no entry yet.
   ITTAGE's metadata, which compares the P3 target input. The metadata goes
   into the training queue's regfile behind no logic, so ITTAGE is given
   200 ps more there (1,300 ps) for the wire from its macros to the port.
+  ITTAGE's write ready has the TAGE ready's 2,100 ps, because its bank
+  compare crosses the same die.
 * A delivery path that crosses two or more edges in one cycle (a chain) is
   budgeted as a whole. Its slack, less one allowance per edge, is shared
   among its parts in proportion to their logic, and each edge time is the
@@ -396,6 +398,9 @@ registers:
      - 3
      - 769.5
      - 11.7
+
+The prefetch engine's FTQ read is a sixth chain that does not fit, between
+units, and is described with the engine's layout below.
 
 The RTL fix for the first two takes the ready and the correction off the
 same cycle in D1. D1 gets a one-entry skid register beside its packet
