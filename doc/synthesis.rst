@@ -600,7 +600,7 @@ synthesis.
      - ``dmi_bpu_train``, ``dmi_bpu_queue``, ``dmi_bpu_tage_train``, ``dmi_ittage_train``, ``dmi_bpu_hash``, ``dmi_ram_1r1w`` on macros
    * - ``dmi_bpu_p1``, ``dmi_bpu_p3``, ``dmi_bpu_recover``
      - full size
-     - P1, P3 and the recovery stage, with the micro BTB, ITTAGE and the return stack inside them
+     - P1, P3 and the recovery stage, with the micro BTB, ITTAGE and the return stack inside them (their own ports have no stage times yet)
 
 The L1I runs as variant B so that the prefetch buffer is laid out. Its
 prefetched marks are written only in variant F, so the event block that
