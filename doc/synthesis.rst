@@ -683,10 +683,10 @@ as missed after two attempts on one set of constraints.
      - first attempt, stopped: the FTQ record's chain crosses three edges (see below)
    * - ``dmi_ittage``, full size
      - clock tree reference, macros 5 um apart, ``b311efa``
-     - 3,952 after synthesis
-     - +14.1 / met, estimated after global routing
-     -
-     - second attempt, in detailed routing
+     - 5,986 (670.9 um2)
+     - +49.2 / +47.3
+     - +199.4 / -18.5
+     - missed after two attempts, every net routed, no DRC violation, 0.65 h, 8.3 GB
    * - ``dmi_itlb``, 16 entries
      - 78 ps virtual clock, ``e7ed905``
      - 14,165 (2,074.4 um2)
@@ -774,7 +774,15 @@ wires) left the skew between 106 and 270 ps.
   the bank compare from ``lookup_start``.
 * The second attempt spaced the macros 5 um apart with a 1 um blockage and
   gave ``wr_ready`` the TAGE ready's time. Global routing repaired setup to
-  +14.1 ps and hold with 921 buffers on 456 endpoints. Detailed routing was still running at the time of this note.
+  +14.1 ps and hold with 921 buffers on 456 endpoints. Its reference
+  sink arrives at 231.4 ps at WC and 141.7 ps at BC after routing. Every
+  net is routed with no DRC violation, and only BC hold fails, by 18.5 ps
+  from ``wr_entry[190]`` into a macro's write data, where the repair had
+  estimated parasitics and the sign-off has extracted ones.
+
+ITTAGE is listed as missed with this figure. A hold margin in the repair
+would cover the difference between the two parasitics, and a clock tree
+that buffers the macros' clock wires would remove most of the buffers.
 
 The prefetch engine's first run on the reference (18,421 cells after
 synthesis, reference sink at 203.6 ps WC and 130.4 ps BC at the clock tree
@@ -827,8 +835,9 @@ reference. Other findings of those runs stand:
   at 797.7 ps, so bits 52 to 63 miss their 950 ps time by up to 92.9 ps
   before placement.
 
-Of the RTL files in a run, those of the fence and monitor unit, the ITLB
-and the return stack have been placed and routed so far.
+Of the RTL files in a run, those of the fence and monitor unit, the ITLB,
+the return stack and ITTAGE (``dmi_ittage``, ``dmi_bpu_table``) have been
+placed and routed so far, ITTAGE with a BC hold failure.
 
 Gate-level simulation
 ---------------------
@@ -936,8 +945,9 @@ Open misses and runs not made
   miss unit's MSHR line registers) with positive slack at both corners.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
-* ``make pnr-dmi_ittage``, whose macros are clocked 185 ps after its
-  registers, so it depends on hold buffers at every macro input.
+* ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold
+  at a macro's write data. Its macros are clocked about 185 ps after its
+  registers, so every macro input depends on hold buffers.
 * ``make pnr`` on the current constraints for the ITLB, the FTQ, the L1I
   event block, the return stack, the micro BTB and the history stage, and
   any layout of the L1I by its submodules, D1, the instruction buffer, the
