@@ -777,12 +777,13 @@ wires) left the skew between 106 and 270 ps.
   +14.1 ps and hold with 921 buffers on 456 endpoints. Its reference
   sink arrives at 231.4 ps at WC and 141.7 ps at BC after routing. Every
   net is routed with no DRC violation, and only BC hold fails, by 18.5 ps
-  from ``wr_entry[190]`` into a macro's write data, where the repair had
-  estimated parasitics and the sign-off has extracted ones.
+  from ``wr_entry[190]`` into a macro's write data. Global routing's
+  repair had ended at +0.0 ps on its estimated parasitics.
 
-ITTAGE is listed as missed with this figure. A hold margin in the repair
-would cover the difference between the two parasitics, and a clock tree
-that buffers the macros' clock wires would remove most of the buffers.
+ITTAGE is listed as missed with this figure. A hold margin in global
+routing's repair (``HOLD_SLACK_MARGIN``) should cover the difference to the
+extracted parasitics, and a clock tree that buffers the macros' clock wires
+would remove most of the hold buffers. Neither was tried.
 
 The prefetch engine's first run on the reference (18,421 cells after
 synthesis, reference sink at 203.6 ps WC and 130.4 ps BC at the clock tree
