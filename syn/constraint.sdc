@@ -48,22 +48,17 @@ if { [llength $block_outputs] > 0 } {
 }
 
 # UNIT PORTS
-# A port between two units of a unit run keeps the 40 percent maximum but no
-# minimum delay, because the far side may be a flop with no logic in front
-# of it and hold must not be credited with delay that the block lacks.
-# In the full block the flops on both sides of such a port sit behind one
-# balanced tree, so the far side's flop is clocked like one of this unit's
-# own. Before the clock tree there is no tree on either side, and the ports
-# are timed against a virtual clock with no latency, as ideal as the unit's
-# own clock. After the clock tree step, syn/unit_clock.tcl names the unit's
-# clock sink with the least fast-corner insertion delay and reads this file
-# again, and the ports are then timed against the core clock as it arrives
-# at that sink. Its arrival is computed at each corner from the tree itself,
-# so setup at WC sees the slow tree and hold at BC is credited with no more
-# delay than the shortest branch of the fast tree. A latency set on the
-# virtual clock could not do this, because OpenSTA takes one latency for
-# every corner and applies a minimum and maximum pair by launch and capture
-# role. The full block has no such ports.
+# A port between two units keeps the 40 percent maximum but no minimum
+# delay, because the far side may be a flop with no logic in front of it.
+# In the full block both sides sit behind one balanced tree. Before the
+# clock tree step neither side has a tree, so the ports use a virtual clock
+# with no latency. At the end of that step syn/unit_clock.tcl sets
+# dmi_clock_reference to the register clock pin with the least BC arrival
+# and reads this file again, and from then on the ports are timed against
+# the core clock at that pin. Its arrival comes from the tree at each
+# corner, so hold at BC is credited with no more than the fast tree's
+# shortest branch. A virtual clock latency cannot follow the corners,
+# because OpenSTA takes one latency for all of them.
 set unit_clock_args {}
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
   if { [info exists dmi_clock_reference] } {
@@ -87,8 +82,8 @@ if { [llength $unit_outputs] > 0 } {
 # its producer must present it, taken from the full-block synthesis paths.
 # The producer's run sees an output delay of the period less that time, and
 # the consumer's run an input delay of that time plus a wire allowance of 10
-# percent of the period, so the two halves of one path add up to no more
-# than the period less the wires between the units.
+# percent of the period. The two delays of a crossing add up to the period
+# plus the allowance, so the two halves of the path get the period less it.
 set wire_allowance [expr $clk_period * 0.10]
 
 proc dmi_port_time { patterns arrival } {
