@@ -545,7 +545,9 @@ placement against the SDC as it stands (``syn/stage_timing.tcl``), and
 ``make pnr-endpoints-<unit>`` prints the worst setup path into each register
 group named in ``PNR_ENDPOINTS`` (``syn/endpoints.tcl``). Synthesis takes
 only the clock period from the SDC, so a change of budgets needs no new
-synthesis.
+synthesis. Note that the flow copies the SDC at synthesis, while the clock
+tree hook reads it from the tree again, so an SDC change made during a run
+takes effect from the clock tree step on.
 
 .. list-table::
    :header-rows: 1
