@@ -135,7 +135,13 @@ dmi_port_time {ic_f0_ready} 800
 # lookup itself also starts from csr_satp at 40 percent, so the results
 # leave the ITLB at 2,150 ps.
 dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
-dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+dmi_port_time {tlb_ppn pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+
+# The L1I's hit and fault are gated by its lookup valid inside the ITLB and
+# go straight into F2's registers behind their load enable. The ITLB's first
+# run on the clock tree reference missed the gating by 14.8 ps with 140 ps
+# between the valid and the result, so the result is given 50 ps more.
+dmi_port_time {tlb_hit tlb_fault} 2200
 
 # Control bits of the fence and monitor unit. They leave its registers, and
 # the prefetch engine takes the enable through its pointer select into
