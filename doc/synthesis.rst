@@ -276,10 +276,14 @@ their times by name, in every unit that has them:
      - L1I and prefetch engine to ITLB
      - 600
      - registers, and the L1I's increment to the next page
-   * - ``tlb_*`` and ``pf_tlb_*`` results
+   * - ``tlb_ppn`` and ``pf_tlb_*`` results
      - ITLB to L1I and prefetch engine
      - 2,150
      - the lookup also starts from ``csr_satp`` at 40%, and the results go into registers behind at most an AND and a compare
+   * - ``tlb_hit``, ``tlb_fault``
+     - ITLB to L1I
+     - 2,200
+     - gated by the L1I's lookup valid in the ITLB, then loaded straight into F2's registers
    * - ``pf_tlb_valid``
      - prefetch engine to ITLB
      - 1,400
@@ -690,11 +694,11 @@ as missed after two attempts on one set of constraints.
      - +199.4 / -18.5
      - missed after two attempts, every net routed, no DRC violation, 0.65 h, 8.3 GB
    * - ``dmi_itlb``, 16 entries
-     - 78 ps virtual clock, ``e7ed905``
-     - 14,165 (2,074.4 um2)
-     - +3.3 / +25.6
-     - +74.5 / +36.0
-     - passes, every net routed, no DRC violation, 3.01 h, 5.5 GB
+     - clock tree reference, ``b311efa``
+     - 14,945 (2,155.3 um2)
+     - -14.8 / +14.5
+     - +65.1 / +26.4
+     - first attempt fails WC setup, every net routed, no DRC violation, 0.54 h, 5.4 GB
    * - ``dmi_ras``, full size
      - generic unit delays, ``cc983aa``
      - 24,249 (3,394.8 um2)
@@ -813,6 +817,16 @@ register in the next cycle, so the read cycle ends in registers as its
 split time assumes. A second run on the current constraints would fail on
 the same chain, so none was made.
 
+The ITLB's first run on the reference (sink at 161.9 ps WC and 90.5 ps BC
+after routing) fails only WC setup, by 14.8 ps, from ``ic_tlb_valid[1]``
+through the fault gating to ``tlb_fault[2]``, which had 140 ps between the
+two split times. Global routing had left it at -21.9 ps after its repair,
+and the run added 91 hold buffers for 54 endpoints. The L1I loads the hit
+and fault straight into F2's registers, so they now leave the ITLB at
+2,200 ps, and a second run was started on that. Its predecessor on the
+78 ps virtual clock (``e7ed905``, 14,165 cells, 2,074.4 um2) passed with
++3.3 and +25.6 ps at WC and +74.5 and +36.0 ps at BC in 3.01 h and 5.5 GB.
+
 The runs before the clock tree reference all met the limit of a single
 virtual clock latency. A unit's own tree is deeper than 78 ps, so a
 register output lost the difference against its split time (the FTQ's
@@ -840,7 +854,8 @@ reference. Other findings of those runs stand:
 
 Of the RTL files in a run, those of the fence and monitor unit, the ITLB,
 the return stack and ITTAGE (``dmi_ittage``, ``dmi_bpu_table``) have been
-placed and routed so far, ITTAGE with a BC hold failure.
+placed and routed so far, the ITLB and ITTAGE with a setup or hold failure
+on the current constraints.
 
 Gate-level simulation
 ---------------------
@@ -951,8 +966,10 @@ Open misses and runs not made
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold
   at a macro's write data. Its macros are clocked about 185 ps after its
   registers, so every macro input depends on hold buffers.
-* ``make pnr`` on the current constraints for the ITLB, the FTQ, the L1I
-  event block, the return stack, the micro BTB and the history stage, and
+* ``make pnr-dmi_itlb`` to a pass on the current constraints (the second
+  run was started with the hit and fault at 2,200 ps).
+* ``make pnr`` on the current constraints for the FTQ, the L1I event block,
+  the return stack, the micro BTB and the history stage, and
   any layout of the L1I by its submodules, D1, the instruction buffer, the
   halves of D2, the TAGE, training, P1, P3 and recovery stages.
 * ``make pnr-port-times`` on the variant F netlist of ``a9b8fdb``. The stage
