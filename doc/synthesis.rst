@@ -718,11 +718,11 @@ as missed after two attempts on one set of constraints.
      -
      - missed after two attempts
    * - ``dmi_ubtb``, full size
-     - 78 ps virtual clock, ``f5f0573``
+     - clock tree reference, ``b311efa``
      - 36,664 after synthesis
-     - -32.9 / met after the clock tree step
+     - -82.0 / not reached, estimated in global routing's repair
      -
-     - missed after two attempts
+     - first attempt, stopped in global routing's setup repair
    * - ``dmi_bpu_hist``, full size
      - 78 ps virtual clock, ``f5f0573``
      - 36,860 after synthesis
@@ -826,6 +826,19 @@ and fault straight into F2's registers, so they now leave the ITLB at
 2,200 ps, and a second run was started on that. Its predecessor on the
 78 ps virtual clock (``e7ed905``, 14,165 cells, 2,074.4 um2) passed with
 +3.3 and +25.6 ps at WC and +74.5 and +36.0 ps at BC in 3.01 h and 5.5 GB.
+
+The micro BTB's first run on the reference (sink at 286.8 ps WC and
+191.8 ps BC at the clock tree step) fails setup on its update. Global
+routing's repair started at -258.6 ps on 5,899 endpoints, the entry
+registers (``target_reg``, ``ctr_reg``) behind ``upd_start``: the tag match
+of the update against every entry, the replacement choice and the write
+enables take about 2,150 ps at the clock tree step, where the full block
+had the same path about 1,420 ps after ``upd_start``. The two runs on the
+78 ps virtual clock had missed by 32.9 ps after the clock tree step. The fix
+is in the micro BTB's RTL and has not been made: the update's match and
+replacement choice are registered a cycle ahead of the entry write, which
+delays every update by one cycle, so the specification and the model must
+allow it. The run was stopped at -82.0 ps after 130 iterations of the repair, because it could not pass.
 
 The runs before the clock tree reference all met the limit of a single
 virtual clock latency. A unit's own tree is deeper than 78 ps, so a
@@ -968,8 +981,10 @@ Open misses and runs not made
   registers, so every macro input depends on hold buffers.
 * ``make pnr-dmi_itlb`` to a pass on the current constraints (the second
   run was started with the hit and fault at 2,200 ps).
+* ``make pnr-dmi_ubtb``, which fails on the update's match and replacement
+  in one cycle until the micro BTB registers them.
 * ``make pnr`` on the current constraints for the FTQ, the L1I event block,
-  the return stack, the micro BTB and the history stage, and
+  the return stack and the history stage, and
   any layout of the L1I by its submodules, D1, the instruction buffer, the
   halves of D2, the TAGE, training, P1, P3 and recovery stages.
 * ``make pnr-port-times`` on the variant F netlist of ``a9b8fdb``. The stage
