@@ -30,19 +30,10 @@ is left in flops without a reason. Otherwise it starts with ``FAIL`` and
 gives the worst slack of each corner. A missing or truncated report is a
 failure. ``make synth-timing`` repeats steps 2 and 3 on the existing
 netlist, and ``SYNTH_CORES`` (default 2) sets the flow's thread count. The
-outputs are in ``build/syn/reports/asap7/dmi_ifu/base``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - contents
-   * - ``synth_summary.txt``
-     - the printed summary
-   * - ``synth_paths.rpt``
-     - the ten worst setup paths of each corner, cell by cell
-   * - ``synth_stat.txt``
-     - Yosys cell statistics per module
+summary, the ten worst setup paths of each corner and the Yosys cell
+statistics per module are written to ``synth_summary.txt``,
+``synth_paths.rpt`` and ``synth_stat.txt`` in
+``build/syn/reports/asap7/dmi_ifu/base``.
 
 Flow settings
 -------------
@@ -207,16 +198,13 @@ far-side flop in the unit's own tree:
   with that corner's own arrival, and writes the arrival at each corner with
   the slack.
 
-A latency on the virtual clock cannot do this. OpenSTA takes one clock
-latency for every corner, and it applies a minimum and maximum pair by
-launch and capture role, not by corner, so a pair of the WC and BC
-insertion delays charges every port the difference between the two trees at
-WC setup. The clock tree step also makes every clock propagated and keeps
-only its source latency, which is why the earlier single 78 ps had to be
-source latency. Against that single value a unit's own deeper tree charged
-every register output the difference (the FTQ's tree reaches its fetch
-pointer flops 324.4 ps after the clock pin at WC), and every input into a
-macro or register needed the difference in hold buffers.
+A latency on the virtual clock cannot do this, because OpenSTA takes one
+clock latency for every corner and applies a minimum and maximum pair by
+launch and capture role, not by corner. The earlier single latency of 78 ps
+(source latency, which the propagated clock keeps) was shallower than a
+unit's own tree, so every register output lost the difference (the FTQ's
+tree reaches its fetch pointer flops 324.4 ps after the clock pin at WC)
+and every input into a macro or register needed it in hold buffers.
 
 The clock tree step's own timing repair is skipped
 (``SKIP_CTS_REPAIR_TIMING``), because it runs before the step's closing hook
@@ -490,16 +478,11 @@ into the miss unit's MSHR line registers (``u_icache.u_refill/u_miss.u_mshr``
 figure was printed by a budget check that is not part of this tree's
 ``syn/summary.py``.
 
-In the ``55193d0`` runs every failing path ended in the L1I, on the park's
-``park_seen_free_reg`` or on the miss unit's ``reclaim_reg`` and
-``drain_reg`` bits, through one chain of the stale-record rule. In variant
-F (-443.3 ps) ``s_fence_kind`` left the port at 1,041.6 ps, passed the
-fence monitor's decode, F2's cut and lookup fire, the miss unit's
-allocation with the stale re-arm and reclaim choice, the drain count, the
-MSHR next state and the refill block's free mask, and reached the park's
-seen-free update at 3,039.6 ps. Variant B (-289.4 ps) took the same chain
-from F2's block start register through the prefetch buffer's hit compare.
-The changes since:
+In the ``55193d0`` runs every failing path ended in the L1I park's
+``park_seen_free_reg`` or the miss unit's ``reclaim_reg`` and ``drain_reg``,
+through F2's lookup, the stale-record allocation, re-arm and drain and the
+MSHR next state (variant F from ``s_fence_kind``, variant B from F2's block
+start register). The changes since:
 
 * The miss unit registers every free and keeps the previous cycle's
   reclaimable mask, and the park's seen-free update takes both from
@@ -735,24 +718,15 @@ as missed after two attempts on one set of constraints.
      -
      -
      - stopped in detailed placement, more than three times the 40,000-cell guide
-   * - ``dmi_d1``, ``dmi_ibuf``, full size
-     - stage budgets before placement (``make pnr-synth-timing-<unit>``)
-     - 20,143 and 72,639 after synthesis
-     - -124.3 and -115.1 before placement
-     -
-     - not laid out; the buffer needs a smaller ``DEPTH`` than its stage run sets
-   * - ``dmi_d2_exit``, ``dmi_d2_lanes``, full size
-     - (``make pnr-synth-<unit>``)
-     - 18,678 and 31,477 after synthesis
-     -
-     -
-     - not laid out
-   * - ``dmi_bpu_tage``, ``dmi_bpu_train``, ``dmi_bpu_p1``, ``dmi_bpu_p3``, ``dmi_bpu_recover``
-     -
-     -
-     -
-     -
-     - not run
+
+D1 and the instruction buffer (20,143 and 72,639 cells after synthesis)
+were timed before placement with their stage budgets and fail by 124.3 and
+115.1 ps at WC (``make pnr-synth-timing-dmi_d1`` and ``-dmi_ibuf``), on
+the chains above and D1's straddler PC. The buffer at full size needs a
+smaller ``DEPTH`` than its stage run sets. The halves of D2 were only
+synthesized (``make pnr-synth-dmi_d2_exit`` and ``-dmi_d2_lanes``, 18,678
+and 31,477 cells). The TAGE, training, P1, P3 and recovery stages were not
+run.
 
 The fence and monitor unit is the check of the clock tree reference. Its
 reference sink arrives at 130.3 ps at WC and 66.7 ps at BC after routing
@@ -951,20 +925,16 @@ trace which part of the testbench runs differently under the two releases.
 
 In ``gl-reset`` on the variant B netlist, ``m_axi_arvalid``, ``m_dec_valid``
 and ``s_redirect_ready`` turn unknown 8, 10 and 11 cycles after reset. The
-unknown came from the FTQ's ``override_flush_ptr_reg``, which had no reset
-and is loaded only by an override. With the flush valid low it cannot
-change the fetch buffer's flush search, but the variant B netlist of that
-search joins pointer bits with their own inverses, which the cell models
-leave unknown. The fetch buffer netlist alone, driven with the inputs of
-this run, gives the same known outputs for each of the 128 known pointer
-values, so the unknown is simulation pessimism. The register now has a
-synchronous reset. No netlist of the changed RTL was synthesized, but a copy
-of the reset testbench that forces the seven pointer flops of the same
-netlist low during reset passes for 64 cycles after reset. When the boot
-address has no executable PMA region, the RTL from an unknown state drives
-``m_dec_valid`` unknown 10 cycles after reset, because the faulting block
-carries unwritten L1I data into D1's item count. ``make gl-reset`` gives the
-block an executable boot region, so it does not test this case.
+unknown came from the FTQ's ``override_flush_ptr_reg``, which had no reset,
+through the fetch buffer's flush search, whose variant B netlist joins
+pointer bits with their own inverses. Driven alone, that netlist gives the
+same known outputs for every known pointer value, so the unknown is
+simulation pessimism. The register now has a synchronous reset, and a copy
+of the testbench that clears its seven flops during reset passes for 64
+cycles, but no netlist of the changed RTL was synthesized. ``make gl-reset``
+gives the block an executable boot region, because from an unknown state
+a faulting boot block carries unwritten L1I data into D1's item count and
+``m_dec_valid`` turns unknown.
 
 Open misses and runs not made
 -----------------------------
