@@ -63,7 +63,7 @@ PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4 UBTB_ENTRIES 16
 
 # Flow settings of one unit. The event block's first run left 810 router
 # violations at 40 percent utilization, so it is given more room. ITTAGE's
-# clock tree reaches its macros about 190 ps after its registers at BC, so
+# clock tree reaches its macros about 185 ps after its registers at BC, so
 # every macro input from a port needs hold buffers at the macro's pins, and
 # its first run on the clock tree reference found no legal site for 14 of
 # them. Its macros are spaced 5 um apart with a 1 um blockage, so that the
