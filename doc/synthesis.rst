@@ -797,7 +797,9 @@ through the fault gating to ``tlb_fault[2]``, which had 140 ps between the
 two split times. Global routing had left it at -21.9 ps after its repair,
 and the run added 91 hold buffers for 54 endpoints. The L1I loads the hit
 and fault straight into F2's registers, so they now leave the ITLB at
-2,200 ps, and a second run was started on that. Its predecessor on the
+2,200 ps. The second run on that (``28ff580``) met setup and hold after
+global routing (+6.5 ps WC on estimated parasitics, 71 hold buffers) and
+was in detailed routing at the time of this note. Its predecessor on the
 78 ps virtual clock (``e7ed905``, 14,165 cells, 2,074.4 um2) passed with
 +3.3 and +25.6 ps at WC and +74.5 and +36.0 ps at BC in 3.01 h and 5.5 GB.
 
@@ -949,8 +951,8 @@ Open misses and runs not made
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold
   at a macro's write data. Its macros are clocked about 185 ps after its
   registers, so every macro input depends on hold buffers.
-* ``make pnr-dmi_itlb`` to a pass on the current constraints (the second
-  run was started with the hit and fault at 2,200 ps).
+* ``make pnr-dmi_itlb`` to the end of its second run on the current
+  constraints.
 * ``make pnr-dmi_ubtb``, which fails on the update's match and replacement
   in one cycle until the micro BTB registers them.
 * ``make pnr`` on the current constraints for the FTQ, the L1I event block,
