@@ -40,7 +40,10 @@ synth-timing: check-flow
 # they are laid out stage by stage, each stage module as its own top level.
 # D2 is past 40,000 cells alone, so it runs as its two halves.
 PNR_DELIVER_STAGES = dmi_d1 dmi_d2_exit dmi_d2_lanes dmi_ibuf
-PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train
+# P1, P3 and the recovery stage hold the micro BTB, ITTAGE and the return
+# stack, which also run alone.
+PNR_BPU_STAGES = dmi_ubtb dmi_bpu_hist dmi_bpu_tage dmi_ittage dmi_ras dmi_bpu_train \
+  dmi_bpu_p1 dmi_bpu_p3 dmi_bpu_recover
 PNR_UNITS = dmi_fence_mon dmi_prefetch dmi_itlb dmi_ftq dmi_ic_events dmi_icache \
   $(PNR_DELIVER_STAGES) $(PNR_BPU_STAGES)
 PNR_DESIGN ?= $(PNR_UNITS)
@@ -59,8 +62,14 @@ PNR_PARAMS_dmi_deliver = FTQ_ENTRIES 16 FTQ_IDX_W 4 IBUF_DEPTH 16
 PNR_PARAMS_dmi_bpu = FTQ_ENTRIES 16 FTQ_IDX_W 4 UBTB_ENTRIES 16
 
 # Flow settings of one unit. The event block's first run left 810 router
-# violations at 40 percent utilization, so it is given more room.
+# violations at 40 percent utilization, so it is given more room. ITTAGE's
+# clock tree reaches its macros about 185 ps after its registers at BC, so
+# every macro input from a port needs hold buffers at the macro's pins, and
+# its first run on the clock tree reference found no legal site for 14 of
+# them. Its macros are spaced 5 um apart with a 1 um blockage, so that the
+# channels between them take the buffers.
 PNR_FLOW_dmi_ic_events = CORE_UTILIZATION=30
+PNR_FLOW_dmi_ittage = MACRO_PLACE_HALO="5 5" MACRO_BLOCKAGE_HALO=1
 
 PNR_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) DMI_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
@@ -124,6 +133,8 @@ PNR_INSTANCE_dmi_bpu = u_bpu
 PNR_INSTANCE_dmi_ubtb = u_bpu/u_p1/u_ubtb
 PNR_INSTANCE_dmi_bpu_hist = u_bpu/u_hist
 PNR_INSTANCE_dmi_ittage = u_bpu/u_p3/u_ittage
+PNR_INSTANCE_dmi_bpu_p1 = u_bpu/u_p1
+PNR_INSTANCE_dmi_bpu_p3 = u_bpu/u_p3
 PNR_INSTANCE_dmi_ras = u_bpu/u_recover.u_ras
 PNR_INSTANCE_dmi_bpu_train = u_bpu/u_tables/u_train
 PNR_INSTANCE_dmi_d1 = u_deliver.u_d1

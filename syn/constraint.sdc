@@ -48,32 +48,33 @@ if { [llength $block_outputs] > 0 } {
 }
 
 # UNIT PORTS
-# A port between two units of a unit run keeps the 40 percent maximum but no
-# minimum delay, because the far side may be a flop with no logic in front
-# of it and hold must not be credited with delay that the block lacks.
-# The far side's flop is clocked through a tree like this unit's own, so
-# these ports are timed against a virtual clock with a latency of 78 ps, the
-# BC minimum of the dmi_fence_mon tree. Against the ideal clock every unit
-# input needed its own hold buffers worth a whole clock tree, and the
-# prefetch engine's clock tree step gave up after 4,150 of them. The full
-# block has no such ports.
-# The latency is source latency because the clock tree step makes every
-# clock propagated, which drops network latency from then on. It is one
-# value because the STA takes a maximum as late launch and a minimum as
-# early capture in one corner, while the WC maximum and the BC minimum of a
-# tree never meet in one corner. What a producer's output loses against it,
-# its consumer's input gains, so the halves of a split still add up.
+# A port between two units keeps the 40 percent maximum but no minimum
+# delay, because the far side may be a flop with no logic in front of it.
+# In the full block both sides sit behind one balanced tree. Before the
+# clock tree step neither side has a tree, so the ports use a virtual clock
+# with no latency. At the end of that step syn/unit_clock.tcl sets
+# dmi_clock_reference to the register clock pin with the least BC arrival
+# and reads this file again, and from then on the ports are timed against
+# the core clock at that pin. Its arrival comes from the tree at each
+# corner, so hold at BC is credited with no more than the fast tree's
+# shortest branch. A virtual clock latency cannot follow the corners,
+# because OpenSTA takes one latency for all of them.
+set unit_clock_args {}
 if { [llength $unit_inputs] > 0 || [llength $unit_outputs] > 0 } {
-  create_clock -name unit_clock -period $clk_period
-  set_clock_latency -source 78 unit_clock
+  if { [info exists dmi_clock_reference] } {
+    set unit_clock_args [list -clock core_clock -reference_pin [get_pins $dmi_clock_reference]]
+  } else {
+    create_clock -name unit_clock -period $clk_period
+    set unit_clock_args [list -clock unit_clock]
+  }
 }
 if { [llength $unit_inputs] > 0 } {
-  set_input_delay -max $io_max -clock unit_clock $unit_inputs
-  set_input_delay -min 0 -clock unit_clock $unit_inputs
+  set_input_delay -max $io_max {*}$unit_clock_args $unit_inputs
+  set_input_delay -min 0 {*}$unit_clock_args $unit_inputs
 }
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max $io_max -clock unit_clock $unit_outputs
-  set_output_delay -min 0 -clock unit_clock $unit_outputs
+  set_output_delay -max $io_max {*}$unit_clock_args $unit_outputs
+  set_output_delay -min 0 {*}$unit_clock_args $unit_outputs
 }
 
 # SPLIT BUDGETS
@@ -81,17 +82,17 @@ if { [llength $unit_outputs] > 0 } {
 # its producer must present it, taken from the full-block synthesis paths.
 # The producer's run sees an output delay of the period less that time, and
 # the consumer's run an input delay of that time plus a wire allowance of 10
-# percent of the period, so the two halves of one path add up to no more
-# than the period less the wires between the units.
+# percent of the period. The two delays of a crossing add up to the period
+# plus the allowance, so the two halves of the path get the period less it.
 set wire_allowance [expr $clk_period * 0.10]
 
 proc dmi_port_time { patterns arrival } {
-  global clk_period wire_allowance
+  global clk_period wire_allowance unit_clock_args
   foreach port [get_ports -quiet $patterns] {
     if { [get_property $port direction] == "input" } {
-      set_input_delay -max [expr $arrival + $wire_allowance] -clock unit_clock $port
+      set_input_delay -max [expr $arrival + $wire_allowance] {*}$unit_clock_args $port
     } else {
-      set_output_delay -max [expr $clk_period - $arrival] -clock unit_clock $port
+      set_output_delay -max [expr $clk_period - $arrival] {*}$unit_clock_args $port
     }
   }
 }
@@ -134,10 +135,22 @@ dmi_port_time {ic_f0_ready} 800
 # lookup itself also starts from csr_satp at 40 percent, so the results
 # leave the ITLB at 2,150 ps.
 dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
-dmi_port_time {tlb_hit tlb_ppn tlb_fault pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+dmi_port_time {tlb_ppn pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
+
+# The L1I's hit and fault are gated by its lookup valid inside the ITLB and
+# go straight into F2's registers behind their load enable. The ITLB's first
+# run on the clock tree reference missed the gating by 14.8 ps with 140 ps
+# between the valid and the result, so the result is given 50 ps more.
+dmi_port_time {tlb_hit tlb_fault} 2200
+
+# Control bits of the fence and monitor unit. They leave its registers, and
+# the prefetch engine takes the enable through its pointer select into
+# pf_rd_ptr in the same cycle, which the generic 40 percent made miss by
+# 198.0 ps in the engine's first run on the clock tree reference.
+dmi_port_time {ctrl_*} 300
 
 # The lookup valids only gate the hits and faults and start a walk. The
-# engine's valid follows ctrl_pf_enable at 40 percent. The L1I's valid
+# engine's valid is its T register gated by the enable. The L1I's valid
 # follows the FTQ flush (f1_named), which reaches the L1I later than this,
 # so the L1I run fails here until that term is taken from registers.
 dmi_port_time {pf_tlb_valid} 1400
@@ -145,8 +158,11 @@ dmi_port_time {ic_tlb_valid} 1750
 
 # The prefetch engine's FTQ read. The FTQ pointers leave registers, the
 # engine selects the block with a subtract and compare (about 560 ps at WC
-# in its own layout) and the enable at 40 percent, the FTQ reads its record
-# and the engine forms the line for its T registers.
+# in its own layout) and the enable, the FTQ reads its record and the
+# engine forms the line for its T registers. The engine also merges that
+# line with the previous one and decides its advance from the record in the
+# same cycle, which crosses a third edge, so this chain does not fit until
+# the engine registers the record first.
 dmi_port_time {ftq_pf_ptr ftq_fetch_ptr ftq_predict_ptr} 300
 dmi_port_time {pf_rd_ptr} 1200
 dmi_port_time {ftq_pf_start ftq_pf_taken ftq_pf_offset} 1850
@@ -169,8 +185,10 @@ dmi_port_time {pf_marks lk_marks} 1900
 # STAGE BUDGETS
 # The prediction unit is laid out stage by stage, and a stage port name such
 # as p1_fire or wr_ready repeats across stages, so each budget below applies
-# only in the run of its own stage. A pattern that matches no port of its
-# stage stops the SDC read, so a renamed port cannot drop its budget.
+# only in the runs of the stages it names. Both sides of a crossing between
+# two stage runs are named, so that its two delays add up to the period plus
+# one wire allowance. A pattern that matches no port of a named stage stops
+# the SDC read, so a renamed port cannot drop its budget.
 # The times were read with make pnr-port-times from the full-block netlist
 # of variant F. A producer time is the full-block arrival at the port's net
 # plus 150 ps for placement, rounded up to 50 ps, and cut to the slack less
@@ -179,14 +197,14 @@ dmi_port_time {pf_marks lk_marks} 1900
 # allowance (410 ps), because the path crosses two stage edges.
 set dmi_design [current_design]
 
-proc dmi_stage_time { design patterns arrival } {
+proc dmi_stage_time { designs patterns arrival } {
   global dmi_design
-  if { $dmi_design != $design } {
+  if { [lsearch -exact $designs $dmi_design] < 0 } {
     return
   }
   foreach pattern $patterns {
     if { [llength [get_ports -quiet $pattern]] == 0 } {
-      error "dmi_stage_time: no port $pattern in $design"
+      error "dmi_stage_time: no port $pattern in $dmi_design"
     }
   }
   dmi_port_time $patterns $arrival
@@ -250,7 +268,11 @@ dmi_stage_time dmi_bpu_tage {alt_pred} 900
 dmi_stage_time dmi_bpu_tage {provider} 800
 dmi_stage_time dmi_bpu_tage {snapshot} 500
 
-# ITTAGE lookup and write port, timed like the TAGE stage's (ready 1,452 ps)
+# ITTAGE lookup and write port, timed like the TAGE stage's (ready 1,452 ps).
+# The ready's bank compare takes the lookup start across a die that the ten
+# macros make large, and its first layout at 2,050 ps missed by 52.5 ps
+# after global routing, so it gets the TAGE ready's 2,100 ps. The training
+# queue behind it took 226 ps in the full block and keeps 244 ps.
 dmi_stage_time dmi_ittage {p1_fire} 1600
 dmi_stage_time dmi_ittage {lookup_start} 1400
 dmi_stage_time dmi_ittage {hist_folds} 1100
@@ -259,18 +281,25 @@ dmi_stage_time dmi_ittage {wr_index wr_entry} 500
 dmi_stage_time dmi_ittage {wr_valid sweep_valid} 400
 dmi_stage_time dmi_ittage {p1_sweep} 350
 dmi_stage_time dmi_ittage {p3_next p2_valid sweep_row} 300
-dmi_stage_time dmi_ittage {wr_ready} 2050
-dmi_stage_time dmi_ittage {p3_meta} 700
+dmi_stage_time dmi_ittage {wr_ready} 2100
 dmi_stage_time dmi_ittage {p3_predict p3_target} 300
+
+# The top bit of the ITTAGE metadata compares the P3 target input with the
+# provider's field, so it crosses two stage edges and carries the 410 ps
+# margin (1,100 ps). The training queue writes it into its metadata regfile
+# behind no logic, so the ITTAGE side is given another 200 ps for the wire
+# from the macros to its port, which the first layout at 700 ps missed by
+# 312.4 ps.
+dmi_stage_time dmi_ittage {p3_meta} 1300
 
 # Training queue ports to the table stages. The write readies are those of
 # the TAGE and ITTAGE stages above, and the main BTB and bimodal readies
 # follow P1's fire (1,402 and 1,423 ps). The return stack's commit port
 # keeps the generic time of the return stack's own run.
 dmi_stage_time dmi_bpu_train {tage_wr_ready} 2100
-dmi_stage_time dmi_bpu_train {itt_wr_ready} 2050
+dmi_stage_time dmi_bpu_train {itt_wr_ready} 2100
 dmi_stage_time dmi_bpu_train {btb_wr_ready bim_wr_ready} 1600
-dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 700
+dmi_stage_time dmi_bpu_train {itt_meta_wr_data} 1300
 dmi_stage_time dmi_bpu_train {btb_sweep} 400
 dmi_stage_time dmi_bpu_train {meta_wr_valid meta_wr_index} 350
 dmi_stage_time dmi_bpu_train {meta_wr_data} 300
@@ -291,78 +320,85 @@ dmi_stage_time dmi_bpu_train {btb_write_count use_alt} 300
 # to 10 ps. An edge of the chain that already has a split time (the FTQ's D2
 # read and partial flush) keeps it, and the chain is shared from there. A
 # chain that does not fit gets negative shares, so each stage fails on it by
-# its own share, and the synthesis note lists it. D2 gets its budgets once
-# it has been split into its submodules.
+# its own share, and the synthesis note lists it. The ports between the two
+# halves of D2 keep the generic unit delays, because their paths have not
+# been traced in a full-block run.
 
 # D1 packet. The faults come from F2's PMP check, and the valid from the
 # fence port through the monitor and F2 (a chain).
-dmi_stage_time dmi_d1 {ic_pkt_ptr ic_pkt_start} 300
-dmi_stage_time dmi_d1 {ic_pkt_data} 1350
-dmi_stage_time dmi_d1 {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
-dmi_stage_time dmi_d1 {ic_pkt_valid} 2000
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_ptr ic_pkt_start} 300
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_data} 1350
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_valid} 2000
 
-# D1 flushes. D1's flush of every block is the delivery unit's own
+# D1 and D2 flushes. The flush of every block is the delivery unit's own
 # register, so it replaces the FTQ's 1,300 ps that the port name picks up.
 # The partial flush keeps the FTQ's time through its port name.
-dmi_stage_time dmi_d1 {ftq_flush_all} 550
+dmi_stage_time {dmi_d1 dmi_d2_exit} {ftq_flush_all} 550
 
 # D2 to D1 and back, or on into the L1I. The ready and the correction leave
 # D2's registers, and the packet ready leaves D1's skid entry and D2's
 # correction register. These times are still those of the full-block run
 # in which the ready and the correction followed the FTQ's D2 read.
-dmi_stage_time dmi_d1 {d2_hold} 140
-dmi_stage_time dmi_d1 {straddle_parcel} 470
-dmi_stage_time dmi_d1 {straddle_ptr} 930
-dmi_stage_time dmi_d1 {straddle_valid} 960
-dmi_stage_time dmi_d1 {d2_ready} 1470
-dmi_stage_time dmi_d1 {d2_correct} 1830
-dmi_stage_time dmi_d1 {dl_pkt_ready} 1830
-dmi_stage_time dmi_d1 {d1_keep} 2140
-dmi_stage_time dmi_d1 {d1_rec_cfi} 2160
-dmi_stage_time dmi_d1 {d1_rec_inst} 2220
-dmi_stage_time dmi_d1 {d1_rec_target} 2240
-dmi_stage_time dmi_d1 {d1_succ} 2250
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_hold} 140
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_parcel} 470
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_ptr} 930
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_valid} 960
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_ready} 1470
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d2_correct} 1830
+dmi_stage_time {dmi_d1 dmi_icache} {dl_pkt_ready} 1830
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_keep} 2140
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_cfi} 2160
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_inst} 2220
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_target} 2240
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_succ} 2250
 
 # The straddle end leaves D2's end register or the pending register through
 # one select, so it is timed as a register output.
-dmi_stage_time dmi_d1 {straddle_end} 300
+dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_end} 300
 
 # D1 to D2's block register
-dmi_stage_time dmi_d1 {d1_ptr d1_tail_parcel d1_fault_code} 300
-dmi_stage_time dmi_d1 {d1_start d1_rec_rvc} 450
-dmi_stage_time dmi_d1 {d1_rec_end} 500
-dmi_stage_time dmi_d1 {d1_rec_raw} 550
-dmi_stage_time dmi_d1 {d1_fault_valid} 600
-dmi_stage_time dmi_d1 {d1_fault_offset d1_tail32_n d1_tail32_p} 700
-dmi_stage_time dmi_d1 {d1_fault_upper_n d1_fault_upper_p} 750
-dmi_stage_time dmi_d1 {d1_fault_slot_n} 850
-dmi_stage_time dmi_d1 {d1_items_n d1_fault_slot_p} 900
-dmi_stage_time dmi_d1 {d1_items_p d1_rec_pc} 950
-dmi_stage_time dmi_d1 {d1_item_slot_n} 1650
-dmi_stage_time dmi_d1 {d1_item_end_n d1_item_count_n} 1700
-dmi_stage_time dmi_d1 {d1_item_slot_p d1_item_end_p} 1750
-dmi_stage_time dmi_d1 {d1_item_count_p} 1800
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_ptr d1_tail_parcel d1_fault_code} 300
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_start} 450
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_rvc} 450
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_end} 500
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_raw} 550
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_valid} 600
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_offset d1_tail32_n d1_tail32_p} 700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_upper_n d1_fault_upper_p} 750
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_slot_n} 850
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_items_n d1_fault_slot_p} 900
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_items_p} 950
+dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_pc} 950
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_slot_n} 1650
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_end_n d1_item_count_n} 1700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_slot_p d1_item_end_p} 1750
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_item_count_p} 1800
 
-# D2's exit half takes the buffer's room test and gives the buffer its lane
-# count at the buffer's own times below, so that both halves of those two
-# paths are split alike. Its other ports keep 40 percent until D2 has
-# budgets from a full-block run.
-dmi_stage_time dmi_d2_exit {space_ok} 260
-dmi_stage_time dmi_d2_exit {lane_count} 2050
-
-# Instruction buffer. The lane data leave D2's lane select from registers.
-# The count, the predicted taken bit and its target follow the FTQ's D2
-# read through D2's exit check in the same cycle, and do not fit. The room
-# test goes through D2's ready and D1 into the L1I (short by 11.7 ps), and
-# the write enable back into the buffer.
+# Instruction buffer. The lane data leave D2's lane select from registers,
+# and the predicted taken bit and target leave D2's exit registers and the
+# FTQ's target register. The count still follows the FTQ's partial flush
+# through D2 in the same cycle. These times are those of the full-block run
+# before the exit record registers, and both sides of each crossing carry
+# them. The buffer names its inputs in_* where the D2 halves name the same
+# nets lane_*.
 dmi_stage_time dmi_ibuf {flush} 300
 dmi_stage_time dmi_ibuf {in_ftq_idx} 350
+dmi_stage_time dmi_d2_exit {lane_ftq_idx} 350
 dmi_stage_time dmi_ibuf {in_offset} 650
+dmi_stage_time dmi_d2_exit {lane_offset} 650
 dmi_stage_time dmi_ibuf {in_fault in_fault_upper} 900
+dmi_stage_time dmi_d2_exit {lane_fault lane_fault_upper} 900
 dmi_stage_time dmi_ibuf {in_inst in_rvc in_raw in_cfi in_pc} 950
+dmi_stage_time dmi_d2_exit {lane_cfi} 950
+dmi_stage_time dmi_d2_lanes {lane_inst lane_rvc lane_raw lane_pc} 950
 dmi_stage_time dmi_ibuf {in_write} 1240
+dmi_stage_time dmi_d2_exit {lane_write} 1240
 dmi_stage_time dmi_ibuf {in_count} 2050
+dmi_stage_time dmi_d2_exit {lane_count} 2050
 dmi_stage_time dmi_ibuf {in_pred_taken} 2120
+dmi_stage_time dmi_d2_exit {lane_pred_taken} 2120
 dmi_stage_time dmi_ibuf {in_pred_target} 2130
-dmi_stage_time dmi_ibuf {space_ok} 260
+dmi_stage_time dmi_d2_exit {lane_pred_target} 2130
+dmi_stage_time {dmi_ibuf dmi_d2_exit} {space_ok} 260
 dmi_stage_time dmi_ibuf {empty} 550
