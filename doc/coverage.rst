@@ -124,11 +124,11 @@ Results
      - target
      - make target
    * - lines
-     - 98.7% (513 of 520)
+     - 98.7% (524 of 531)
      - 90%
      - ``coverage``
    * - branches
-     - 98.6% (1,232 of 1,250)
+     - 98.6% (1,262 of 1,280)
      - 90%
      - ``coverage``
    * - planned cover points
@@ -136,5 +136,5 @@ Results
      - all
      - ``coverage``
 
-These figures come from the ``.ci/run`` of a clean clone of commit 5d49368,
-in which all 111 tests passed and no point was excluded.
+These figures come from the ``.ci/run`` of a clean clone of commit 4404bda,
+in which all 120 tests passed and no point was excluded.

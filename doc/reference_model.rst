@@ -350,7 +350,7 @@ prefetches must deliver a line from the buffer and start a move.
    * - ``tlm_icache_reclaim``
      - variant B, 40,000 cycles, prefetches in half the cycles, prefetch bursts 100 cycles slower, redirects in 6% of cycles, a reclaim that takes a first beat of the lookup cycle as owed
 
-Every test in the table passes under ``make test`` (111 of 111 on a clean
-clone of 5d49368, seed 1). The models are also bound in ``bpu_*``,
+Every test in the table passes under ``make test`` (120 of 120 on a clean
+clone of 4404bda, seed 1). The models are also bound in ``bpu_*``,
 ``icache_unit``, ``icache_unit_b``, ``prefetch_unit`` and every top-level
 test of both variants, where they agree in every run of that ``make test``.

@@ -359,111 +359,90 @@ generic delays, because their paths have not been traced in a full-block
 run. The return stack's port names carry no stage time, so its run keeps
 the generic delays of its first layout.
 
-Five chains do not fit with an allowance on every edge. Four follow the
-FTQ's D2 read, whose 1,000 ps was set for a record that only reaches D2's
-registers:
+The stage budgets from the ``55193d0`` netlist had five delivery chains that
+crossed three or four edges in one cycle behind the FTQ's D2 read. The RTL
+now takes them off the same cycle:
 
-.. list-table::
-   :header-rows: 1
+* D1 presents its own pointer and the FTQ's record goes into registers on
+  D2's side (``ftq_d1_*``, 1,000 ps), so D2's exit check starts from
+  registers. The buffer's target is a register in the FTQ
+  (``ftq_d2_target``, 300 ps) with the one same-cycle P3 write bypassed.
+* D2's ready and its correction leave registers, and ``dl_pkt_ready`` is
+  formed from D1's skid entry and D2's correction register only.
+* D1's straddler PC (``start - 2``) is a register loaded as the packet
+  enters D1.
 
-   * - chain
-     - edges
-     - full-block slack (ps)
-     - short by (ps)
-   * - D2's pointer, the FTQ's D2 read, D2's ready, D1's packet ready (``d2_ready``, ``dl_pkt_ready``), then F2 and the miss unit into ``park_seen_free_reg``
-     - 4
-     - 146.3
-     - 1,051.1
-   * - the same read, D2's exit check, D1's keep (``d2_correct``, ``d1_keep``), then D2's block register load
-     - 4
-     - 827.4
-     - 374.8
-   * - the same read, D2's lane count, the buffer's count and tail (``in_count``)
-     - 3
-     - 711.5
-     - 225.5
-   * - the same read, D2's exit target and lane select, the buffer's entries (``in_pred_target``, ``in_pred_taken``)
-     - 3
-     - 793.7, 830.9
-     - 147.6, 110.4
-   * - the buffer's room test, D2's ready, D1's packet ready, then the L1I into ``park_seen_free_reg`` (``space_ok``)
-     - 3
-     - 769.5
-     - 11.7
+Before placement on the stage budgets, D1 (``make pnr-synth-timing-dmi_d1``,
+22,155 cells) has +66.1 ps, D2's exit half (``make
+pnr-synth-timing-dmi_d2_exit``, 18,247 cells) +143.1 ps and D2's lane half
++203.2 ps at WC. The worst D2 path is the lane count, which still follows the
+FTQ's partial flush pointer in the same cycle (FTQ, D2, buffer: two edges).
+The D1, D2 and buffer budgets in the SDC are those of the ``55193d0``
+netlist and have not been read again from a netlist with the exit registers
+(``make pnr-port-times``).
 
-The prefetch engine's FTQ read is a sixth chain that does not fit, between
-units, and is described with the engine's layout below.
-
-The RTL fix for the first two takes the ready and the correction off the
-same cycle in D1. D1 gets a one-entry skid register beside its packet
-register and a register that takes ``d2_correct || d2_hold``, and
-``dl_pkt_ready`` is formed from those registers only. A packet that arrives
-while the packet register cannot move goes into the skid, which every flush
-of D1 also clears. No cycle is added while packets stream, because the skid
-stays empty. D2 must also mask its own load with its correction instead of
-reading it back through ``d1_keep``. Neither change has been made.
+The prefetch engine's FTQ read still crosses three edges (the FTQ record
+into the engine's merge and walk advance), and is described with the
+engine's layout below.
 
 Synthesis results
 -----------------
 
-The latest variant F run of ``make synth`` used commit ``a9b8fdb``. Variant
-B last ran on commit ``55193d0`` (``make synth SYNTH_VARIANT=1``). Between
-the two, the park and the miss unit were changed for the failing chain of
-the ``55193d0`` runs, as described below, and the FTQ's override flush
-pointer gained its reset.
+Both variants were synthesized from commit ``c1cae87``, whose RTL is that of
+the CI run in the README (``make synth`` and ``make synth SYNTH_VARIANT=1``).
+Both meet the clock at both corners before placement. Variant B also keeps
+its worst slow-corner arrival inside the 2,350 ps budget, and variant F
+misses it by 85.9 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - variant F (``make synth``, ``a9b8fdb``)
-     - variant B (``make synth SYNTH_VARIANT=1``, ``55193d0``)
+     - variant F
+     - variant B
    * - worst setup slack, WC
-     - +223.9 ps
-     - -289.4 ps
-   * - failing endpoints, WC
-     - 0
-     - 14, all in the L1I
+     - +89.0 ps
+     - +179.6 ps
    * - worst setup slack, BC
-     - +382.5 ps
-     - +341.6 ps
-   * - failing endpoints, BC
+     - +308.1 ps
+     - +355.6 ps
+   * - failing endpoints, WC and BC
      - 0
      - 0
    * - worst data arrival, WC
-     - 2,359.1 ps, 9.1 ps past the 2,350 ps budget
-     - not measured
+     - 2,435.9 ps, past the 2,350 ps budget
+     - 2,347.3 ps
    * - cells
-     - 633,851
-     - 699,517
+     - 633,772
+     - 703,593
    * - macros
      - 126, every type as expected
-     - 126
+     - 126, every type as expected
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - variant F cells (``a9b8fdb``)
-     - variant B cells (``55193d0``)
+     - variant F cells
+     - variant B cells
    * - ``u_bpu``
-     - 159,046
-     - 154,092
+     - 155,950
+     - 159,268
    * - ``u_deliver``
-     - 152,843
-     - 156,996
+     - 156,620
+     - 155,549
    * - ``u_icache``
-     - 150,429
-     - 211,096
+     - 147,887
+     - 212,339
    * - ``u_ftq``
-     - 105,944
-     - 105,931
+     - 107,017
+     - 106,617
    * - ``u_itlb``
-     - 43,631
-     - 48,736
+     - 43,678
+     - 46,255
    * - ``u_prefetch``
-     - 17,780
-     - 18,445
+     - 18,442
+     - 19,344
    * - ``u_fence_mon``
      - 3,901
      - 3,944
@@ -471,31 +450,22 @@ pointer gained its reset.
      - 277
      - 277
 
-In variant F the worst paths at WC are the redirect port's ready
-(``s_redirect_idx`` to ``s_redirect_ready``, +223.9 ps) and ``s_fence_kind``
-into the miss unit's MSHR line registers (``u_icache.u_refill/u_miss.u_mshr``
-``line_reg``, +225.5 ps), which also has the latest arrival. The arrival
-figure was printed by a budget check that is not part of this tree's
-``syn/summary.py``.
+The worst slack of both variants is the redirect port's ready
+(``s_redirect_idx`` to ``s_redirect_ready``, a port-to-port path). The
+worst arrival of variant F runs from ``s_redirect_idx`` (1,041.6 ps, 40% of
+the period) through the FTQ's youngest-entry compare and redirect fire, then
+a buffer tree of about 500 ps that fans the fire out, into the prediction
+unit's restore and the return stack's node registers
+(``u_bpu/u_recover.u_ras/node_addr``, +148.6 ps slack). The return stack
+writes the restored push in the redirect's own cycle. The first block after
+a redirect is in P1 in the next cycle and reads the stack only in P2, so we
+expect that the restore can be taken from registers one cycle later, which
+would end this path at the prediction unit's edge. That change has not been
+made or checked. Variant B's worst arrival ends in the prefetch buffer's use bits.
 
-In the ``55193d0`` runs every failing path ended in the L1I park's
-``park_seen_free_reg`` or the miss unit's ``reclaim_reg`` and ``drain_reg``,
-through F2's lookup, the stale-record allocation, re-arm and drain and the
-MSHR next state (variant F from ``s_fence_kind``, variant B from F2's block
-start register). The changes since:
-
-* The miss unit registers every free and keeps the previous cycle's
-  reclaimable mask, and the park's seen-free update takes both from
-  registers, so F2's lookup and allocation no longer reach
-  ``park_seen_free_reg``.
-* ``reclaim_reg`` and ``drain_reg`` are formed without the lookup, which
-  only clears a reclaim bit and chooses one of three drain counts in their
-  last gate. A Yosys equivalence check of the miss unit against the one
-  before (4 MSHRs, variant F) proved all but two drain-count bits, which
-  differ only where two MSHRs hold one line.
-
-F2's lookup still takes the raw ``fence.i``. The variant F run above shows
-the change in the full block. Variant B has not been synthesized since.
+The fence no longer reaches F2's lookup or the miss unit in its own cycle.
+In the run of commit ``a9b8fdb``, before that change, the worst variant F
+arrival (2,359.1 ps) ran from ``s_fence_kind`` into the MSHR line registers.
 
 Layout
 ------
@@ -719,14 +689,14 @@ as missed after two attempts on one set of constraints.
      -
      - stopped in detailed placement, more than three times the 40,000-cell guide
 
-D1 and the instruction buffer (20,143 and 72,639 cells after synthesis)
-were timed before placement with their stage budgets and fail by 124.3 and
-115.1 ps at WC (``make pnr-synth-timing-dmi_d1`` and ``-dmi_ibuf``), on
-the chains above and D1's straddler PC. The buffer at full size needs a
-smaller ``DEPTH`` than its stage run sets. The halves of D2 were only
-synthesized (``make pnr-synth-dmi_d2_exit`` and ``-dmi_d2_lanes``, 18,678
-and 31,477 cells). The TAGE, training, P1, P3 and recovery stages were not
-run.
+D1 and the halves of D2 were synthesized alone and timed before placement
+with their stage budgets: D1 (22,155 cells) has +66.1 ps, D2's exit half
+(18,247 cells) +143.1 ps and its lane half +203.2 ps at WC (``make
+pnr-synth-timing-dmi_d1``, ``-dmi_d2_exit``, ``-dmi_d2_lanes``). The
+instruction buffer (72,639 cells at full size) failed by 115.1 ps at WC
+before the exit record registers and has not been timed since. It needs a
+smaller ``DEPTH`` than its stage run sets. The TAGE, training, P1, P3 and
+recovery stages were not run.
 
 The fence and monitor unit is the check of the clock tree reference. Its
 reference sink arrives at 130.3 ps at WC and 66.7 ps at BC after routing
@@ -888,7 +858,7 @@ another pass. Verilator 5.032, the Debian package, has the earlier inliner,
 and ``GL_VERILATOR`` names it for ``gl-program``. That build peaks at about
 9 GB, so it should not run beside synthesis or layout on a 23 GB machine.
 
-The latest runs used the netlists of commit ``55193d0``:
+The latest runs:
 
 .. list-table::
    :header-rows: 1
@@ -898,69 +868,63 @@ The latest runs used the netlists of commit ``55193d0``:
      - build
      - run
      - result
-   * - ``make gl-macros``
-     - RTL on the macro models, variant F
-     -
-     - ``callgraph``, 2,000 instructions in 6,573 cycles
-     - PASS, no prediction model mismatch
    * - ``make gl-reset``
-     - variant F
-     - 97 s, 6.4 GB
-     - 90 s
-     - PASS
-   * - ``make gl-reset``
-     - variant B
-     - 296 s, 7.0 GB
-     - 269 s
-     - FAIL, 19 errors
+     - variant F, commit ``c1cae87``
+     - 52 s, 6.4 GB
+     - 45 s
+     - PASS, the boot AR in cycle 2 after reset
+   * - ``make gl-reset SYNTH_VARIANT=1``
+     - variant B, commit ``c1cae87``
+     - 58 s, 7.2 GB
+     - 48 s
+     - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-program`` (Verilator 5.032)
-     - variant F
+     - variant F, commit ``55193d0``
      - about 3,600 s, 9.1 GB
      - 102 s, ``callgraph``, 2,000 instructions in 6,585 cycles
      - PASS, worst redirect 5 cycles
+   * - ``make gl-macros``
+     - RTL on the macro models, variant F, commit ``55193d0``
+     -
+     - ``callgraph``, 2,000 instructions in 6,573 cycles
+     - PASS, no prediction model mismatch
 
 ``gl-program`` gives the port signature ``04e66a36c04dbfcf``, a hash of
-every decode transfer and AR with its cycle, the same as the RTL of commit
-``eb3e159`` built with the same command line under Verilator 5.032. Under
-Verilator 5.052 the RTL takes 6,573 cycles on the same seed. We did not
-trace which part of the testbench runs differently under the two releases.
+every decode transfer and AR with its cycle. It has not run on a variant B
+netlist or on a netlist of the current RTL.
 
-In ``gl-reset`` on the variant B netlist, ``m_axi_arvalid``, ``m_dec_valid``
-and ``s_redirect_ready`` turn unknown 8, 10 and 11 cycles after reset. The
-unknown came from the FTQ's ``override_flush_ptr_reg``, which had no reset,
-through the fetch buffer's flush search, whose variant B netlist joins
-pointer bits with their own inverses. Driven alone, that netlist gives the
-same known outputs for every known pointer value, so the unknown is
-simulation pessimism. The register now has a synchronous reset, and a copy
-of the testbench that clears its seven flops during reset passes for 64
-cycles, but no netlist of the changed RTL was synthesized. ``make gl-reset``
-gives the block an executable boot region, because from an unknown state
-a faulting boot block carries unwritten L1I data into D1's item count and
-``m_dec_valid`` turns unknown.
+The prefetch engine resets its pointers, lines, stage payloads and filter
+lines, although the RTL reads each of them only under its own valid bit.
+Without those resets the variant F netlist of ``a9b8fdb`` turned
+``m_axi_arvalid`` unknown 8 cycles after reset: its netlist joins the hint
+pointer's compare with its own inverse and shares the merge compare of W
+with the load enable of the previous line, so Icarus made the engine's T
+stage valid unknown. The FTQ's override flush pointer is reset for the same
+reason (a flush search in the fetch buffer whose variant B netlist joins
+pointer bits with their own inverses). ``make gl-reset`` gives the block an
+executable boot region, because from an unknown state a faulting boot block
+carries unwritten L1I data into D1's item count and ``m_dec_valid`` turns
+unknown.
 
 Open misses and runs not made
 -----------------------------
 
-* ``make synth SYNTH_VARIANT=1`` on the current design. Its latest run
-  (``55193d0``) fails at WC by 289.4 ps on the chain that the park and miss
-  unit changes shortened.
-* The 90% arrival budget in variant F, missed by 9.1 ps (2,359.1 ps at the
-  miss unit's MSHR line registers) with positive slack at both corners.
+* The 90% arrival budget in variant F, missed by 85.9 ps (2,435.9 ps at the
+  return stack's node registers from the redirect port) with positive slack
+  at both corners.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold
   at a macro's write data. Its macros are clocked about 185 ps after its
   registers, so every macro input depends on hold buffers.
-* ``make pnr-dmi_itlb`` to the end of its second run on the current
-  constraints.
 * ``make pnr-dmi_ubtb``, which fails on the update's match and replacement
   in one cycle until the micro BTB registers them.
 * ``make pnr`` on the current constraints for the FTQ, the L1I event block,
-  the return stack and the history stage, and
-  any layout of the L1I by its submodules, D1, the instruction buffer, the
-  halves of D2, the TAGE, training, P1, P3 and recovery stages.
-* ``make pnr-port-times`` on the variant F netlist of ``a9b8fdb``. The stage
-  budgets still come from ``55193d0``, and the recovery stage has no
+  the return stack and the history stage, and any layout of the L1I by its
+  submodules, D1, the instruction buffer, the halves of D2, the TAGE,
+  training, P1, P3 and recovery stages.
+* ``make pnr-port-times`` on a netlist with the exit record registers. The
+  stage budgets still come from ``55193d0``, and the recovery stage has no
   instance path for it.
-* ``make gl-reset`` and ``make gl-program`` on a netlist of the current
-  design, and ``make gl-program`` on a variant B netlist.
+* ``make gl-program`` on a netlist of the current RTL and on a variant B
+  netlist.

@@ -445,7 +445,7 @@ test.
 Results
 -------
 
-Every figure is from seed 1 at the CI length unless the row says otherwise.
+Every figure is from seed 1 at the CI length on the RTL of commit 4404bda unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -471,7 +471,7 @@ Every figure is from seed 1 at the CI length unless the row says otherwise.
      - one bubble
      - ``test-top_mbtb_loop``
    * - ITTAGE override
-     - exactly two bubbles (1,225 overrides in F, 1,181 in B)
+     - exactly two bubbles (1,281 overrides in F, 1,264 in B)
      - two bubbles
      - ``test-top_ittage_override``, ``test-top_b_ittage_override``
    * - target 3, variant F
@@ -483,39 +483,33 @@ Every figure is from seed 1 at the CI length unless the row says otherwise.
      - half, 70%
      - ``target3``
    * - target 3 at the CI length
-     - cut 64.8% (F) and 65.4% (B), 80.7% (F) and 80.6% (B) used
+     - cut 65.8% (F) and 66.3% (B), 81.7% (F) and 81.0% (B) used
      - half, 70%
      - ``test-top_target3``, ``test-top_b_target3``
    * - target 4 with every prefetch MSHR busy
-     - worst 3 cycles from the redirect (2 from detection) at seeds 1, 2 and 4 in both variants
+     - worst 3 cycles from the redirect (2 from detection), over 217 (F) and 213 (B) redirects to missing lines, 35 and 31 with every prefetch MSHR busy
      - 2 cycles from detection
      - ``test-top_t4_prefetch_busy``, ``test-top_b_t4_prefetch_busy``
    * - far indirect targets
      - 13 of 4,000 indirect calls mispredicted, 1,994 of 1,998 far targets from ITTAGE, in each variant
      - information
      - ``test-top_far_dispatch``, ``test-top_b_far_dispatch``
-   * - seed sweep
-     - 295 of 296 runs pass on commit 9ef531e; ``top_b_target3.s2`` fails as a known issue
-     - every run passes
-     - ``top-seeds``
    * - tests
-     - 111 of 111 pass on a clean clone of 5d49368
+     - 120 of 120 pass on a clean clone of 4404bda
      - all pass
      - ``test``
    * - coverage
-     - 98.7% of lines (513/520), 98.6% of branches (1,232/1,250), 19 of 19 cover points
+     - 98.7% of lines (524/531), 98.6% of branches (1,262/1,280), 19 of 19 cover points
      - 90%
      - ``coverage``
    * - mutants
-     - 35 killed, 3 proved equivalent, 1 waived
+     - 55 rows: 49 killed, 5 proved equivalent, 1 waived
      - none surviving, at most two waived
      - ``mutants``
 
-``top_b_target3`` fails at seed 2 because the L1I holds the first beat of a
-buffer refill for a block that a predecode correction dropped in F2, against
-the interface rule (Where requests meet) that nothing waits for such a block.
-A later block then merges into the refill, and the L1I model stops on a
-``PF_LATE`` count of 13 where it allows 12.
+``make top-seeds`` has not been run on the current RTL. Its last run, before
+the L1I stopped holding a prefetch buffer line for a block dropped in F2,
+failed only ``top_b_target3`` at seed 2, which now passes at seeds 1 and 2.
 
 We checked every entry of the known issues for data corruption (wrong bytes
 or pc delivered, a line with another line's data, a lost or duplicated
@@ -556,8 +550,9 @@ running the tests again (see the coverage note). ``TESTS_FIRST`` and
 ``FORMAL_FIRST`` start the longest checks first. A test whose prerequisites
 fail to build fails without running.
 
-The last ``.ci/run``, on a clean clone of commit 5d49368 beside five layout
-runs, gave:
+The last ``.ci/run``, on a clean clone of commit 4404bda with an empty
+``HOME``, pinned to two cores (``taskset -c 0,1``) while two synthesis runs
+and a layout used the other cores, passed in 1,752 s:
 
 .. list-table::
    :header-rows: 1
@@ -566,24 +561,24 @@ runs, gave:
      - wall time
      - result
    * - ``lint``
-     - 14 s
+     - 10 s
      - pass
    * - ``elab``
-     - 14 s
+     - 8 s
      - pass
    * - ``formal``
-     - 2,486 s
-     - 12 of 12 proofs pass; ``formal-mshr_b`` alone took 2,486 s
+     - 343 s
+     - 12 of 12 proofs pass
    * - ``test``
-     - 661 s
-     - 111 passed
+     - 790 s
+     - 120 passed, 25.9 CPU minutes
    * - ``coverage``
-     - 4 s
+     - 2 s
      - pass, figures above
+   * - ``mutants``
+     - 598 s
+     - 49 killed, 5 equivalent, 1 waived
 
-That run missed the half hour it aims at, mostly because of
-``formal-mshr_b``, which has since moved to k-induction and takes about half a
-minute (see the formal note's run times). No ``.ci/run`` has been made since.
 We keep the rest down in these ways:
 
 * every Verilator build compiles through ccache (``build/ccache``), so a
