@@ -475,11 +475,11 @@ Every figure is from seed 1 at the CI length on the RTL of commit 4404bda unless
      - two bubbles
      - ``test-top_ittage_override``, ``test-top_b_ittage_override``
    * - target 3, variant F
-     - ``MISS_STALL`` 657,975 off and 231,968 on, a cut of 64.7%; 80.4% used
+     - ``MISS_STALL`` 659,205 off and 230,945 on, a cut of 65.0%; 81.3% used
      - half, 70%
      - ``target3``
    * - target 3, variant B
-     - ``MISS_STALL`` 657,975 off and 236,141 on, a cut of 64.1%; 80.4% used
+     - ``MISS_STALL`` 659,205 off and 225,793 on, a cut of 65.7%; 81.0% used
      - half, 70%
      - ``target3``
    * - target 3 at the CI length
