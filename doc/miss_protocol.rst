@@ -3,9 +3,9 @@ Miss-handling protocol models
 
 The miss unit's protocol is checked with two Murphi models run by rumur.
 Both describe one L1I set at the smallest size at which requests collide.
-What the models needed in order to pass is written below as rules that the
-miss unit RTL must follow, and every counterexample is listed as a directed
-test for the miss unit's testbench.
+What the models need in order to pass is written below as rules that the
+miss unit RTL must follow, and every counterexample is a directed test of
+the miss unit's testbench.
 
 Models
 ------
@@ -28,8 +28,8 @@ into F0, fence.i, a probe line into Q0, an R beat and its ID). It holds:
 - the AR issue (one a cycle, demand first), the L2 returning beats of either
   ID in any order, the one-entry beat buffer with RREADY low while it is full,
   and the shared write port of the data and tag macros;
-- the MSHRs and the move record, held visible for ``VISIBLE_CYCLES`` cycles
-  after their last write.
+- the MSHRs and the move record, visible for ``VISIBLE_CYCLES`` cycles after
+  their last write.
 
 F2 and Q1 decide on the state at the start of the cycle, and allocations,
 writes and the valid clear of a fence.i take effect at its end.
@@ -40,26 +40,23 @@ buffer, beat buffer and bursts in the L2), which stands for the code store
 that precedes it. An R beat carries the flag as it was when the AR was
 accepted.
 
-Both models follow the stale-record rule (rules 4, 11, 12, 18 and 19) with
-the fence taken from a register. In the fence's cycle f the valid bits clear
-(after any valid set of that cycle), the prefetch buffer empties and fetch and
-the probe pipeline are flushed, while F2's lookup and Q1's allocation of that
-cycle run without the fence. In f+1 the fence register drops f's lookup as a
-redirect drops one (its new MSHRs present no AR and free, its merges return
-to the prefetch class, its park goes), abandons a parked block, frees the
-move record and makes every live MSHR stale, those started in f included. In
-f+1 a record counts as stale for every L1I and buffer write when its stale
-bit or the fence register is set, so nothing is written between the valid
-clear and the stale mark. ``miss_msg`` has no cycles, so its fence is two
-steps: the clear (with f's lookup run first, against the state before it)
-and the register. Every step between them stands for the rest of f or for
-f+1, and a write in one of them counts as stale.
+Both models take the fence from a register (rules 11 and 12). In the fence's
+cycle f the valid bits clear, the prefetch buffer empties and fetch and the
+probe pipeline are flushed, while F2's lookup and Q1's allocation of that
+cycle run without the fence. In f+1 the register drops f's lookup as a
+redirect drops one, abandons a parked block, frees the move record and makes
+every live MSHR stale. ``miss_msg`` has no cycles, so its fence is two steps,
+the clear (with f's lookup run first, against the state before it) and the
+register, and a write in any step between them counts as stale.
 
-A stale MSHR's way and buffer line are left undefined. A lookup or probe
-that finds a stale MSHR for its line re-arms it. The rest of the stale burst
-joins the bursts that its ID owes (at most ``OWED_BURSTS``, returned ahead of
-the ID's own), and a beat of it that already waits in the beat buffer is
-marked to drop.
+A stale MSHR's way and buffer line become undefined, so no later step can
+depend on them. "One fill per way" and "one fill per buffer slot" are checked
+among records that are not stale, and the data invariants catch any write by
+a stale record into a reused way. A lookup or probe that finds a stale MSHR
+for its line re-arms it: the stale request is freed and the same MSHR
+allocated again, the rest of the stale burst is owed by the ID (at most
+``OWED_BURSTS``, returned ahead of the ID's own), and a beat of it in the
+beat buffer is marked to drop.
 
 Size
 ----
@@ -78,19 +75,22 @@ Owed bursts per ID             1                   1
 Fetch and probe pipelines      1 and 1             1 and 1
 =============================  ==================  ==================
 
-Three lines are needed in ``miss_msg`` so that a demand can find every MSHR
-or every way held by other lines. With two lines every lookup matches a live
-record.
+``miss_msg`` needs three lines so that a demand can find every MSHR or every
+way held by other lines. With two lines every lookup matches a live record,
+so in ``miss_pipe`` a lookup always finds a free MSHR and never reclaims.
+``miss_msg`` reaches the reclaim of rule 16 in variant B when both MSHRs are
+held by a prefetch and an abandoned miss and a third line misses. In variant
+F two live MSHRs always hold both ways, so such a lookup finds no unheld way
+and waits. The two lines of ``miss_pipe`` are a scalarset, which halves its
+state counts.
 
-Four stale records in one set need four ways, which the two-way models
-cannot hold. ``miss_msg`` therefore has two four-stale configurations with
-four lines, four ways, four MSHRs (a cap of 3) and no prefetch buffer or
-error responses. Both start just after a fence.i that found three engine
-prefetches and a parked demand holding the four ways of the set, each with
-its AR accepted, and allow no further fence.i. Blocks and probes follow
-only for lines that a stale MSHR still holds, so each of the four lines can
-be looked up, in any order and interleaved with the stale beats, while the
-others drain. The two configurations divide the inputs:
+Four stale records in one set need four ways. ``miss_msg`` therefore has two
+four-stale configurations with four lines, four ways, four MSHRs (a cap of 3)
+and no prefetch buffer or error responses. Both start just after a fence.i
+that found three engine prefetches and a parked demand holding the four ways
+of the set, each with its AR accepted, and allow no further fence.i. Blocks
+and probes come only for lines that a stale MSHR still holds, so each line
+can be looked up in any order while the others drain:
 
 - ``four_stale_demand`` has no probes. A new block or redirect can come in
   any step, so a block can be abandoned while it is looked up, parked or
@@ -98,36 +98,11 @@ others drain. The two configurations divide the inputs:
 - ``four_stale_probe`` has probes in any step, but a new block only while
   fetch is idle, so no block is abandoned after the start.
 
-Together they check each kind of request against the four stale records,
-but not a run that has both a probe and an abandoned block after the
-fence.i. At two ways the other ``miss_msg`` configurations check that
-mixture, with fence.i at any time. Run by hand with both kinds of input in
-one configuration, the search was stopped unfinished at 2,060,000 states
-after 213 s.
-
-In these configurations no later step can look up a line that is neither
-stale nor fetched, because no further fence.i comes. The model therefore
-releases the finished record of such a line at once, drops its L1I copy
-after checking it (whole and current, one valid copy) and drops the PLRU
-once no allocation can follow. This removes only states that differ in
-what can never be read again, and it leaves the release of a finished
-record to the other configurations. A demand to a fifth line of the set is
-left to the L1I unit test. In ``miss_pipe`` the same case is checked at its
-own size, with both MSHRs stale while they held both ways.
-
-The two lines of ``miss_pipe`` are a scalarset, and every rule treats them
-alike, so rumur stores one state for both namings of the lines. This halves
-its state counts.
-
-``miss_msg`` reaches the reclaim of rule 16 in variant B whenever both MSHRs
-are held by a prefetch and an abandoned miss and a third line misses (its
-state count rose from 437,484 to 625,056). In variant F two live MSHRs always
-hold both ways, so a lookup that could reclaim finds no unheld way and
-waits, and the variant F count is unchanged. In ``miss_pipe``
-every record belongs to the other line, so a lookup always finds a free MSHR
-and its reclaim branch is never taken at two lines. Reclaim and drain are
-therefore checked in ``miss_msg``, and ``miss_pipe`` shows only that the
-owed-beat path changes nothing else (its state count is unchanged).
+Because no further fence.i comes, no later step can look up a line that is
+neither stale nor fetched. These configurations therefore release the
+finished record of such a line at once, drop its L1I copy after checking it
+(whole and current, one valid copy) and drop the PLRU once no allocation can
+follow. This removes only states that differ in what can never be read again.
 
 Properties
 ----------
@@ -159,12 +134,10 @@ progress           from every state, once redirects, fences, new blocks and
 
 Progress is a rumur liveness property, so it states that a drained state can
 be reached, not that every schedule reaches it (no fairness is assumed). It
-is stated for quiesced states only. Every state that is not quiesced reaches
-its quiesced copy in one step, and that copy is checked, so the property is
-the same. rumur then has to prove it after the search for the quiesced
-states alone, which halves that part of the run. Progress is the models'
-deadlock check, and rumur's own deadlock detection is off because a drained
-state has no step that changes it.
+is stated for quiesced states only. Every other state reaches its quiesced
+copy in one step, so the property is the same, and rumur proves it on half
+the states. Progress is the models' deadlock check, and rumur's own deadlock
+detection is off because a drained state has no step that changes it.
 
 Cover properties show that each case of the stale-record rule is reached: a
 demand re-arming a stale MSHR (with and without beats owed), a prefetch
@@ -173,237 +146,218 @@ has ways, an ID owing a burst, a last beat written between a fence.i and its
 stale mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
 register freed, and in ``miss_pipe`` a refill start and a move start in the
 cycle of a fence.i and a move's second write in the cycle after it. rumur
-reports a cover that is never hit as an error, so a configuration that misses
-one fails. A cover that some configurations cannot reach names, in
-parentheses, the condition under which it applies, and is hit at once where
-that condition does not hold. A prefetch re-arm applies only with probes, and
-a demand allocating while as many MSHRs are stale as the set has ways applies
-only with more lines than ways, because at four lines and four ways every
-line then has a stale MSHR.
+reports a cover that is never hit as an error. A cover that some
+configurations cannot reach names, in parentheses, the condition under which
+it applies, and is hit at once where it does not hold. A prefetch re-arm
+applies only with probes, and a demand allocating beside as many stale MSHRs
+as ways only with more lines than ways.
 
 Configurations and results
 --------------------------
 
-``make model`` runs every configuration below. A configuration marked with
-an expected failure must fail on exactly that invariant, which shows that the
-model sees the hazard. Every cover must be hit in a passing configuration.
-Results are from ``make model-miss_msg`` and ``make model-miss_pipe`` with two
-checker threads, on the models with the fence taken from a register. The
-times are wall-clock for the check alone, on a machine with a load average of
-10 to 15 on 8 cores. Generating and compiling each configuration's checker
-(``-O2 -mcx16``) takes another 5 to 6 s.
+``make model`` runs every configuration below. A configuration with an
+expected failure must fail on exactly that invariant, which shows that the
+model sees the hazard, and every cover must be hit in a passing
+configuration. Results are from ``make model-miss_msg`` and ``make
+model-miss_pipe`` with two checker threads. Times are wall-clock for the
+check alone, at a load average of 10 to 15 on 8 cores. Generating and
+compiling each checker (``-O2 -mcx16``) takes another 5 to 6 s.
+
+=======================================================================  =========  =====
+Passing configuration                                                    States     Time
+=======================================================================  =========  =====
+miss_msg, variant B (no error responses)                                 1,540,888  118 s
+miss_msg, variant F                                                      1,317,168  104 s
+miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    27 s
+miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    72 s
+miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   370,436    66 s
+miss_pipe, variant F                                                     303,172    54 s
+=======================================================================  =========  =====
+
+The failing configurations stop after 1 to 3 s (3 s for ``miss_msg`` and 2 s
+for ``miss_pipe`` without the move record, 2 s for ``miss_pipe`` with
+``SAME_CYCLE_STALE`` false, 1 s for the rest), each on the invariant given:
 
 .. list-table::
    :header-rows: 1
 
    * - Model and configuration
-     - Expected
-     - States
-     - Time
-   * - miss_msg, variant B (no error responses)
-     - pass
-     - 1,540,888
-     - 118 s
-   * - miss_msg, variant F
-     - pass
-     - 1,317,168
-     - 104 s
-   * - miss_msg, four stale records in one set, no probes (``four_stale_demand``)
-     - pass
-     - 218,612
-     - 27 s
-   * - miss_msg, four stale records in one set, no abandoned block (``four_stale_probe``)
-     - pass
-     - 705,504
-     - 72 s
+     - Expected failure
    * - miss_msg, move without record
-     - fails "valid line is whole and current" or "one fill per way"
-     - varies
-     - 3 s
+     - "valid line is whole and current" or "one fill per way"
    * - miss_msg, owed beats written (``DRAIN_OWED`` false)
-     - fails "beat for an MSHR that does not expect it" or "valid line is whole and current"
-     - varies
-     - 1 s
+     - "beat for an MSHR that does not expect it" or "valid line is whole
+       and current"
    * - miss_msg, second MSHR beside a stale one (``STALE_REARM`` false)
-     - fails "one record per line"
-     - varies
-     - 1 s
+     - "one record per line"
    * - miss_msg, stale records keep their ways (``STALE_HOLDS_WAY`` true)
-     - fails "a demand waits for a way that a stale record holds"
-     - varies
-     - 1 s
-   * - miss_msg, writes after a fence.i judged by the stale bit alone (``STALE_WINDOW`` false)
-     - fails "valid line is whole and current" or "valid buffer line is whole and current"
-     - varies
-     - 1 s
-   * - miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)
-     - pass
-     - 370,436
-     - 66 s
-   * - miss_pipe, variant F
-     - pass
-     - 303,172
-     - 54 s
+     - "a demand waits for a way that a stale record holds"
+   * - miss_msg, writes after a fence.i judged by the stale bit alone
+       (``STALE_WINDOW`` false)
+     - "valid line is whole and current" or "valid buffer line is whole and
+       current"
    * - miss_pipe, move without record
-     - fails "valid line is whole and current"
-     - varies
-     - 2 s
+     - "valid line is whole and current"
    * - miss_pipe, probe allocating beside a move start
-     - fails "one fill per buffer slot"
-     - varies
-     - 1 s
-   * - miss_pipe, records of the fence's cycle left live (``SAME_CYCLE_STALE`` false)
-     - fails "valid line is whole and current"
-     - varies
-     - 2 s
+     - "one fill per buffer slot"
+   * - miss_pipe, records of the fence's cycle left live
+       (``SAME_CYCLE_STALE`` false)
+     - "valid line is whole and current"
    * - miss_pipe, second MSHR beside a stale one (``STALE_REARM`` false)
-     - fails "one record per line"
-     - varies
-     - 1 s
-   * - miss_pipe, writes in the cycle after a fence.i judged by the stale bit alone (``STALE_WINDOW`` false)
-     - fails "valid line is whole and current"
-     - varies
-     - 1 s
+     - "one record per line"
+   * - miss_pipe, writes in the cycle after a fence.i judged by the stale
+       bit alone (``STALE_WINDOW`` false)
+     - "valid line is whole and current"
 
-Every configuration gives its expected result within the five minutes.
-``make model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s. The
-fence register's window roughly doubles the states of ``miss_msg`` in
-variants B and F, because every record can now be met between a fence.i and
-its stale mark. The state
-counts of ``miss_pipe`` can differ by a few states from run to run, because
+Every configuration gives its expected result within five minutes. ``make
+model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s, about half
+of it in the liveness check, which rumur runs on one thread. The state
+counts of ``miss_pipe`` can differ by a few states between runs, because
 rumur's symmetry reduction sorts the state heuristically and the two threads
-race. The state counts of a failing configuration vary from run to run,
-because the two threads stop at the first error either finds. For the same
-reason ``miss_msg`` without the move record can stop at either of two
-invariants: without the record the move's way is not held, so a demand can
-take the same way ("one fill per way"), and a fence.i between the two move
-writes leaves an old line valid ("valid line is whole and current"). Either
-one is accepted. About half of the time of a passing run goes to the
-liveness check after the search, which rumur runs on one thread.
+race. A failing configuration stops at the first error either thread finds,
+so its count varies, and ``miss_msg`` without the move record may stop at
+either of its two invariants (a demand takes the move's way, or a fence.i
+between the two move writes leaves an old line valid).
 
-Each four-stale configuration was also run by hand with ``STALE_REARM``
-false, where it fails on "one record per line", and with ``DRAIN_OWED``
-false, where it fails on "beat for an MSHR that does not expect it". These
-runs are not part of ``make model``.
+The failing configurations show these hazards:
+
+- Without the move record, a fence.i between the two move writes leaves an
+  old line valid. ``miss_pipe`` reaches it in 13 cycles, the move starting
+  at F2, its first write sharing a cycle with the fence.i and the second
+  write setting the valid bit in the next.
+- A probe and a move start in one cycle take the same buffer line.
+- With records of the fence's cycle left live, a refill or a move that F2
+  starts in f later sets the valid bit of a line holding old code.
+- With writes in f+1 judged by the stale bit alone, a demand refill's second
+  beat arrives in f and is written in f+1 over old code (nine cycles in
+  ``miss_pipe``, and in ``miss_msg`` variant B a buffer refill).
+- A second MSHR beside a stale one breaks "one record per line", and stale
+  records that keep their ways make a demand wait on them.
+
+Each is a test of the L1I unit testbench (below) and of the top-level
+testbench (``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both
+variants). The lookup of the fence's cycle may allocate, re-arm, reclaim or
+merge, and the register's drop leaves no second MSHR, no AR and no held way.
+
+These runs are made by hand and are not part of ``make model``:
+
+======================================================================  =============================================================
+Change                                                                  Result
+======================================================================  =============================================================
+four-stale configurations, ``STALE_REARM`` false                        fails "one record per line"
+four-stale configurations, ``DRAIN_OWED`` false                         fails "beat for an MSHR that does not expect it"
+one configuration with probes and abandoned blocks at four ways         stopped unfinished at 2,060,000 states after 213 s
+miss_pipe, variant B with the probe re-arm (``PROBE_REARM`` true)       579,360 states, 233 s
+miss_msg, victim taken from PLRU alone                                  fails "one fill per way"
+miss_msg, lookup ignores stale records                                  fails "one record per line"
+miss_msg, release does not wake a waiting block                         fails "parked block waits on a live record"
+miss_msg, release does not wake a block waiting for a free MSHR or way  liveness "drained" violated
+miss_pipe, probe allocates beside a demand allocation                   fails "one record per line"
+miss_pipe, probe ignores finished records                               passes, because the probe read waits on every write (rule 13)
+miss_pipe, ``VISIBLE_CYCLES`` of 1                                      passes (277,796 states)
+======================================================================  =============================================================
+
+With tag, data and valid sampled together at F0 (rule 7) and an ordinary
+read never sharing a cycle with a write (rule 13), a block whose F0 read
+missed a line reaches F2 at most one cycle after that line's last write, so
+one cycle of visibility is enough in the model. The RTL keeps two cycles,
+which also cover a valid bit registered one cycle later.
 
 Left out
 --------
+
+Both models:
 
 - One set only, so aliases of a physical line in two sets, and blocks that
   touch two lines, are not modelled.
 - Both beats of a burst go to their halves in order, so the critical half
   first is treated as half 0. The halves are symmetric in the model.
 - PMP and PMA faults (an MSHR freed without an AR), uncached fetch and the
-  hint port are left out.
-- AR backpressure (ARREADY) is not modelled, so the rule that a waiting AR is
-  never withdrawn is not checked. AR order is checked only as demand first.
-- ``miss_pipe`` has no error responses (``miss_msg`` has them on every beat),
-  keeps at most one block in the fetch pipeline and one line in the probe
-  pipeline, and squashes the probe pipeline on a redirect. Younger blocks
-  behind a block in F2 change no protocol state, and leaving them out kept
-  the run under two minutes.
-- ``miss_pipe`` has two lines, so the wait for a free MSHR or way, and the
-  reclaim, are checked only in ``miss_msg``.
-- ``miss_pipe`` has two ways, so four stale records in one set are checked
-  only in the four-stale configurations of ``miss_msg``. They start after
-  their one fence.i, have no error responses and no prefetch buffer, take
-  blocks and probes only for lines that a stale MSHR holds, and their L2
-  answers the lowest busy ID first, so bursts of different IDs do not
-  interleave there. The other configurations interleave them freely.
-- No configuration at four ways has both a probe and a block abandoned after
-  the fence.i in one run (``four_stale_demand`` has no probes and
-  ``four_stale_probe`` takes a new block only while fetch is idle).
-- Error responses are left out of ``miss_msg`` in variant B and kept in
-  variant F. With them both configurations ran past the five minutes.
-- In variant B, ``miss_pipe`` lets the probe drop a line that a stale MSHR
-  holds (``PROBE_REARM`` false). Run by hand with the re-arm, it had
-  579,360 states and took 233 s, too close to the five minutes on a loaded
-  machine.
-  The prefetch re-arm is checked by ``miss_pipe`` in variant F and by
-  ``miss_msg`` in both variants.
+  hint port.
+- AR backpressure (ARREADY), so the rule that a waiting AR is never
+  withdrawn is not checked. AR order is checked only as demand first.
 - An ID owes at most one burst (``OWED_BURSTS``), where the RTL allows up to
   5 owed beats. A re-arm that would owe a second burst waits, as a re-arm
-  past 5 beats waits in the RTL. The data and response of owed beats are left undefined, because
-  nothing reads them. The candidate order and the exclusion of a candidate
-  that another line of the lookup matches are not modelled, because a lookup
-  has one line.
-- PLRU is a pointer to the next way, updated at allocation and at every hit.
-- ``miss_msg`` takes no second fence.i before the register step of the
-  first. ``miss_pipe`` takes fence.i in any cycle, also in f+1.
-- Every write between the two fence steps of ``miss_msg`` counts as stale,
-  also one that the RTL makes later in f itself. Such a write in f loses its
-  valid set to the clear in the RTL, and the model reaches the same state
-  by taking the write before the clear.
-- The prefetch buffer has one line, so its victim choice (an invalid line
-  first, then PLRU) is not modelled.
-- The RTL holds back anything that would clear a buffer line (the first beat
-  of a buffer refill and the release of a move) while a packet waiting for
-  predecode takes that line. This only adds waits to steps that the models
-  already let wait, and predecode backpressure is not modelled.
-
-Decisions in the models
------------------------
-
-Writing the stale-record rule into the models needed these choices. They
-agree with the rules below, and where a model allows more than the RTL
-does, it checks a larger set of behaviours.
-
-- A stale record's way and buffer line become undefined at the fence.i, so
-  no later step can depend on them. "One fill per way" and "one fill per
-  buffer slot" are checked among records that are not stale, and the data
-  invariants then catch any write by a stale record into a reused way.
-- A re-arm frees the stale request and allocates the same MSHR again, with a
-  victim from the PLRU among unheld ways. The rest of the stale burst is
-  owed by the ID, and a beat of it in the beat buffer is dropped there, as
-  the RTL's generation count does.
-- ``miss_pipe`` keeps an AR that the L2 accepts in the re-arm cycle for the
-  re-armed request (rule 19). Without AR backpressure a stale MSHR never
-  waits for the channel past the cycles a fence.i takes to refill F2, so the
-  model reaches that branch only through the AR of the re-arm cycle.
-- A demand that cannot re-arm (no unheld way, or an owed burst on the ID)
-  waits for the stale MSHR to free and replays.
-- The models let a prefetch re-arm whenever an allocation would be allowed
-  without counting the re-armed MSHR against the cap. The RTL's compare
-  counts it, which allows fewer re-arms.
-- The MSHRs that the fence cycle's lookup allocated are freed at the start
-  of f+1, before the AR choice, where the RTL frees them at its end. Nothing
-  can see the difference, because F2 and Q1 are empty in f+1 and the MSHRs
-  present no AR.
-- A re-arm that ``miss_pipe`` makes in f with the stale AR accepted in that
-  cycle keeps that AR, so the drop undoes it like a merge and the register
-  makes it stale again. Every other dropped re-arm frees with its old burst
-  owed.
-- ``miss_msg`` runs the fence cycle's lookup inside the fence step, before
-  the clear, so that it sees the lines valid at F0 and the buffer line it
-  may move. Between the two fence steps it takes probes (a prefetch
-  accepted in f) but no new block, because fetch restarts only at the
-  redirect after the fence.
+  past 5 beats waits in the RTL. The data and response of owed beats are
+  undefined, because nothing reads them.
+- The candidate order and the exclusion of a candidate that the other line
+  of the lookup matches, because a lookup has one line.
 - PLRU is a pointer to the next way, stepped past the way an allocation or
   hit takes, so that the model runs at four ways as well as two.
+- The prefetch buffer has one line, so its victim choice (an invalid line
+  first, then PLRU) is not modelled.
+- Predecode backpressure, so the RTL's hold on clearing a buffer line that a
+  waiting packet takes only adds waits to steps that may already wait.
+- A prefetch re-arm is allowed whenever an allocation would be, without
+  counting the re-armed MSHR against the cap. The RTL counts it, which allows
+  fewer re-arms.
+- The MSHRs that the fence cycle's lookup allocated are freed at the start
+  of f+1, before the AR choice, where the RTL frees them at its end. Nothing
+  can see the difference, because F2 and Q1 are empty in f+1.
+- A redirect is one atomic step, without the RTL's one-cycle-late drop of
+  F2's block.
+- The prefetch engine's retry of a line that Q1 can neither allocate nor
+  drop is a drop followed by a new probe of the same line, which the free
+  choice of the probe line already covers.
+
+``miss_msg``:
+
+- No second fence.i before the register step of the first. Every write
+  between the two fence steps counts as stale, also one that the RTL makes
+  later in f itself, which loses its valid set to the clear in the RTL.
+- The fence cycle's lookup runs inside the fence step, before the clear, so
+  that it sees the lines valid at F0 and the buffer line it may move. Between
+  the two steps it takes probes (a prefetch accepted in f) but no new block.
+- No error responses in variant B (variant F has them on every beat). With
+  them both variants ran past five minutes.
+- The four-stale configurations have no error responses and no prefetch
+  buffer, take blocks and probes only for lines that a stale MSHR holds, and
+  their L2 answers the lowest busy ID first, so bursts of different IDs do
+  not interleave there. No four-way configuration has both a probe and a
+  block abandoned after the fence.i. That mixture is checked at two ways.
+- A demand to a fifth line of a four-stale set is left to the L1I unit test.
+
+``miss_pipe``:
+
+- No error responses, at most one block in the fetch pipeline and one line
+  in the probe pipeline, and the probe pipeline squashed on a redirect.
+  Younger blocks behind F2 change no protocol state, and leaving them out
+  keeps the run under two minutes.
+- Two lines, so the wait for a free MSHR or way and the reclaim are checked
+  only in ``miss_msg``.
+- Two ways, so four stale records in one set are checked only in the
+  four-stale configurations of ``miss_msg``. Its own stale case has both
+  MSHRs stale while they hold both ways.
+- In variant B the probe drops a line that a stale MSHR holds
+  (``PROBE_REARM`` false), because the run with the re-arm is too close to
+  five minutes on a loaded machine. The prefetch re-arm is checked by
+  ``miss_pipe`` in variant F and by ``miss_msg`` in both variants.
+- fence.i comes in any cycle, also in f+1. An AR that the L2 accepts in the
+  re-arm cycle is kept for the re-armed request (rule 19), the only way the
+  model reaches that branch without AR backpressure. A re-arm in f with its
+  stale AR accepted in that cycle is undone like a merge and made stale
+  again. Every other dropped re-arm frees with its old burst owed.
 
 Rules for the miss unit
 -----------------------
 
-These were decided to make the models pass. The miss unit RTL must follow
-them.
+The miss unit RTL must follow these rules, which the models need to pass.
 
 Records and victims
 
 1. The move of a line from the prefetch buffer into the L1I is done by a
    record like an MSHR, holding the line, the victim way and the buffer line
-   it reads. It takes part in the duplicate-line and victim checks exactly
-   like an MSHR, from its start until its visibility window ends. A fence.i
-   frees it at the end of the cycle after the fence (rule 12).
+   it reads. It takes part in the duplicate-line and victim checks like an
+   MSHR from its start until its visibility window ends. A fence.i frees it
+   at the end of the cycle after the fence (rule 12).
 2. A move holds the prefetch buffer line it reads until it frees. No prefetch
    refill is allocated to that line meanwhile.
 3. A move starts only when the move record is free, some way of the set is
    unheld, its buffer line is held by nothing else, and no MSHR or move holds
-   the line. Otherwise the block is still delivered from the buffer and the
-   line stays there for a later use.
-4. Every record (MSHR or move) holds its victim way or buffer line from
-   allocation until it frees or becomes stale, and the victim is chosen among
-   ways that no such record holds. A stale record holds no way and no buffer
-   line, because it never writes again (rule 11).
+   the line. Otherwise the block is still delivered from the buffer.
+4. Every record holds its victim way or buffer line from allocation until it
+   frees or becomes stale, and victims are chosen among ways that no such
+   record holds. A stale record holds no way and no buffer line.
 5. At most one allocation (MSHR or move) is made per cycle. A probe at Q1
    drops its line in any cycle in which F2 allocates an MSHR or starts a
    move.
@@ -413,7 +367,7 @@ Records and victims
 Lookups
 
 7. The valid bits used by F2 are sampled in the same cycle as the F0 tag and
-   data read, so tag, data and valid always come from one instant.
+   data read.
 8. F2 decides in this order. An L1I hit delivers. A prefetch buffer hit
    delivers (and may start a move). A live MSHR for the line that has not
    finished writing takes a merge (a prefetch MSHR becomes demand, and counts
@@ -424,15 +378,9 @@ Lookups
    way the block replays. Otherwise an MSHR is allocated and the block parks.
 9. Q1 re-arms a stale MSHR for its line when a prefetch allocation would be
    allowed apart from the free MSHR (rule 18). Otherwise it drops its line on
-   a tag copy hit, a prefetch buffer hit, any other record for the line
-   (live or finished, MSHR or move), the cap, no free MSHR, fewer than two
-   unheld ways (variant F) or no unheld buffer line (variant B).
-
-The prefetch engine keeps a line that Q1 can neither allocate nor drop (cap,
-no free MSHR, fewer than two unheld ways, or a demand allocation in that
-cycle) and repeats its tag copy read before the next Q1 check. In the models
-this is a drop followed by a new probe of the same line, which the free
-choice of the probe line already covers, so the models are unchanged by it.
+   a tag copy hit, a prefetch buffer hit, any other record for the line, the
+   cap, no free MSHR, fewer than two unheld ways (variant F) or no unheld
+   buffer line (variant B).
 
 Refill
 
@@ -441,24 +389,18 @@ Refill
     bit sets with the second write only when neither beat had an error and
     the record is not stale.
 11. A stale MSHR writes nothing from the cycle after the fence.i, in which
-    the fence register stands in for its stale bit, but it drains its beats, keeps its line, its ID and its place in the MSHR and
-    cap counts, and frees only after its last beat, unless a lookup re-arms
-    it (rule 18) or a demand lookup reclaims it (rule 16).
-12. A fence.i in cycle t clears the valid bits in cycle t and reaches the
-    records from a register in cycle t+1. That register makes every record
-    live in cycle t+1 stale, also one allocated or started in the fence's own
-    cycle, and frees a stale move at the end of cycle t+1. In cycle t+1 every
-    record counts as stale for every data, tag, valid and prefetch buffer
-    write, so no last beat, move write or buffer refill writes between the
-    valid clear and the stale bit. A fence.i in the same cycle as a second
-    write wins, so the line is left invalid. A lookup or probe in cycle t+1
-    would find the records live and merge into them, and one from cycle t+2
-    re-arms them, so a line keeps one MSHR. F2 and the probe pipeline are
-    empty in cycle t+1, because the fence flushes fetch and the prefetch
-    engine in cycle t. A move leaves its line valid in the buffer until the record
-    frees, so that a block that read the L1I before the second write still
-    hits in the buffer. The L1I is looked up first, so the two copies, which
-    hold the same data, never meet.
+    the fence register stands in for its stale bit. It drains its beats,
+    keeps its line, its ID and its place in the MSHR and cap counts, and
+    frees only after its last beat, unless it is re-armed (rule 18) or
+    reclaimed (rule 16).
+12. A fence.i in cycle t clears the valid bits in cycle t and wins over a
+    second write of that cycle. It reaches the records from a register in
+    cycle t+1, which makes every record live in t+1 stale, also one started
+    in t, and frees a stale move at the end of t+1. In t+1 every record
+    counts as stale for every data, tag, valid and prefetch buffer write. A
+    move leaves its line valid in the buffer until the record frees, so that
+    a block that read the L1I before the second write still hits in the
+    buffer. The L1I is looked up first, so the two copies never meet.
 13. The write port takes, in order: a redirect's F0 read, the beat buffer
     head, the next move write, then an ordinary F0 read or a Q0 tag copy
     read. The probe read waits in every cycle that writes.
@@ -467,19 +409,10 @@ Wake-up and redirects
 
 14. A parked block wakes when the last beat of its MSHR is written or
     drained and replays from F0. If that MSHR saw an error response and is
-    not stale, the block is delivered with an access fault instead, without
-    a replay.
+    not stale, the block is delivered with an access fault instead.
 15. A redirect or fence.i abandons a parked block. Its MSHR joins the
-    prefetch class even when the class is at the cap, and counts against the
-    cap until it frees, so the probe allocates nothing while prefetches and
-    abandoned misses together fill the cap. In the RTL a backend redirect or
-    a fence drops F2's block one cycle late. The lookup it drops still
-    allocates, merges, re-arms and starts a move, and in the next cycle its
-    new MSHRs free before their AR (an MSHR presents its AR at the earliest
-    in the cycle after allocation) and its merges return to the prefetch
-    class. A prefetch accepted in the fence's cycle is made stale in the
-    next cycle (rule 12). The models take a redirect as one atomic step and
-    do not have this cycle.
+    prefetch class even past the cap and counts against the cap until it
+    frees.
 
 Reclaim and drain
 
@@ -489,126 +422,32 @@ Reclaim and drain
     its own. The reclaimed request releases its line, way and buffer line
     without writing, and a request whose AR is out leaves its burst owed by
     the ID. In ``miss_pipe`` an MSHR whose AR or R beat is on the channel in
-    that cycle is not reclaimed. The RTL takes its candidates from registers
-    and reclaims an MSHR whose first beat arrives in the lookup cycle, which
-    it then marks as owed, so it leaves out only the MSHR presenting its AR
-    and those holding a line of the lookup.
+    that cycle is not reclaimed. The RTL also reclaims an MSHR whose first
+    beat arrives in the lookup cycle and marks that beat as owed.
 17. The L2 returns the bursts of an ID in order, so owed beats come first.
     They are marked when they enter the beat buffer and leave it without the
-    write port, writing nothing. With ``DRAIN_OWED`` false an owed beat is
-    written as a beat of the new request, and ``miss_msg`` fails at once.
+    write port, writing nothing.
 
 Re-arm
 
 18. A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR
-    instead of waiting for it, so a line keeps at most one MSHR. The MSHR
-    leaves the stale state, takes a victim way (or buffer line) and touches
-    the PLRU as a new allocation does, and takes the class of the request
-    that re-armed it. A demand re-arm needs an unheld way, and a prefetch
-    re-arm needs what a prefetch allocation needs except a free MSHR.
+    instead of waiting for it. The MSHR takes a victim way (or buffer line),
+    touches the PLRU and takes the class of the request, as a new allocation
+    does. A demand re-arm needs an unheld way, and a prefetch re-arm needs
+    what a prefetch allocation needs except a free MSHR.
 19. When the stale request's AR was not accepted before the re-arm cycle, the
-    re-armed MSHR keeps that AR, which the L2 accepts after the fence and
-    answers with current data. Otherwise the MSHR presents a new AR at once
-    on its own ID. The beats of the stale burst not yet received are added to
-    the ID's drain count (rule 17), and those already received but not yet
-    written leave the beat buffer without writing, because each beat carries
-    the MSHR's request generation. A re-arm needs the ID to owe at most 5
-    beats. Otherwise a demand waits for the stale MSHR to free and replays,
+    re-armed MSHR keeps that AR. Otherwise it presents a new AR at once on
+    its own ID, the unreceived stale beats are added to the ID's drain count
+    and the received but unwritten ones leave the beat buffer without
+    writing, by the request generation. A re-arm needs the ID to owe at most
+    5 beats. Otherwise a demand waits for the stale MSHR to free and replays,
     and a prefetch drops its line.
-
-Findings
---------
-
-``miss_msg`` found rule 2 while it was being written: a move read its buffer
-line at each write, and a prefetch refill reused that line between the two
-writes, so the L1I way got half of another line. Without the move record it
-finds the fence.i case of the second review (a fence.i between the two move
-writes leaves an old line valid), and with the record it passes.
-
-``miss_pipe`` found rule 5 for the move (a probe and a move start in the same
-cycle took the same buffer line). Without the move record it reaches the
-fence.i case in 13 cycles: the move starts at F2, its first write and the
-fence.i share a cycle, and the second write sets the valid bit in the next.
-A redirect read or a beat write that delays the second write gives the same
-result.
-
-The variant B top-level tests found the second half of rule 12. With the
-buffer line cleared by the second move write, a redirect whose F0 read came
-just before that write missed in both the L1I and the buffer, replayed, and
-was delivered in cycle 9. The models then cleared the line at the same write,
-and they pass with the later clear as well.
-
-For the stale-record rule the models found the three cases of its review,
-each kept as a failing configuration of ``make model``:
-
-- With records of the fence's own cycle left live (``SAME_CYCLE_STALE``
-  false), ``miss_pipe`` fails on "valid line is whole and current": a refill
-  or move starts at F2 in the cycle of the fence.i and later sets the valid
-  bit of a line holding old code.
-- With a second MSHR allocated beside a stale one (``STALE_REARM`` false),
-  both models fail on "one record per line".
-- With stale records keeping their ways (``STALE_HOLDS_WAY`` true),
-  ``miss_msg`` fails on "a demand waits for a way that a stale record
-  holds".
-
-Each of these is a test of the L1I unit testbench (fence_same_cycle and
-four_stale_one_set below, and stale_then_demand) and of the top-level
-testbench (``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both
-variants). The models found no fault of the stale-record rule itself.
-
-With the fence taken from a register, both models pass, and two
-configurations fail as the review of the change (its row on a last beat in
-the cycle after the fence) predicts:
-
-- With writes in f+1 judged by the stale bit alone (``STALE_WINDOW`` false),
-  ``miss_pipe`` fails on "valid line is whole and current" in nine cycles: a
-  demand refill's second beat arrives in the fence's cycle, is written in
-  f+1 before the stale mark and sets the valid bit over old code.
-  ``miss_msg`` fails the same way, in variant B on "valid buffer line is
-  whole and current" when the beat belongs to a buffer refill.
-- With the stale mark of f+1 sparing records started in f
-  (``SAME_CYCLE_STALE`` false), ``miss_pipe`` still fails on "valid line is
-  whole and current": a move that F2 starts in f writes the emptied buffer
-  line into the L1I in f+1 and f+2.
-
-The first is the test fence_stale_window below, and the move of the second
-is fence_same_cycle, with fence_window_move for a move's second write held
-into the window. The models found no fault of the registered timing itself.
-The lookup of the fence's cycle may allocate, re-arm, reclaim or merge, and
-the register's drop leaves no second MSHR, no AR and no held way behind.
-
-The following were run by hand, each by changing one line of a model, to
-see that the models detect the hazards named in the architecture. They are
-not part of ``make model``.
-
-=============================================  ===================================
-Change                                         Result
-=============================================  ===================================
-miss_msg, victim taken from PLRU alone         fails "one fill per way"
-miss_msg, lookup ignores stale records         fails "one record per line"
-miss_msg, release does not wake a waiting      fails "parked block waits on a
-block                                          live record"
-miss_msg, release does not wake a block        liveness "drained" violated
-waiting for a free MSHR or way
-miss_pipe, probe allocates beside a demand     fails "one record per line"
-allocation
-miss_pipe, probe ignores finished records      passes, because the probe read
-                                               waits on every write (rule 13)
-miss_pipe, ``VISIBLE_CYCLES`` of 1             passes (277,796 states)
-=============================================  ===================================
-
-With tag, data and valid sampled together at F0 (rule 7) and an ordinary
-read never sharing a cycle with a write (rule 13), a block whose F0 read
-missed a line reaches F2 at most one cycle after that line's last write, so
-one cycle of visibility is enough in the model. The RTL keeps the two cycles
-of the architecture, which also cover a valid bit registered one cycle
-later.
 
 Directed tests
 --------------
 
-Each counterexample becomes a test of the miss unit's testbench. The L2
-model is set to return beats in the order given.
+Each counterexample is a test of the miss unit's testbench, with the L2
+model returning beats in the order given.
 
 .. list-table::
    :header-rows: 1
