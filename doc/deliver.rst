@@ -4,7 +4,7 @@ Predecode and delivery
 ``dmi_deliver`` takes one 32-byte packet per cycle from F2, finds the
 instruction boundaries, expands RVC, checks the block's predicted exit and
 corrects it early where it can, and feeds decode through a 48-entry
-instruction buffer. It has three stages, all in flops:
+instruction buffer. Its stages are all in flops:
 
 .. list-table::
    :header-rows: 1
@@ -25,17 +25,14 @@ instruction buffer. It has three stages, all in flops:
      - ``dmi_ibuf``
      - instruction buffer and the registered decode port
 
-``dmi_d2`` only connects its two halves, so that each can be laid out
-alone. A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and on
-the decode port in cycle 5 when the buffer is empty, which is the redirect
-chain of the microarchitecture note. Ports are those of the interface and
-microarchitecture notes.
-
-Every control signal that leaves a stage for another unit comes from
-registers or crosses one more stage at most. ``dl_pkt_ready`` depends on
-D1's skid entry and D2's correction register alone, D2's ready on D2's
-registers and the buffer's registered room test, and D2's exit check on the
-exit record that D2 holds in its own registers.
+``dmi_d2`` only connects its two halves, so that each can be laid out alone.
+A packet accepted in cycle 2 is in D1 in cycle 3, in D2 in cycle 4, and on
+the decode port in cycle 5 when the buffer is empty (the redirect chain of
+the microarchitecture note). Every control signal that leaves a stage for
+another unit comes from registers or crosses one more stage at most.
+``dl_pkt_ready`` depends on D1's skid entry and D2's correction register
+alone, D2's ready on D2's registers and the buffer's registered room test,
+and D2's exit check on the exit record in D2's own registers.
 
 D1
 --
@@ -44,117 +41,80 @@ Each of the 16 parcels gets its own ``dmi_predecode``, which sees the parcel
 and the one after it. It expands a compressed parcel (``dmi_rvc_expand``),
 classifies control flow from the raw bits, and adds the sign-extended
 immediate of ``jal``, a branch, ``c.j`` or ``c.beqz``/``c.bnez`` to the
-parcel's PC. ``c.jr`` and ``c.jalr`` are classified by the link rule of the
-interface note, with ``c.jalr`` writing ``x1``. A 17th instance decodes the
+parcel's PC. ``c.jr`` and ``c.jalr`` follow the link rule of the interface
+specification, with ``c.jalr`` writing ``x1``. A 17th instance decodes the
 straddler, the 32-bit instruction whose first half ended the previous block.
+Its PC (``start - 2``) is computed as the packet enters D1 and held in
+``straddle_pc_reg``.
 
-We keep two boundary chains, because whether the previous block left a
-pending half is only known when that block finishes D2:
+Whether the previous block left a pending half is only known when that block
+finishes D2, so we keep two boundary chains, each a 16-step ripple:
 
 * path n starts an instruction at parcel 0;
 * path p treats parcel 0 as the end of the straddler and starts at parcel 1.
 
-Each chain is a 16-step ripple (a parcel starts an instruction when the
-previous parcel did not, or was compressed). A 32-bit instruction starting at
-parcel 15 is not an item of the block. It is its tail, and it becomes the
-pending half when the block ends there.
-
-Instructions are held in 17 slots (slot 0 the straddler, slot s+1 the
-instruction starting at parcel s), and each path lists its slots in order
-with the offset each one ends at. D2 can then select lanes with muxes whose
-selects are all registered.
-
-The straddler's PC (``start - 2``) is computed as the packet enters D1 and
-held in its own register, so the subtract is off the predecode outputs.
+A 32-bit instruction starting at parcel 15 is the block's tail, not an item,
+and becomes the pending half when the block ends there. Instructions are held
+in 17 slots (slot 0 the straddler, slot s+1 the instruction starting at
+parcel s), and each path lists its slots in order with the offset each one
+ends at, so D2 selects lanes with registered selects.
 
 Skid entry
 ~~~~~~~~~~
 
 D1 has one skid entry in front of its packet register. ``dl_pkt_ready`` is
-high when the skid entry is empty and no correction waits, whether or not D1
-can move. D1 moves when it is empty or D2 is ready (``d2_ready``, from D2's
-registers). An accepted packet goes straight into D1 when D1 moves, and into
-the skid entry when it does not. The L1I therefore sees a stall one cycle
-after the cycle that needed it:
+high when the skid entry is empty and no correction waits. D1 moves when it
+is empty or D2 is ready (``d2_ready``, from D2's registers). The L1I
+therefore sees a stall one cycle late: a block that takes a second D2 cycle,
+or a buffer without room, holds D1, and the packet of that cycle waits in the
+skid entry.
 
-* a block that takes a second D2 cycle holds D1, so the packet of that cycle
-  waits in the skid entry;
-* a buffer without room holds D2 and D1 in the same way;
-* a correction drops D1, and the packet of the correcting cycle is dropped
-  with it.
+=============  =========  ==================================  ==============================
+skid entry     D1 moves   D1 takes                            skid entry next
+=============  =========  ==================================  ==============================
+empty          yes        the packet, if one is accepted      empty
+empty          no         nothing, D1 holds its block         the packet, if one is accepted
+full           yes        the skid entry                      empty
+full           no         nothing, D1 holds its block         full
+=============  =========  ==================================  ==============================
 
-.. list-table::
-   :header-rows: 1
-
-   * - skid entry
-     - D1 moves
-     - D1 takes
-     - skid entry next
-   * - empty
-     - yes
-     - the packet, if one is accepted
-     - empty
-   * - empty
-     - no
-     - nothing, D1 holds its block
-     - the packet, if one is accepted
-   * - full
-     - yes
-     - the skid entry
-     - empty
-   * - full
-     - no
-     - nothing, D1 holds its block
-     - full
-
-A full skid entry keeps ``dl_pkt_ready`` low, so D1 always takes the skid
-entry before a new packet and packets never pass each other. Nothing is
-taken over a full entry, and the entry empties exactly when D1 takes it.
-When the skid entry is empty it is passed through, so the redirect chain
-keeps its five cycles and one block per cycle flows in steady state. The
-payload registers of both load on register terms alone (the skid entry when
-it is empty, D1 when it moves), and the packet valid reaches only the valid
-bits.
-
-Every flush that drops D1 drops the skid entry in the same cycle: the
-registered flush of every block (backend redirect and fences), a correction
-in D2, and a partial flush (predecode correction or registered override
-flush) that names the skid entry's block. A skid entry is never older than
-D1's block, so a partial flush that drops D1 drops it too.
+A full entry keeps ``dl_pkt_ready`` low, so packets never pass each other. An
+empty entry is passed through, so the redirect chain keeps its five cycles
+and one block per cycle flows in steady state. Both payload registers load on
+register terms alone, and the packet valid reaches only the valid bits.
+Every flush that drops D1 drops the skid entry in the same cycle (the
+registered flush of every block, a correction in D2, and a partial flush
+that names the entry's block), because the entry is never older than D1's
+block.
 
 Faults
 ~~~~~~
 
 ``ic_pkt_fault_lo`` puts the fault lane at the block start, or at the
 straddler (PC ``start - 2``, upper flag set) on path p. ``ic_pkt_fault_hi``
-counts only when the window crosses into the next line, at parcel L. The fault
-lane is then the 32-bit instruction starting at parcel L-1 (upper flag set) or
-the instruction starting at parcel L. Only the lengths of parcels before L
-are used, so undefined data in the faulting line never moves a boundary.
-Items ending at or after L are dropped, and no item follows the fault lane.
+counts only when the window crosses into the next line, at parcel L. The
+fault lane is then the 32-bit instruction starting at parcel L-1 (upper flag
+set) or the instruction starting at parcel L. Only the lengths of parcels
+before L are used, so undefined data in the faulting line never moves a
+boundary. Items ending at or after L are dropped, and no item follows the
+fault lane.
 
 D2
 --
 
-D2 takes its block's exit from its own exit record register and picks path p
-when the pending half belongs to the block. The pending half is
-used only when the block's pointer is one past the pending block's and its
-start equals that block's end. This match is computed in D1, against the block
-in D2 or against the pending register, and registered. Both ends come from
-registers (D2's ``end_full_reg`` and the pending register), so the compare is
-the only logic on that path in D1.
+D2 picks path p when the pending half belongs to the block, that is when the
+block's pointer is one past the pending block's and its start equals that
+block's end. The match is computed in D1 from registers (D2's
+``end_full_reg`` and the pending register) and registered.
 
 Exit record
 ~~~~~~~~~~~
 
-D1 presents its pointer to the FTQ (``dl_d1_ptr``), and the FTQ answers in the
-same cycle with the entry's exit (``ftq_d1_*``). When the block enters D2, the
-taken bit, offset and target go into D2's exit record register. The FTQ
-registers the target a second time (``ftq_d2_target``) on D2's ready
-(``dl_d2_load``), with the bypass of a P3 override of the same cycle that the
-FTQ note describes. D2's check compares its own register, and a lane that
-ends at a taken exit carries ``ftq_d2_target``, or the corrected target when
-D2 corrects the exit.
+D1 presents its pointer to the FTQ (``dl_d1_ptr``), and the FTQ answers in
+the same cycle with the entry's exit (``ftq_d1_*``). The FTQ registers the
+target a second time (``ftq_d2_target``) on D2's ready (``dl_d2_load``), with
+the bypass of a P3 override of the same cycle (see the FTQ note). A lane
+that ends at a taken exit carries ``ftq_d2_target``, or the corrected target.
 
 .. list-table::
    :header-rows: 1
@@ -180,20 +140,14 @@ D2 corrects the exit.
 
 The compared fields are final when D1 reads them, because a block reaches D1
 after its P2, and its P3 can rewrite only the target of an indirect exit,
-which the check never compares. In a block's first D2 cycle the checked exit
-goes into the exit record in the same cycle in which the correction register
-takes it, so a second D2 cycle delivers up to the corrected exit and never
-corrects again.
+which the check never compares. A second D2 cycle delivers up to the
+corrected exit and never corrects again.
 
-Halves of D2
-~~~~~~~~~~~~
-
-``dmi_d2_exit`` holds the block's control fields (pointer, start, types,
-targets and ends of the 17 slots, the fault, the item lists of both paths),
-the exit of a block that takes a second cycle, the pending half, the
-correction and the predecode records. ``dmi_d2_lanes`` holds the fields that
-only the lanes carry and selects them for each lane. Three signals pass
-from the first to the second:
+``dmi_d2_exit`` holds the block's control fields, the exit of a block that
+takes a second cycle, the pending half, the correction, the predecode
+records, the lane valids, the lane count and each lane's predicted exit.
+``dmi_d2_lanes`` holds and selects the fields that only the lanes carry.
+Three signals pass between them:
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +169,6 @@ from the first to the second:
      - the lane is the fault lane
      - registers through the path and item selects
 
-The lane valids, the lane count and the predicted exit of each lane stay in
-``dmi_d2_exit``.
-
 Exit check
 ~~~~~~~~~~
 
@@ -236,96 +187,77 @@ Only instructions before the fault lane take part. In priority order:
 Conditional branches missing from the BTB, and indirect jumps past an
 extended exit, are left to the backend. A correction is registered and
 driven on ``dl_pdr_*`` from the next cycle, with ``dl_pdr_target`` the next
-block's start (``start + 32`` for a fall-through). It is held until
-``ftq_pdr_ready``. The younger block in D1, the skid entry and the packet
-arriving in the correcting cycle are dropped, and ``dl_pkt_ready`` stays low
-while the correction waits, so no wrong-path block enters D1. The drop of D1
-(``d2_correct``) leaves out D2's flush terms, because D1 and the skid entry
-only hold younger blocks, and every flush that drops D2 drops them too. It
-therefore depends on D2's registers and the buffer's room test alone. It
-reaches only D1's valid bits. In a correcting cycle D2 leaves D1's block out of
-its own load, so ``d1_keep`` carries no D2 term and the correction never runs
-from D2 through D1 back into D2.
+block's start (``start + 32`` for a fall-through), and held until
+``ftq_pdr_ready``. The block in D1, the skid entry and the packet arriving
+in the correcting cycle are dropped, and ``dl_pkt_ready`` stays low while
+the correction waits. The drop of D1 (``d2_correct``) depends on D2's
+registers and the buffer's room test alone and reaches only D1's valid bits,
+and D2 leaves D1's block out of its own load in that cycle, so the
+correction never runs from D2 through D1 back into D2.
 
-Lanes
-~~~~~
+Lanes, records and pending half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Items ending at or before the final exit are delivered, at most 8 per cycle.
-The first cycle takes items 0 to 7 and a second cycle takes the rest, with the
-checked exit and the path held in registers while D1 waits. The lane that ends at
-a taken exit carries ``pred_taken`` and the exit's target, and every other lane
-has a zero target.
-
-Predecode records
-~~~~~~~~~~~~~~~~~
+Items ending at or before the final exit are delivered, at most 8 per cycle:
+items 0 to 7 in the first cycle and the rest in a second, with the checked
+exit and the path held in registers while D1 waits. The lane that ends at a
+taken exit carries ``pred_taken`` and the exit's target, and every other lane
+a zero target.
 
 The first two control-flow instructions up to the final exit, and the more
 flag, are registered in the block's first D2 cycle and written on
 ``dl_pd_*`` in the next cycle, once per block. Indirect types carry a zero
 target.
 
-Pending half
-~~~~~~~~~~~~
-
 When a block finishes with its exit at offset 15, a tail and no fault lane,
 its pointer, end and last parcel go into the pending register. A flush that
-drops the block drops the pending half. A flush that keeps it (for example
-the FTQ's flush after the block's own correction) keeps it, and the pointer
-and start match decides whether the next block uses it.
+drops the block drops the pending half, and one that keeps it (the FTQ's
+flush after the block's own correction) keeps it.
 
 Buffer and decode port
 ----------------------
 
 The buffer holds 48 entries as eight banks of six rows. Entry ``p`` is bank
-``p % 8`` and row ``p / 8``, so the eight lanes of a write are a rotation of
-D2's lanes by the tail's bank, and the eight lanes of a read a rotation of the
-banks by the head's bank. Pointers wrap at 48, which keeps the bank of an
-entry unchanged.
+``p % 8`` and row ``p / 8``, so a write is a rotation of D2's lanes by the
+tail's bank and a read a rotation of the banks by the head's bank. Pointers
+wrap at 48, which keeps the bank of an entry unchanged.
 
 When the decode register is free and the buffer is empty, D2's lanes go
 straight into the decode register. Otherwise the register takes up to eight
-entries from the head and D2 writes to the tail. D2 moves only while the
-buffer holds at most 40 entries, a registered test, so a write always fits.
-All eight banks are written at the tail in every cycle in which D2 holds a
-block and the buffer has that room, whether or not the block moves, and only
-the tail and count update take in the valid lanes. Entries past the tail are
-free, so the extra writes are never read, and a flush gates only the pointer
-update.
-A bundle is taken from the buffer or from D2, never from both, so a bundle
-can hold fewer than eight lanes while the buffer refills.
+entries from the head and D2 writes to the tail. A bundle is taken from the
+buffer or from D2, never from both, so it can hold fewer than eight lanes
+while the buffer refills. D2 moves only while the buffer holds at most 40
+entries, a registered test. All eight banks are written at the tail in every
+cycle in which D2 holds a block and the buffer has that room, and only the
+tail and count update take in the valid lanes, so a flush gates only the
+pointer update.
 
 Flushes and reset
 -----------------
 
 ``ftq_flush_all`` empties the skid entry, D1, D2, the pending register, a
-waiting correction, the buffer and the decode register. For a backend redirect the flush comes
-from the redirect port late in the cycle, so delivery registers
-``ftq_flush_all`` (fence flushes included) and empties its stages at the end
-of the next cycle (t+1).
-In cycle t+1 ``m_dec_valid``, the lane valids, ``dl_pdr_valid`` and
-``dl_pd_valid`` are held low and ``dl_ibuf_empty`` is high, so the ports show
-what a flush in cycle t would have shown. The L1I may hand over the packet
-of the block that the flush drops in cycle t itself, because its F2 packet
-does not wait on the redirect, and D1 takes it and drops it in cycle t+1. A
-packet offered in cycle t+1 would be taken and dropped. The L1I offers none
-then, because F2's valid bit clears in cycle t and the target's packet leaves
-F2 in cycle t+2 at the earliest.
+waiting correction, the buffer and the decode register. Delivery registers
+it, so a backend redirect or fence in cycle t empties the stages at the end
+of cycle t+1. In cycle t+1 ``m_dec_valid``, the lane valids,
+``dl_pdr_valid`` and ``dl_pd_valid`` are held low and ``dl_ibuf_empty`` is
+high. A packet that the L1I hands over in cycle t is taken and dropped in
+cycle t+1, and the L1I offers none in cycle t+1.
+
 ``ftq_partial_flush`` drops the skid entry, D1, the incoming packet and D2
-when they are younger than ``ftq_partial_flush_ptr``, and the pending half and a waiting
-correction of a younger block. The buffer is not touched. The FTQ presents a
-correction's flush here whether or not a backend redirect fires in the same
-cycle, so the backend redirect stays off this port. Such a flush drops less
-than the full flush that follows it. The L1I takes the same partial flush.
-An override reaches delivery one cycle late through the FTQ's registered
-flush, and a block in F2 or later is never younger than an override of its
-cycle, so the flush finds nothing to drop in D1 or D2. The compare in D1 is
-kept so that a later change of the fetch start rule cannot deliver a dropped
-block, and the top-level checker asserts that no block younger than an
-override reaches D1 or D2. ``rst`` gates no
-ready or valid. The valid outputs come from registers that reset clears, so
-they are low from the second reset cycle on, and ``dl_pkt_ready`` may be high
-in reset because D1 is reset in the same cycle. The top level holds
-``m_dec_valid`` low in every reset cycle.
+when they are younger than ``ftq_partial_flush_ptr``, and the pending half
+and a waiting correction of a younger block. The buffer is not touched. The
+FTQ presents a correction's flush here whether or not a backend redirect
+fires in the same cycle, so the redirect stays off this port. An override
+flush arrives one cycle late and finds nothing to drop in D1 or D2, because
+a block in F2 or later is never younger than an override of its cycle. The
+compare is kept against a later change of the fetch start rule, and the
+top-level checker asserts that no block younger than an override reaches D1
+or D2.
+
+``rst`` gates no ready or valid. The valid outputs come from registers that
+reset clears, so they are low from the second reset cycle on, and
+``dl_pkt_ready`` may be high in reset because D1 is reset in the same cycle.
+The top level holds ``m_dec_valid`` low in every reset cycle.
 
 Decisions left open by the interface
 ------------------------------------
@@ -340,30 +272,27 @@ Decisions left open by the interface
   after the check, to keep the FTQ's write paths off the D2 logic.
 * ``ftq_d1_start`` is not used by the logic. The checker compares it with the
   start of every block that enters D2.
-* The skid entry is one deep and D1 does not refill from it in the cycle a
-  partial flush drops D1's block while D2 holds, so that cycle costs a bubble.
-  A partial flush that drops D1 drops every younger packet as well, so the
-  bubble never delays a correct-path block.
+* D1 does not refill from the skid entry in the cycle a partial flush drops
+  D1's block while D2 holds, so that cycle costs a bubble. The flush drops
+  every younger packet as well, so the bubble never delays a correct-path
+  block.
 
 Timing
 ------
 
-D1 holds 17 predecode blocks and target adders in parallel with the two
-boundary ripples and the item lists. The parcel offset is added to the
-immediate before the 64-bit add, so one carry chain crosses the address, and
-each item rank is its own population count. The straddler's PC comes from a
-register. D2 is the deeper stage: slot compares against the exit record
-register, the correction decision, the lane valid thermometer and the bypass
-mux into the decode register. The buffer write enables come from the D2
-valid register and the registered room test alone. D2 checks its block
-against ``ftq_partial_flush_ptr`` by selecting from a mask of lower indices
-decoded from its pointer register, so the late flush pointer passes only the
-select and the wrap bit compare. Lane data selects are registered, so only
-the valid bits wait for the exit check.
+D1 holds 17 predecode blocks and target adders beside the two boundary
+ripples and the item lists. The parcel offset is added to the immediate
+before the 64-bit add, so one carry chain crosses the address, and each item
+rank is its own population count. D2 is the deeper stage: slot compares
+against the exit record register, the correction decision, the lane valid
+thermometer and the bypass mux into the decode register. The buffer write
+enables come from the D2 valid register and the registered room test alone.
+D2 checks its block against ``ftq_partial_flush_ptr`` by selecting from a
+mask of lower indices decoded from its pointer register, so the late flush
+pointer passes only the select and the wrap bit compare. Lane data selects
+are registered, so only the valid bits wait for the exit check.
 
-The chains that leave delivery in one cycle are:
-
-.. list-table::
+.. list-table:: Chains that leave delivery in one cycle
    :header-rows: 1
 
    * - chain
@@ -381,48 +310,30 @@ The chains that leave delivery in one cycle are:
    * - D2's correction register through the FTQ into F0 and the L1I
      - 2
 
-We synthesized each stage alone with the project flow and timed it before
+Each stage was synthesized alone with the project flow and timed before
 placement against the split times of the one SDC (``make pnr-synth-dmi_d1``
 then ``make pnr-synth-timing-dmi_d1``, and the same for ``dmi_d2_exit`` and
 ``dmi_d2_lanes``):
 
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - cells
-     - WC setup (ps)
-     - failing endpoints
-     - worst path
-   * - ``dmi_d1``
-     - 22,155
-     - +66.1
-     - 0
-     - ``ic_pkt_valid`` to ``valid_reg``
-   * - ``dmi_d2_exit``
-     - 18,247
-     - +143.1
-     - 0
-     - ``ftq_partial_flush_ptr`` to ``lane_count``
-   * - ``dmi_d2_lanes``
-     - 31,477
-     - +203.2
-     - 0
-     - ``lane_slot`` to ``lane_inst``
+==================  ======  =============  =========  =========================================
+stage               cells   WC setup (ps)  failing    worst path
+==================  ======  =============  =========  =========================================
+``dmi_d1``          22,155  +66.1          0          ``ic_pkt_valid`` to ``valid_reg``
+``dmi_d2_exit``     18,247  +143.1         0          ``ftq_partial_flush_ptr`` to ``lane_count``
+``dmi_d2_lanes``    31,477  +203.2         0          ``lane_slot`` to ``lane_inst``
+==================  ======  =============  =========  =========================================
 
 ``dmi_d2_exit`` is timed with the buffer's own times on ``space_ok`` and
-``lane_count`` and 40% on its other unit ports. With 40% on every port, as
-before the buffer's times were added, the same netlist has a worst slack of
--344.5 ps with 5 failing endpoints: the four ``lane_count`` bits from
-``ftq_partial_flush_ptr`` into a 40% output, and ``dl_d2_load`` from
-``space_ok`` arriving at 40%. Every register input meets its time in both
-runs (worst +231.5 ps, into ``end_full_reg``).
+``lane_count`` and 40% on its other unit ports. With 40% on every port the
+same netlist has a worst slack of -344.5 ps with 5 failing endpoints (the
+four ``lane_count`` bits from ``ftq_partial_flush_ptr`` into a 40% output,
+and ``dl_d2_load`` from ``space_ok`` arriving at 40%). Every register input
+meets its time in both runs (worst +231.5 ps, into ``end_full_reg``).
 
-The split times of the D1 ports still come from the full-block run in which
-D2's ready and correction followed the FTQ's D2 read, except ``straddle_end``,
-which now leaves registers and is timed as a register output. They are
-conservative for the new design and need new values from the next
-full-block synthesis, which we did not run.
+The split times of the D1 ports, except ``straddle_end``, which is timed as
+a register output, are taken from a full-block run of an older D2 whose
+ready and correction followed the FTQ's D2 read. They are conservative and
+need new values from the next full-block synthesis, which we did not run.
 
 Verification
 ------------
@@ -431,7 +342,8 @@ The reference models are written from the RISC-V C extension listings and
 from the rules above, separately from the RTL. The decoder reference decodes
 each parcel to fields and an integer immediate and re-encodes the instruction
 with the base formats. The block model walks each block one instruction at a
-time and never reads a parcel of a faulting line.
+time and never reads a parcel of a faulting line. ``DELIVER_SEED`` and
+``DELIVER_BLOCKS`` set the seed and length.
 
 .. list-table::
    :header-rows: 1
@@ -441,36 +353,31 @@ time and never reads a parcel of a faulting line.
    * - ``deliver_predecode``
      - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
    * - ``deliver_flow``
-     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; every lane, record and correction is checked, and the run fails if any of these cases is not reached
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
    * - ``deliver_skid``
-     - 20,000 blocks of code that is mostly RVC, so that most blocks take two D2 cycles, with the L1I stand-in offering a packet nearly every cycle, two wrong-path packets behind most corrections, phases of heavy decode backpressure between phases of none, backend redirects every 12 to 60 cycles (40% of them after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through, so that the correction comes in the first of two D2 cycles, and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; backend redirects and fences wait up to 20 cycles for a packet taken in the cycle before, one about to be taken and D2 not loading, and override flushes come often while the packet ready is low; every lane, record and correction is checked, and the run fails unless 20 corrections of blocks of more than 8 lanes, 20 flushes of each kind just after two packets taken in a row, 20 such blocks taken right behind another packet and 10 streams are reached,, 20 full skid entries in the cycle after a redirect flush, after a fence flush and at an override flush, 20 blocks of more than 8 lanes taken into the skid entry and 20 skid entries filled while such a block is in its first D2 cycle, and every cover property in ``DELIVER_SKID_COVERS`` is hit (by default ``c_skid_full_at_correction``, ``c_skid_full_at_flush_all``, ``c_skid_full_at_override_flush``, ``c_skid_drain`` and ``c_correct_first_of_two`` of ``dmi_deliver_checker``)
+     - 20,000 blocks of mostly RVC code, so that most blocks take two D2 cycles, a packet offered nearly every cycle, two wrong-path packets behind most corrections, phases of heavy and of no decode backpressure, backend redirects every 12 to 60 cycles (40% after a fence and 1 to 4 idle cycles), packets handed over in the cycle of a redirect or fence, and the override flushes of ``deliver_flow``; directed redirects to 16 RVC instructions with a ``c.j`` at the tenth, predicted to fall through (a correction in the first of two D2 cycles), and to 12 blocks of eight 32-bit instructions, which must be taken one a cycle and delivered as full bundles; redirects and fences wait up to 20 cycles for a packet taken in the cycle before, one about to be taken and D2 not loading, and override flushes come often while the ready is low. It fails unless it reaches 20 corrections of blocks of more than 8 lanes, 20 flushes of each kind just after two packets taken in a row, 20 such blocks taken right behind another packet, 10 streams, 20 full skid entries in the cycle after a redirect flush, after a fence flush and at an override flush, 20 blocks of more than 8 lanes taken into the skid entry and 20 skid entries filled while such a block is in its first D2 cycle, and every cover in ``DELIVER_SKID_COVERS`` (by default ``c_skid_full_at_correction``, ``c_skid_full_at_flush_all``, ``c_skid_full_at_override_flush``, ``c_skid_drain`` and ``c_correct_first_of_two`` of ``dmi_deliver_checker``)
 
-Every redirect and reset in ``deliver_flow`` and ``deliver_skid`` also
-checks the cycle 5 bound. Where delivery reads the exit at D1,
+In ``deliver_flow`` and ``deliver_skid`` every lane, record and correction is
+checked, and every redirect and reset checks the cycle 5 bound. Because
 ``dl_pkt_ready`` is low exactly while the skid entry is full or a correction
-waits, so ``deliver_skid`` reads a full skid entry from a low ready while no
-correction is planned or presented. It fails when
-the skid entry is still full two cycles after a backend redirect or fence
-flush, or the ready is low in the cycle after a correction was taken. A full
-skid entry in the cycle D2 corrects is not seen at the ports, and the test
-takes it from the cover properties of the checkers. The testbench build
-counts cover properties, and outside ``make test`` each run writes its data to
-``build/deliver/<test>.dat``.
-``DELIVER_SEED`` and ``DELIVER_BLOCKS`` set the seed and length. The bound
-checkers (``dmi_deliver_checker``, ``dmi_ibuf_checker``) run in both tests and
-check the decode handshake and lane order, the correction handshake, buffer
-occupancy and pointers, the empty flag and the reset outputs. The FTQ
-stand-in registers ``ftq_d2_target`` on ``dl_d2_load`` as the FTQ does.
-``deliver_flow`` also prints how often the skid entry was full at each flush
-kind and how many corrections came in the first of two D2 cycles.
+waits, ``deliver_skid`` reads a full skid entry from a low ready while no
+correction is planned or presented. It fails when the skid entry is still
+full two cycles after a backend redirect or fence flush, or the ready is low
+in the cycle after a correction was taken. A full skid entry in the cycle D2
+corrects is not seen at the ports, so the test takes it from the covers. The
+build counts cover properties, and outside ``make test`` each run writes its
+data to ``build/deliver/<test>.dat``. The FTQ stand-in registers
+``ftq_d2_target`` on ``dl_d2_load`` as the FTQ does.
 
-The skid entry and the exit record have these concurrent assertions and
-named covers. The ones in ``dmi_deliver_checker`` run in the unit tests and
-at the top level. ``dmi_exit_record_checker`` is bound into ``dmi_ifu`` and
-runs in the top-level tests only, because it needs the FTQ's entries and the
-kind of each flush.
+The bound checkers ``dmi_deliver_checker`` (also at the top level) and
+``dmi_ibuf_checker`` run in both tests and check the decode handshake and lane
+order, the correction handshake, buffer occupancy and pointers, the empty
+flag and the reset outputs. ``dmi_exit_record_checker`` is bound into
+``dmi_ifu`` and runs in the top-level tests only, because it needs the FTQ's
+entries and the kind of each flush. Their skid entry and exit record
+assertions and covers:
 
 .. list-table::
    :header-rows: 1
@@ -519,12 +426,11 @@ kind of each flush.
      - a correction in the first of two D2 cycles
 
 ``formal-deliver_ibuf`` is a bounded proof of the buffer and decode register
-over 9 cycles from reset. The harness numbers every lane it writes and asserts
-that the decode lanes carry consecutive numbers, together with the occupancy,
+over 9 cycles from reset. The harness numbers every lane it writes and
+asserts that the decode lanes carry consecutive numbers, with the occupancy,
 pointer and empty properties of the checker. A separate cover run (16 cycles)
-fills the buffer. The 9-cycle bound does not reach a pointer wrap, so wraps
-are checked by simulation only. Induction and deeper bounds did not finish in
-minutes and are not part of the target.
-
-The skid entry has no formal proof of its own. ``formal-latency_deliver``
-covers it on the redirect chain, where it must be passed through.
+fills the buffer. The bound does not reach a pointer wrap, so wraps are
+checked by simulation only. Induction and deeper bounds did not finish in
+minutes and are not part of the target. The skid entry has no proof of its
+own, and ``formal-latency_deliver`` covers it on the redirect chain, where it
+must be passed through.
