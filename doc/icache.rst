@@ -508,18 +508,6 @@ line counts ``PF_UNUSED`` (up to 16 in one cycle). A ``fence.i`` between the
 two writes of a move leaves the victim way invalid, so a later fetch reads
 the line from the L2. No move starts in the cycle after a ``fence.i``.
 
-Interface with the prefetch engine
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-In variant B ``pf_set`` is ignored, and ``pf_match`` is high with
-``pf_accept`` low for a line that is valid in the buffer or held by any
-record other than a re-armable stale MSHR, or by a stale MSHR whose ID owes
-more than 5 beats. The engine's ``pf_buffer_hit`` input is tied low. The
-buffer's first uses (0 to 2 a cycle) and valid unused lines cleared by a
-first beat or ``fence.i`` (0 to 16 a cycle) feed the ``PF_USED`` and
-``PF_UNUSED`` backlogs, and since variant B never sets marks, they are its
-only source of these events.
-
 Prefetch side
 -------------
 
@@ -535,6 +523,11 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   says a record holds the line and cannot be re-armed, so the engine drops
   it. Acceptance uses the registered free state, so MSHRs freed after a
   dropped lookup still count as taken in that cycle.
+- In variant B ``pf_set`` is ignored, and ``pf_match`` is high with
+  ``pf_accept`` low for a line that is valid in the buffer (compared with
+  ``pf_line`` in the cycle of the request) or held by any record other than
+  a re-armable stale MSHR, or by a stale MSHR whose ID owes more than 5
+  beats. The engine's ``pf_buffer_hit`` input is tied low.
 - Each MSHR has an origin bit, set when the engine allocated it, and an
   untouched bit, set with origin and cleared by the first demand merge (a
   later conversion leaves it clear, a dropped merge restores it).
@@ -547,6 +540,10 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
   it with the line's own, and ``fence.i`` clears it. The eviction takes its
   ``PF_UNUSED`` event and the count's clear from the kept mark, and a use in
   the eviction cycle clears it first, so the line counts as used only.
+- In variant B the buffer's first uses (0 to 2 a cycle) and valid unused
+  lines cleared by a first beat or ``fence.i`` (0 to 16 a cycle) feed the
+  ``PF_USED`` and ``PF_UNUSED`` backlogs. Variant B never sets marks, so
+  these are its only source of the two events.
 
 Decisions left open by the interface
 ------------------------------------
@@ -555,7 +552,6 @@ Decisions left open by the interface
   and the checker asserts that a redirect comes with a flush.
 - A packet is withdrawn in the cycle a partial flush drops it. In the cycle
   of ``ftq_flush_all`` it may still be accepted, and delivery drops it.
-- An uncached line is fetched once per packet.
 - ``ic_demand_miss`` is registered, one cycle after the F2 lookup that
   allocated or merged.
 - A merge into a prefetch MSHR counts as late (``pf_late``) only when the
