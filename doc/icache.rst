@@ -277,7 +277,7 @@ Reclaim and drain
 
 The live prefetch count includes converted demand misses and a conversion is
 never refused, so twelve prefetches and two abandoned blocks can fill all 16
-MSHRs. A demand lookup then reclaims MSHRs of the prefetch class by the rule
+MSHRs (the case of ``top_t4_prefetch_busy``). A demand lookup then reclaims MSHRs of the prefetch class by the rule
 of the AXI4 read port in the interface specification. A registered mask,
 computed at each edge from the next state, marks the MSHRs in the AR or data
 state of the prefetch class (stale or not) with no beat of their own burst
