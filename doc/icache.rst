@@ -249,7 +249,7 @@ MSHRs
        holds no way or buffer line
    * - generation
      - 2-bit count of re-arms, stored with every beat it accepts
-   * - beat taken, both taken
+   * - beat taken (``rbeat``), both taken
      - beats of its own burst accepted; such an MSHR is not reclaimed
    * - drain count (per ID)
      - beats owed by reclaimed requests on the ID, 0 to 7

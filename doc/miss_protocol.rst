@@ -158,8 +158,8 @@ Configurations and results
 ``make model`` runs every configuration below. A configuration with an
 expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard, and every cover must be hit in a passing
-configuration. Results are from ``make model-miss_msg`` and ``make
-model-miss_pipe`` with two checker threads. Times are wall-clock for the
+configuration. Results are from ``make model-miss_msg`` and
+``make model-miss_pipe`` with two checker threads. Times are wall-clock for the
 check alone, at a load average of 10 to 15 on 8 cores. Generating and
 compiling each checker (``-O2 -mcx16``) takes another 5 to 6 s.
 
@@ -209,8 +209,8 @@ for ``miss_pipe`` without the move record, 2 s for ``miss_pipe`` with
        bit alone (``STALE_WINDOW`` false)
      - "valid line is whole and current"
 
-Every configuration gives its expected result within five minutes. ``make
-model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s, about half
+Every configuration gives its expected result within five minutes.
+``make model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s, about half
 of it in the liveness check, which rumur runs on one thread. The state
 counts of ``miss_pipe`` can differ by a few states between runs, because
 rumur's symmetry reduction sorts the state heuristically and the two threads
