@@ -647,11 +647,11 @@ as missed after two attempts on one set of constraints.
      - +199.4 / -18.5
      - missed after two attempts, every net routed, no DRC violation, 0.65 h, 8.3 GB
    * - ``dmi_itlb``, 16 entries
-     - clock tree reference, ``b311efa``
-     - 14,945 (2,155.3 um2)
-     - -14.8 / +14.5
-     - +65.1 / +26.4
-     - first attempt fails WC setup, every net routed, no DRC violation, 0.54 h, 5.4 GB
+     - clock tree reference, 2,200 ps on the hit and fault, ``28ff580``
+     - 14,920 (2,153.6 um2)
+     - +9.9 / +16.9
+     - +108.3 / +16.3
+     - passes in the second attempt, every net routed, no DRC violation, 5.3 GB (the first attempt failed WC setup by 14.8 ps from ``ic_tlb_valid`` to ``tlb_fault``)
    * - ``dmi_ras``, full size
      - generic unit delays, ``cc983aa``
      - 24,249 (3,394.8 um2)
@@ -767,9 +767,8 @@ through the fault gating to ``tlb_fault[2]``, which had 140 ps between the
 two split times. Global routing had left it at -21.9 ps after its repair,
 and the run added 91 hold buffers for 54 endpoints. The L1I loads the hit
 and fault straight into F2's registers, so they now leave the ITLB at
-2,200 ps. The second run on that (``28ff580``) met setup and hold after
-global routing (+6.5 ps WC on estimated parasitics, 71 hold buffers) and
-was in detailed routing at the time of this note. Its predecessor on the
+2,200 ps. The second run on that (``28ff580``) passes, with its reference
+sink at 161.2 ps WC and 89.9 ps BC after routing. Its predecessor on the
 78 ps virtual clock (``e7ed905``, 14,165 cells, 2,074.4 um2) passed with
 +3.3 and +25.6 ps at WC and +74.5 and +36.0 ps at BC in 3.01 h and 5.5 GB.
 
@@ -806,15 +805,11 @@ reference. Other findings of those runs stand:
 * The return stack passed on the generic unit delays, which are looser than
   the full block on its inputs (``spec_cancel`` arrives at 1,912.9 ps in the
   full block) and tighter on its ``drop`` output (2,059.7 ps).
-* D1's own synthesis builds the straddler's PC (``start - 2``) as a borrow
-  chain that reaches ``d1_rec_pc`` at 1,120.9 ps where the full block has it
-  at 797.7 ps, so bits 52 to 63 miss their 950 ps time by up to 92.9 ps
-  before placement.
 
 Of the RTL files in a run, those of the fence and monitor unit, the ITLB,
 the return stack and ITTAGE (``dmi_ittage``, ``dmi_bpu_table``) have been
-placed and routed so far, the ITLB and ITTAGE with a setup or hold failure
-on the current constraints.
+placed and routed so far. On the current constraints the fence and monitor
+unit and the ITLB pass, and ITTAGE misses BC hold.
 
 Gate-level simulation
 ---------------------

@@ -189,7 +189,7 @@ earlier runs on the previous constraints.
 |---|---|---|---|---|---|---|
 | `make pnr-dmi_fence_mon` | full size | 4,055 | +158.3 / +6.3 | +233.0 / +2.7 | 0, 0 | pass |
 | `make pnr-dmi_ittage` | full size, second attempt | 5,986 | +49.2 / +47.3 | +199.4 / -18.5 | 0, 0 | missed after two attempts (BC hold at a macro write data input) |
-| `make pnr-dmi_itlb` | 16 entries, first attempt | 14,945 | -14.8 / +14.5 | +65.1 / +26.4 | 0, 0 | failed (`ic_tlb_valid` to `tlb_fault`); the second attempt, with 2,200 ps on the hit and fault, met setup in global routing (+6.5 ps, estimated) and has not finished detailed routing |
+| `make pnr-dmi_itlb` | 16 entries, second attempt | 14,920 | +9.9 / +16.9 | +108.3 / +16.3 | 0, 0 | pass |
 | `make pnr-dmi_prefetch` | full size, variant B | 18,421 (synthesis) | -437.7 setup in global routing | not reached | not reached | failed, stopped: the FTQ record feeds the merge and advance across three edges |
 | `make pnr-dmi_ubtb` | full size | 36,664 (synthesis) | -82.0 setup in global routing | not reached | not reached | failed, stopped: the update's match and replacement into the entries in one cycle |
 
@@ -206,8 +206,8 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   arrival of variant F, from `s_redirect_idx` through the FTQ's redirect
   fire and its buffer tree into the return stack's node registers, is past
   the plan's 2,350 ps budget (the synthesis note gives the path).
-- `make pnr` passes on the fence and monitor unit only on the current
-  constraints. ITTAGE misses BC hold by 18.5 ps after two attempts, and the
+- `make pnr` passes on the fence and monitor unit and the ITLB only on the
+  current constraints. ITTAGE misses BC hold by 18.5 ps after two attempts, and the
   prefetch engine and the micro BTB need RTL changes for same-cycle chains.
 - Two proofs are bounded: no stale line after `fence.i` is proved to 12
   cycles from reset in variant F and 10 in variant B, with four pages in two
