@@ -550,9 +550,9 @@ running the tests again (see the coverage note). ``TESTS_FIRST`` and
 ``FORMAL_FIRST`` start the longest checks first. A test whose prerequisites
 fail to build fails without running.
 
-The last ``.ci/run``, on a clean clone of commit 4404bda with an empty
-``HOME``, pinned to two cores (``taskset -c 0,1``) while two synthesis runs
-and a layout used the other cores, passed in 1,752 s:
+The last ``.ci/run``, on a clean clone of commit a95f0ca with an empty
+``HOME``, pinned to two cores (``taskset -c 0,1``) while a layout used the
+other cores, passed in 2,027 s, a little past the half hour that CI aims at:
 
 .. list-table::
    :header-rows: 1
@@ -561,22 +561,22 @@ and a layout used the other cores, passed in 1,752 s:
      - wall time
      - result
    * - ``lint``
-     - 10 s
+     - 13 s
      - pass
    * - ``elab``
-     - 8 s
+     - 13 s
      - pass
    * - ``formal``
-     - 343 s
+     - 404 s
      - 12 of 12 proofs pass
    * - ``test``
-     - 790 s
-     - 120 passed, 25.9 CPU minutes
+     - 892 s
+     - 120 passed, 29.4 CPU minutes
    * - ``coverage``
      - 2 s
      - pass, figures above
    * - ``mutants``
-     - 598 s
+     - 703 s
      - 49 killed, 5 equivalent, 1 waived
 
 We keep the rest down in these ways:

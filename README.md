@@ -139,7 +139,8 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, on the RTL
-of commit 4404bda (the CI run below) unless a line says otherwise.
+of commit 4404bda unless a line says otherwise. Later commits change no RTL
+or test.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -163,7 +164,7 @@ of commit 4404bda (the CI run below) unless a line says otherwise.
 | synthesis, variant F, before placement | commit c1cae87 (the RTL of 4404bda): WC +89.0 ps, BC +308.1 ps, no failing endpoint; worst WC arrival 2,435.9 ps, 85.9 ps past the budget, from `s_redirect_idx` into the return stack; 633,772 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit c1cae87: WC +179.6 ps, BC +355.6 ps, no failing endpoint; worst WC arrival 2,347.3 ps; 703,593 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit c1cae87, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit 4404bda with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) beside two synthesis runs and a layout: 1,752 s (lint 10 s, elab 8 s, formal 343 s, test 790 s with 120 tests, coverage 2 s, mutants 598 s) | 60 minutes on two cores | `bash .ci/run` |
+| CI | `.ci/run` on a clean clone of commit a95f0ca with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) beside a layout: 2,027 s (lint 13 s, elab 13 s, formal 404 s, test 892 s with 120 tests, coverage 2 s, mutants 703 s); the later commits change only documents and the known issues | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
