@@ -3,6 +3,24 @@
 set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
+# MARGINS
+# Setup uncertainty covers 30 ps of clock jitter and 20 ps of sign-off
+# margin for on-chip variation that the NLDM corners do not model. Before
+# the clock tree it adds 50 ps for the skew that the tree will leave. Hold
+# uncertainty is 20 ps of margin, plus 30 ps of skew before the tree. The
+# clock tree step's hook sets dmi_clock_tree and reads this file again, so
+# every later step and the sign-off use the values after the tree.
+set setup_margin 50
+set hold_margin 20
+if { ![info exists dmi_clock_tree] } {
+  set setup_margin [expr $setup_margin + 50]
+  set hold_margin [expr $hold_margin + 30]
+  # An ideal clock edge takes the slew of a tree's leaf buffers
+  set_clock_transition 40 [get_clocks core_clock]
+}
+set_clock_uncertainty -setup $setup_margin [get_clocks core_clock]
+set_clock_uncertainty -hold $hold_margin [get_clocks core_clock]
+
 # BLOCK PORTS
 # A register on the far side takes at most 40 percent of the cycle. The
 # block's ports are named rst, s_*, m_* and csr_*, in the full block and in
@@ -36,6 +54,31 @@ foreach port [all_outputs] {
   } else {
     lappend unit_outputs $port
   }
+}
+
+# PORT DRIVE AND LOAD
+# Every input is driven by an x4 buffer, which stands for the far side's
+# output buffer, and every output drives 4 fF, about four x1 inputs with
+# their wire. The reset is the exception. It fans out to every control register
+# and is buffered by the flow only at placement, so before that a driving
+# cell would charge the whole fan-out to one buffer. It takes the slew of a
+# buffered tree's last stage instead.
+set port_driver BUFx4_ASAP7_75t_R
+set port_load 4
+set driven_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [get_full_name $port] != "rst" } {
+    lappend driven_inputs $port
+  }
+}
+if { [llength $driven_inputs] > 0 } {
+  set_driving_cell -lib_cell $port_driver -pin Y $driven_inputs
+}
+if { [llength [get_ports -quiet rst]] > 0 } {
+  set_input_transition 40 [get_ports rst]
+}
+if { [llength [all_outputs]] > 0 } {
+  set_load $port_load [all_outputs]
 }
 
 if { [llength $block_inputs] > 0 } {

@@ -5,6 +5,8 @@ load_design 6_final.odb 6_final.sdc
 set results_dir $::env(RESULTS_DIR)
 set data [open $::env(REPORTS_DIR)/pnr_summary.dat w]
 puts $data "design\t$::env(DESIGN_NAME)\t$::env(VERILOG_TOP_PARAMS)"
+source [file join [file dirname [info script]] margin.tcl]
+dmi_write_margin $data $::env(REPORTS_DIR)/pnr_margin.sdc
 
 # PARASITICS
 # Without the extracted file the slack would come from estimates, so its

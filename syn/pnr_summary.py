@@ -14,7 +14,7 @@ ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\
 
 def read_data(path, problems):
     run = {"slack": {}, "design": None, "params": "", "parasitics": None, "clock": None, "nets": None,
-           "cells": None}
+           "cells": None, "margin": None}
     try:
         with open(path) as handle:
             lines = handle.read().splitlines()
@@ -29,6 +29,10 @@ def read_data(path, problems):
                 finished = True
             elif fields[0] == "design" and len(fields) == 3:
                 run["design"], run["params"] = fields[1], fields[2]
+            elif fields[0] == "margin" and fields[1:] == ["none"]:
+                run["margin"] = "none"
+            elif fields[0] == "margin" and len(fields) == 5 and fields[1::2] == ["setup", "hold"]:
+                run["margin"] = (float(fields[2]), float(fields[4]))
             elif fields[0] == "parasitics" and len(fields) == 2:
                 run["parasitics"] = fields[1]
             elif fields[0] == "clock" and len(fields) == 2 and fields[1] in ("none", "virtual"):
@@ -115,6 +119,10 @@ def summarize(work, design):
         problems.append("no clock line")
     elif run["clock"] == "virtual":
         problems.append("unit ports still on the virtual clock (clock tree hook did not run)")
+    if not isinstance(run["margin"], tuple):
+        problems.append("no setup and hold clock uncertainty in the final constraints")
+    elif min(run["margin"]) <= 0:
+        problems.append("setup or hold clock uncertainty is zero")
     if run["parasitics"] != "spef":
         problems.append(f"slack not from extracted parasitics ({run['parasitics']})")
     for corner in CORNERS:
@@ -164,15 +172,17 @@ def main():
               + "".join(f"{cell(slack and slack[0], '.1f'):>11}" for slack in slacks)
               + f"{cell(unrouted, 'd'):>9}{cell(drc, 'd'):>6}"
               + f"{cell(elapsed and elapsed / 3600, '.2f'):>7}{cell(peak and peak / 1048576, '.1f'):>8}")
-        details.append((design, run["params"], run["clock"], problems))
+        details.append((design, run["params"], run["clock"], run["margin"], problems))
         if problems:
             failed.append(design)
 
     print()
-    for design, params, clock, problems in details:
+    for design, params, clock, margin, problems in details:
         print(f"{design}: parameters {params or 'default'}")
         if isinstance(clock, tuple):
             print(f"  unit ports against the clock at {clock[0]}")
+        if isinstance(margin, tuple):
+            print(f"  clock uncertainty setup {margin[0]:.1f} ps, hold {margin[1]:.1f} ps")
         for problem in problems:
             print(f"  FAIL {design}: {problem}")
     print()

@@ -15,7 +15,7 @@ def read_data(path, problems):
     records = {
         "corner": [], "path": [], "failing": [], "pair": [],
         "failing_internal": [], "pair_internal": [],
-        "area": [], "macro": [], "expect": [], "flops": [], "arrival": [],
+        "area": [], "macro": [], "expect": [], "flops": [], "arrival": [], "margin": [],
     }
     finished = False
     try:
@@ -161,6 +161,21 @@ def main():
             for slack, start_unit, end_unit, count in pairs:
                 print(f"  {start_unit:<12} -> {end_unit:<12}{count:>7} endpoints, worst {slack:.1f}")
 
+    # CLOCK MARGINS
+    # A run without setup and hold uncertainty would pass at zero margin
+    setup_margin = 0.0
+    margins = records["margin"]
+    if len(margins) != 1 or margins[0] == ["none"] or len(margins[0]) != 4:
+        problems.append("no setup and hold clock uncertainty in the constraints")
+    else:
+        fields = margins[0]
+        values = dict(zip(fields[0::2], (float(value) for value in fields[1::2])))
+        setup_margin = values.get("setup", 0.0)
+        print()
+        print(f"Clock uncertainty (ps): setup {setup_margin:.1f}, hold {values.get('hold', 0.0):.1f}")
+        if setup_margin <= 0 or values.get("hold", 0.0) <= 0:
+            problems.append("setup or hold clock uncertainty is zero")
+
     # ARRIVAL BUDGET
     # The plan budgets every path to 90 percent of the period at the slow
     # corner before placement, leaving the rest for wires.
@@ -174,11 +189,11 @@ def main():
         window = float(entry[2])
         if entry[1] == "below":
             latest = None
-            print(f"  every path arrives before {PERIOD - window:.1f}")
+            print(f"  every path arrives before {PERIOD - setup_margin - window:.1f}")
         else:
             latest = float(entry[1])
             print(f"  {latest:.1f}  at  {entry[3]}")
-            if latest < PERIOD - window:
+            if latest < PERIOD - setup_margin - window:
                 problems.append("worst arrival lies before the search window, so it is not the latest")
         if latest is not None and latest > ARRIVAL_BUDGET:
             problems.append(f"worst arrival {latest:.1f} ps at {BUDGET_CORNER} is past the {ARRIVAL_BUDGET:.0f} ps budget")

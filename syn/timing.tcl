@@ -2,8 +2,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+source [file join [file dirname [info script]] margin.tcl]
+
 set report_dir $::env(REPORTS_DIR)
 set data [open $report_dir/synth_summary.dat w]
+dmi_write_margin $data $report_dir/synth_margin.sdc
 set path_count 10
 set fail_limit 50000
 

@@ -1,4 +1,9 @@
+# TREE MARGINS
+# The SDC takes its clock margins after the tree once dmi_clock_tree is set.
+set ::dmi_clock_tree 1
 if { [llength [get_clocks -quiet unit_clock]] == 0 } {
+  read_sdc $::env(DMI_SDC_FILE)
+  set_propagated_clock [all_clocks]
   puts "unit clock: no unit ports"
   return
 }
