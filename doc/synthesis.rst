@@ -154,6 +154,55 @@ Constraints
 The reset is synchronous, so every setup check ends on a flop data pin, a
 macro input or an output port, and there are no recovery or removal checks.
 
+Margins, drive and load
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Sign-off keeps a margin on every check, so a run that passes at +0.1 ps
+still has room for jitter and variation that the corners do not model.
+Before the clock tree the clock is ideal, so the margins there also carry
+an estimate of the skew that the tree will leave. ``syn/unit_clock.tcl``
+sets ``dmi_clock_tree`` at the end of the clock tree step and reads the SDC
+again, so global routing repairs and every later step signs off with the
+values after the tree. ``make synth`` and ``make pnr-summary`` read the
+uncertainty back from the constraints in force and fail when it is missing
+or zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - before the tree
+     - after the tree
+     - reason
+   * - setup uncertainty
+     - 100 ps
+     - 50 ps
+     - 30 ps of clock jitter and 20 ps for on-chip variation, plus 50 ps of skew before the tree
+   * - hold uncertainty
+     - 50 ps
+     - 20 ps
+     - 20 ps for on-chip variation, plus 30 ps of skew before the tree
+   * - clock transition
+     - 40 ps
+     - from the tree
+     - the slew of a tree's leaf buffers at an ideal clock pin
+   * - input drive
+     - ``BUFx4_ASAP7_75t_R``
+     - the same
+     - stands for the output buffer of the register on the far side
+   * - reset input transition
+     - 40 ps
+     - the same
+     - ``rst`` reaches every control register and is buffered only at placement, so a driving cell would charge the whole fan-out to one buffer before that
+   * - output load
+     - 4 fF
+     - the same
+     - about four x1 inputs with their wire
+
+With 100 ps of setup uncertainty the required time before placement is
+2,504 ps. The arrival budget of 2,350 ps below is unchanged and leaves the
+rest for wires.
+
 Block ports
 ~~~~~~~~~~~
 
