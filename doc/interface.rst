@@ -146,7 +146,8 @@ transfer has taken place.
 
 Target 1 is counted from the transfer. The first instruction of the target
 is on the decode port within 5 cycles when the target block hits in the L1I
-and the ITLB: a redirect transferred in cycle 0 gives ``m_dec_valid`` with
+and the ITLB (in variant B, a line valid in the prefetch buffer counts as a
+hit): a redirect transferred in cycle 0 gives ``m_dec_valid`` with
 the target in cycle 5 or earlier, provided ``m_dec_ready`` is high. Cycles in
 which the redirect waited with ``s_redirect_ready`` low are not counted.
 
@@ -528,11 +529,13 @@ DECERR on either beat fails the whole line. The IFU may hold ``RREADY`` low
 while its beat buffer is full. ``ARVALID`` and the AR fields are held until
 ``ARREADY``, as AXI requires.
 
-A demand miss detected in F2 in cycle t presents its AR with ``ARVALID`` in
-cycle t + 2 at the latest, even with every prefetch MSHR busy, unless an
-earlier AR is still waiting for ``ARREADY`` (AXI forbids withdrawing it).
-This holds for every block that no redirect or fence drops in cycle t. An
-MSHR presents its AR at the earliest in the cycle after its allocation.
+A miss is detected in the first F2 lookup of its block (cycle 2 for the
+target of a backend redirect transferred in cycle 0). A demand miss detected
+in cycle t presents its AR with ``ARVALID`` in cycle t + 2 at the latest,
+even with every prefetch MSHR busy, unless an earlier AR is still waiting for
+``ARREADY`` (AXI forbids withdrawing it). This holds for every block that no
+redirect or fence drops in cycle t. An MSHR presents its AR at the earliest
+in the cycle after its allocation.
 
 Prefetches never hold an MSHR that a demand miss needs. The MSHRs of a block
 abandoned by a redirect or ``fence.i`` join the prefetch class and count
@@ -625,13 +628,21 @@ L2 TLB port
 The IFU has at most one request outstanding. A response arrives at least one
 cycle after its request is accepted. A response whose VPN and ASID do not
 match the outstanding request, or that arrives with no request outstanding,
-is dropped. The IFU checks the leaf itself: a fetch from a page that is not
-valid, not executable, not accessed (A clear), a user page in S mode or a
-supervisor page in U mode takes an instruction page fault, as does a
-non-canonical address (bits 63 to 39 in Sv39, or 63 to 48 in Sv48, not equal
-to the top bit of the VPN). In bare mode and M mode, a fetch address with any
-of bits 63 to 56 set takes an instruction access fault. Faults are not kept
-in the ITLB.
+is dropped. A response in the cycle in which the request is accepted is
+dropped.
+
+The IFU checks the leaf itself. A fetch takes an instruction page fault
+when:
+
+- its page is not valid, not executable or not accessed (A clear);
+- its leaf has W set without R, or any of bits 63:54 set;
+- its leaf is a superpage leaf whose PPN is not aligned to its size;
+- its page is a user page in S mode or a supervisor page in U mode;
+- its address is not canonical (bits 63 to 39 in Sv39, or 63 to 48 in Sv48,
+  not equal to the top bit of the VPN).
+
+In bare mode and M mode, a fetch address with any of bits 63 to 56 set takes
+an instruction access fault. Faults are not kept in the ITLB.
 
 L2 prefetch hint port
 ---------------------
@@ -747,7 +758,7 @@ Register port
      - ``DEMAND_MISS``
      - RW
      - 0
-     - demand misses (a demand fetch that allocates an MSHR or merges into one)
+     - demand misses, each a demand fetch that allocates an MSHR or merges into one (a re-arm counts as an allocation)
    * - 0x28
      - ``MISS_STALL``
      - RW
@@ -757,7 +768,7 @@ Register port
      - ``PF_ISSUED``
      - RW
      - 0
-     - prefetch requests accepted by the miss unit, each sending one AR unless a demand lookup reclaims its MSHR first
+     - prefetch requests accepted by the miss unit, each allocating an MSHR (a re-arm counts as an allocation) and sending one AR unless a demand lookup reclaims the MSHR first
    * - 0x38
      - ``PF_USED``
      - RW
@@ -778,6 +789,8 @@ Register port
      - RW
      - 0
      - speculative pushes dropped because every return stack node was live
+
+Bits outside the listed fields read as zero and ignore writes.
 
 Counters are 64 bits, count up by one per event and wrap. An event is counted
 one cycle after the cycle in which its pulse is high, so it first shows in a
