@@ -40,6 +40,11 @@ export ADDER_MAP_FILE :=
 export POST_CTS_TCL = $(DMI_ROOT)/syn/unit_clock.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
+# Global routing repairs hold with 10 ps beyond the hold uncertainty,
+# because detailed routing moves short paths by a few picoseconds after
+# that repair (the fence and monitor unit lost 1.1 ps there without it).
+export HOLD_SLACK_MARGIN ?= 10
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
