@@ -47,8 +47,14 @@ module dmi_icache_checker #(
     input logic [       `DMI_WAY_W-1:0] way_lo,
     input logic [       `DMI_WAY_W-1:0] way_hi,
     input logic                         fill_valid_clr,
+    input logic                         fill_valid_set,
     input logic [       `DMI_SET_W-1:0] fill_set,
     input logic [       `DMI_WAY_W-1:0] fill_way,
+    input logic [       `DMI_TAG_W-1:0] fill_tag,
+    input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_lo,
+    input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_hi,
+    input logic [                  1:0] lk_replay,
+    input logic                         f2_walk_seen_reg,
     input logic [                  2:0] count,
     input logic [                  2:0] issued
 );
@@ -174,6 +180,41 @@ module dmi_icache_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    !(touch_valid[0] && retagged_lo) && !(touch_valid[1] && retagged_hi))
   else $error("packet used a way retagged after its read");
+
+  // REPLAY MARK
+  // A missing line replays instead of allocating only when a fill or move
+  // write made that very line valid in its set after the block's read. A
+  // line whose page was still being walked while the block was held in F1 is
+  // marked for any such write of its set.
+  longint valid_cycle[(1<<`DMI_SET_W)*`DMI_WAYS];
+  logic [`DMI_TAG_W-1:0] valid_tag[(1<<`DMI_SET_W)*`DMI_WAYS];
+  logic [1:0] own_write;
+
+  initial foreach (valid_cycle[i]) valid_cycle[i] = -1;
+
+  always @(posedge clk) begin
+    if (fill_valid_set) begin
+      valid_cycle[{fill_set, fill_way}] <= now;
+      valid_tag[{fill_set, fill_way}] <= fill_tag;
+    end
+  end
+
+  always_comb begin
+    own_write = 2'b00;
+    for (int w = 0; w < `DMI_WAYS; w++) begin
+      if (valid_cycle[{f2_set_lo, w[`DMI_WAY_W-1:0]}] > f2_read_cycle &&
+          valid_tag[{f2_set_lo, w[`DMI_WAY_W-1:0]}] == line_lo[$bits(line_lo)-1-:`DMI_TAG_W])
+        own_write[0] = 1'b1;
+      if (valid_cycle[{f2_set_hi, w[`DMI_WAY_W-1:0]}] > f2_read_cycle &&
+          valid_tag[{f2_set_hi, w[`DMI_WAY_W-1:0]}] == line_hi[$bits(line_hi)-1-:`DMI_TAG_W])
+        own_write[1] = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+                   f2_valid_reg && (lk_replay != 2'b00) |->
+                   ((own_write | ~lk_replay) == 2'b11) || f2_walk_seen_reg)
+  else $error("line replayed without a write of that line after the read");
 
 endmodule
 

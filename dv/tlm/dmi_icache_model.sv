@@ -156,7 +156,18 @@ module dmi_icache_model #(
   buffer_entry_t buffer_prev [BufferLines];
   logic [BufferLines-2:0] buffer_plru;
   bit move_started;  // a move started in this cycle
-  wire redirect_read = s_redirect_valid || ftq_f0_pdr;
+
+  // The macro port goes to a redirect read and to the head block's read in the cycle after its
+  // park ends, unless the registered flush of everything drops the park, and refill and move
+  // writes wait in those cycles.
+  bit parked_last;
+  bit flushed_last;
+  always @(posedge clk) begin
+    parked_last  <= !rst && ic_miss_parked;
+    flushed_last <= !rst && ftq_flush_all;
+  end
+  wire redirect_read = s_redirect_valid || ftq_f0_pdr ||
+      (parked_last && !ic_miss_parked && !flushed_last);
 
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
@@ -166,9 +177,9 @@ module dmi_icache_model #(
 
   // BEAT BUFFER
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
-  // without a redirect read. A redirect read is the raw valid of the backend port or a
-  // predecode redirect request, whether or not the redirect is taken. Only the write cycle of an
-  // evicting first beat is kept.
+  // without a redirect read or a read after a park. A redirect read is the raw valid of the
+  // backend port or a predecode redirect request, whether or not the redirect is taken. Only the
+  // write cycle of an evicting first beat is kept.
   typedef struct {
     int    arrival;
     int    set;

@@ -22,7 +22,8 @@ module dmi_ic_f2 #(
     input wire [                    FTQ_IDX_W:0] f2_ptr_reg,
     input wire [                  `DMI_VA_W-1:0] f2_start_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
-    input wire                                   f2_dirty_reg,
+    input wire [                            1:0] f2_dirty_reg,
+    input wire [                2*`DMI_WAYS-1:0] f2_fresh_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_retag_reg,
     input wire [                            1:0] f2_tlb_hit_reg,
     input wire [               2*`DMI_PPN_W-1:0] f2_tlb_ppn_reg,
@@ -80,6 +81,7 @@ module dmi_ic_f2 #(
     input  wire [        1:0] lk_move,
     output wire [        1:0] lk_need,
     output wire               lk_fire,
+    output wire [        1:0] lk_replay,
 
     // UNCACHED LINE BUFFERS
     input  wire [                              1:0] uc_valid,
@@ -156,6 +158,22 @@ module dmi_ic_f2 #(
     end
   end
 
+  // REPLAY MARK
+  // A way made valid after the read with the tag of a missing line holds that
+  // line now, so the line replays instead of allocating a second copy.
+  reg [WAYS-1:0] fresh_lo;
+  reg [WAYS-1:0] fresh_hi;
+
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      fresh_lo[w] = f2_fresh_reg[w] && (tags_lo[w*TAG_W+:TAG_W] == ppn_lo);
+      fresh_hi[w] = f2_fresh_reg[WAYS+w] && (tags_hi[w*TAG_W+:TAG_W] == ppn_hi);
+    end
+  end
+
+  wire replay_lo = (|fresh_lo) || f2_dirty_reg[0];
+  wire replay_hi = (|fresh_hi) || f2_dirty_reg[1];
+
   assign way_lo = encode_way(hit_lo);
   assign way_hi = encode_way(hit_hi);
   wire cache_lo = |hit_lo;
@@ -190,7 +208,9 @@ module dmi_ic_f2 #(
   wire hi_fault = (sticky_hi_reg != `DMI_FAULT_NONE) || (tlb_fault_hi != `DMI_FAULT_NONE);
   wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
   wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || pb_hi || uc_hi));
-  assign lk_need = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
+  wire [1:0] line_miss = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
+  assign lk_replay = line_miss & {replay_hi, replay_lo};
+  assign lk_need   = line_miss & ~lk_replay;
 
   wire pmp_allow_lo;
   wire pmp_allow_hi;
@@ -249,7 +269,7 @@ module dmi_ic_f2 #(
   assign pkt_fire = pkt_valid && dl_pkt_ready;
   assign f2_park  = f2_live && !f2_ready;
   wire tlb_miss_any = lo_tlb_miss || hi_tlb_miss;
-  assign lk_fire = f2_park && !tlb_miss_any && !f2_dirty_reg;
+  assign lk_fire = f2_park && !tlb_miss_any && (|lk_need);
 
   wire [1:0] lk_own = lk_need & (lk_alloc | (lk_match & ~lk_wait_free));
   wire [1:0] lk_wait = lk_need & lk_match & lk_wait_free & ~lk_move;
@@ -317,7 +337,7 @@ module dmi_ic_f2 #(
   // even when a flush drops the block in F2. The terms leave the flushes out
   // to keep the redirect port off the prefetch acceptance.
   wire f2_take = f2_valid_reg && f2_ready && dl_pkt_ready;
-  assign pf_yield = (f2_valid_reg && !f2_ready && !tlb_miss_any && !f2_dirty_reg) ||
+  assign pf_yield = (f2_valid_reg && !f2_ready && !tlb_miss_any && (|lk_need)) ||
       (f2_take && hi_needed && !hi_fault && (cache_hi || pb_hi)) || (f2_take && !lo_fault && pb_lo);
 
   // Buffer lines that a waiting packet takes, kept valid until it is

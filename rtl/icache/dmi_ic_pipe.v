@@ -49,6 +49,7 @@ module dmi_ic_pipe #(
     input wire                  fill_valid_set,
     input wire [`DMI_SET_W-1:0] fill_set,
     input wire [`DMI_WAY_W-1:0] fill_way,
+    input wire [`DMI_TAG_W-1:0] fill_tag,
 
     // ITLB FETCH LOOKUPS
     output wire [               1:0] ic_tlb_valid,
@@ -63,7 +64,6 @@ module dmi_ic_pipe #(
     // F2 OUTCOME
     input  wire [`DMI_SET_W-1:0] f2_set_lo,
     input  wire [`DMI_SET_W-1:0] f2_set_hi,
-    input  wire                  f2_cross_line,
     input  wire                  f2_cut,
     input  wire                  f2_flushed,
     input  wire                  f2_park,
@@ -71,6 +71,7 @@ module dmi_ic_pipe #(
     input  wire                  dl_pkt_ready,
     input  wire                  park_active_reg,
     output wire                  park_held,
+    output wire                  replay_read,
 
     // F1 REGISTERS
     output wire                   f1_adv,
@@ -85,7 +86,8 @@ module dmi_ic_pipe #(
     output reg [                  `DMI_VA_W-1:0] f2_start_reg,
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
-    output reg                                   f2_dirty_reg,
+    output reg [                            1:0] f2_dirty_reg,  // lines marked in F1
+    output reg [                2*`DMI_WAYS-1:0] f2_fresh_reg,  // ways made valid with the tag read
     output reg [                2*`DMI_WAYS-1:0] f2_retag_reg,
     output reg [                            1:0] f2_tlb_hit_reg,
     output reg [               2*`DMI_PPN_W-1:0] f2_tlb_ppn_reg,
@@ -99,12 +101,17 @@ module dmi_ic_pipe #(
   localparam VA_W = `DMI_VA_W;
   localparam SET_W = `DMI_SET_W;
   localparam WAYS = `DMI_WAYS;
+  localparam PPN_W = `DMI_PPN_W;
 
   `include "dmi_ftq_age.vh"
 
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;
-  reg f1_dirty_reg;
+  reg [1:0] f1_dirty_reg;
+  reg [2*WAYS-1:0] f1_fresh_reg;
+  reg [2*PPN_W-1:0] f1_page_reg;  // pages looked up in the previous cycle
+  reg [1:0] f1_page_hit_reg;
+  reg park_held_last_reg;
   reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
 
   // F0 READ
@@ -114,6 +121,21 @@ module dmi_ic_pipe #(
   wire f1_room = !f1_valid_reg || !f2_valid_reg || dl_pkt_ready;
   assign park_held = park_active_reg && !flush_all_reg;
   wire read_open = !fn_fencei && !park_held && f1_room && !fill_busy;
+
+  // The head block's read in the cycle after its park ends holds back the
+  // refill and move writes, as a redirect read does, so that a demand miss
+  // seen before never waits behind prefetch beats. A park that the
+  // registered flush drops gives no such cycle.
+  always @(posedge clk) begin
+    if (rst) begin
+      park_held_last_reg <= 1'b0;
+    end else begin
+      park_held_last_reg <= park_held;
+    end
+  end
+
+  assign replay_read = park_held_last_reg && !park_active_reg && !flush_all_reg;
+
   // A read goes ahead in the cycle of an override's flush, which names only
   // older blocks than the one F0 takes from the port, unless the buffer entry
   // it would read is one of those flushed.
@@ -179,15 +201,8 @@ module dmi_ic_pipe #(
   wire f2_free = !f2_valid_reg || pkt_fire || f2_cut;
   assign f1_adv = f1_valid_reg && !f1_cut && !f2_park && f2_free;
 
-  // a line becoming valid in a set that a block in flight has sampled
-  wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
-  wire f1_cross_line = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0);
-  wire f1_snoop = fill_valid_set && ((fill_set == f1_set) ||
-                                     (f1_cross_line && (fill_set == f1_set + 1'b1)));
-  wire f2_snoop = fill_valid_set && ((fill_set == f2_set_lo) ||
-                                     (f2_cross_line && (fill_set == f2_set_hi)));
-
   // a way retagged in a set that a block in flight has sampled
+  wire [SET_W-1:0] f1_set = f1_start_reg[13:6];
   wire [WAYS-1:0] fill_way_bit = {{(WAYS - 1) {1'b0}}, fill_valid_clr} << fill_way;
   wire [2*WAYS-1:0] f1_retag = {
     fill_way_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_way_bit & {WAYS{fill_set == f1_set}}
@@ -196,20 +211,50 @@ module dmi_ic_pipe #(
     fill_way_bit & {WAYS{fill_set == f2_set_hi}}, fill_way_bit & {WAYS{fill_set == f2_set_lo}}
   };
 
+  // REPLAY MARK
+  // A way made valid after the read can turn a miss of the block into a hit.
+  // When the way still has the tag read at F0, F2 compares that tag with the
+  // line. A way retagged after the read is compared here, with the written
+  // tag and the pages looked up in the previous cycle, which belong to the
+  // block from its second F1 cycle, and so before any such write. A page not
+  // translated in that cycle marks the line.
+  wire [WAYS-1:0] fill_set_bit = {{(WAYS - 1) {1'b0}}, fill_valid_set} << fill_way;
+  wire [2*WAYS-1:0] f1_made_valid = {
+    fill_set_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_set_bit & {WAYS{fill_set == f1_set}}
+  };
+  wire [2*WAYS-1:0] f1_fresh = (f1_fresh_reg & ~f1_retag) | (f1_made_valid & ~f1_retag_reg);
+  wire [PPN_W-1:0] f1_page_lo = f1_page_reg[0+:PPN_W];
+  wire [PPN_W-1:0] f1_page_hi = f1_cross_page ? f1_page_reg[PPN_W+:PPN_W] : f1_page_lo;
+  wire f1_page_hit_hi = f1_cross_page ? f1_page_hit_reg[1] : f1_page_hit_reg[0];
+  wire [1:0] f1_dirty = {
+    (|(f1_made_valid[WAYS+:WAYS] & f1_retag_reg[WAYS+:WAYS])) &&
+        (!f1_page_hit_hi || (fill_tag == f1_page_hi)),
+    (|(f1_made_valid[0+:WAYS] & f1_retag_reg[0+:WAYS])) &&
+        (!f1_page_hit_reg[0] || (fill_tag == f1_page_lo))
+  };
+
+  always @(posedge clk) begin
+    f1_page_reg <= tlb_ppn;
+    f1_page_hit_reg <= tlb_hit;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       f1_valid_reg <= 1'b0;
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 1'b0;
+      f1_dirty_reg <= 2'b00;
+      f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 1'b0;
+      f1_dirty_reg <= 2'b00;
+      f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
     end else begin
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f1_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f1_dirty_reg <= f1_dirty_reg | f1_dirty;
+      f1_fresh_reg <= f1_fresh;
       f1_retag_reg <= f1_retag_reg | f1_retag;
     end
   end
@@ -227,19 +272,20 @@ module dmi_ic_pipe #(
     if (rst) begin
       f2_valid_reg <= 1'b0;
       f2_walk_seen_reg <= 1'b0;
-      f2_dirty_reg <= 1'b0;
+      f2_dirty_reg <= 2'b00;
+      f2_fresh_reg <= {2 * WAYS{1'b0}};
       f2_retag_reg <= {2 * WAYS{1'b0}};
     end else if (f1_adv) begin
       f2_valid_reg <= !(ftq_flush_all || redirect_take);
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f2_dirty_reg <= f1_dirty_reg || f1_snoop;
+      f2_dirty_reg <= f1_dirty_reg | f1_dirty;
+      f2_fresh_reg <= f1_fresh;
       f2_retag_reg <= f1_retag_reg | f1_retag;
     end else begin
       if (pkt_fire || f2_flushed || f2_park) begin
         f2_valid_reg <= 1'b0;
       end
       f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
-      f2_dirty_reg <= f2_dirty_reg || f2_snoop;
       f2_retag_reg <= f2_retag_reg | f2_retag;
     end
   end

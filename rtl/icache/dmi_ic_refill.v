@@ -29,7 +29,7 @@ module dmi_ic_refill #(
     // HEAD BLOCK
     input wire                  flush_all_reg,
     input wire                  head_dropped,
-    input wire                  redirect_read,
+    input wire                  write_block,        // a read holds the macro port
     input wire [           1:0] prot_deny_reg,
     input wire [           1:0] prot_uncached_reg,
     input wire                  abandon,
@@ -211,7 +211,7 @@ module dmi_ic_refill #(
       .done_error     (done_error),
       .any_freed      (any_freed),
       .move_live      (move_live),
-      .write_block    (redirect_read),
+      .write_block    (write_block),
       .fill_busy      (fill_busy),
       .fill_tag_wanted(fill_tag_wanted),
       .fill_data_we   (fill_data_we),

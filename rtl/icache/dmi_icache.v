@@ -203,7 +203,8 @@ module dmi_icache #(
   wire [VA_W-1:0] f2_start_reg;
   wire [2*WAYS-1:0] f2_lines_valid_reg;
   wire f2_walk_seen_reg;
-  wire f2_dirty_reg;
+  wire [1:0] f2_dirty_reg;
+  wire [2*WAYS-1:0] f2_fresh_reg;
   wire [2*WAYS-1:0] f2_retag_reg;
   wire [1:0] f2_tlb_hit_reg;
   wire [2*PPN_W-1:0] f2_tlb_ppn_reg;
@@ -266,6 +267,7 @@ module dmi_icache #(
   wire f2_flushed;
   wire [1:0] lk_need;
   wire lk_fire;
+  wire [1:0] lk_replay;
   wire [1:0] touch_valid;
   wire [1:0] pb_use;
   wire pf_yield;
@@ -274,6 +276,7 @@ module dmi_icache #(
 
   // F0 READ AND F1
   wire park_held;
+  wire replay_read;
   wire read_en;
   wire [VA_W-1:0] read_start;
   wire [SET_W-1:0] read_set;
@@ -305,6 +308,7 @@ module dmi_icache #(
       .f2_start_reg         (f2_start_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_dirty_reg         (f2_dirty_reg),
+      .f2_fresh_reg         (f2_fresh_reg),
       .f2_retag_reg         (f2_retag_reg),
       .f2_tlb_hit_reg       (f2_tlb_hit_reg),
       .f2_tlb_ppn_reg       (f2_tlb_ppn_reg),
@@ -350,6 +354,7 @@ module dmi_icache #(
       .lk_move              (lk_move),
       .lk_need              (lk_need),
       .lk_fire              (lk_fire),
+      .lk_replay            (lk_replay),
       .uc_valid             (uc_valid),
       .uc_line              (uc_line),
       .uc_data              (uc_data),
@@ -413,6 +418,7 @@ module dmi_icache #(
       .fill_valid_set       (fill_valid_set),
       .fill_set             (fill_set),
       .fill_way             (fill_way),
+      .fill_tag             (fill_tag),
       .ic_tlb_valid         (ic_tlb_valid),
       .ic_tlb_vaddr         (ic_tlb_vaddr),
       .ic_tlb_cancel        (ic_tlb_cancel),
@@ -423,7 +429,6 @@ module dmi_icache #(
       .looked_up_reg        (looked_up_reg),
       .f2_set_lo            (f2_set_lo),
       .f2_set_hi            (f2_set_hi),
-      .f2_cross_line        (f2_cross_line),
       .f2_cut               (f2_cut),
       .f2_flushed           (f2_flushed),
       .f2_park              (f2_park),
@@ -431,6 +436,7 @@ module dmi_icache #(
       .dl_pkt_ready         (dl_pkt_ready),
       .park_active_reg      (park_active_reg),
       .park_held            (park_held),
+      .replay_read          (replay_read),
       .f1_adv               (f1_adv),
       .f1_valid_reg         (f1_valid_reg),
       .f1_ptr_reg           (f1_ptr_reg),
@@ -442,6 +448,7 @@ module dmi_icache #(
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_walk_seen_reg     (f2_walk_seen_reg),
       .f2_dirty_reg         (f2_dirty_reg),
+      .f2_fresh_reg         (f2_fresh_reg),
       .f2_retag_reg         (f2_retag_reg),
       .f2_tlb_hit_reg       (f2_tlb_hit_reg),
       .f2_tlb_ppn_reg       (f2_tlb_ppn_reg),
@@ -450,6 +457,9 @@ module dmi_icache #(
       .f2_odd_tags_reg      (f2_odd_tags_reg),
       .f2_window_reg        (f2_window_reg)
   );
+
+  // Refill and move writes wait for a redirect read and for the read after a park
+  wire write_block = redirect_read || replay_read;
 
   // A lookup or park that the registered flush drops is not counted
   assign ic_demand_miss = demand_miss_reg && !flush_all_reg;
@@ -513,7 +523,7 @@ module dmi_icache #(
       .lk_move          (lk_move),
       .flush_all_reg    (flush_all_reg),
       .head_dropped     (head_dropped),
-      .redirect_read    (redirect_read),
+      .write_block      (write_block),
       .prot_deny_reg    (prot_deny_reg),
       .prot_uncached_reg(prot_uncached_reg),
       .abandon          (abandon),
@@ -577,8 +587,9 @@ module dmi_icache #(
       .ic_pf_done       (ic_pf_done)
   );
 
-  // The buffer counts, the park cause and the F1 state are for the checkers
+  // The buffer counts, the park cause, the F1 state, the crossing and the
+  // replayed lines are for the checkers
   wire unused_status = |{count, issued, park_any_reg, f1_valid_reg, f1_ptr_reg, f1_lines_valid_reg,
-      looked_up_reg, f1_adv};
+      looked_up_reg, f1_adv, f2_cross_line, lk_replay};
 
 endmodule

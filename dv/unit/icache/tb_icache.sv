@@ -1492,6 +1492,69 @@ module tb_icache #(
     rvalid_pct = 80;
   endtask
 
+  // Target 4 beside a fill of another line of the set: a backend redirect in cycle 0 holds back
+  // the last write of a refill of line A, which then sets A's valid bit in cycle 1 in the set of
+  // the target's line B. B must allocate in its first F2 lookup (cycle 2) and present ARVALID by
+  // cycle 4. The block of A is abandoned by the redirect and its MSHR still fills the way.
+  int other_fill_checked = 0;
+
+  task automatic test_other_line_fill();
+    logic [63:0] fill_va = va_at(13, 44, 0);
+    logic [63:0] target = va_at(1, 44, 0);
+    logic [49:0] target_line = pa_of(target) >> 6;
+    logic [7:0] set = set_of(fill_va);
+    longint redirect_cycle;
+    longint ar_cycle;
+    int waited = 0;
+    bit allocated;
+    bit window_write;
+    present[13] = 1'b1;
+    present[1] = 1'b1;
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    l2_hold = 1'b1;
+    run_block(fill_va, 1);
+    while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) fail("other line fill: the miss of line A sent no AR");
+    // Release the burst and redirect in the cycle after A's first write, so that the redirect
+    // read holds back the second write for one cycle.
+    @(negedge clk);
+    l2_hold = 1'b0;
+    waited = 0;
+    while (!(dut.fill_valid_clr && dut.fill_set == set) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("other line fill: line A was never written");
+    push_cmd(CMD_REDIRECT, target);
+    @(posedge clk);
+    @(negedge clk);
+    redirect_cycle = cycle;
+    if (!(ftq_f0_valid && ftq_f0_redirect && ftq_flush_all))
+      fail("other line fill: the redirect did not transfer in the cycle planned");
+    @(negedge clk);
+    window_write = dut.fill_valid_set && dut.fill_set == set;
+    @(negedge clk);
+    allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == target_line;
+    ar_cycle = -1;
+    for (int k = 0; k < 3 && ar_cycle < 0; k++) begin
+      if (m_axi_arvalid && m_axi_araddr[55:6] == target_line) ar_cycle = cycle;
+      else @(negedge clk);
+    end
+    $display("other line fill: window write %0d, allocation in cycle 2 %0d, ARVALID in cycle %0d",
+             window_write, allocated, ar_cycle < 0 ? -1 : int'(ar_cycle - redirect_cycle));
+    if (!window_write) fail("other line fill: line A's last write did not land in cycle 1");
+    if (!allocated) fail("other line fill: the target's miss did not allocate in its first F2 lookup");
+    if (ar_cycle < 0 || ar_cycle - redirect_cycle > 4)
+      fail("other line fill: no ARVALID for the target by cycle 4");
+    other_fill_checked++;
+    wait_idle("other line fill");
+    rvalid_pct = 80;
+  endtask
+
   // Reset with bursts in flight and an access in the first cycle after reset
   task automatic test_reset();
     random_mode = 1'b1;
@@ -2019,6 +2082,7 @@ module tb_icache #(
     test_demand_first();
     test_victim_after_hits();
     test_stalled_lookup();
+    test_other_line_fill();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
     test_reclaim();
