@@ -80,8 +80,10 @@ packet from F2 in cycle 2. The read is launched from the port: whenever
 buffer. A redirect held with ``s_redirect_ready`` low is not read. Otherwise a
 predecode correction (``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The
 macro address and the write decision therefore wait only on the ready's
-compare with the youngest entry, not on the FTQ's arbitration. An ordinary
-read waits for every refill write.
+compare with the youngest entry, not on the FTQ's arbitration. The read of
+the head block in the cycle after its park ends (``replay_read``) also holds
+every refill and move write back for that cycle. Any other read waits for
+every refill and move write.
 
 What a backend redirect or fence does in its own cycle and the next is given
 in Backend redirect timing in the interface specification. In the L1I, only
@@ -110,7 +112,8 @@ depends on nothing in F1 or F2. F0 reads the entry at the read pointer, or
 the request on the port when no entry is waiting. A block other than a
 redirect is read in the first cycle with no redirect read, ``ftq_flush_all``
 or ``fence.i``, no active park, room in F1 (F1 empty, F2 empty or
-``dl_pkt_ready`` high) and no refill write to the macros. A read also goes
+``dl_pkt_ready`` high) and no refill write to the macros, except that the
+read in the cycle after a park ends makes the writes wait. A read also goes
 ahead in the cycle of ``ftq_partial_flush`` (raised one cycle late with the
 override's new request) unless the entry it would read is flushed.
 
@@ -158,15 +161,50 @@ condition is met.
      - allocate, reclaiming when no MSHR is free; its last write
    * - a miss, no MSHR, and no free or reclaimable MSHR or no unheld way
      - any MSHR to free or become reclaimable
-   * - a miss after a line of one of its sets became valid while the block
-       was held in F1 or F2
-     - nothing is allocated; it replays at once
+   * - a miss of a line that a refill or move made valid in its set after
+       the block's F0 read (replay mark)
+     - that line neither allocates nor merges; the block's other line is
+       decided as usual, and with nothing else to wait for the block replays
+       at once
 
-The replay mark of the last row is one bit per block, set by a valid bit set
-in the set of either line in any cycle from the one after the F0 read to the
-one before the F2 decision. A valid bit set in the F2 cycle is covered by the
-MSHR, which is still receiving data then. A marked block does not pulse
-``ic_demand_miss``, parks for one cycle and is read again.
+The replay mark of the last row is kept per line. It exists because F2
+decides on the valid bits read at F0. A line made valid after the read is
+missing in F2, and once its MSHR or move record has freed (three cycles
+after the last write) nothing else stops a lookup from allocating a second
+MSHR and a second copy of the line in another way. A line is marked only for
+a write of that line:
+
+- A valid bit set in a way that still has the tag read at F0 is kept in a
+  mask (``f2_fresh_reg``), and F2 compares that tag with the line's
+  physical page, beside the hit compare.
+- A valid bit set in a way retagged after the read is compared in F1 with
+  the written tag (``fill_tag``) and the page of the ITLB lookup of the
+  previous F1 cycle (``f2_dirty_reg``). The first F1 cycle needs no such
+  compare, because the retag and the set are two writes. When that lookup
+  did not translate the page (a walk that finishes while the block is held
+  in F1), any such write in the line's set marks the line.
+- A retag after the valid bit was set clears the way from the mask, because
+  the line has left the way.
+
+The mark covers the cycles from the one after the F0 read to the one before
+the F2 lookup. A valid bit set in the F2 cycle is covered by the MSHR, which
+is still receiving data then, and a block held in F2 is ready and is not
+looked up again. A fill of another line never marks a line, and a
+``fence.i`` or stale record sets no valid bit. A marked line does not count
+as a miss. A block with a line to allocate or merge beside a marked line
+pulses ``ic_demand_miss`` and parks on that MSHR as usual. A block whose only
+missing lines are marked does not pulse ``ic_demand_miss``, parks for one
+cycle and is read again, and that read holds back the refill and move writes
+of its cycle, so prefetch refills never delay a replay.
+
+A miss is detected in the first F2 lookup of its block (cycle 2 for the
+target of a backend redirect transferred in cycle 0). Every missing line
+that is not marked is decided by this table in that lookup, so a line that
+allocates presents its AR by the rules of Refill timing. A marked line hits on its replay. For
+a block that was not held in F1, such as a redirect target, the write came
+in the cycle after the read and the replay reads in the third cycle after
+the write. The line's record held its way until then, so no other line has
+been written to it, and no write takes the port in the replay's cycle.
 
 The miss unit registers each MSHR that frees (after its done state or on a
 denial), the move record's release and each MSHR that becomes reclaimable,
@@ -177,7 +215,7 @@ every free up to cycle t-1, and the park reads the frees of cycle t on.
 
 The first line takes the lowest-numbered free MSHR. The second takes the
 highest-numbered free MSHR when the first allocates in the same cycle, and
-the lowest otherwise. A replay is a fresh lookup. A flush that drops the
+the lowest otherwise. A replay is a fresh lookup, with a fresh mark. A flush that drops the
 parked block abandons it, and its MSHRs become prefetch MSHRs even past the
 cap.
 
@@ -336,8 +374,9 @@ state (demand) or AR state (prefetch), the beats not yet received are added
 to the drain count and the 2-bit generation steps. A beat of the stale
 request still in the beat buffer carries the old generation and leaves
 without writing. Two bits are enough, because each re-arm is a lookup in a
-cycle without a redirect read, as is the cycle before it, so four re-arms pop
-at least seven entries, more than the buffer holds. A re-arm by a dropped
+cycle without a redirect read or a read after a park, as is the cycle
+before it, so four re-arms pop at least seven entries, more than the buffer
+holds. A re-arm by a dropped
 lookup is undone like an allocation when it presented a new AR, and like a
 merge when it kept the stale AR. A prefetch re-arm needs the cap and two
 unheld ways (variant F) or a buffer line (variant B), but no free MSHR.
@@ -400,7 +439,8 @@ beats unless its check denies the line or a re-arm adopts the AR.
 R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle, at the earliest in the
 cycle after acceptance. A write to the macros waits in any cycle with a
-redirect read, while a stale or uncached beat never waits. The first beat
+redirect read or a read after a park, while a stale or uncached beat never
+waits. The first beat
 writes the tag (both copies), clears the victim's valid bit and writes its
 half. The second writes the other half and sets the valid bit unless either
 beat had an error, the MSHR is stale or a ``fence.i`` arrives in that cycle.
@@ -472,8 +512,8 @@ is still delivered and stays in the buffer.
 
 A move started in cycle t writes half 0 in cycle t+1 and half 1 one cycle
 later at the earliest. The macro port takes, in priority order, a redirect's
-F0 read, the beat buffer head when it writes the L1I, the next move write
-and an ordinary F0 read. The first write writes the tag (both copies),
+F0 read or the read after a park, the beat buffer head when it writes the
+L1I, the next move write and any other F0 read. The first write writes the tag (both copies),
 clears the victim's valid bit and writes half 0. The second writes half 1 and
 sets the valid bit unless ``fence.i`` arrives in that cycle. The record frees
 at the end of its second done cycle and then clears the buffer line, so a
@@ -651,6 +691,12 @@ moves. A mismatch stops the run.
        line misses in the set
    * - stalled_lookup
      - a lookup held in F1 by predecode backpressure while its line fills
+   * - other_line_fill, own_line_fill
+     - a backend redirect in the cycle after the first write of line A's
+       refill, so that A's last write sets its valid bit in cycle 1; the
+       target is another line of A's set, or starts in A and crosses into
+       the next line; the missing target line must allocate in cycle 2 and
+       show ``ARVALID`` by cycle 4, and A must replay with no second AR
    * - held_retag
      - after a reset, four lines fill one set so the tree points at line A's
        way, and a packet of A waits while that way is retagged (by a
@@ -697,23 +743,28 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 916 ARs, worst 2 cycles after subtraction (7 before), 9 misses
+     - 774 ARs, worst 2 cycles after subtraction (7 before), 10 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 203 ARs, worst 2 cycles
+     - 176 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
-     - 17, 6 before their AR and 11 after
+     - 18, 6 before their AR and 12 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
+   * - other_line_fill and own_line_fill
+     - target line allocated in cycle 2, ``ARVALID`` in cycle 3
+   * - lines replayed for a write of the line after their read
+     - 2
 
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the rules of this note: the
 packet handshake, the redirect in F2 in cycle 2, no fetch read beside a
 refill write, fetch buffer order, nothing in flight behind a parked block,
-one hit way per line, the retag rule, one MSHR per line (move record
-included), one fill per way, the prefetch cap, AR stability and the lock,
-RREADY low with a full beat buffer, the reclaim and drain rules, the undoing
-of a dropped lookup, the cycle after a ``fence.i``, stale records, held ways,
+one hit way per line, the retag rule, the replay mark (a line marked only
+for a write of that line after the read, or of its set while its page was
+walked), one MSHR per line (move record included), one fill per way, the
+prefetch cap, AR stability and the lock, RREADY low with a full beat buffer,
+the reclaim and drain rules, the undoing of a dropped lookup, the cycle after a ``fence.i``, stale records, held ways,
 re-arms and, in variant B, one record per buffer line and no move beside a
 prefetch allocation. ``dv/checkers/dmi_pf_buffer_checker.sv`` asserts that no
 line is valid twice in the buffer, a lookup hits at most one line, a prefetch

@@ -401,9 +401,9 @@ Refill
     move leaves its line valid in the buffer until the record frees, so that
     a block that read the L1I before the second write still hits in the
     buffer. The L1I is looked up first, so the two copies never meet.
-13. The write port takes, in order: a redirect's F0 read, the beat buffer
-    head, the next move write, then an ordinary F0 read or a Q0 tag copy
-    read. The probe read waits in every cycle that writes.
+13. The write port takes, in order: a redirect's F0 read or the head
+    block's F0 read in the cycle after its park ends, the beat buffer head,
+    the next move write, then any other F0 read or a Q0 tag copy read. The probe read waits in every cycle that writes.
 
 Wake-up and redirects
 

@@ -143,8 +143,10 @@ mismatch, and so is an AR for a line that was not allocated.
      - discard uncached data on its way
 
 Beats are written in arrival order, one per cycle from the cycle after
-arrival. A cacheable beat of a live record waits in a redirect cycle, and a
-stale or uncached beat never waits. A record whose last beat is written in
+arrival. A cacheable beat of a live record waits in a redirect cycle and in
+the cycle after ``ic_miss_parked`` falls without the registered flush of
+everything, and a stale or uncached beat never
+waits. A record whose last beat is written in
 cycle w matches lookups and holds its way through w+2.
 
 The model gives every record the MSHR index that the allocation rules of the
@@ -198,7 +200,7 @@ taken at the start of its F2 cycle.
    * - packet handshake, line only in the buffer
      - compare the bytes, touch the line, count one used on its first use, and start a move when the move record is free, the set has an unheld way and no record holds the line (first line first, one move a cycle)
    * - move write
-     - in a cycle after the start or the first write without a redirect read or refill write; the first clears the victim, the second installs the line unless ``fence.i`` arrives
+     - in a cycle after the start or the first write without a redirect read, a read after a park or a refill write; the first clears the victim, the second installs the line unless ``fence.i`` arrives
    * - two cycles after the second move write
      - free the record and clear the buffer line, unless a held packet or a lookup that drives no packet takes the line
    * - ``fence.i``
@@ -276,8 +278,9 @@ What the models leave out
   winning.
 * The old copy of a line in the L1I when a held packet decides whether a
   buffer refill's first beat or a move's release must wait.
-* The replay mark of a block whose set took a fill while it was held in F1 or
-  F2.
+* The replay mark of a line that a refill or move made valid after its
+  block's read. The bound L1I checker asserts that a line is marked only for
+  a write of that line.
 
 Harnesses
 ---------

@@ -1492,17 +1492,22 @@ module tb_icache #(
     rvalid_pct = 80;
   endtask
 
-  // Target 4 beside a fill of another line of the set: a backend redirect in cycle 0 holds back
-  // the last write of a refill of line A, which then sets A's valid bit in cycle 1 in the set of
-  // the target's line B. B must allocate in its first F2 lookup (cycle 2) and present ARVALID by
-  // cycle 4. The block of A is abandoned by the redirect and its MSHR still fills the way.
-  int other_fill_checked = 0;
+  // Target 4 beside a refill's last write: a backend redirect in cycle 0 holds back the last
+  // write of a refill of line A, which then sets A's valid bit in cycle 1. The block of A is
+  // abandoned by the redirect and its MSHR still fills the way. With own = 0 the target is line
+  // B of A's set, which must allocate in its first F2 lookup (cycle 2) and show ARVALID by cycle
+  // 4. With own = 1 the target starts in line A and crosses into line C: A is marked for replay
+  // and must get no second AR, while C must allocate in cycle 2 and show ARVALID by cycle 4.
+  int replayed_lines = 0;
+  always @(posedge clk) if (!rst && dut.f2_valid_reg) replayed_lines += $countones(dut.lk_replay);
 
-  task automatic test_other_line_fill();
-    logic [63:0] fill_va = va_at(13, 44, 0);
-    logic [63:0] target = va_at(1, 44, 0);
-    logic [49:0] target_line = pa_of(target) >> 6;
+  task automatic test_line_fill(input bit own);
+    logic [63:0] fill_va = own ? va_at(13, 46, 0) : va_at(13, 44, 0);
+    logic [63:0] target = own ? va_at(13, 46, 40) : va_at(1, 44, 0);
+    logic [49:0] fill_line = pa_of(fill_va) >> 6;
+    logic [49:0] target_line = own ? pa_of(target + 64'd64) >> 6 : pa_of(target) >> 6;
     logic [7:0] set = set_of(fill_va);
+    string name = own ? "own line fill" : "other line fill";
     longint redirect_cycle;
     longint ar_cycle;
     int waited = 0;
@@ -1518,7 +1523,7 @@ module tb_icache #(
       step(1);
       waited++;
     end
-    if (waited >= 500) fail("other line fill: the miss of line A sent no AR");
+    if (waited >= 500) fail($sformatf("%s: the miss of line A sent no AR", name));
     // Release the burst and redirect in the cycle after A's first write, so that the redirect
     // read holds back the second write for one cycle.
     @(negedge clk);
@@ -1528,30 +1533,35 @@ module tb_icache #(
       @(negedge clk);
       waited++;
     end
-    if (waited >= 200) fail("other line fill: line A was never written");
+    if (waited >= 200) fail($sformatf("%s: line A was never written", name));
     push_cmd(CMD_REDIRECT, target);
     @(posedge clk);
     @(negedge clk);
     redirect_cycle = cycle;
     if (!(ftq_f0_valid && ftq_f0_redirect && ftq_flush_all))
-      fail("other line fill: the redirect did not transfer in the cycle planned");
+      fail($sformatf("%s: the redirect did not transfer in the cycle planned", name));
     @(negedge clk);
     window_write = dut.fill_valid_set && dut.fill_set == set;
     @(negedge clk);
-    allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == target_line;
+    if (own)
+      allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc == 2'b10 &&
+          dut.lk_replay == 2'b01 && dut.line_hi == target_line;
+    else
+      allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc[0] &&
+          dut.lk_replay == 2'b00 && dut.line_lo == target_line;
     ar_cycle = -1;
     for (int k = 0; k < 3 && ar_cycle < 0; k++) begin
       if (m_axi_arvalid && m_axi_araddr[55:6] == target_line) ar_cycle = cycle;
       else @(negedge clk);
     end
-    $display("other line fill: window write %0d, allocation in cycle 2 %0d, ARVALID in cycle %0d",
+    $display("%s: window write %0d, allocation in cycle 2 %0d, ARVALID in cycle %0d", name,
              window_write, allocated, ar_cycle < 0 ? -1 : int'(ar_cycle - redirect_cycle));
-    if (!window_write) fail("other line fill: line A's last write did not land in cycle 1");
-    if (!allocated) fail("other line fill: the target's miss did not allocate in its first F2 lookup");
+    if (!window_write) fail($sformatf("%s: line A's last write did not land in cycle 1", name));
+    if (!allocated) fail($sformatf("%s: the target's miss did not allocate in its first F2 lookup", name));
     if (ar_cycle < 0 || ar_cycle - redirect_cycle > 4)
-      fail("other line fill: no ARVALID for the target by cycle 4");
-    other_fill_checked++;
-    wait_idle("other line fill");
+      fail($sformatf("%s: no ARVALID for the target by cycle 4", name));
+    wait_idle(name);
+    if (ar_count[fill_line] != 1) fail($sformatf("%s: line A was requested again", name));
     rvalid_pct = 80;
   endtask
 
@@ -2082,7 +2092,8 @@ module tb_icache #(
     test_demand_first();
     test_victim_after_hits();
     test_stalled_lookup();
-    test_other_line_fill();
+    test_line_fill(1'b0);
+    test_line_fill(1'b1);
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
     test_reclaim();
@@ -2109,6 +2120,7 @@ module tb_icache #(
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
     $display("reclaims: %0d before the AR, %0d after", reclaims_before_ar, reclaims_after_ar);
+    $display("lines replayed for a write of the line after their read: %0d", replayed_lines);
     $display("F2 lookups of blocks that a backend redirect drops: %0d, with %0d MSHRs allocated",
              dropped_lookups, dropped_allocs);
     $display("overrides %0d (%0d of the block overridden the cycle before), blocks they dropped in F1 %0d and in F2 %0d, predecode corrections %0d",
