@@ -200,11 +200,12 @@ of its cycle, so prefetch refills never delay a replay.
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
 target of a backend redirect transferred in cycle 0). Every missing line
 that is not marked is decided by this table in that lookup, so a line that
-allocates presents its AR by the rules of Refill timing. A marked line hits on its replay. For
-a block that was not held in F1, such as a redirect target, the write came
-in the cycle after the read and the replay reads in the third cycle after
-the write. The line's record held its way until then, so no other line has
-been written to it, and no write takes the port in the replay's cycle.
+allocates presents its AR by the rules of Refill timing. A marked line hits
+on its replay. For a block that was not held in F1, such as a redirect
+target, the write came in the cycle after the read and the replay reads in
+the third cycle after the write. The line's record held its way until then,
+so no other line has been written to it, and no write takes the port in the
+replay's cycle.
 
 The miss unit registers each MSHR that frees (after its done state or on a
 denial), the move record's release and each MSHR that becomes reclaimable,
@@ -215,9 +216,9 @@ every free up to cycle t-1, and the park reads the frees of cycle t on.
 
 The first line takes the lowest-numbered free MSHR. The second takes the
 highest-numbered free MSHR when the first allocates in the same cycle, and
-the lowest otherwise. A replay is a fresh lookup, with a fresh mark. A flush that drops the
-parked block abandons it, and its MSHRs become prefetch MSHRs even past the
-cap.
+the lowest otherwise. A replay is a fresh lookup, with a fresh mark. A flush
+that drops the parked block abandons it, and its MSHRs become prefetch MSHRs
+even past the cap.
 
 A flush drops the head block when one compare finds the head entry younger
 than ``ftq_partial_flush_ptr``, and one cycle after ``ftq_flush_all``. The
@@ -374,12 +375,12 @@ state (demand) or AR state (prefetch), the beats not yet received are added
 to the drain count and the 2-bit generation steps. A beat of the stale
 request still in the beat buffer carries the old generation and leaves
 without writing. Two bits are enough, because each re-arm is a lookup in a
-cycle without a redirect read or a read after a park, as is the cycle
-before it, so four re-arms pop at least seven entries, more than the buffer
-holds. A re-arm by a dropped
-lookup is undone like an allocation when it presented a new AR, and like a
-merge when it kept the stale AR. A prefetch re-arm needs the cap and two
-unheld ways (variant F) or a buffer line (variant B), but no free MSHR.
+cycle without a redirect read or a read after a park, as is the cycle before
+it, so four re-arms pop at least seven entries, more than the buffer holds. A
+re-arm by a dropped lookup is undone like an allocation when it presented a
+new AR, and like a merge when it kept the stale AR. A prefetch re-arm needs
+the cap and two unheld ways (variant F) or a buffer line (variant B), but no
+free MSHR.
 
 Replacement
 -----------
@@ -440,13 +441,13 @@ R beats enter a 4-entry beat buffer, and RREADY is low while it is full.
 Beats are written in arrival order, one per cycle, at the earliest in the
 cycle after acceptance. A write to the macros waits in any cycle with a
 redirect read or a read after a park, while a stale or uncached beat never
-waits. The first beat
-writes the tag (both copies), clears the victim's valid bit and writes its
-half. The second writes the other half and sets the valid bit unless either
-beat had an error, the MSHR is stale or a ``fence.i`` arrives in that cycle.
-A beat with an error writes no data. The tag write data is chosen from
-registers, so only the write enables wait on the redirect port. Valid clears
-and sets are registered and every read applies them, as for the PLRU.
+waits. The first beat writes the tag (both copies), clears the victim's valid
+bit and writes its half. The second writes the other half and sets the valid
+bit unless either beat had an error, the MSHR is stale or a ``fence.i``
+arrives in that cycle. A beat with an error writes no data. The tag write
+data is chosen from registers, so only the write enables wait on the redirect
+port. Valid clears and sets are registered and every read applies them, as
+for the PLRU.
 
 An MSHR whose last beat is written in cycle w is done in cycles w+1 and w+2,
 where lookups still match it and its way stays held, and is free from w+3,
@@ -513,15 +514,16 @@ is still delivered and stays in the buffer.
 A move started in cycle t writes half 0 in cycle t+1 and half 1 one cycle
 later at the earliest. The macro port takes, in priority order, a redirect's
 F0 read or the read after a park, the beat buffer head when it writes the
-L1I, the next move write and any other F0 read. The first write writes the tag (both copies),
-clears the victim's valid bit and writes half 0. The second writes half 1 and
-sets the valid bit unless ``fence.i`` arrives in that cycle. The record frees
-at the end of its second done cycle and then clears the buffer line, so a
-block whose F0 read missed the new valid bit still hits in the buffer (a
-redirect to it is delivered in cycle 5). The release waits while a packet
-waiting for predecode takes the line. Until it frees, the record holds its
-way and buffer line and matches its line: a missing line in F2 waits for it
-and then replays, and the engine drops the line.
+L1I, the next move write and any other F0 read. The first write writes the
+tag (both copies), clears the victim's valid bit and writes half 0. The
+second writes half 1 and sets the valid bit unless ``fence.i`` arrives in
+that cycle. The record frees at the end of its second done cycle and then
+clears the buffer line, so a block whose F0 read missed the new valid bit
+still hits in the buffer (a redirect to it is delivered in cycle 5). The
+release waits while a packet waiting for predecode takes the line. Until it
+frees, the record holds its way and buffer line and matches its line: a
+missing line in F2 waits for it and then replays, and the engine drops the
+line.
 
 Prefetch refills
 ~~~~~~~~~~~~~~~~
@@ -696,7 +698,12 @@ moves. A mismatch stops the run.
        refill, so that A's last write sets its valid bit in cycle 1; the
        target is another line of A's set, or starts in A and crosses into
        the next line; the missing target line must allocate in cycle 2 and
-       show ``ARVALID`` by cycle 4, and A must replay with no second AR
+       show ``ARVALID`` by cycle 4, and A must get no second AR
+   * - replay_beside_prefetch
+     - a redirect target whose only line gets its last write in cycle 1,
+       followed by six prefetch bursts whose refill writes are due in every
+       cycle; the replay must read in cycle 4 and be in F2 in cycle 6, with
+       no second AR
    * - held_retag
      - after a reset, four lines fill one set so the tree points at line A's
        way, and a packet of A waits while that way is retagged (by a
@@ -743,33 +750,36 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 774 ARs, worst 2 cycles after subtraction (7 before), 10 misses
+     - 776 ARs, worst 2 cycles after subtraction (7 before), 10 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 176 ARs, worst 2 cycles
+     - 175 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
      - 18, 6 before their AR and 12 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
    * - other_line_fill and own_line_fill
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
+   * - replay_beside_prefetch
+     - replayed target in F2 in cycle 6
    * - lines replayed for a write of the line after their read
-     - 2
+     - 3
 
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the rules of this note: the
 packet handshake, the redirect in F2 in cycle 2, no fetch read beside a
 refill write, fetch buffer order, nothing in flight behind a parked block,
-one hit way per line, the retag rule, the replay mark (a line marked only
-for a write of that line after the read, or of its set while its page was
+one hit way per line, the retag rule, the replay mark (a line marked only for
+a write of that line after the read, or of its set while its page was
 walked), one MSHR per line (move record included), one fill per way, the
 prefetch cap, AR stability and the lock, RREADY low with a full beat buffer,
-the reclaim and drain rules, the undoing of a dropped lookup, the cycle after a ``fence.i``, stale records, held ways,
-re-arms and, in variant B, one record per buffer line and no move beside a
-prefetch allocation. ``dv/checkers/dmi_pf_buffer_checker.sv`` asserts that no
-line is valid twice in the buffer, a lookup hits at most one line, a prefetch
-refill gets an unheld line and writes only a held one, a use reads a valid
-line, and no line is valid in the two cycles after ``fence.i``.
+the reclaim and drain rules, the undoing of a dropped lookup, the cycle after
+a ``fence.i``, stale records, held ways, re-arms and, in variant B, one
+record per buffer line and no move beside a prefetch allocation.
+``dv/checkers/dmi_pf_buffer_checker.sv`` asserts that no line is valid twice
+in the buffer, a lookup hits at most one line, a prefetch refill gets an
+unheld line and writes only a held one, a use reads a valid line, and no line
+is valid in the two cycles after ``fence.i``.
 
 Two one-line faults were run by hand against ``make test-icache_unit`` (seed
 1): with the reclaim mask forced to zero the lookup assertion failed at cycle

@@ -351,6 +351,8 @@ module tb_icache #(
   int rvalid_pct = 80;
   int error_pct = 0;
   bit l2_hold = 1'b0;
+  bit l2_first = 1'b0;  // present the burst of l2_first_line ahead of the others ready
+  logic [49:0] l2_first_line;
   int presenting = -1;  // index into bursts of the beat on the R channel
   bit force_error = 1'b0;  // SLVERR on the first beat of every burst for force_error_line
   logic [49:0] force_error_line;
@@ -444,6 +446,8 @@ module tb_icache #(
         end
         if (!l2_hold && ready.size() != 0 && $urandom_range(99) < rvalid_pct) begin
           presenting = ready[$urandom_range(ready.size()-1)];
+          if (l2_first)
+            foreach (ready[k]) if (bursts[ready[k]].addr[55:6] == l2_first_line) presenting = ready[k];
         end
       end
       if (presenting >= 0) begin
@@ -1565,6 +1569,72 @@ module tb_icache #(
     rvalid_pct = 80;
   endtask
 
+  // A replay beside a stream of prefetch refill beats: the redirect target is line A alone, whose
+  // last write lands in cycle 1, so the target is marked and replays. Six prefetch bursts follow
+  // A's back to back, so a refill write is due in every cycle from cycle 1 to past cycle 10. The
+  // replay's read must still take the macro port in cycle 4 and the packet be in F2 in cycle 6.
+  task automatic test_replay_beside_prefetch();
+    logic [63:0] target = va_at(13, 48, 0);
+    logic [49:0] target_line = pa_of(target) >> 6;
+    logic [7:0] set = set_of(target);
+    logic [PTR_W-1:0] target_ptr;
+    longint redirect_cycle;
+    longint packet_cycle;
+    int waited = 0;
+    bit window_write;
+    present[13] = 1'b1;
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    arready_pct = 100;
+    l2_hold = 1'b1;
+    l2_first = 1'b1;
+    l2_first_line = target_line;
+    run_block(target, 1);
+    while (ar_count.exists(target_line) == 0 && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    for (int i = 0; i < 6; i++) prefetch({PREFETCH_PPN + 44'd6, 6'(8 + i)}, 8'(200 + i));
+    waited = 0;
+    while (bursts.size() < 7 && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    foreach (bursts[i]) while (bursts[i].ready_at >= cycle) step(1);
+    @(negedge clk);
+    l2_hold = 1'b0;
+    waited = 0;
+    while (!(dut.fill_valid_clr && dut.fill_set == set) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("replay beside prefetch: line A was never written");
+    push_cmd(CMD_REDIRECT, target);
+    @(posedge clk);
+    @(negedge clk);
+    redirect_cycle = cycle;
+    target_ptr = ftq_f0_ptr;
+    if (!(ftq_f0_valid && ftq_f0_redirect && ftq_flush_all))
+      fail("replay beside prefetch: the redirect did not transfer in the cycle planned");
+    @(negedge clk);
+    window_write = dut.fill_valid_set && dut.fill_set == set;
+    packet_cycle = -1;
+    for (int k = 0; k < 12 && packet_cycle < 0; k++) begin
+      @(negedge clk);
+      if (ic_pkt_valid && ic_pkt_ptr == target_ptr) packet_cycle = cycle;
+    end
+    $display("replay beside prefetch: window write %0d, packet in F2 in cycle %0d", window_write,
+             packet_cycle < 0 ? -1 : int'(packet_cycle - redirect_cycle));
+    if (!window_write) fail("replay beside prefetch: line A's last write did not land in cycle 1");
+    if (packet_cycle < 0 || packet_cycle - redirect_cycle > 6)
+      fail("replay beside prefetch: the replayed target was not in F2 by cycle 6");
+    l2_first = 1'b0;
+    wait_idle("replay beside prefetch");
+    if (ar_count[target_line] != 1) fail("replay beside prefetch: line A was requested again");
+    rvalid_pct = 80;
+    arready_pct = 80;
+  endtask
+
   // Reset with bursts in flight and an access in the first cycle after reset
   task automatic test_reset();
     random_mode = 1'b1;
@@ -2094,6 +2164,7 @@ module tb_icache #(
     test_stalled_lookup();
     test_line_fill(1'b0);
     test_line_fill(1'b1);
+    test_replay_beside_prefetch();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
     test_reclaim();
