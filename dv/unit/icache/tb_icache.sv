@@ -351,6 +351,8 @@ module tb_icache #(
   int rvalid_pct = 80;
   int error_pct = 0;
   bit l2_hold = 1'b0;
+  bit l2_first = 1'b0;  // present the burst of l2_first_line ahead of the others ready
+  logic [49:0] l2_first_line;
   int presenting = -1;  // index into bursts of the beat on the R channel
   bit force_error = 1'b0;  // SLVERR on the first beat of every burst for force_error_line
   logic [49:0] force_error_line;
@@ -444,6 +446,8 @@ module tb_icache #(
         end
         if (!l2_hold && ready.size() != 0 && $urandom_range(99) < rvalid_pct) begin
           presenting = ready[$urandom_range(ready.size()-1)];
+          if (l2_first)
+            foreach (ready[k]) if (bursts[ready[k]].addr[55:6] == l2_first_line) presenting = ready[k];
         end
       end
       if (presenting >= 0) begin
@@ -1492,6 +1496,145 @@ module tb_icache #(
     rvalid_pct = 80;
   endtask
 
+  // Target 4 beside a refill's last write: a backend redirect in cycle 0 holds back the last
+  // write of a refill of line A, which then sets A's valid bit in cycle 1. The block of A is
+  // abandoned by the redirect and its MSHR still fills the way. With own = 0 the target is line
+  // B of A's set, which must allocate in its first F2 lookup (cycle 2) and show ARVALID by cycle
+  // 4. With own = 1 the target starts in line A and crosses into line C: A is marked for replay
+  // and must get no second AR, while C must allocate in cycle 2 and show ARVALID by cycle 4.
+  int replayed_lines = 0;
+  always @(posedge clk) if (!rst && dut.f2_valid_reg) replayed_lines += $countones(dut.lk_replay);
+
+  task automatic test_line_fill(input bit own);
+    logic [63:0] fill_va = own ? va_at(13, 46, 0) : va_at(13, 44, 0);
+    logic [63:0] target = own ? va_at(13, 46, 40) : va_at(1, 44, 0);
+    logic [49:0] fill_line = pa_of(fill_va) >> 6;
+    logic [49:0] target_line = own ? pa_of(target + 64'd64) >> 6 : pa_of(target) >> 6;
+    logic [7:0] set = set_of(fill_va);
+    string name = own ? "own line fill" : "other line fill";
+    longint redirect_cycle;
+    longint ar_cycle;
+    int waited = 0;
+    bit allocated;
+    bit window_write;
+    present[13] = 1'b1;
+    present[1] = 1'b1;
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    l2_hold = 1'b1;
+    run_block(fill_va, 1);
+    while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) fail($sformatf("%s: the miss of line A sent no AR", name));
+    // Release the burst and redirect in the cycle after A's first write, so that the redirect
+    // read holds back the second write for one cycle.
+    @(negedge clk);
+    l2_hold = 1'b0;
+    waited = 0;
+    while (!(dut.fill_valid_clr && dut.fill_set == set) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: line A was never written", name));
+    push_cmd(CMD_REDIRECT, target);
+    @(posedge clk);
+    @(negedge clk);
+    redirect_cycle = cycle;
+    if (!(ftq_f0_valid && ftq_f0_redirect && ftq_flush_all))
+      fail($sformatf("%s: the redirect did not transfer in the cycle planned", name));
+    @(negedge clk);
+    window_write = dut.fill_valid_set && dut.fill_set == set;
+    @(negedge clk);
+    if (own)
+      allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc == 2'b10 &&
+          dut.lk_replay == 2'b01 && dut.line_hi == target_line;
+    else
+      allocated = dut.f2_valid_reg && dut.lk_fire && dut.lk_alloc[0] &&
+          dut.lk_replay == 2'b00 && dut.line_lo == target_line;
+    ar_cycle = -1;
+    for (int k = 0; k < 3 && ar_cycle < 0; k++) begin
+      if (m_axi_arvalid && m_axi_araddr[55:6] == target_line) ar_cycle = cycle;
+      else @(negedge clk);
+    end
+    $display("%s: window write %0d, allocation in cycle 2 %0d, ARVALID in cycle %0d", name,
+             window_write, allocated, ar_cycle < 0 ? -1 : int'(ar_cycle - redirect_cycle));
+    if (!window_write) fail($sformatf("%s: line A's last write did not land in cycle 1", name));
+    if (!allocated) fail($sformatf("%s: the target's miss did not allocate in its first F2 lookup", name));
+    if (ar_cycle < 0 || ar_cycle - redirect_cycle > 4)
+      fail($sformatf("%s: no ARVALID for the target by cycle 4", name));
+    wait_idle(name);
+    if (ar_count[fill_line] != 1) fail($sformatf("%s: line A was requested again", name));
+    rvalid_pct = 80;
+  endtask
+
+  // A replay beside a stream of prefetch refill beats: the redirect target is line A alone, whose
+  // last write lands in cycle 1, so the target is marked and replays. Six prefetch bursts follow
+  // A's back to back, so a refill write is due in every cycle from cycle 1 to past cycle 10. The
+  // replay's read must still take the macro port in cycle 4 and the packet be in F2 in cycle 6.
+  task automatic test_replay_beside_prefetch();
+    logic [63:0] target = va_at(13, 48, 0);
+    logic [49:0] target_line = pa_of(target) >> 6;
+    logic [7:0] set = set_of(target);
+    logic [PTR_W-1:0] target_ptr;
+    longint redirect_cycle;
+    longint packet_cycle;
+    int waited = 0;
+    bit window_write;
+    present[13] = 1'b1;
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    arready_pct = 100;
+    l2_hold = 1'b1;
+    l2_first = 1'b1;
+    l2_first_line = target_line;
+    run_block(target, 1);
+    while (ar_count.exists(target_line) == 0 && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    for (int i = 0; i < 6; i++) prefetch({PREFETCH_PPN + 44'd6, 6'(8 + i)}, 8'(200 + i));
+    waited = 0;
+    while (bursts.size() < 7 && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    foreach (bursts[i]) while (bursts[i].ready_at >= cycle) step(1);
+    @(negedge clk);
+    l2_hold = 1'b0;
+    waited = 0;
+    while (!(dut.fill_valid_clr && dut.fill_set == set) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("replay beside prefetch: line A was never written");
+    push_cmd(CMD_REDIRECT, target);
+    @(posedge clk);
+    @(negedge clk);
+    redirect_cycle = cycle;
+    target_ptr = ftq_f0_ptr;
+    if (!(ftq_f0_valid && ftq_f0_redirect && ftq_flush_all))
+      fail("replay beside prefetch: the redirect did not transfer in the cycle planned");
+    @(negedge clk);
+    window_write = dut.fill_valid_set && dut.fill_set == set;
+    packet_cycle = -1;
+    for (int k = 0; k < 12 && packet_cycle < 0; k++) begin
+      @(negedge clk);
+      if (ic_pkt_valid && ic_pkt_ptr == target_ptr) packet_cycle = cycle;
+    end
+    $display("replay beside prefetch: window write %0d, packet in F2 in cycle %0d", window_write,
+             packet_cycle < 0 ? -1 : int'(packet_cycle - redirect_cycle));
+    if (!window_write) fail("replay beside prefetch: line A's last write did not land in cycle 1");
+    if (packet_cycle < 0 || packet_cycle - redirect_cycle > 6)
+      fail("replay beside prefetch: the replayed target was not in F2 by cycle 6");
+    l2_first = 1'b0;
+    wait_idle("replay beside prefetch");
+    if (ar_count[target_line] != 1) fail("replay beside prefetch: line A was requested again");
+    rvalid_pct = 80;
+    arready_pct = 80;
+  endtask
+
   // Reset with bursts in flight and an access in the first cycle after reset
   task automatic test_reset();
     random_mode = 1'b1;
@@ -2019,6 +2162,9 @@ module tb_icache #(
     test_demand_first();
     test_victim_after_hits();
     test_stalled_lookup();
+    test_line_fill(1'b0);
+    test_line_fill(1'b1);
+    test_replay_beside_prefetch();
     test_redirect_storm(1'b0);
     test_redirect_storm(1'b1);
     test_reclaim();
@@ -2045,6 +2191,7 @@ module tb_icache #(
     $display("target 4: %0d demand misses abandoned to the prefetch class before their AR",
              abandoned_ars);
     $display("reclaims: %0d before the AR, %0d after", reclaims_before_ar, reclaims_after_ar);
+    $display("lines replayed for a write of the line after their read: %0d", replayed_lines);
     $display("F2 lookups of blocks that a backend redirect drops: %0d, with %0d MSHRs allocated",
              dropped_lookups, dropped_allocs);
     $display("overrides %0d (%0d of the block overridden the cycle before), blocks they dropped in F1 %0d and in F2 %0d, predecode corrections %0d",
