@@ -531,7 +531,10 @@ while its beat buffer is full. ``ARVALID`` and the AR fields are held until
 
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
 target of a backend redirect transferred in cycle 0). A block whose page
-misses in the ITLB makes its first lookup after the walk has returned. A demand miss detected
+misses in the ITLB makes its first lookup after the walk has returned. A
+line that a refill or move made valid after its block's F0 read is not a
+miss: the block reads it again, and that read goes ahead of every refill
+write. A demand miss detected
 in cycle t presents its AR with ``ARVALID`` in cycle t + 2 at the latest,
 even with every prefetch MSHR busy, unless an earlier AR is still waiting for
 ``ARREADY`` (AXI forbids withdrawing it). This holds for every block that no
