@@ -53,8 +53,10 @@ The result on each port, in priority order:
    page in U mode, otherwise a hit.
 #. Otherwise a miss.
 
-``tlb_hit`` is high only when ``tlb_fault`` is ``NONE``, and both are low on a
-port whose valid is low.
+``tlb_hit`` is high only when ``tlb_fault`` is ``NONE``. The two fetch ports
+give their results whatever their valids, because the valids arrive late in
+the cycle, and the L1I gates each result with its own valid where F2 loads
+it. The prefetch port's results are low while its valid is low.
 
 Walks and the fault register
 ----------------------------

@@ -180,10 +180,9 @@ dmi_port_time {ic_f0_ready} 800
 dmi_port_time {ic_tlb_vaddr pf_tlb_vaddr} 600
 dmi_port_time {tlb_ppn pf_tlb_hit pf_tlb_ppn pf_tlb_fault} 2150
 
-# The L1I's hit and fault are gated by its lookup valid inside the ITLB and
-# go straight into F2's registers behind their load enable. The ITLB's first
-# run on the clock tree reference missed the gating by 14.8 ps with 140 ps
-# between the valid and the result, so the result is given 50 ps more.
+# The L1I's hit and fault leave the ITLB's lookup without its valid, which
+# the L1I applies where F2 loads them. They keep the 2,200 ps that they had
+# when the ITLB gated them, so F2's side has room for that gate.
 dmi_port_time {tlb_hit tlb_fault} 2200
 
 # Control bits of the fence and monitor unit. They leave its registers, and
@@ -192,10 +191,11 @@ dmi_port_time {tlb_hit tlb_fault} 2200
 # 198.0 ps in the engine's first run on the clock tree reference.
 dmi_port_time {ctrl_*} 300
 
-# The lookup valids only gate the hits and faults and start a walk. The
-# engine's valid is its T register gated by the enable. The L1I's valid
-# follows the FTQ flush (f1_named), which reaches the L1I later than this,
-# so the L1I run fails here until that term is taken from registers.
+# The engine's valid gates its hit and fault. The L1I's valids only start a
+# walk inside the ITLB, and the L1I gates its own results with them. The
+# L1I's valid follows the FTQ flush (f1_named), which reaches the L1I later
+# than this, so the L1I run fails here until that term is taken from
+# registers.
 dmi_port_time {pf_tlb_valid} 1400
 dmi_port_time {ic_tlb_valid} 1750
 

@@ -75,9 +75,6 @@ module dmi_itlb_checker (
   assert property (@(posedge clk) disable iff (rst)
       !(tlb_hit[0] && tlb_fault[0+:`DMI_FAULT_W] != `DMI_FAULT_NONE) &&
       !(tlb_hit[1] && tlb_fault[`DMI_FAULT_W+:`DMI_FAULT_W] != `DMI_FAULT_NONE));
-  a_fetch_idle :
-  assert property (@(posedge clk) disable iff (rst)
-      !ic_tlb_valid[0] |-> !tlb_hit[0] && tlb_fault[0+:`DMI_FAULT_W] == `DMI_FAULT_NONE);
   a_prefetch_idle :
   assert property (@(posedge clk) disable iff (rst)
       !pf_tlb_valid |-> !pf_tlb_hit && pf_tlb_fault == `DMI_FAULT_NONE);

@@ -235,7 +235,7 @@ module dmi_ic_pipe #(
 
   always @(posedge clk) begin
     f1_page_reg <= tlb_ppn;
-    f1_page_hit_reg <= tlb_hit;
+    f1_page_hit_reg <= tlb_hit & ic_tlb_valid;
   end
 
   always @(posedge clk) begin
@@ -295,9 +295,9 @@ module dmi_ic_pipe #(
       f2_ptr_reg <= f1_ptr_reg;
       f2_start_reg <= f1_start_reg;
       f2_lines_valid_reg <= f1_lines_valid_reg;
-      f2_tlb_hit_reg <= tlb_hit;
+      f2_tlb_hit_reg <= tlb_hit & ic_tlb_valid;
       f2_tlb_ppn_reg <= tlb_ppn;
-      f2_tlb_fault_reg <= tlb_fault;
+      f2_tlb_fault_reg <= tlb_fault & {{`DMI_FAULT_W{ic_tlb_valid[1]}}, {`DMI_FAULT_W{ic_tlb_valid[0]}}};
       f2_even_tags_reg <= even_tags;
       f2_odd_tags_reg <= odd_tags;
       f2_window_reg <= way_window;

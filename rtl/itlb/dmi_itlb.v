@@ -170,17 +170,12 @@ module dmi_itlb #(
   wire [`DMI_VA_W-1:0] sfence_vaddr_unused = fn_sfence_vaddr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [2:0] port_valid = {pf_tlb_valid, ic_tlb_valid};
-  wire [2:0] port_clean = port_valid & port_hit;
-  wire [2*FAULT_W-1:0] fetch_fault = {
-    {FAULT_W{ic_tlb_valid[1]}} & port_fault[FAULT_W+:FAULT_W],
-    {FAULT_W{ic_tlb_valid[0]}} & port_fault[0+:FAULT_W]
-  };
-
-  assign tlb_hit = port_clean[1:0];
+  // The fetch results are not gated by their lookup valids, which arrive
+  // late from F1. The L1I applies its own valids where F2 loads the results.
+  assign tlb_hit = port_hit[1:0];
   assign tlb_ppn = port_ppn[0+:2*PPN_W];
-  assign tlb_fault = fetch_fault;
-  assign pf_tlb_hit = port_clean[2];
+  assign tlb_fault = port_fault[0+:2*FAULT_W];
+  assign pf_tlb_hit = pf_tlb_valid && port_hit[2];
   assign pf_tlb_ppn = port_ppn[2*PPN_W+:PPN_W];
   assign pf_tlb_fault = {FAULT_W{pf_tlb_valid}} & port_fault[2*FAULT_W+:FAULT_W];
 
