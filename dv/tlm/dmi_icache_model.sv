@@ -16,6 +16,9 @@ module dmi_icache_model #(
     input logic [`DMI_VA_W-1:0] ftq_f0_start,
     input logic                 ftq_f0_redirect,
     input logic                 ftq_f0_pdr,
+    input logic [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input logic                 ftq_target_exit_valid,
+    input logic [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     input logic                 s_redirect_valid,
     input logic                 ftq_flush_all,
     input logic                 ftq_partial_flush,
@@ -131,7 +134,13 @@ module dmi_icache_model #(
     logic [`DMI_VA_W-1:0] start;
     int                   read_bound;  // cycle of its latest F0 read
     int                   serial;
+    int                   offset;  // exit offset, which sets the block's end
   } block_t;
+
+  // A block ends at start + 2 * (offset + 1), and only an end past its first line needs the second
+  function automatic bit needs_second(input block_t block);
+    return int'(block.start[`DMI_LINE_OFF_W-1:0]) + 2 * (block.offset + 1) > `DMI_LINE_BYTES;
+  endfunction
 
   // CACHE CONTENTS
   logic [`DMI_TAG_W-1:0] tag_array  [SETS][Ways];
@@ -219,6 +228,7 @@ module dmi_icache_model #(
   // MISSES AND FETCH BUFFER
   miss_t  misses[$];
   block_t blocks[$];
+  int     target_serial = -1;  // redirect target handed over in the cycle before
   block_t alloc_head;
   bit     alloc_head_valid;
   bit     lookup_before;  // F2 looked up the head block in the cycle before
@@ -915,7 +925,7 @@ module dmi_icache_model #(
     if (trace_set >= 0)
       $display("tlm_icache %0d: ic_demand_miss for block %h ptr %0d read from %0d", cycle, head.start,
                head.ptr, head.read_bound);
-    count = (int'(head.start[`DMI_LINE_OFF_W-1:0]) > `DMI_LINE_BYTES - `DMI_BLOCK_BYTES) ? 2 : 1;
+    count = needs_second(head) ? 2 : 1;
     vaddr[0] = {head.start[`DMI_VA_W-1:`DMI_LINE_OFF_W], `DMI_LINE_OFF_W'(0)};
     vaddr[1] = vaddr[0] + `DMI_VA_W'(`DMI_LINE_BYTES);
     explained = 0;
@@ -1183,6 +1193,7 @@ module dmi_icache_model #(
     line_t  line;
     block_t head;
     bit     head_valid;
+    bit     pkt_second;  // the packet's block ends past its first line
     int     read_bound;
     int     id;
     int     lo_bytes;
@@ -1361,10 +1372,12 @@ module dmi_icache_model #(
         packets_compared++;
         dmi_tlm_pkg::icache_packets_compared++;
         read_bound = 0;
+        pkt_second = 1'b1;
         m = -1;
         foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;
         if (m >= 0) begin
           read_bound = blocks[m].read_bound;
+          pkt_second = needs_second(blocks[m]);
           for (int b = 0; b <= m; b++) void'(blocks.pop_front());
           read_pointer = read_pointer > m ? read_pointer - m - 1 : 0;
         end
@@ -1379,6 +1392,12 @@ module dmi_icache_model #(
         first_plru = plru[first_set];
         if (lo_bytes >= `DMI_BLOCK_BYTES) begin
           check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
+        end else if (!pkt_second) begin
+          // a block that ends in its first line reports no fault for the second
+          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
+          if (ic_pkt_fault_lo == `DMI_FAULT_NONE && ic_pkt_fault_hi != `DMI_FAULT_NONE)
+            report($sformatf("upper line of packet %h", ic_pkt_start), "no fault past the block's end",
+                   $sformatf("fault %0d", ic_pkt_fault_hi));
         end else begin
           check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
           // second line undefined after a fault in the first
@@ -1766,9 +1785,14 @@ module dmi_icache_model #(
       if (ftq_partial_flush)
         for (int i = blocks.size() - 1; i >= 0; i--)
           if (ptr_younger(blocks[i].ptr, int'(ftq_partial_flush_ptr), FtqEntries)) blocks.delete(i);
+      // P1 gives a redirect target's exit in the cycle after its handover
+      if (target_serial >= 0 && ftq_target_exit_valid)
+        foreach (blocks[b]) if (blocks[b].serial == target_serial) blocks[b].offset = int'(ftq_target_offset);
+      target_serial = -1;
       if (ftq_f0_valid && ftq_f0_redirect) blocks.delete();
+      if (ftq_f0_valid && ftq_f0_redirect) target_serial = block_serial;
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
-        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++});
+        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++, int'(ftq_f0_offset)});
       if (blocks.size() == 0 || !head_valid || blocks[0].serial != head.serial) head_fault_lines.delete();
 
       // MOVE RELEASE

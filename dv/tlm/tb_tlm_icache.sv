@@ -84,6 +84,9 @@ module tb_tlm_icache #(
       // a backend redirect is the one with ftq_flush_all, and it always fires
       .ftq_f0_pdr       (ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all),
       .ftq_f0_read_start(ftq_f0_start),
+      .ftq_f0_offset(4'hf),
+      .ftq_target_exit_valid(1'b0),
+      .ftq_target_offset(4'hf),
       .s_redirect_valid (ftq_f0_valid && ftq_f0_redirect && ftq_flush_all),
       .s_redirect_target(ftq_f0_start),
       .ftq_flush_all  (ftq_flush_all),

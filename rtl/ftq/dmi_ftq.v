@@ -79,6 +79,9 @@ module dmi_ftq #(
     output wire                 ftq_f0_redirect,
     output wire                 ftq_f0_pdr,
     output wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    output wire                     ftq_target_exit_valid,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
 
     // FLUSHES
     output wire               ftq_flush_all,
@@ -133,7 +136,17 @@ module dmi_ftq #(
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [PTR_W-1:0] PTR_TWO = 2;
   localparam [PTR_W:0] ENTRY_COUNT = 1 << FTQ_IDX_W;
+  localparam [`DMI_HW_IDX_W-1:0] FULL_OFFSET = {`DMI_HW_IDX_W{1'b1}};
   localparam RECORD_W = 2 + 2 * `DMI_HW_IDX_W + 2 * `DMI_CFI_W + 2 * `DMI_VA_W + 1;
+
+  // a block of this start and exit offset ends past its first line
+  function automatic past_line;
+    input [4:0] start_hw;
+    input [`DMI_HW_IDX_W-1:0] offset;
+    begin
+      past_line = ({1'b0, start_hw} + {2'b00, offset}) > 6'd31;
+    end
+  endfunction
 
   // a is younger than b
   function automatic is_younger;
@@ -228,6 +241,22 @@ module dmi_ftq #(
   wire [`DMI_VA_W-1:0] restart_target = backend_fire ? s_redirect_target : dl_pdr_target;
   wire override_win = p3_win || p2_win;
   wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
+
+  // REFETCH OF AN EXTENDED BLOCK
+  // The L1I fetches a block's second line only when the exit it was given
+  // lies past the first line. An override that moves the exit past the first
+  // line therefore also drops its own block from fetch, and fetch takes it
+  // again with the new exit. The old exit is read at the request pointer,
+  // which leaves registers, so only the offset compare follows the override.
+  wire [FTQ_IDX_W-1:0] p2_idx = bp_p2_ptr[FTQ_IDX_W-1:0];
+  wire [FTQ_IDX_W-1:0] p3_idx = bp_p3_ptr[FTQ_IDX_W-1:0];
+  wire p2_refetch = !past_line(start_mem[p2_idx][5:1], offset_mem[p2_idx]) &&
+      past_line(start_mem[p2_idx][5:1], bp_p2_offset);
+  wire p3_refetch = !past_line(start_mem[p3_idx][5:1], offset_mem[p3_idx]) &&
+      past_line(start_mem[p3_idx][5:1], bp_p3_offset);
+  wire [PTR_W-1:0] p2_cut_ptr = p2_refetch ? (bp_p2_ptr - PTR_ONE) : bp_p2_ptr;
+  wire [PTR_W-1:0] p3_cut_ptr = p3_refetch ? (bp_p3_ptr - PTR_ONE) : bp_p3_ptr;
+  wire [PTR_W-1:0] override_cut_ptr = p3_win ? p3_cut_ptr : p2_cut_ptr;
   wire truncate = restart || override_win;
   wire [FTQ_IDX_W-1:0] truncate_idx = restart ? restart_ptr[FTQ_IDX_W-1:0] :
       override_ptr[FTQ_IDX_W-1:0];
@@ -309,7 +338,7 @@ module dmi_ftq #(
   wire fetch_written = !target_pending_reg && (fetch_ptr_reg != predict_ptr_reg);
   wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
   wire fetch_open = !fetch_halt_reg && !fn_flush;
-  wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_ptr);
+  wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_cut_ptr);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
   // F0 may launch a block that an override of this cycle squashes. The
   // registered flush of the next cycle drops it in F1.
@@ -321,6 +350,14 @@ module dmi_ftq #(
   assign ftq_f0_ptr = f0_redirect ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
   assign ftq_f0_start = f0_redirect ? restart_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
+
+  // EXIT OFFSETS FOR THE L1I
+  // A redirect target's exit is not known in its F0 cycle, so it is fetched
+  // as a full window until P1 writes its entry in the next cycle.
+  assign ftq_f0_offset = f0_redirect ? FULL_OFFSET :
+      (fetch_written ? offset_mem[fetch_idx] : bp_p1_offset);
+  assign ftq_target_exit_valid = target_pending_reg && p1_fire;
+  assign ftq_target_offset = bp_p1_offset;
 
   // L1I read address without the backend redirect. The L1I takes the backend
   // target straight from the port, so its macro address does not wait on the
@@ -361,7 +398,7 @@ module dmi_ftq #(
     if (rst) begin
       override_flush_ptr_reg <= {PTR_W{1'b0}};
     end else if (override_win) begin
-      override_flush_ptr_reg <= override_ptr;
+      override_flush_ptr_reg <= override_cut_ptr;
     end
   end
 
@@ -408,7 +445,7 @@ module dmi_ftq #(
       target_pending_next = 1'b1;
     end else if (override_win) begin
       predict_ptr_next = override_ptr + PTR_ONE;
-      fetch_ptr_next      = fetch_squashed ? (override_ptr + PTR_ONE) :
+      fetch_ptr_next      = fetch_squashed ? (override_cut_ptr + PTR_ONE) :
           (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg);
       target_pending_next = 1'b0;
     end else begin
@@ -438,7 +475,7 @@ module dmi_ftq #(
   reg              pf_cut_reg;
   reg              pf_restart_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
-  wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
+  wire             pf_cut = override_win && is_younger(pf_base, override_cut_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
   wire [PTR_W-1:0] pf_distance = pf_ptr_reg - fetch_ptr_reg;
   wire             stop_in_range = stop_distance <= pf_distance;

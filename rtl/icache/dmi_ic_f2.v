@@ -21,6 +21,7 @@ module dmi_ic_f2 #(
     input wire                                   f2_valid_reg,
     input wire [                    FTQ_IDX_W:0] f2_ptr_reg,
     input wire [                  `DMI_VA_W-1:0] f2_start_reg,
+    input wire [              `DMI_HW_IDX_W-1:0] f2_offset_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     input wire                                   f2_dirty_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_retag_reg,
@@ -140,6 +141,9 @@ module dmi_ic_f2 #(
   wire [HW_W-1:0] f2_offset = f2_start_reg[5:1];
   assign f2_cross_line = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0);
   wire f2_cross_page = f2_cross_line && (&f2_start_reg[11:6]);
+  // The block ends at its exit, so only an end past the first line needs the second
+  wire [HW_W:0] f2_last = {1'b0, f2_offset} + {2'b00, f2_offset_reg};
+  wire f2_end_cross = f2_last[HW_W];
   wire [PPN_W-1:0] ppn_lo = f2_tlb_ppn_reg[0+:PPN_W];
   wire [PPN_W-1:0] ppn_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : ppn_lo;
   assign line_lo = {ppn_lo, f2_start_reg[11:6]};
@@ -186,7 +190,7 @@ module dmi_ic_f2 #(
   wire lo_fault = (sticky_lo_reg != `DMI_FAULT_NONE) || (tlb_fault_lo != `DMI_FAULT_NONE);
   wire lo_tlb_miss = !lo_fault && !tlb_hit_lo;
   wire lo_ok = lo_fault || (tlb_hit_lo && (cache_lo || pb_lo || uc_lo));
-  wire hi_needed = f2_cross_line && !lo_fault;
+  wire hi_needed = f2_end_cross && !lo_fault;
   wire hi_fault = (sticky_hi_reg != `DMI_FAULT_NONE) || (tlb_fault_hi != `DMI_FAULT_NONE);
   wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
   wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || pb_hi || uc_hi));
@@ -325,7 +329,7 @@ module dmi_ic_f2 #(
   // flush's cut is the last gate, as it was through the packet fire.
   assign pb_protect = {PB_LINES{f2_live && !(f2_ready && dl_pkt_ready)}} &
       ((pb_entry[0+:PB_LINES] & {PB_LINES{pb_lo}}) |
-       (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_cross_line}}));
+       (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_end_cross}}));
 
   // Both line buffers belong to the head block, so its packet empties them
   // even when a fault in the first line leaves the second unused or in flight.

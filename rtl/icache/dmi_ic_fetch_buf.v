@@ -15,7 +15,10 @@ module dmi_ic_fetch_buf #(
     output wire                 ic_f0_ready,
     input  wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     input  wire [`DMI_VA_W-1:0] ftq_f0_start,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
     input  wire                 ftq_f0_redirect,
+    input  wire                 ftq_target_exit_valid,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     output wire                 push,
 
     // FLUSHES
@@ -33,6 +36,7 @@ module dmi_ic_fetch_buf #(
     output wire                 read_flushed,
     output wire [  FTQ_IDX_W:0] rd_ptr,
     output wire [`DMI_VA_W-1:0] rd_start,
+    output wire [`DMI_HW_IDX_W-1:0] rd_offset,
     output wire                 head_dropped,
     output wire [     FIFO_W:0] count,
     output wire [     FIFO_W:0] issued
@@ -45,6 +49,8 @@ module dmi_ic_fetch_buf #(
 
   reg [PTR_W-1:0] fifo_ptr_reg  [0:FIFO_DEPTH-1];
   reg [ VA_W-1:0] fifo_start_reg[0:FIFO_DEPTH-1];
+  reg [`DMI_HW_IDX_W-1:0] fifo_offset_reg[0:FIFO_DEPTH-1];  // exit offset
+  reg target_head_reg;  // head taken by a redirect in the cycle before
   reg [ FIFO_W:0] head_reg;
   reg [ FIFO_W:0] tail_reg;
   reg [ FIFO_W:0] rd_reg;
@@ -61,6 +67,7 @@ module dmi_ic_fetch_buf #(
   assign push = ftq_f0_valid && !ftq_f0_redirect && room;
   assign rd_ptr = fifo_ptr_reg[rd_reg[FIFO_W-1:0]];
   assign rd_start = fifo_start_reg[rd_reg[FIFO_W-1:0]];
+  assign rd_offset = fifo_offset_reg[rd_reg[FIFO_W-1:0]];
 
   // FLUSH SEARCH
   // entries kept by a flush, oldest first
@@ -126,10 +133,17 @@ module dmi_ic_fetch_buf #(
   wire [FIFO_W-1:0] write_slot = redirect_take ? tail_reg[FIFO_W-1:0] :
       head_reg[FIFO_W-1:0] + keep[FIFO_W-1:0];
 
+  // A redirect target enters with a full window and takes P1's exit in the
+  // next cycle, so that a replay after a park fetches only what it needs. A
+  // push into the same slot is a newer block and wins.
   always @(posedge clk) begin
+    if (target_head_reg && ftq_target_exit_valid) begin
+      fifo_offset_reg[head_reg[FIFO_W-1:0]] <= ftq_target_offset;
+    end
     if (redirect_take || push) begin
-      fifo_ptr_reg[write_slot]   <= ftq_f0_ptr;
-      fifo_start_reg[write_slot] <= ftq_f0_start;
+      fifo_ptr_reg[write_slot]    <= ftq_f0_ptr;
+      fifo_start_reg[write_slot]  <= ftq_f0_start;
+      fifo_offset_reg[write_slot] <= ftq_f0_offset;
     end
   end
 
@@ -138,7 +152,9 @@ module dmi_ic_fetch_buf #(
       head_reg <= {(FIFO_W + 1) {1'b0}};
       tail_reg <= {(FIFO_W + 1) {1'b0}};
       rd_reg   <= {(FIFO_W + 1) {1'b0}};
+      target_head_reg <= 1'b0;
     end else begin
+      target_head_reg <= redirect_take;
       head_reg <= head_next;
       tail_reg <= tail_next;
       rd_reg   <= rd_next;

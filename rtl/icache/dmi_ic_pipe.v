@@ -11,6 +11,9 @@ module dmi_ic_pipe #(
     // FETCH REQUESTS
     input wire [  FTQ_IDX_W:0] ftq_f0_ptr,
     input wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input wire                     ftq_target_exit_valid,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     input wire                 s_redirect_valid,
     input wire [`DMI_VA_W-1:0] s_redirect_target,
     input wire                 redirect_read,
@@ -30,6 +33,7 @@ module dmi_ic_pipe #(
     input  wire                 read_flushed,
     input  wire [  FTQ_IDX_W:0] buffer_ptr,
     input  wire [`DMI_VA_W-1:0] buffer_start,
+    input  wire [`DMI_HW_IDX_W-1:0] buffer_offset,
     output wire                 normal_read,
 
     // ARRAY READ
@@ -83,6 +87,7 @@ module dmi_ic_pipe #(
     output reg                                   f2_valid_reg,
     output reg [                    FTQ_IDX_W:0] f2_ptr_reg,
     output reg [                  `DMI_VA_W-1:0] f2_start_reg,
+    output reg [              `DMI_HW_IDX_W-1:0] f2_offset_reg,  // exit offset
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
     output reg                                   f2_dirty_reg,
@@ -102,10 +107,21 @@ module dmi_ic_pipe #(
 
   `include "dmi_ftq_age.vh"
 
+  // a block of this start and exit offset ends past its first line
+  function past_line;
+    input [4:0] start_hw;
+    input [`DMI_HW_IDX_W-1:0] offset;
+    begin
+      past_line = ({1'b0, start_hw} + {2'b00, offset}) > 6'd31;
+    end
+  endfunction
+
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;
   reg f1_dirty_reg;
   reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
+  reg [`DMI_HW_IDX_W-1:0] f1_offset_reg;  // exit offset
+  reg f1_target_reg;  // redirect target read in the cycle before
 
   // F0 READ
   // F1 leaves in every cycle with room, so the macros may be read whenever
@@ -125,11 +141,20 @@ module dmi_ic_pipe #(
   wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
   assign read_start = from_port ? port_start : buffer_start;
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
+  wire [`DMI_HW_IDX_W-1:0] read_offset = from_port ? ftq_f0_offset : buffer_offset;
   assign read_set = read_start[13:6];
   assign read_set_next = read_set + 1'b1;
 
   // F1 TRANSLATION
-  wire f1_cross_page = f1_start_reg[5] && (f1_start_reg[4:1] != 4'd0) && (&f1_start_reg[11:6]);
+  // The second page is looked up only when the block ends on it. A redirect
+  // target is looked up with its full window, because P1 gives its exit only
+  // during F1, and a walk that it starts for a second page that the exit does
+  // not reach is withdrawn in the next cycle.
+  wire [`DMI_HW_IDX_W-1:0] f1_exit_offset = (f1_target_reg && ftq_target_exit_valid) ?
+      ftq_target_offset : f1_offset_reg;
+  wire f1_last_line = &f1_start_reg[11:6];
+  wire f1_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_offset_reg);
+  wire f1_exit_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_exit_offset);
   wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
 
   // A block that the flush names starts no walk
@@ -149,7 +174,12 @@ module dmi_ic_pipe #(
   // cycle withdraws it too. The terms are registers, or the partial flush,
   // which comes from D2's and the FTQ's registers, so none waits on the
   // redirect port.
+  // A walk of a redirect target's second page that the first page's hit let
+  // start is withdrawn the same way when P1's exit ends the block on the
+  // first page.
   reg [PTR_W-1:0] looked_up_ptr_reg;
+  reg looked_up_unneeded_reg;  // second page looked up, not reached by the exit
+  reg looked_up_hit_reg;  // first page hit
 
   always @(posedge clk) begin
     if (rst) begin
@@ -161,9 +191,13 @@ module dmi_ic_pipe #(
 
   always @(posedge clk) begin
     looked_up_ptr_reg <= f1_ptr_reg;
+    looked_up_unneeded_reg <= f1_cross_page && !f1_exit_cross_page;
+    looked_up_hit_reg <= tlb_hit[0];
   end
 
-  assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || flushed_by(
+  wire second_unneeded = looked_up_unneeded_reg && looked_up_hit_reg;
+
+  assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || second_unneeded || flushed_by(
       below(
           looked_up_ptr_reg[FTQ_IDX_W-1:0]
       ),
@@ -202,12 +236,15 @@ module dmi_ic_pipe #(
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
       f1_retag_reg <= {2 * WAYS{1'b0}};
+      f1_target_reg <= 1'b0;
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
       f1_dirty_reg <= 1'b0;
       f1_retag_reg <= {2 * WAYS{1'b0}};
+      f1_target_reg <= redirect_read;
     end else begin
+      f1_target_reg <= 1'b0;
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f1_dirty_reg <= f1_dirty_reg || f1_snoop;
       f1_retag_reg <= f1_retag_reg | f1_retag;
@@ -218,8 +255,11 @@ module dmi_ic_pipe #(
     if (read_en) begin
       f1_ptr_reg <= read_ptr;
       f1_start_reg <= read_start;
+      f1_offset_reg <= read_offset;
       // A read launched with fence.i sees the valid bits before the clear
       f1_lines_valid_reg <= fn_fencei ? {2 * WAYS{1'b0}} : {read_valid_b, read_valid_a};
+    end else begin
+      f1_offset_reg <= f1_exit_offset;
     end
   end
 
@@ -248,6 +288,7 @@ module dmi_ic_pipe #(
     if (f1_adv) begin
       f2_ptr_reg <= f1_ptr_reg;
       f2_start_reg <= f1_start_reg;
+      f2_offset_reg <= f1_exit_offset;
       f2_lines_valid_reg <= f1_lines_valid_reg;
       f2_tlb_hit_reg <= tlb_hit;
       f2_tlb_ppn_reg <= tlb_ppn;

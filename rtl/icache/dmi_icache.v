@@ -20,6 +20,9 @@ module dmi_icache #(
     input  wire                 ftq_f0_redirect,
     input  wire                 ftq_f0_pdr,
     input  wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input  wire                 ftq_target_exit_valid,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
 
     // BACKEND REDIRECT PORT
     input wire                 s_redirect_valid,
@@ -157,6 +160,7 @@ module dmi_icache #(
   wire [ FIFO_W:0] issued;
   wire [PTR_W-1:0] buffer_ptr;
   wire [ VA_W-1:0] buffer_start;
+  wire [`DMI_HW_IDX_W-1:0] buffer_offset;
   wire             pkt_fire;
   wire             f2_park;
   wire             normal_read;
@@ -173,6 +177,9 @@ module dmi_icache #(
       .ic_f0_ready          (ic_f0_ready),
       .ftq_f0_ptr           (ftq_f0_ptr),
       .ftq_f0_start         (ftq_f0_start),
+      .ftq_f0_offset        (ftq_f0_offset),
+      .ftq_target_exit_valid(ftq_target_exit_valid),
+      .ftq_target_offset    (ftq_target_offset),
       .ftq_f0_redirect      (ftq_f0_redirect),
       .push                 (push),
       .ftq_flush_all        (ftq_flush_all),
@@ -187,6 +194,7 @@ module dmi_icache #(
       .read_flushed         (read_flushed),
       .rd_ptr               (buffer_ptr),
       .rd_start             (buffer_start),
+      .rd_offset            (buffer_offset),
       .head_dropped         (head_dropped),
       .count                (count),
       .issued               (issued)
@@ -201,6 +209,7 @@ module dmi_icache #(
   wire f2_valid_reg;
   wire [PTR_W-1:0] f2_ptr_reg;
   wire [VA_W-1:0] f2_start_reg;
+  wire [`DMI_HW_IDX_W-1:0] f2_offset_reg;
   wire [2*WAYS-1:0] f2_lines_valid_reg;
   wire f2_walk_seen_reg;
   wire f2_dirty_reg;
@@ -303,6 +312,7 @@ module dmi_icache #(
       .f2_valid_reg         (f2_valid_reg),
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
+      .f2_offset_reg        (f2_offset_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_dirty_reg         (f2_dirty_reg),
       .f2_retag_reg         (f2_retag_reg),
@@ -383,6 +393,9 @@ module dmi_icache #(
       .rst                  (rst),
       .ftq_f0_ptr           (ftq_f0_ptr),
       .ftq_f0_read_start    (ftq_f0_read_start),
+      .ftq_f0_offset        (ftq_f0_offset),
+      .ftq_target_exit_valid(ftq_target_exit_valid),
+      .ftq_target_offset    (ftq_target_offset),
       .s_redirect_valid     (s_redirect_valid),
       .s_redirect_target    (s_redirect_target),
       .redirect_read        (redirect_read),
@@ -398,6 +411,7 @@ module dmi_icache #(
       .read_flushed         (read_flushed),
       .buffer_ptr           (buffer_ptr),
       .buffer_start         (buffer_start),
+      .buffer_offset        (buffer_offset),
       .normal_read          (normal_read),
       .read_en              (read_en),
       .read_start           (read_start),
@@ -439,6 +453,7 @@ module dmi_icache #(
       .f2_valid_reg         (f2_valid_reg),
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
+      .f2_offset_reg        (f2_offset_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_walk_seen_reg     (f2_walk_seen_reg),
       .f2_dirty_reg         (f2_dirty_reg),

@@ -187,6 +187,9 @@ module dmi_ifu #(
   wire                       ftq_f0_redirect;
   wire                       ftq_f0_pdr;
   wire [`DMI_VA_W-1:0]       ftq_f0_read_start;
+  wire [`DMI_HW_IDX_W-1:0]   ftq_f0_offset;
+  wire                       ftq_target_exit_valid;
+  wire [`DMI_HW_IDX_W-1:0]   ftq_target_offset;
   wire                       ftq_flush_all;
   wire                       ftq_partial_flush;
   wire [FTQ_IDX_W:0]         ftq_partial_flush_ptr;
@@ -472,6 +475,9 @@ module dmi_ifu #(
       .ftq_f0_redirect  (ftq_f0_redirect),
       .ftq_f0_pdr       (ftq_f0_pdr),
       .ftq_f0_read_start(ftq_f0_read_start),
+      .ftq_f0_offset    (ftq_f0_offset),
+      .ftq_target_exit_valid(ftq_target_exit_valid),
+      .ftq_target_offset(ftq_target_offset),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
@@ -527,6 +533,9 @@ module dmi_ifu #(
       .ftq_f0_redirect(ftq_f0_redirect),
       .ftq_f0_pdr     (ftq_f0_pdr),
       .ftq_f0_read_start(ftq_f0_read_start),
+      .ftq_f0_offset  (ftq_f0_offset),
+      .ftq_target_exit_valid(ftq_target_exit_valid),
+      .ftq_target_offset(ftq_target_offset),
       .s_redirect_valid(redirect_offer),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),

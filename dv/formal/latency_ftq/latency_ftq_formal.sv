@@ -163,6 +163,7 @@ module latency_ftq_formal (
       .truncate_event  (truncate_event),
       .restart_event   (ftq_rec_valid),
       .truncate_ptr    (truncate_ptr),
+      .refetch_event   (1'b0),
       .handoff_event   (handoff_event),
       .handoff_redirect(ftq_f0_redirect),
       .handoff_ptr     (ftq_f0_ptr),

@@ -85,6 +85,10 @@ module latency_icache_formal (
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
+  // Exit offsets are free, so every end of a block is covered
+  logic [`DMI_HW_IDX_W-1:0] ftq_f0_offset;
+  logic                     ftq_target_exit_valid;
+  logic [`DMI_HW_IDX_W-1:0] ftq_target_offset;
 
   dmi_icache #(
       .VARIANT    (0),

@@ -38,6 +38,9 @@ module tb_icache #(
   logic [PTR_W-1:0] ftq_f0_ptr = '0;
   logic [63:0] ftq_f0_start = '0;
   logic ftq_f0_redirect = 1'b0;
+  logic [3:0] ftq_f0_offset = 4'hf;
+  logic ftq_target_exit_valid = 1'b0;
+  logic [3:0] ftq_target_offset = 4'hf;
   logic ftq_flush_all = 1'b0;
   logic ftq_partial_flush = 1'b0;
   logic [PTR_W-1:0] ftq_partial_flush_ptr = '0;
@@ -119,6 +122,9 @@ module tb_icache #(
       .ftq_f0_redirect(ftq_f0_redirect),
       .ftq_f0_pdr     (ftq_f0_pdr),
       .ftq_f0_read_start(ftq_f0_start),
+      .ftq_f0_offset(ftq_f0_offset),
+      .ftq_target_exit_valid(ftq_target_exit_valid),
+      .ftq_target_offset(ftq_target_offset),
       .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
@@ -261,6 +267,7 @@ module tb_icache #(
   bit fault_held = 1'b0;
   logic [51:0] fault_vpn;
   bit tlb_random_evict = 1'b0;
+  int walks_of[PAGES];  // walks started, by page
 
   function automatic bit faulting_page(input int page);
     return page < 0 || page == FAULT_PAGE;
@@ -317,6 +324,7 @@ module tb_icache #(
         if (ic_tlb_valid[k] && !tlb_hit[k] && tlb_fault[k*2+:2] == `DMI_FAULT_NONE &&
             (k == 0 || tlb_hit[0])) begin
           walk_busy  <= 1'b1;
+          walks_of[page_of(ic_tlb_vaddr[k*64+:64])]++;
           walk_page  <= page_of(ic_tlb_vaddr[k*64+:64]);
           walk_vpn   <= ic_tlb_vaddr[k*64+12+:52];
           walk_timer <= 3 + int'($urandom_range(12));
@@ -480,9 +488,12 @@ module tb_icache #(
     cmd_kind_t kind;
     logic [63:0] start;
     bit check_latency;
+    logic [3:0] offset;  // exit offset, given to a redirect one cycle late as P1 does
   } cmd_t;
 
   cmd_t cmds[$];
+  bit target_exit_due = 1'b0;
+  logic [3:0] target_exit_offset = 4'hf;
   bit random_mode = 1'b0;
   int redirect_pct = 2;
   int pd_redirect_pct = 4;  // of packets taken in random traffic
@@ -497,6 +508,7 @@ module tb_icache #(
   typedef struct {
     logic [PTR_W-1:0] ptr;
     logic [63:0] start;
+    logic [3:0] offset;
   } block_t;
   block_t expected[$];
 
@@ -570,6 +582,11 @@ module tb_icache #(
     cmd_t cmd;
     accepted = ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect);
 
+    // P1's exit of a redirect target, in the cycle after the redirect
+    ftq_target_exit_valid <= !rst && accepted && ftq_f0_redirect && target_exit_due;
+    ftq_target_offset <= target_exit_offset;
+    if (accepted && ftq_f0_redirect) target_exit_due = 1'b0;
+
     // history: the flushes of this cycle, then the block it handed over
     if (rst || ftq_flush_all) begin
       handed_ptr.delete();
@@ -614,6 +631,7 @@ module tb_icache #(
       ftq_f0_redirect <= 1'b1;
       ftq_f0_ptr <= pdr_ptr + 1'b1;
       ftq_f0_start <= pdr_target;
+      ftq_f0_offset <= 4'hf;
       ftq_partial_flush <= 1'b1;
       ftq_partial_flush_ptr <= pdr_ptr;
       latency_flag <= pdr_check;
@@ -627,6 +645,8 @@ module tb_icache #(
       latency_flag <= 1'b0;
       cmd.kind = CMD_IDLE;
       cmd.check_latency = 1'b0;
+      cmd.offset = 4'hf;
+      ftq_f0_offset <= 4'hf;
       override_oldest = 1'b0;
       if (cmds.size() != 0) begin
         cmd = cmds.pop_front();
@@ -657,6 +677,7 @@ module tb_icache #(
           ftq_f0_valid <= 1'b1;
           ftq_f0_ptr   <= next_ptr;
           ftq_f0_start <= cmd.start;
+          ftq_f0_offset <= cmd.offset;
           next_ptr = next_ptr + 1'b1;
         end
         CMD_REDIRECT: begin
@@ -666,6 +687,8 @@ module tb_icache #(
           ftq_f0_start <= cmd.start;
           ftq_flush_all <= 1'b1;
           latency_flag <= cmd.check_latency;
+          target_exit_due = cmd.offset != 4'hf;
+          target_exit_offset = cmd.offset;
           next_ptr = next_ptr + 1'b1;
           fenced   = 1'b0;
           pdr_due  = 1'b0;
@@ -684,6 +707,7 @@ module tb_icache #(
             ftq_f0_valid <= 1'b1;
             ftq_f0_ptr <= keep_ptr + 1'b1;
             ftq_f0_start <= cmd.start;
+            ftq_f0_offset <= 4'hf;
             next_ptr = keep_ptr + 2'd2;
             override_flushes++;
             if (cycle == override_cycle) override_repeats++;
@@ -814,11 +838,17 @@ module tb_icache #(
                  ));
           else begin
             bit crossing;
-            crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
+            bit window_crossing;
+            // the block ends at its exit, and only bytes up to there are checked
+            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64;
+            window_crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
             if (ic_pkt_fault_lo != 0) fault_packets++;
             check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
             if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
               check_line(ic_pkt_start, 1'b1, ic_pkt_fault_hi);
+            if (window_crossing && !crossing && ic_pkt_fault_hi != `DMI_FAULT_NONE)
+              fail($sformatf("block %h ends in its first line but reports fault %0d for the second",
+                             ic_pkt_start, ic_pkt_fault_hi));
           end
         end
         // the block reaches D2 two cycles later, and its correction the cycle after,
@@ -856,11 +886,15 @@ module tb_icache #(
         fence_lines.delete();
       end
 
+      // a redirect target's exit arrives in the cycle after it
+      if (ftq_target_exit_valid && expected.size() != 0) expected[0].offset = ftq_target_offset;
+
       // accepted request
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect)) begin
         block_t block;
         block.ptr   = ftq_f0_ptr;
         block.start = ftq_f0_start;
+        block.offset = ftq_f0_redirect ? 4'hf : ftq_f0_offset;
         expected.push_back(block);
         if (ftq_f0_redirect && latency_flag) begin
           latency_cycle = cycle;
@@ -999,6 +1033,17 @@ module tb_icache #(
     cmd.kind = kind;
     cmd.start = start;
     cmd.check_latency = check;
+    cmd.offset = 4'hf;
+    cmds.push_back(cmd);
+  endtask
+
+  task automatic push_exit(input cmd_kind_t kind, input logic [63:0] start, input logic [3:0] offset,
+                           input bit check = 1'b0);
+    cmd_t cmd;
+    cmd.kind = kind;
+    cmd.start = start;
+    cmd.check_latency = check;
+    cmd.offset = offset;
     cmds.push_back(cmd);
   endtask
 
@@ -1381,6 +1426,61 @@ module tb_icache #(
     end
     if (lookups != 0)
       fail($sformatf("idle lookup: %0d cycles of ITLB lookups with no block to fetch", lookups));
+  endtask
+
+  // A block whose exit lies in its first line, the last line of a page. The
+  // second line is missing and the next page is out of the ITLB, so the block
+  // must hit with no AR for the second line and no walk of the second page,
+  // both when read from the queue and as a redirect target whose exit comes a
+  // cycle late.
+  int exit_watch_ars = 0;
+  logic [43:0] exit_watch_ppn = '1;
+
+  always @(posedge clk)
+    if (!rst && m_axi_arvalid && m_axi_arready && m_axi_araddr[55:12] == exit_watch_ppn)
+      exit_watch_ars++;
+
+  task automatic test_exit_first_line();
+    logic [63:0] code = va_at(22, 63, 48);
+    int packets_before;
+    int checked_before;
+    int on_time_before;
+    int withdrawn_before;
+    reset_dut(4);
+    step(2);
+    exit_watch_ppn = ppn_of(23);
+    exit_watch_ars = 0;
+    walks_of[23] = 0;
+    withdrawn_before = walks_withdrawn;
+    // cold: the first line misses and fills, from the queue with the jump at offset 1
+    run_block(va_at(22, 0, 0), 1);
+    wait_idle("exit in first line, page walk");
+    push_exit(CMD_REQ, code, 4'd1);
+    wait_idle("exit in first line, cold");
+    // warm: from the queue, then as a redirect target checked for cycle 2
+    packets_before = packets;
+    checked_before = redirects_checked;
+    on_time_before = redirects_on_time;
+    push_exit(CMD_REQ, code, 4'd1);
+    wait_idle("exit in first line, warm");
+    push_exit(CMD_REDIRECT, code, 4'd7, 1'b1);
+    wait_idle("exit in first line, redirect");
+    if (packets - packets_before != 2)
+      fail($sformatf("exit in first line: %0d packets, expected 2", packets - packets_before));
+    if (redirects_checked - checked_before != 1 || redirects_on_time - on_time_before != 1)
+      fail("exit in first line: the redirect target had no packet in cycle 2");
+    if (exit_watch_ars != 0)
+      fail($sformatf("exit in first line: %0d ARs for the unneeded second line", exit_watch_ars));
+    if (present[23] || walks_of[23] > walks_withdrawn - withdrawn_before)
+      fail($sformatf("exit in first line: %0d walks of the unneeded second page, %0d withdrawn",
+                     walks_of[23], walks_withdrawn - withdrawn_before));
+    // a block that ends one halfword later reaches the second line and fetches it
+    push_exit(CMD_REQ, code, 4'd8);
+    wait_idle("exit in second line");
+    if (exit_watch_ars != 1 || !present[23])
+      fail($sformatf("exit in second line: %0d ARs and page present %0d, expected 1 and 1",
+                     exit_watch_ars, present[23]));
+    $display("exit in first line: %0d walks of the second page started, all withdrawn", walks_of[23]);
   endtask
 
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
@@ -2015,6 +2115,7 @@ module tb_icache #(
     test_merge();
     test_abandoned_merge();
     test_idle_lookup();
+    test_exit_first_line();
     test_probe_beside_demand();
     test_demand_first();
     test_victim_after_hits();

@@ -239,6 +239,9 @@ module tb_prefetch #(
       // every redirect here is a backend redirect that fires
       .ftq_f0_pdr        (1'b0),
       .ftq_f0_read_start (ftq_f0_start),
+      .ftq_f0_offset(4'hf),
+      .ftq_target_exit_valid(1'b0),
+      .ftq_target_offset(4'hf),
       .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
       .s_redirect_target (ftq_f0_start),
       // the FTQ flushes everything for every fence
