@@ -63,7 +63,8 @@ module dmi_ftq_checker #(
     input logic               ftq_pf_flush,
     input logic               override_win,
     input logic [FTQ_IDX_W:0] override_ptr,
-    input logic [FTQ_IDX_W:0] override_cut_ptr
+    input logic               refetch,
+    input logic [FTQ_IDX_W:0] override_flush_ptr_reg
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -91,8 +92,8 @@ module dmi_ftq_checker #(
 
   // SHADOW OF THE ENTRIES
   wire truncate_event = ftq_rec_valid || override_win;
-  // an override that moves its block's exit past the first line drops the block from fetch
-  wire refetch_event = override_win && !ftq_rec_valid && override_cut_ptr != override_ptr;
+  // an extended block that left F2 short goes back to fetch one cycle after its override
+  wire refetch_event = refetch && !ftq_rec_valid;
   wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : override_ptr;
   wire p1_offer = bp_p1_valid && ftq_alloc_ready;
   wire alloc_event = p1_offer && !truncate_event;
@@ -119,6 +120,7 @@ module dmi_ftq_checker #(
       .restart_event   (ftq_rec_valid),
       .truncate_ptr    (truncate_ptr),
       .refetch_event   (refetch_event),
+      .refetch_ptr     (override_flush_ptr_reg),
       .handoff_event   (handoff_event),
       .handoff_redirect(ftq_f0_redirect),
       .handoff_ptr     (ftq_f0_ptr),

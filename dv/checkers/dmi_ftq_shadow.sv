@@ -13,6 +13,7 @@ module dmi_ftq_shadow #(
     input logic                 restart_event,
     input logic [  FTQ_IDX_W:0] truncate_ptr,
     input logic                 refetch_event,
+    input logic [  FTQ_IDX_W:0] refetch_ptr,
     input logic                 handoff_event,
     input logic                 handoff_redirect,
     input logic [  FTQ_IDX_W:0] handoff_ptr,
@@ -79,9 +80,9 @@ module dmi_ftq_shadow #(
       handed_next[handoff_idx] = 1'b1;
     end
 
-    // an extended block goes back to fetch, also when handed in this cycle
+    // an extended block goes back to fetch
     if (refetch_event) begin
-      handed_next[truncate_ptr[FTQ_IDX_W-1:0]] = 1'b0;
+      handed_next[refetch_ptr[FTQ_IDX_W-1:0]] = 1'b0;
     end
 
     // allocation, which a redirect target was fetched ahead of

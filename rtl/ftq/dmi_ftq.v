@@ -82,6 +82,8 @@ module dmi_ftq #(
     output wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
     output wire                     ftq_target_exit_valid,
     output wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
+    input  wire                     ic_whole_valid,
+    input  wire [      FTQ_IDX_W:0] ic_whole_ptr,
 
     // FLUSHES
     output wire               ftq_flush_all,
@@ -242,21 +244,17 @@ module dmi_ftq #(
   wire override_win = p3_win || p2_win;
   wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
 
-  // REFETCH OF AN EXTENDED BLOCK
-  // The L1I fetches a block's second line only when the exit it was given
-  // lies past the first line. An override that moves the exit past the first
-  // line therefore also drops its own block from fetch, and fetch takes it
-  // again with the new exit. The old exit is read at the request pointer,
-  // which leaves registers, so only the offset compare follows the override.
+  // EXTENDED EXIT
+  // An override that moves its block's exit past the first line extends the
+  // block beyond what the L1I may have fetched. The old exit is read at the
+  // request pointer, which leaves registers, so only the offset compare
+  // follows the override.
   wire [FTQ_IDX_W-1:0] p2_idx = bp_p2_ptr[FTQ_IDX_W-1:0];
   wire [FTQ_IDX_W-1:0] p3_idx = bp_p3_ptr[FTQ_IDX_W-1:0];
-  wire p2_refetch = !past_line(start_mem[p2_idx][5:1], offset_mem[p2_idx]) &&
+  wire p2_extend = !past_line(start_mem[p2_idx][5:1], offset_mem[p2_idx]) &&
       past_line(start_mem[p2_idx][5:1], bp_p2_offset);
-  wire p3_refetch = !past_line(start_mem[p3_idx][5:1], offset_mem[p3_idx]) &&
+  wire p3_extend = !past_line(start_mem[p3_idx][5:1], offset_mem[p3_idx]) &&
       past_line(start_mem[p3_idx][5:1], bp_p3_offset);
-  wire [PTR_W-1:0] p2_cut_ptr = p2_refetch ? (bp_p2_ptr - PTR_ONE) : bp_p2_ptr;
-  wire [PTR_W-1:0] p3_cut_ptr = p3_refetch ? (bp_p3_ptr - PTR_ONE) : bp_p3_ptr;
-  wire [PTR_W-1:0] override_cut_ptr = p3_win ? p3_cut_ptr : p2_cut_ptr;
   wire truncate = restart || override_win;
   wire [FTQ_IDX_W-1:0] truncate_idx = restart ? restart_ptr[FTQ_IDX_W-1:0] :
       override_ptr[FTQ_IDX_W-1:0];
@@ -334,15 +332,17 @@ module dmi_ftq #(
   wire record_write = dl_pd_valid && record_live;
 
   // FETCH REQUEST
+  wire refetch;  // an extended block goes back to fetch
+  wire [PTR_W-1:0] fetch_base;  // fetch pointer after a refetch
   wire [FTQ_IDX_W-1:0] fetch_idx = fetch_ptr_reg[FTQ_IDX_W-1:0];
   wire fetch_written = !target_pending_reg && (fetch_ptr_reg != predict_ptr_reg);
   wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
   wire fetch_open = !fetch_halt_reg && !fn_flush;
-  wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_cut_ptr);
+  wire fetch_squashed = override_win && is_younger(fetch_base, override_ptr);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
   // F0 may launch a block that an override of this cycle squashes. The
   // registered flush of the next cycle drops it in F1.
-  wire f0_normal = fetch_open && !restart && (fetch_written || fetch_bypass);
+  wire f0_normal = fetch_open && !restart && !refetch && (fetch_written || fetch_bypass);
   wire f0_advance = f0_normal && ic_f0_ready;
 
   assign ftq_f0_valid = f0_redirect || f0_normal;
@@ -381,14 +381,35 @@ module dmi_ftq #(
   // override's entry, so it takes the port and its flush covers the override.
   reg             override_flush_reg;
   reg [PTR_W-1:0] override_flush_ptr_reg;
+  reg             override_extend_reg;  // the exit moved past the first line
+  reg [PTR_W-1:0] override_before_reg;  // entry before the override's
+  reg [PTR_W-1:0] override_after_reg;  // entry after the override's
 
   always @(posedge clk) begin
     if (rst) begin
-      override_flush_reg <= 1'b0;
+      override_flush_reg  <= 1'b0;
+      override_extend_reg <= 1'b0;
     end else begin
-      override_flush_reg <= override_win;
+      override_flush_reg  <= override_win;
+      override_extend_reg <= override_win && (p3_win ? p3_extend : p2_extend);
     end
   end
+
+  always @(posedge clk) begin
+    override_before_reg <= override_ptr - PTR_ONE;
+    override_after_reg  <= override_ptr + PTR_ONE;
+  end
+
+  // REFETCH
+  // An extended block is fetched again unless its packet left F2 whole in
+  // the override's cycle, which the L1I reports from registers. Such a block
+  // was handed over with the fetch pointer now one past it, and the refetch
+  // flushes it too, holds F0 for this cycle and puts the pointer back on it.
+  // A block not yet handed over is read with its new exit anyway.
+  wire whole_match = ic_whole_valid && (ic_whole_ptr == override_flush_ptr_reg);
+  assign refetch = override_flush_reg && override_extend_reg && !whole_match &&
+      (fetch_ptr_reg == override_after_reg);
+  assign fetch_base = refetch ? override_flush_ptr_reg : fetch_ptr_reg;
 
   // The pointer is reset although the flush valid qualifies it. A gate-level
   // run from X otherwise carries it through the fetch buffer's flush search,
@@ -398,7 +419,7 @@ module dmi_ftq #(
     if (rst) begin
       override_flush_ptr_reg <= {PTR_W{1'b0}};
     end else if (override_win) begin
-      override_flush_ptr_reg <= override_cut_ptr;
+      override_flush_ptr_reg <= override_ptr;
     end
   end
 
@@ -407,7 +428,8 @@ module dmi_ftq #(
   // redirect it drops less than the flush of everything.
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_partial_flush = pdr_request || override_flush_reg;
-  assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
+  assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr :
+      (refetch ? override_before_reg : override_flush_ptr_reg);
 
   // EXIT RECORD READS
   // Delivery registers the compared exit fields of D1's entry on its own
@@ -445,12 +467,12 @@ module dmi_ftq #(
       target_pending_next = 1'b1;
     end else if (override_win) begin
       predict_ptr_next = override_ptr + PTR_ONE;
-      fetch_ptr_next      = fetch_squashed ? (override_cut_ptr + PTR_ONE) :
-          (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg);
+      fetch_ptr_next      = fetch_squashed ? (override_ptr + PTR_ONE) :
+          (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_base);
       target_pending_next = 1'b0;
     end else begin
       predict_ptr_next    = p1_fire ? (predict_ptr_reg + PTR_ONE) : predict_ptr_reg;
-      fetch_ptr_next      = f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg;
+      fetch_ptr_next      = f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_base;
       target_pending_next = target_pending_reg && !p1_fire;
     end
 
@@ -475,7 +497,7 @@ module dmi_ftq #(
   reg              pf_cut_reg;
   reg              pf_restart_reg;
   wire             pf_walkable = is_younger(predict_ptr_reg, pf_ptr_reg);
-  wire             pf_cut = override_win && is_younger(pf_base, override_cut_ptr);
+  wire             pf_cut = override_win && is_younger(pf_base, override_ptr);
   wire [PTR_W-1:0] stop_distance = pf_stop_ptr - fetch_ptr_reg;
   wire [PTR_W-1:0] pf_distance = pf_ptr_reg - fetch_ptr_reg;
   wire             stop_in_range = stop_distance <= pf_distance;

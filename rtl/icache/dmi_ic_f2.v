@@ -110,7 +110,11 @@ module dmi_ic_f2 #(
     output wire [        `DMI_VA_W-1:0] ic_pkt_start,
     output wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
-    output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi
+    output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+
+    // WHOLE PACKET REPORT TO THE FTQ
+    output reg                  ic_whole_valid,
+    output reg  [FTQ_IDX_W:0]   ic_whole_ptr
 );
 
   localparam PTR_W = FTQ_IDX_W + 1;
@@ -303,6 +307,26 @@ module dmi_ic_f2 #(
       (sticky_hi_reg != `DMI_FAULT_NONE) ? sticky_hi_reg :
       (tlb_fault_hi != `DMI_FAULT_NONE) ? tlb_fault_hi :
       deny_hi ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
+
+  // WHOLE PACKET
+  // A packet is whole when every byte of its window up to a faulting line is
+  // valid, also the second line of a block that ends in its first line when
+  // that line hits. An override that extends such a block then needs no
+  // refetch.
+  wire hi_present = tlb_hit_hi && !hi_fault && !deny_hi && (cache_hi || pb_hi || uc_hi);
+  wire pkt_whole = !f2_cross_line || lo_fault || hi_needed || hi_present;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ic_whole_valid <= 1'b0;
+    end else begin
+      ic_whole_valid <= pkt_fire && pkt_whole;
+    end
+  end
+
+  always @(posedge clk) begin
+    ic_whole_ptr <= f2_ptr_reg;
+  end
 
   // A hit on a way that a refill or move retagged after the read delivers the
   // old copy, but the use and the PLRU touch would land on the new line.

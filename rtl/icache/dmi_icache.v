@@ -23,6 +23,8 @@ module dmi_icache #(
     input  wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
     input  wire                 ftq_target_exit_valid,
     input  wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
+    output wire                 ic_whole_valid,
+    output wire [  FTQ_IDX_W:0] ic_whole_ptr,
 
     // BACKEND REDIRECT PORT
     input wire                 s_redirect_valid,
@@ -381,6 +383,8 @@ module dmi_icache #(
       .ic_pkt_start         (ic_pkt_start),
       .ic_pkt_data          (ic_pkt_data),
       .ic_pkt_fault_lo      (ic_pkt_fault_lo),
+      .ic_whole_valid       (ic_whole_valid),
+      .ic_whole_ptr         (ic_whole_ptr),
       .ic_pkt_fault_hi      (ic_pkt_fault_hi)
   );
 

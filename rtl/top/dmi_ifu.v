@@ -190,6 +190,8 @@ module dmi_ifu #(
   wire [`DMI_HW_IDX_W-1:0]   ftq_f0_offset;
   wire                       ftq_target_exit_valid;
   wire [`DMI_HW_IDX_W-1:0]   ftq_target_offset;
+  wire                       ic_whole_valid;
+  wire [FTQ_IDX_W:0]         ic_whole_ptr;
   wire                       ftq_flush_all;
   wire                       ftq_partial_flush;
   wire [FTQ_IDX_W:0]         ftq_partial_flush_ptr;
@@ -478,6 +480,8 @@ module dmi_ifu #(
       .ftq_f0_offset    (ftq_f0_offset),
       .ftq_target_exit_valid(ftq_target_exit_valid),
       .ftq_target_offset(ftq_target_offset),
+      .ic_whole_valid   (ic_whole_valid),
+      .ic_whole_ptr     (ic_whole_ptr),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
@@ -536,6 +540,8 @@ module dmi_ifu #(
       .ftq_f0_offset  (ftq_f0_offset),
       .ftq_target_exit_valid(ftq_target_exit_valid),
       .ftq_target_offset(ftq_target_offset),
+      .ic_whole_valid (ic_whole_valid),
+      .ic_whole_ptr   (ic_whole_ptr),
       .s_redirect_valid(redirect_offer),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),

@@ -93,6 +93,8 @@ module fencei_formal #(
   logic [`DMI_HW_IDX_W-1:0] ftq_f0_offset;
   logic                     ftq_target_exit_valid;
   logic [`DMI_HW_IDX_W-1:0] ftq_target_offset;
+  logic                     ic_whole_valid;
+  logic [              3:0] ic_whole_ptr;
 
   dmi_icache #(
       .VARIANT    (VARIANT),

@@ -34,6 +34,8 @@ module ftq_formal (
     input logic [      `DMI_VA_W-1:0] bp_p3_target,
     input logic                       bp_cm_ready,
     input logic                       ic_f0_ready,
+    input logic                       ic_whole_valid,
+    input logic [                3:0] ic_whole_ptr,
     input logic [                3:0] dl_d1_ptr,
     input logic                       dl_d2_load,
     input logic                       dl_pd_valid,
@@ -89,6 +91,9 @@ module ftq_formal (
   logic                       ftq_f0_redirect;
   logic                       ftq_f0_pdr;
   logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_f0_offset;
+  logic                       ftq_target_exit_valid;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_target_offset;
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [                3:0] ftq_partial_flush_ptr;

@@ -72,6 +72,11 @@ module tb_ftq;
   logic                       ftq_f0_redirect;
   logic                       ftq_f0_pdr;
   logic [      `DMI_VA_W-1:0] ftq_f0_read_start;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_f0_offset;
+  logic                       ftq_target_exit_valid;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_target_offset;
+  logic                       ic_whole_valid;
+  logic [        FTQ_IDX_W:0] ic_whole_ptr;
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [        FTQ_IDX_W:0] ftq_partial_flush_ptr;
@@ -182,6 +187,11 @@ module tb_ftq;
     return (base + pos) % PTRS;
   endfunction
 
+  // a block of this start and exit offset ends past its first line
+  function automatic bit past_line(logic [63:0] start, bit [3:0] offset);
+    return int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
+  endfunction
+
   function automatic int pos_of(int ptr);
     return (ptr - base + PTRS) % PTRS;
   endfunction
@@ -199,6 +209,7 @@ module tb_ftq;
     halt = 0;
     cm_valid = 0;
     prev_override = 0;
+    prev_extend = 0;
   endtask
 
   // Decisions of one cycle
@@ -210,6 +221,10 @@ module tb_ftq;
   int prev_override_ptr;
   int d_trunc_pos;
   int d_trunc_ptr;
+  bit d_extend;  // the override moves its block's exit past the first line
+  bit prev_extend;
+  bit d_refetch;  // the extended block of the last cycle's override goes back to fetch
+  int exp_f0_offset;
   bit exp_f0_valid, exp_f0_redirect;
   int exp_f0_ptr;
   logic [63:0] exp_f0_start;
@@ -272,6 +287,15 @@ module tb_ftq;
     d_truncate = d_restart || d_override;
     d_trunc_pos = d_backend ? redirect_pos : best_pos;
     d_trunc_ptr = ptr_of(d_trunc_pos);
+    d_extend = 0;
+    if (d_override)
+      d_extend = !past_line(q[d_trunc_pos].start, q[d_trunc_pos].offset) &&
+          past_line(q[d_trunc_pos].start, d_p3 ? bp_p3_offset : bp_p2_offset);
+    // A block extended by the last cycle's override that was handed over, but
+    // did not leave F2 whole in that cycle, is flushed and fetched again
+    d_refetch = prev_override && prev_extend &&
+        !(ic_whole_valid && int'(ic_whole_ptr) == prev_override_ptr) &&
+        ptr_of(nfetched) == (prev_override_ptr + 1) % PTRS;
     d_target = d_backend ? s_redirect_target : dl_pdr_target;
     d_p1_offer = bp_p1_valid && exp_alloc_ready;
     d_p1 = d_p1_offer && !d_truncate;
@@ -285,6 +309,7 @@ module tb_ftq;
     exp_f0_redirect = 0;
     exp_f0_ptr = 0;
     exp_f0_start = 'x;
+    exp_f0_offset = 15;
     d_f0_bypass = 0;
     d_squashed = 0;
     if (d_backend || (d_pdr && open)) begin
@@ -292,16 +317,18 @@ module tb_ftq;
       exp_f0_redirect = 1;
       exp_f0_ptr = ptr_of(d_trunc_pos + 1);
       exp_f0_start = d_target;
-    end else if (open && !d_restart) begin
+    end else if (open && !d_restart && !d_refetch) begin
       // a block that this cycle's override squashes is still launched
       d_squashed = d_override && nfetched > d_trunc_pos;
       if (nfetched < size) begin
         exp_f0_valid = 1;
         exp_f0_start = q[nfetched].start;
+        exp_f0_offset = q[nfetched].offset;
       end else if (d_p1_offer && nfetched == size && !reserved) begin
         exp_f0_valid = 1;
         d_f0_bypass  = 1;
         exp_f0_start = bp_p1_start;
+        exp_f0_offset = bp_p1_offset;
       end
       exp_f0_ptr = ptr_of(nfetched);
     end
@@ -327,6 +354,10 @@ module tb_ftq;
     end
     cm_valid = d_commit ? 1'b1 : (bp_cm_ready ? 1'b0 : cm_valid);
 
+    if (d_refetch && !d_restart) begin
+      nfetched = pos_of(prev_override_ptr);
+      q[nfetched].fetch_count = 0;
+    end
     if (d_truncate) begin
       entry_t e;
       e = q[d_trunc_pos];
@@ -406,6 +437,7 @@ module tb_ftq;
 
     prev_override = d_override;
     prev_override_ptr = d_trunc_ptr;
+    prev_extend = d_extend;
   endtask
 
   // COMPARISON WITH THE DESIGN
@@ -426,7 +458,12 @@ module tb_ftq;
       if (int'(ftq_f0_ptr) != exp_f0_ptr)
         fail($sformatf("ftq_f0_ptr %0d expected %0d", ftq_f0_ptr, exp_f0_ptr));
       if (ftq_f0_start !== exp_f0_start) fail("ftq_f0_start");
+      if (int'(ftq_f0_offset) != exp_f0_offset)
+        fail($sformatf("ftq_f0_offset %0d expected %0d", ftq_f0_offset, exp_f0_offset));
     end
+    // P1's exit of a redirect target, written while its slot is reserved
+    if (ftq_target_exit_valid !== (reserved && d_p1_offer)) fail("ftq_target_exit_valid");
+    else if (ftq_target_exit_valid && ftq_target_offset !== bp_p1_offset) fail("ftq_target_offset");
 
     if (ftq_rec_valid !== d_restart) begin
       fail("ftq_rec_valid");
@@ -454,7 +491,8 @@ module tb_ftq;
     if (ftq_partial_flush !== (d_pdr_req || prev_override)) begin
       fail("ftq_partial_flush");
     end else if (ftq_partial_flush &&
-                 int'(ftq_partial_flush_ptr) != (d_pdr_req ? int'(dl_pdr_ptr) : prev_override_ptr)) begin
+                 int'(ftq_partial_flush_ptr) != (d_pdr_req ? int'(dl_pdr_ptr) :
+                 d_refetch ? (prev_override_ptr + PTRS - 1) % PTRS : prev_override_ptr)) begin
       fail("ftq_partial_flush_ptr");
     end
 
@@ -645,6 +683,10 @@ module tb_ftq;
     dl_d1_ptr = (FTQ_IDX_W + 1)'($urandom);
     dl_d2_load = 1'($urandom);
     dl_pdr_ptr = (FTQ_IDX_W + 1)'($urandom);
+    // the L1I reports a whole packet of the last override's block now and then
+    ic_whole_valid = !rst && $urandom_range(1) == 1;
+    ic_whole_ptr = $urandom_range(1) == 1 ? (FTQ_IDX_W + 1)'(prev_override_ptr) :
+        (FTQ_IDX_W + 1)'($urandom);
     dl_pd_ptr = (FTQ_IDX_W + 1)'($urandom);
     dl_pd_br_valid = 2'($urandom);
     dl_pd_br_offset = 8'($urandom);
@@ -1063,6 +1105,7 @@ module tb_ftq;
   int count_backend, count_pdr, count_p3, count_p2, count_commit, count_bypass, count_squash;
   int count_both;
   int count_full, count_redirect_wait, count_pdr_wait, count_reset, count_fence, count_age;
+  int count_refetch;  // overrides that send their own block back to fetch
 
   task automatic count_events();
     count_backend += int'(d_backend);
@@ -1077,6 +1120,7 @@ module tb_ftq;
     count_pdr_wait += int'(dl_pdr_valid && !ftq_pdr_ready);
     count_fence += int'(fn_flush);
     count_both += int'(bp_p2_valid && bp_p3_valid);
+    count_refetch += int'(d_refetch);
     count_age += int'(d_p2 && bp_p3_valid && pos_of(int'(bp_p3_ptr)) < q.size());
     count_age += int'((d_p2 || d_p3) && dl_pdr_valid && exp_pdr_ready && pos_of(
         int'(dl_pdr_ptr)
@@ -1174,6 +1218,8 @@ module tb_ftq;
              count_squash, count_full, count_redirect_wait, count_pdr_wait);
     $display("        fences %0d, resets %0d, P2 and P3 together %0d, older override won %0d",
              count_fence, count_reset, count_both, count_age);
+    $display("        overrides that fetch their block again %0d", count_refetch);
+    if (mode_full == 0 && count_refetch == 0) fail("no override moved its block's exit past its first line");
     if (mode_full != 0 && full_stage != 3) fail("full-queue scenario did not complete");
     if (errors == 0) begin
       if (mode_full != 0)

@@ -125,6 +125,8 @@ module tb_icache #(
       .ftq_f0_offset(ftq_f0_offset),
       .ftq_target_exit_valid(ftq_target_exit_valid),
       .ftq_target_offset(ftq_target_offset),
+      .ic_whole_valid(),
+      .ic_whole_ptr(),
       .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
       .ftq_flush_all  (ftq_flush_all),
@@ -1474,13 +1476,14 @@ module tb_icache #(
     if (present[23] || walks_of[23] > walks_withdrawn - withdrawn_before)
       fail($sformatf("exit in first line: %0d walks of the unneeded second page, %0d withdrawn",
                      walks_of[23], walks_withdrawn - withdrawn_before));
+    $display("exit in first line: %0d walks of the second page started, %0d withdrawn",
+             walks_of[23], walks_withdrawn - withdrawn_before);
     // a block that ends one halfword later reaches the second line and fetches it
     push_exit(CMD_REQ, code, 4'd8);
     wait_idle("exit in second line");
     if (exit_watch_ars != 1 || !present[23])
       fail($sformatf("exit in second line: %0d ARs and page present %0d, expected 1 and 1",
                      exit_watch_ars, present[23]));
-    $display("exit in first line: %0d walks of the second page started, all withdrawn", walks_of[23]);
   endtask
 
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle

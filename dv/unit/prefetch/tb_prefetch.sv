@@ -242,6 +242,8 @@ module tb_prefetch #(
       .ftq_f0_offset(4'hf),
       .ftq_target_exit_valid(1'b0),
       .ftq_target_offset(4'hf),
+      .ic_whole_valid(),
+      .ic_whole_ptr(),
       .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
       .s_redirect_target (ftq_f0_start),
       // the FTQ flushes everything for every fence
