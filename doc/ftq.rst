@@ -163,7 +163,8 @@ The winner's effect:
      - ``ftq_rec_*``, ``ftq_partial_flush``, target on F0
    * - P3 or P2 override of ``k``
      - ``k + 1``
-     - ``k + 1`` if it was past ``k``
+     - ``k + 1`` if it was past ``k``, and ``k`` again in the next cycle
+       for a refetch
      - ``ftq_partial_flush`` in the next cycle, from registers
 
 A backend redirect writes the exit from the kind: taken for ``BRANCH_T``
@@ -191,11 +192,42 @@ cycle. An override that wins in cycle t is presented in cycle t+1 from
 registers:
 
 * ``ftq_partial_flush`` with ``ftq_partial_flush_ptr`` set to the override's
-  entry, so every younger block is flushed in F1, F2, the fetch buffer, D1
-  and D2, and the icache withdraws a walk request of such a block;
+  entry, or to the entry before it for a refetch, so every younger block (and
+  the refetched block itself) is flushed in F1, F2, the fetch buffer, D1 and
+  D2, and the icache withdraws a walk request of such a block;
 * ``ftq_pf_flush`` when the override cut the prefetch pointer. The engine's
   advance and stop of cycle t+1 were decided before it saw the cut, so the
   FTQ drops both in that cycle.
+
+Refetch
+~~~~~~~
+
+The L1I waits for a block's second line only when the exit it was given ends
+the block past its first line. An override of entry ``k`` in cycle t extends
+the block when ``k``'s old exit ends it in its first line and the new exit
+ends it past that line (``start[5:1] + offset`` carries out of 5 bits). The
+old exit and start are read at ``bp_p2_ptr`` and ``bp_p3_ptr``, which leave
+registers, so only the compare with the new offset follows the override
+decision, and the result is registered with the flush. P3 keeps the offset of
+the P2 exit, so in practice only P2 extends a block.
+
+An extended block is by then in F2 at the latest, because F0 never runs ahead
+of P1. In cycle t+1 it is refetched when the fetch pointer is ``k + 1`` (the
+block was handed to the L1I) and the L1I does not report through
+``ic_whole_valid`` and ``ic_whole_ptr`` that the block's packet left F2 in
+cycle t with its whole window. The refetch sets the flush pointer to
+``k - 1``, so ``k`` leaves F1, F2, the fetch buffer and D1 with the younger
+blocks, holds ``ftq_f0_valid`` low for the cycle and puts the fetch pointer
+back on ``k``, which is read again with its new exit from cycle t+2. A block
+not yet handed over is read with the new exit anyway. Pointer ``k - 1`` may
+already be committed, which the age compare of the flush does not mind.
+
+A redirect target is in F2 in its P2 cycle. Its packet is whole whenever its
+second line was available there, so a refetch delays it only when that line
+missed, missed in the ITLB or was denied, and the extended block then does not
+hit in the sense of target 1 either. ``ic_whole_valid`` and ``ic_whole_ptr``
+leave L1I registers and reach only the flush pointer, the F0 valid and the
+fetch pointer register.
 
 A predecode correction in cycle t+1 takes the partial flush instead. Its
 entry is never younger than the override's entry of cycle t, so its flush
@@ -226,6 +258,23 @@ pointer, and names the entry at it only with a P1 write.
 A normal request is not withdrawn by an override of the same cycle. F0 may
 therefore launch a block that the override drops, and the registered flush
 removes it from F1 in the next cycle, before it can start a walk or reach F2.
+
+Each request carries the block's exit offset for the L1I, which fetches only
+the lines and pages up to the block's end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``ftq_f0_offset``
+     - the entry's offset, P1's on the bypass, or 15 for a redirect target,
+       whose exit is not known yet
+   * - ``ftq_target_exit_valid``
+     - the target-pending flag and a P1 write, so P1 writes the redirect
+       target's entry in this cycle (cycle 1 after a restart)
+   * - ``ftq_target_offset``
+     - ``bp_p1_offset``
 
 ``fn_flush`` stops fetch until the next backend redirect. In the cycle of
 ``fn_flush`` and while stopped, a predecode correction is still accepted and
@@ -298,7 +347,9 @@ notes predicts every output every cycle. On top of it, each committed entry
 must have been fetched exactly once on its final path, the committed blocks
 must chain through their final exits from the boot address, and no block
 handed to F0 two or more cycles before an override may be younger than the
-override's entry. The model also checks the D1 read of every live block in
+override's entry. A refetched block's first fetch is not on its final path.
+The L1I's whole-packet report is random and names the last override's entry
+half of the time, and the random runs fail unless some override refetches. The model also checks the D1 read of every live block in
 D1 and, after every cycle with ``dl_d2_load`` high on a live pointer,
 ``ftq_d2_target`` against the entry's target or the P3 target of that cycle.
 

@@ -67,8 +67,9 @@ Fetch pipeline
        the port), launch the tag and data reads, sample the valid bits of both
        sets
    * - F1
-     - macro outputs, ITLB lookup of one or two pages, rotation of each way's
-       64-byte view by the window offset
+     - macro outputs, ITLB lookup of the first page and of the second when the
+       block ends on it, rotation of each way's 64-byte view by the window
+       offset
    * - F2
      - tag compare on the physical pages, way and line select, PMP and PMA
        checks, packet to predecode, or park and MSHR allocation on a miss
@@ -101,6 +102,53 @@ F2 flops hold the four rotated way windows (1,024 bits) and the eight tags
 rather than the raw macro outputs (2,048 bits), so the F2 line select only
 picks, per halfword, the hit way of the first or the second line.
 
+Block end
+~~~~~~~~~
+
+Every block reaches the L1I with its exit offset ``e``, and it ends at
+``start + 2 * (e + 1)`` (a full window for ``e`` = 15). The macros always read
+the 32-byte window, but only a block that ends past its first line needs its
+second line, and only one that ends on the next page needs the second page.
+A block that ends in its first line therefore hits when that line hits. Its
+second line is not looked up for allocation, is not fetched uncached, makes no
+PLRU touch or buffer use and reports no fault. A 32-bit instruction that
+starts in the last halfword of the first line and belongs to the block has its
+last halfword, and so the block's end, in the second line.
+
+.. list-table:: Where the exit offset comes from
+   :header-rows: 1
+
+   * - block
+     - F0 and F1
+     - F2 and replays
+   * - read from the FTQ
+     - ``ftq_f0_offset``, the entry's offset or P1's on the bypass
+     - the same
+   * - redirect target or predecode correction
+     - 15, because P1 predicts the block only in cycle 1
+     - P1's exit (``ftq_target_offset`` with ``ftq_target_exit_valid`` in
+       cycle 1), or 15 when P1 did not write the entry in cycle 1
+
+The fetch buffer keeps the offset with each block, and the head entry takes
+P1's exit in the cycle after a redirect, so a replay after a park uses it.
+F1 looks a redirect target up with its full window. When the first page hits
+and P1's exit ends the block on that page, ``ic_tlb_cancel`` withdraws in
+cycle 2 the walk that the second page started in cycle 1, the way a flushed
+block's walk is withdrawn. The terms come from registers.
+
+The exit can still move after the L1I has seen it, because P2 can override
+the block. The second line's data goes into the packet whenever that line is
+available, needed or not, and F2 reports from registers in the next cycle
+whether the packet it handed over was whole (``ic_whole_valid`` and
+``ic_whole_ptr``): a window in one line, a faulting first line, a needed
+second line, or a second line that hit in the ITLB, passed PMP and PMA and
+was found in the L1I, the prefetch buffer or an uncached line buffer. An
+override that moves the exit past the first line sends a block that was not
+handed over whole back to fetch (see Refetch in the FTQ note), so no packet
+without its second line reaches delivery for a block that ends past its first
+line. An override that moves the exit earlier needs nothing, because the
+block then holds more than it needs.
+
 Fetch buffer and replay
 -----------------------
 
@@ -117,8 +165,9 @@ override's new request) unless the entry it would read is flushed.
 A block in F1 that ``ftq_partial_flush`` names raises no ``ic_tlb_valid``.
 For the block that was in F1 one cycle earlier, whose ITLB miss may already
 have set up a walk, the icache keeps the F1 pointer for one cycle and raises
-``ic_tlb_cancel`` when the partial flush names it or when ``flush_all_reg``
-or the registered ``fence.i`` is high. The ITLB withdraws the request before
+``ic_tlb_cancel`` when the partial flush names it, when ``flush_all_reg``
+or the registered ``fence.i`` is high, or when it was a redirect target whose
+second page its exit does not reach (see Block end). The ITLB withdraws the request before
 ``m_tlb_req_valid`` rises. These terms come from registers. A block in F2 is
 never younger than an override of its cycle, so no MSHR, PLRU update or mark
 write is made for a block that an override drops.
@@ -195,7 +244,9 @@ Faults
 A line is faulting when the ITLB reports a fault, when PMP or PMA deny
 execution, or when its demand fill returned SLVERR or DECERR, and a faulting
 line is never fetched. ``ic_pkt_fault_hi`` and the bytes of the second line
-are undefined whenever ``ic_pkt_fault_lo`` is not ``NONE``. After an ITLB or
+are undefined whenever ``ic_pkt_fault_lo`` is not ``NONE``, and
+``ic_pkt_fault_hi`` is ``NONE`` and the bytes of the second line are
+undefined when the block ends in its first line. After an ITLB or
 error fault on the first line the second is not looked up and
 ``ic_pkt_fault_hi`` is ``NONE``. After a PMP or PMA denial of a first line
 that hits, the second is looked up as usual.
