@@ -216,9 +216,10 @@ of P1. In cycle t+1 it is refetched when the fetch pointer is ``k + 1`` (the
 block was handed to the L1I) and the L1I does not report through
 ``ic_whole_valid`` and ``ic_whole_ptr`` that the block's packet left F2 in
 cycle t with its whole window. The refetch sets the flush pointer to
-``k - 1``, so ``k`` leaves F1, F2, the fetch buffer and D1 with the younger
-blocks, holds ``ftq_f0_valid`` low for the cycle and puts the fetch pointer
-back on ``k``, which is read again with its new exit from cycle t+2. A block
+``k - 1``, so that ``k`` leaves F1, F2, the fetch buffer and D1 with the
+younger blocks. It also holds ``ftq_f0_valid`` low for the cycle and puts the
+fetch pointer back on ``k``, which is read again with its new exit from cycle
+t+2. A block
 not yet handed over is read with the new exit anyway. Pointer ``k - 1`` may
 already be committed, which the age compare of the flush does not mind.
 
@@ -312,7 +313,9 @@ youngest entry, the ready and the arbitration to the pointer registers,
 ``ftq_flush_all`` and ``ftq_f0_valid``. The backend fire has no live select,
 and ``ftq_partial_flush`` does not depend on the redirect port. The override
 inputs reach only the entry fields, the pointer registers and the flush
-registers. The ``ftq_rec_start`` and D1
+registers. ``bp_p1_offset`` reaches ``ftq_f0_offset`` on the bypass, as
+``bp_p1_start`` reaches the F0 start, and ``ftq_target_offset``, and the L1I
+only registers both. The ``ftq_rec_start`` and D1
 reads are 64-to-1 multiplexers on the entry flops. The D1 read ends in
 delivery's D2 registers and in ``d2_target_reg``, so no exit field reaches
 D2's check, D1 or the L1I in the cycle of the read.
@@ -349,8 +352,8 @@ must chain through their final exits from the boot address, and no block
 handed to F0 two or more cycles before an override may be younger than the
 override's entry. A refetched block's first fetch is not on its final path.
 The L1I's whole-packet report is random and names the last override's entry
-half of the time, and the random runs fail unless some override refetches. The model also checks the D1 read of every live block in
-D1 and, after every cycle with ``dl_d2_load`` high on a live pointer,
+half of the time, and the random runs fail unless some override refetches.
+The model also checks the D1 read of every live block in D1 and, after every cycle with ``dl_d2_load`` high on a live pointer,
 ``ftq_d2_target`` against the entry's target or the P3 target of that cycle.
 
 .. list-table::
