@@ -174,6 +174,14 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) dl_pdr_valid |-> is_live(
       dl_pdr_ptr
   ) && handed[dl_pdr_ptr[FTQ_IDX_W-1:0]]);
+  // A block overridden in the cycle before is at most in D1, so neither the
+  // backend nor a correction names it yet
+  a_override_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+                   $past(override_win && !rst) |->
+                   !(s_commit_valid && s_commit_idx == $past(override_ptr[FTQ_IDX_W-1:0])) &&
+                   !(s_redirect_valid && s_redirect_idx == $past(override_ptr[FTQ_IDX_W-1:0])) &&
+                   !(dl_pdr_valid && dl_pdr_ptr == $past(override_ptr)));
   a_p2_live :
   assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> is_live(bp_p2_ptr));
   a_p3_live :

@@ -173,6 +173,12 @@ module dmi_ftq_props #(
       if (dl_pdr_valid) begin
         assume (alive[pdr_idx] && handed[pdr_idx] && entry_ptr[pdr_idx*PTR_W+:PTR_W] == dl_pdr_ptr);
       end
+      // a block overridden in the cycle before is at most in D1
+      if (past_override_reg) begin
+        assume (!(s_commit_valid && s_commit_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));
+        assume (!(s_redirect_valid && s_redirect_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));
+        assume (!(dl_pdr_valid && dl_pdr_ptr == past_override_ptr_reg));
+      end
     end
   end
 
