@@ -174,8 +174,13 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) dl_pdr_valid |-> is_live(
       dl_pdr_ptr
   ) && handed[dl_pdr_ptr[FTQ_IDX_W-1:0]]);
-  // A block overridden in the cycle before is at most in D1, so neither the
-  // backend nor a correction names it yet
+  // A block overridden in this cycle is at most in F2 and one overridden in
+  // the cycle before at most in D1, so neither the backend nor a correction
+  // names it yet
+  a_override_commit :
+  assert property (@(posedge clk) disable iff (rst)
+                   override_win |-> !(s_commit_valid &&
+                                      s_commit_idx == override_ptr[FTQ_IDX_W-1:0]));
   a_override_fresh :
   assert property (@(posedge clk) disable iff (rst)
                    $past(override_win && !rst) |->

@@ -173,7 +173,11 @@ module dmi_ftq_props #(
       if (dl_pdr_valid) begin
         assume (alive[pdr_idx] && handed[pdr_idx] && entry_ptr[pdr_idx*PTR_W+:PTR_W] == dl_pdr_ptr);
       end
-      // a block overridden in the cycle before is at most in D1
+      // a block overridden in this cycle is at most in F2, and one overridden
+      // in the cycle before at most in D1
+      if (override_win) begin
+        assume (!(s_commit_valid && s_commit_idx == override_ptr[FTQ_IDX_W-1:0]));
+      end
       if (past_override_reg) begin
         assume (!(s_commit_valid && s_commit_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));
         assume (!(s_redirect_valid && s_redirect_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));

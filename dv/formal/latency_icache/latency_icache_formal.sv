@@ -10,6 +10,9 @@ module latency_icache_formal (
     input logic [                                3:0] ftq_f0_ptr,
     input logic [                      `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                       ftq_f0_redirect,
+    input logic [                  `DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input logic                                       ftq_target_exit_valid,
+    input logic [                  `DMI_HW_IDX_W-1:0] ftq_target_offset,
     input logic                                       ftq_flush_all,
     input logic                                       ftq_partial_flush,
     input logic [                                3:0] ftq_partial_flush_ptr,
@@ -85,10 +88,6 @@ module latency_icache_formal (
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
-  // Exit offsets are free, so every end of a block is covered
-  logic [`DMI_HW_IDX_W-1:0] ftq_f0_offset;
-  logic                     ftq_target_exit_valid;
-  logic [`DMI_HW_IDX_W-1:0] ftq_target_offset;
   logic                     ic_whole_valid;
   logic [              3:0] ic_whole_ptr;
 
