@@ -62,7 +62,9 @@ module dmi_ftq_checker #(
     input logic               backend_fire,
     input logic               ftq_pf_flush,
     input logic               override_win,
-    input logic [FTQ_IDX_W:0] override_ptr
+    input logic [FTQ_IDX_W:0] override_ptr,
+    input logic               refetch,
+    input logic [FTQ_IDX_W:0] override_flush_ptr_reg
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -90,6 +92,8 @@ module dmi_ftq_checker #(
 
   // SHADOW OF THE ENTRIES
   wire truncate_event = ftq_rec_valid || override_win;
+  // an extended block that left F2 short goes back to fetch one cycle after its override
+  wire refetch_event = refetch && !ftq_rec_valid;
   wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : override_ptr;
   wire p1_offer = bp_p1_valid && ftq_alloc_ready;
   wire alloc_event = p1_offer && !truncate_event;
@@ -115,6 +119,8 @@ module dmi_ftq_checker #(
       .truncate_event  (truncate_event),
       .restart_event   (ftq_rec_valid),
       .truncate_ptr    (truncate_ptr),
+      .refetch_event   (refetch_event),
+      .refetch_ptr     (override_flush_ptr_reg),
       .handoff_event   (handoff_event),
       .handoff_redirect(ftq_f0_redirect),
       .handoff_ptr     (ftq_f0_ptr),
@@ -168,6 +174,19 @@ module dmi_ftq_checker #(
   assert property (@(posedge clk) disable iff (rst) dl_pdr_valid |-> is_live(
       dl_pdr_ptr
   ) && handed[dl_pdr_ptr[FTQ_IDX_W-1:0]]);
+  // A block overridden in this cycle is at most in F2 and one overridden in
+  // the cycle before at most in D1, so neither the backend nor a correction
+  // names it yet
+  a_override_commit :
+  assert property (@(posedge clk) disable iff (rst)
+                   override_win |-> !(s_commit_valid &&
+                                      s_commit_idx == override_ptr[FTQ_IDX_W-1:0]));
+  a_override_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+                   $past(override_win && !rst) |->
+                   !(s_commit_valid && s_commit_idx == $past(override_ptr[FTQ_IDX_W-1:0])) &&
+                   !(s_redirect_valid && s_redirect_idx == $past(override_ptr[FTQ_IDX_W-1:0])) &&
+                   !(dl_pdr_valid && dl_pdr_ptr == $past(override_ptr)));
   a_p2_live :
   assert property (@(posedge clk) disable iff (rst) bp_p2_valid |-> is_live(bp_p2_ptr));
   a_p3_live :

@@ -79,6 +79,11 @@ module dmi_ftq #(
     output wire                 ftq_f0_redirect,
     output wire                 ftq_f0_pdr,
     output wire [`DMI_VA_W-1:0] ftq_f0_read_start,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    output wire                     ftq_target_exit_valid,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
+    input  wire                     ic_whole_valid,
+    input  wire [      FTQ_IDX_W:0] ic_whole_ptr,
 
     // FLUSHES
     output wire               ftq_flush_all,
@@ -133,7 +138,17 @@ module dmi_ftq #(
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [PTR_W-1:0] PTR_TWO = 2;
   localparam [PTR_W:0] ENTRY_COUNT = 1 << FTQ_IDX_W;
+  localparam [`DMI_HW_IDX_W-1:0] FULL_OFFSET = {`DMI_HW_IDX_W{1'b1}};
   localparam RECORD_W = 2 + 2 * `DMI_HW_IDX_W + 2 * `DMI_CFI_W + 2 * `DMI_VA_W + 1;
+
+  // a block of this start and exit offset ends past its first line
+  function automatic past_line;
+    input [4:0] start_hw;
+    input [`DMI_HW_IDX_W-1:0] offset;
+    begin
+      past_line = ({1'b0, start_hw} + {2'b00, offset}) > 6'd31;
+    end
+  endfunction
 
   // a is younger than b
   function automatic is_younger;
@@ -228,6 +243,18 @@ module dmi_ftq #(
   wire [`DMI_VA_W-1:0] restart_target = backend_fire ? s_redirect_target : dl_pdr_target;
   wire override_win = p3_win || p2_win;
   wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
+
+  // EXTENDED EXIT
+  // An override that moves its block's exit past the first line extends the
+  // block beyond what the L1I may have fetched. The old exit is read at the
+  // request pointer, which leaves registers, so only the offset compare
+  // follows the override.
+  wire [FTQ_IDX_W-1:0] p2_idx = bp_p2_ptr[FTQ_IDX_W-1:0];
+  wire [FTQ_IDX_W-1:0] p3_idx = bp_p3_ptr[FTQ_IDX_W-1:0];
+  wire p2_extend = !past_line(start_mem[p2_idx][5:1], offset_mem[p2_idx]) &&
+      past_line(start_mem[p2_idx][5:1], bp_p2_offset);
+  wire p3_extend = !past_line(start_mem[p3_idx][5:1], offset_mem[p3_idx]) &&
+      past_line(start_mem[p3_idx][5:1], bp_p3_offset);
   wire truncate = restart || override_win;
   wire [FTQ_IDX_W-1:0] truncate_idx = restart ? restart_ptr[FTQ_IDX_W-1:0] :
       override_ptr[FTQ_IDX_W-1:0];
@@ -305,15 +332,17 @@ module dmi_ftq #(
   wire record_write = dl_pd_valid && record_live;
 
   // FETCH REQUEST
+  wire refetch;  // an extended block goes back to fetch
+  wire [PTR_W-1:0] fetch_base;  // fetch pointer after a refetch
   wire [FTQ_IDX_W-1:0] fetch_idx = fetch_ptr_reg[FTQ_IDX_W-1:0];
   wire fetch_written = !target_pending_reg && (fetch_ptr_reg != predict_ptr_reg);
   wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
   wire fetch_open = !fetch_halt_reg && !fn_flush;
-  wire fetch_squashed = override_win && is_younger(fetch_ptr_reg, override_ptr);
+  wire fetch_squashed = override_win && is_younger(fetch_base, override_ptr);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
   // F0 may launch a block that an override of this cycle squashes. The
   // registered flush of the next cycle drops it in F1.
-  wire f0_normal = fetch_open && !restart && (fetch_written || fetch_bypass);
+  wire f0_normal = fetch_open && !restart && !refetch && (fetch_written || fetch_bypass);
   wire f0_advance = f0_normal && ic_f0_ready;
 
   assign ftq_f0_valid = f0_redirect || f0_normal;
@@ -321,6 +350,14 @@ module dmi_ftq #(
   assign ftq_f0_ptr = f0_redirect ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
   assign ftq_f0_start = f0_redirect ? restart_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
+
+  // EXIT OFFSETS FOR THE L1I
+  // A redirect target's exit is not known in its F0 cycle, so it is fetched
+  // as a full window until P1 writes its entry in the next cycle.
+  assign ftq_f0_offset = f0_redirect ? FULL_OFFSET :
+      (fetch_written ? offset_mem[fetch_idx] : bp_p1_offset);
+  assign ftq_target_exit_valid = target_pending_reg && p1_fire;
+  assign ftq_target_offset = bp_p1_offset;
 
   // L1I read address without the backend redirect. The L1I takes the backend
   // target straight from the port, so its macro address does not wait on the
@@ -344,14 +381,35 @@ module dmi_ftq #(
   // override's entry, so it takes the port and its flush covers the override.
   reg             override_flush_reg;
   reg [PTR_W-1:0] override_flush_ptr_reg;
+  reg             override_extend_reg;  // the exit moved past the first line
+  reg [PTR_W-1:0] override_before_reg;  // entry before the override's
+  reg [PTR_W-1:0] override_after_reg;  // entry after the override's
 
   always @(posedge clk) begin
     if (rst) begin
-      override_flush_reg <= 1'b0;
+      override_flush_reg  <= 1'b0;
+      override_extend_reg <= 1'b0;
     end else begin
-      override_flush_reg <= override_win;
+      override_flush_reg  <= override_win;
+      override_extend_reg <= override_win && (p3_win ? p3_extend : p2_extend);
     end
   end
+
+  always @(posedge clk) begin
+    override_before_reg <= override_ptr - PTR_ONE;
+    override_after_reg  <= override_ptr + PTR_ONE;
+  end
+
+  // REFETCH
+  // An extended block is fetched again unless its packet left F2 whole in
+  // the override's cycle, which the L1I reports from registers. Such a block
+  // was handed over with the fetch pointer now one past it, and the refetch
+  // flushes it too, holds F0 for this cycle and puts the pointer back on it.
+  // A block not yet handed over is read with its new exit anyway.
+  wire whole_match = ic_whole_valid && (ic_whole_ptr == override_flush_ptr_reg);
+  assign refetch = override_flush_reg && override_extend_reg && !whole_match &&
+      (fetch_ptr_reg == override_after_reg);
+  assign fetch_base = refetch ? override_flush_ptr_reg : fetch_ptr_reg;
 
   // The pointer is reset although the flush valid qualifies it. A gate-level
   // run from X otherwise carries it through the fetch buffer's flush search,
@@ -370,7 +428,8 @@ module dmi_ftq #(
   // redirect it drops less than the flush of everything.
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_partial_flush = pdr_request || override_flush_reg;
-  assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr : override_flush_ptr_reg;
+  assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr :
+      (refetch ? override_before_reg : override_flush_ptr_reg);
 
   // EXIT RECORD READS
   // Delivery registers the compared exit fields of D1's entry on its own
@@ -409,11 +468,11 @@ module dmi_ftq #(
     end else if (override_win) begin
       predict_ptr_next = override_ptr + PTR_ONE;
       fetch_ptr_next      = fetch_squashed ? (override_ptr + PTR_ONE) :
-          (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg);
+          (f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_base);
       target_pending_next = 1'b0;
     end else begin
       predict_ptr_next    = p1_fire ? (predict_ptr_reg + PTR_ONE) : predict_ptr_reg;
-      fetch_ptr_next      = f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_ptr_reg;
+      fetch_ptr_next      = f0_advance ? (fetch_ptr_reg + PTR_ONE) : fetch_base;
       target_pending_next = target_pending_reg && !p1_fire;
     end
 

@@ -12,6 +12,9 @@ module fencei_formal #(
     input logic [                                 3:0] ftq_f0_ptr,
     input logic [                       `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                        ftq_f0_redirect,
+    input logic [                   `DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input logic                                        ftq_target_exit_valid,
+    input logic [                   `DMI_HW_IDX_W-1:0] ftq_target_offset,
     input logic                                        ftq_flush_all,
     input logic                                        ftq_partial_flush,
     input logic [                                 3:0] ftq_partial_flush_ptr,
@@ -89,6 +92,8 @@ module fencei_formal #(
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
+  logic                     ic_whole_valid;
+  logic [              3:0] ic_whole_ptr;
 
   dmi_icache #(
       .VARIANT    (VARIANT),
@@ -233,7 +238,9 @@ module fencei_formal #(
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
   wire check_lo = ic_pkt_valid && fence_seen_reg && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (pkt_line_lo == track_line);
-  wire check_hi = ic_pkt_valid && fence_seen_reg && pkt_cross && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+  // only a block that ends past its first line delivers the second
+  wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, u_icache.f2_offset_reg};
+  wire check_hi = ic_pkt_valid && fence_seen_reg && pkt_last[5] && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (ic_pkt_fault_hi == `DMI_FAULT_NONE) && (pkt_line_hi == track_line);
 
   logic [HW-1:0] lo_part;  // halfwords taken from the first line

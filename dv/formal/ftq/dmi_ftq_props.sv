@@ -58,7 +58,9 @@ module dmi_ftq_props #(
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
     input logic [FTQ_IDX_W:0] pf_ptr_reg,
     input logic               override_win,
-    input logic [FTQ_IDX_W:0] override_ptr
+    input logic [FTQ_IDX_W:0] override_ptr,
+    input logic               refetch,
+    input logic [FTQ_IDX_W:0] override_flush_ptr_reg
 );
 
   localparam int PTR_W = FTQ_IDX_W + 1;
@@ -87,6 +89,8 @@ module dmi_ftq_props #(
 
   // SHADOW OF THE ENTRIES
   wire truncate_event = ftq_rec_valid || override_win;
+  // an extended block that left F2 short goes back to fetch one cycle after its override
+  wire refetch_event = refetch && !ftq_rec_valid;
   wire [PTR_W-1:0] truncate_ptr = ftq_rec_valid ? ftq_rec_ptr : override_ptr;
   wire p1_offer = bp_p1_valid && ftq_alloc_ready;
   wire alloc_event = p1_offer && !truncate_event;
@@ -112,6 +116,8 @@ module dmi_ftq_props #(
       .truncate_event  (truncate_event),
       .restart_event   (ftq_rec_valid),
       .truncate_ptr    (truncate_ptr),
+      .refetch_event   (refetch_event),
+      .refetch_ptr     (override_flush_ptr_reg),
       .handoff_event   (handoff_event),
       .handoff_redirect(ftq_f0_redirect),
       .handoff_ptr     (ftq_f0_ptr),
@@ -166,6 +172,16 @@ module dmi_ftq_props #(
       end
       if (dl_pdr_valid) begin
         assume (alive[pdr_idx] && handed[pdr_idx] && entry_ptr[pdr_idx*PTR_W+:PTR_W] == dl_pdr_ptr);
+      end
+      // a block overridden in this cycle is at most in F2, and one overridden
+      // in the cycle before at most in D1
+      if (override_win) begin
+        assume (!(s_commit_valid && s_commit_idx == override_ptr[FTQ_IDX_W-1:0]));
+      end
+      if (past_override_reg) begin
+        assume (!(s_commit_valid && s_commit_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));
+        assume (!(s_redirect_valid && s_redirect_idx == past_override_ptr_reg[FTQ_IDX_W-1:0]));
+        assume (!(dl_pdr_valid && dl_pdr_ptr == past_override_ptr_reg));
       end
     end
   end

@@ -10,6 +10,9 @@ module latency_icache_formal (
     input logic [                                3:0] ftq_f0_ptr,
     input logic [                      `DMI_VA_W-1:0] ftq_f0_start,
     input logic                                       ftq_f0_redirect,
+    input logic [                  `DMI_HW_IDX_W-1:0] ftq_f0_offset,
+    input logic                                       ftq_target_exit_valid,
+    input logic [                  `DMI_HW_IDX_W-1:0] ftq_target_offset,
     input logic                                       ftq_flush_all,
     input logic                                       ftq_partial_flush,
     input logic [                                3:0] ftq_partial_flush_ptr,
@@ -85,6 +88,8 @@ module latency_icache_formal (
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
+  logic                     ic_whole_valid;
+  logic [              3:0] ic_whole_ptr;
 
   dmi_icache #(
       .VARIANT    (0),
