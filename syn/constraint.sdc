@@ -172,6 +172,15 @@ dmi_port_time {dl_pdr_*} 300
 # F0 ready from the L1I to the FTQ's fetch pointer
 dmi_port_time {ic_f0_ready} 800
 
+# Exit of a redirect target from P1's write into the FTQ, which passes it on
+# to the L1I's F1 and F2 registers in the same cycle. It follows the P1
+# budget, its wire allowance and one gate.
+dmi_port_time {ftq_target_exit_valid ftq_target_offset} 1650
+
+# Whole-packet report of the L1I, from its registers into the FTQ's
+# refetch compare
+dmi_port_time {ic_whole_valid ic_whole_ptr} 300
+
 # ITLB lookups from the L1I and the prefetch engine. Both addresses leave
 # registers, the L1I's second page after an increment, and the results go
 # into registers on the far side behind at most an AND and a compare. The
