@@ -148,6 +148,10 @@ module dmi_ic_refill #(
   wire [1:0] pf_reclaim_unused;
   wire fill_move;
   wire [2*PB_ENTRY_W-1:0] pb_use_entry;
+  wire pb_pend_valid;
+  wire [PB_ENTRY_W-1:0] pb_pend_entry;
+  wire [SET_W-1:0] pb_pend_set;
+  wire [LINE_W-1:0] pb_pend_line;
 
   // MISS UNIT
   wire pf_req_valid = pf_valid;
@@ -250,6 +254,10 @@ module dmi_ic_refill #(
       .mv_half        (mv_half),
       .mv_data        (mv_data),
       .mv_clear       (mv_clear),
+      .pb_pend_valid  (pb_pend_valid),
+      .pb_pend_entry  (pb_pend_entry),
+      .pb_pend_set    (pb_pend_set),
+      .pb_pend_line   (pb_pend_line),
       .uc_clear       (flush_all_reg || head_dropped),
       .uc_consume     (uc_consume),
       .uc_valid       (uc_valid),
@@ -307,7 +315,12 @@ module dmi_ic_refill #(
           .lk_data     (pb_data),
           .use_valid   (pb_use),
           .use_entry   (pb_use_entry),
+          .use_set     ({f2_set_hi, f2_set_lo}),
           .use_first   (pb_first_use),
+          .pend_valid  (pb_pend_valid),
+          .pend_entry  (pb_pend_entry),
+          .pend_set    (pb_pend_set),
+          .pend_line   (pb_pend_line),
           .probe_line  (pf_req_line),
           .probe_hit   (pb_probe_hit),
           .wr_en       (pb_wr_en),
@@ -338,6 +351,10 @@ module dmi_ic_refill #(
       assign pb_room = 1'b0;
       assign pb_victim = {PB_ENTRY_W{1'b0}};
       assign mv_data = {HALF_W{1'b0}};
+      assign pb_pend_valid = 1'b0;
+      assign pb_pend_entry = {PB_ENTRY_W{1'b0}};
+      assign pb_pend_set = {SET_W{1'b0}};
+      assign pb_pend_line = {LINE_W{1'b0}};
       assign pb_unused_count = 5'd0;
 
       // Variant F has no buffer to write or move from

@@ -112,6 +112,10 @@ module dmi_miss #(
     output wire                        mv_half,
     input  wire [`DMI_HALF_LINE_W-1:0] mv_data,
     output wire                        mv_clear,
+    input  wire                        pb_pend_valid,
+    input  wire [      PB_ENTRY_W-1:0] pb_pend_entry,
+    input  wire [      `DMI_SET_W-1:0] pb_pend_set,
+    input  wire [          LINE_W-1:0] pb_pend_line,
 
     // UNCACHED LINE BUFFERS
     input  wire                          uc_clear,
@@ -189,6 +193,9 @@ module dmi_miss #(
   wire mv_match_pf;
   wire mv_start_lo;
   wire mv_start_hi;
+  wire mv_start_pend;
+  wire pend_unheld;
+  wire [WAY_W-1:0] victim_pf;
   wire mv_go;
   wire mv_release;
 
@@ -238,7 +245,6 @@ module dmi_miss #(
   wire [WAYS-1:0] held_hi;
   wire [WAY_W-1:0] victim_lo;
   wire [WAY_W-1:0] victim_hi;
-  wire [WAY_W-1:0] victim_pf;
   wire [PB_LINES-1:0] held_buffer;
 
   // BEATS
@@ -271,6 +277,27 @@ module dmi_miss #(
     end
   end
 
+  // BUFFER USES
+  // A prefetch refill whose buffer line a packet uses before the refill's
+  // first beat is made stale, and that beat waits in the use cycle, so the
+  // used line stays in the buffer until it moves.
+  reg [PB_LINES-1:0] use_mask;
+  reg [MSHR_COUNT-1:0] pb_cancel;
+  integer u;
+
+  always @(*) begin
+    use_mask = {PB_LINES{1'b0}};
+    for (u = 0; u < 2; u = u + 1) begin
+      if (mv_req[u]) begin
+        use_mask[mv_req_entry[u*PB_ENTRY_W+:PB_ENTRY_W]] = 1'b1;
+      end
+    end
+    for (u = 0; u < MSHR_COUNT; u = u + 1) begin
+      pb_cancel[u] = live[u] && to_buffer_reg[u] && !stale_reg[u] && !done_st[u] &&
+          use_mask[entry_reg[u*PB_ENTRY_W+:PB_ENTRY_W]];
+    end
+  end
+
   // MSHRS
   dmi_miss_mshr #(
       .VARIANT   (VARIANT),
@@ -293,6 +320,7 @@ module dmi_miss #(
       .pf_set       (pf_set),
       .pf_crit      (pf_crit),
       .pb_victim    (pb_victim),
+      .pb_cancel    (pb_cancel),
       .abandon_valid(abandon_valid),
       .abandon_mask (abandon_mask),
       .abandon_reg  (abandon_reg),
@@ -434,6 +462,9 @@ module dmi_miss #(
       .mv_match_pf      (mv_match_pf),
       .mv_start_lo      (mv_start_lo),
       .mv_start_hi      (mv_start_hi),
+      .mv_start_pend    (mv_start_pend),
+      .pend_set         (pb_pend_set),
+      .pend_unheld      (pend_unheld),
       .wr_fire          (wr_fire),
       .wr_first         (wr_first),
       .head_id          (head_id),
@@ -545,7 +576,7 @@ module dmi_miss #(
       .fill_valid_set (fill_valid_set),
       .fill_id        (fill_id),
       .fill_move      (fill_move),
-      .pb_protect     (pb_protect),
+      .pb_protect     (pb_protect | use_mask),
       .pb_wr_en       (pb_wr_en),
       .pb_wr_first    (pb_wr_first),
       .pb_wr_data_en  (pb_wr_data_en),
@@ -563,6 +594,11 @@ module dmi_miss #(
   );
 
   // MOVE RECORD
+  // A pending line moves only in a cycle in which nothing else may allocate
+  // or touch the second PLRU port, into a set with an unheld way, once no
+  // record holds its buffer line.
+  wire pend_blocked = pf_yield || pf_take || !pend_unheld || held_buffer[pb_pend_entry];
+
   dmi_miss_move #(
       .VARIANT   (VARIANT),
       .LINE_W    (LINE_W),
@@ -588,6 +624,13 @@ module dmi_miss #(
       .mv_start_lo (mv_start_lo),
       .mv_start_hi (mv_start_hi),
       .mv_start    (mv_start),
+      .pend_valid  (pb_pend_valid),
+      .pend_entry  (pb_pend_entry),
+      .pend_set    (pb_pend_set),
+      .pend_line   (pb_pend_line),
+      .pend_blocked(pend_blocked),
+      .victim_pend (victim_pf),
+      .mv_start_pend(mv_start_pend),
       .write_block (write_block),
       .beat_waiting(head_valid && wr_macro),
       .pb_protect  (pb_protect),

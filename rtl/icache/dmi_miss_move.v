@@ -31,6 +31,15 @@ module dmi_miss_move #(
     output wire                    mv_start_hi,
     output wire                    mv_start,
 
+    // START OF A PENDING LINE
+    input  wire                    pend_valid,
+    input  wire [  PB_ENTRY_W-1:0] pend_entry,
+    input  wire [  `DMI_SET_W-1:0] pend_set,
+    input  wire [      LINE_W-1:0] pend_line,
+    input  wire                    pend_blocked,
+    input  wire [  `DMI_WAY_W-1:0] victim_pend,
+    output wire                    mv_start_pend,
+
     // WRITES
     input  wire                write_block,
     input  wire                beat_waiting,
@@ -85,7 +94,12 @@ module dmi_miss_move #(
   assign mv_start_lo = mv_open && mv_req[0] && !lo_blocked && !held_buffer[mv_req_lo];
   assign mv_start_hi = mv_open && mv_req[1] && !mv_start_lo && !hi_blocked &&
       !held_buffer[mv_req_hi];
-  assign mv_start = mv_start_lo || mv_start_hi;
+
+  // A used line that did not move on its use starts from its pending mark in
+  // a cycle without a use, lookup or prefetch allocation. pend_blocked gives
+  // these and a full set or a record still holding the buffer line.
+  assign mv_start_pend = mv_open && !(|mv_req) && pend_valid && !pend_blocked;
+  assign mv_start = mv_start_lo || mv_start_hi || mv_start_pend;
 
   // MOVE WRITES
   // A move write takes the port after a redirect read and an L1I beat. In
@@ -127,10 +141,22 @@ module dmi_miss_move #(
       mv_state_next = MV_WRITE;
       mv_half_next  = 1'b0;
       mv_hold_next  = 1'b0;
-      mv_line_next  = mv_start_lo ? lk_line[0+:LINE_W] : lk_line[LINE_W+:LINE_W];
-      mv_set_next   = mv_start_lo ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
-      mv_way_next   = mv_start_lo ? victim_lo : victim_hi;
-      mv_entry_next = mv_start_lo ? mv_req_lo : mv_req_hi;
+      if (mv_start_lo) begin
+        mv_line_next  = lk_line[0+:LINE_W];
+        mv_set_next   = lk_set[0+:SET_W];
+        mv_way_next   = victim_lo;
+        mv_entry_next = mv_req_lo;
+      end else if (mv_start_hi) begin
+        mv_line_next  = lk_line[LINE_W+:LINE_W];
+        mv_set_next   = lk_set[SET_W+:SET_W];
+        mv_way_next   = victim_hi;
+        mv_entry_next = mv_req_hi;
+      end else begin
+        mv_line_next  = pend_line;
+        mv_set_next   = pend_set;
+        mv_way_next   = victim_pend;
+        mv_entry_next = pend_entry;
+      end
     end
 
     // A move that fence.i makes stale, also one started in its cycle, writes

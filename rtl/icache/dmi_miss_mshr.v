@@ -24,6 +24,7 @@ module dmi_miss_mshr #(
     input wire [  `DMI_SET_W-1:0] pf_set,
     input wire                    pf_crit,
     input wire [  PB_ENTRY_W-1:0] pb_victim,
+    input wire [  MSHR_COUNT-1:0] pb_cancel,
 
     // ABANDONED DEMAND MISSES
     input  wire                  abandon_valid,
@@ -316,6 +317,12 @@ module dmi_miss_mshr #(
       // The fence reaches the MSHRs one cycle late, so the records accepted in
       // its own cycle are made stale with the rest.
       if (fencei_reg && live[i] && !dropping[i]) begin
+        stale_next[i] = 1'b1;
+      end
+
+      // A use of the buffer line before the first beat keeps the line, so
+      // the refill writes nothing and can be re-armed like a fenced one
+      if (pb_cancel[i]) begin
         stale_next[i] = 1'b1;
       end
 

@@ -27,6 +27,7 @@ module dmi_miss_victim #(
     output reg  [ `DMI_WAYS-1:0] held_lo,
     output reg  [ `DMI_WAYS-1:0] held_hi,
     output wire                  pf_two_unheld,
+    output wire                  pf_one_unheld,
     output wire [`DMI_WAY_W-1:0] victim_lo,
     output wire [`DMI_WAY_W-1:0] victim_hi,
     output wire [`DMI_WAY_W-1:0] victim_pf,
@@ -36,6 +37,7 @@ module dmi_miss_victim #(
     input wire                    alloc_hi,
     input wire                    mv_start_lo,
     input wire                    mv_start_hi,
+    input wire                    mv_start_pend,
     input wire                    pf_accept,
     input wire [             1:0] touch_valid,
     input wire [2*`DMI_SET_W-1:0] touch_set,
@@ -113,6 +115,7 @@ module dmi_miss_victim #(
   assign victim_hi = pick(tree_hi, ~held_hi);
   assign victim_pf = pick(tree_pf, ~held_pf);
   assign pf_two_unheld = two_or_more(~held_pf);
+  assign pf_one_unheld = !(&held_pf);
 
   // PLRU
   dmi_ic_plru u_plru (
@@ -127,7 +130,8 @@ module dmi_miss_victim #(
       .upd_a_valid(alloc_lo || touch_valid[0] || mv_start_lo),
       .upd_a_set(alloc_lo || mv_start_lo ? lk_set[0+:SET_W] : touch_set[0+:SET_W]),
       .upd_a_way(alloc_lo || mv_start_lo ? victim_lo : touch_way[0+:WAY_W]),
-      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi || (pf_accept && !BUFFERED)),
+      .upd_b_valid(alloc_hi || touch_valid[1] || mv_start_hi || mv_start_pend ||
+                   (pf_accept && !BUFFERED)),
       .upd_b_set(alloc_hi || mv_start_hi ? lk_set[SET_W+:SET_W] :
                  touch_valid[1] ? touch_set[SET_W+:SET_W] : pf_set),
       .upd_b_way(alloc_hi || mv_start_hi ? victim_hi :

@@ -18,9 +18,16 @@ module dmi_pf_buffer #(
     output wire [4*`DMI_HALF_LINE_W-1:0] lk_data,
 
     // USES
-    input  wire [          1:0] use_valid,
-    input  wire [2*ENTRY_W-1:0] use_entry,
-    output wire [          1:0] use_first,
+    input  wire [             1:0] use_valid,
+    input  wire [   2*ENTRY_W-1:0] use_entry,
+    input  wire [2*`DMI_SET_W-1:0] use_set,
+    output wire [             1:0] use_first,
+
+    // PENDING MOVES
+    output wire                  pend_valid,
+    output wire [   ENTRY_W-1:0] pend_entry,
+    output wire [`DMI_SET_W-1:0] pend_set,
+    output wire [    LINE_W-1:0] pend_line,
 
     // PROBE BY PREFETCH ALLOCATION
     input  wire [LINE_W-1:0] probe_line,
@@ -55,11 +62,17 @@ module dmi_pf_buffer #(
 
   localparam HALF_W = `DMI_HALF_LINE_W;
   localparam TREE_W = LINES - 1;
+  localparam SET_W = `DMI_SET_W;
 
   reg     [   LINES-1:0] valid_reg;
   reg     [   LINES-1:0] valid_next;
   reg     [   LINES-1:0] used_reg;
   reg     [   LINES-1:0] used_next;
+  reg     [   LINES-1:0] pend_reg;  // used and not yet moved
+  reg     [   LINES-1:0] pend_next;
+  reg     [   SET_W-1:0] pend_set_reg[  0:LINES-1];  // L1I set of the latest use
+  reg                    pick_valid_reg;
+  reg     [ ENTRY_W-1:0] pick_entry_reg;
   reg     [  TREE_W-1:0] tree_reg;
   reg     [  TREE_W-1:0] tree_next;
   reg     [  LINE_W-1:0] line_reg    [  0:LINES-1];
@@ -97,7 +110,8 @@ module dmi_pf_buffer #(
 
   // VICTIM
   // An invalid line is taken first so that unused prefetches are not evicted
-  // while the buffer has room.
+  // while the buffer has room. A used line waits for its move and is never
+  // a victim.
   reg [2*LINES-1:0] avail;  // node n of the heap, leaves from LINES
   reg [ENTRY_W-1:0] first_invalid;
   reg any_invalid;
@@ -107,7 +121,7 @@ module dmi_pf_buffer #(
   always @(*) begin
     avail = {2 * LINES{1'b0}};
     for (e = 0; e < LINES; e = e + 1) begin
-      avail[LINES+e] = !held[e];
+      avail[LINES+e] = !held[e] && !pend_reg[e];
     end
     for (e = LINES - 1; e >= 1; e = e - 1) begin
       avail[e] = avail[2*e] || avail[2*e+1];
@@ -201,6 +215,40 @@ module dmi_pf_buffer #(
 
   assign unused_count = unused_sum;
 
+  // PENDING MOVES
+  // Every use marks its line until the line leaves the buffer, which only a
+  // move's release or fence.i does while it is marked.
+  always @(*) begin
+    pend_next = pend_reg;
+    for (e = 0; e < 2; e = e + 1) begin
+      if (use_valid[e]) begin
+        pend_next[use_entry[e*ENTRY_W+:ENTRY_W]] = 1'b1;
+      end
+    end
+    pend_next = pend_next & valid_next;
+  end
+
+  // The lowest marked line is picked one cycle ahead, so that the move
+  // start sees its set from a register.
+  reg             pick_any;
+  reg [ENTRY_W-1:0] pick_lowest;
+
+  always @(*) begin
+    pick_any    = 1'b0;
+    pick_lowest = {ENTRY_W{1'b0}};
+    for (e = LINES - 1; e >= 0; e = e - 1) begin
+      if (pend_reg[e]) begin
+        pick_any    = 1'b1;
+        pick_lowest = e[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  assign pend_valid = pick_valid_reg && pend_reg[pick_entry_reg];
+  assign pend_entry = pick_entry_reg;
+  assign pend_set = pend_set_reg[pick_entry_reg];
+  assign pend_line = line_reg[pick_entry_reg];
+
   // A line that the packet of the cycle uses while its first beat retags it
   // counts as used only
   function used_now;
@@ -213,19 +261,31 @@ module dmi_pf_buffer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= {LINES{1'b0}};
-      used_reg  <= {LINES{1'b0}};
-      tree_reg  <= {TREE_W{1'b0}};
+      valid_reg      <= {LINES{1'b0}};
+      used_reg       <= {LINES{1'b0}};
+      pend_reg       <= {LINES{1'b0}};
+      pick_valid_reg <= 1'b0;
+      pick_entry_reg <= {ENTRY_W{1'b0}};
+      tree_reg       <= {TREE_W{1'b0}};
     end else begin
-      valid_reg <= valid_next;
-      used_reg  <= used_next;
-      tree_reg  <= tree_next;
+      valid_reg      <= valid_next;
+      used_reg       <= used_next;
+      pend_reg       <= pend_next;
+      pick_valid_reg <= pick_any;
+      pick_entry_reg <= pick_lowest;
+      tree_reg       <= tree_next;
     end
   end
 
-  // ADDRESSES AND DATA
-  // Both are read only while the line is valid or held, so they need no reset
+  // ADDRESSES, SETS AND DATA
+  // Each is read only while the line is valid, held or marked, so they need
+  // no reset
   always @(posedge clk) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      if (use_valid[e]) begin
+        pend_set_reg[use_entry[e*ENTRY_W+:ENTRY_W]] <= use_set[e*SET_W+:SET_W];
+      end
+    end
     if (wr_en && wr_first) begin
       line_reg[wr_entry] <= wr_line;
     end
