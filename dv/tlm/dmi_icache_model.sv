@@ -62,6 +62,7 @@ module dmi_icache_model #(
 
     input logic ic_demand_miss,
     input logic lk_fire,
+    input logic pf_yield,
 `ifdef DMI_TLM_PREFETCH
     input logic ic_miss_parked,
 
@@ -148,6 +149,8 @@ module dmi_icache_model #(
   typedef struct {
     bit                  valid;
     bit                  used;
+    bit                  pend;      // used and not yet moved
+    int                  pend_set;  // L1I set of its latest use
     line_t               line;
     logic [LineBits-1:0] data;
   } buffer_entry_t;
@@ -157,6 +160,11 @@ module dmi_icache_model #(
   logic [BufferLines-2:0] buffer_plru;
   bit move_started;  // a move started in this cycle
   wire redirect_read = s_redirect_valid || ftq_f0_pdr;
+`ifdef DMI_TLM_PREFETCH
+  wire pick_accept = pf_accept;
+`else
+  wire pick_accept = 1'b0;
+`endif
 
   // LINES EVICTED BY A FIRST BEAT
   logic [`DMI_TAG_W-1:0] ghost_tag  [SETS][Ways];
@@ -258,6 +266,8 @@ module dmi_icache_model #(
   int full_buffer_allocations;  // with every buffer line valid
   int uncertain_buffer_victims;
   int moves_started;
+  int pending_moves;  // moves started from a pending mark
+  int cancelled_refills;  // refills made stale by a use of their buffer line
   int moves_written;
   int fills_seen;
   int way_free_lines;
@@ -716,7 +726,7 @@ module dmi_icache_model #(
     int low;
     any_free = 1'b0;
     for (int e = 0; e < BufferLines; e++) begin
-      held[e] = buffer_held(e, at, slack);
+      held[e] = buffer_held(e, at, slack) || buffer_now[e].pend;
       any_free |= !held[e];
     end
     if (!any_free) return -1;
@@ -829,9 +839,10 @@ module dmi_icache_model #(
     return 1'b0;
   endfunction
 
-  // A line delivered from the buffer is used, touches its buffer line and may start a move.
+  // A line delivered from the buffer is used, touches its buffer line and may start a move. The
+  // use marks the line pending until it leaves the buffer, and a prefetch refill that holds the
+  // line and has written no beat turns stale, so the line is kept for its move.
   function automatic void buffer_use(input int entry, input line_t line, input int set);
-    miss_t miss;
     int    way;
     buffer_hits++;
     if (trace_set >= 0)
@@ -842,16 +853,42 @@ module dmi_icache_model #(
       model_used++;
       owed_used++;
     end
-    if (buffer[entry].valid && buffer[entry].line == line) buffer[entry].used = 1'b1;
+    if (buffer[entry].valid && buffer[entry].line == line) begin
+      buffer[entry].used     = 1'b1;
+      buffer[entry].pend     = 1'b1;
+      buffer[entry].pend_set = set;
+    end
+    foreach (misses[m])
+      if (misses[m].buffer_line == entry && !misses[m].move && !misses[m].stale && !misses[m].done
+          && misses[m].beats == 0) begin
+        if (trace_set >= 0)
+          $display("tlm_icache %0d: refill of line %s into used buffer line %0d made stale", cycle,
+                   line_str(misses[m].line), entry);
+        cancelled_refills++;
+        foreach (beat_queue[i])
+          if (beat_queue[i].slot == misses[m].id && !beat_queue[i].drained
+              && beat_queue[i].buffer_line == entry) begin
+            beat_queue[i].buffer_line = -1;
+            beat_queue[i].stale       = 1'b1;
+          end
+        misses[m].stale       = 1'b1;
+        misses[m].buffer_line = -1;
+      end
     // A move may start in the cycle of a fence.i, which makes it stale below before its first write
     if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0))
       return;
     way = plru_victim(set, cycle, 0);
     if (way < 0) return;
+    start_move(entry, line, set, way, "move");
+  endfunction
+
+  function automatic void start_move(input int entry, input line_t line, input int set,
+                                     input int way, input string why);
+    miss_t miss;
     if (trace_set >= 0)
-      $display("tlm_icache %0d: set %0d move of line %s from buffer line %0d to way %0d", cycle, set,
-               line_str(line), entry, way);
-    plru_touch(set, way, "move");
+      $display("tlm_icache %0d: set %0d %s of line %s from buffer line %0d to way %0d", cycle, set,
+               why, line_str(line), entry, way);
+    plru_touch(set, way, why);
     move_started = 1'b1;
     moves_started++;
     miss.line        = line;
@@ -1142,6 +1179,7 @@ module dmi_icache_model #(
     for (int e = 0; e < BufferLines; e++) begin
       buffer[e].valid = 1'b0;
       buffer[e].used  = 1'b0;
+      buffer[e].pend  = 1'b0;
     end
     buffer_now   = buffer;
     buffer_prev  = buffer;
@@ -1237,7 +1275,8 @@ module dmi_icache_model #(
       if (beat_queue.size() > 0 && beat_queue[0].arrival < cycle
           && !(beat_queue[0].macro && redirect_read)
           && !(beat_queue[0].buffer_line >= 0 && beat_queue[0].first && !beat_queue[0].stale
-               && held_packet_uses(beat_queue[0].buffer_line))) begin
+               && (held_packet_uses(beat_queue[0].buffer_line)
+                   || held_packet_uses(beat_queue[0].buffer_line, 1'b1)))) begin
         beat_t beat;
         beat = beat_queue.pop_front();
         macro_written = beat.macro;
@@ -1251,6 +1290,7 @@ module dmi_icache_model #(
             end
             buffer[beat.buffer_line].valid = 1'b0;
             buffer[beat.buffer_line].used  = 1'b0;
+            buffer[beat.buffer_line].pend  = 1'b0;
             buffer[beat.buffer_line].line  = beat.line;
           end
           if (trace_set >= 0)
@@ -1316,6 +1356,24 @@ module dmi_icache_model #(
             misses[i].hold_until = cycle + DoneCycles;
           end
         end
+
+      // PENDING MOVES
+      // The lowest line pending at the start of the cycle before moves when it is still pending,
+      // in a cycle without a buffer use, lookup, second-line touch or prefetch acceptance, with
+      // no move live, an unheld way in its set and no other record on its buffer line. Its victim
+      // is chosen before this cycle's hits touch the tree.
+      if (Buffered && fence_cycle != cycle - 1 && !move_live(cycle) && !pf_yield && !pick_accept) begin
+        int pick;
+        pick = -1;
+        for (int e = BufferLines - 1; e >= 0; e--) if (buffer_prev[e].pend) pick = e;
+        if (pick >= 0 && buffer_now[pick].pend && !buffer_held(pick, cycle, 0)) begin
+          way = plru_victim(buffer_now[pick].pend_set, cycle, 0);
+          if (way >= 0) begin
+            start_move(pick, buffer_now[pick].line, buffer_now[pick].pend_set, way, "pending move");
+            pending_moves++;
+          end
+        end
+      end
 
       // F1 LOOKUP, READ IN THE CYCLE BEFORE
       if (ic_tlb_valid[0] && !(f1_before && f1_start_before == ic_tlb_vaddr[`DMI_VA_W-1:0])) begin
@@ -1734,6 +1792,7 @@ module dmi_icache_model #(
             owed_unused++;
           end
           buffer[e].valid = 1'b0;
+          buffer[e].pend  = 1'b0;
         end
         foreach (beat_queue[i]) begin
           beat_queue[i].macro = 1'b0;
@@ -1783,8 +1842,10 @@ module dmi_icache_model #(
             if (trace_set >= 0)
               $display("tlm_icache %0d: move of line %s releases buffer line %0d", cycle,
                        line_str(misses[i].line), misses[i].buffer_line);
-            if (!misses[i].stale && buffer[misses[i].buffer_line].line == misses[i].line)
+            if (!misses[i].stale && buffer[misses[i].buffer_line].line == misses[i].line) begin
               buffer[misses[i].buffer_line].valid = 1'b0;
+              buffer[misses[i].buffer_line].pend  = 1'b0;
+            end
           end
         end
 
@@ -1816,10 +1877,13 @@ module dmi_icache_model #(
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
              prefetch_requests, prefetch_matches, model_issued, seen_issued, model_used, seen_used,
              model_late, seen_late, model_unused, seen_unused);
-    if (Buffered)
+    if (Buffered) begin
       $display("tlm_icache: prefetch buffer: %0d allocations (%0d with every line valid, %0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
                buffer_allocations, full_buffer_allocations, uncertain_buffer_victims, buffer_hits,
                moves_started, moves_written);
+      $display("tlm_icache: prefetch buffer: %0d refills made stale by a use of their line, %0d moves started from a pending line",
+               cancelled_refills, pending_moves);
+    end
 `endif
   end
 

@@ -1997,6 +1997,90 @@ module tb_icache #(
 
   // MAIN
   int seed = 1;
+  // VARIANT B: USE OF A BUFFER LINE THAT A PREFETCH REFILL HOLDS
+  // Run after a reset. Sixteen prefetches fill the buffer, and a seventeenth takes a valid unused
+  // line as its victim while the L2 holds its beats. A demand block then uses that line before the
+  // refill's first beat. The line must end in the L1I and hit there later with no second AR. A
+  // block whose two lines both come from the buffer must then move both on its one use.
+  int pf_victim_entry = -1;
+
+  always @(posedge clk) if (!rst && dut.u_refill.pf_req_accept) pf_victim_entry <= int'(dut.u_refill.pb_victim);
+
+  task automatic test_victim_use();
+    logic [49:0] line;
+    logic [49:0] lines[2];
+    logic [63:0] code;
+    int victim_index;
+    int ars;
+    int ars_pair[2];
+    int moves_before;
+    int waited;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    present[12] = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      prefetch(50'(pa_of(va_at(12, i, 0)) >> 6), set_of(va_at(12, i, 0)));
+      wait_idle("victim use fill");
+    end
+
+    // the refill that holds a valid unused line
+    l2_hold = 1'b1;
+    prefetch(50'(pa_of(va_at(12, 16, 0)) >> 6), set_of(va_at(12, 16, 0)));
+    step(1);
+    line = dut.u_refill.g_buffer.u_pf_buffer.line_reg[pf_victim_entry];
+    victim_index = -1;
+    for (int i = 0; i < 16; i++) if (50'(pa_of(va_at(12, i, 0)) >> 6) == line) victim_index = i;
+    if (victim_index < 0) begin
+      fail("victim use: the seventeenth prefetch took no valid buffer line");
+      l2_hold = 1'b0;
+      return;
+    end
+    code = va_at(12, victim_index, 0);
+    ars = ar_count.exists(line) ? ar_count[line] : 0;
+    moves_before = moves;
+
+    // the use before the first beat
+    run_block(code, 1);
+    waited = 0;
+    while ((cmds.size() != 0 || expected.size() != 0) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) fail("victim use: the buffered block was not delivered");
+    step(4);
+    l2_hold = 1'b0;
+    wait_idle("victim use");
+    step(30);
+    run_block(code, 1);
+    wait_idle("victim use again");
+    $display("victim use: buffer line %0d (line %0d of the page) used, %0d moves, %0d more ARs",
+             pf_victim_entry, victim_index, moves - moves_before, ar_count[line] - ars);
+    if (moves - moves_before != 1) fail("victim use: the used line did not move");
+    if (ar_count[line] != ars) fail("victim use: the used line was requested again");
+
+    // both lines of one block from the buffer
+    lines[0] = 50'(pa_of(va_at(12, 20, 0)) >> 6);
+    lines[1] = 50'(pa_of(va_at(12, 21, 0)) >> 6);
+    foreach (lines[k]) begin
+      prefetch(lines[k], set_of(va_at(12, 20 + k, 0)));
+      wait_idle("two line fill");
+      ars_pair[k] = ar_count[lines[k]];
+    end
+    moves_before = moves;
+    run_block(va_at(12, 20, 40), 1);
+    wait_idle("two line use");
+    // the second line may move a few cycles after the first has left the buffer
+    step(30);
+    $display("two line use: %0d moves", moves - moves_before);
+    if (moves - moves_before != 2) fail("two line use: a block from two buffer lines did not move both");
+    run_block(va_at(12, 20, 40), 1);
+    wait_idle("two line use again");
+    foreach (lines[k])
+      if (ar_count[lines[k]] != ars_pair[k]) fail("two line use: a moved line was requested again");
+    if (moves - moves_before != 2) fail("two line use: a line moved twice");
+  endtask
+
   int random_cycles = 20000;
 
   initial begin
@@ -2033,6 +2117,7 @@ module tb_icache #(
     if (VARIANT != 0) test_buffer_replace();
     test_random(random_cycles, 3);
     test_held_retag();
+    if (VARIANT != 0) test_victim_use();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirects checked for cycle 2: %0d, on time %0d, with an R beat in cycle 0: %0d",
