@@ -298,6 +298,19 @@ module dmi_miss #(
     end
   end
 
+  // A refill made stale by a use is never re-armed. It drains and frees, so
+  // that only a fence.i, which lets every older beat go, can give a beat in
+  // the beat buffer an older generation.
+  reg [MSHR_COUNT-1:0] cancelled_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cancelled_reg <= {MSHR_COUNT{1'b0}};
+    end else begin
+      cancelled_reg <= (cancelled_reg & live & ~reclaim_now) | pb_cancel;
+    end
+  end
+
   // MSHRS
   dmi_miss_mshr #(
       .VARIANT   (VARIANT),
@@ -465,6 +478,7 @@ module dmi_miss #(
       .mv_start_pend    (mv_start_pend),
       .pend_set         (pb_pend_set),
       .pend_unheld      (pend_unheld),
+      .cancelled_reg    (cancelled_reg),
       .wr_fire          (wr_fire),
       .wr_first         (wr_first),
       .head_id          (head_id),

@@ -88,6 +88,7 @@ module dmi_miss_alloc #(
     input wire                  mv_start_pend,
     input wire [`DMI_SET_W-1:0] pend_set,
     output wire                 pend_unheld,
+    input wire [MSHR_COUNT-1:0] cancelled_reg,
 
     // REFILL WRITES
     input  wire             wr_fire,
@@ -184,7 +185,8 @@ module dmi_miss_alloc #(
   // STALE MSHRS THAT A LOOKUP CAN RE-ARM
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      rearm_ok[i] = stale_reg[i] && (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
+      rearm_ok[i] = stale_reg[i] && !cancelled_reg[i] &&
+          (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
     end
   end
 
