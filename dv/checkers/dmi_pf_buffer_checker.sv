@@ -11,6 +11,7 @@ module dmi_pf_buffer_checker #(
     input logic                 fencei,
     input logic [    LINES-1:0] valid_reg,
     input logic [    LINES-1:0] used_reg,
+    input logic [    LINES-1:0] pend_reg,
     input logic [   LINE_W-1:0] line_reg    [0:LINES-1],
     input logic [    LINES-1:0] held,
     input logic                 room,
@@ -19,6 +20,7 @@ module dmi_pf_buffer_checker #(
     input logic [          1:0] use_valid,
     input logic [2*ENTRY_W-1:0] use_entry,
     input logic                 wr_en,
+    input logic                 wr_first,
     input logic [  ENTRY_W-1:0] wr_entry,
     input logic                 move_clear,
     input logic [  ENTRY_W-1:0] move_entry,
@@ -51,6 +53,21 @@ module dmi_pf_buffer_checker #(
 
   assert property (@(posedge clk) disable iff (rst) move_clear |-> held[move_entry])
   else $error("move cleared a buffer line it does not hold");
+
+  // PENDING MOVES
+  // A used line leaves the buffer only by its move's release or fence.i, so
+  // no refill beat writes it and no prefetch takes it as a victim.
+  wire [LINES-1:0] use_now = ({{(LINES - 1) {1'b0}}, use_valid[0]} << use_entry[0+:ENTRY_W]) |
+      ({{(LINES - 1) {1'b0}}, use_valid[1]} << use_entry[ENTRY_W+:ENTRY_W]);
+
+  assert property (@(posedge clk) disable iff (rst) wr_en |-> !pend_reg[wr_entry] && !use_now[wr_entry])
+  else $error("refill beat overwrote a used buffer line before its move");
+
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !pend_reg[victim])
+  else $error("prefetch refill given a used buffer line before its move");
+
+  assert property (@(posedge clk) disable iff (rst) (pend_reg & ~valid_reg) == '0)
+  else $error("pending move of an invalid buffer line");
 
   // USES
   for (genvar k = 0; k < 2; k++) begin : g_use

@@ -106,6 +106,7 @@ module dmi_icache_model #(
     bit                          cacheable;
     bit                          denied;
     bit                          stale;
+    bit                          cancelled;  // made stale by a use of its buffer line, never re-armed
     bit                          error;
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
@@ -606,7 +607,8 @@ module dmi_icache_model #(
   function automatic int rearm(input int m, input int set, input int at);
     int slot;
     slot = misses[m].slot;
-    if (misses[m].move || !misses[m].stale || slot < 0 || drain_before_r[slot] > DrainRoom) return -1;
+    if (misses[m].move || !misses[m].stale || misses[m].cancelled || slot < 0
+        || drain_before_r[slot] > DrainRoom) return -1;
     if (set >= 0 && plru_victim(set, at, 0) < 0) return -1;
     if (set < 0 && buffer_victim(at, 0) < 0) return -1;
     rearms++;
@@ -659,6 +661,7 @@ module dmi_icache_model #(
     miss.cacheable   = kind == 2;
     miss.denied      = kind == 0 || !pmp_allows(line, at < cycle);
     miss.stale       = 1'b0;
+    miss.cancelled   = 1'b0;
     miss.error       = 1'b0;
     miss.critical    = 1'b0;
     miss.done        = 1'b0;
@@ -774,6 +777,7 @@ module dmi_icache_model #(
     miss.cacheable   = pma_kind(line_tag(line)) == 2;
     miss.denied      = pma_kind(line_tag(line)) == 0;
     miss.stale       = 1'b0;
+    miss.cancelled   = 1'b0;
     miss.error       = 1'b0;
     miss.critical    = 1'b0;
     miss.done        = 1'b0;
@@ -872,6 +876,7 @@ module dmi_icache_model #(
             beat_queue[i].stale       = 1'b1;
           end
         misses[m].stale       = 1'b1;
+        misses[m].cancelled   = 1'b1;
         misses[m].buffer_line = -1;
       end
     // A move may start in the cycle of a fence.i, which makes it stale below before its first write
@@ -898,6 +903,7 @@ module dmi_icache_model #(
     miss.cacheable   = 1'b1;
     miss.denied      = 1'b0;
     miss.stale       = 1'b0;
+    miss.cancelled   = 1'b0;
     miss.error       = 1'b0;
     miss.critical    = 1'b0;
     miss.done        = 1'b0;

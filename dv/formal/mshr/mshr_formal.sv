@@ -40,7 +40,11 @@ module mshr_formal #(
     input logic         pb_use_any,
     input logic [  1:0] mv_req,
     input logic [  1:0] mv_req_entry,
-    input logic [255:0] mv_data
+    input logic [255:0] mv_data,
+    input logic         pb_pend_valid,
+    input logic         pb_pend_entry,
+    input logic [  7:0] pb_pend_set,
+    input logic [ 49:0] pb_pend_line
 );
 
   localparam MSHR_COUNT = 2;
@@ -190,6 +194,10 @@ module mshr_formal #(
       .mv_half       (mv_half),
       .mv_data       (mv_data),
       .mv_clear      (mv_clear),
+      .pb_pend_valid (pb_pend_valid),
+      .pb_pend_entry (pb_pend_entry),
+      .pb_pend_set   (pb_pend_set),
+      .pb_pend_line  (pb_pend_line),
       .uc_clear      (uc_clear),
       .uc_consume    (uc_consume),
       .uc_valid      (uc_valid),
@@ -270,7 +278,17 @@ module mshr_formal #(
     assume (!(pb_held[pb_victim]) || (pb_held == 2'b11));
     assume (!(|mv_req) || pb_use_any);
     assume (!(lk_fire && pb_use_any));
+    // A buffer line is protected only while F2's packet waits, and used
+    // only when it is accepted
+    assume (!(|pb_protect) || !pb_use_any);
     assume (mv_data == 256'd0);
+    // A pending line is valid in the buffer, so the only record that can
+    // hold it is the refill that wrote it into its own buffer line
+    assume (pb_pend_line[49:2] == 48'd0 && pb_pend_set[7:1] == 7'd0);
+    for (int i = 0; i < 2; i++)
+      assume (!pb_pend_valid || !live[i] || u_miss.line_reg[i*50+:50] != pb_pend_line ||
+              (u_miss.to_buffer_reg[i] && !u_miss.stale_reg[i] &&
+               u_miss.entry_reg[i] == pb_pend_entry));
   end
 
   // ONE RECORD PER LINE

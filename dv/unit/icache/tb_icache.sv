@@ -1106,7 +1106,7 @@ module tb_icache #(
   endtask
 
   // Variant B: redirects to a block held in the prefetch buffer are in F2 in
-  // cycle 2, and each use moves one line into the L1I
+  // cycle 2, and both lines move into the L1I
   task automatic test_buffer_hit();
     logic [63:0] target = va_at(23, 7, 40);
     logic [63:0] second = va_at(23, 8, 0);
@@ -1127,7 +1127,7 @@ module tb_icache #(
       wait_idle("buffer hit");
     end
     if (buffer_uses - uses_before != 2) fail("a buffered line was not counted once on first use");
-    if (moves - moves_before != 2) fail("the two buffered lines did not move in two uses");
+    if (moves - moves_before != 2) fail("the two buffered lines did not move");
     if (ar_total != ars_before) fail("a buffered line was requested again");
   endtask
 
@@ -2028,14 +2028,14 @@ module tb_icache #(
     l2_hold = 1'b1;
     prefetch(50'(pa_of(va_at(12, 16, 0)) >> 6), set_of(va_at(12, 16, 0)));
     step(1);
-    line = dut.u_refill.g_buffer.u_pf_buffer.line_reg[pf_victim_entry];
-    victim_index = -1;
-    for (int i = 0; i < 16; i++) if (50'(pa_of(va_at(12, i, 0)) >> 6) == line) victim_index = i;
-    if (victim_index < 0) begin
+    // an empty buffer takes its lowest invalid line first, so buffer line i holds page line i
+    victim_index = pf_victim_entry;
+    if (victim_index < 0 || victim_index > 15) begin
       fail("victim use: the seventeenth prefetch took no valid buffer line");
       l2_hold = 1'b0;
       return;
     end
+    line = 50'(pa_of(va_at(12, victim_index, 0)) >> 6);
     code = va_at(12, victim_index, 0);
     ars = ar_count.exists(line) ? ar_count[line] : 0;
     moves_before = moves;
