@@ -40,7 +40,7 @@ Proofs
      - smtbmc, yices
      - k-induction at depth 10, covers to depth 12
    * - ``formal-mshr_b``
-     - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record
+     - ``dmi_miss`` in variant B, 2 MSHRs, prefetch cap 1, 2 buffer lines, the move record, a pending buffer line as a free input that no other record holds
      - the properties of ``formal-mshr`` with the move record counted as a record; no L1I valid bit set by a move that a ``fence.i`` saw; no buffer line made valid by an MSHR that a ``fence.i`` saw
      - smtbmc, yices
      - k-induction at depth 10, covers to depth 12

@@ -245,7 +245,8 @@ MSHRs
    * - demand
      - class, cleared when an abandoned block's MSHR joins the prefetch class
    * - stale
-     - set by the registered ``fence.i``; drains its beats, writes nothing,
+     - set by the registered ``fence.i``, or in variant B by a use of its
+       buffer line before it is done; drains its beats, writes nothing,
        holds no way or buffer line
    * - generation
      - 2-bit count of re-arms, stored with every beat it accepts
@@ -419,8 +420,8 @@ Prefetch buffer and moves (variant B)
 
 In variant B every prefetch is refilled into ``dmi_pf_buffer`` instead of
 the L1I. The buffer holds 16 lines, fully associative on the physical line
-(bits 55:6). Each line has a valid bit, a used bit and its address in flops,
-and its data in a flop array of 32 rows of 256 bits (one half per row,
+(bits 55:6). Each line has a valid bit, a used bit, a pending bit, the L1I
+set of its latest use and its address in flops, and its data in a flop array of 32 rows of 256 bits (one half per row,
 written whole), with one write port for refill beats and three read ports
 (the two lines in F2 and the move). Variant F has none of this.
 
@@ -448,11 +449,38 @@ first-line fault. The first use since its refill sets the used bit and counts
 one ``PF_USED``. A line whose refill a demand merged into arrives used and
 counts neither ``PF_USED`` nor ``PF_UNUSED``.
 
-A use also starts a move into the L1I when the move record is free, the L1I
-set has a way no MSHR or move holds, no record (live, finished or stale)
-holds the line and no prefetch MSHR holds the buffer line. The first line is
-tried first, and at most one move starts per cycle. A line that cannot move
-is still delivered and stays in the buffer.
+Every use also sets the line's pending bit and records the set of the
+lookup. A pending line stays in the buffer until its move releases it or
+``fence.i`` clears the buffer, so a used line always ends in the L1I:
+
+- A pending line is never a buffer victim.
+- A prefetch MSHR that already holds the line as its victim and has not
+  reached the done state is made stale in the use cycle, and its first beat
+  waits in that cycle (the beat gate takes the lines of the accepted packet
+  beside those of a waiting one). From the next cycle it writes nothing and
+  holds no buffer line. It is never re-armed but drains and frees, so a
+  demand for its line waits for it and a prefetch of the line is dropped
+  meanwhile. Only a ``fence.i`` then gives a beat in the beat buffer an
+  older generation, and it lets every beat ahead of that one leave.
+
+A use starts a move at once when the move record is free, the L1I set has a
+way no MSHR or move holds, no record (live, finished or stale) holds the line
+and no prefetch MSHR holds the buffer line. The first line is tried first.
+Otherwise the line is still delivered and moves from its pending bit.
+
+The buffer registers the lowest pending line each cycle, and the move record
+starts from it in the next cycle when the line is still pending, the record
+is free, no ``fence.i`` was registered, the line's set has an unheld way and
+no record holds the buffer line, and the cycle has no buffer use, demand
+lookup, second-line hit or prefetch allocation (``pf_yield`` and the
+prefetch take). The set is looked up on the third PLRU read port and held-way
+compare, which the prefetch side of variant B does not use, and the victim is
+touched on the second update port. At most one move starts per cycle, so a
+block whose two lines come from the buffer moves its first line on the use
+and its second line from the pending bit once the first has been released.
+A refill beat never waits for a move beyond the use cycle, and a pending
+move waits only on records and cycles that end without it, so the two cannot
+deadlock.
 
 .. list-table:: Move record
    :header-rows: 1
@@ -470,7 +498,7 @@ is still delivered and stays in the buffer.
    * - buffer line
      - the line it reads, held until the record frees
 
-A move started in cycle t writes half 0 in cycle t+1 and half 1 one cycle
+A move started in cycle t, from a use or a pending line, writes half 0 in cycle t+1 and half 1 one cycle
 later at the earliest. The macro port takes, in priority order, a redirect's
 F0 read, the beat buffer head when it writes the L1I, the next move write
 and an ordinary F0 read. The first write writes the tag (both copies),
@@ -487,9 +515,9 @@ Prefetch refills
 ~~~~~~~~~~~~~~~~
 
 A variant B prefetch needs a free MSHR, a live count below ``PF_MSHR_CAP``
-and a buffer line no record holds, but no L1I way. Its victim is the
-lowest-numbered invalid unheld line, otherwise the PLRU choice among unheld
-lines. The PLRU has 15 bits over 16 lines, reset to zero, walked like the
+and a buffer line that no record holds and that is not pending, but no L1I
+way. Its victim is the lowest-numbered invalid unheld line, otherwise the
+PLRU choice among the lines that are neither held nor pending. The PLRU has 15 bits over 16 lines, reset to zero, walked like the
 L1I tree (0 sends the victim to the lower half). The allocation touches its
 victim and every use its line, and a prefetch allocation waits in any cycle
 with a use, so the tree takes at most two touches a cycle.
@@ -503,8 +531,9 @@ replay takes the line from the buffer and may move it. An error delivers an
 access fault as for any demand MSHR. A demand MSHR converted to the prefetch
 class keeps its L1I way.
 
-``fence.i`` clears every buffer valid bit in its cycle, and each valid unused
-line counts ``PF_UNUSED`` (up to 16 in one cycle). A ``fence.i`` between the
+``fence.i`` clears every buffer valid and pending bit in its cycle, and each
+valid unused line counts ``PF_UNUSED`` (up to 16 in one cycle). A fenced
+line is therefore never moved. A ``fence.i`` between the
 two writes of a move leaves the victim way invalid, so a later fetch reads
 the line from the L2. No move starts in the cycle after a ``fence.i``.
 
@@ -615,13 +644,18 @@ moves. A mismatch stops the run.
        packet must be in F2 in cycle 2 (design review row 1)
    * - buffer_hit
      - variant B: two lines prefetched, then three redirects to a block
-       crossing them; each in F2 in cycle 2, one first use per line, one move
-       per use, no AR
+       crossing them; each in F2 in cycle 2, one first use per line, both
+       lines moved on the first use, no AR
    * - buffer_replace
      - variant B, after a reset: 16 prefetches fill the buffer, 12 more
        replace lines three at a time, and demand fetches of the 28 lines find
        exactly the lines the reference model holds (16 first uses, 12 ARs);
        the model must see all 12 replacing prefetches find every line valid
+   * - victim_use
+     - variant B, after a reset: a demand block uses the buffer line that a
+       held prefetch refill took as its victim, before the refill's first
+       beat; the line moves and hits later with no AR, and a block whose two
+       lines come from the buffer moves both on its one use
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, interleaved bursts; a demand waits for a free way (review

@@ -354,7 +354,15 @@ Records and victims
    refill is allocated to that line meanwhile.
 3. A move starts only when the move record is free, some way of the set is
    unheld, its buffer line is held by nothing else, and no MSHR or move holds
-   the line. Otherwise the block is still delivered from the buffer.
+   the line. Otherwise the block is still delivered from the buffer, and the
+   line moves later. Every use marks its buffer line pending until its move
+   releases it or a fence.i clears it. A pending line is never a refill
+   victim, a prefetch MSHR that holds it and is not done becomes stale in the
+   use cycle and is never re-armed, and no beat writes the line in that
+   cycle. A pending line that
+   did not move on its use starts a move under the same conditions in a
+   later cycle with no use, lookup, second-line hit or prefetch allocation.
+   A refill beat never waits on a move beyond the use cycle.
 4. Every record holds its victim way or buffer line from allocation until it
    frees or becomes stale, and victims are chosen among ways that no such
    record holds. A stale record holds no way and no buffer line.
@@ -431,7 +439,7 @@ Reclaim and drain
 Re-arm
 
 18. A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR
-    instead of waiting for it. The MSHR takes a victim way (or buffer line),
+    instead of waiting for it, unless a buffer use made it stale (rule 3). The MSHR takes a victim way (or buffer line),
     touches the PLRU and takes the class of the request, as a new allocation
     does. A demand re-arm needs an unheld way, and a prefetch re-arm needs
     what a prefetch allocation needs except a free MSHR.
@@ -513,6 +521,14 @@ model returning beats in the order given.
      - The stale MSHRs hold no way, so the first demand allocates and the
        second re-arms at once, and each AR follows its detection within 2
        cycles.
+   * - victim_use
+     - Variant B. Fill all 16 buffer lines, then prefetch a seventeenth line
+       and hold its beats, so that its refill holds a valid unused line X.
+       Demand X before that refill's first beat. Then demand X again, and
+       demand a block whose two lines both come from the buffer.
+     - The refill turns stale and writes nothing. X moves into the L1I and
+       its second fetch hits with no AR. Both lines of the crossing block
+       move on its one use.
    * - fence_window_move
      - Variant B. A move of X writes its first half in the cycle before a
        fence.i, and its second write is held to the cycle after it.
