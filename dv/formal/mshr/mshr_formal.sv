@@ -418,11 +418,13 @@ module mshr_formal #(
       // A beat behind the head has been overtaken by at most one re-arm,
       // because a re-arm needs a fence.i, which also lets the head go. The
       // head drops as soon as a re-arm overtakes it, so the generation
-      // count never wraps onto a waiting beat.
+      // count never wraps onto a waiting beat. A refill that a buffer use
+      // made stale is never re-armed, so its beats age no further.
       assert (!head_valid || head_entry[BEAT_DROP] || entry_age(head_entry, gen) <= 2'd2);
       assert (beat_count != 2'd2 || second_entry[BEAT_DROP] || entry_age(second_entry, gen) <= 2'd1);
       assert (!(beat_count == 2'd2 && !second_entry[BEAT_DROP] &&
-                entry_age(second_entry, gen) == 2'd1 && u_miss.stale_reg[second_entry[BEAT_ID]]) ||
+                entry_age(second_entry, gen) == 2'd1 && u_miss.stale_reg[second_entry[BEAT_ID]] &&
+                !u_miss.cancelled_reg[second_entry[BEAT_ID]]) ||
               head_entry[BEAT_DROP] || entry_age(head_entry, gen) != 2'd0 ||
               u_miss.stale_reg[head_entry[BEAT_ID]]);
       // the locked AR belongs to an MSHR that presents it
