@@ -45,6 +45,10 @@ module dmi_miss_checker #(
     input logic                             rearm_hi,
     input logic [           MSHR_COUNT-1:0] rearm_now,
     input logic [           MSHR_COUNT-1:0] rearm_ok,
+    input logic [           MSHR_COUNT-1:0] cancelled_reg,
+    input logic [           MSHR_COUNT-1:0] pb_cancel,
+    input logic                             mv_start_pend,
+    input logic [                      1:0] mv_req,
     input logic [           MSHR_COUNT-1:0] match_lo,
     input logic [           MSHR_COUNT-1:0] match_hi,
     input logic                             want_lo,
@@ -434,6 +438,19 @@ module dmi_miss_checker #(
   // Nothing is accepted in the cycle after fence.i
   assert property (@(posedge clk) disable iff (rst) fencei_reg |-> !pf_accept && !mv_start)
   else $error("record accepted in the cycle after fence.i");
+
+  // PENDING MOVES
+  // A refill that a buffer use made stale is never re-armed, and a move from
+  // a pending line never shares a cycle with a use or another allocation
+  assert property (@(posedge clk) disable iff (rst) (rearm_now & cancelled_reg) == '0)
+  else $error("refill made stale by a buffer use was re-armed");
+
+  assert property (@(posedge clk) disable iff (rst) (pb_cancel & ~(live & to_buffer_reg)) == '0)
+  else $error("buffer use made stale a record that fills no buffer line");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   mv_start_pend |-> mv_req == 2'b00 && !pf_accept && !lk_fire)
+  else $error("pending move started beside a use, lookup or prefetch allocation");
 
   // UNCACHED LINE BUFFERS: a delivered or dropped head block leaves nothing behind
   for (genvar k = 0; k < 2; k++) begin : g_uc

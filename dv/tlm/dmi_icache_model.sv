@@ -864,7 +864,7 @@ module dmi_icache_model #(
     end
     foreach (misses[m])
       if (misses[m].buffer_line == entry && !misses[m].move && !misses[m].stale && !misses[m].done
-          && misses[m].beats == 0) begin
+          && misses[m].line != line) begin
         if (trace_set >= 0)
           $display("tlm_icache %0d: refill of line %s into used buffer line %0d made stale", cycle,
                    line_str(misses[m].line), entry);
