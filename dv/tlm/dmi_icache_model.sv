@@ -848,6 +848,7 @@ module dmi_icache_model #(
   // line and has written no beat turns stale, so the line is kept for its move.
   function automatic void buffer_use(input int entry, input line_t line, input int set);
     int    way;
+    bit    held;
     buffer_hits++;
     if (trace_set >= 0)
       $display("tlm_icache %0d: buffer line %0d used by line %s, used before %0d", cycle, entry,
@@ -862,6 +863,8 @@ module dmi_icache_model #(
       buffer[entry].pend     = 1'b1;
       buffer[entry].pend_set = set;
     end
+    // the move of the use sees the refill it makes stale as still holding the line
+    held = buffer_held(entry, cycle, 0);
     foreach (misses[m])
       if (misses[m].buffer_line == entry && !misses[m].move && !misses[m].stale && !misses[m].done
           && misses[m].line != line) begin
@@ -880,8 +883,7 @@ module dmi_icache_model #(
         misses[m].buffer_line = -1;
       end
     // A move may start in the cycle of a fence.i, which makes it stale below before its first write
-    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || buffer_held(entry, cycle, 0))
-      return;
+    if (move_started || move_live(cycle) || line_miss(line, cycle) >= 0 || held) return;
     way = plru_victim(set, cycle, 0);
     if (way < 0) return;
     start_move(entry, line, set, way, "move");
