@@ -320,8 +320,8 @@ module dmi_miss_mshr #(
         stale_next[i] = 1'b1;
       end
 
-      // A use of the buffer line before the first beat keeps the line, so
-      // the refill writes nothing and can be re-armed like a fenced one
+      // A use of its buffer line before the refill is done keeps the line,
+      // so the refill writes nothing more and only drains
       if (pb_cancel[i]) begin
         stale_next[i] = 1'b1;
       end
