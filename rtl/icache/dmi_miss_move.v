@@ -32,13 +32,13 @@ module dmi_miss_move #(
     output wire                    mv_start,
 
     // START OF A PENDING LINE
-    input  wire                    pend_valid,
-    input  wire [  PB_ENTRY_W-1:0] pend_entry,
-    input  wire [  `DMI_SET_W-1:0] pend_set,
-    input  wire [      LINE_W-1:0] pend_line,
-    input  wire                    pend_blocked,
-    input  wire [  `DMI_WAY_W-1:0] victim_pend,
-    output wire                    mv_start_pend,
+    input  wire                  pend_valid,
+    input  wire [PB_ENTRY_W-1:0] pend_entry,
+    input  wire [`DMI_SET_W-1:0] pend_set,
+    input  wire [    LINE_W-1:0] pend_line,
+    input  wire                  pend_blocked,
+    input  wire [`DMI_WAY_W-1:0] victim_pend,
+    output wire                  mv_start_pend,
 
     // WRITES
     input  wire                write_block,

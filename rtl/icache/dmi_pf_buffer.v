@@ -64,28 +64,28 @@ module dmi_pf_buffer #(
   localparam TREE_W = LINES - 1;
   localparam SET_W = `DMI_SET_W;
 
-  reg     [   LINES-1:0] valid_reg;
-  reg     [   LINES-1:0] valid_next;
-  reg     [   LINES-1:0] used_reg;
-  reg     [   LINES-1:0] used_next;
-  reg     [   LINES-1:0] pend_reg;  // used and not yet moved
-  reg     [   LINES-1:0] pend_next;
-  reg     [   SET_W-1:0] pend_set_reg[  0:LINES-1];  // L1I set of the latest use
-  reg                    pick_valid_reg;
-  reg     [ ENTRY_W-1:0] pick_entry_reg;
-  reg     [  TREE_W-1:0] tree_reg;
-  reg     [  TREE_W-1:0] tree_next;
-  reg     [  LINE_W-1:0] line_reg    [  0:LINES-1];
-  reg     [  HALF_W-1:0] data_reg    [0:2*LINES-1];  // row is entry and half
-  integer                e;
-  integer                level;
+  reg [LINES-1:0] valid_reg;
+  reg [LINES-1:0] valid_next;
+  reg [LINES-1:0] used_reg;
+  reg [LINES-1:0] used_next;
+  reg [LINES-1:0] pend_reg;  // used and not yet moved
+  reg [LINES-1:0] pend_next;
+  reg [SET_W-1:0] pend_set_reg[0:LINES-1];  // L1I set of the latest use
+  reg pick_valid_reg;
+  reg [ENTRY_W-1:0] pick_entry_reg;
+  reg [TREE_W-1:0] tree_reg;
+  reg [TREE_W-1:0] tree_next;
+  reg [LINE_W-1:0] line_reg[0:LINES-1];
+  reg [HALF_W-1:0] data_reg[0:2*LINES-1];  // row is entry and half
+  integer e;
+  integer level;
 
   // LOOKUP
-  reg     [   LINES-1:0] match_lo;
-  reg     [   LINES-1:0] match_hi;
-  reg     [   LINES-1:0] match_probe;
-  reg     [2*HALF_W-1:0] data_lo;
-  reg     [2*HALF_W-1:0] data_hi;
+  reg [LINES-1:0] match_lo;
+  reg [LINES-1:0] match_hi;
+  reg [LINES-1:0] match_probe;
+  reg [2*HALF_W-1:0] data_lo;
+  reg [2*HALF_W-1:0] data_hi;
 
   always @(*) begin
     data_lo = {2 * HALF_W{1'b0}};
@@ -230,7 +230,7 @@ module dmi_pf_buffer #(
 
   // The lowest marked line is picked one cycle ahead, so that the move
   // start sees its set from a register.
-  reg             pick_any;
+  reg               pick_any;
   reg [ENTRY_W-1:0] pick_lowest;
 
   always @(*) begin
@@ -246,8 +246,8 @@ module dmi_pf_buffer #(
 
   assign pend_valid = pick_valid_reg && pend_reg[pick_entry_reg];
   assign pend_entry = pick_entry_reg;
-  assign pend_set = pend_set_reg[pick_entry_reg];
-  assign pend_line = line_reg[pick_entry_reg];
+  assign pend_set   = pend_set_reg[pick_entry_reg];
+  assign pend_line  = line_reg[pick_entry_reg];
 
   // A line that the packet of the cycle uses while its first beat retags it
   // counts as used only
