@@ -76,15 +76,19 @@ module dmi_miss_alloc #(
     input wire [                IDX_W-1:0] ar_sel,
 
     // MOVE RECORD
-    input wire                  mv_live,
-    input wire [`DMI_SET_W-1:0] mv_set_reg,
-    input wire [`DMI_WAY_W-1:0] mv_way_reg,
-    input wire [PB_ENTRY_W-1:0] mv_entry_reg,
-    input wire                  mv_match_lo,
-    input wire                  mv_match_hi,
-    input wire                  mv_match_pf,
-    input wire                  mv_start_lo,
-    input wire                  mv_start_hi,
+    input  wire                  mv_live,
+    input  wire [`DMI_SET_W-1:0] mv_set_reg,
+    input  wire [`DMI_WAY_W-1:0] mv_way_reg,
+    input  wire [PB_ENTRY_W-1:0] mv_entry_reg,
+    input  wire                  mv_match_lo,
+    input  wire                  mv_match_hi,
+    input  wire                  mv_match_pf,
+    input  wire                  mv_start_lo,
+    input  wire                  mv_start_hi,
+    input  wire                  mv_start_pend,
+    input  wire [`DMI_SET_W-1:0] pend_set,
+    output wire                  pend_unheld,
+    input  wire [MSHR_COUNT-1:0] cancelled_reg,
 
     // REFILL WRITES
     input  wire             wr_fire,
@@ -181,7 +185,8 @@ module dmi_miss_alloc #(
   // STALE MSHRS THAT A LOOKUP CAN RE-ARM
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      rearm_ok[i] = stale_reg[i] && (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
+      rearm_ok[i] = stale_reg[i] && !cancelled_reg[i] &&
+          (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
     end
   end
 
@@ -341,10 +346,11 @@ module dmi_miss_alloc #(
       .mv_set_reg   (mv_set_reg),
       .mv_way_reg   (mv_way_reg),
       .lk_set       (lk_set),
-      .pf_set       (pf_set),
+      .pf_set       (BUFFERED ? pend_set : pf_set),
       .held_lo      (held_lo),
       .held_hi      (held_hi),
       .pf_two_unheld(pf_two_unheld),
+      .pf_one_unheld(pend_unheld),
       .victim_lo    (victim_lo),
       .victim_hi    (victim_hi),
       .victim_pf    (victim_pf),
@@ -352,6 +358,7 @@ module dmi_miss_alloc #(
       .alloc_hi     (take_hi),
       .mv_start_lo  (mv_start_lo),
       .mv_start_hi  (mv_start_hi),
+      .mv_start_pend(mv_start_pend),
       .pf_accept    (pf_take),
       .touch_valid  (touch_valid),
       .touch_set    (touch_set),
