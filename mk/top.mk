@@ -22,7 +22,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
-  redirect_latency_backpressure
+  redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -247,13 +247,36 @@ TOP_NEEDS_rvc_correct_long := programs-rvc
 TOP_ARGS_rvc_correct_long := +program=$(PROGRAMS_DIR)/rvc/rvc +dec_ready_pct=100 \
   +dec_stall_permille=0 +pdr_latency_min=200 +pdr_long_min=10 +max_instr=$(TOP_INSTR)
 
+# Straight-line code with backend redirects held for an L1I valid-bit write and sent to a
+# missing line of the written set, so that the write lands in cycle 1 (or 2) of the redirect.
+# Variant F fills prefetches into the L1I back to back from a 150 to 250 cycle L2, and
+# variant B moves buffer lines from a 60-cycle L2 with ARREADY high.
+TOP_ARGS_t4_fill_set := +synth=straight +fill_set=5 +dec_ready_pct=100 +dec_stall_permille=0 \
+  +axi_latency_min=150 +axi_latency_max=250 +fill_t4_min=200 +max_instr=20000
+TOP_B_ARGS_t4_fill_set := +synth=straight +fill_set=5 +dec_ready_pct=100 +dec_stall_permille=0 \
+  +axi_latency_min=60 +axi_latency_max=60 +axi_arready_pct=100 +fill_t4_min=200 \
+  +max_instr=20000
+
+# A loop in M mode whose block at 0x80000ff0 is predicted to exit at its jump, in the line
+# before an executable page that is not cacheable, with exceptions to it from the loop. Target
+# 1 counts them, and no AR may fetch the next page once the jump is predicted.
+TOP_EXIT_ARGS := +except_target=80000ff0 +except_pct=10 +except_forbid=80001000 \
+  +except_min=100 +dec_ready_pct=100 +dec_stall_permille=0 +latency_min_count=100 \
+  +max_instr=6000
+TOP_ARGS_redirect_exit_first_line := +synth=exit_line $(TOP_EXIT_ARGS)
+
+# The same in S mode under Sv39, with each exception preceded by sfence.vma of the next page,
+# so that it is never in the ITLB and must not be walked
+TOP_ARGS_redirect_exit_first_page := +synth=exit_line_sv39 +except_sfence=80001000 $(TOP_EXIT_ARGS)
+
 # RULES OF BOTH VARIANTS
+# TOP_B_ARGS_<name> replaces the arguments of a test in variant B
 define top_test_rule
 test-top_$(1): $$(TOP_SIM) $$(TOP_NEEDS_$(1))
 	$$(call run_top,top_$(1),$$(TOP_ARGS_$(1)),$$(TOP_SIM),$$(TOP_LOGS))
 
 test-top_b_$(1): $$(TOP_B_SIM) $$(TOP_NEEDS_$(1))
-	$$(call run_top,top_b_$(1),$$(TOP_ARGS_$(1)),$$(TOP_B_SIM),$$(TOP_B_LOGS))
+	$$(call run_top,top_b_$(1),$$(or $$(TOP_B_ARGS_$(1)),$$(TOP_ARGS_$(1))),$$(TOP_B_SIM),$$(TOP_B_LOGS))
 endef
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
 

@@ -130,6 +130,7 @@ module tb_backend
     int fence_gap;
     bit older;  // names an older instruction in the cycle after an F2 redirect
     bit rewrite;  // the fence.i of a code rewrite
+    bit fill_set;  // held for an L1I valid-bit write, target picked in the written set
     string reason;
   } action_t;
 
@@ -167,13 +168,28 @@ module tb_backend
   longint unsigned f2_cycle;  // the latest F2 redirect accepted
   bit f2_keep;  // the entry before the pending redirect's stays live for an older one
   int unsigned remap_count = 0;
+  int unsigned fill_set_pct = 0;  // redirects held for an L1I valid-bit write
+  int unsigned fill_wait_max = 300;
+  int fill_wait;
+  longint unsigned fill_raised = 0;
+  longint unsigned fill_timeouts = 0;
+  longint unsigned except_target = 0;  // exceptions from the code below it to this address
+  int unsigned except_pct = 0;
+  longint unsigned except_sfence = 0;  // sfence.vma of this address with each of them
+  longint unsigned except_forbid = 0;  // line that a block at except_target must not fetch
+  longint unsigned except_count = 0;  // redirects to except_target delivered
+  longint unsigned except_taken = 0;  // of them, first lane predicted taken
+  longint unsigned except_fetches = 0;  // of them, with an AR or walk for except_forbid
+  bit except_trained = 0;
+  longint unsigned except_trained_cycle = 0;
+  bit except_flagged = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
   tb_random random;
 
   // A redirect armed for an F2 demand miss is raised by the tap in the miss unit
   logic redirect_valid_reg;
-  assign s_redirect_valid = redirect_valid_reg || f2_redirect_now;
+  assign s_redirect_valid = redirect_valid_reg || f2_redirect_now || fill_redirect_now;
 
   // STATE
   bit finished;
@@ -274,6 +290,86 @@ module tb_backend
   bit t4_full;  // every prefetch MSHR was busy between the redirect and the demand AR
   longint unsigned t4_full_count = 0;
   int t4_full_worst = 0;
+  // target 4 with an L1I valid-bit write in the target's sets in cycles 0 to 2, from tb_top
+  longint unsigned fill_note_start = 0;
+  int fill_note_cycle = -1;  // first such write, -1 for none
+  bit fill_note_free = 0;  // a free MSHR in cycle 2
+  longint unsigned t4_fill_count = 0;
+  longint unsigned t4_fill_free = 0;
+  int t4_fill_worst = 0;
+  int t4_fill_worst_free = 0;
+  longint unsigned t4_fill_cycles[3];
+  string t4_fill_examples[$];
+
+  // EXIT OF A MEASURED BLOCK
+  // Known from its decode lanes: a lane predicted taken, or the first lane of the next entry.
+  typedef struct {
+    bit active;
+    bit known;
+    bit seen;
+    int idx;
+    longint unsigned start;
+    int last_offset;
+    longint unsigned block_end;
+  } exit_t;
+
+  function automatic exit_t exit_open(int idx, longint unsigned start);
+    exit_t e;
+    e = '{default: 0};
+    e.active = 1;
+    e.idx = idx;
+    e.start = start;
+    return e;
+  endfunction
+
+  function automatic exit_t exit_step(exit_t e, lane_t lane);
+    if (!e.active || e.known) return e;
+    if (lane.idx == e.idx) begin
+      if (lane.fault != 0) begin
+        e.active = 0;
+        return e;
+      end
+      e.seen = 1;
+      e.last_offset = lane.offset;
+      if (lane.pred_taken) begin
+        e.known = 1;
+        e.block_end = e.start + 2 * (lane.offset + 1);
+      end
+    end else if (e.seen) begin
+      e.known = 1;
+      e.block_end = e.start + 2 * (e.last_offset + 1);
+    end
+    return e;
+  endfunction
+
+  function automatic exit_t exit_bundle(exit_t e);
+    if (!m_dec_valid) return e;
+    for (int i = 0; i < 8; i++) begin
+      if (!m_dec_lane_valid[i]) break;
+      e = exit_step(e, get_lane(i));
+    end
+    return e;
+  endfunction
+
+  // Lines of the 32 bytes from the start that the block uses, 2 while its exit is unknown
+  function automatic int lines_used(exit_t e);
+    if (!e.known) return 2;
+    return ((e.start ^ (e.block_end - 1)) >> 6) == 0 ? 1 : 2;
+  endfunction
+
+  exit_t latency_exit;
+  bit latency_pending;
+  int latency_value;
+  string latency_line_reason[2];
+  string latency_window_reason[2];
+  string latency_other_reason;
+  exit_t pdr_exit;
+  bit pdr_pending;
+  int pdr_value;
+  bit pdr_pending_long;
+  string pdr_line_reason[2];
+  string pdr_window_reason[2];
+  string pdr_other_reason;
 
   // TARGET 1 FROM PREDECODE CORRECTIONS
   bit pdr_open;
@@ -760,6 +856,19 @@ module tb_backend
       end else if (remap_done < remap_count && random.chance(tlb_busy ? 50 : 1)) begin
         next = remap_action(lane, next_pc);
         remap_done++;
+      end else if (fill_set_pct != 0 && synthetic && random.chance(fill_set_pct)) begin
+        next = new_action(lane, KIND_EXCEPT, next_pc, "redirect on an L1I fill");
+        next.fill_set = 1;
+      end else if (except_pct != 0 && synthetic && record.pc + 64 <= except_target
+                   && cfi_type(expected) == CFI_NONE && random.chance(except_pct)) begin
+        next = new_action(lane, KIND_EXCEPT, except_target, "exception");
+        if (except_sfence != 0) begin
+          next.has_fence = 1;
+          next.fence_kind = 1;
+          next.fence_vaddr = except_sfence;
+          next.fence_vaddr_valid = 1;
+        end
+        restart_synthetic(except_target);
       end else if (refetch_pct != 0 && random.chance(refetch_pct)) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "refetch");
       end else begin
@@ -849,50 +958,66 @@ module tb_backend
   longint unsigned latency_vpns[2];
   bit latency_translated;
 
-  // Whether the target block hits in the L1I and ITLB, from what the ports showed.
-  function automatic string block_misses(longint unsigned target);
+  string block_line_reason[2];
+  string window_line_reason[2];
+
+  // Whether each line of the 32 bytes from the target hits in the L1I (or in variant B the
+  // prefetch buffer, which bursts of the prefetch class fill) and its page in the ITLB, from
+  // what the ports showed. Only the lines up to the block's exit count, once it is known.
+  function automatic void block_misses(longint unsigned target);
     latency_lines[0] = physical(target) >> 6;
     latency_lines[1] = physical(target + 31) >> 6;
     latency_vpns[0] = (target >> 12) & 64'hf_ffff_ffff;
     latency_vpns[1] = ((target + 31) >> 12) & 64'hf_ffff_ffff;
     latency_translated = csr_priv != 2'd3 && csr_satp[63:60] != 0;
     for (int i = 0; i < 2; i++) begin
+      block_line_reason[i] = "";
       if (line_outstanding.exists(latency_lines[i]) && line_outstanding[latency_lines[i]] > 0)
-        return "line in flight";
-      if (!line_resident.exists(latency_lines[i])) return "line not filled since the last fence";
+        block_line_reason[i] = "line in flight";
+      else if (!line_resident.exists(latency_lines[i]))
+        block_line_reason[i] = "line not filled since the last fence";
       // the fill still has to pass the beat buffer and the macro write
-      if (line_resident[latency_lines[i]] + FILL_SETTLE > latency_start)
-        return "line filled just before the redirect";
-      if (latency_translated && !(page_walked.exists(page_key(0, latency_vpns[i]))
+      else if (line_resident[latency_lines[i]] + FILL_SETTLE > latency_start)
+        block_line_reason[i] = "line filled just before the redirect";
+      else if (latency_translated && !(page_walked.exists(page_key(0, latency_vpns[i]))
           || page_walked.exists(page_key(1, latency_vpns[i]))
           || page_walked.exists(page_key(2, latency_vpns[i]))
           || page_walked.exists(page_key(3, latency_vpns[i]))))
-        return "page not walked since the last fence";
+        block_line_reason[i] = "page not walked since the last fence";
     end
-    return "";
   endfunction
 
   // A line or page requested after the redirect shows that the block missed after all.
-  function automatic string window_misses();
+  function automatic void window_misses();
     for (int i = 0; i < 2; i++) begin
+      window_line_reason[i] = "";
       if (line_last_ar.exists(latency_lines[i]) && line_last_ar[latency_lines[i]] >= latency_start)
-        return "line requested again";
-      if (line_first_arvalid.exists(latency_lines[i])
+        window_line_reason[i] = "line requested again";
+      else if (line_first_arvalid.exists(latency_lines[i])
           && line_first_arvalid[latency_lines[i]] >= latency_start)
-        return "line requested again";
-      if (latency_translated && page_last_request.exists(page_key(0, latency_vpns[i]))
+        window_line_reason[i] = "line requested again";
+      else if (latency_translated && page_last_request.exists(page_key(0, latency_vpns[i]))
           && page_last_request[page_key(0, latency_vpns[i])] >= latency_start)
-        return "page walked again";
+        window_line_reason[i] = "page walked again";
     end
+  endfunction
+
+  function automatic string used_lines_reason(exit_t e, string line_reason[2],
+                                              string window_reason[2]);
+    for (int i = 0; i < lines_used(e); i++) if (line_reason[i] != "") return line_reason[i];
+    for (int i = 0; i < lines_used(e); i++) if (window_reason[i] != "") return window_reason[i];
     return "";
   endfunction
 
   task automatic open_measurements(longint unsigned target);
     longint unsigned line;
+    if (latency_pending) finish_latency();
     latency_open = 1;
     latency_start = cycle;
     latency_target = target;
-    latency_reason = block_misses(target);
+    block_misses(target);
+    latency_line_reason = block_line_reason;
+    latency_exit = exit_open(next_idx(int'(s_redirect_idx)), target);
     line = physical(target) >> 6;
     // A line whose bursts were all requested before the last fence.i has only a stale miss,
     // which the demand re-arms, so target 4 is measured for it too.
@@ -909,14 +1034,33 @@ module tb_backend
     t4_blocked = ar_blocked_cycles;
   endtask
 
+  // The first bundle gives the latency, and the block's exit, from this bundle or a later
+  // one, the lines that decide whether it counts.
   task automatic close_latency();
-    int latency;
-    latency = int'(cycle - latency_start);
+    latency_value = int'(cycle - latency_start);
     latency_open = 0;
     latency_count++;
-    if (latency_reason == "") latency_reason = window_misses();
-    if (latency_reason == "" && !m_dec_ready_window)
-      latency_reason = "decode ready low after the redirect";
+    window_misses();
+    latency_window_reason = window_line_reason;
+    latency_other_reason = m_dec_ready_window ? "" : "decode ready low after the redirect";
+    latency_pending = 1;
+    check_except();
+    track_latency_exit();
+  endtask
+
+  task automatic track_latency_exit();
+    if (!latency_pending) return;
+    latency_exit = exit_bundle(latency_exit);
+    if (latency_exit.known) finish_latency();
+  endtask
+
+  task automatic finish_latency();
+    int latency;
+    latency = latency_value;
+    latency_pending = 0;
+    latency_reason = latency_other_reason;
+    if (latency_reason == "")
+      latency_reason = used_lines_reason(latency_exit, latency_line_reason, latency_window_reason);
     if (latency_reason != "") begin
       if (!unqualified.exists(latency_reason)) unqualified[latency_reason] = 0;
       unqualified[latency_reason]++;
@@ -954,6 +1098,7 @@ module tb_backend
     pdr_last_cycle = cycle;
     pdr_last_serial = redirect_serial;
     if (pdr_open) close_correction(-1, 0, "next correction before the target");
+    if (pdr_pending) finish_correction();
     pdr_open = 1;
     pdr_start = cycle;
     pdr_target = tb_pdr_pkg::target;
@@ -962,7 +1107,9 @@ module tb_backend
     pdr_drained = 0;
     save_latency();
     latency_start = cycle;
-    pdr_reason = waiting || fence_idle ? "on a wrong path" : block_misses(pdr_target);
+    pdr_reason = waiting || fence_idle ? "on a wrong path" : "";
+    block_misses(pdr_target);
+    pdr_line_reason = block_line_reason;
     pdr_lines = latency_lines;
     pdr_vpns = latency_vpns;
     pdr_translated = latency_translated;
@@ -995,11 +1142,32 @@ module tb_backend
       latency_lines = pdr_lines;
       latency_vpns = pdr_vpns;
       latency_translated = pdr_translated;
-      reason = window_misses();
+      window_misses();
+      pdr_window_reason = window_line_reason;
       restore_latency();
     end
     if (reason == "" && !pdr_ready_window) reason = "decode ready low after the correction";
     if (reason == "" && !pdr_drained) reason = "older lanes in the buffer";
+    if (reason != "") begin
+      if (!pdr_unqualified.exists(reason)) pdr_unqualified[reason] = 0;
+      pdr_unqualified[reason]++;
+      return;
+    end
+    pdr_pending = 1;
+    pdr_value = latency;
+    pdr_pending_long = long_block;
+    pdr_exit = exit_bundle(pdr_exit);
+    if (pdr_exit.known) finish_correction();
+  endtask
+
+  task automatic finish_correction();
+    string reason;
+    int latency;
+    bit long_block;
+    pdr_pending = 0;
+    latency = pdr_value;
+    long_block = pdr_pending_long;
+    reason = used_lines_reason(pdr_exit, pdr_line_reason, pdr_window_reason);
     if (reason != "") begin
       if (!pdr_unqualified.exists(reason)) pdr_unqualified[reason] = 0;
       pdr_unqualified[reason]++;
@@ -1062,9 +1230,14 @@ module tb_backend
       end
 
     // The entry after the corrected one holds the target
+    if (pdr_pending) begin
+      pdr_exit = exit_bundle(pdr_exit);
+      if (pdr_exit.known || redirect_accepted || fence_accepted) finish_correction();
+    end
     if (tb_pdr_pkg::accepted && !redirect_accepted && !fence_accepted) begin
       open_correction();
       pdr_idx = (pdr_idx + 1) % FTQ_ENTRIES;
+      pdr_exit = exit_open(pdr_idx, pdr_target);
     end
   endtask
 
@@ -1089,6 +1262,19 @@ module tb_backend
         t4_full_count++;
         if (latency > t4_full_worst) t4_full_worst = latency;
       end
+      if (fill_note_start == t4_start && fill_note_cycle >= 0) begin
+        t4_fill_count++;
+        t4_fill_cycles[fill_note_cycle]++;
+        if (latency > t4_fill_worst) t4_fill_worst = latency;
+        if (fill_note_free) begin
+          t4_fill_free++;
+          if (latency > t4_fill_worst_free) t4_fill_worst_free = latency;
+        end
+        if (latency > 4 && t4_fill_examples.size() < 8)
+          t4_fill_examples.push_back($sformatf("redirect at cycle %0d to %h, L1I valid-bit write in its set in cycle %0d, MSHR free %0d, ARVALID for line %h after %0d cycles",
+                                               t4_start, t4_target, fill_note_cycle, fill_note_free,
+                                               t4_line << 6, latency));
+      end
       if (latency > 4 && t4_examples.size() < 8)
         t4_examples.push_back($sformatf("redirect at cycle %0d to %h, ARVALID for line %h after %0d cycles",
                                         t4_start, t4_target, t4_line << 6, latency));
@@ -1097,6 +1283,104 @@ module tb_backend
       t4_missing++;
     end
   endtask
+
+  // A directed program continues at a target that the backend picks itself.
+  function automatic void restart_synthetic(longint unsigned target);
+    while (records.size() > position) void'(records.pop_back());
+    synth_pc = target;
+  endfunction
+
+  // REDIRECT ON AN L1I FILL
+  // Called by tb_top at the falling edge of a cycle with an L1I valid-bit write to a set. The
+  // redirect goes out in that cycle to a line of the set that is neither filled nor in flight,
+  // so that its read holds the write back into cycle 1. Lines of the straight-line program only.
+  function automatic bit raise_fill_redirect(int set);
+    longint unsigned base;
+    longint unsigned line;
+    longint unsigned target;
+    int rows;
+    int first;
+    bit found;
+    base = tb_synth_pkg::STRAIGHT_BASE;
+    rows = int'(tb_synth_pkg::STRAIGHT_BYTES / 64'h4000);
+    first = random.range(0, rows - 1);
+    found = 0;
+    for (int k = 0; k < rows && !found; k++) begin
+      line = base + 64'h4000 * ((first + k) % rows) + 64 * set;
+      if (line + 128 > base + tb_synth_pkg::STRAIGHT_BYTES) continue;
+      if (line_resident.exists(line >> 6) || line_resident.exists((line >> 6) + 1)) continue;
+      if (line_outstanding.exists(line >> 6) && line_outstanding[line >> 6] > 0) continue;
+      if (line_outstanding.exists((line >> 6) + 1) && line_outstanding[(line >> 6) + 1] > 0)
+        continue;
+      found = 1;
+    end
+    if (!found) return 0;
+    target = line + 4 * random.range(0, 15);
+    action.target = target;
+    restart_synthetic(target);
+    s_redirect_idx = FTQ_IDX_W'(action.idx);
+    s_redirect_offset = 4'(action.offset);
+    s_redirect_kind = action.kind;
+    s_redirect_target = target;
+    fill_redirect_now = 1;
+    fill_redirect_armed = 0;
+    fill_raised++;
+    if (verbose)
+      $display("@%0d redirect entry %0d offset %0d target %h raised on a fill of set %h", cycle,
+               action.idx, action.offset, target, set);
+    return 1;
+  endfunction
+
+  // TARGET 4 AFTER A FILL IN THE TARGET'S SET
+  // tb_top notes, two cycles after each redirect, the first L1I valid-bit write in either set
+  // of the target's 32 bytes in cycles 0 to 2 and whether an MSHR was free in cycle 2.
+  function automatic void note_fill(longint unsigned start, int first_write, bit free);
+    fill_note_start = start;
+    fill_note_cycle = first_write;
+    fill_note_free = free;
+  endfunction
+
+  // REDIRECTS TO A BLOCK THAT EXITS IN ITS FIRST LINE
+  task automatic check_except();
+    lane_t lane;
+    longint unsigned line;
+    longint unsigned vpn;
+    if (except_target == 0 || latency_target != except_target || !m_dec_lane_valid[0]) return;
+    lane = get_lane(0);
+    if (lane.pc != except_target) return;
+    except_count++;
+    if (!lane.pred_taken) return;
+    except_taken++;
+    if (!except_trained) except_trained_cycle = latency_start;
+    except_trained = 1;
+    if (except_forbid == 0) return;
+    line = physical(except_forbid) >> 6;
+    vpn = (except_forbid >> 12) & 64'hf_ffff_ffff;
+    if ((line_last_ar.exists(line) && line_last_ar[line] >= latency_start)
+        || (line_first_arvalid.exists(line) && line_first_arvalid[line] >= latency_start)
+        || (page_last_request.exists(page_key(0, vpn))
+            && page_last_request[page_key(0, vpn)] >= latency_start)) begin
+      except_fetches++;
+      tb_error($sformatf("redirect of cycle %0d to %h, whose first lane is predicted taken, fetched or walked %h",
+                         latency_start, except_target, except_forbid));
+    end
+  endtask
+
+  // After the first such redirect nothing fetches or walks the forbidden line
+  function automatic void check_forbidden();
+    longint unsigned line;
+    longint unsigned vpn;
+    if (!except_trained || except_forbid == 0 || except_flagged) return;
+    line = physical(except_forbid) >> 6;
+    vpn = (except_forbid >> 12) & 64'hf_ffff_ffff;
+    if ((line_first_arvalid.exists(line) && line_first_arvalid[line] > except_trained_cycle + 8)
+        || (page_last_request.exists(page_key(0, vpn))
+            && page_last_request[page_key(0, vpn)] > except_trained_cycle + 8)) begin
+      except_flagged = 1;
+      tb_error($sformatf("AR or L2 TLB request for %h after the block at %h was predicted to exit in its first line",
+                         except_forbid, except_target));
+    end
+  endfunction
 
   // ALIGNED FENCE.I
   // Called by tb_top at the falling edge of a cycle in which F2 allocates an MSHR or starts a
@@ -1141,8 +1425,12 @@ module tb_backend
     fill_quiet = 0;
     fill_release = -1;
     latency_open = 0;
+    latency_pending = 0;
     pdr_open = 0;
+    pdr_pending = 0;
     t4_open = 0;
+    fill_redirect_armed = 0;
+    fill_redirect_now = 0;
     f2_redirect_armed = 0;
     taken.delete();
     position = 0;
@@ -1200,6 +1488,12 @@ module tb_backend
     if ($test$plusargs("fence_window")) fence_window = 1;
     if ($test$plusargs("code_from_trace")) code_from_trace = 1;
     void'($value$plusargs("remap=%d", remap_count));
+    void'($value$plusargs("fill_set=%d", fill_set_pct));
+    void'($value$plusargs("fill_wait_max=%d", fill_wait_max));
+    void'($value$plusargs("except_target=%h", except_target));
+    void'($value$plusargs("except_pct=%d", except_pct));
+    void'($value$plusargs("except_sfence=%h", except_sfence));
+    void'($value$plusargs("except_forbid=%h", except_forbid));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));
     void'($value$plusargs("taken_window=%d", taken_window));
     if ($test$plusargs("verbose")) verbose = 1;
@@ -1325,6 +1619,8 @@ module tb_backend
 
       // target 1 closes on the first bundle after the redirect
       if (latency_open && m_dec_valid) close_latency();
+      else if (latency_pending) track_latency_exit();
+      check_forbidden();
       if (latency_open && !m_dec_ready) m_dec_ready_window = 0;
       track_t4();
       track_correction(redirect_accepted, fence_accepted);
@@ -1340,6 +1636,7 @@ module tb_backend
         if (verbose) $display("@%0d fence %0d accepted%s", cycle, s_fence_kind,
                               redirect_accepted ? " with its redirect" : "");
         if (s_fence_kind == 0) scoreboard_fence_i();
+        else if (s_fence_vaddr_valid) scoreboard_sfence_page(s_fence_vaddr);
         else scoreboard_sfence();
         fence_idle = !redirect_accepted;
         sequence_valid = 0;
@@ -1421,6 +1718,11 @@ module tb_backend
             redirect_sent = 1;
             present_redirect();
           end
+        end else if (!redirect_sent && action.fill_set) begin
+          redirect_sent = 1;
+          fill_redirect_armed = 1;
+          fill_wait = 0;
+          redirect_pending <= 1;
         end else if (!redirect_sent) begin
           redirect_sent = 1;
           if (f2_redirect_pct != 0 && !action.has_fence && !action.set_priv && !action.set_satp
@@ -1433,6 +1735,14 @@ module tb_backend
             s_redirect_target <= action.target;
             redirect_pending <= 1;
           end else begin
+            present_redirect();
+          end
+        end else if (fill_redirect_armed) begin
+          // no fill in time: an ordinary redirect to the trace's next instruction
+          fill_wait++;
+          if (fill_wait > fill_wait_max) begin
+            fill_redirect_armed = 0;
+            fill_timeouts++;
             present_redirect();
           end
         end else if (f2_redirect_armed) begin
@@ -1462,7 +1772,14 @@ module tb_backend
       end
 
       // idle redirect index names the oldest entry, which never holds redirect ready low
-      if ((!s_redirect_valid || redirect_accepted) && !presenting && !f2_redirect_armed)
+      // raised at the falling edge and refused: an ordinary redirect from the next cycle
+      if (fill_redirect_now) begin
+        if (!redirect_accepted) present_redirect();
+        fill_redirect_now <= 0;
+      end
+
+      if ((!s_redirect_valid || redirect_accepted) && !presenting && !f2_redirect_armed
+          && !fill_redirect_armed)
         s_redirect_idx <= FTQ_IDX_W'(oldest_idx);
 
       // decode ready

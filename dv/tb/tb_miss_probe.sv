@@ -14,11 +14,15 @@ module tb_miss_probe #(
   // the next rising edge whatever order the simulator runs them in.
   always @(negedge clk) begin
     int count;
+    int live;
     count = 0;
+    live = 0;
     for (int i = 0; i < MSHR_COUNT; i++) begin
       mshr_prefetch_live[i] = !rst && mshr_live[i] && mshr_prefetch[i];
       if (mshr_prefetch_live[i]) count++;
+      if (!rst && mshr_live[i]) live++;
     end
+    mshr_live_count = live;
     prefetch_mshrs = count;
     prefetch_cap = PF_MSHR_CAP;
     if (count >= PF_MSHR_CAP) prefetch_cap_cycles++;

@@ -235,6 +235,12 @@ package tb_pkg;
   longint unsigned f2_redirect_accepted = 0;  // cycle of the latest one accepted, plus one
   longint unsigned redirect_serial = 0;  // redirects accepted
 
+  // Redirect held for an L1I valid-bit write and raised at a falling edge with a target in the
+  // written set. The backend arms it, tb_top raises it, and it drops at the next rising edge.
+  bit fill_redirect_armed = 0;
+  bit fill_redirect_now = 0;
+  int mshr_live_count = 0;  // live MSHRs of either class
+
   // Redirect on an older instruction, presented in the cycle after an F2 one is accepted
   longint unsigned f2_older_presented = 0;
   longint unsigned f2_older_entry = 0;  // presented on an entry older than the F2 one's
@@ -268,6 +274,13 @@ package tb_pkg;
 
   function automatic void scoreboard_sfence();
     page_walked.delete();
+    tlb_epoch++;
+  endfunction
+
+  // sfence.vma of one address drops only the pages that hold it
+  function automatic void scoreboard_sfence_page(longint unsigned vaddr);
+    for (int level = 0; level < 4; level++)
+      page_walked.delete(page_key(level, (vaddr >> 12) & 64'hf_ffff_ffff));
     tlb_epoch++;
   endfunction
 

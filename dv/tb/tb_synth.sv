@@ -10,6 +10,10 @@ package tb_synth_pkg;
   localparam longint unsigned LOOP_BASE = 64'h8001_0000;
   localparam longint unsigned LOOP_BYTES = 64'h2_0000;
   localparam longint unsigned WINDOW_BYTES = 4096;
+  localparam longint unsigned STRAIGHT_BASE = 64'h8008_0000;
+  localparam longint unsigned STRAIGHT_BYTES = 64'h8_0000;
+  localparam longint unsigned EXIT_LOOP = 64'h8000_0800;
+  localparam longint unsigned EXIT_BLOCK = 64'h8000_0fe0;
   localparam logic [15:0] ASID = 16'd1;
 
   // Settings of the built program, read by the backend model.
@@ -249,6 +253,43 @@ package tb_synth_pkg;
     rewrite_generation++;
   endfunction
 
+  // Straight-line code with one jump back at its end
+  function automatic void build_straight();
+    longint unsigned last;
+    last = STRAIGHT_BASE + STRAIGHT_BYTES - 4;
+    emit_jump(BOOT, STRAIGHT_BASE);
+    for (longint unsigned addr = STRAIGHT_BASE; addr < last; addr += 4)
+      emit_filler(addr, 4, int'(addr >> 2));
+    emit_jump(last, STRAIGHT_BASE);
+  endfunction
+
+  // A loop whose jump back sits at 0x...ff0, in the line before a page that is executable and
+  // not cacheable. The loop reaches that line at 0x...fe0, so that no block of the loop, cold
+  // or not, covers the next page.
+  function automatic void build_exit_line();
+    emit_jump(BOOT, EXIT_LOOP);
+    for (int i = 0; i < 8; i++) emit_filler(EXIT_LOOP + 4 * i, 4, i);
+    emit_jump(EXIT_LOOP + 32, EXIT_BLOCK);
+    for (int i = 0; i < 4; i++) emit_filler(EXIT_BLOCK + 4 * i, 4, i);
+    emit_jump(EXIT_BLOCK + 16, EXIT_LOOP);
+    for (longint unsigned addr = EXIT_BLOCK + 20; addr < BOOT + 64'h2000; addr += 4)
+      emit_filler(addr, 4, int'(addr >> 2));
+  endfunction
+
+  // PMA region 0 is the loop's page (cacheable), region 1 the next page (not cacheable) and
+  // region 2 the page tables
+  function automatic void setup_exit_regions();
+    pma_base[0] = 44'h80000;
+    pma_limit[0] = 44'h80001;
+    pma_attr[0] = 3'b111;
+    pma_base[1] = 44'h80001;
+    pma_limit[1] = 44'h80002;
+    pma_attr[1] = 3'b011;
+    pma_base[2] = 44'(TABLE_ROOT >> 12);
+    pma_limit[2] = 44'(TABLE_ROOT >> 12) + 44'd3;
+    pma_attr[2] = 3'b101;
+  endfunction
+
   function automatic int build(string name, tb_random random);
     filler_kind.delete();
     case (name)
@@ -275,6 +316,20 @@ package tb_synth_pkg;
       "bigloop": begin
         setup_bare();
         build_big_loop(random);
+      end
+      "straight": begin
+        setup_bare();
+        build_straight();
+      end
+      "exit_line": begin
+        setup_bare();
+        setup_exit_regions();
+        build_exit_line();
+      end
+      "exit_line_sv39": begin
+        setup_sv39();
+        setup_exit_regions();
+        build_exit_line();
       end
       "set_chain": begin
         setup_bare();

@@ -118,6 +118,8 @@ module tb_top #(
   int unsigned stale_move_min = 0;
   int unsigned stale_set_min = 0;
   int unsigned stale_t4_min = 0;
+  int unsigned fill_t4_min = 0;  // redirects to missing lines with a fill in their set
+  int unsigned except_min = 0;  // redirects to a block predicted to exit in its first line
   int unsigned flushed_prefetch_min = 0;
   int unsigned f2_case_min = 0;  // each case of tb_f2_redirect_pkg at least this often
   int unsigned hint_min_count = 0;
@@ -609,6 +611,57 @@ module tb_top #(
   end
 `endif
 
+  // REDIRECT ON AN L1I FILL
+  // A held redirect is raised at the falling edge of a cycle with an L1I valid-bit write, or in
+  // a quarter of the cases with the first write of a line (tag and valid clear), so that its
+  // read holds the write back and the valid bit is set in cycle 1 or 2 of the redirect.
+  bit fill_open = 0;
+  longint unsigned fill_start;
+  int fill_sets[2];
+  int fill_first;
+  longint unsigned fill_first_writes = 0;  // raised on a first write
+
+`ifndef TB_SELFTEST
+  always @(negedge clk) begin
+    if (!rst && fill_redirect_armed && !fill_redirect_now && !s_fence_valid
+        && !f2_redirect_now) begin
+      if (dut.u_icache.fill_valid_set) begin
+        void'(backend.raise_fill_redirect(int'(dut.u_icache.fill_set)));
+      end else if (dut.u_icache.fill_valid_clr && random.chance(25)) begin
+        if (backend.raise_fill_redirect(int'(dut.u_icache.fill_set))) fill_first_writes++;
+      end
+    end
+  end
+
+  // First valid-bit write in either set of the target's 32 bytes in cycles 0 to 2 of every
+  // backend redirect, and whether an MSHR is free in cycle 2, when F2 detects the miss
+  always @(posedge clk) begin
+    longint unsigned age;
+    if (rst) begin
+      fill_open <= 0;
+    end else begin
+      if (s_redirect_valid && s_redirect_ready) begin
+        fill_open = 1;
+        fill_start = cycle;
+        fill_sets[0] = int'((s_redirect_target >> 6) & 64'hff);
+        fill_sets[1] = int'(((s_redirect_target + 31) >> 6) & 64'hff);
+        fill_first = -1;
+      end
+      if (fill_open) begin
+        age = cycle - fill_start;
+        if (fill_first < 0 && dut.u_icache.fill_valid_set
+            && (int'(dut.u_icache.fill_set) == fill_sets[0]
+                || int'(dut.u_icache.fill_set) == fill_sets[1]))
+          fill_first = int'(age);
+        if (age >= 2) begin
+          backend.note_fill(fill_start, fill_first, mshr_live_count < 16);
+          fill_open = 0;
+        end
+      end
+    end
+  end
+`endif
+
   // RESET SEQUENCE
   longint unsigned resets_done = 0;
   longint unsigned resets_with_bursts = 0;
@@ -647,6 +700,8 @@ module tb_top #(
     void'($value$plusargs("stale_move_min=%d", stale_move_min));
     void'($value$plusargs("stale_set_min=%d", stale_set_min));
     void'($value$plusargs("stale_t4_min=%d", stale_t4_min));
+    void'($value$plusargs("fill_t4_min=%d", fill_t4_min));
+    void'($value$plusargs("except_min=%d", except_min));
     void'($value$plusargs("fence_case_min=%d", fence_case_min));
     backend.align_moves = VARIANT != 0;
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
@@ -1111,6 +1166,33 @@ module tb_top #(
     if (backend.t4_count != 0 && backend.t4_worst > t4_limit)
       tb_error($sformatf("target 4: a demand miss after a redirect reached ARVALID in %0d cycles",
                          backend.t4_worst));
+
+    // target 4 after a fill in the target's set
+    if (backend.fill_set_pct != 0 || fill_t4_min != 0) begin
+      $display("  redirects held for an L1I fill: %0d raised (%0d on a first write), %0d not raised within %0d cycles",
+               backend.fill_raised, fill_first_writes, backend.fill_timeouts, backend.fill_wait_max);
+      $display("  target 4 with an L1I valid-bit write in the target's sets in cycles 0 to 2: %0d redirects (in cycle 0/1/2: %0d/%0d/%0d), worst %0d cycles; with an MSHR free in cycle 2: %0d, worst %0d cycles (bound %0d)",
+               backend.t4_fill_count, backend.t4_fill_cycles[0], backend.t4_fill_cycles[1],
+               backend.t4_fill_cycles[2], backend.t4_fill_worst, backend.t4_fill_free,
+               backend.t4_fill_worst_free, t4_limit);
+      foreach (backend.t4_fill_examples[i]) $display("    %s", backend.t4_fill_examples[i]);
+      if (complete && backend.t4_fill_free < fill_t4_min)
+        tb_error($sformatf("target 4: only %0d redirects to missing lines with a fill in their set and a free MSHR, the test needs %0d",
+                           backend.t4_fill_free, fill_t4_min));
+      if (backend.t4_fill_worst_free > t4_limit)
+        tb_error($sformatf("target 4: a redirect to a missing line with a fill in its set reached ARVALID in %0d cycles with an MSHR free",
+                           backend.t4_fill_worst_free));
+    end
+
+    // redirects to a block that exits in its first line
+    if (backend.except_target != 0) begin
+      $display("  redirects to %h delivered: %0d, first lane predicted taken %0d, of them with an AR or walk for %h: %0d",
+               backend.except_target, backend.except_count, backend.except_taken,
+               backend.except_forbid, backend.except_fetches);
+      if (complete && backend.except_taken < except_min)
+        tb_error($sformatf("only %0d redirects to %h with the first lane predicted taken, the test needs %0d",
+                           backend.except_taken, backend.except_target, except_min));
+    end
 
     // stale records after fence.i
     $display("  fence.i: %0d raised on a refill or move start (%0d on a move start, %0d not aligned within 200 cycles); starts that stood in the fence's cycle: %0d refills, %0d moves; %0d with four or more lines of one set in flight (most %0d)",
