@@ -153,19 +153,25 @@ Measurements
 ------------
 
 Target 1. For every accepted backend redirect the testbench counts the cycles
-from the transfer (cycle 0) to the first cycle with ``m_dec_valid``. A
-redirect qualifies when both lines of the 32 bytes from the target were
-filled by an OKAY burst since the last ``fence.i`` and are not in flight, both
-pages were walked since the last ``sfence.vma`` or ``satp`` change (or fetch
-is untranslated), no AR or L2 TLB request for them appears before delivery,
-and ``m_dec_ready`` stays high. A qualified redirect over 5 cycles is an
-error. The summary gives the count, the worst case, a histogram and why each
-other redirect did not qualify.
+from the transfer (cycle 0) to the first cycle with ``m_dec_valid``. The
+block at the target uses the lines and pages from the target up to its
+predicted exit, which ends it at ``start + 2 * (e + 1)``. The exit is read
+from the block's decode lanes: a lane predicted taken, or the last lane before
+the next entry. While it is unknown (a redirect, a fence or a fault lane comes
+first) the block is taken to use both lines of the 32 bytes from the target.
+A redirect qualifies when every line that the block uses was filled by an OKAY
+burst since the last ``fence.i`` and is not in flight, every such page was
+walked since the last ``sfence.vma`` of it or ``satp`` change (or fetch is
+untranslated), no AR or L2 TLB request for them appears before delivery, and
+``m_dec_ready`` stays high. In variant B a burst of the prefetch class fills
+the prefetch buffer, and a line valid there counts as a hit like an L1I line.
+A qualified redirect over 5 cycles is an error. The summary gives the count,
+the worst case, a histogram and why each other redirect did not qualify.
 
 Target 1 is also measured from every predecode correction that the FTQ takes
 (cycle 0) to the first cycle in which the decode port shows its target in the
-next entry. A correction qualifies by the same line, page and ``m_dec_ready``
-rules, when it is on the correct path and when the instruction buffer and
+next entry. A correction qualifies by the same line, page, exit and
+``m_dec_ready`` rules, when it is on the correct path and when the instruction buffer and
 decode port ran empty in some cycle from 1 to 4, because older instructions
 still waiting for decode go first. A backend redirect or fence before the
 target ends the measurement unqualified. A qualified correction over 5 cycles
@@ -191,7 +197,11 @@ flight, because the demand re-arms its stale MSHR. Cycles in which an earlier
 AR waits for ARREADY are counted apart and subtracted. ``top_arready_high``
 measures the same with ARREADY always high, and ``top_t4_prefetch_busy``
 keeps the cases in which the class probe shows ``PF_MSHR_CAP`` live prefetch
-MSHRs before the demand's ARVALID.
+MSHRs before the demand's ARVALID. ``top_t4_fill_set`` keeps the redirects
+with an L1I valid-bit write (a refill's second write or a move's second
+write, seen at the array's fill port) in either set of the target's 32 bytes
+in cycles 0 to 2, and among them those with an MSHR free in cycle 2, which
+must meet the bound.
 
 Target 3. ``callgraph512_long`` runs twice with a fixed 24-cycle L2
 (``ARREADY`` and ``RVALID`` always high) and decode always ready, first with
@@ -302,6 +312,15 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
    * - ``top_t4_prefetch_busy``
      - callgraph512 with the lead held at 32, ARREADY high and prefetch bursts 200 cycles slower, so the cap is full about 40% of the time
      - target 4 with every prefetch MSHR busy; 20 cases
+   * - ``top_t4_fill_set``
+     - 512 KiB of straight-line code with prefetch on. Each backend redirect is held until the L1I's fill port sets a valid bit (or, a quarter of the time, writes a line's first half) and goes out at once to a line of that set that is neither filled nor in flight, so its read holds the write into cycle 1 (or 2). Variant F has a 150 to 250 cycle L2 with prefetch refills back to back, variant B a 60-cycle L2 with ARREADY high, where the writes are moves
+     - target 4 with a fill of another line in the target's set; 200 such redirects with an MSHR free in cycle 2
+   * - ``top_redirect_exit_first_line``
+     - M mode, PMA region 0 at 0x80000000 to 0x80000fff (executable, cacheable) and region 1 at 0x80001000 to 0x80001fff (executable, not cacheable); a loop at 0x80000800 reaches 0x80000fe0 and jumps back from 0x80000ff0; exceptions from the loop to 0x80000ff0
+     - target 1 for a block that exits in its first line; no AR for 0x80001000 once the jump at 0x80000ff0 is predicted; 100 such redirects and 100 qualified ones
+   * - ``top_redirect_exit_first_page``
+     - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000
+     - the same, and no L2 TLB request for the page that the block does not use
    * - ``top_redirect_f2_miss``
      - callgraph512 as above with each redirect raised in the cycle F2 misses for a block it drops, and in half of them a redirect on an older live instruction in the next cycle
      - the dropped lookup's MSHRs send no AR and free two cycles later; targets 1 and 4; five cases 20 times each

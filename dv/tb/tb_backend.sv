@@ -1051,7 +1051,7 @@ module tb_backend
   task automatic track_latency_exit();
     if (!latency_pending) return;
     latency_exit = exit_bundle(latency_exit);
-    if (latency_exit.known) finish_latency();
+    if (latency_exit.known || !latency_exit.active) finish_latency();
   endtask
 
   task automatic finish_latency();
@@ -1157,7 +1157,7 @@ module tb_backend
     pdr_value = latency;
     pdr_pending_long = long_block;
     pdr_exit = exit_bundle(pdr_exit);
-    if (pdr_exit.known) finish_correction();
+    if (pdr_exit.known || !pdr_exit.active) finish_correction();
   endtask
 
   task automatic finish_correction();
@@ -1232,7 +1232,8 @@ module tb_backend
     // The entry after the corrected one holds the target
     if (pdr_pending) begin
       pdr_exit = exit_bundle(pdr_exit);
-      if (pdr_exit.known || redirect_accepted || fence_accepted) finish_correction();
+      if (pdr_exit.known || !pdr_exit.active || redirect_accepted || fence_accepted)
+        finish_correction();
     end
     if (tb_pdr_pkg::accepted && !redirect_accepted && !fence_accepted) begin
       open_correction();
@@ -1356,13 +1357,19 @@ module tb_backend
     if (except_forbid == 0) return;
     line = physical(except_forbid) >> 6;
     vpn = (except_forbid >> 12) & 64'hf_ffff_ffff;
-    if ((line_last_ar.exists(line) && line_last_ar[line] >= latency_start)
-        || (line_first_arvalid.exists(line) && line_first_arvalid[line] >= latency_start)
-        || (page_last_request.exists(page_key(0, vpn))
-            && page_last_request[page_key(0, vpn)] >= latency_start)) begin
+    if (page_last_request.exists(page_key(0, vpn))
+        && page_last_request[page_key(0, vpn)] >= latency_start) begin
       except_fetches++;
-      tb_error($sformatf("redirect of cycle %0d to %h, whose first lane is predicted taken, fetched or walked %h",
-                         latency_start, except_target, except_forbid));
+      tb_error($sformatf("redirect of cycle %0d to %h, whose first lane is predicted taken, requested a walk of %h in cycle %0d",
+                         latency_start, except_target, except_forbid,
+                         page_last_request[page_key(0, vpn)]));
+    end else if ((line_last_ar.exists(line) && line_last_ar[line] >= latency_start)
+                 || (line_first_arvalid.exists(line)
+                     && line_first_arvalid[line] >= latency_start)) begin
+      except_fetches++;
+      tb_error($sformatf("redirect of cycle %0d to %h, whose first lane is predicted taken, presented an AR for %h in cycle %0d",
+                         latency_start, except_target, except_forbid,
+                         line_first_arvalid.exists(line) ? line_first_arvalid[line] : 0));
     end
   endtask
 
@@ -1617,6 +1624,15 @@ module tb_backend
         if (verbose) $display("@%0d commit entry %0d", cycle, s_commit_idx);
       end
 
+      // A correction of the measured block shows its corrected exit on the lanes, not the
+      // predicted one that fetch used, so the block is taken to use both lines
+      if (tb_pdr_pkg::accepted) begin
+        if (latency_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !latency_exit.known)
+          latency_exit.active = 0;
+        if (pdr_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !pdr_exit.known)
+          pdr_exit.active = 0;
+      end
+
       // target 1 closes on the first bundle after the redirect
       if (latency_open && m_dec_valid) close_latency();
       else if (latency_pending) track_latency_exit();
@@ -1778,8 +1794,7 @@ module tb_backend
         fill_redirect_now <= 0;
       end
 
-      if ((!s_redirect_valid || redirect_accepted) && !presenting && !f2_redirect_armed
-          && !fill_redirect_armed)
+      if ((!s_redirect_valid || redirect_accepted) && !presenting && !f2_redirect_armed)
         s_redirect_idx <= FTQ_IDX_W'(oldest_idx);
 
       // decode ready
