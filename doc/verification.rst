@@ -241,7 +241,8 @@ Tests
 -----
 
 Every test also runs in variant B as ``top_b_<name>``, with the same
-arguments, except that ``top_b_hint_ready_low`` also requires hints.
+arguments, except that ``top_b_hint_ready_low`` also requires hints and
+``top_b_t4_fill_set`` has its own L2 latency and ARREADY (``TOP_B_ARGS_<name>``).
 
 .. list-table::
    :header-rows: 1
