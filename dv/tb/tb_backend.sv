@@ -1350,7 +1350,8 @@ module tb_backend
     lane = get_lane(0);
     if (lane.pc != except_target) return;
     except_count++;
-    if (!lane.pred_taken) return;
+    // a lane that a predecode correction of the block made taken was not predicted
+    if (!lane.pred_taken || !latency_exit.active) return;
     except_taken++;
     if (!except_trained) except_trained_cycle = latency_start;
     except_trained = 1;
