@@ -259,10 +259,12 @@ TOP_B_ARGS_t4_fill_set := +synth=straight +fill_set=5 +dec_ready_pct=100 +dec_st
 
 # A loop in M mode whose block at 0x80000ff0 is predicted to exit at its jump, in the line
 # before an executable page that is not cacheable, with exceptions to it from the loop. Target
-# 1 counts them, and no AR may fetch the next page once the jump is predicted.
+# 1 counts them, and no AR may fetch the next page once the jump is predicted. The L1I model's
+# mismatches do not stop the run, so that the summary shows the target-1 figures; they still
+# fail it.
 TOP_EXIT_ARGS := +except_target=80000ff0 +except_pct=10 +except_forbid=80001000 \
   +except_min=100 +dec_ready_pct=100 +dec_stall_permille=0 +latency_min_count=100 \
-  +max_instr=6000
+  +max_instr=6000 +verilator+error+limit+1000
 TOP_ARGS_redirect_exit_first_line := +synth=exit_line $(TOP_EXIT_ARGS)
 
 # The same in S mode under Sv39, with each exception preceded by sfence.vma of the next page,
