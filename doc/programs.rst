@@ -84,6 +84,10 @@ correct_long        256 blocks of 16 RVC instructions with a ``c.j`` at the
                     each block after its ``c.j`` and fills the L1I, the second
                     enters at the start, so predecode corrects every block in
                     the first of its two D2 cycles
+move_chain          256 lines of one ``jal`` each, line i jumping to line
+                    i + 3 (mod 256), run eight times, so every line takes its
+                    own L1I set and the fall-through prefetches of the first
+                    pass bring two unused lines for each used one
 ==================  ===========================================================
 
 The program sources are in ``dv/tests/cases/``, and the call graphs are
@@ -270,4 +274,5 @@ override_first     16,141        1           2           1
 far_dispatch       52,031        0           0           0
 fence_window       85,226        0           0           0
 correct_long       4,128         0           0           0
+move_chain         2,090         0           0           0
 =================  ============  ==========  ==========  ============

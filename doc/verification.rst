@@ -144,6 +144,8 @@ Every test runs every check below. The first error stops the run
      - the bound model agrees with every prediction, override, return stack drop and commit ready; a run in which it compared no block fails
    * - L1I
      - the bound model agrees with every delivered byte, demand allocation and victim, AR, R beat, prefetch request and prefetch event; a run in which it compared no packet fails
+   * - L1I, variant B
+     - no cacheable line is requested again after a packet took it from the L1I or the prefetch buffer, unless an AR or a packet of another line of its set or a ``fence.i`` came in between (``+tlm_icache_refetch``, kept apart from the model's contents); every such AR is counted and fails the run
 
 An access fault on a correct-path lane is accepted only when an injected L2
 error hit a line of that instruction. The backend then redirects with
@@ -326,6 +328,12 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
    * - ``top_rvc_correct_long``
      - rvc with decode always ready
      - the same in RVC-dense code; 200 qualified corrections, 10 of them of blocks of more than 8 lanes
+   * - ``top_move_chain``
+     - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
+     - a line used once from the prefetch buffer is moved into the L1I and never requested again; no AR after the first pass
+   * - ``top_lead_pair``
+     - callgraph; in cycle 2,000 ``LEAD`` is written with 0x20_040a and in the next cycle with 0x20_0414, and ``STATUS`` is read four cycles later
+     - two ``LEAD`` writes in a row reload the lead twice, and ``STATUS`` shows lead 20
    * - ``top_hint_ready_low``
      - callgraph with ``CTRL`` 3, once with ``m_hint_ready`` high and once low for 500 to 3,000 cycles at a time
      - nothing waits on hints (the same signature); in variant B 50 hints and one held for 500 cycles

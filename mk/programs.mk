@@ -4,7 +4,7 @@ PROGRAMS_SCRIPTS := dv/programs
 
 PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross \
   pmpfault ittage_itlb ras_wrongpath override_first \
-  far_dispatch fence_window correct_long
+  far_dispatch fence_window correct_long move_chain
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb override_first
@@ -75,6 +75,7 @@ PROGRAM_SOURCES_override_first := $(PROGRAMS_CASES)/override_first.S
 PROGRAM_SOURCES_far_dispatch := $(PROGRAMS_CASES)/far_dispatch.S
 PROGRAM_SOURCES_fence_window := $(PROGRAMS_CASES)/fence_window.S
 PROGRAM_SOURCES_correct_long := $(PROGRAMS_CASES)/correct_long.S
+PROGRAM_SOURCES_move_chain := $(PROGRAMS_CASES)/move_chain.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \

@@ -22,7 +22,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   ubtb_loop mbtb_loop cut_loop arready_high redirect_flushed_prefetch t4_prefetch_busy \
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
-  redirect_latency_backpressure
+  redirect_latency_backpressure move_chain lead_pair
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -246,6 +246,20 @@ TOP_ARGS_correct_long := +program=$(PROGRAMS_DIR)/correct_long/correct_long \
 TOP_NEEDS_rvc_correct_long := programs-rvc
 TOP_ARGS_rvc_correct_long := +program=$(PROGRAMS_DIR)/rvc/rvc +dec_ready_pct=100 \
   +dec_stall_permille=0 +pdr_latency_min=200 +pdr_long_min=10 +max_instr=$(TOP_INSTR)
+
+# A chain of 256 jumps, one per line and set, run 8 times with the reset lead. After its first
+# use a line must hit until another line of its set or a fence.i, so every AR of the later passes
+# is an error. The L1I model checks this in every variant B test, and here in variant F too.
+TOP_NEEDS_move_chain := programs-move_chain
+TOP_ARGS_move_chain := +program=$(PROGRAMS_DIR)/move_chain/move_chain +tlm_icache_refetch=1 \
+  +max_instr=0
+
+# LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
+# STATUS read four cycles later. The L1I model's check of lines requested again is left to the
+# other tests, so that this one checks the lead alone.
+TOP_NEEDS_lead_pair := programs-callgraph
+TOP_ARGS_lead_pair := +program=$(PROGRAMS_DIR)/callgraph/callgraph +lead_pair=2000 \
+  +tlm_icache_refetch=0 +max_instr=4000
 
 # RULES OF BOTH VARIANTS
 define top_test_rule

@@ -226,15 +226,22 @@ module dmi_prefetch_checker #(
   assert property (@(posedge clk) disable iff (rst) pf_lead <= 6'd32);
   // The lead register clears in reset and takes the initial lead one cycle
   // later, so the step rule starts from the second cycle after reset.
-  logic [2*`DMI_LEAD_W-1:0] fields_reg;
+  // The lead is registered, so it follows the fields of the cycle before: a
+  // reload takes the initial lead and a step is limited by the minimum and
+  // maximum of that cycle. Two LEAD writes in a row change the fields in two
+  // cycles, and the lead holds the first write's initial lead for a cycle.
   logic [`DMI_LEAD_W-1:0] init_last_reg;
+  logic [`DMI_LEAD_W-1:0] min_last_reg;
+  logic [`DMI_LEAD_W-1:0] max_last_reg;
   logic reset_late_reg = 1'b0;
   always_ff @(posedge clk) begin
-    fields_reg <= {ctrl_lead_max, ctrl_lead_min};
     init_last_reg <= ctrl_lead_init;
+    min_last_reg <= ctrl_lead_min;
+    max_last_reg <= ctrl_lead_max;
     reset_late_reg <= reset_edge_reg;
   end
-  wire fields_stable = fields_reg == {ctrl_lead_max, ctrl_lead_min};
+  wire fields_stable = {max_last_reg, min_last_reg, init_last_reg} ==
+      {ctrl_lead_max, ctrl_lead_min, ctrl_lead_init};
   a_lead_start :
   assert property (@(posedge clk) disable iff (rst)
                    reset_late_reg && !reset_edge_reg |-> pf_lead == init_last_reg);
@@ -243,8 +250,8 @@ module dmi_prefetch_checker #(
                    !reset_edge_reg && ctrl_pf_enable && $past(ctrl_pf_enable) && fields_stable &&
                    pf_lead != $past(pf_lead) |->
                    pf_lead == $past(pf_lead) + 6'd2 || pf_lead == $past(pf_lead) - 6'd2 ||
-                   pf_lead == ctrl_lead_min || pf_lead == ctrl_lead_max ||
-                   pf_lead == ctrl_lead_init);
+                   pf_lead == min_last_reg || pf_lead == max_last_reg ||
+                   pf_lead == init_last_reg);
 
   // HINT PORT
   // fence.i, sfence.vma and a satp or privilege change empty the hint queue,

@@ -124,6 +124,7 @@ module tb_top #(
   int unsigned hint_hold_min = 0;
   bit lead_write = 0;
   logic [63:0] lead_value = 64'h20_0410;
+  longint unsigned lead_pair_cycle = 0;  // cycle of the first of two LEAD writes in a row
   bit target3 = 0;
   bit target3_off = 0;
   longint unsigned target3_baseline = 0;
@@ -654,6 +655,7 @@ module tb_top #(
     void'($value$plusargs("hint_min_count=%d", hint_min_count));
     void'($value$plusargs("hint_hold_min=%d", hint_hold_min));
     if ($value$plusargs("lead=%h", lead_value)) lead_write = 1;
+    void'($value$plusargs("lead_pair=%d", lead_pair_cycle));
     if ($test$plusargs("target3_off")) target3_off = 1;
     if ($value$plusargs("target3_baseline=%d", target3_baseline)) target3 = 1;
     void'($value$plusargs("max_errors=%d", max_errors));
@@ -732,6 +734,46 @@ module tb_top #(
     @(posedge clk);
     if (s_reg_resp_error) tb_error($sformatf("register write to %h answered with an error", addr));
   endtask
+
+  // TWO LEAD WRITES IN A ROW
+  // LEAD is written with initial lead 10 and in the next cycle with initial lead 20, minimum
+  // and maximum unchanged. The lead reloads at each change, so STATUS shows 20 a few cycles on.
+  localparam logic [63:0] LeadFirst = 64'h20_040a;
+  localparam logic [63:0] LeadSecond = 64'h20_0414;
+  localparam int LeadPairRead = 4;  // cycles from the second write to the STATUS read
+  bit lead_pair_done = 0;
+
+  initial begin
+    #1;
+    if (lead_pair_cycle != 0) begin
+      while (rst || cycle < lead_pair_cycle || register_busy) @(posedge clk);
+      register_busy = 1;
+      s_reg_req_valid <= 1;
+      s_reg_req_write <= 1;
+      s_reg_req_addr  <= 8'h08;
+      s_reg_req_wdata <= LeadFirst;
+      @(posedge clk);
+      $display("@%0d LEAD written with %h, then %h in the next cycle", cycle, LeadFirst, LeadSecond);
+      s_reg_req_wdata <= LeadSecond;
+      @(posedge clk);
+      s_reg_req_valid <= 0;
+      s_reg_req_write <= 0;
+      @(posedge clk);
+      if (s_reg_resp_error) tb_error("LEAD write answered with an error");
+      repeat (LeadPairRead - 1) @(posedge clk);
+      s_reg_req_valid <= 1;
+      s_reg_req_addr  <= 8'h10;
+      @(posedge clk);
+      s_reg_req_valid <= 0;
+      @(posedge clk);
+      $display("@%0d STATUS %h after the two LEAD writes", cycle, s_reg_resp_rdata);
+      if (s_reg_resp_error || s_reg_resp_rdata[13:8] != LeadSecond[5:0])
+        tb_error($sformatf("STATUS lead %0d after two LEAD writes in a row, expected %0d",
+                           s_reg_resp_rdata[13:8], LeadSecond[5:0]));
+      lead_pair_done = 1;
+      register_busy = 0;
+    end
+  end
 
   // PORT RULES
   bit register_expect;
@@ -972,10 +1014,13 @@ module tb_top #(
              dmi_tlm_pkg::bpu_blocks_compared, dmi_tlm_pkg::bpu_mismatches);
     if (dmi_tlm_pkg::bpu_blocks_compared == 0) tb_error("prediction model compared no block");
     if (dmi_tlm_pkg::bpu_mismatches != 0) tb_error("prediction model mismatches");
-    $display("  L1I model: %0d packets compared, %0d mismatches",
-             dmi_tlm_pkg::icache_packets_compared, dmi_tlm_pkg::icache_mismatches);
+    $display("  L1I model: %0d packets compared, %0d mismatches, %0d of them lines requested again after a use",
+             dmi_tlm_pkg::icache_packets_compared, dmi_tlm_pkg::icache_mismatches,
+             dmi_tlm_pkg::icache_refetches);
     if (dmi_tlm_pkg::icache_packets_compared == 0) tb_error("L1I model compared no packet");
     if (dmi_tlm_pkg::icache_mismatches != 0) tb_error("L1I model mismatches");
+    if (complete && lead_pair_cycle != 0 && !lead_pair_done)
+      tb_error($sformatf("the two LEAD writes of cycle %0d were not made", lead_pair_cycle));
     $display("  indirect targets out of the main BTB's reach: %0d committed, %0d of them predicted by ITTAGE",
              dut.u_bpu.u_tlm_bpu.itt_far_commits, dut.u_bpu.u_tlm_bpu.itt_far_correct);
     if (complete && dut.u_bpu.u_tlm_bpu.itt_far_correct < itt_far_min)

@@ -290,13 +290,37 @@ module dmi_icache_model #(
   int check_replacement = 1;  // 0 checks data against the latest fill, whatever way holds it
   int forced_prefetch = 0;  // a testbench, not the engine, may ask for a cached line
   int pmp_inputs = 1;  // 0 when a testbench PMP module, not the CSR inputs, decides
+  int refetch_check = -1;  // 1 checks lines requested again after a use, -1 picks by variant
 
   initial begin
     void'($value$plusargs("tlm_icache_trace_set=%d", trace_set));
     void'($value$plusargs("tlm_icache_replacement=%d", check_replacement));
     void'($value$plusargs("tlm_icache_forced_prefetch=%d", forced_prefetch));
     void'($value$plusargs("tlm_icache_pmp_inputs=%d", pmp_inputs));
+    void'($value$plusargs("tlm_icache_refetch=%d", refetch_check));
+    // A forced prefetch may ask for a line the L1I holds, so the default leaves those benches out
+    if (refetch_check < 0) refetch_check = (Buffered && forced_prefetch == 0 && check_replacement != 0) ? 1 : 0;
   end
+
+  // LINES REQUESTED AGAIN AFTER A USE
+  // Kept apart from the contents above. A cacheable line that a packet took from the L1I or the
+  // buffer stays in one of them until another line may have been placed in its set (an AR or a
+  // packet of another line of the set) or a fence.i, so it must not be requested again before.
+  // Lines are kept per set, because a physical line fetched through two aliases has two copies.
+  localparam int RefetchShown = 10;
+  typedef logic [LineNumW+`DMI_SET_W-1:0] reuse_key_t;
+  typedef struct {
+    int set_events;  // events of its set when it was requested
+    int fences;
+    bit used;
+    int request_cycle;
+    int use_cycle;
+  } reuse_t;
+  reuse_t reuse[reuse_key_t];
+  int     set_events[SETS];
+  int     fences_seen;
+  int     refetches;
+  int     refetch_checked;
 
   function automatic void report(input string what, input string expected, input string seen);
     mismatches++;
@@ -1045,6 +1069,49 @@ module dmi_icache_model #(
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
   endfunction
 
+  function automatic reuse_key_t reuse_key(input line_t line, input int set);
+    return {line, `DMI_SET_W'(set)};
+  endfunction
+
+  // An AR of a line used since its last AR, with no event in its set and no fence.i since then
+  function automatic void reuse_request(input line_t line, input int set);
+    reuse_key_t key;
+    reuse_t     entry;
+    key = reuse_key(line, set);
+    refetch_checked++;
+    if (reuse.exists(key) && reuse[key].used && reuse[key].set_events == set_events[set]
+        && reuse[key].fences == fences_seen) begin
+      refetches++;
+      mismatches++;
+      dmi_tlm_pkg::icache_mismatches++;
+      dmi_tlm_pkg::icache_refetches++;
+      // shown without $error, so that the run goes on and counts every one
+      if (refetches <= RefetchShown)
+        $display("ERROR tlm_icache mismatch at cycle %0d: AR for line %s set %0d: expected a hit, seen a second AR (requested in cycle %0d, used in cycle %0d, no other line of the set and no fence.i since)",
+                 cycle, line_str(line), set, reuse[key].request_cycle, reuse[key].use_cycle);
+    end
+    set_events[set]++;
+    entry.set_events    = set_events[set];
+    entry.fences        = fences_seen;
+    entry.used          = 1'b0;
+    entry.request_cycle = cycle;
+    entry.use_cycle     = -1;
+    reuse[key] = entry;
+  endfunction
+
+  // A packet line taken from the current copy. A use of another line may place it in the set.
+  function automatic void reuse_packet(input line_t line, input int set);
+    reuse_key_t key;
+    bit         clean;
+    key = reuse_key(line, set);
+    clean = reuse.exists(key) && reuse[key].set_events == set_events[set];
+    set_events[set]++;
+    if (!reuse.exists(key)) return;
+    if (clean) reuse[key].set_events = set_events[set];
+    if (!reuse[key].used) reuse[key].use_cycle = cycle;
+    reuse[key].used = 1'b1;
+  endfunction
+
   // PACKET CHECK
   function automatic void check_line(input logic [`DMI_VA_W-1:0] vaddr, input int first_byte,
                                      input int last_byte, input logic [`DMI_FAULT_W-1:0] fault,
@@ -1087,9 +1154,11 @@ module dmi_icache_model #(
         && ghost_way(set, line_tag(line), read_bound, 1'b1) < 0) begin
       expected = buffer_now[buffer_find(buffer_now, line)].data;
       buffer_use(buffer_find(buffer_now, line), line, set);
+      reuse_packet(line, set);
     end else if (way >= 0) begin
       expected = data_array[set][way];
       hits_checked++;
+      reuse_packet(line, set);
       if (retagged_since(set, way, read_bound, line_tag(line))) begin
         hits_after_retag++;
       end else begin
@@ -1129,6 +1198,9 @@ module dmi_icache_model #(
 
   function automatic void clear_state();
     fence_cycle = -1;
+    reuse.delete();
+    fences_seen = 0;
+    foreach (set_events[s]) set_events[s] = 0;
     for (int s = 0; s < SETS; s++) begin
       plru[s] = '0;
       for (int w = 0; w < Ways; w++) begin
@@ -1572,6 +1644,9 @@ module dmi_icache_model #(
             && find_way(misses[m].set, line_tag(line)) >= 0 && check_replacement != 0
             && !(forced_prefetch != 0 && misses[m].engine))
           report($sformatf("AR for line %s set %0d", line_str(line), misses[m].set), "a hit", "a miss");
+        if (refetch_check != 0 && m_axi_arcache == `DMI_AXI_CACHE_WB)
+          reuse_request(line, misses[m].set >= 0 ? misses[m].set :
+                              line_set(line) >= 0 ? line_set(line) : int'(line[`DMI_SET_W-1:0]));
         misses[m].id       = id;
         misses[m].critical = m_axi_araddr[5];
         misses[m].beats    = 0;
@@ -1704,6 +1779,7 @@ module dmi_icache_model #(
       // FENCE.I
       if (fn_fencei) begin
         if (trace_set >= 0) $display("tlm_icache %0d: fence.i", cycle);
+        fences_seen++;
         for (int s = 0; s < SETS; s++)
           for (int w = 0; w < Ways; w++) begin
             if (mark[s][w]) begin
@@ -1812,6 +1888,9 @@ module dmi_icache_model #(
     $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
              rearms, hits_beside_record, fence_lookups);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
+    if (refetch_check != 0)
+      $display("tlm_icache: %0d cacheable ARs checked against earlier uses, %0d lines requested again after a use with no other line of the set and no fence.i",
+               refetch_checked, refetches);
 `ifdef DMI_TLM_PREFETCH
     $display("tlm_icache: prefetch requests %0d (matched %0d), events model/seen: issued %0d/%0d, used %0d/%0d, late %0d/%0d, unused %0d/%0d",
              prefetch_requests, prefetch_matches, model_issued, seen_issued, model_used, seen_used,

@@ -9,6 +9,7 @@ package dmi_tlm_pkg;
   int bpu_mismatches = 0;
   int icache_packets_compared = 0;
   int icache_mismatches = 0;
+  int icache_refetches = 0;  // of them, lines requested again after a use
 
   // EXIT OF A BLOCK
   typedef struct packed {
