@@ -313,6 +313,7 @@ module dmi_icache_model #(
     int set_events;  // events of its set when it was requested
     int fences;
     bit used;
+    bit from_buffer;  // the first use took it from the prefetch buffer
     int request_cycle;
     int use_cycle;
   } reuse_t;
@@ -1087,20 +1088,22 @@ module dmi_icache_model #(
       dmi_tlm_pkg::icache_refetches++;
       // shown without $error, so that the run goes on and counts every one
       if (refetches <= RefetchShown)
-        $display("ERROR tlm_icache mismatch at cycle %0d: AR for line %s set %0d: expected a hit, seen a second AR (requested in cycle %0d, used in cycle %0d, no other line of the set and no fence.i since)",
-                 cycle, line_str(line), set, reuse[key].request_cycle, reuse[key].use_cycle);
+        $display("ERROR tlm_icache mismatch at cycle %0d: AR for line %s set %0d: expected a hit, seen a second AR (requested in cycle %0d, used from the %s in cycle %0d, no other line of the set and no fence.i since)",
+                 cycle, line_str(line), set, reuse[key].request_cycle,
+                 reuse[key].from_buffer ? "prefetch buffer" : "L1I", reuse[key].use_cycle);
     end
     set_events[set]++;
     entry.set_events    = set_events[set];
     entry.fences        = fences_seen;
     entry.used          = 1'b0;
+    entry.from_buffer   = 1'b0;
     entry.request_cycle = cycle;
     entry.use_cycle     = -1;
     reuse[key] = entry;
   endfunction
 
   // A packet line taken from the current copy. A use of another line may place it in the set.
-  function automatic void reuse_packet(input line_t line, input int set);
+  function automatic void reuse_packet(input line_t line, input int set, input bit from_buffer);
     reuse_key_t key;
     bit         clean;
     key = reuse_key(line, set);
@@ -1108,7 +1111,10 @@ module dmi_icache_model #(
     set_events[set]++;
     if (!reuse.exists(key)) return;
     if (clean) reuse[key].set_events = set_events[set];
-    if (!reuse[key].used) reuse[key].use_cycle = cycle;
+    if (!reuse[key].used) begin
+      reuse[key].use_cycle   = cycle;
+      reuse[key].from_buffer = from_buffer;
+    end
     reuse[key].used = 1'b1;
   endfunction
 
@@ -1154,11 +1160,11 @@ module dmi_icache_model #(
         && ghost_way(set, line_tag(line), read_bound, 1'b1) < 0) begin
       expected = buffer_now[buffer_find(buffer_now, line)].data;
       buffer_use(buffer_find(buffer_now, line), line, set);
-      reuse_packet(line, set);
+      reuse_packet(line, set, 1'b1);
     end else if (way >= 0) begin
       expected = data_array[set][way];
       hits_checked++;
-      reuse_packet(line, set);
+      reuse_packet(line, set, 1'b0);
       if (retagged_since(set, way, read_bound, line_tag(line))) begin
         hits_after_retag++;
       end else begin
