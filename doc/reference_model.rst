@@ -258,6 +258,15 @@ testbenches that force prefetches of lines the L1I may hold.
 with the latest fill of the line whichever way holds it, and allocations are
 not checked.
 
+Apart from its contents, the model also checks that a cacheable line that a
+packet took from the L1I or the prefetch buffer is not requested again while
+nothing can have displaced it. It keeps, per line and set, whether a packet
+took the line since its last AR. An AR for such a line is a mismatch unless
+an AR or a packet of another line of the same set, or a ``fence.i``, came in
+between. The check is on in variant B unless prefetches are forced or
+replacement is left out, and ``+tlm_icache_refetch=0`` or ``1`` sets it in
+either variant.
+
 What the models leave out
 -------------------------
 
