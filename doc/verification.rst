@@ -330,9 +330,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints.
      - the same in RVC-dense code; 200 qualified corrections, 10 of them of blocks of more than 8 lanes
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
-     - a line used once from the prefetch buffer is moved into the L1I and never requested again; no AR after the first pass
+     - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again
    * - ``top_lead_pair``
-     - callgraph; in cycle 2,000 ``LEAD`` is written with 0x20_040a and in the next cycle with 0x20_0414, and ``STATUS`` is read four cycles later
+     - callgraph; in cycle 2,000 ``LEAD`` is written with 0x20_040a and in the next cycle with 0x20_0414, and ``STATUS`` is read five cycles after the second write
      - two ``LEAD`` writes in a row reload the lead twice, and ``STATUS`` shows lead 20
    * - ``top_hint_ready_low``
      - callgraph with ``CTRL`` 3, once with ``m_hint_ready`` high and once low for 500 to 3,000 cycles at a time

@@ -255,8 +255,8 @@ TOP_ARGS_move_chain := +program=$(PROGRAMS_DIR)/move_chain/move_chain +tlm_icach
   +max_instr=0
 
 # LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
-# STATUS read four cycles later. The L1I model's check of lines requested again is left to the
-# other tests, so that this one checks the lead alone.
+# STATUS read five cycles after the second write. The L1I model's check of lines requested
+# again is left to the other tests, so that this one checks the lead alone.
 TOP_NEEDS_lead_pair := programs-callgraph
 TOP_ARGS_lead_pair := +program=$(PROGRAMS_DIR)/callgraph/callgraph +lead_pair=2000 \
   +tlm_icache_refetch=0 +max_instr=4000

@@ -740,7 +740,7 @@ module tb_top #(
   // and maximum unchanged. The lead reloads at each change, so STATUS shows 20 a few cycles on.
   localparam logic [63:0] LeadFirst = 64'h20_040a;
   localparam logic [63:0] LeadSecond = 64'h20_0414;
-  localparam int LeadPairRead = 4;  // cycles from the second write to the STATUS read
+  localparam int LeadPairRead = 5;  // cycles from the second write to the STATUS read
   bit lead_pair_done = 0;
 
   initial begin
@@ -760,7 +760,7 @@ module tb_top #(
       s_reg_req_write <= 0;
       @(posedge clk);
       if (s_reg_resp_error) tb_error("LEAD write answered with an error");
-      repeat (LeadPairRead - 1) @(posedge clk);
+      repeat (LeadPairRead - 2) @(posedge clk);
       s_reg_req_valid <= 1;
       s_reg_req_addr  <= 8'h10;
       @(posedge clk);
