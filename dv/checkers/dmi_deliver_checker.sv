@@ -15,6 +15,8 @@ module dmi_deliver_checker #(
     input logic [                 FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input logic [                 FTQ_IDX_W:0] ic_pkt_ptr,
     input logic [       `DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
+    input logic [               `DMI_VA_W-1:0] ic_pkt_start,
+    input logic                                ic_pkt_whole,
     input logic                                d1_valid,
     input logic [                 FTQ_IDX_W:0] d1_ptr,
     input logic [               `DMI_VA_W-1:0] d1_start,
@@ -29,6 +31,9 @@ module dmi_deliver_checker #(
     input logic                                d2_need_second,
     input logic                                d2_hold,
     input logic                                d2_load,
+    input logic [                 FTQ_IDX_W:0] d2_ptr,
+    input logic [                         3:0] d2_lane_count,
+    input logic [`DMI_LANES*`DMI_HW_IDX_W-1:0] d2_lane_offset,
     input logic                                dl_pd_valid,
     input logic                                dl_pdr_valid,
     input logic                                ftq_pdr_ready,
@@ -213,6 +218,41 @@ module dmi_deliver_checker #(
   assert property (@(posedge clk) disable iff (rst) skid_valid && !skid_kept |=> !skid_valid)
   else $error("skid entry kept through a partial flush that names it");
 
+  // SHORT PACKETS
+  // A packet handed over without its second line delivers only instructions
+  // that end in its first line. The record is kept per pointer from the
+  // packet port, apart from the stages.
+  localparam PTRS = 2 << FTQ_IDX_W;
+
+  logic [PTRS-1:0] short_by_ptr;
+  logic [`DMI_HW_IDX_W-1:0] last_by_ptr[PTRS];
+  logic short_in;
+  logic [`DMI_LANES-1:0] lane_past_line;
+
+  assign short_in = !ic_pkt_whole && ic_pkt_start[5] && (ic_pkt_start[4:1] != '0);
+
+  always_ff @(posedge clk) begin
+    if (pkt_fire) begin
+      short_by_ptr[ic_pkt_ptr] <= short_in;
+      last_by_ptr[ic_pkt_ptr]  <= ~ic_pkt_start[4:1];
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < `DMI_LANES; n++) begin
+      lane_past_line[n] = (n < d2_lane_count) &&
+          (d2_lane_offset[`DMI_HW_IDX_W*n+:`DMI_HW_IDX_W] > last_by_ptr[d2_ptr]);
+    end
+  end
+
+  a_short_first_line :
+  assert property (@(posedge clk) disable iff (rst || flush_all_reg)
+                   (d2_lane_count != '0) && short_by_ptr[d2_ptr] |-> lane_past_line == '0)
+  else $error("lane of a packet without its second line delivered from that line");
+
+  c_short_delivered :
+  cover property (@(posedge clk) disable iff (rst) (d2_lane_count != '0) && short_by_ptr[d2_ptr]);
+
   // COVERS
   c_skid_full_at_correction :
   cover property (@(posedge clk) disable iff (rst) skid_valid && d2_correct);
@@ -241,6 +281,8 @@ bind dmi_deliver dmi_deliver_checker #(
     .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
     .ic_pkt_ptr           (ic_pkt_ptr),
     .ic_pkt_data          (ic_pkt_data),
+    .ic_pkt_start         (ic_pkt_start),
+    .ic_pkt_whole         (ic_pkt_whole),
     .d1_valid             (u_d1.valid_reg),
     .d1_ptr               (u_d1.ptr_reg),
     .d1_start             (u_d1.start_reg),
@@ -255,6 +297,9 @@ bind dmi_deliver dmi_deliver_checker #(
     .d2_need_second       (u_d2.u_exit.need_second),
     .d2_hold              (d2_hold),
     .d2_load              (u_d2.block_load),
+    .d2_ptr               (u_d2.u_exit.ptr_reg),
+    .d2_lane_count        (u_d2.u_exit.lane_count),
+    .d2_lane_offset       (u_d2.u_exit.lane_offset),
     .dl_pd_valid          (dl_pd_valid),
     .dl_pdr_valid         (dl_pdr_valid),
     .ftq_pdr_ready        (ftq_pdr_ready),

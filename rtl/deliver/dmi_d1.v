@@ -15,6 +15,7 @@ module dmi_d1 #(
     input  wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input  wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input  wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    input  wire                         ic_pkt_whole,
 
     // FLUSHES
     input wire               ftq_flush_all,
@@ -61,7 +62,8 @@ module dmi_d1 #(
     output wire                        d1_fault_upper_n,
     output wire                        d1_fault_upper_p,
     output wire                        d1_tail32_n,
-    output wire                        d1_tail32_p
+    output wire                        d1_tail32_p,
+    output wire                        d1_short           // block stops at its first line's end
 );
 
   localparam PARCELS = `DMI_BLOCK_HW;
@@ -90,6 +92,7 @@ module dmi_d1 #(
   reg [`DMI_BLOCK_DATA_W-1:0] skid_data_reg;
   reg [`DMI_FAULT_W-1:0] skid_fault_lo_reg;
   reg [`DMI_FAULT_W-1:0] skid_fault_hi_reg;
+  reg skid_whole_reg;
 
   // PACKET REGISTER
   reg valid_reg;
@@ -100,6 +103,7 @@ module dmi_d1 #(
   reg [`DMI_BLOCK_DATA_W-1:0] data_reg;
   reg [`DMI_FAULT_W-1:0] fault_lo_reg;
   reg [`DMI_FAULT_W-1:0] fault_hi_reg;
+  reg whole_reg;
 
   wire pkt_ready = !d2_hold && !skid_valid_reg;
   wire pkt_fire = ic_pkt_valid && pkt_ready;
@@ -146,6 +150,7 @@ module dmi_d1 #(
       skid_data_reg <= ic_pkt_data;
       skid_fault_lo_reg <= ic_pkt_fault_lo;
       skid_fault_hi_reg <= ic_pkt_fault_hi;
+      skid_whole_reg <= ic_pkt_whole;
     end
   end
 
@@ -160,12 +165,12 @@ module dmi_d1 #(
       data_reg <= skid_valid_reg ? skid_data_reg : ic_pkt_data;
       fault_lo_reg <= skid_valid_reg ? skid_fault_lo_reg : ic_pkt_fault_lo;
       fault_hi_reg <= skid_valid_reg ? skid_fault_hi_reg : ic_pkt_fault_hi;
+      whole_reg <= skid_valid_reg ? skid_whole_reg : ic_pkt_whole;
     end
   end
 
   assign d1_ptr = ptr_reg;
   assign d1_start = start_reg;
-  assign d1_tail_parcel = data_reg[16*(PARCELS-1)+:16];
   assign d1_succ = straddle_valid && (straddle_ptr + 1'b1 == ptr_reg) &&
       (straddle_end == start_reg);
 
@@ -236,8 +241,6 @@ module dmi_d1 #(
   end
 
   wire tail_long = !parcel_rvc[PARCELS-1];
-  assign d1_tail32_n = start_n[PARCELS-1] && tail_long;
-  assign d1_tail32_p = start_p[PARCELS-1] && tail_long;
 
   wire [SLOTS-1:0] slots_n = {start_n & {!tail_long, {(PARCELS - 1) {1'b1}}}, 1'b0};
   wire [SLOTS-1:0] slots_p = {start_p & {!tail_long, {(PARCELS - 1) {1'b1}}}, 1'b1};
@@ -276,8 +279,20 @@ module dmi_d1 #(
   assign d1_fault_upper_n = fault_lo ? 1'b0 : long_n_at_split;
   assign d1_fault_upper_p = fault_lo ? 1'b1 : long_p_at_split;
 
+  // SHORT PACKET
+  // A packet that left the L1I without its second line ends the block at the
+  // first line's end. Its bytes past that point are undefined, so they are cut
+  // like a faulting line's, and a 32-bit instruction that starts in the first
+  // line's last halfword becomes the tail.
+  wire short = !whole_reg && crossing && !d1_fault_valid;
+
+  assign d1_short = short;
+  assign d1_tail_parcel = short ? data_reg[16*split_before+:16] : data_reg[16*(PARCELS-1)+:16];
+  assign d1_tail32_n = short ? long_n_at_split : start_n[PARCELS-1] && tail_long;
+  assign d1_tail32_p = short ? long_p_at_split : start_p[PARCELS-1] && tail_long;
+
   // ITEMS BEFORE THE CUT
-  wire [4:0] cut = d1_fault_valid ? {1'b0, d1_fault_offset} : 5'd16;
+  wire [4:0] cut = (d1_fault_valid || short) ? {1'b0, d1_fault_offset} : 5'd16;
   wire [SLOTS-1:0] before_cut;
 
   generate

@@ -37,6 +37,7 @@ module dmi_d2 #(
     input wire                        d1_fault_upper_p,
     input wire                        d1_tail32_n,
     input wire                        d1_tail32_p,
+    input wire                        d1_short,
 
     // TO D1
     output wire                 d2_ready,
@@ -131,6 +132,7 @@ module dmi_d2 #(
       .d1_fault_upper_p     (d1_fault_upper_p),
       .d1_tail32_n          (d1_tail32_n),
       .d1_tail32_p          (d1_tail32_p),
+      .d1_short             (d1_short),
       .d2_ready             (d2_ready),
       .d2_correct           (d2_correct),
       .d2_hold              (d2_hold),

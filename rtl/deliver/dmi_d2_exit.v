@@ -33,6 +33,7 @@ module dmi_d2_exit #(
     input wire                        d1_fault_upper_p,
     input wire                        d1_tail32_n,
     input wire                        d1_tail32_p,
+    input wire                        d1_short,
 
     // TO D1
     output wire                 d2_ready,
@@ -99,6 +100,7 @@ module dmi_d2_exit #(
   localparam CFI_W = `DMI_CFI_W;
   localparam [HW_W-1:0] LAST_OFFSET = 4'd15;
   localparam [VA_W-1:0] BLOCK_BYTES = `DMI_BLOCK_BYTES;
+  localparam LINE_OFF = `DMI_LINE_OFF_W;
   localparam FTQ_ENTRIES = 1 << FTQ_IDX_W;
   localparam PTR_W = FTQ_IDX_W + 1;
 
@@ -174,8 +176,11 @@ module dmi_d2_exit #(
   reg                        pd_br_more_reg;
 
   // The end of a full block is registered with the block, so that the
-  // successor compare in D1 starts from registers.
+  // successor compare in D1 starts from registers. A short packet's block
+  // ends at its first line's end, and its last offset is that line's last
+  // halfword.
   reg     [        VA_W-1:0] end_full_reg;
+  reg     [        HW_W-1:0] last_reg;
 
   // PATH SELECT
   wire                       path_p = second_reg ? path_p_reg : (pend_valid_reg && succ_reg);
@@ -224,7 +229,7 @@ module dmi_d2_exit #(
 
   wire case_missed_jump = |jump_early;
   wire case_bad_exit = exit_before_cut &&
-      (exit_taken_reg ? !exit_is_cfi : ((exit_offset_reg != LAST_OFFSET) && !exit_ends_inst));
+      (exit_taken_reg ? !exit_is_cfi : ((exit_offset_reg != last_reg) && !exit_ends_inst));
   wire case_bad_target = exit_taken_reg && |(at_exit & slot_direct & slot_target_differs);
   wire needs_fix = case_missed_jump || case_bad_exit || case_bad_target;
   wire exit_at_jump = case_missed_jump || (case_bad_exit && jump_found);
@@ -269,7 +274,7 @@ module dmi_d2_exit #(
       check_target = jump_target;
       check_cfi = jump_cfi;
     end else if (case_bad_exit) begin
-      check_offset = LAST_OFFSET;
+      check_offset = last_reg;
       check_taken = 1'b0;
       check_target = end_full_reg;
       check_cfi = `DMI_CFI_NONE;
@@ -330,10 +335,13 @@ module dmi_d2_exit #(
     end
   end
 
+  wire [VA_W-1:0] end_sum = d1_start + BLOCK_BYTES;
+
   always @(posedge clk) begin
     if (load) begin
       ptr_reg <= d1_ptr;
-      end_full_reg <= d1_start + BLOCK_BYTES;
+      end_full_reg <= d1_short ? {end_sum[VA_W-1:LINE_OFF], {LINE_OFF{1'b0}}} : end_sum;
+      last_reg <= d1_short ? ~d1_start[HW_W:1] : LAST_OFFSET;
       succ_reg <= d1_succ;
       tail_parcel_reg <= d1_tail_parcel;
       rec_cfi_reg <= d1_rec_cfi;
@@ -376,7 +384,7 @@ module dmi_d2_exit #(
   assign block_load = load;
 
   // PENDING HALF UPDATE
-  wire pend_ends = (exit_offset == LAST_OFFSET) && tail32 && !fault_valid_reg;
+  wire pend_ends = (exit_offset == last_reg) && tail32 && !fault_valid_reg;
 
   always @(posedge clk) begin
     if (rst || ftq_flush_all) pend_valid_reg <= 1'b0;

@@ -17,6 +17,7 @@ module dmi_deliver #(
     input  wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input  wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input  wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    input  wire                         ic_pkt_whole,
 
     // FLUSHES
     input wire               ftq_flush_all,
@@ -123,6 +124,7 @@ module dmi_deliver #(
   wire                      d1_fault_upper_p;
   wire                      d1_tail32_n;
   wire                      d1_tail32_p;
+  wire                      d1_short;
 
   dmi_d1 #(
       .FTQ_IDX_W(FTQ_IDX_W)
@@ -136,6 +138,7 @@ module dmi_deliver #(
       .ic_pkt_data          (ic_pkt_data),
       .ic_pkt_fault_lo      (ic_pkt_fault_lo),
       .ic_pkt_fault_hi      (ic_pkt_fault_hi),
+      .ic_pkt_whole         (ic_pkt_whole),
       .ftq_flush_all        (flush_all_reg),
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
@@ -174,7 +177,8 @@ module dmi_deliver #(
       .d1_fault_upper_n     (d1_fault_upper_n),
       .d1_fault_upper_p     (d1_fault_upper_p),
       .d1_tail32_n          (d1_tail32_n),
-      .d1_tail32_p          (d1_tail32_p)
+      .d1_tail32_p          (d1_tail32_p),
+      .d1_short             (d1_short)
   );
 
   // D2
@@ -229,6 +233,7 @@ module dmi_deliver #(
       .d1_fault_upper_p     (d1_fault_upper_p),
       .d1_tail32_n          (d1_tail32_n),
       .d1_tail32_p          (d1_tail32_p),
+      .d1_short             (d1_short),
       .d2_ready             (d2_ready),
       .d2_correct           (d2_correct),
       .d2_hold              (d2_hold),

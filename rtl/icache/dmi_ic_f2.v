@@ -113,6 +113,7 @@ module dmi_ic_f2 #(
     output wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    output wire                         ic_pkt_whole,
 
     // WHOLE PACKET REPORT TO THE FTQ
     output reg                  ic_whole_valid,
@@ -335,6 +336,8 @@ module dmi_ic_f2 #(
   // refetch.
   wire hi_present = tlb_hit_hi && !hi_fault && !deny_hi && (cache_hi || pb_hi || uc_hi);
   wire pkt_whole = !f2_cross_line || lo_fault || hi_needed || hi_present;
+
+  assign ic_pkt_whole = pkt_whole;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -60,6 +60,7 @@ module dmi_icache #(
     output wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     output wire [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    output wire                         ic_pkt_whole,
 
     // FENCE
     input wire fn_fencei,
@@ -390,7 +391,8 @@ module dmi_icache #(
       .ic_pkt_fault_lo      (ic_pkt_fault_lo),
       .ic_whole_valid       (ic_whole_valid),
       .ic_whole_ptr         (ic_whole_ptr),
-      .ic_pkt_fault_hi      (ic_pkt_fault_hi)
+      .ic_pkt_fault_hi      (ic_pkt_fault_hi),
+      .ic_pkt_whole         (ic_pkt_whole)
   );
 
   // F0 READ, F1 TRANSLATION, WALK CANCEL AND PIPELINE REGISTERS

@@ -255,6 +255,7 @@ module dmi_ifu #(
   wire [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data;
   wire [`DMI_FAULT_W-1:0]      ic_pkt_fault_lo;
   wire [`DMI_FAULT_W-1:0]      ic_pkt_fault_hi;
+  wire                         ic_pkt_whole;
   wire [FTQ_IDX_W:0]           dl_d1_ptr;
   wire                         dl_d2_load;
   wire [`DMI_VA_W-1:0]         ftq_d1_start;
@@ -567,6 +568,7 @@ module dmi_ifu #(
       .ic_pkt_data    (ic_pkt_data),
       .ic_pkt_fault_lo(ic_pkt_fault_lo),
       .ic_pkt_fault_hi(ic_pkt_fault_hi),
+      .ic_pkt_whole   (ic_pkt_whole),
       .fn_fencei      (fn_fencei),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
@@ -657,6 +659,7 @@ module dmi_ifu #(
       .ic_pkt_data      (ic_pkt_data),
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
+      .ic_pkt_whole     (ic_pkt_whole),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),

@@ -12,6 +12,7 @@ module latency_deliver_formal (
     input logic [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
+    input logic                         ic_pkt_whole,
     input logic                         ftq_flush_all,
     input logic                         ftq_partial_flush,
     input logic [                  3:0] ftq_partial_flush_ptr,

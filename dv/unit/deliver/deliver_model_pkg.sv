@@ -70,10 +70,12 @@ package deliver_model_pkg;
 
   // Delivery of one block from the rules of the decode port and of early
   // correction. The pending half, when given, is the first half of an
-  // instruction that ends in parcel 0.
+  // instruction that ends in parcel 0. A packet that is not whole and crosses
+  // a line holds defined bytes only up to its first line's end, and the block
+  // ends there at the latest.
   function automatic result_t run_block(logic [63:0] start, logic [255:0] data, int fault_lo,
-                                        int fault_hi, bit pend_in, logic [15:0] pend_parcel,
-                                        exit_t predicted);
+                                        int fault_hi, bit whole, bit pend_in,
+                                        logic [15:0] pend_parcel, exit_t predicted);
     result_t r;
     found_t found[$];
     int pos;
@@ -91,6 +93,9 @@ package deliver_model_pkg;
     found_t exit_inst;
     exit_t x;
     int line_room = 64 - int'(start[5:0]);
+    bit short_block;
+    int last = 15;
+    logic [63:0] block_end = start + 32;
 
     // Where the faulting line begins, if any byte of the block lies in it.
     if (fault_lo != 0) begin
@@ -101,6 +106,12 @@ package deliver_model_pkg;
       fault_here = 1;
       fault_kind = fault_hi;
       fault_addr = start + line_room;
+    end
+
+    short_block = !whole && line_room < 32 && !fault_here;
+    if (short_block) begin
+      last = line_room / 2 - 1;
+      block_end = start + line_room;
     end
 
     // Walk the instructions, never reading a parcel of the faulting line.
@@ -115,7 +126,7 @@ package deliver_model_pkg;
         pos = 1;
       end
     end
-    while (!fault_lane && pos < 16) begin
+    while (!fault_lane && pos <= last) begin
       logic [63:0] pc = start + 2 * pos;
       logic [15:0] low;
       if (fault_here && pc >= fault_addr) begin
@@ -127,7 +138,7 @@ package deliver_model_pkg;
       if (low[1:0] != 2'b11) begin
         found.push_back(make_found(pc, pos, {16'd0, low}));
         pos += 1;
-      end else if (pos == 15) begin
+      end else if (pos == last) begin
         tail = 1;
         break;
       end else if (fault_here && pc + 2 >= fault_addr) begin
@@ -162,10 +173,10 @@ package deliver_model_pkg;
       x = '{1, jump.last, jump.cfi, jump.target};
     end else if (predicted.offset < fault_offset &&
                  (predicted.taken ? !(at_exit && exit_inst.cfi != CFI_NONE) :
-                                    (predicted.offset != 15 && !at_exit))) begin
+                                    (predicted.offset != last && !at_exit))) begin
       r.corrected = 1;
       if (jump_found) x = '{1, jump.last, jump.cfi, jump.target};
-      else x = '{0, 15, CFI_NONE, start + 32};
+      else x = '{0, last, CFI_NONE, block_end};
     end else if (predicted.taken && at_exit && direct(
             exit_inst.cfi
         ) && exit_inst.target != predicted.target) begin
@@ -174,7 +185,7 @@ package deliver_model_pkg;
     end else begin
       x.cfi = at_exit ? exit_inst.cfi : CFI_NONE;
     end
-    if (!x.taken) x.target = start + 32;
+    if (!x.taken) x.target = block_end;
     r.final_exit = x;
     r.next_start = x.taken ? x.target : start + 2 * (x.offset + 1);
 
@@ -223,8 +234,8 @@ package deliver_model_pkg;
       r.lanes.push_back(l);
     end
 
-    r.pend = tail && x.offset == 15 && !fault_lane;
-    r.pend_parcel = parcel_at(data, 15);
+    r.pend = tail && x.offset == last && !fault_lane;
+    r.pend_parcel = parcel_at(data, last);
     return r;
   endfunction
 

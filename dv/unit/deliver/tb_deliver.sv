@@ -24,6 +24,7 @@ module tb_deliver;
   logic [255:0] ic_pkt_data = 0;
   logic [1:0] ic_pkt_fault_lo = 0;
   logic [1:0] ic_pkt_fault_hi = 0;
+  logic ic_pkt_whole = 1;
   logic ftq_flush_all = 0;
   logic ftq_partial_flush = 0;
   ptr_t ftq_partial_flush_ptr = 0;
@@ -77,6 +78,7 @@ module tb_deliver;
       .ic_pkt_data      (ic_pkt_data),
       .ic_pkt_fault_lo  (ic_pkt_fault_lo),
       .ic_pkt_fault_hi  (ic_pkt_fault_hi),
+      .ic_pkt_whole     (ic_pkt_whole),
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
@@ -246,6 +248,7 @@ module tb_deliver;
     logic [255:0] data;
     int fault_lo;
     int fault_hi;
+    bit whole;
     bit wrong_path;
     bit long_block;  // more than 8 lanes
   } packet_t;
@@ -274,6 +277,7 @@ module tb_deliver;
   int pdr_taken_at = -100;
   bit pdr_long_expected;
   bit plan_fall_through = 0;  // the next planned block is predicted to fall through
+  bit plan_short = 0;  // the next planned block comes without its second line
   ptr_t pdr_ptr_expected;
   exit_t pdr_exit_expected;
   logic [63:0] pdr_target_expected;
@@ -316,6 +320,9 @@ module tb_deliver;
   int cover_pdr_stall = 0;
   int cover_skid[4];  // full at a correction, flush of every block, override flush; drained
   int cover_correct_two = 0;
+  int cover_short = 0;  // packets without their second line
+  int cover_short_cut = 0;  // and corrected to the first line's end
+  int cover_short_planned = 0;
   int lanes_checked = 0;
   // A packet taken in the cycle D2 stalls or corrects, with D1 full, goes into the skid entry.
   // These count, from the stimulus and the ports, flushes that come just after two packets
@@ -350,7 +357,7 @@ module tb_deliver;
   function automatic exit_t choose_prediction(logic [63:0] start, logic [255:0] data, int lo,
                                               int hi);
     result_t perfect = run_block(
-        start, data, lo, hi, pend_state, pend_parcel_state, fall_through()
+        start, data, lo, hi, 1, pend_state, pend_parcel_state, fall_through()
     );
     exit_t p = perfect.final_exit;
     int pick = $urandom_range(0, 99);
@@ -378,35 +385,67 @@ module tb_deliver;
     k.data = window_at(start);
     k.fault_lo = fault_of(start);
     k.fault_hi = (start[5:0] > 32) ? fault_of(next_line) : ($urandom_range(0, 3) == 0 ? 1 : 0);
+    k.whole = 1;
     k.wrong_path = wrong_path;
+    return k;
+  endfunction
+
+  // A packet without its second line, as the L1I hands over for a block that
+  // ends in its first line when that line misses. The bytes past the first
+  // line are noise.
+  function automatic packet_t cut_packet(packet_t k);
+    int room = 64 - int'(k.start[5:0]);
+    k.whole = 0;
+    for (int n = room; n < 32; n++) k.data[8*n+:8] = 8'($urandom);
     return k;
   endfunction
 
   // Plans the next block of the path and queues what it must deliver.
   function automatic void plan_block(bit force_perfect);
     plan_t b;
+    int room;
     b.packet = make_packet(next_ptr, next_start, 0);
+    room = 64 - int'(next_start[5:0]);
     b.predicted = plan_fall_through ? fall_through() : force_perfect ? run_block(
         next_start,
         b.packet.data,
         b.packet.fault_lo,
         b.packet.fault_hi,
+        1,
         pend_state,
         pend_parcel_state,
         fall_through()
     ).final_exit : choose_prediction(
         next_start, b.packet.data, b.packet.fault_lo, b.packet.fault_hi
     );
+    if (plan_short) begin
+      // Predicted taken at an offset in the first line where no control flow ends
+      b.predicted = '{1, $urandom_range(0, room / 2 - 1), CFI_NONE, next_start + 64'd256};
+      b.packet = cut_packet(b.packet);
+      cover_short_planned++;
+    end else if (room < 32 && b.packet.fault_lo == 0 && b.packet.fault_hi == 0 &&
+                 b.predicted.offset < room / 2 && !(room == 2 && b.packet.data[1:0] == 2'b11) &&
+                 $urandom_range(0, 3) == 0) begin
+      b.packet = cut_packet(b.packet);
+    end
     b.result = run_block(
         next_start,
         b.packet.data,
         b.packet.fault_lo,
         b.packet.fault_hi,
+        b.packet.whole,
         pend_state,
         pend_parcel_state,
         b.predicted
     );
+    if (!b.packet.whole) begin
+      cover_short++;
+      if (b.result.corrected && !b.result.final_exit.taken &&
+          b.result.final_exit.offset == room / 2 - 1)
+        cover_short_cut++;
+    end
     plan_fall_through = 0;
+    plan_short = 0;
     b.packet.long_block = b.result.lanes.size() > 8;
     ftq_exit[next_ptr[IDX_W-1:0]] = b.predicted;
     ftq_start[next_ptr[IDX_W-1:0]] = next_start;
@@ -483,7 +522,7 @@ module tb_deliver;
 
   function automatic logic [63:0] redirect_target(output bit perfect);
     logic [63:0] s;
-    int pick = $urandom_range(0, 5);
+    int pick = $urandom_range(0, 6);
     perfect = 0;
     stream_phase = 0;
     if (skid_mode && sweep.size() == 0) begin
@@ -541,6 +580,19 @@ module tb_deliver;
         // straddle across the page boundary without a fault
         s = BASE + PAGE_BYTES - 32;
         put32(BASE + PAGE_BYTES - 2, 32'h00408213);
+      end
+      4: begin
+        // RVC code to the end of the line, in half the cases with a 32-bit
+        // instruction in its last halfword, in a packet without the next line.
+        // A block that would hold only that instruction is left out (see the
+        // known issues).
+        logic [63:0] line_end;
+        s = BASE + 64 * $urandom_range(30, 60) + 2 * $urandom_range(17, 31);
+        line_end = {s[63:6], 6'd0} + 64;
+        for (logic [63:0] a = s; a < line_end; a += 2) put16(a, 16'h0505);
+        if (s < line_end - 2 && $urandom_range(0, 1) == 1) put32(line_end - 2, 32'h00108093);
+        plan_short = 1;
+        perfect = 1;
       end
       default: s = BASE + 2 * $urandom_range(0, MEM_BYTES / 2 - 1);
     endcase
@@ -749,6 +801,7 @@ module tb_deliver;
       ic_pkt_data = packets[0].data;
       ic_pkt_fault_lo = 2'(packets[0].fault_lo);
       ic_pkt_fault_hi = 2'(packets[0].fault_hi);
+      ic_pkt_whole = packets[0].whole;
     end
     if (ic_pkt_valid) begin
       offered_any = 1;
@@ -1046,6 +1099,8 @@ module tb_deliver;
     $display("skid full at a correction %0d, a flush of every block %0d, an override flush %0d, drained %0d",
              cover_skid[0], cover_skid[1], cover_skid[2], cover_skid[3]);
     $display("corrections in the first of two D2 cycles %0d", cover_correct_two);
+    $display("packets without their second line %0d (directed %0d), cut at the first line's end %0d",
+             cover_short, cover_short_planned, cover_short_cut);
     $display(
         "faults: across blocks %0d, upper in block %0d, at start %0d, skipped by an early exit %0d",
         cover_fault_cross_block, cover_fault_upper, cover_fault_start, cover_fault_skipped);
@@ -1070,7 +1125,8 @@ module tb_deliver;
           cover_pend > 0 && cover_long_blocks > 0 && cover_full_buffer > 0 &&
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
           cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0
-          && cover_skid[3] > 0 && cover_correct_two > 0
+          && cover_skid[3] > 0 && cover_correct_two > 0 && cover_short_planned > 0 &&
+          cover_short_cut > 0
           ;
     if (!covered) error("a required case was not reached");
     name = latency_mode ? "deliver_latency" : skid_mode ? "deliver_skid" : "deliver_flow";
