@@ -87,6 +87,25 @@ registered flush of every block, a correction in D2, and a partial flush
 that names the entry's block), because the entry is never older than D1's
 block.
 
+Short packets
+~~~~~~~~~~~~~
+
+The L1I hands over a block that ends in its first line without its second
+line when that line misses, and marks such a packet with ``ic_pkt_whole``
+low (the term of its whole-packet report, see the L1I note). D1 registers
+the bit with the packet, through the skid entry. A packet that crosses into
+the next line, is not whole and has no fault is short: its bytes past the
+first line are undefined, and the block ends at the first line's end at the
+latest.
+
+D1 cuts a short packet's items at the line end exactly as it cuts them at a
+faulting second line, but adds no fault lane. Items ending at or after
+parcel L, the first parcel of the next line, are dropped, so neither the
+exit check nor the lanes see a decode of the undefined bytes. A 32-bit
+instruction that starts at parcel L-1 becomes the block's tail, in place of
+one that starts at parcel 15. ``d1_short`` tells D2 that the block's last
+offset is L-1.
+
 Faults
 ~~~~~~
 
@@ -133,7 +152,10 @@ that ends at a taken exit carries ``ftq_d2_target``, or the corrected target.
      - the path of the block
    * - ``end_full_reg``
      - block enters D2
-     - ``d1_start + 32``, the block's end when it runs to its last halfword
+     - the block's end when it runs to its last offset, ``d1_start + 32``, or the first line's end for a short packet
+   * - ``last_reg``
+     - block enters D2
+     - the block's last offset, 15, or the first line's last halfword for a short packet
    * - ``straddle_pc_reg`` (D1)
      - D1 moves
      - start of the incoming packet less 2
@@ -179,15 +201,24 @@ Only instructions before the fault lane take part. In priority order:
    jump, taken, with its computed target.
 #. The exit lies before the fault lane and holds no instruction end of a
    control-flow type (predicted taken), or holds no instruction end at all
-   (predicted not taken, offset below 15). The block is extended to its first
-   ``jal`` if there is one, and otherwise to offset 15, not taken.
+   (predicted not taken, offset other than the last). The block is extended
+   to its first ``jal`` if there is one, and otherwise to its last offset, not
+   taken.
 #. The exit is a predicted-taken direct instruction whose computed target
    differs from the predicted one. The exit stays and the target is fixed.
+
+The last offset is 15, and the first line's last halfword for a short
+packet, whose items end there at the latest. A short block that the second
+rule would extend past its first line therefore ends at the line end, with
+the line end as its fall-through, and the next block is fetched from there.
+A 32-bit instruction in the line's last halfword belongs to that next block.
+An exit at the last offset that holds no instruction end is legal for a
+short packet, as it is at offset 15.
 
 Conditional branches missing from the BTB, and indirect jumps past an
 extended exit, are left to the backend. A correction is registered and
 driven on ``dl_pdr_*`` from the next cycle, with ``dl_pdr_target`` the next
-block's start (``start + 32`` for a fall-through), and held until
+block's start (``end_full_reg`` for a fall-through), and held until
 ``ftq_pdr_ready``. The block in D1, the skid entry and the packet arriving
 in the correcting cycle are dropped, and ``dl_pkt_ready`` stays low while
 the correction waits. The drop of D1 (``d2_correct``) depends on D2's
@@ -209,8 +240,9 @@ flag, are registered in the block's first D2 cycle and written on
 ``dl_pd_*`` in the next cycle, once per block. Indirect types carry a zero
 target.
 
-When a block finishes with its exit at offset 15, a tail and no fault lane,
-its pointer, end and last parcel go into the pending register. A flush that
+When a block finishes with its exit at its last offset, a tail and no fault
+lane, its pointer, end (``end_full_reg``) and tail parcel go into the pending
+register. The next block, which starts at that end, takes path p. A flush that
 drops the block drops the pending half, and one that keeps it (the FTQ's
 flush after the block's own correction) keeps it.
 
@@ -272,6 +304,11 @@ Decisions left open by the interface
   after the check, to keep the FTQ's write paths off the D2 logic.
 * ``ftq_d1_start`` is not used by the logic. The checker compares it with the
   start of every block that enters D2.
+* A short block that starts in its line's last halfword with a 32-bit
+  instruction there has no instruction of its own. It leaves D2 with no lane,
+  ends at the line end, and the instruction is delivered at offset 0 of the
+  next block. Its FTQ entry therefore holds no instruction, and a redirect to
+  it misses cycle 5.
 * D1 does not refill from the skid entry in the cycle a partial flush drops
   D1's block while D2 holds, so that cycle costs a bubble. The flush drops
   every younger packet as well, so the bubble never delays a correct-path
@@ -353,7 +390,7 @@ time and never reads a parcel of a faulting line. ``DELIVER_SEED`` and
    * - ``deliver_predecode``
      - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
    * - ``deliver_flow``
-     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line), resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line, RVC code to the end of a line in a packet without its second line, predicted taken where no control flow ends and in half the cases with a 32-bit instruction in the line's last halfword), packets without their second line for one in four of the other crossing blocks whose predicted exit is in the first line, with noise in the second line's bytes, resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
    * - ``deliver_skid``
@@ -403,6 +440,9 @@ assertions and covers:
    * - ``a_skid_clear``, ``a_skid_partial_flush``
      - ``dmi_deliver_checker``
      - the registered flush of every block and a correction leave the skid entry and D1 empty, and a partial flush that names the skid entry's block empties it
+   * - ``a_short_first_line``
+     - ``dmi_deliver_checker``
+     - no lane that D2 writes for a packet accepted with ``ic_pkt_whole`` low and crossing a line ends past the first line (kept per pointer from the packet port)
    * - ``a_record_final``, ``a_target_final``
      - ``dmi_exit_record_checker``
      - in every first D2 cycle that no flush drops, D2's taken bit and offset and ``ftq_d2_target`` equal the FTQ entry
@@ -424,6 +464,9 @@ assertions and covers:
    * - ``c_correct_first_of_two``
      - both
      - a correction in the first of two D2 cycles
+   * - ``c_short_delivered``
+     - ``dmi_deliver_checker``
+     - D2 writes lanes of a short packet
 
 ``formal-deliver_ibuf`` is a bounded proof of the buffer and decode register
 over 9 cycles from reset. The harness numbers every lane it writes and
@@ -433,4 +476,6 @@ fills the buffer. The bound does not reach a pointer wrap, so wraps are
 checked by simulation only. Induction and deeper bounds did not finish in
 minutes and are not part of the target. The skid entry has no proof of its
 own, and ``formal-latency_deliver`` covers it on the redirect chain, where it
-must be passed through.
+must be passed through. That proof assumes that the target's packet is not
+the short block of a line's last halfword with a 32-bit instruction there
+(see the decisions above).

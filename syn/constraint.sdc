@@ -376,11 +376,12 @@ dmi_stage_time dmi_bpu_train {btb_write_count use_alt} 300
 # halves of D2 keep the generic unit delays, because their paths have not
 # been traced in a full-block run.
 
-# D1 packet. The faults come from F2's PMP check, and the valid from the
-# fence port through the monitor and F2 (a chain).
+# D1 packet. The faults come from F2's PMP check, the whole bit from the
+# same check and the second line's hit, and the valid from the fence port
+# through the monitor and F2 (a chain). D1 only registers the whole bit.
 dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_ptr ic_pkt_start} 300
 dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_data} 1350
-dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_fault_lo ic_pkt_fault_hi} 1950
+dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_fault_lo ic_pkt_fault_hi ic_pkt_whole} 1950
 dmi_stage_time {dmi_d1 dmi_icache} {ic_pkt_valid} 2000
 
 # D1 and D2 flushes. The flush of every block is the delivery unit's own
@@ -409,14 +410,16 @@ dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_succ} 2250
 # one select, so it is timed as a register output.
 dmi_stage_time {dmi_d1 dmi_d2_exit} {straddle_end} 300
 
-# D1 to D2's block register
-dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_ptr d1_tail_parcel d1_fault_code} 300
+# D1 to D2's block register. The tail parcel and the short bit follow the
+# fault test and the line split of D1's registers.
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_ptr d1_fault_code} 300
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_start} 450
 dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_rvc} 450
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_rec_end} 500
 dmi_stage_time {dmi_d1 dmi_d2_lanes} {d1_rec_raw} 550
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_valid} 600
-dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_offset d1_tail32_n d1_tail32_p} 700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_offset d1_tail32_n d1_tail32_p d1_short} 700
+dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_tail_parcel} 750
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_upper_n d1_fault_upper_p} 750
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_fault_slot_n} 850
 dmi_stage_time {dmi_d1 dmi_d2_exit} {d1_items_n d1_fault_slot_p} 900

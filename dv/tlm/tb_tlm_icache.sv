@@ -43,6 +43,7 @@ module tb_tlm_icache #(
   wire  [`DMI_BLOCK_DATA_W-1:0]   ic_pkt_data;
   wire  [`DMI_FAULT_W-1:0]        ic_pkt_fault_lo;
   wire  [`DMI_FAULT_W-1:0]        ic_pkt_fault_hi;
+  wire                            ic_pkt_whole;
   logic                           fn_fencei;
   wire                            m_axi_arvalid;
   logic                           m_axi_arready;
@@ -114,6 +115,7 @@ module tb_tlm_icache #(
       .ic_pkt_data    (ic_pkt_data),
       .ic_pkt_fault_lo(ic_pkt_fault_lo),
       .ic_pkt_fault_hi(ic_pkt_fault_hi),
+      .ic_pkt_whole   (ic_pkt_whole),
       .fn_fencei      (fn_fencei),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),

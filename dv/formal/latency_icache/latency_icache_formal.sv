@@ -53,6 +53,7 @@ module latency_icache_formal (
   logic [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data;
   logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_lo;
   logic [     `DMI_FAULT_W-1:0] ic_pkt_fault_hi;
+  logic                         ic_pkt_whole;
   logic                         m_axi_arvalid;
   logic [    `DMI_AXI_ID_W-1:0] m_axi_arid;
   logic [  `DMI_AXI_ADDR_W-1:0] m_axi_araddr;

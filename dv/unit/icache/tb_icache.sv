@@ -62,6 +62,7 @@ module tb_icache #(
   wire [255:0] ic_pkt_data;
   wire [1:0] ic_pkt_fault_lo;
   wire [1:0] ic_pkt_fault_hi;
+  wire ic_pkt_whole;
   logic fn_fencei = 1'b0;
   wire m_axi_arvalid;
   logic m_axi_arready = 1'b0;
@@ -152,6 +153,7 @@ module tb_icache #(
       .ic_pkt_data    (ic_pkt_data),
       .ic_pkt_fault_lo(ic_pkt_fault_lo),
       .ic_pkt_fault_hi(ic_pkt_fault_hi),
+      .ic_pkt_whole   (ic_pkt_whole),
       .fn_fencei      (fn_fencei),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),

@@ -142,6 +142,7 @@ module tb_prefetch #(
   wire [255:0] ic_pkt_data;
   wire [1:0] ic_pkt_fault_lo;
   wire [1:0] ic_pkt_fault_hi;
+  wire ic_pkt_whole;
   wire ic_demand_miss;
   wire ic_miss_parked;
 
@@ -270,6 +271,7 @@ module tb_prefetch #(
       .ic_pkt_data       (ic_pkt_data),
       .ic_pkt_fault_lo   (ic_pkt_fault_lo),
       .ic_pkt_fault_hi   (ic_pkt_fault_hi),
+      .ic_pkt_whole      (ic_pkt_whole),
       .fn_fencei         (fn_fencei),
       .m_axi_arvalid     (m_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
