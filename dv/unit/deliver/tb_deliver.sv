@@ -323,6 +323,7 @@ module tb_deliver;
   int cover_short = 0;  // packets without their second line
   int cover_short_cut = 0;  // and corrected to the first line's end
   int cover_short_planned = 0;
+  int cover_short_pend = 0;  // and left the pending half in the first line's last halfword
   int lanes_checked = 0;
   // A packet taken in the cycle D2 stalls or corrects, with D1 full, goes into the skid entry.
   // These count, from the stimulus and the ports, flushes that come just after two packets
@@ -443,6 +444,7 @@ module tb_deliver;
       if (b.result.corrected && !b.result.final_exit.taken &&
           b.result.final_exit.offset == room / 2 - 1)
         cover_short_cut++;
+      if (b.result.pend) cover_short_pend++;
     end
     plan_fall_through = 0;
     plan_short = 0;
@@ -1099,8 +1101,9 @@ module tb_deliver;
     $display("skid full at a correction %0d, a flush of every block %0d, an override flush %0d, drained %0d",
              cover_skid[0], cover_skid[1], cover_skid[2], cover_skid[3]);
     $display("corrections in the first of two D2 cycles %0d", cover_correct_two);
-    $display("packets without their second line %0d (directed %0d), cut at the first line's end %0d",
-             cover_short, cover_short_planned, cover_short_cut);
+    $display(
+        "packets without their second line %0d (directed %0d), cut at the first line's end %0d, pending half at that end %0d",
+        cover_short, cover_short_planned, cover_short_cut, cover_short_pend);
     $display(
         "faults: across blocks %0d, upper in block %0d, at start %0d, skipped by an early exit %0d",
         cover_fault_cross_block, cover_fault_upper, cover_fault_start, cover_fault_skipped);
@@ -1126,7 +1129,7 @@ module tb_deliver;
           cover_fault_cross_block > 0 && cover_fault_upper > 0 && cover_fault_start > 0 &&
           cover_fault_skipped > 0 && cover_overrides > 0 && cover_pdr_stall > 0 && cover_resets > 0
           && cover_skid[3] > 0 && cover_correct_two > 0 && cover_short_planned > 0 &&
-          cover_short_cut > 0
+          cover_short_cut > 0 && cover_short_pend > 0
           ;
     if (!covered) error("a required case was not reached");
     name = latency_mode ? "deliver_latency" : skid_mode ? "deliver_skid" : "deliver_flow";
