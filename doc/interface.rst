@@ -70,7 +70,10 @@ instruction in a redirect. Every block owns at least one instruction or one
 fault lane.
 
 The exit of a block is the instruction at which it ends. A block whose exit
-is at offset ``e`` ends at ``start + 2 * (e + 1)``.
+is at offset ``e`` ends at ``start + 2 * (e + 1)``. A block with no predicted
+exit covers its 32 bytes. The IFU reads only the lines and pages from a
+block's start to its predicted end, so a block that ends in its first line
+makes no AR, walk or fault for the next line or page.
 
 Backend redirect port
 ---------------------
@@ -147,7 +150,8 @@ transfer has taken place.
 Target 1 is counted from the transfer. The first instruction of the target
 is on the decode port within 5 cycles when the target block hits in the L1I
 and the ITLB (in variant B, a line valid in the prefetch buffer counts as a
-hit): a redirect transferred in cycle 0 gives ``m_dec_valid`` with
+hit). The block hits when every line and page from the target to the
+block's predicted end hits: a redirect transferred in cycle 0 gives ``m_dec_valid`` with
 the target in cycle 5 or earlier, provided ``m_dec_ready`` is high. Cycles in
 which the redirect waited with ``s_redirect_ready`` low are not counted.
 
@@ -1014,4 +1018,4 @@ Where requests meet
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
    * - a prefetch buffer line that the block in F2 takes, and a refill's first beat into that line or the release of a move out of it (variant B)
-     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold it. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does
+     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold a move's release, but it does hold a refill's first beat: that refill is made stale, writes nothing and is never re-armed, and the used line stays in the buffer until it moves. A used line that cannot move at once stays in the buffer, is never chosen as a victim, and moves in a later cycle, so no used line is lost before its move. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does
