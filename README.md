@@ -76,11 +76,18 @@ otherwise:
   uncached fetch, fence.i with misses in flight (the valid bits clear in the
   fence's cycle, and the lookup, miss unit, move and prefetch acceptance take
   it from a register one cycle later with every write of that cycle counted
-  as stale), a prefetched mark per line.
+  as stale), a prefetched mark per line. A block reads only the lines and
+  pages from its start to its predicted end, and is fetched again when an
+  override moves its end past a packet that left F2 without its second line.
+  A line that a fill makes valid between a block's read and its lookup is read
+  again ahead of the refill writes, and a fill of any other line leaves the
+  block's miss to allocate in its first lookup.
 - Variant B: a 16-line fully associative prefetch buffer that takes every
   prefetch refill, is looked up in F2 beside the tags and moves a line into
-  the L1I on its first demand use, and the L2 hint port for lines beyond the
-  lead.
+  the L1I on its first demand use (both lines of a block). A used line that
+  cannot move at once is kept in the buffer until it moves, and a prefetch
+  refill that already held it is dropped. The L2 hint port carries lines
+  beyond the lead.
 - ITLB: 48 entries, Sv39 and Sv48, ASID and global pages, 4 KiB to 512 GiB
   pages, sfence.vma as the privileged specification defines, PMP (16 entries)
   and PMA (8 regions), two fetch lookups and a prefetch lookup, the L2 TLB
@@ -90,7 +97,9 @@ otherwise:
   lines and pages, per-line faults, a 48-entry instruction buffer and an
   8-lane decode port. D2 checks each block against an exit record read into
   its own registers from the FTQ at D1's pointer, and D1's packet ready comes
-  from registers, with a skid entry for the cycle a stall needs.
+  from registers, with a skid entry for the cycle a stall needs. A packet
+  that came without its second line is cut at its first line's end, and a
+  block that D2 would extend past it is corrected to that end.
 - Fence and monitor unit with the register port, control register and 64-bit
   counters for demand misses, miss stall cycles and prefetches issued, used,
   late and unused; the C register header `sw/dmi_ifu_regs.h`.
