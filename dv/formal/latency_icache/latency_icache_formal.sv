@@ -102,6 +102,14 @@ module latency_icache_formal (
       .*
   );
 
+  // FTQ EXIT OFFSETS
+  // The FTQ presents a redirect target with the full window, because P1
+  // predicts its exit only in the next cycle. F1 looks the second page up
+  // by this offset.
+  always_comb begin
+    if (!rst && ftq_f0_valid && ftq_f0_redirect) assume (ftq_f0_offset == {`DMI_HW_IDX_W{1'b1}});
+  end
+
   // Start in reset, after which reset may come in any cycle
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
