@@ -375,10 +375,10 @@ ports, and the ports are wired one to one in ``dmi_ifu``.
    * - 1
      - FTQ
      - a backend redirect accepted in cycle t, naming an entry k that is live and was handed to fetch (the backend contract of the interface note)
-     - in cycle t: ``ftq_f0_valid`` and ``ftq_f0_redirect``, ``ftq_f0_start`` equal to the target, ``ftq_f0_ptr`` equal to the full pointer of k plus one, and ``ftq_flush_all``
+     - in cycle t: ``ftq_f0_valid`` and ``ftq_f0_redirect``, ``ftq_f0_start`` equal to the target, ``ftq_f0_ptr`` equal to the full pointer of k plus one, and ``ftq_flush_all``; in every redirect cycle ``ftq_f0_offset`` equal to 15
    * - 2
      - L1I
-     - a redirect request in cycle t whose window hits: each line of the window has a valid way in cycle t, and that way's tag equals the page the ITLB returns with a hit and no fault in t+1; no ``fence.i`` in t; no reset, ``fence.i``, ``ftq_flush_all``, new redirect or partial flush that drops the block in t+1 and t+2
+     - a redirect request in cycle t with ``ftq_f0_offset`` equal to 15 whose window hits: each line of the window has a valid way in cycle t, and that way's tag equals the page the ITLB returns with a hit and no fault in t+1; no ``fence.i`` in t; no reset, ``fence.i``, ``ftq_flush_all``, new redirect or partial flush that drops the block in t+1 and t+2
      - no packet in t+1; in t+2 ``ic_pkt_valid`` with the request's pointer and start; no refill write to the data or tag macros in any redirect cycle
    * - 3
      - delivery

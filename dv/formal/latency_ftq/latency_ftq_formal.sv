@@ -213,6 +213,9 @@ module latency_ftq_formal (
       assert (ftq_f0_valid && ftq_f0_redirect && ftq_f0_start == s_redirect_target &&
               ftq_f0_ptr == named_ptr + PTR_W'(1) && ftq_flush_all);
     end
+    if (!rst && ftq_f0_valid && ftq_f0_redirect) begin
+      p_f0_target_full : assert (ftq_f0_offset == {`DMI_HW_IDX_W{1'b1}});
+    end
   end
 
   // REACHABILITY
