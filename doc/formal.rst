@@ -450,7 +450,7 @@ Results
      - 101 s
    * - ``formal-latency_icache``
      - pass, k-induction at depth 6
-     - 6 of 6 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1, a redirect read dropped in t+1)
+     - 5 of 5 reached (hit, window across a page, beat for a busy MSHR, both MSHRs busy, refill write in t+1)
      - 24 s
    * - ``formal-latency_deliver``
      - pass, k-induction at depth 6
