@@ -678,11 +678,11 @@ as missed after two attempts on one set of constraints.
      - BC setup / hold (ps)
      - result
    * - ``dmi_fence_mon``, full size
-     - clock tree reference, ``b311efa``
-     - 4,055 (593.0 um2)
-     - +158.3 / +6.3
-     - +233.0 / +2.7
-     - passes, every net routed, no DRC violation, 0.22 h, 2.0 GB
+     - clock tree reference with margins, ``39cb9c6``
+     - 4,187 (602.2 um2)
+     - +94.7 / +26.3
+     - +177.5 / +10.0
+     - passes in the second attempt, every net routed, no DRC violation, 0.26 h, 3.2 GB
    * - ``dmi_prefetch``, full size, variant B
      - clock tree reference, ``a4f1751``
      - 18,421 after synthesis
@@ -696,11 +696,11 @@ as missed after two attempts on one set of constraints.
      - +199.4 / -18.5
      - missed after two attempts, every net routed, no DRC violation, 0.65 h, 8.3 GB
    * - ``dmi_itlb``, 16 entries
-     - clock tree reference, 2,200 ps on the hit and fault, ``28ff580``
-     - 14,920 (2,153.6 um2)
-     - +9.9 / +16.9
-     - +108.3 / +16.3
-     - passes in the second attempt, every net routed, no DRC violation, 5.3 GB (the first attempt failed WC setup by 14.8 ps from ``ic_tlb_valid`` to ``tlb_fault``)
+     - clock tree reference with margins, fetch results ungated, ``ea3e535``
+     - 13,585 (2,099.8 um2)
+     - +20.4 / +17.1
+     - +294.0 / +8.7
+     - passes in the second attempt, every net routed, no DRC violation, 0.62 h, 5.2 GB
    * - ``dmi_ras``, full size
      - generic unit delays, ``cc983aa``
      - 24,249 (3,394.8 um2)
@@ -747,14 +747,14 @@ before the exit record registers and has not been timed since. It needs a
 smaller ``DEPTH`` than its stage run sets. The TAGE, training, P1, P3 and
 recovery stages were not run.
 
-The fence and monitor unit is the check of the clock tree reference. Its
-reference sink arrives at 130.3 ps at WC and 66.7 ps at BC after routing
-(142.3 and 78.4 ps at the clock tree step). Its worst setup path is a
-control register into ``ctrl_lead_init``, which now has to leave by
-300 ps. The run before the control bits had their split time
-(``9e33be3``, 4,018 cells) passed with +300.2 and +11.6 ps at WC and +434.8
-and +6.7 ps at BC, and its global routing added 146 hold buffers for 146
-endpoints.
+The fence and monitor unit is the check of the clock tree reference and
+the margins. Its reference sink arrives at 130.8 ps at WC and 66.9 ps at BC
+after routing. Its worst setup path is a control register into
+``ctrl_lead_max``, which has to leave by 300 ps. Global routing found 154
+hold endpoints and added 311 hold buffers. The first attempt on the margins
+repaired hold to the 20 ps uncertainty alone and failed BC hold by 1.1 ps
+after detailed routing (``pf_issued`` into a counter's event register), so
+global routing now repairs with ``HOLD_SLACK_MARGIN`` of 10 ps beyond it.
 
 ITTAGE's clock tree has a part for its ten macros and a part for its
 registers, and the macro part reaches the macros over long unbuffered wires
@@ -810,16 +810,16 @@ register in the next cycle, so the read cycle ends in registers as its
 split time assumes. A second run on the current constraints would fail on
 the same chain, so none was made.
 
-The ITLB's first run on the reference (sink at 161.9 ps WC and 90.5 ps BC
-after routing) fails only WC setup, by 14.8 ps, from ``ic_tlb_valid[1]``
-through the fault gating to ``tlb_fault[2]``, which had 140 ps between the
-two split times. Global routing had left it at -21.9 ps after its repair,
-and the run added 91 hold buffers for 54 endpoints. The L1I loads the hit
-and fault straight into F2's registers, so they now leave the ITLB at
-2,200 ps. The second run on that (``28ff580``) passes, with its reference
-sink at 161.2 ps WC and 89.9 ps BC after routing. Its predecessor on the
-78 ps virtual clock (``e7ed905``, 14,165 cells, 2,074.4 um2) passed with
-+3.3 and +25.6 ps at WC and +74.5 and +36.0 ps at BC in 3.01 h and 5.5 GB.
+The ITLB's first run on the margins (``f855e00``) failed WC setup by
+46.4 ps from ``ic_tlb_valid[1]`` through the valid gating into
+``tlb_hit[1]``, because the valid arrives from the L1I late in the cycle and
+the result must leave soon after. The ITLB now gives the fetch ports'
+results ungated, and the L1I gates them with its own valids where F2 and
+F1's page record load them, so the valid only starts a walk inside the
+ITLB. The second run (``ea3e535``) passes with its reference sink at
+155.8 ps WC and 87.8 ps BC after routing. Its worst setup path runs from
+``ic_tlb_valid[0]`` into the walk request registers, and global routing
+added 153 hold buffers for 748 endpoints.
 
 The micro BTB's first run on the reference (sink at 286.8 ps WC and
 191.8 ps BC at the clock tree step) fails setup on its update. Global

@@ -192,16 +192,20 @@ and one `syn/constraint.sdc`, with reduced parameters past about 40,000
 cells, and the delivery and prediction units stage by stage (`make
 pnr-<unit>`, figures from `make pnr-summary PNR_DESIGN=<unit>`). From the
 clock tree step on, unit ports are timed against the clock's own arrival at
-each corner. The synthesis note lists the parameters of each run and the
-earlier runs on the previous constraints.
+each corner, with 50 ps of setup and 20 ps of hold uncertainty and driven,
+loaded ports (the synthesis note gives each margin and its reason). The
+first two rows are on these constraints. The other three ran on the
+constraints of commit eca6cb1, the same port timing without clock
+uncertainty, port drive or load, and their units have not been laid out
+again.
 
-| run | parameters | cells | WC setup / hold (ps) | BC setup / hold (ps) | unrouted, DRC | result |
+| run | commit, parameters | cells | WC setup / hold (ps) | BC setup / hold (ps) | unrouted, DRC | result |
 |---|---|---|---|---|---|---|
-| `make pnr-dmi_fence_mon` | full size | 4,055 | +158.3 / +6.3 | +233.0 / +2.7 | 0, 0 | pass |
-| `make pnr-dmi_ittage` | full size, second attempt | 5,986 | +49.2 / +47.3 | +199.4 / -18.5 | 0, 0 | missed after two attempts (BC hold at a macro write data input) |
-| `make pnr-dmi_itlb` | 16 entries, second attempt | 14,920 | +9.9 / +16.9 | +108.3 / +16.3 | 0, 0 | pass |
-| `make pnr-dmi_prefetch` | full size, variant B | 18,421 (synthesis) | -437.7 setup in global routing | not reached | not reached | failed, stopped: the FTQ record feeds the merge and advance across three edges |
-| `make pnr-dmi_ubtb` | full size | 36,664 (synthesis) | -82.0 setup in global routing | not reached | not reached | failed, stopped: the update's match and replacement into the entries in one cycle |
+| `make pnr-dmi_fence_mon` | 39cb9c6, full size, second attempt | 4,187 | +94.7 / +26.3 | +177.5 / +10.0 | 0, 0 | pass |
+| `make pnr-dmi_itlb` | ea3e535, 16 entries, second attempt | 13,585 | +20.4 / +17.1 | +294.0 / +8.7 | 0, 0 | pass |
+| `make pnr-dmi_ittage` | constraints of eca6cb1, full size, second attempt | 5,986 | +49.2 / +47.3 | +199.4 / -18.5 | 0, 0 | missed after two attempts (BC hold at a macro write data input) |
+| `make pnr-dmi_prefetch` | constraints of eca6cb1, full size, variant B | 18,421 (synthesis) | -437.7 setup in global routing | not reached | not reached | failed, stopped: the FTQ record feeds the merge and advance across three edges |
+| `make pnr-dmi_ubtb` | constraints of eca6cb1, full size | 36,664 (synthesis) | -82.0 setup in global routing | not reached | not reached | failed, stopped: the update's match and replacement into the entries in one cycle |
 
 The FTQ, the L1I by its submodules, D1, the halves of D2, the instruction
 buffer and the TAGE, history, training, P1, P3 and recovery stages have not
