@@ -315,6 +315,11 @@ emptied, and a burst on its way is dropped, when the head block leaves the
 fetch buffer, on ``ftq_flush_all`` and on ``fence.i``, so every fetch of an
 uncached line reads memory again and a block read twice issues two ARs.
 
+An uncached MSHR is matched by lookups until its done cycles end, like any
+other. A later head block that misses the line while a burst dropped in this
+way is still in flight therefore merges into that MSHR, wakes at its last
+write, waits for it to free and then allocates its own MSHR and AR.
+
 MSHRs
 -----
 

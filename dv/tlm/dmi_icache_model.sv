@@ -1596,9 +1596,9 @@ module dmi_icache_model #(
                 uncached_data[line] = {misses[m].half1, misses[m].half0};
               end
             end
+            // an uncached record, too, is matched by lookups until its done cycles end
             misses[m].done       = 1'b1;
             misses[m].hold_until = WritePending;
-            if (!misses[m].cacheable) misses.delete(m);
           end
         end
       end
