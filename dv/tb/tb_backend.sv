@@ -182,6 +182,9 @@ module tb_backend
   longint unsigned except_fetches = 0;  // of them, with an AR or walk for except_forbid
   bit except_trained = 0;
   longint unsigned except_trained_cycle = 0;
+  bit except_loop_trained = 0;  // the jump at except_target predicted taken in a longer block
+  longint unsigned except_loop_cycle = 0;
+  bit corrected_entries[int];  // live entries that a predecode correction truncated
   bit except_flagged = 0;
   longint unsigned boot_addr = 64'h8000_0000;
   bit verbose = 0;
@@ -946,6 +949,7 @@ module tb_backend
       if (verbose) $display("@%0d lane %0d %s%s", cycle, i, lane_text(lane),
                             waiting ? " (wrong path)" : "");
       check_sequence(lane);
+      check_except_loop(lane);
       if (waiting) wrong_path_lanes++;
       else retire_lane(lane);
       if (stop_request || finished) return;
@@ -1374,16 +1378,32 @@ module tb_backend
     end
   endtask
 
-  // After the first such redirect nothing fetches or walks the forbidden line
+  // The block of the code below that holds the jump at except_target falls through to the
+  // forbidden line until the predictor learns the jump, so that path fetches the line as well.
+  function automatic void check_except_loop(lane_t lane);
+    longint unsigned start;
+    if (except_target == 0 || except_loop_trained || lane.pc != except_target || !lane.pred_taken
+        || corrected_entries.exists(lane.idx))
+      return;
+    start = lane.pc + (lane.rvc ? 2 : 4) - 2 * longint'(lane.offset + 1);
+    if (start == except_target) return;
+    except_loop_trained = 1;
+    except_loop_cycle = cycle;
+  endfunction
+
+  // Once both blocks that hold the jump predict it taken, nothing fetches or walks the
+  // forbidden line
   function automatic void check_forbidden();
     longint unsigned line;
     longint unsigned vpn;
-    if (!except_trained || except_forbid == 0 || except_flagged) return;
+    longint unsigned since;
+    if (!except_trained || !except_loop_trained || except_forbid == 0 || except_flagged) return;
     line = physical(except_forbid) >> 6;
     vpn = (except_forbid >> 12) & 64'hf_ffff_ffff;
-    if ((line_first_arvalid.exists(line) && line_first_arvalid[line] > except_trained_cycle + 8)
+    since = (except_trained_cycle > except_loop_cycle ? except_trained_cycle : except_loop_cycle) + 8;
+    if ((line_first_arvalid.exists(line) && line_first_arvalid[line] > since)
         || (page_last_request.exists(page_key(0, vpn))
-            && page_last_request[page_key(0, vpn)] > except_trained_cycle + 8)) begin
+            && page_last_request[page_key(0, vpn)] > since)) begin
       except_flagged = 1;
       tb_error($sformatf("AR or L2 TLB request for %h after the block at %h was predicted to exit in its first line",
                          except_forbid, except_target));
@@ -1420,6 +1440,7 @@ module tb_backend
     set_wait = 0;
     redirect_sent = 0;
     live.delete();
+    corrected_entries.delete();
     oldest_known = 0;
     sequence_valid = 0;
     expect_start = 1;
@@ -1627,6 +1648,11 @@ module tb_backend
 
       // A correction of the measured block shows its corrected exit on the lanes, not the
       // predicted one that fetch used, so the block is taken to use both lines
+      // A corrected entry delivers its new exit as taken, which is no prediction. Its lanes
+      // are all delivered before its commit or a backend redirect, which is never in a bundle.
+      if (redirect_accepted) corrected_entries.delete();
+      if (commit_accepted) corrected_entries.delete(int'(s_commit_idx));
+      if (tb_pdr_pkg::accepted) corrected_entries[tb_pdr_pkg::ptr % FTQ_ENTRIES] = 1;
       if (tb_pdr_pkg::accepted) begin
         if (latency_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !latency_exit.known)
           latency_exit.active = 0;

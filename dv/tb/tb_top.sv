@@ -1192,6 +1192,14 @@ module tb_top #(
       if (complete && backend.except_taken < except_min)
         tb_error($sformatf("only %0d redirects to %h with the first lane predicted taken, the test needs %0d",
                            backend.except_taken, backend.except_target, except_min));
+      if (backend.except_forbid != 0) begin
+        $display("  jump at %h first predicted taken: as a redirect target in cycle %0d, in the loop's block in cycle %0d",
+                 backend.except_target, backend.except_trained ? backend.except_trained_cycle : 0,
+                 backend.except_loop_trained ? backend.except_loop_cycle : 0);
+        if (complete && !(backend.except_trained && backend.except_loop_trained))
+          tb_error($sformatf("the check that nothing fetches %h never started, because the jump at %h was not predicted taken in both blocks",
+                             backend.except_forbid, backend.except_target));
+      end
     end
 
     // stale records after fence.i
