@@ -318,7 +318,7 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
      - target 4 with a fill of another line in the target's set; 200 such redirects with an MSHR free in cycle 2
    * - ``top_redirect_exit_first_line``
      - M mode, PMA region 0 at 0x80000000 to 0x80000fff (executable, cacheable) and region 1 at 0x80001000 to 0x80001fff (executable, not cacheable); a loop at 0x80000800 reaches 0x80000fe0 and jumps back from 0x80000ff0; exceptions from the loop to 0x80000ff0
-     - target 1 for a block that exits in its first line; no AR for 0x80001000 once the jump at 0x80000ff0 is predicted; 100 such redirects and 100 qualified ones
+     - target 1 for a block that exits in its first line; no AR for 0x80001000 once the jump at 0x80000ff0 is predicted taken both in a redirect's block and in the loop's block at 0x80000fe0 (the test fails if it never is); 100 such redirects and 100 qualified ones
    * - ``top_redirect_exit_first_page``
      - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000
      - the same, and no L2 TLB request for the page that the block does not use

@@ -259,7 +259,8 @@ TOP_B_ARGS_t4_fill_set := +synth=straight +fill_set=5 +dec_ready_pct=100 +dec_st
 
 # A loop in M mode whose block at 0x80000ff0 is predicted to exit at its jump, in the line
 # before an executable page that is not cacheable, with exceptions to it from the loop. Target
-# 1 counts them, and no AR may fetch the next page once the jump is predicted. The L1I model's
+# 1 counts them, and no AR may fetch the next page once the jump is predicted in both blocks
+# that hold it (the redirect target and the loop's block at 0x80000fe0). The L1I model's
 # mismatches do not stop the run, so that the summary shows the target-1 figures; they still
 # fail it.
 TOP_EXIT_ARGS := +except_target=80000ff0 +except_pct=10 +except_forbid=80001000 \
