@@ -891,7 +891,8 @@ module dmi_icache_model #(
 
   // A line delivered from the buffer is used, touches its buffer line and may start a move. The
   // use marks the line pending until it leaves the buffer, and a prefetch refill that holds the
-  // line and has written no beat turns stale, so the line is kept for its move.
+  // line and has written no beat turns stale, so the line is kept for its move. A refill whose
+  // burst has arrived but waits in the beat buffer has written nothing yet, so it turns stale too.
   function automatic void buffer_use(input int entry, input line_t line, input int set);
     int    way;
     bit    held;
@@ -912,8 +913,8 @@ module dmi_icache_model #(
     // the move of the use sees the refill it makes stale as still holding the line
     held = buffer_held(entry, cycle, 0);
     foreach (misses[m])
-      if (misses[m].buffer_line == entry && !misses[m].move && !misses[m].stale && !misses[m].done
-          && misses[m].line != line) begin
+      if (misses[m].buffer_line == entry && !misses[m].move && !misses[m].stale
+          && (!misses[m].done || misses[m].hold_until == WritePending) && misses[m].line != line) begin
         if (trace_set >= 0)
           $display("tlm_icache %0d: refill of line %s into used buffer line %0d made stale", cycle,
                    line_str(misses[m].line), entry);
