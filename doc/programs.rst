@@ -76,7 +76,7 @@ override_first      3,000 passes in S mode over an identity-mapped 2 MiB page,
 far_dispatch        4,000 indirect calls from one site to two handlers near it
                     and two at ``0x8080_0000``, 8 MiB away, in the order 0, 2,
                     1, 3
-fence_window        100 rounds, each rewriting two regions of 128 words (a new
+fence_window        150 rounds, each rewriting two regions of 128 words (a new
                     ``addi`` immediate per generation and a jump to one of 16
                     pads) and running each after its ``fence.i``
 correct_long        256 blocks of 16 RVC instructions with a ``c.j`` at the
@@ -272,7 +272,7 @@ ittage_itlb        34,052        1           2           1
 ras_wrongpath      39,016        0           0           0
 override_first     16,141        1           2           1
 far_dispatch       52,031        0           0           0
-fence_window       85,226        0           0           0
+fence_window       127,826       0           0           0
 correct_long       4,128         0           0           0
 move_chain         2,090         0           0           0
 =================  ============  ==========  ==========  ============

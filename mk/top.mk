@@ -140,7 +140,7 @@ TOP_ARGS_fence_i_stale_set := +synth=set_chain +smc=40 +smc_after=2000 +smc_pct=
 # A program that rewrites two regions of code, each followed by a fence.i. The fence is held
 # until F2 misses in the cycle of a last R beat, a move start or a buffer refill, or with one
 # of them in the cycle after, while the L2 holds last beats for up to 30 cycles so that one is
-# at hand. Each case must occur at least 10 times in the 200 fences.
+# at hand. Each case must occur at least 10 times in the 300 fences.
 TOP_NEEDS_fence_i_window := programs-fence_window
 TOP_ARGS_fence_i_window := +program=$(PROGRAMS_DIR)/fence_window/fence_window +code_from_trace \
   +fence_align +fence_window +axi_fence_hold=30 +delay_min=0 +delay_max=2 +fence_case_min=10 \

@@ -6,7 +6,7 @@
    last word jumps to one of 16 pads, another each generation, so the BTB holds the jump
    with an old target and predecode sends fetch to a line that has not been filled since
    a fence. */
-#define ROUNDS 100
+#define ROUNDS 150
 #define REGION_WORDS 128
 #define ADDI_T1 0x00030313
 #define JAL_X0 0x6f

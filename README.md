@@ -164,7 +164,7 @@ or test.
 | target 3, whole trace | F: miss stall cycles 659,205 with prefetch off and 230,945 on, cut by 65.0%, 81.3% used before eviction (36,295 issued, 26,375 used, 2,992 late, 6,770 unused). B: 225,793 on, cut by 65.7%, 81.0% used (35,940 issued, 26,335 used, 2,746 late, 6,829 unused) | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
 | target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 217 redirects to missing lines (F) and 213 (B), 35 and 31 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
-| fence.i window | 200 fences per run, 157 (F) and 135 (B) with a demand miss in F2 in the fence's cycle, no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
+| fence.i window | 300 fences per run, 230 (F) and 163 (B) with a demand miss in F2 in the fence's cycle, at least 15 on an L1I refill's last beat in the fence's cycle and 15 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered, on the RTL of commit 550f5a2 | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
 | line and branch coverage of the RTL | 98.7% of lines (524 of 531), 98.6% of branches (1,262 of 1,280), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass, each under 4 minutes alone (the formal note gives each time and depth) | all proved | `make formal` |
