@@ -303,6 +303,8 @@ module tb_backend
 
   // EXIT OF A MEASURED BLOCK
   // Known from its decode lanes: a lane predicted taken, or the first lane of the next entry.
+  // A 32-bit instruction at offset 0 of the next entry that starts right after the block's
+  // last lane has its first halfword in the block, which then ends one halfword later.
   typedef struct {
     bit active;
     bit known;
@@ -338,6 +340,8 @@ module tb_backend
     end else if (e.seen) begin
       e.known = 1;
       e.block_end = e.start + 2 * (e.last_offset + 1);
+      if (lane.fault == 0 && !lane.rvc && lane.offset == 0 && lane.pc == e.block_end)
+        e.block_end += 2;
     end
     return e;
   endfunction
@@ -1626,8 +1630,9 @@ module tb_backend
       end
 
       // A correction of the measured block shows its corrected exit on the lanes, not the
-      // predicted one that fetch used, so the block is taken to use both lines
-      if (tb_pdr_pkg::accepted) begin
+      // predicted one that fetch used, so the block is taken to use both lines. The lanes
+      // carry the corrected exit also when the FTQ refuses the correction.
+      if (tb_pdr_pkg::offered) begin
         if (latency_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !latency_exit.known)
           latency_exit.active = 0;
         if (pdr_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !pdr_exit.known)

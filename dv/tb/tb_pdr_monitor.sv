@@ -3,6 +3,7 @@ package tb_pdr_pkg;
 
   // Values of the cycle that ends at the next rising edge, sampled at the falling edge
   bit accepted = 0;
+  bit offered = 0;  // also refused by the FTQ
   int ptr = 0;  // with its wrap bit
   longint unsigned target = 0;
   bit ibuf_empty = 0;
@@ -23,6 +24,7 @@ module tb_pdr_tap #(
 
   always @(negedge clk) begin
     tb_pdr_pkg::accepted = !rst && dl_pdr_valid && ftq_pdr_ready;
+    tb_pdr_pkg::offered = !rst && dl_pdr_valid;
     tb_pdr_pkg::ptr = int'(dl_pdr_ptr);
     tb_pdr_pkg::target = dl_pdr_target;
     tb_pdr_pkg::ibuf_empty = dl_ibuf_empty;
