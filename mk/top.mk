@@ -346,12 +346,21 @@ test-top_b_hint_ready_low: $(TOP_B_SIM) programs-callgraph
 TARGET3_INSTR ?= 100000
 TARGET3_ARGS = +program=$(PROGRAMS_DIR)/callgraph512_long/callgraph512_long +max_instr=$(TARGET3_INSTR) \
   +axi_latency_min=24 +axi_latency_max=24 +axi_arready_pct=100 +axi_rvalid_pct=100 \
-  +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000 +max_errors=10
+  +dec_ready_pct=100 +dec_stall_permille=0 +max_cycles=20000000 +max_errors=1000
 
-# target3_rule(test name, simulator, log folder)
+# target3_rule(test name, simulator, log folder). A run with prefetch off that fails another
+# check still gives its baseline, so the run with prefetch on goes ahead and measures target 3,
+# and the test fails at the end.
 define target3_rule
-	$(call run_top,$(1)_off,$(TARGET3_ARGS) +ctrl=0 +target3_off,$(2),$(3))
-	@baseline=$$(sed -n 's/^target 3 baseline: MISS_STALL \([0-9]*\).*/\1/p' \
+	@mkdir -p $(3)
+	@echo "$(2) +seed=$(TOP_SEED) +test=$(1)_off $(TARGET3_ARGS) +ctrl=0 +target3_off"
+	@$(2) +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +test=$(1)_off \
+	  $(TARGET3_ARGS) +ctrl=0 +target3_off $(TOP_ARGS) > $(call TOP_LOG,$(1)_off,,,$(3)) 2>&1; \
+	  off_status=$$?; grep -v '^@' $(call TOP_LOG,$(1)_off,,,$(3)) | tail -40; \
+	  off_failed=$$(grep -c '^FAIL' $(call TOP_LOG,$(1)_off,,,$(3))); \
+	  if [ $$off_status -ne 0 ] && [ $$off_failed -eq 0 ]; then \
+	    echo "FAIL $(1)_off: simulator exited with status $$off_status"; off_failed=1; fi; \
+	  baseline=$$(sed -n 's/^target 3 baseline: MISS_STALL \([0-9]*\).*/\1/p' \
 	  $(call TOP_LOG,$(1)_off,,,$(3))); \
 	  if [ -z "$$baseline" ]; then \
 	    echo "FAIL $(1): no baseline in $(call TOP_LOG,$(1)_off,,,$(3))"; exit 1; fi; \
@@ -362,6 +371,8 @@ define target3_rule
 	  grep '^target 3\|^PASS\|^FAIL\|^ERROR' $(call TOP_LOG,$(1),,,$(3)); \
 	  if [ $$status -ne 0 ] && ! grep -q '^FAIL' $(call TOP_LOG,$(1),,,$(3)); then \
 	    echo "FAIL $(1): simulator exited with status $$status"; fi; \
+	  if [ $$off_failed -ne 0 ]; then \
+	    echo "FAIL $(1): the run with prefetch off failed, see $(call TOP_LOG,$(1)_off,,,$(3))"; exit 1; fi; \
 	  exit $$status
 endef
 
