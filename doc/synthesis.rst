@@ -437,11 +437,12 @@ engine's layout below.
 Synthesis results
 -----------------
 
-Both variants were synthesized from commit ``c1cae87``, whose RTL is that of
-the CI run in the README (``make synth`` and ``make synth SYNTH_VARIANT=1``).
-Both meet the clock at both corners before placement. Variant B also keeps
-its worst slow-corner arrival inside the 2,350 ps budget, and variant F
-misses it by 85.9 ps.
+Both variants were synthesized from commit ``af48a6b``, whose RTL is that of
+the CI run in the README (``make synth`` and ``make synth SYNTH_VARIANT=1``),
+with the margins above. Variant F meets the clock at both corners and keeps
+its worst slow-corner arrival inside the 2,350 ps budget. Variant B fails
+WC setup by 6.7 ps on 50 endpoints and misses the budget by 154.1 ps, all on
+one path in the L1I.
 
 .. list-table::
    :header-rows: 1
@@ -450,20 +451,20 @@ misses it by 85.9 ps.
      - variant F
      - variant B
    * - worst setup slack, WC
-     - +89.0 ps
-     - +179.6 ps
+     - +133.3 ps
+     - -6.7 ps
    * - worst setup slack, BC
-     - +308.1 ps
-     - +355.6 ps
+     - +283.5 ps
+     - +246.6 ps
    * - failing endpoints, WC and BC
-     - 0
-     - 0
+     - 0 and 0
+     - 50 (all in ``u_icache``) and 0
    * - worst data arrival, WC
-     - 2,435.9 ps, past the 2,350 ps budget
-     - 2,347.3 ps
+     - 2,293.5 ps
+     - 2,504.1 ps, past the 2,350 ps budget
    * - cells
-     - 633,772
-     - 703,593
+     - 637,485
+     - 714,814
    * - macros
      - 126, every type as expected
      - 126, every type as expected
@@ -475,46 +476,40 @@ misses it by 85.9 ps.
      - variant F cells
      - variant B cells
    * - ``u_bpu``
-     - 155,950
-     - 159,268
+     - 155,930
+     - 158,544
    * - ``u_deliver``
-     - 156,620
-     - 155,549
+     - 157,217
+     - 156,029
    * - ``u_icache``
-     - 147,887
-     - 212,339
+     - 151,620
+     - 222,551
    * - ``u_ftq``
-     - 107,017
-     - 106,617
+     - 105,129
+     - 108,818
    * - ``u_itlb``
-     - 43,678
-     - 46,255
+     - 44,351
+     - 44,683
    * - ``u_prefetch``
-     - 18,442
-     - 19,344
+     - 18,591
+     - 19,428
    * - ``u_fence_mon``
      - 3,901
      - 3,944
    * - top
-     - 277
-     - 277
+     - 746
+     - 817
 
-The worst slack of both variants is the redirect port's ready
-(``s_redirect_idx`` to ``s_redirect_ready``, a port-to-port path). The
-worst arrival of variant F runs from ``s_redirect_idx`` (1,041.6 ps, 40% of
-the period) through the FTQ's youngest-entry compare and redirect fire, then
-a buffer tree of about 500 ps that fans the fire out, into the prediction
-unit's restore and the return stack's node registers
-(``u_bpu/u_recover.u_ras/node_addr``, +148.6 ps slack). The return stack
-writes the restored push in the redirect's own cycle. The first block after
-a redirect is in P1 in the next cycle and reads the stack only in P2, so we
-expect that the restore can be taken from registers one cycle later, which
-would end this path at the prediction unit's edge. That change has not been
-made or checked. Variant B's worst arrival ends in the prefetch buffer's use bits.
-
-The fence no longer reaches F2's lookup or the miss unit in its own cycle.
-In the run of commit ``a9b8fdb``, before that change, the worst variant F
-arrival (2,359.1 ps) ran from ``s_fence_kind`` into the MSHR line registers.
+The worst arrival of variant F ends in the ITLB's walk request registers
+(``m_tlb_req_vpn``) from the L1I's lookup. Variant B's failing path starts
+at F2's block start (``f2_start_reg``), compares the block's lines with the
+prefetch buffer's 16 lines, decides F2's lookup, and goes through the miss
+unit's allocation into the MSHR line and set registers. The earlier run of
+commit ``2f4006a``, before the packet's whole bit reached delivery, met WC
+setup by 53.6 ps on the same path with an arrival of 2,380.5 ps. The buffer
+compare needs to leave F2's registers (a buffer hit vector registered in F1,
+as the tag compare's inputs are) before this path fits. That change has not
+been made.
 
 Layout
 ------
@@ -913,14 +908,14 @@ The latest runs:
      - run
      - result
    * - ``make gl-reset``
-     - variant F, commit ``c1cae87``
-     - 52 s, 6.4 GB
-     - 45 s
+     - variant F, commit ``af48a6b``
+     - 56 s, 6.2 GB
+     - 39 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-reset SYNTH_VARIANT=1``
-     - variant B, commit ``c1cae87``
-     - 58 s, 7.2 GB
-     - 48 s
+     - variant B, commit ``af48a6b``
+     - 58 s, 6.9 GB
+     - 47 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-program`` (Verilator 5.032)
      - variant F, commit ``55193d0``
@@ -953,9 +948,10 @@ unknown.
 Open misses and runs not made
 -----------------------------
 
-* The 90% arrival budget in variant F, missed by 85.9 ps (2,435.9 ps at the
-  return stack's node registers from the redirect port) with positive slack
-  at both corners.
+* Variant B's synthesis, missed after two attempts on the margins: WC setup
+  -6.7 ps and a worst arrival of 2,504.1 ps at ``af48a6b`` (the best, at
+  ``2f4006a``, met setup by 53.6 ps with an arrival of 2,380.5 ps), on F2's
+  prefetch buffer compare into the MSHR registers.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold

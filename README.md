@@ -147,33 +147,37 @@ the traces come from QEMU's per-instruction execution log (Debian package
 
 ## Measured results
 
-Each figure names the make target that measured it, at seed 1, on the RTL
-of commit 4404bda unless a line says otherwise. Later commits change no RTL
-or test.
+Each figure names the make target that measured it, at seed 1, from the
+`.ci/run` of commit d918e43 unless a line says otherwise. Later commits
+change only documents.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles in every top-level test of both variants, for example over 598 qualified redirects to every halfword offset of a line and the last halfword of a page | 5 cycles | `make test-top_redirect_latency test-top_b_redirect_latency` |
-| target 1 from predecode corrections | worst 5 cycles in every top-level test, 493 qualified corrections in `top_correct_long` (F) and 496 (B), most in blocks of more than eight instructions | 5 cycles | `make test-top_correct_long test-top_b_correct_long` |
-| target 1 under refill traffic, flushed prefetches, a full FTQ and decode backpressure | worst 5 cycles in each test of both variants | 5 cycles | `make test-top_redirect_latency_traffic`, `test-top_redirect_flushed_prefetch`, `test-top_ftq_full_refill`, `test-top_redirect_latency_backpressure` (and `top_b_`) |
+| target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 qualified redirects to every halfword offset of a line and the last halfword of a page (both variants); a redirect qualifies when every line and page from the target to the block's predicted end hits | 5 cycles | `make test-top_redirect_latency test-top_b_redirect_latency` |
+| target 1 for blocks that end in their first line | worst 5 cycles over 390 (F) and 381 (B) qualified redirects to a block whose jump ends it before an uncacheable line, and 387 and 388 before a page that is not in the ITLB, with no AR or walk for the next line or page once the jump is predicted | 5 cycles | `make test-top_redirect_exit_first_line test-top_redirect_exit_first_page` (and `top_b_`) |
+| target 1 from predecode corrections | worst 5 cycles over 497 (F) and 496 (B) qualified corrections in `top_correct_long`, most in blocks of more than eight instructions | 5 cycles | `make test-top_correct_long test-top_b_correct_long` |
+| target 1 under refill traffic, flushed prefetches and decode backpressure | worst 5 cycles in each test of both variants | 5 cycles | `make test-top_redirect_latency_traffic`, `test-top_redirect_flushed_prefetch`, `test-top_redirect_latency_backpressure` (and `top_b_`) |
+| target 1 after a P2 override in cycle 2 | missed: a target whose P2 override moves its exit into its hitting first line waits for its missing second line, worst 47 cycles (`top_ftq_full_refill`, 1 of 1,341 qualified corrections), 19 and 13 (`top_t4_prefetch_busy`, F and B), 38 (target 3 runs, 14 to 37 of several thousand per run) | 5 cycles | the same tests, listed in the known issues |
 | target 2, micro BTB loop | 1.000 cycles per taken branch (both variants) | 1 | `make test-top_ubtb_loop test-top_b_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch, one bubble (both variants) | exactly one bubble | `make test-top_mbtb_loop test-top_b_mbtb_loop` |
-| loop through blocks cut after their second branch | 2.000 cycles per taken jump, no bubble | no bubble | `make test-top_cut_loop` |
-| ITTAGE override | every override exactly two bubbles, 1,281 measured (F) and 1,264 (B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
-| target 3, first 100,000 instructions | F: miss stall cycles 328,754 with prefetch off and 112,596 on, cut by 65.8%, 81.7% used before eviction. B: 110,647 on, cut by 66.3%, 81.0% used | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
-| target 3, whole trace | F: miss stall cycles 659,205 with prefetch off and 230,945 on, cut by 65.0%, 81.3% used before eviction (36,295 issued, 26,375 used, 2,992 late, 6,770 unused). B: 225,793 on, cut by 65.7%, 81.0% used (35,940 issued, 26,335 used, 2,746 late, 6,829 unused) | half the stall cycles, 70% used | `make target3` |
-| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high | 2 cycles | `make test-icache_unit` |
-| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 217 redirects to missing lines (F) and 213 (B), 35 and 31 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
-| fence.i window | 300 fences per run, 230 (F) and 163 (B) with a demand miss in F2 in the fence's cycle, at least 15 on an L1I refill's last beat in the fence's cycle and 15 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered, on the RTL of commit 550f5a2 | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
+| loop through blocks cut after their second branch | 2.000 cycles per taken jump, no bubble (both variants) | no bubble | `make test-top_cut_loop test-top_b_cut_loop` |
+| ITTAGE override | every override exactly two bubbles, 1,273 measured (F) and 1,277 (B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
+| target 3, first 100,000 instructions | F: miss stall cycles 328,791 with prefetch off and 111,695 on, cut by 66.0%, 81.3% used before eviction (18,685 issued, 13,534 used, 1,532 late, 3,469 unused). B: 109,521 on, cut by 66.7%, 80.3% used (18,483 issued, 13,415 used, 1,381 late, 3,627 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
+| target 3, whole trace | not run on this RTL; on the RTL of commit 4404bda F cut 65.0% with 81.3% used and B cut 65.7% with 81.0% used | half the stall cycles, 70% used | `make target3` |
+| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3 | 2 cycles | `make test-icache_unit test-icache_unit_b` |
+| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 161 redirects to missing lines (F) and 187 (B), 22 and 32 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4 after a fill in the target's set | worst 3 cycles from the redirect over 998 (F) and 963 (B) redirects to missing lines with an L1I valid-bit write in the target's sets in cycles 0 to 2 | 2 cycles from detection | `make test-top_t4_fill_set test-top_b_t4_fill_set` |
+| a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
+| fence.i window | 300 fences per run, 210 (F) and 169 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 14 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | 98.7% of lines (524 of 531), 98.6% of branches (1,262 of 1,280), 19 of 19 planned cover points | 90% | `make coverage` |
-| proofs | 12 of 12 pass, each under 4 minutes alone (the formal note gives each time and depth) | all proved | `make formal` |
+| line and branch coverage of the RTL | 98.7% of lines (545 of 552), 98.6% of branches (1,303 of 1,321), 19 of 19 planned cover points | 90% | `make coverage` |
+| proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol | 16 of 16 configurations give their expected result (six passes, ten expected failures), longest 118 s | each within five minutes | `make model` |
-| synthesis, variant F, before placement | commit c1cae87 (the RTL of 4404bda): WC +89.0 ps, BC +308.1 ps, no failing endpoint; worst WC arrival 2,435.9 ps, 85.9 ps past the budget, from `s_redirect_idx` into the return stack; 633,772 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
-| synthesis, variant B, before placement | commit c1cae87: WC +179.6 ps, BC +355.6 ps, no failing endpoint; worst WC arrival 2,347.3 ps; 703,593 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
-| reset from X at gate level | on the netlists of commit c1cae87, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit a95f0ca with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) beside a layout: 2,027 s (lint 13 s, elab 13 s, formal 404 s, test 892 s with 120 tests, coverage 2 s, mutants 703 s); the later commits change only documents and the known issues | 60 minutes on two cores | `bash .ci/run` |
+| Murphi models of the miss protocol | not run on this RTL (`rumur` is not installed here); on the RTL of commit 4404bda 16 of 16 configurations gave their expected result, longest 118 s. The models have no pending move of a used buffer line | each within five minutes | `make model` |
+| synthesis, variant F, before placement | commit af48a6b (the RTL of d918e43), 100 ps setup uncertainty: WC +133.3 ps, BC +283.5 ps, no failing endpoint; worst WC arrival 2,293.5 ps, into the ITLB's walk request; 637,485 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
+| synthesis, variant B, before placement | commit af48a6b, 100 ps setup uncertainty: missed after two attempts, WC -6.7 ps on 50 L1I endpoints, BC +246.6 ps; worst WC arrival 2,504.1 ps, from F2's prefetch buffer compare into the MSHR registers; 714,814 cells, 126 macros. The run of commit 2f4006a met WC setup by 53.6 ps with an arrival of 2,380.5 ps on the same path | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
+| reset from X at gate level | on the netlists of commit af48a6b, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
+| CI | `.ci/run` on a clean clone of commit d918e43 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 846 s of targets in 14 minutes (lint 14 s, elab 11 s, formal 235 s, test 352 s with 130 tests, 5 of them failing as listed, coverage 3 s, mutants 231 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
@@ -216,24 +220,37 @@ generic port delays.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- Synthesis meets the clock at both corners, but the worst slow-corner
-  arrival of variant F, from `s_redirect_idx` through the FTQ's redirect
-  fire and its buffer tree into the return stack's node registers, is past
-  the plan's 2,350 ps budget (the synthesis note gives the path).
-- `make pnr` passes on the fence and monitor unit and the ITLB only on the
-  current constraints. ITTAGE misses BC hold by 18.5 ps after two attempts, and the
-  prefetch engine and the micro BTB need RTL changes for same-cycle chains.
+- Target 1 is missed when a P2 override in cycle 2 moves a redirect or
+  correction target's exit into its hitting first line while its second
+  line misses. F2 looks the block up in that cycle with P1's exit and parks
+  for the second line. `top_ftq_full_refill`, `top_t4_prefetch_busy`,
+  `top_b_t4_prefetch_busy`, `top_target3` and `top_b_target3` fail on it.
+- A block that starts in a line's last halfword with a 32-bit instruction
+  and is wrongly predicted to exit at offset 0 comes without its second line
+  when that line misses. Delivery ends it at the line end, so its FTQ entry
+  holds no instruction, against the interface specification.
+- Variant B misses synthesis after two attempts on the clock margins: WC
+  setup fails by 6.7 ps and the worst arrival is 2,504.1 ps against the
+  plan's 2,350 ps budget, from F2's prefetch buffer compare through the miss
+  unit's allocation into the MSHR registers. Variant F meets both.
+- `make pnr` passes on the fence and monitor unit and the ITLB on the
+  current constraints. ITTAGE missed BC hold by 18.5 ps after two attempts,
+  and the prefetch engine and the micro BTB need RTL changes for same-cycle
+  chains; those three ran without clock uncertainty, port drive or load.
 - Two proofs are bounded: no stale line after `fence.i` is proved to 12
   cycles from reset in variant F and 10 in variant B, with four pages in two
   sets.
+- The Murphi models of the miss protocol have no pending move of a used
+  buffer line and no prefetch refill made stale by a use. The unit test,
+  the reference model and the bound checkers cover them.
 - ITTAGE keeps target bits 49:1, so a target whose bits 63:50 differ from its
   block's is never predicted, and it trains only its provider.
 - The backend model resolves a conditional branch from the next pc of the
   commit trace, so a taken branch to the next instruction trains as not
   taken.
 - The commit traces carry no register values, so the testbench sends every
-  `sfence.vma` as a flush of all addresses and ASIDs, and an S-mode fetch
-  fault that software fixes without `sfence.vma` keeps hitting the ITLB
-  fault register.
+  `sfence.vma` of a trace as a flush of all addresses and ASIDs, and an
+  S-mode fetch fault that software fixes without `sfence.vma` keeps hitting
+  the ITLB fault register.
 - Mutant M44 is waived: its mutated loop reads bits past the end of its
   vectors, which Verilog leaves undefined.
