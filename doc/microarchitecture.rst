@@ -177,7 +177,10 @@ Fetch to delivery
   holds the 32 bytes from ``ic_pkt_start`` (byte 0 at bits 7:0).
   ``ic_pkt_fault_lo`` applies to the bytes in the line of the start and
   ``ic_pkt_fault_hi`` to the bytes in the next line, when the window crosses
-  into it. Data bytes in a faulting line are undefined.
+  into it. Data bytes in a faulting line are undefined. ``ic_pkt_whole`` is
+  high when every byte of the window up to a faulting line is valid. A
+  packet of a block that ends in its first line can come without its second
+  line, and delivery cuts such a packet at the first line's end.
 * F2 drives the packet, and delivery registers it into D1. A redirect's packet
   leaves F2 in cycle 2 and is in D1 in cycle 3.
 
