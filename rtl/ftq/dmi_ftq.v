@@ -141,14 +141,7 @@ module dmi_ftq #(
   localparam [`DMI_HW_IDX_W-1:0] FULL_OFFSET = {`DMI_HW_IDX_W{1'b1}};
   localparam RECORD_W = 2 + 2 * `DMI_HW_IDX_W + 2 * `DMI_CFI_W + 2 * `DMI_VA_W + 1;
 
-  // a block of this start and exit offset ends past its first line
-  function automatic past_line;
-    input [4:0] start_hw;
-    input [`DMI_HW_IDX_W-1:0] offset;
-    begin
-      past_line = ({1'b0, start_hw} + {2'b00, offset}) > 6'd31;
-    end
-  endfunction
+  `include "dmi_block_end.vh"
 
   // a is younger than b
   function automatic is_younger;

@@ -110,14 +110,7 @@ module dmi_ic_pipe #(
 
   `include "dmi_ftq_age.vh"
 
-  // a block of this start and exit offset ends past its first line
-  function past_line;
-    input [4:0] start_hw;
-    input [`DMI_HW_IDX_W-1:0] offset;
-    begin
-      past_line = ({1'b0, start_hw} + {2'b00, offset}) > 6'd31;
-    end
-  endfunction
+  `include "dmi_block_end.vh"
 
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;

@@ -33,6 +33,7 @@ setundef -anyseq
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/include/dmi_ftq_age.vh
 ../../../rtl/icache/dmi_ic_valid.v
 ../../../rtl/icache/dmi_ic_tags.v

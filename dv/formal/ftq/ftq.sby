@@ -18,6 +18,7 @@ prep -top ftq_formal
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/common/dmi_ram_1r1w.v
 ../../../rtl/ftq/dmi_ftq.v
 ../../../dv/checkers/dmi_ftq_shadow.sv

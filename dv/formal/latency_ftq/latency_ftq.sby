@@ -23,6 +23,7 @@ prove: setundef -anyseq
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/common/dmi_ram_1r1w.v
 ../../../rtl/ftq/dmi_ftq.v
 ../../../dv/checkers/dmi_ftq_shadow.sv

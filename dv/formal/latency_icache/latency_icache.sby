@@ -20,6 +20,7 @@ setundef -undriven -anyseq
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/include/dmi_ftq_age.vh
 ../../../rtl/itlb/dmi_pmp_check.v
 ../../../rtl/itlb/dmi_pma_check.v

@@ -10,6 +10,7 @@ prep -top dmi_ftq
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/common/dmi_ram_1r1w.v
 ../../../build/mutants/M25/rtl/ftq/dmi_ftq.v
 M25_check.sv

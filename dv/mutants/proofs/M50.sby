@@ -11,6 +11,7 @@ prep -top dmi_icache
 
 [files]
 ../../../rtl/include/dmi_defs.vh
+../../../rtl/include/dmi_block_end.vh
 ../../../rtl/include/dmi_ftq_age.vh
 ../../../rtl/common/dmi_ram_1rw.v
 ../../../rtl/common/dmi_ram_1r1w.v

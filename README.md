@@ -108,7 +108,7 @@ otherwise:
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dmi_ifu.f` for the block), the shared header `rtl/include/dmi_defs.vh` and the flush age compare `rtl/include/dmi_ftq_age.vh`, which the L1I's pipeline, F2 and fetch buffer modules and D2 include in their bodies |
+| `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dmi_ifu.f` for the block), the shared header `rtl/include/dmi_defs.vh` the flush age compare `rtl/include/dmi_ftq_age.vh`, which the L1I's pipeline, F2 and fetch buffer modules and D2 include in their bodies, and the block end compare `rtl/include/dmi_block_end.vh`, which the FTQ and the L1I's pipeline include |
 | `dv/` | bound checkers, unit and top-level testbenches, the reference model, formal harnesses, Murphi models, test programs (`dv/tests/cases/`), the mutant table |
 | `doc/` | specification (`interface.rst`), microarchitecture, unit notes, verification, formal, coverage, synthesis, design review |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
