@@ -437,8 +437,9 @@ engine's layout below.
 Synthesis results
 -----------------
 
-Both variants were synthesized from commit ``af48a6b``, whose RTL is that of
-the CI run in the README (``make synth`` and ``make synth SYNTH_VARIANT=1``),
+Both variants were synthesized from commit ``af48a6b``, whose logic is that
+of the CI run in the README (commit ``f99c1f1`` only moves a function into a
+header) (``make synth`` and ``make synth SYNTH_VARIANT=1``),
 with the margins above. Variant F meets the clock at both corners and keeps
 its worst slow-corner arrival inside the 2,350 ps budget. Variant B fails
 WC setup by 6.7 ps on 50 endpoints and misses the budget by 154.1 ps, all on
