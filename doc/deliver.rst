@@ -91,8 +91,10 @@ Short packets
 ~~~~~~~~~~~~~
 
 The L1I hands over a block that ends in its first line without its second
-line when that line misses, and marks such a packet with ``ic_pkt_whole``
-low (the term of its whole-packet report, see the L1I note). D1 registers
+line when that line misses, and also a redirect target whose second line
+misses in its first lookup, whatever its exit. It marks such a packet with
+``ic_pkt_whole`` low (the term of its whole-packet report, see the L1I
+note). D1 registers
 the bit with the packet, through the skid entry. A packet that crosses into
 the next line, is not whole and has no fault is short: its bytes past the
 first line are undefined, and the block ends at the first line's end at the
@@ -211,6 +213,9 @@ The last offset is 15, and the first line's last halfword for a short
 packet, whose items end there at the latest. A short block that the second
 rule would extend past its first line therefore ends at the line end, with
 the line end as its fall-through, and the next block is fetched from there.
+A short redirect target whose predicted exit lies past its first line takes
+this correction too, and the rest of the block is predicted again from the
+line end.
 A 32-bit instruction in the line's last halfword belongs to that next block.
 An exit at the last offset that holds no instruction end is legal for a
 short packet, as it is at offset 15.

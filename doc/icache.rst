@@ -146,10 +146,24 @@ whether the packet it handed over was whole (``ic_whole_valid`` and
 second line, or a second line that hit in the ITLB, passed PMP and PMA and
 was found in the L1I, the prefetch buffer or an uncached line buffer. An
 override that moves the exit past the first line sends a block that was not
-handed over whole back to fetch (see Refetch in the FTQ note), so no packet
-without its second line reaches delivery for a block that ends past its first
-line. An override that moves the exit earlier needs nothing, because the
-block then holds more than it needs.
+handed over whole back to fetch (see Refetch in the FTQ note). An override
+that moves the exit earlier needs nothing, because the block then holds more
+than it needs.
+
+A redirect target reaches F2 in cycle 2 with P1's exit, while P2 can move
+that exit into the first line in the same cycle. So that such a block does
+not wait on a line its final exit may not need, F2 hands a redirect target
+over without its second line when the first line is present and not
+faulting, the second page hit in the ITLB with no fault, and the second line
+misses. The packet leaves with ``ic_pkt_whole`` low and allocates nothing
+for the second line. When the exit still lies past the first line, delivery
+ends the block at that line's end (see Short packets in the delivery note),
+and the next block, fetched from the line end, misses and allocates there.
+This applies only to the block's first F2 lookup after its redirect read: a
+replay after a park, a block read from the FTQ, and a block that starts in
+its line's last halfword (which holds nothing of its own in the first line)
+wait for the second line. A second page that needs a walk also holds the
+block, as for any block.
 
 Fetch buffer and replay
 -----------------------

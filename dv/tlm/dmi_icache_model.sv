@@ -44,6 +44,7 @@ module dmi_icache_model #(
     input logic [`DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input logic [`DMI_FAULT_W-1:0]      ic_pkt_fault_lo,
     input logic [`DMI_FAULT_W-1:0]      ic_pkt_fault_hi,
+    input logic                         ic_pkt_whole,
 
     input logic fn_fencei,
 
@@ -137,6 +138,7 @@ module dmi_icache_model #(
     int                   read_bound;  // cycle of its latest F0 read
     int                   serial;
     int                   offset;  // exit offset, which sets the block's end
+    bit                   target;  // redirect target before any park, exit from P1 only
   } block_t;
 
   // A block ends at start + 2 * (offset + 1), and only an end past its first line needs the second
@@ -270,6 +272,7 @@ module dmi_icache_model #(
 
   // RESULTS
   int packets_compared;
+  int short_targets;  // redirect targets handed over without their second line
   int lines_compared;
   int hits_checked;
   int hits_before_eviction;
@@ -1330,6 +1333,7 @@ module dmi_icache_model #(
     block_t head;
     bit     head_valid;
     bit     pkt_second;  // the packet's block ends past its first line
+    bit     pkt_short_target;  // a redirect target that may leave without its second line
     int     read_bound;
     int     id;
     int     lo_bytes;
@@ -1499,6 +1503,8 @@ module dmi_icache_model #(
       f1_before       = ic_tlb_valid[0];
       f1_start_before = ic_tlb_vaddr[`DMI_VA_W-1:0];
       if (ic_miss_parked) read_pointer = 0;
+      // a replay after a park waits for the second line
+      if (ic_miss_parked && blocks.size() > 0) blocks[0].target = 1'b0;
 
       // RELEASED WAYS
       for (int i = misses.size() - 1; i >= 0; i--) begin
@@ -1529,11 +1535,13 @@ module dmi_icache_model #(
         dmi_tlm_pkg::icache_packets_compared++;
         read_bound = 0;
         pkt_second = 1'b1;
+        pkt_short_target = 1'b0;
         m = -1;
         foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;
         if (m >= 0) begin
           read_bound = blocks[m].read_bound;
           pkt_second = needs_second(blocks[m]);
+          pkt_short_target = blocks[m].target && blocks[m].start[`DMI_LINE_OFF_W-1:1] != '1;
           for (int b = 0; b <= m; b++) void'(blocks.pop_front());
           read_pointer = read_pointer > m ? read_pointer - m - 1 : 0;
         end
@@ -1548,6 +1556,13 @@ module dmi_icache_model #(
         first_plru = plru[first_set];
         if (lo_bytes >= `DMI_BLOCK_BYTES) begin
           check_line(ic_pkt_start, 0, `DMI_BLOCK_BYTES - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
+        end else if (pkt_second && pkt_short_target && !ic_pkt_whole && ic_pkt_fault_hi == `DMI_FAULT_NONE) begin
+          // a redirect target leaves F2 without its missing second line
+          check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
+          if (ic_pkt_fault_lo != `DMI_FAULT_NONE)
+            report($sformatf("short packet %h of a redirect target", ic_pkt_start), "no fault in its first line",
+                   $sformatf("fault %0d", ic_pkt_fault_lo));
+          short_targets++;
         end else if (!pkt_second) begin
           // a block that ends in its first line reports no fault for the second
           check_line(ic_pkt_start, 0, lo_bytes - 1, ic_pkt_fault_lo, read_bound, error_lo, "lower");
@@ -1953,7 +1968,8 @@ module dmi_icache_model #(
       if (ftq_f0_valid && ftq_f0_redirect) blocks.delete();
       if (ftq_f0_valid && ftq_f0_redirect) target_serial = block_serial;
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect))
-        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++, int'(ftq_f0_offset)});
+        blocks.push_back('{int'(ftq_f0_ptr), ftq_f0_start, cycle, block_serial++, int'(ftq_f0_offset),
+                           ftq_f0_redirect});
       if (blocks.size() == 0 || !head_valid || blocks[0].serial != head.serial) head_fault_lines.delete();
 
       // MOVE RELEASE
@@ -1998,6 +2014,7 @@ module dmi_icache_model #(
              reclaims, reclaims_drained, reclaims_with_beat);
     $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
              rearms, hits_beside_record, fence_lookups);
+    $display("tlm_icache: %0d redirect targets handed over without their missing second line", short_targets);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
     if (refetch_check != 0)
       $display("tlm_icache: %0d cacheable ARs checked against earlier uses, %0d lines requested again after a use with no other line of the set and no fence.i",

@@ -22,6 +22,7 @@ module dmi_ic_f2 #(
     input wire [                    FTQ_IDX_W:0] f2_ptr_reg,
     input wire [                  `DMI_VA_W-1:0] f2_start_reg,
     input wire [              `DMI_HW_IDX_W-1:0] f2_offset_reg,
+    input wire                                   f2_target_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     input wire [                            1:0] f2_dirty_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_fresh_reg,
@@ -218,6 +219,16 @@ module dmi_ic_f2 #(
   wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
   wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || pb_hi || uc_hi));
   wire [1:0] line_miss = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
+
+  // SHORT TARGET PACKET
+  // A redirect target's exit comes from P1, and P2 may still move it into the
+  // first line in this cycle, so a present first line is handed over without
+  // a missing second line instead of parking on it. Delivery ends the block at
+  // the line end when the exit stays past it. A block that starts in the
+  // line's last halfword holds nothing of its own there, so it parks.
+  wire lo_present = !lo_fault && tlb_hit_lo && (cache_lo || pb_lo || uc_lo);
+  wire hi_short = f2_target_reg && hi_needed && lo_present && (f2_offset != 5'd31) &&
+      tlb_hit_hi && !hi_fault;
   assign lk_replay = line_miss & {replay_hi, replay_lo};
   assign lk_need   = line_miss & ~lk_replay;
 
@@ -273,7 +284,7 @@ module dmi_ic_f2 #(
   );
   assign f2_flushed = f2_cut || ftq_flush_all || redirect_take;
   wire f2_live = f2_valid_reg && !f2_cut;
-  wire f2_ready = lo_ok && hi_ok;
+  wire f2_ready = lo_ok && (hi_ok || hi_short);
   wire pkt_valid = f2_live && f2_ready;
   assign pkt_fire = pkt_valid && dl_pkt_ready;
   assign f2_park  = f2_live && !f2_ready;
@@ -333,9 +344,9 @@ module dmi_ic_f2 #(
   // A packet is whole when every byte of its window up to a faulting line is
   // valid, also the second line of a block that ends in its first line when
   // that line hits. An override that extends such a block then needs no
-  // refetch.
+  // refetch. A short target packet is not whole.
   wire hi_present = tlb_hit_hi && !hi_fault && !deny_hi && (cache_hi || pb_hi || uc_hi);
-  wire pkt_whole = !f2_cross_line || lo_fault || hi_needed || hi_present;
+  wire pkt_whole = !f2_cross_line || lo_fault || hi_present || (hi_needed && hi_ok);
 
   assign ic_pkt_whole = pkt_whole;
 

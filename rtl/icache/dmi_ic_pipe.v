@@ -89,6 +89,7 @@ module dmi_ic_pipe #(
     output reg [                    FTQ_IDX_W:0] f2_ptr_reg,
     output reg [                  `DMI_VA_W-1:0] f2_start_reg,
     output reg [              `DMI_HW_IDX_W-1:0] f2_offset_reg,  // exit offset
+    output reg                                   f2_target_reg,  // exit from P1 only
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
     output reg [                            1:0] f2_dirty_reg,  // lines marked in F1
@@ -304,12 +305,14 @@ module dmi_ic_pipe #(
   always @(posedge clk) begin
     if (rst) begin
       f2_valid_reg <= 1'b0;
+      f2_target_reg <= 1'b0;
       f2_walk_seen_reg <= 1'b0;
       f2_dirty_reg <= 2'b00;
       f2_fresh_reg <= {2 * WAYS{1'b0}};
       f2_retag_reg <= {2 * WAYS{1'b0}};
     end else if (f1_adv) begin
       f2_valid_reg <= !(ftq_flush_all || redirect_take);
+      f2_target_reg <= f1_target_reg;
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f2_dirty_reg <= f1_dirty_reg | f1_dirty;
       f2_fresh_reg <= f1_fresh;

@@ -213,6 +213,7 @@ module dmi_icache #(
   wire [PTR_W-1:0] f2_ptr_reg;
   wire [VA_W-1:0] f2_start_reg;
   wire [`DMI_HW_IDX_W-1:0] f2_offset_reg;
+  wire f2_target_reg;
   wire [2*WAYS-1:0] f2_lines_valid_reg;
   wire f2_walk_seen_reg;
   wire [1:0] f2_dirty_reg;
@@ -319,6 +320,7 @@ module dmi_icache #(
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
       .f2_offset_reg        (f2_offset_reg),
+      .f2_target_reg        (f2_target_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_dirty_reg         (f2_dirty_reg),
       .f2_fresh_reg         (f2_fresh_reg),
@@ -466,6 +468,7 @@ module dmi_icache #(
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
       .f2_offset_reg        (f2_offset_reg),
+      .f2_target_reg        (f2_target_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_walk_seen_reg     (f2_walk_seen_reg),
       .f2_dirty_reg         (f2_dirty_reg),

@@ -517,6 +517,7 @@ module tb_icache #(
     logic [PTR_W-1:0] ptr;
     logic [63:0] start;
     logic [3:0] offset;
+    bit target;  // redirect target before any park
   } block_t;
   block_t expected[$];
 
@@ -761,6 +762,7 @@ module tb_icache #(
   // SCOREBOARD
   logic [49:0] fence_lines[$];  // lines rewritten by the next fence.i
   int packets = 0;
+  int short_targets = 0;  // redirect targets handed over without their second line
 
   // VARIANT B ACTIVITY
   int buffer_uses = 0;
@@ -852,7 +854,12 @@ module tb_icache #(
             window_crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
             if (ic_pkt_fault_lo != 0) fault_packets++;
             check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
-            if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
+            // a redirect target may leave without a missing second line
+            if (!ic_pkt_whole && crossing && ic_pkt_fault_hi == `DMI_FAULT_NONE) begin
+              if (!block.target || ic_pkt_start[5:1] == 5'd31)
+                fail($sformatf("block %h ptr %0d left without its second line", ic_pkt_start, ic_pkt_ptr));
+              short_targets++;
+            end else if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
               check_line(ic_pkt_start, 1'b1, ic_pkt_fault_hi);
             if (window_crossing && !crossing && ic_pkt_fault_hi != `DMI_FAULT_NONE)
               fail($sformatf("block %h ends in its first line but reports fault %0d for the second",
@@ -896,6 +903,7 @@ module tb_icache #(
 
       // a redirect target's exit arrives in the cycle after it
       if (ftq_target_exit_valid && expected.size() != 0) expected[0].offset = ftq_target_offset;
+      if (ic_miss_parked && expected.size() != 0) expected[0].target = 1'b0;
 
       // accepted request
       if (ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect)) begin
@@ -903,6 +911,7 @@ module tb_icache #(
         block.ptr   = ftq_f0_ptr;
         block.start = ftq_f0_start;
         block.offset = ftq_f0_redirect ? 4'hf : ftq_f0_offset;
+        block.target = ftq_f0_redirect;
         expected.push_back(block);
         if (ftq_f0_redirect && latency_flag) begin
           latency_cycle = cycle;
@@ -2372,6 +2381,7 @@ module tb_icache #(
     if (VARIANT != 0) test_victim_use();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
+    $display("redirect targets handed over without their second line: %0d", short_targets);
     $display("redirects checked for cycle 2: %0d, on time %0d, with an R beat in cycle 0: %0d",
              redirects_checked, redirects_on_time, beats_at_redirect);
     $display(
