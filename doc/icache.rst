@@ -587,7 +587,8 @@ no record holds the buffer line, and the cycle has no buffer use, demand
 lookup, second-line hit or prefetch allocation (``pf_yield`` and the
 prefetch take). The set is looked up on the third PLRU read port and held-way
 compare, which the prefetch side of variant B does not use, and the victim is
-touched on the second update port. At most one move starts per cycle, so a
+touched on the second update port, after a hit's touch in the same set and
+cycle, so the moved way ends as most recently used. At most one move starts per cycle, so a
 block whose two lines come from the buffer moves its first line on the use
 and its second line from the pending bit once the first has been released.
 A refill beat never waits for a move beyond the use cycle, and a pending

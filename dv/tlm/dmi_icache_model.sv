@@ -273,6 +273,8 @@ module dmi_icache_model #(
   // RESULTS
   int packets_compared;
   int short_targets;  // redirect targets handed over without their second line
+  int late_touch_set = -1;  // a touch that applies after the packet's hits
+  int late_touch_way;
   int lines_compared;
   int hits_checked;
   int hits_before_eviction;
@@ -945,7 +947,13 @@ module dmi_icache_model #(
     if (trace_set >= 0)
       $display("tlm_icache %0d: set %0d %s of line %s from buffer line %0d to way %0d", cycle, set,
                why, line_str(line), entry, way);
-    plru_touch(set, way, why);
+    // a pending move touches on the second update port, after this cycle's hits
+    if (why == "pending move") begin
+      late_touch_set = set;
+      late_touch_way = way;
+    end else begin
+      plru_touch(set, way, why);
+    end
     move_started = 1'b1;
     moves_started++;
     miss.line        = line;
@@ -1582,6 +1590,8 @@ module dmi_icache_model #(
         uncached_data.delete();
         foreach (misses[i]) if (!misses[i].cacheable) misses[i].dropped = 1'b1;
       end
+      if (late_touch_set >= 0) plru_touch(late_touch_set, late_touch_way, "pending move after the hits");
+      late_touch_set = -1;
 
       // READ DATA
       drain_before_r = drain;
