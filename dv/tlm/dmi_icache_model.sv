@@ -154,6 +154,7 @@ module dmi_icache_model #(
   bit                    mark       [SETS][Ways];  // prefetched and not used yet
 
   int                    move_valid_cycle[SETS][Ways];  // second move write, -1 for a refill
+  int                    valid_cycle[SETS][Ways];  // write that set the valid bit, WritePending before it
 
   // PREFETCH BUFFER OF VARIANT B
   // The current lines, and copies taken at the start of this cycle and of the one before, which
@@ -163,6 +164,7 @@ module dmi_icache_model #(
     bit                  used;
     bit                  pend;      // used and not yet moved
     int                  pend_set;  // L1I set of its latest use
+    int                  since;     // write that set the valid bit
     line_t               line;
     logic [LineBits-1:0] data;
   } buffer_entry_t;
@@ -194,6 +196,7 @@ module dmi_icache_model #(
   logic [LineBits-1:0]   ghost_data [SETS][Ways];
   int                    ghost_cycle[SETS][Ways];
   bit                    ghost_pending[SETS][Ways];
+  int                    ghost_valid_cycle[SETS][Ways];  // valid write of the evicted line
 
   // BEAT BUFFER
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
@@ -218,6 +221,9 @@ module dmi_icache_model #(
     logic [`DMI_TAG_W-1:0] ghost_tag_before;  // ghost of its way before its eviction
     logic [LineBits-1:0]   ghost_data_before;
     int    ghost_cycle_before;
+    int    ghost_valid_before;
+    int    fill_set;  // L1I set and way whose valid bit a good last beat sets, or -1
+    int    fill_way;
     int    slot;
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
@@ -269,6 +275,7 @@ module dmi_icache_model #(
   // LINES FILLED SINCE THE LAST FENCE.I
   logic [LineBits-1:0] fill_data    [line_t];
   logic [LineBits-1:0] uncached_data[line_t];
+  int                  uncached_cycle[line_t];  // arrival of the last beat
 
   // RESULTS
   int packets_compared;
@@ -552,6 +559,32 @@ module dmi_icache_model #(
         && ghost_tag[set][way] == tag;
   endfunction
 
+  // A line that F2 must have found for a block read in cycle read_bound: an L1I copy valid since
+  // before the read (also one evicted after it), a buffer line valid since then, or an uncached
+  // line buffer filled before it. Lines made valid after the read may be missed, so they are left
+  // out. Returns where the line was, or an empty string.
+  function automatic string line_available(input logic [`DMI_VA_W-1:0] vaddr, input line_t line,
+                                           input int read_bound);
+    int set;
+    int way;
+    set = int'(vaddr[`DMI_LINE_OFF_W+:`DMI_SET_W]);
+    way = find_way(set, line_tag(line));
+    if (way >= 0 && valid_cycle[set][way] < read_bound)
+      return $sformatf("set %0d way %0d, valid from cycle %0d", set, way, valid_cycle[set][way]);
+    for (int w = 0; w < Ways; w++)
+      if (ghost_cycle[set][w] >= 0 && (ghost_pending[set][w] || ghost_cycle[set][w] > read_bound)
+          && ghost_tag[set][w] == line_tag(line) && ghost_valid_cycle[set][w] < read_bound)
+        return $sformatf("set %0d way %0d, valid from cycle %0d and evicted after the read", set, w,
+                         ghost_valid_cycle[set][w]);
+    if (Buffered)
+      for (int e = 0; e < BufferLines; e++)
+        if (buffer_now[e].valid && buffer_now[e].line == line && buffer_now[e].since < read_bound)
+          return $sformatf("buffer line %0d, valid from cycle %0d", e, buffer_now[e].since);
+    if (uncached_data.exists(line) && uncached_cycle[line] < read_bound)
+      return $sformatf("an uncached line buffer, filled in cycle %0d", uncached_cycle[line]);
+    return "";
+  endfunction
+
   function automatic bit fault_line(input line_t line);
     foreach (head_fault_lines[i]) if (head_fault_lines[i] == line) return 1'b1;
     return 1'b0;
@@ -620,6 +653,7 @@ module dmi_icache_model #(
             ghost_tag[beat_queue[i].set][beat_queue[i].way]     = beat_queue[i].ghost_tag_before;
             ghost_data[beat_queue[i].set][beat_queue[i].way]    = beat_queue[i].ghost_data_before;
             ghost_cycle[beat_queue[i].set][beat_queue[i].way]   = beat_queue[i].ghost_cycle_before;
+            ghost_valid_cycle[beat_queue[i].set][beat_queue[i].way] = beat_queue[i].ghost_valid_before;
             ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
           end
           if (beat_queue[i].unmarked) begin
@@ -1285,6 +1319,8 @@ module dmi_icache_model #(
         ghost_cycle[s][w] = -1;
         ghost_pending[s][w] = 1'b0;
         move_valid_cycle[s][w] = -1;
+        valid_cycle[s][w] = WritePending;
+        ghost_valid_cycle[s][w] = WritePending;
       end
     end
     for (int e = 0; e < BufferLines; e++) begin
@@ -1411,6 +1447,7 @@ module dmi_icache_model #(
                      cycle, beat.buffer_line, line_str(beat.line), beat.first, beat.last, beat.error);
           if (beat.last && !beat.error && !fn_fencei) begin
             buffer[beat.buffer_line].valid = 1'b1;
+            buffer[beat.buffer_line].since = cycle;
             buffer[beat.buffer_line].data  = beat.data;
             // a line that a demand merged into counted as late and arrives used
             foreach (misses[i])
@@ -1422,6 +1459,9 @@ module dmi_icache_model #(
           ghost_cycle[beat.set][beat.way]   = cycle;
           ghost_pending[beat.set][beat.way] = 1'b0;
         end
+        if (beat.fill_set >= 0 && !beat.stale && !beat.drained && !beat.error
+            && tag_array[beat.fill_set][beat.fill_way] == line_tag(beat.line))
+          valid_cycle[beat.fill_set][beat.fill_way] = cycle;
         if (beat.last && beat.slot >= 0) slot_busy_until[beat.slot] = cycle + DoneCycles;
         if (beat.last) begin
           foreach (misses[i])
@@ -1451,6 +1491,7 @@ module dmi_icache_model #(
               ghost_data[set][way]    = data_array[set][way];
               ghost_cycle[set][way]   = cycle;
               ghost_pending[set][way] = 1'b0;
+              ghost_valid_cycle[set][way] = valid_cycle[set][way];
             end
             valid_array[set][way] = 1'b0;
             mark[set][way]        = 1'b0;
@@ -1460,6 +1501,7 @@ module dmi_icache_model #(
             data_array[set][way]       = {misses[i].half1, misses[i].half0};
             valid_array[set][way]      = !fn_fencei;
             move_valid_cycle[set][way] = cycle;
+            valid_cycle[set][way]      = cycle;
             if (trace_set >= 0)
               $display("tlm_icache %0d: set %0d way %0d filled by a move of line %s", cycle, set, way,
                        line_str(misses[i].line));
@@ -1562,6 +1604,14 @@ module dmi_icache_model #(
           if (ic_pkt_fault_lo != `DMI_FAULT_NONE)
             report($sformatf("short packet %h of a redirect target", ic_pkt_start), "no fault in its first line",
                    $sformatf("fault %0d", ic_pkt_fault_lo));
+          if (!translate(hi_addr, line))
+            report($sformatf("short packet %h of a redirect target", ic_pkt_start),
+                   "a second page that hit in the ITLB", "no lookup of the page");
+          else if (line_available(hi_addr, line, read_bound).len() > 0)
+            report($sformatf("short packet %h ptr %0d of a redirect target", ic_pkt_start, ic_pkt_ptr),
+                   $sformatf("its second line %s delivered", line_str(line)),
+                   $sformatf("the line left out, although F2 had it in %s",
+                             line_available(hi_addr, line, read_bound)));
           short_targets++;
         end else if (!pkt_second) begin
           // a block that ends in its first line reports no fault for the second
@@ -1608,6 +1658,7 @@ module dmi_icache_model #(
         beat.drained     = 1'b1;
         beat.unmarked    = 1'b0;
         beat.slot        = -1;
+        beat.fill_set    = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
         id = int'(m_axi_rid);
@@ -1639,6 +1690,8 @@ module dmi_icache_model #(
             beat.unmarked    = 1'b0;
             beat.slot        = id;
             beat.data        = {misses[m].half1, misses[m].half0};
+            beat.fill_set    = (beat.last && beat.macro) ? set : -1;
+            beat.fill_way    = way;
             if (misses[m].beats == 0) misses[m].first_beat_cycle = cycle;
             // a first beat retagging a marked way ends that prefetch unused
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
@@ -1653,6 +1706,8 @@ module dmi_icache_model #(
               beat.ghost_tag_before   = ghost_tag[set][way];
               beat.ghost_data_before  = ghost_data[set][way];
               beat.ghost_cycle_before = ghost_cycle[set][way];
+              beat.ghost_valid_before = ghost_valid_cycle[set][way];
+              ghost_valid_cycle[set][way] = valid_cycle[set][way];
               valid_array[set][way]   = 1'b0;
               ghost_tag[set][way]     = tag_array[set][way];
               ghost_data[set][way]    = data_array[set][way];
@@ -1681,13 +1736,15 @@ module dmi_icache_model #(
                   tag_array[set][way]   = line_tag(line);
                   data_array[set][way]  = {misses[m].half1, misses[m].half0};
                   valid_array[set][way] = 1'b1;
+                  valid_cycle[set][way] = WritePending;
                   mark[set][way]        = misses[m].engine && !misses[m].merged;
                   if (set == trace_set)
                     $display("tlm_icache %0d: set %0d way %0d filled with line %s", cycle, set, way,
                              line_str(line));
                 end
               end else if (!misses[m].dropped) begin
-                uncached_data[line] = {misses[m].half1, misses[m].half0};
+                uncached_data[line]  = {misses[m].half1, misses[m].half0};
+                uncached_cycle[line] = cycle;
               end
             end
             // an uncached record, too, is matched by lookups until its done cycles end

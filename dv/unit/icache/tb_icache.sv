@@ -2338,6 +2338,154 @@ module tb_icache #(
     if (moves - moves_before != 2) fail("two line use: a line moved twice");
   endtask
 
+  // SHORT REDIRECT TARGETS
+  // Run after a reset. A redirect target whose P1 exit lies past its present first line and whose
+  // second line misses in the same page leaves F2 in cycle 2 without that line, with ic_pkt_whole
+  // low, no allocation for the line and no park. The same block read from the queue, a target
+  // that starts in its line's last halfword and a target whose second page needs a walk wait for
+  // the second line. A target whose exit lies in its first line leaves short as any such block.
+  bit short_armed = 1'b0;
+  logic [63:0] short_start;
+  logic [49:0] short_line;  // second line of the watched block
+  logic [PTR_W-1:0] short_ptr;
+  longint short_read_cycle;
+  longint short_f2_cycle;
+  longint short_pkt_cycle;
+  bit short_whole;
+  int short_parks;
+  int short_allocs;
+  longint short_alloc_cycle;
+  longint short_ar_cycle;
+
+  always @(posedge clk) begin
+    if (!rst && short_armed) begin
+      if (short_read_cycle < 0 && ftq_f0_valid && (ic_f0_ready || ftq_f0_redirect) &&
+          ftq_f0_start == short_start) begin
+        short_read_cycle = cycle;
+        short_ptr = ftq_f0_ptr;
+      end else if (short_read_cycle >= 0) begin
+        if (short_f2_cycle < 0 && dut.f2_valid_reg && dut.f2_ptr_reg == short_ptr) short_f2_cycle = cycle;
+        if (short_pkt_cycle < 0 && ic_pkt_valid && dl_pkt_ready && ic_pkt_ptr == short_ptr) begin
+          short_pkt_cycle = cycle;
+          short_whole = ic_pkt_whole;
+        end
+        if (ic_miss_parked) short_parks++;
+        if (dut.lk_fire && dut.lk_alloc[1] && dut.line_hi == short_line) begin
+          short_allocs++;
+          if (short_alloc_cycle < 0) short_alloc_cycle = cycle;
+        end
+      end
+      if (short_ar_cycle < 0 && m_axi_arvalid && m_axi_araddr[55:6] == short_line) short_ar_cycle = cycle;
+    end
+  end
+
+  function automatic int cycles_after(input longint event_cycle, input longint base);
+    return event_cycle < 0 ? -1 : int'(event_cycle - base);
+  endfunction
+
+  // Outcome a case expects
+  typedef enum int {
+    SHORT_PACKET,
+    WAIT_FIRST_LOOKUP,  // parks, and the second line allocates in the first F2 lookup
+    WAIT_WALK  // walks the second page, parks, and the second line allocates on a replay
+  } short_expect_t;
+
+  task automatic short_case(input string name, input cmd_kind_t kind, input logic [63:0] start,
+                            input logic [3:0] offset, input short_expect_t expect_kind);
+    logic [63:0] second_va = {start[63:6] + 58'd1, 6'd0};
+    logic [49:0] second = pa_of(second_va) >> 6;
+    int second_page = page_of(second_va);
+    int ars = ar_count.exists(second) ? ar_count[second] : 0;
+    int walks = walks_of[second_page];
+    int tb_shorts = short_targets;
+    int model_shorts = dut.u_tlm_icache.short_targets;
+    bit past_first = int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
+    short_start = start;
+    short_line = second;
+    short_read_cycle = -1;
+    short_f2_cycle = -1;
+    short_pkt_cycle = -1;
+    short_whole = 1'b1;
+    short_parks = 0;
+    short_allocs = 0;
+    short_alloc_cycle = -1;
+    short_ar_cycle = -1;
+    short_armed = 1'b1;
+    push_exit(kind, start, offset);
+    wait_idle(name);
+    short_armed = 1'b0;
+    ars = (ar_count.exists(second) ? ar_count[second] : 0) - ars;
+    walks = walks_of[second_page] - walks;
+    $display("%s: packet in F2 in cycle %0d, whole %0d, parked %0d cycles, second line allocated in cycle %0d (first F2 cycle %0d), ARVALID in cycle %0d, %0d ARs, %0d walks",
+             name, cycles_after(short_pkt_cycle, short_read_cycle), short_whole, short_parks,
+             cycles_after(short_alloc_cycle, short_read_cycle),
+             cycles_after(short_f2_cycle, short_read_cycle),
+             cycles_after(short_ar_cycle, short_read_cycle), ars, walks);
+    if (short_read_cycle < 0 || short_pkt_cycle < 0) begin
+      fail($sformatf("%s: the block was not read or not delivered", name));
+      return;
+    end
+    case (expect_kind)
+      SHORT_PACKET: begin
+        if (short_pkt_cycle != short_read_cycle + 2)
+          fail($sformatf("%s: the packet was not in F2 in cycle 2", name));
+        if (short_whole) fail($sformatf("%s: the packet was handed over whole", name));
+        if (short_parks != 0) fail($sformatf("%s: the block parked", name));
+        if (short_allocs != 0 || ars != 0 || short_ar_cycle >= 0)
+          fail($sformatf("%s: the missing second line was allocated or requested", name));
+        if (past_first && (short_targets != tb_shorts + 1 ||
+                           dut.u_tlm_icache.short_targets != model_shorts + 1))
+          fail($sformatf("%s: the packet was not counted as a short redirect target", name));
+      end
+      WAIT_FIRST_LOOKUP, WAIT_WALK: begin
+        if (short_parks == 0) fail($sformatf("%s: the block did not park", name));
+        if (!short_whole) fail($sformatf("%s: the packet left without its second line", name));
+        if (short_allocs != 1 || ars != 1)
+          fail($sformatf("%s: %0d allocations and %0d ARs for the second line, expected 1 and 1", name,
+                         short_allocs, ars));
+        if (short_ar_cycle < 0 || short_alloc_cycle < 0 || short_ar_cycle > short_alloc_cycle + 2)
+          fail($sformatf("%s: no ARVALID for the second line by its lookup cycle + 2", name));
+        if (expect_kind == WAIT_FIRST_LOOKUP && short_alloc_cycle != short_f2_cycle)
+          fail($sformatf("%s: the second line was not allocated in the block's first F2 lookup", name));
+        if (expect_kind == WAIT_WALK && walks != 1)
+          fail($sformatf("%s: %0d walks of the second page, expected 1", name, walks));
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic test_short_targets();
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    arready_pct = 100;
+    present[20] = 1'b1;
+    present[21] = 1'b1;
+    // first lines of the cases, each block within its line
+    run_block(va_at(20, 10, 0), 1);
+    wait_idle("short target warm");
+    run_block(va_at(20, 20, 0), 1);
+    wait_idle("short target warm");
+    run_block(va_at(20, 30, 0), 1);
+    wait_idle("short target warm");
+    run_block(va_at(21, 63, 0), 1);
+    wait_idle("short target warm");
+    if (present[22]) fail("short target: the page after page 21 was walked while warming");
+
+    short_case("short_target", CMD_REDIRECT, va_at(20, 10, 40), 4'd13, SHORT_PACKET);
+    short_case("ftq_block_waits", CMD_REQ, va_at(20, 10, 40), 4'd13, WAIT_FIRST_LOOKUP);
+    short_case("last_halfword_waits", CMD_REDIRECT, va_at(20, 20, 62), 4'd3, WAIT_FIRST_LOOKUP);
+    short_case("exit_in_first_line", CMD_REDIRECT, va_at(20, 30, 40), 4'd4, SHORT_PACKET);
+    short_case("second_page_walk", CMD_REDIRECT, va_at(21, 63, 40), 4'd13, WAIT_WALK);
+    if (VARIANT != 0) begin
+      // the first line from the prefetch buffer
+      prefetch(50'(pa_of(va_at(20, 40, 0)) >> 6), set_of(va_at(20, 40, 0)));
+      wait_idle("short target prefetch");
+      short_case("short_target_buffer", CMD_REDIRECT, va_at(20, 40, 40), 4'd13, SHORT_PACKET);
+    end
+    arready_pct = 80;
+  endtask
+
   int random_cycles = 20000;
 
   initial begin
@@ -2379,6 +2527,7 @@ module tb_icache #(
     test_random(random_cycles, 3);
     test_held_retag();
     if (VARIANT != 0) test_victim_use();
+    test_short_targets();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
