@@ -743,7 +743,12 @@ from the address map. An access fault on a mapped line is accepted only once
 per error burst sent for that line. Both builds bind the L1I reference model
 (see the reference model note), which checks every packet, allocation, AR
 and prefetch event, and in variant B the buffer, its replacement and the
-moves. A mismatch stops the run.
+moves. A mismatch stops the run. For a redirect target handed over without
+its second line, the model checks that the second page was translated and
+that F2 could not have had the line. It must not be in a way valid since
+before the block's F0 read (or evicted after it), in a buffer line valid
+since then or in an uncached line buffer filled before it. A line made valid
+after the read is left out, as for the replay mark.
 
 .. list-table::
    :header-rows: 1
@@ -809,6 +814,26 @@ moves. A mismatch stops the run.
        followed by six prefetch bursts whose refill writes are due in every
        cycle; the replay must read in cycle 4 and be in F2 in cycle 6, with
        no second AR
+   * - short_target, short_target_buffer
+     - after a reset, a redirect target whose P1 exit lies past its resident
+       first line and whose second line is absent, and in variant B one whose
+       first line is in the prefetch buffer. The packet must be in F2 in
+       cycle 2 with ``ic_pkt_whole`` low, and the block must not park,
+       allocate or request its second line
+   * - ftq_block_waits, last_halfword_waits
+     - the block of short_target read from the FTQ, and a redirect target
+       that starts in its line's last halfword. Each must park, allocate its
+       second line in its first F2 lookup and show ``ARVALID`` for it by that
+       cycle + 2, and its packet must be whole
+   * - exit_in_first_line
+     - a redirect target whose P1 exit lies in its resident first line, with
+       the second line absent. The packet must be in F2 in cycle 2 with
+       ``ic_pkt_whole`` low, with no park and no AR
+   * - second_page_walk
+     - a redirect target whose exit lies past its resident first line, the
+       last line of its page, with the next page out of the ITLB. The block
+       must walk that page, park and fetch its second line once, and its
+       packet must be whole
    * - held_retag
      - after a reset, four lines fill one set so the tree points at line A's
        way, and a packet of A waits while that way is retagged (by a
@@ -855,18 +880,25 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 776 ARs, worst 2 cycles after subtraction (7 before), 10 misses
+     - 787 ARs, worst 2 cycles after subtraction (7 before), 10 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 175 ARs, worst 2 cycles
+     - 177 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
-     - 18, 6 before their AR and 12 after
+     - 19, 6 before their AR and 13 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
      - 16 of 16
    * - other_line_fill and own_line_fill
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
    * - replay_beside_prefetch
      - replayed target in F2 in cycle 6
+   * - short_target and exit_in_first_line
+     - short packet in F2 in cycle 2, no park, no AR for the second line
+   * - ftq_block_waits and last_halfword_waits
+     - second line allocated in the first F2 lookup, ``ARVALID`` one cycle
+       later
+   * - second_page_walk
+     - one walk, second line allocated in cycle 17, ``ARVALID`` in cycle 18
    * - lines replayed for a write of the line after their read
      - 3
 
