@@ -322,6 +322,8 @@ module tb_tlm_icache #(
       // second line undefined after a fault in the first
       if (ic_pkt_fault_lo != `DMI_FAULT_NONE) break;
       if (b >= lo_bytes && ic_pkt_fault_hi != `DMI_FAULT_NONE) continue;
+      // a short packet's second line is undefined
+      if (b >= lo_bytes && !ic_pkt_whole) break;
       byte_seen = ic_pkt_data[8*b+:8];
       if (byte_seen !== mem_byte(ic_pkt_start + 64'(b), version)) begin
         $display("ERROR packet start %h byte %0d: memory %h, delivered %h", ic_pkt_start, b,
