@@ -88,6 +88,14 @@ move_chain          256 lines of one ``jal`` each, line i jumping to line
                     i + 3 (mod 256), run eight times, so every line takes its
                     own L1I set and the fall-through prefetches of the first
                     pass bring two unused lines for each used one
+p2_first_line       600 indirect jumps to 32 targets picked by a xorshift
+                    generator. Each target starts past the middle of its
+                    line and exits there with a ``jal``, a taken ``beq`` or a
+                    ``c.j``, and six evictors in the next line's set run after
+                    it, so that line is out of the L1I at the next visit.
+                    The evictors' jumps keep the targets out of the micro
+                    BTB, while the main BTB holds them, so P2 moves each
+                    target's exit into its first line
 ==================  ===========================================================
 
 The program sources are in ``dv/tests/cases/``, and the call graphs are
@@ -275,4 +283,5 @@ far_dispatch       52,031        0           0           0
 fence_window       127,826       0           0           0
 correct_long       4,128         0           0           0
 move_chain         2,090         0           0           0
+p2_first_line      15,350        0           0           0
 =================  ============  ==========  ==========  ============

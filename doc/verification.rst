@@ -188,6 +188,18 @@ corrected blocks that delivered more than 8 lanes, which took two D2 cycles
 with the correction in the first. ``+pdr_latency_min`` and ``+pdr_long_min``
 set the counts that a test must reach.
 
+Targets whose exit P2 moves into their first line are counted apart. The
+override monitor notes, for every F0 redirect, whether P1's exit in cycle 1
+(offset 15 when P1 did not write the block) ends the first block past its
+first line and a P2 override of that block in cycle 2 ends it inside. A
+redirect or correction counts when the 32 bytes from its target cross into the
+next line, the bound L1I model holds neither that line nor a prefetch buffer
+copy of it at the end of cycle 1, and the lanes end the block in its first
+line. The ports do not show an eviction, so the model's contents stand in for
+them here. The summary gives the count from each source, how many of them
+qualified, their worst case and a histogram, and ``+first_line_override_min``
+sets the number of qualified ones that a test must reach.
+
 Target 2. The ring programs run with decode and commit always ready. After a
 warm-up, the span of the retire cycles of the next 2,000 taken branches is
 divided by their number. The limit is 1.0 cycle per taken branch on a ring of
@@ -353,6 +365,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
    * - ``top_rvc_correct_long``
      - rvc with decode always ready
      - the same in RVC-dense code; 200 qualified corrections, 10 of them of blocks of more than 8 lanes
+   * - ``top_p2_first_line``
+     - p2_first_line with decode always ready
+     - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while its second line is missing; 150 such redirects qualified
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
      - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again

@@ -4,7 +4,7 @@ PROGRAMS_SCRIPTS := dv/programs
 
 PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross \
   pmpfault ittage_itlb ras_wrongpath override_first \
-  far_dispatch fence_window correct_long move_chain
+  far_dispatch fence_window correct_long move_chain p2_first_line
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb override_first
@@ -76,6 +76,7 @@ PROGRAM_SOURCES_far_dispatch := $(PROGRAMS_CASES)/far_dispatch.S
 PROGRAM_SOURCES_fence_window := $(PROGRAMS_CASES)/fence_window.S
 PROGRAM_SOURCES_correct_long := $(PROGRAMS_CASES)/correct_long.S
 PROGRAM_SOURCES_move_chain := $(PROGRAMS_CASES)/move_chain.S
+PROGRAM_SOURCES_p2_first_line := $(PROGRAMS_CASES)/p2_first_line.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \

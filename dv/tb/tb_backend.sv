@@ -372,6 +372,8 @@ module tb_backend
   string latency_other_reason;
   exit_t pdr_exit;
   bit pdr_pending;
+  bit latency_second_absent;  // the L1I model held neither the second line nor a buffer copy
+  bit pdr_second_absent;
   int pdr_value;
   bit pdr_pending_long;
   string pdr_line_reason[2];
@@ -409,6 +411,13 @@ module tb_backend
   longint unsigned saved_vpns[2];
   bit saved_translated;
   longint unsigned saved_start;
+
+  // TARGET 1 AFTER A P2 OVERRIDE INTO THE FIRST LINE
+  // Index 0 counts backend redirects and index 1 predecode corrections.
+  longint unsigned moved_seen[2] = '{0, 0};
+  longint unsigned moved_qualified[2] = '{0, 0};
+  int moved_worst = 0;
+  longint unsigned moved_histogram[16];
 
   // TARGET 2 MEASUREMENT
   longint unsigned taken_seen = 0;
@@ -1017,6 +1026,41 @@ module tb_backend
     return "";
   endfunction
 
+  // The bound L1I model stands in for the ports here, because they do not show an eviction
+  function automatic bit model_holds(longint unsigned vaddr, longint unsigned line);
+`ifdef TB_SELFTEST
+    return 1;
+`else
+    int set;
+    set = int'((vaddr >> 6) & 255);
+    for (int way = 0; way < 4; way++)
+      if (tb_top.dut.u_icache.u_tlm_icache.valid_array[set][way]
+          && tb_top.dut.u_icache.u_tlm_icache.tag_array[set][way] == (line >> 6))
+        return 1;
+    for (int entry = 0; entry < 16; entry++)
+      if (tb_top.dut.u_icache.u_tlm_icache.buffer[entry].valid
+          && tb_top.dut.u_icache.u_tlm_icache.buffer[entry].line == line)
+        return 1;
+    return 0;
+`endif
+  endfunction
+
+  // A block across two lines whose second line was missing at its lookup, whose exit P2 moved
+  // into the first line in cycle 2, and whose lanes end it in that line
+  function automatic bit exit_moved(longint unsigned start, exit_t e, longint unsigned lines[2],
+                                    bit second_absent);
+    return lines[0] != lines[1] && second_absent && e.known && lines_used(e) == 1
+        && tb_override_pkg::exit_moved.exists(start);
+  endfunction
+
+  function automatic void count_moved(int source, bit qualified, int latency);
+    moved_seen[source]++;
+    if (!qualified) return;
+    moved_qualified[source]++;
+    moved_histogram[latency > 15 ? 15 : latency]++;
+    if (latency > moved_worst) moved_worst = latency;
+  endfunction
+
   task automatic open_measurements(longint unsigned target);
     longint unsigned line;
     if (latency_pending) finish_latency();
@@ -1025,6 +1069,7 @@ module tb_backend
     latency_target = target;
     block_misses(target);
     latency_line_reason = block_line_reason;
+    latency_second_absent = 0;
     latency_exit = exit_open(next_idx(int'(s_redirect_idx)), target);
     line = physical(target) >> 6;
     // A line whose bursts were all requested before the last fence.i has only a stale miss,
@@ -1069,6 +1114,9 @@ module tb_backend
     latency_reason = latency_other_reason;
     if (latency_reason == "")
       latency_reason = used_lines_reason(latency_exit, latency_line_reason, latency_window_reason);
+    if (exit_moved(latency_start, latency_exit, latency_lines, latency_second_absent))
+      count_moved(0, latency_reason == "", latency);
+    tb_override_pkg::exit_moved.delete(latency_start);
     if (latency_reason != "") begin
       if (!unqualified.exists(latency_reason)) unqualified[latency_reason] = 0;
       unqualified[latency_reason]++;
@@ -1118,6 +1166,7 @@ module tb_backend
     pdr_reason = waiting || fence_idle ? "on a wrong path" : "";
     block_misses(pdr_target);
     pdr_line_reason = block_line_reason;
+    pdr_second_absent = 0;
     pdr_lines = latency_lines;
     pdr_vpns = latency_vpns;
     pdr_translated = latency_translated;
@@ -1176,6 +1225,9 @@ module tb_backend
     latency = pdr_value;
     long_block = pdr_pending_long;
     reason = used_lines_reason(pdr_exit, pdr_line_reason, pdr_window_reason);
+    if (exit_moved(pdr_start, pdr_exit, pdr_lines, pdr_second_absent))
+      count_moved(1, reason == "", latency);
+    tb_override_pkg::exit_moved.delete(pdr_start);
     if (reason != "") begin
       if (!pdr_unqualified.exists(reason)) pdr_unqualified[reason] = 0;
       pdr_unqualified[reason]++;
@@ -1559,6 +1611,7 @@ module tb_backend
     for (int i = 0; i < 16; i++) begin
       latency_histogram[i] = 0;
       pdr_histogram[i] = 0;
+      moved_histogram[i] = 0;
       t4_histogram[i] = 0;
     end
     reset_state();
@@ -1664,6 +1717,12 @@ module tb_backend
         if (pdr_exit.idx == tb_pdr_pkg::ptr % FTQ_ENTRIES && !pdr_exit.known)
           pdr_exit.active = 0;
       end
+
+      // second lines at the targets' F2 lookup
+      if (latency_open && cycle == latency_start + 1)
+        latency_second_absent = !model_holds(latency_target + 31, latency_lines[1]);
+      if (pdr_open && cycle == pdr_start + 1)
+        pdr_second_absent = !model_holds(pdr_target + 31, pdr_lines[1]);
 
       // target 1 closes on the first bundle after the redirect
       if (latency_open && m_dec_valid) close_latency();

@@ -26,6 +26,10 @@ package tb_override_pkg;
   ftq_record_t ftq_records[int];
   fetch_record_t fetch_records[int];
 
+  // Redirects, by their cycle, whose first block P1 ended past its first line and P2 ended
+  // inside it in cycle 2
+  bit exit_moved[longint unsigned];
+
   // A P2 override of the first block must come in cycle 2 after the redirect and a P3
   // override in cycle 3. Set where the test asks for the first-block cases.
   bit check_timing = 0;
@@ -115,10 +119,14 @@ module tb_override_ftq_tap #(
     input logic [FTQ_IDX_W:0] bp_p2_ptr,
     input logic bp_p3_valid,
     input logic [FTQ_IDX_W:0] bp_p3_ptr,
+    input logic [3:0] bp_p2_offset,
     input logic ftq_f0_valid,
     input logic ic_f0_ready,
     input logic [FTQ_IDX_W:0] ftq_f0_ptr,
-    input logic ftq_f0_redirect
+    input logic [63:0] ftq_f0_start,
+    input logic ftq_f0_redirect,
+    input logic ftq_target_exit_valid,
+    input logic [3:0] ftq_target_offset
 );
   import tb_override_pkg::*;
 
@@ -127,6 +135,13 @@ module tb_override_ftq_tap #(
   int age;
   logic [FTQ_IDX_W-1:0] first;
   ftq_record_t record;
+  longint unsigned redirect_cycle;
+  logic [5:0] line_offset;  // of the first block's start
+  bit p1_past;  // P1's exit ends the first block past its first line
+
+  function automatic bit past_first_line(logic [5:0] offset, logic [3:0] exit_offset);
+    return int'(offset) + 2 * (int'(exit_offset) + 1) > 64;
+  endfunction
 
   wire f0_redirect = ftq_f0_valid && ftq_f0_redirect;  // taken whatever ic_f0_ready says
   wire bypass = bp_p1_valid && ftq_alloc_ready && ftq_f0_valid && ic_f0_ready &&
@@ -143,6 +158,9 @@ module tb_override_ftq_tap #(
         open <= 0;
       end else if (open) begin
         age <= age + 1;
+        // P1's exit reaches the L1I in cycle 1, or offset 15 when P1 did not write the block
+        if (age == 1)
+          p1_past <= past_first_line(line_offset, ftq_target_exit_valid ? ftq_target_offset : 4'd15);
         if (!record.p3 && bp_p3_valid && bp_p3_ptr[FTQ_IDX_W-1:0] == first) begin
           record.p3 = 1;
           record.delay3 = age;
@@ -153,6 +171,8 @@ module tb_override_ftq_tap #(
         if (!record.p2 && bp_p2_valid && bp_p2_ptr[FTQ_IDX_W-1:0] == first) begin
           record.p2 = 1;
           record.delay2 = age;
+          if (age == P2_DELAY && p1_past && !past_first_line(line_offset, bp_p2_offset))
+            exit_moved[redirect_cycle] = 1;
           if (check_timing && age != P2_DELAY)
             tb_pkg::tb_error($sformatf("first block override: P2 override of entry %0d in cycle %0d after the redirect, expected %0d",
                                        first, age, P2_DELAY));
@@ -169,6 +189,9 @@ module tb_override_ftq_tap #(
         if (s_redirect_valid && s_redirect_ready) record.source = SOURCE_BACKEND;
         else if (dl_pdr_valid && ftq_pdr_ready) record.source = SOURCE_PREDECODE;
         first <= ftq_f0_ptr[FTQ_IDX_W-1:0];
+        redirect_cycle <= tb_pkg::cycle;
+        line_offset <= ftq_f0_start[5:0];
+        p1_past <= 0;
         open <= 1;
         age <= 1;
         number <= number + 1;

@@ -110,6 +110,7 @@ module tb_top #(
   bit latency_cover = 0;
   int unsigned pdr_latency_min = 0;  // qualified predecode corrections
   int unsigned pdr_long_min = 0;  // of them, corrections of blocks of more than 8 lanes
+  int unsigned first_line_override_min = 0;  // qualified targets whose exit P2 moved into the first line
   int unsigned taken_limit_milli = 0;
   int unsigned t4_limit = 4;
   int unsigned t4_min_count = 0;
@@ -686,6 +687,7 @@ module tb_top #(
     void'($value$plusargs("latency_min_count=%d", latency_min_count));
     void'($value$plusargs("pdr_latency_min=%d", pdr_latency_min));
     void'($value$plusargs("pdr_long_min=%d", pdr_long_min));
+    void'($value$plusargs("first_line_override_min=%d", first_line_override_min));
     void'($value$plusargs("override_min_count=%d", override_min_count));
     void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
@@ -1161,6 +1163,20 @@ module tb_top #(
     if (complete && backend.pdr_long_qualified < pdr_long_min)
       tb_error($sformatf("target 1: only %0d qualified corrections of blocks of more than 8 lanes, the test needs %0d",
                          backend.pdr_long_qualified, pdr_long_min));
+
+    // target 1 after a P2 override into the first line
+    $display("  target 1 with the exit moved into the first line at P2 and the second line missing: %0d redirects (%0d qualified), %0d corrections (%0d qualified), worst %0d cycles (bound 5)",
+             backend.moved_seen[0], backend.moved_qualified[0], backend.moved_seen[1],
+             backend.moved_qualified[1], backend.moved_worst);
+    line = "  target 1 with the exit moved into the first line histogram (cycles:count):";
+    for (int i = 0; i < 16; i++)
+      if (backend.moved_histogram[i] != 0)
+        line = {line, $sformatf(" %0d:%0d", i, backend.moved_histogram[i])};
+    $display("%s", line);
+    if (complete && backend.moved_qualified[0] + backend.moved_qualified[1] < first_line_override_min)
+      tb_error($sformatf("target 1: only %0d qualified targets with the exit moved into the first line, the test needs %0d",
+                         backend.moved_qualified[0] + backend.moved_qualified[1],
+                         first_line_override_min));
 
     // A return that was not predicted taken missed in the micro BTB and the main BTB (a cold
     // block, or any block of the init sweep), so only taken returns measure the return stack.
