@@ -96,6 +96,8 @@ p2_first_line       600 indirect jumps to 32 targets picked by a xorshift
                     The evictors' jumps keep the targets out of the micro
                     BTB, while the main BTB holds them, so P2 moves each
                     target's exit into its first line
+p2_last_halfword    p2_first_line with every target a ``c.j`` in the last
+                    halfword of its line
 ==================  ===========================================================
 
 The program sources are in ``dv/tests/cases/``, and the call graphs are
@@ -284,4 +286,5 @@ fence_window       127,826       0           0           0
 correct_long       4,128         0           0           0
 move_chain         2,090         0           0           0
 p2_first_line      15,350        0           0           0
+p2_last_halfword   13,230        0           0           0
 =================  ============  ==========  ==========  ============

@@ -368,6 +368,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
    * - ``top_p2_first_line``
      - p2_first_line with decode always ready
      - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while its second line is missing; 150 such redirects qualified
+   * - ``top_p2_last_halfword``
+     - p2_last_halfword with decode always ready; errors do not stop the run
+     - the same for a ``c.j`` in the last halfword of its line; 150 such redirects qualified
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
      - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again

@@ -4,7 +4,7 @@ PROGRAMS_SCRIPTS := dv/programs
 
 PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross \
   pmpfault ittage_itlb ras_wrongpath override_first \
-  far_dispatch fence_window correct_long move_chain p2_first_line
+  far_dispatch fence_window correct_long move_chain p2_first_line p2_last_halfword
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb override_first
@@ -77,6 +77,7 @@ PROGRAM_SOURCES_fence_window := $(PROGRAMS_CASES)/fence_window.S
 PROGRAM_SOURCES_correct_long := $(PROGRAMS_CASES)/correct_long.S
 PROGRAM_SOURCES_move_chain := $(PROGRAMS_CASES)/move_chain.S
 PROGRAM_SOURCES_p2_first_line := $(PROGRAMS_CASES)/p2_first_line.S
+PROGRAM_SOURCES_p2_last_halfword := $(PROGRAMS_CASES)/p2_last_halfword.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \
@@ -84,6 +85,7 @@ PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \
 
 PROGRAM_DEPS_vm_sv39 := $(PROGRAMS_CASES)/vm_common.S
 PROGRAM_DEPS_vm_sv48 := $(PROGRAMS_CASES)/vm_common.S
+PROGRAM_DEPS_p2_last_halfword := $(PROGRAMS_CASES)/p2_first_line.S
 
 # PER-PROGRAM RULES
 define program_rules

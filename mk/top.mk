@@ -23,7 +23,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
   redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page \
-  move_chain lead_pair p2_first_line
+  move_chain lead_pair p2_first_line p2_last_halfword
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -286,6 +286,13 @@ TOP_ARGS_move_chain := +program=$(PROGRAMS_DIR)/move_chain/move_chain +tlm_icach
 TOP_NEEDS_p2_first_line := programs-p2_first_line
 TOP_ARGS_p2_first_line := +program=$(PROGRAMS_DIR)/p2_first_line/p2_first_line \
   +dec_ready_pct=100 +dec_stall_permille=0 +first_line_override_min=150 +max_instr=0
+
+# The same with every target a c.j in the last halfword of its line. The errors do not stop the
+# run, so that the summary shows the target-1 figures; they still fail it.
+TOP_NEEDS_p2_last_halfword := programs-p2_last_halfword
+TOP_ARGS_p2_last_halfword := \
+  +program=$(PROGRAMS_DIR)/p2_last_halfword/p2_last_halfword +dec_ready_pct=100 \
+  +dec_stall_permille=0 +first_line_override_min=150 +max_errors=1000 +max_instr=0
 
 # LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
 # STATUS read five cycles after the second write. The L1I model's check of lines requested

@@ -10,9 +10,14 @@
 #define SEED 0x2545f4914f6cdd1d
 
 /* Start offset of target i in its line, and its exit: 0 for a jal, 1 for a taken beq, 2 for a
- * c.j */
+ * c.j. With LAST_HALFWORD every target is a c.j in the last halfword of its line. */
+#ifdef LAST_HALFWORD
+#define START(i) 0x3e
+#define EXIT_KIND(i) 2
+#else
 #define START(i) (0x22 + 2 * (((i) * 5) % 14))
 #define EXIT_KIND(i) ((i) % 3)
+#endif
 
   .option norvc
   .option norelax

@@ -1,0 +1,2 @@
+#define LAST_HALFWORD
+#include "p2_first_line.S"
