@@ -371,6 +371,12 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
    * - ``top_p2_last_halfword``
      - p2_last_halfword with decode always ready; errors do not stop the run
      - the same for a ``c.j`` in the last halfword of its line; 150 such redirects qualified
+   * - ``top_p2_uncached_line``
+     - the loop of ``top_redirect_exit_first_line`` with a chain of 100 jumps before the block at 0x80000fe0, so that the micro BTB never holds the jump at 0x80000ff0
+     - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while the next line is not cacheable; no AR for 0x80001000 once the jump is predicted taken; 50 such redirects qualified
+   * - ``top_p2_first_page``
+     - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000; errors do not stop the run
+     - the same with the next page out of the ITLB, and no L2 TLB request for it
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
      - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again

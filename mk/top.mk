@@ -23,7 +23,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
   redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page \
-  move_chain lead_pair p2_first_line p2_last_halfword
+  move_chain lead_pair p2_first_line p2_last_halfword p2_uncached_line p2_first_page
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -293,6 +293,19 @@ TOP_NEEDS_p2_last_halfword := programs-p2_last_halfword
 TOP_ARGS_p2_last_halfword := \
   +program=$(PROGRAMS_DIR)/p2_last_halfword/p2_last_halfword +dec_ready_pct=100 \
   +dec_stall_permille=0 +first_line_override_min=150 +max_errors=1000 +max_instr=0
+
+# The loop of redirect_exit_first_line with a chain of 100 jumps before the block at
+# 0x80000fe0, so that the micro BTB never holds the jump at 0x80000ff0 and P2 moves the exit of
+# each exception's target into its first line in cycle 2
+TOP_P2_EXIT_ARGS := +except_target=80000ff0 +except_pct=10 +except_forbid=80001000 \
+  +except_min=100 +dec_ready_pct=100 +dec_stall_permille=0 +latency_min_count=100 \
+  +first_line_override_min=50 +max_instr=30000 +verilator+error+limit+1000
+TOP_ARGS_p2_uncached_line := +synth=exit_line_chain $(TOP_P2_EXIT_ARGS)
+
+# The same in S mode under Sv39 with each exception preceded by sfence.vma of 0x80001000. The
+# errors do not stop the run, so that the summary shows the target-1 figures; they still fail it.
+TOP_ARGS_p2_first_page := +synth=exit_line_chain_sv39 +except_sfence=80001000 +max_errors=1000 \
+  $(TOP_P2_EXIT_ARGS)
 
 # LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
 # STATUS read five cycles after the second write. The L1I model's check of lines requested

@@ -276,6 +276,19 @@ package tb_synth_pkg;
       emit_filler(addr, 4, int'(addr >> 2));
   endfunction
 
+  // The loop jumps through a chain of 100 jal blocks before the block at EXIT_BLOCK, so that
+  // the micro BTB never holds the jump at 0x80000ff0 when a redirect comes to it
+  function automatic void build_exit_line_chain();
+    longint unsigned link;
+    build_exit_line();
+    link = EXIT_LOOP + 64;
+    emit_jump(EXIT_LOOP + 32, link);
+    for (int i = 0; i < 100; i++) begin
+      emit_jump(link, i == 99 ? EXIT_BLOCK : link + 16);
+      link += 16;
+    end
+  endfunction
+
   // PMA region 0 is the loop's page (cacheable), region 1 the next page (not cacheable) and
   // region 2 the page tables
   function automatic void setup_exit_regions();
@@ -330,6 +343,16 @@ package tb_synth_pkg;
         setup_sv39();
         setup_exit_regions();
         build_exit_line();
+      end
+      "exit_line_chain": begin
+        setup_bare();
+        setup_exit_regions();
+        build_exit_line_chain();
+      end
+      "exit_line_chain_sv39": begin
+        setup_sv39();
+        setup_exit_regions();
+        build_exit_line_chain();
       end
       "set_chain": begin
         setup_bare();
