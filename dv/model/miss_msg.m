@@ -20,6 +20,8 @@ const
   PROBES: true;                            -- prefetch probes
   REDIRECT_BUSY: true;                     -- false takes a new block only while fetch is idle
   STALE_WINDOW: true;                      -- false writes after a fence.i by the stale bit alone
+  PENDING_VICTIM: false;                   -- true lets a prefetch refill take a pending buffer line
+  USE_CANCELS: true;                       -- false leaves a refill live when a use takes its buffer line
 
 type
   LineT: scalarset(LINES);                 -- lines of one set
@@ -53,6 +55,7 @@ type
     way: WayT;
     slot: SlotT;
     stale: boolean;
+    cancelled: boolean;                    -- made stale by a use of its buffer line
     failed: boolean;
     received: BeatCount;
     written: BeatCount;
@@ -91,6 +94,7 @@ var
   cache: array[WayT] of EntryT;
   plru: WayT;                              -- next victim
   buffer: array[SlotT] of EntryT;
+  pending: array[SlotT] of boolean;        -- used, waiting for its move to release it
   rec: array[RecT] of RecordT;
   beat: BeatT;
   l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
@@ -147,6 +151,12 @@ begin
   return exists r: RecT do
     live(r) & (rec[r].to_buffer | r = MOVE) & (STALE_HOLDS_WAY | !rec[r].stale) & rec[r].slot = s
   endexists;
+end;
+
+-- a prefetch refill never takes a pending line
+function slot_open(s: SlotT): boolean;
+begin
+  return !slot_held(s) & (PENDING_VICTIM | !pending[s]);
 end;
 
 function unheld_ways(): 0..WAYS;
@@ -274,6 +284,7 @@ begin
   undefine rec[r].way;
   undefine rec[r].slot;
   undefine rec[r].stale;
+  undefine rec[r].cancelled;
   undefine rec[r].failed;
   undefine rec[r].received;
   undefine rec[r].written;
@@ -286,7 +297,7 @@ var
 begin
   if to_buffer then
     for t: SlotT do
-      if !slot_held(t) then s := t; endif;
+      if slot_open(t) then s := t; endif;
     endfor;
     rec[m].slot := s;
   else
@@ -300,6 +311,7 @@ begin
   rec[m].abandoned := false;
   rec[m].to_buffer := to_buffer;
   rec[m].stale := false;
+  rec[m].cancelled := false;
   rec[m].failed := false;
   rec[m].received := 0;
   rec[m].written := 0;
@@ -356,6 +368,7 @@ end;
 procedure rearm(m: MshrT; demand: boolean; to_buffer: boolean);
 var x: LineT;
 begin
+  assert !rec[m].cancelled "a refill made stale by a use is re-armed";
   x := rec[m].line;
   owe_burst(m);
   clear_record(m);
@@ -465,6 +478,7 @@ begin
     undefine buffer[s].tag;
     buffer[s].good[0] := false;
     buffer[s].good[1] := false;
+    pending[s] := false;
   endfor;
   for r: RecT do
     clear_record(r);
@@ -513,6 +527,7 @@ ruleset a: LineT; b: LineT; c: LineT; d: LineT do
           rec[m].abandoned := m = 3;
           rec[m].to_buffer := false;
           rec[m].stale := true;
+          rec[m].cancelled := false;
           rec[m].failed := false;
           rec[m].received := 0;
           rec[m].written := 0;
@@ -541,6 +556,41 @@ ruleset x: LineT do
   end;
 end;
 
+-- MOVE
+procedure start_move(x: LineT; s: SlotT);
+begin
+  rec[MOVE].way := pick_victim();
+  touch(rec[MOVE].way);
+  rec[MOVE].state := R_WAIT_R;
+  rec[MOVE].line := x;
+  rec[MOVE].to_buffer := false;
+  rec[MOVE].slot := s;
+  rec[MOVE].stale := false;
+  rec[MOVE].cancelled := false;
+  rec[MOVE].failed := false;
+  rec[MOVE].written := 0;
+end;
+
+-- A use marks its buffer line pending and makes stale a prefetch refill that is about to
+-- overwrite it. The move is tried first, against the records as they were before the use.
+procedure use_slot(x: LineT; s: SlotT);
+begin
+  if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(x)) then
+    start_move(x, s);
+  endif;
+  pending[s] := true;
+  for m: MshrT do
+    if USE_CANCELS & live(m) & rec[m].to_buffer & !rec[m].stale & rec[m].state != R_DONE
+       & rec[m].slot = s then
+      rec[m].stale := true;
+      rec[m].cancelled := true;
+      if !STALE_HOLDS_WAY then
+        undefine rec[m].slot;
+      endif;
+    endif;
+  endfor;
+end;
+
 -- DEMAND LOOKUP
 -- The lookup of a fence's cycle runs without the fence, and what it allocates or merges is undone
 -- by the fence register.
@@ -565,23 +615,13 @@ begin
     endif;
   endfor;
 
-  -- prefetch buffer hit starts a move when a way and the move are free
+  -- prefetch buffer hit
   if buffer_hit(x) then
     for t: SlotT do
       if buffer[t].valid & buffer[t].tag = x then s := t; endif;
     endfor;
     assert buffer[s].good[0] & buffer[s].good[1] "bad data delivered from buffer";
-    if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(x)) then
-      rec[MOVE].way := pick_victim();
-      touch(rec[MOVE].way);
-      rec[MOVE].state := R_WAIT_R;
-      rec[MOVE].line := x;
-      rec[MOVE].to_buffer := false;
-      rec[MOVE].slot := s;
-      rec[MOVE].stale := false;
-      rec[MOVE].failed := false;
-      rec[MOVE].written := 0;
-    endif;
+    use_slot(x, s);
     fetch_idle();
     return;
   endif;
@@ -606,6 +646,12 @@ begin
   r := match_stale(x);
   if r <= MOVE & STALE_REARM then
     assert r != MOVE "stale move still live";
+    -- a refill made stale by a use drains first
+    if rec[r].cancelled then
+      fetch.state := F_WAIT_FREE;
+      fetch.owner := r;
+      return;
+    endif;
     -- with no unheld way, or too many beats owed on its ID, wait for it to free
     if unheld_ways() = 0 | !can_owe(r) then
       assert unheld_ways() > 0 | forall v: WayT do
@@ -678,8 +724,9 @@ begin
   if r >= MSHRS then
     return false;
   endif;
-  return (!rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP) & can_owe(r)
-         & (VARIANT_B -> exists s: SlotT do !slot_held(s) endexists)
+  return !rec[r].cancelled
+         & (!rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP) & can_owe(r)
+         & (VARIANT_B -> exists s: SlotT do slot_open(s) endexists)
          & (!VARIANT_B -> unheld_ways() >= 2);
 end;
 
@@ -707,7 +754,7 @@ ruleset x: LineT do
     m := free_mshr();
     if m = MSHRS then return; endif;
     if VARIANT_B then
-      if forall s: SlotT do slot_held(s) endforall then return; endif;
+      if forall s: SlotT do !slot_open(s) endforall then return; endif;
       allocate(m, x, false, true);
     else
       -- a prefetch never takes the last unheld way
@@ -885,6 +932,20 @@ begin
   canonical();
 end;
 
+-- PENDING MOVE
+-- The lowest pending line moves in a step of its own once the move record, a way and its buffer
+-- line are free.
+ruleset s: SlotT do
+  rule "pending move"
+    pending[s] & !live(MOVE) & !fence_reg & unheld_ways() > 0 & !slot_held(s)
+    & forall t: SlotT do t >= s | !pending[t] endforall
+  ==>
+  begin
+    start_move(buffer[s].tag, s);
+    canonical();
+  end;
+end;
+
 -- RELEASE
 ruleset r: RecT do
   rule "release"
@@ -893,7 +954,11 @@ ruleset r: RecT do
   begin
     -- the moved line leaves the buffer when its record frees
     if r = MOVE & !rec[r].stale then
+      assert !MOVE_RECORD | fence_reg
+             | cache[rec[r].way].valid & cache[rec[r].way].tag = rec[r].line
+        "a moved line is valid in the L1I when its record frees";
       buffer[rec[r].slot].valid := false;
+      pending[rec[r].slot] := false;
     endif;
     clear_record(r);
     if (fetch.state = F_WAIT_FREE & fetch.owner = r) | fetch.state = F_WAIT_ANY then
@@ -932,6 +997,7 @@ ruleset with_lookup: boolean do
       buffer[s].valid := false;
       buffer[s].good[0] := false;
       buffer[s].good[1] := false;
+      pending[s] := false;
     endfor;
     if beat.full then beat.current := false; endif;
     for m: MshrT do
@@ -1025,6 +1091,16 @@ invariant "valid buffer line is whole and current"
     buffer[s].valid -> (buffer[s].good[0] & buffer[s].good[1])
   endforall;
 
+invariant "a used buffer line stays until it moves"
+  forall s: SlotT do
+    pending[s] -> buffer[s].valid
+  endforall;
+
+invariant "a refill made stale by a use is a stale prefetch refill"
+  forall m: MshrT do
+    (live(m) & rec[m].cancelled) -> (rec[m].stale & rec[m].to_buffer)
+  endforall;
+
 -- ORDER
 invariant "beats written in order"
   forall m: MshrT do
@@ -1053,12 +1129,22 @@ invariant "parked block waits on a live record"
 -- copy in one step and so passes exactly when that copy does.
 liveness "drained"
   quiesce -> (fetch.state = F_IDLE & !beat.full
+              & forall s: SlotT do !pending[s] endforall
               & forall r: RecT do rec[r].state = R_FREE endforall
               & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall);
 
 -- COVERS
 cover "as many MSHRs stale as ways"
   stale_count() >= WAYS;
+
+cover "a used line waits for the move record (variant B)"
+  !VARIANT_B | exists s: SlotT do pending[s] & !live(MOVE) endexists;
+
+cover "a demand waits for a refill made stale by a use (variant B)"
+  !VARIANT_B | fetch.state = F_WAIT_FREE & fetch.owner != MOVE & rec[fetch.owner].cancelled;
+
+cover "a pending line moves beside the refill that its use made stale (variant B)"
+  !VARIANT_B | live(MOVE) & exists m: MshrT do live(m) & rec[m].cancelled endexists;
 
 cover "an ID owes every burst it can"
   exists m: MshrT do l2_old[m].count = OWED_BURSTS endexists;

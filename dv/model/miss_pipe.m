@@ -15,6 +15,8 @@ const
   PROBE_REARM: true;                       -- false lets the probe drop a line a stale MSHR holds
   SAME_CYCLE_STALE: true;                  -- false spares records started in the fence's cycle
   STALE_WINDOW: true;                      -- false writes in the cycle after a fence.i by the stale bit alone
+  PENDING_VICTIM: false;                   -- true lets a prefetch refill take a pending buffer line
+  USE_CANCELS: true;                       -- false leaves a refill live when a use takes its buffer line
 
 type
   LineT: scalarset(2);                     -- two lines of one set
@@ -49,6 +51,7 @@ type
     way: WayT;
     slot: SlotT;
     stale: boolean;
+    cancelled: boolean;                    -- made stale by a use of its buffer line
     failed: boolean;
     received: BeatCount;
     written: BeatCount;
@@ -98,6 +101,7 @@ var
   cache: array[WayT] of EntryT;
   plru: WayT;
   buffer: array[SlotT] of EntryT;
+  pending: array[SlotT] of boolean;        -- used, waiting for its move to release it
   rec: array[RecT] of RecordT;
   beat: BeatT;
   l2: array[MshrT] of BurstT;              -- burst of the MSHR's own request
@@ -142,6 +146,12 @@ begin
   endexists;
 end;
 
+-- a prefetch refill never takes a pending line
+function slot_open(s: SlotT): boolean;
+begin
+  return !slot_held(s) & (PENDING_VICTIM | !pending[s]);
+end;
+
 function unheld_ways(): 0..WAYS;
 var count: 0..WAYS;
 begin
@@ -169,7 +179,7 @@ end;
 function free_slot(): SlotT;
 begin
   for s: SlotT do
-    if !slot_held(s) then return s; endif;
+    if slot_open(s) then return s; endif;
   endfor;
   error "no unheld buffer line";
 end;
@@ -286,6 +296,7 @@ begin
   undefine rec[r].way;
   undefine rec[r].slot;
   undefine rec[r].stale;
+  undefine rec[r].cancelled;
   undefine rec[r].failed;
   undefine rec[r].received;
   undefine rec[r].written;
@@ -333,6 +344,7 @@ begin
   rec[m].abandoned := false;
   rec[m].to_buffer := to_buffer;
   rec[m].stale := false;
+  rec[m].cancelled := false;
   rec[m].failed := false;
   rec[m].received := 0;
   rec[m].written := 0;
@@ -349,6 +361,7 @@ begin
   rec[MOVE].way := w;
   rec[MOVE].slot := s;
   rec[MOVE].stale := false;
+  rec[MOVE].cancelled := false;
   rec[MOVE].failed := false;
   rec[MOVE].written := 0;
 end;
@@ -453,6 +466,7 @@ begin
     undefine buffer[s].tag;
     buffer[s].good[0] := false;
     buffer[s].good[1] := false;
+    pending[s] := false;
   endfor;
   for r: RecT do
     clear_record(r);
@@ -517,6 +531,12 @@ do
     move_late: boolean;
     beat_late: boolean;
     move_started: boolean;
+    use_valid: boolean;
+    use_slot: SlotT;
+    beat_gated: boolean;
+    pend_go: boolean;
+    pend_slot: SlotT;
+    pend_started: boolean;
     f0_next: StageT;
     f1_next: StageT;
     drop_now: boolean;
@@ -546,6 +566,27 @@ do
       abandon();
     endif;
 
+    -- PENDING MOVE AND BUFFER USE
+    -- The lowest pending line is registered, so its move is decided on the state at the start of
+    -- the cycle. A use of a buffer line holds back the first beat of a refill that has taken it.
+    pend_go := false;
+    if !fence_reg & !live(MOVE) & unheld_ways() > 0 then
+      for t: SlotT do
+        if !pend_go & pending[t] then
+          pend_go := !slot_held(t);
+          pend_slot := t;
+        endif;
+      endfor;
+    endif;
+    use_valid := false;
+    if f2.valid & !f2.hit & buffer_slot(f2.line) < SLOTS then
+      use_valid := true;
+      use_slot := buffer_slot(f2.line);
+    endif;
+    beat_gated := USE_CANCELS & use_valid & beat.full & !beat.drop
+                  & rec[beat.id].to_buffer & !rec[beat.id].stale & rec[beat.id].state != R_DONE
+                  & rec[beat.id].slot = use_slot;
+
     -- AR, ONE A CYCLE, DEMAND FIRST
     ar_sent := false;
     for n: MshrT do
@@ -574,7 +615,7 @@ do
     write_go := false;
     drop_now := beat.full & beat.drop;     -- an owed beat leaves without the port
     if !redirect_read then
-      if beat.full & !beat.drop then
+      if beat.full & !beat.drop & !beat_gated then
         write_go := true;
       elsif rec[MOVE].state = R_WAIT_R then
         write_go := true;
@@ -611,10 +652,11 @@ do
     if q1.valid & STALE_REARM & PROBE_REARM & !q1.hit & buffer_slot(q1.line) = SLOTS then
       stale_mshr := match_stale(q1.line);
       if stale_mshr < MSHRS then
-        if (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
+        if !rec[stale_mshr].cancelled
+           & (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
            & can_owe(stale_mshr) then
           if VARIANT_B then
-            if exists t: SlotT do !slot_held(t) endexists then
+            if exists t: SlotT do slot_open(t) endexists then
               probe_rearm := true;
               probe_mshr := stale_mshr;
               probe_slot := free_slot();
@@ -631,7 +673,7 @@ do
        & prefetch_count() < PREFETCH_CAP & free_mshr() < MSHRS then
       probe_mshr := free_mshr_high();
       if VARIANT_B then
-        if exists t: SlotT do !slot_held(t) endexists then
+        if exists t: SlotT do slot_open(t) endexists then
           probe_alloc := true;
           probe_slot := free_slot();
         endif;
@@ -657,11 +699,21 @@ do
         s := buffer_slot(f2.line);
         r := match_live(f2.line);
         if s < SLOTS then
+          -- a use marks its line pending and makes stale a refill that has taken it
           assert buffer[s].good[0] & buffer[s].good[1] "bad data delivered from buffer";
           if !live(MOVE) & unheld_ways() > 0 & !slot_held(s) & (!MOVE_RECORD | !match_any(f2.line)) then
             start_move(f2.line, s);
             move_started := true;
           endif;
+          pending[s] := true;
+          for n: MshrT do
+            if USE_CANCELS & live(n) & rec[n].to_buffer & !rec[n].stale & rec[n].state != R_DONE
+               & rec[n].slot = s then
+              rec[n].stale := true;
+              rec[n].cancelled := true;
+              undefine rec[n].slot;
+            endif;
+          endfor;
         elsif r <= MSHRS then
           flush := true;
           if rec[r].state = R_DONE | r = MOVE then
@@ -682,7 +734,7 @@ do
           if r <= MSHRS & STALE_REARM then
             -- re-arm: a new victim and a new AR on the same ID, the old beats drained
             assert r != MOVE "stale move still live";
-            if unheld_ways() = 0 | !can_owe(r) then
+            if rec[r].cancelled | unheld_ways() = 0 | !can_owe(r) then
               park.state := P_WAIT_FREE;
               park.line := f2.line;
               park.owner := r;
@@ -745,6 +797,12 @@ do
     endif;
 
     -- PROBE Q1 ALLOCATION
+    -- A probe waits in any cycle with a buffer use. PROBE_YIELDS_TO_MOVE false lets it allocate
+    -- beside a use that starts a move.
+    if use_valid & (PROBE_YIELDS_TO_MOVE | !move_started) then
+      probe_alloc := false;
+      probe_rearm := false;
+    endif;
     if probe_rearm & !demand_alloc & !(PROBE_YIELDS_TO_MOVE & move_started) then
       assert rec[probe_mshr].stale "probe re-arms an MSHR that is not stale";
       owe_burst(probe_mshr);
@@ -765,12 +823,20 @@ do
         touch(probe_way);
       endif;
       rec[probe_mshr].stale := false;
+      rec[probe_mshr].cancelled := false;
       rec[probe_mshr].failed := false;
       rec[probe_mshr].received := 0;
       rec[probe_mshr].written := 0;
     endif;
     cover "a prefetch re-arms a stale MSHR (when PROBE_REARM)" !PROBE_REARM | probe_rearm & probe_done;
     clear_stage(q1);
+
+    -- A pending line moves in a cycle with no lookup, use or prefetch allocation.
+    pend_started := false;
+    if pend_go & !(f2.valid & !f2.hit) & !probe_done then
+      start_move(buffer[pend_slot].tag, pend_slot);
+      pend_started := true;
+    endif;
 
     -- PROBE Q0 READ OF THE TAG COPY
     if q0.valid & !write_go then
@@ -786,7 +852,11 @@ do
         if rec[n].hold <= 1 then
           -- the moved line leaves the buffer when its record frees
           if n = MOVE & !rec[n].stale then
+            assert !MOVE_RECORD | fence_reg
+                   | cache[rec[n].way].valid & cache[rec[n].way].tag = rec[n].line
+              "a moved line is valid in the L1I when its record frees";
             buffer[rec[n].slot].valid := false;
+            pending[rec[n].slot] := false;
           endif;
           clear_record(n);
           if park.state = P_WAIT_FREE & park.owner = n then
@@ -1016,15 +1086,16 @@ do
         buffer[t].valid := false;
         buffer[t].good[0] := false;
         buffer[t].good[1] := false;
+        pending[t] := false;
       endfor;
-      if move_started | demand_alloc | probe_done then
+      if move_started | pend_started | demand_alloc | probe_done then
         cover "a record starts in the fence's cycle" true;
       endif;
-      cover "a move starts in the fence's cycle (variant B)" !VARIANT_B | move_started;
+      cover "a move starts in the fence's cycle (variant B)" !VARIANT_B | move_started | pend_started;
       cover "a refill starts in the fence's cycle" demand_alloc;
       fence_reg := true;
       for n: RecT do
-        fence_new[n] := n = MOVE & move_started | demand_alloc & n = alloc_mshr
+        fence_new[n] := n = MOVE & (move_started | pend_started) | demand_alloc & n = alloc_mshr
                         | probe_done & n = probe_mshr;
       endfor;
       for n: MshrT do
@@ -1090,6 +1161,16 @@ invariant "valid buffer line is whole and current"
     buffer[s].valid -> (buffer[s].good[0] & buffer[s].good[1])
   endforall;
 
+invariant "a used buffer line stays until it moves"
+  forall s: SlotT do
+    pending[s] -> buffer[s].valid
+  endforall;
+
+invariant "a refill made stale by a use is a stale prefetch refill"
+  forall m: MshrT do
+    (live(m) & rec[m].cancelled) -> (rec[m].stale & rec[m].to_buffer)
+  endforall;
+
 -- ORDER
 invariant "beats written in order"
   forall m: MshrT do
@@ -1118,10 +1199,19 @@ invariant "parked block waits on a live record"
 -- copy in one step and so passes exactly when that copy does.
 liveness "drained"
   quiesce -> (park.state = P_NONE & !f0.valid & !f1.valid & !f2.valid & !q0.valid & !q1.valid
-              & !beat.full
+              & !beat.full & forall s: SlotT do !pending[s] endforall
               & forall r: RecT do rec[r].state = R_FREE endforall
               & forall m: MshrT do !l2[m].busy & l2_old[m].count = 0 endforall);
 
 -- COVERS
+cover "a used line waits for the move record (variant B)"
+  !VARIANT_B | exists s: SlotT do pending[s] & !live(MOVE) endexists;
+
+cover "a demand waits for a refill made stale by a use (variant B)"
+  !VARIANT_B | park.state = P_WAIT_FREE & park.owner != MOVE & rec[park.owner].cancelled;
+
+cover "a pending line moves beside the refill that its use made stale (variant B)"
+  !VARIANT_B | live(MOVE) & exists m: MshrT do live(m) & rec[m].cancelled endexists;
+
 cover "every MSHR stale"
   forall m: MshrT do live(m) & rec[m].stale endforall;

@@ -22,6 +22,8 @@ case $name in
       "second_mshr|STALE_REARM=false|one record per line"
       "stale_holds_way|STALE_HOLDS_WAY=true|a demand waits for a way that a stale record holds"
       "no_stale_window|STALE_WINDOW=false|valid line is whole and current;valid buffer line is whole and current"
+      "pending_victim|PENDING_VICTIM=true|a used buffer line stays until it moves"
+      "use_keeps_refill|USE_CANCELS=false|a used buffer line stays until it moves"
     )
     ;;
   miss_pipe)
@@ -32,7 +34,9 @@ case $name in
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
       "same_cycle_spared|SAME_CYCLE_STALE=false|valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
-      "no_stale_window|STALE_WINDOW=false|valid line is whole and current"
+      "no_stale_window|STALE_WINDOW=false|valid line is whole and current;valid buffer line is whole and current"
+      "pending_victim|PENDING_VICTIM=true|a used buffer line stays until it moves"
+      "use_keeps_refill|USE_CANCELS=false|a used buffer line stays until it moves"
     )
     ;;
   *)
