@@ -11,9 +11,10 @@ Models
 ------
 
 ``dv/model/miss_msg.m`` holds the messages. Every step (a demand lookup, a
-probe, an AR, an R beat, a beat write, a move write, a release, a fence.i, a
-redirect) is atomic, and the steps interleave freely. A lookup reads the tags
-and the MSHRs and allocates in the same step. A beat that its MSHR does not
+probe, an AR, an R beat, a beat write, a move start from a pending line, a
+move write, a release, a fence.i, a redirect) is atomic, and the steps
+interleave freely. A lookup reads the tags and the MSHRs and allocates in
+the same step. A beat that its MSHR does not
 expect, an AR on an ID with a burst outstanding, or a parked block waiting on
 something that will not wake it is an error.
 
@@ -57,6 +58,23 @@ for its line re-arms it: the stale request is freed and the same MSHR
 allocated again, the rest of the stale burst is owed by the ID (at most
 ``OWED_BURSTS``, returned ahead of the ID's own), and a beat of it in the
 beat buffer is marked to drop.
+
+In variant B a buffer hit is a use of its line. The use marks the buffer line
+pending and starts a move when the move record is free, the set has an
+unheld way, no record holds the buffer line and no record holds the line.
+Otherwise the line moves later from its mark, once the move record, a way
+and the buffer line are free. In ``miss_msg`` that move is a step of its
+own. In ``miss_pipe`` it is decided on the state at the start of a cycle
+with no F2 lookup and no probe allocation, because the RTL registers the
+lowest pending line. The move's release clears the mark with the buffer
+line, and a fence.i clears every mark.
+
+A prefetch refill that holds the used line as its victim and is not done
+becomes stale in the use and is marked as made stale by a use. It is never
+re-armed, so a demand for its line waits for it to free and a probe of the
+line is dropped. In ``miss_pipe`` its first beat waits in the use cycle. No
+prefetch allocation or prefetch re-arm takes a pending line, and in
+``miss_pipe`` a probe waits in any cycle with a use.
 
 Size
 ----
@@ -118,10 +136,13 @@ ownership          at most one record (MSHR or move) per line, stale ones
                    took over; a demand lookup with no MSHR to take or
                    reclaim finds every MSHR finished, receiving or owing
                    beats; a demand never waits for a way that a stale
-                   record holds (``miss_msg``)
+                   record holds (``miss_msg``); a refill made stale by a
+                   use is a stale prefetch refill and is never re-armed
 data               a valid L1I or buffer line holds both halves of its own
                    line, current; every delivered block is checked the same
-                   way
+                   way; a pending buffer line stays valid until its move
+                   frees or a fence.i clears it; a moved line is valid in
+                   the L1I when its record frees, unless a fence.i came
 order              beats written in order and only after they arrive; a
                    burst only for an MSHR waiting for it or owed by a
                    reclaimed or re-armed request; a drain count equal to
@@ -129,7 +150,8 @@ order              beats written in order and only after they arrive; a
                    burst, by a reclaim or by a re-arm
 progress           from every state, once redirects, fences, new blocks and
                    probes stop, a state is reachable where fetch is idle,
-                   every MSHR is free and no burst is outstanding
+                   every MSHR is free, no buffer line is pending and no
+                   burst is outstanding
 =================  ==========================================================
 
 Progress is a rumur liveness property, so it states that a drained state can
@@ -145,12 +167,15 @@ re-arming one, a demand taking a way while as many MSHRs are stale as the set
 has ways, an ID owing a burst, a last beat written between a fence.i and its
 stale mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
 register freed, and in ``miss_pipe`` a refill start and a move start in the
-cycle of a fence.i and a move's second write in the cycle after it. rumur
-reports a cover that is never hit as an error. A cover that some
-configurations cannot reach names, in parentheses, the condition under which
-it applies, and is hit at once where it does not hold. A prefetch re-arm
-applies only with probes, and a demand allocating beside as many stale MSHRs
-as ways only with more lines than ways.
+cycle of a fence.i and a move's second write in the cycle after it. Three
+more show the pending mark at work: a used line waiting for the move record,
+a demand waiting for a refill that a use made stale, and a pending line
+moving while that refill drains. rumur reports a cover that is never hit as
+an error. A cover that some configurations cannot reach names, in
+parentheses, the condition under which it applies, and is hit at once where
+it does not hold. A prefetch re-arm applies only with probes, a demand
+allocating beside as many stale MSHRs as ways only with more lines than
+ways, and the pending mark only in variant B.
 
 Configurations and results
 --------------------------
@@ -160,23 +185,22 @@ expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard, and every cover must be hit in a passing
 configuration. Results are from ``make model-miss_msg`` and
 ``make model-miss_pipe`` with two checker threads. Times are wall-clock for the
-check alone, at a load average of 10 to 15 on 8 cores. Generating and
-compiling each checker (``-O2 -mcx16``) takes another 5 to 6 s.
+check alone, at a load average of 6 to 12 on 8 cores. Generating and
+compiling each checker (``-O2 -mcx16``) takes another 5 to 8 s.
 
 =======================================================================  =========  =====
 Passing configuration                                                    States     Time
 =======================================================================  =========  =====
-miss_msg, variant B (no error responses)                                 1,540,888  118 s
-miss_msg, variant F                                                      1,317,168  104 s
-miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    27 s
-miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    72 s
-miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   370,436    66 s
-miss_pipe, variant F                                                     303,172    54 s
+miss_msg, variant B (no error responses)                                 2,713,972  179 s
+miss_msg, variant F                                                      1,317,168  79 s
+miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    26 s
+miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    81 s
+miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   433,228    107 s
+miss_pipe, variant F                                                     303,172    79 s
 =======================================================================  =========  =====
 
-The failing configurations stop after 1 to 3 s (3 s for ``miss_msg`` and 2 s
-for ``miss_pipe`` without the move record, 2 s for ``miss_pipe`` with
-``SAME_CYCLE_STALE`` false, 1 s for the rest), each on the invariant given:
+The failing configurations stop within 12 s (up to 5 s for ``miss_msg`` and
+12 s for ``miss_pipe``), each on the invariant given:
 
 .. list-table::
    :header-rows: 1
@@ -205,19 +229,34 @@ for ``miss_pipe`` without the move record, 2 s for ``miss_pipe`` with
      - "valid line is whole and current"
    * - miss_pipe, second MSHR beside a stale one (``STALE_REARM`` false)
      - "one record per line"
+   * - miss_msg, a pending line taken as a refill victim
+       (``PENDING_VICTIM`` true)
+     - "a used buffer line stays until it moves"
+   * - miss_msg, a use leaves the refill holding its line live
+       (``USE_CANCELS`` false)
+     - "a used buffer line stays until it moves"
    * - miss_pipe, writes in the cycle after a fence.i judged by the stale
        bit alone (``STALE_WINDOW`` false)
-     - "valid line is whole and current"
+     - "valid line is whole and current" or "valid buffer line is whole and
+       current"
+   * - miss_pipe, a pending line taken as a refill victim
+       (``PENDING_VICTIM`` true)
+     - "a used buffer line stays until it moves"
+   * - miss_pipe, a use leaves the refill holding its line live
+       (``USE_CANCELS`` false)
+     - "a used buffer line stays until it moves"
 
 Every configuration gives its expected result within five minutes.
-``make model-miss_msg`` took 373 s and ``make model-miss_pipe`` 162 s, about half
-of it in the liveness check, which rumur runs on one thread. The state
-counts of ``miss_pipe`` can differ by a few states between runs, because
-rumur's symmetry reduction sorts the state heuristically and the two threads
-race. A failing configuration stops at the first error either thread finds,
-so its count varies, and ``miss_msg`` without the move record may stop at
-either of its two invariants (a demand takes the move's way, or a fence.i
-between the two move writes leaves an old line valid).
+``make model-miss_msg`` took 440 s and ``make model-miss_pipe`` 290 s. A
+third to a half of each passing check is the liveness check, which rumur
+runs on one thread. The state counts of ``miss_pipe`` can differ by a few
+states between runs, because rumur's symmetry reduction sorts the state
+heuristically and the two threads race. A failing configuration stops at
+the first error either thread finds, so its count varies. ``miss_msg``
+without the move record may stop at either of its two invariants (a demand
+takes the move's way, or a fence.i between the two move writes leaves an
+old line valid), and the fence window configurations of both models at a
+demand refill or a buffer refill.
 
 The failing configurations show these hazards:
 
@@ -233,11 +272,22 @@ The failing configurations show these hazards:
   ``miss_pipe``, and in ``miss_msg`` variant B a buffer refill).
 - A second MSHR beside a stale one breaks "one record per line", and stale
   records that keep their ways make a demand wait on them.
+- A prefetch refill that may take a pending line overwrites it before it
+  moves. In ``miss_msg`` (13 steps) a demand uses line X while the record of
+  X's own refill is done, so the move waits, the record frees and a probe
+  takes X's buffer line ahead of the pending move.
+- A use that leaves a refill holding its line live lets that refill's first
+  beat overwrite the line. In ``miss_msg`` a probe takes the buffer line of
+  an unused line X, a demand uses X, and the probe's first beat comes before
+  any move.
 
 Each is a test of the L1I unit testbench (below) and of the top-level
 testbench (``top_fence_i_own_cycle`` and ``top_fence_i_stale_set`` in both
 variants). The lookup of the fence's cycle may allocate, re-arm, reclaim or
 merge, and the register's drop leaves no second MSHR, no AR and no held way.
+The two pending-mark hazards are covered by ``victim_use`` and by the bound
+prefetch buffer checker, which asserts that no refill takes or writes a
+pending line.
 
 These runs are made by hand and are not part of ``make model``:
 
@@ -255,6 +305,9 @@ miss_msg, release does not wake a block waiting for a free MSHR or way  liveness
 miss_pipe, probe allocates beside a demand allocation                   fails "one record per line"
 miss_pipe, probe ignores finished records                               passes, because the probe read waits on every write (rule 13)
 miss_pipe, ``VISIBLE_CYCLES`` of 1                                      passes (277,796 states)
+miss_msg, pending move while a record holds its buffer line             fails "one record per line" (use in the refill's done window)
+miss_pipe, pending move while a record holds its buffer line            passes (428,556 states), though a use in the done window is reached
+miss_pipe, variant B with no move from a pending line                   liveness "drained" violated
 ======================================================================  =============================================================
 
 With tag, data and valid sampled together at F0 (rule 7) and an ordinary
@@ -285,7 +338,15 @@ Both models:
 - PLRU is a pointer to the next way, stepped past the way an allocation or
   hit takes, so that the model runs at four ways as well as two.
 - The prefetch buffer has one line, so its victim choice (an invalid line
-  first, then PLRU) is not modelled.
+  first, then PLRU among lines neither held nor pending), the choice of the
+  lowest pending line and a block whose two lines are pending and move one
+  after the other are not modelled. The unit test ``victim_use`` covers the
+  last.
+- A use is the F2 buffer hit, where the RTL takes it when the packet is
+  accepted.
+- The beat generation is not modelled, so the reason that a refill made
+  stale by a use is never re-armed is not checked. The models check that a
+  demand for its line waits for it and that progress holds.
 - Predecode backpressure, so the RTL's hold on clearing a buffer line that a
   waiting packet takes only adds waits to steps that may already wait.
 - A prefetch re-arm is allowed whenever an allocation would be, without
@@ -319,6 +380,11 @@ Both models:
 
 ``miss_pipe``:
 
+- Beats of buffer refills take the shared write port, where the RTL writes
+  them on the buffer's own port. A first beat held back by a use lets a move
+  write go in that cycle.
+- A pending move waits in every cycle in which F2 looks up a block that
+  misses the L1I, which includes the RTL's demand lookups and uses.
 - No error responses, at most one block in the fetch pipeline and one line
   in the probe pipeline, and the probe pipeline squashed on a redirect.
   Younger blocks behind F2 change no protocol state, and leaving them out
@@ -528,7 +594,7 @@ model returning beats in the order given.
        demand a block whose two lines both come from the buffer.
      - The refill turns stale and writes nothing. X moves into the L1I and
        its second fetch hits with no AR. Both lines of the crossing block
-       move on its one use.
+       move after its one use, the second from its pending mark.
    * - fence_window_move
      - Variant B. A move of X writes its first half in the cycle before a
        fence.i, and its second write is held to the cycle after it.
