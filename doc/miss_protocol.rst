@@ -86,7 +86,7 @@ Lines (all in one set)         3                   2
 Ways                           2                   2
 MSHRs                          2                   2
 Demand reserve, prefetch cap   1, 1                1, 1
-Prefetch buffer lines          1                   1
+Prefetch buffer lines          1                   1 (2 in ``two_buffer_lines``)
 Move records                   1                   1
 Beat buffer entries            1                   1
 Owed bursts per ID             1                   1
@@ -101,6 +101,10 @@ held by a prefetch and an abandoned miss and a third line misses. In variant
 F two live MSHRs always hold both ways, so such a lookup finds no unheld way
 and waits. The two lines of ``miss_pipe`` are a scalarset, which halves its
 state counts.
+
+``miss_pipe`` also runs variant B with two prefetch buffer lines
+(``two_buffer_lines``), so that both lines can be pending at once and the
+move from a pending line takes the lower one.
 
 Four stale records in one set need four ways. ``miss_msg`` therefore has two
 four-stale configurations with four lines, four ways, four MSHRs (a cap of 3)
@@ -175,7 +179,8 @@ an error. A cover that some configurations cannot reach names, in
 parentheses, the condition under which it applies, and is hit at once where
 it does not hold. A prefetch re-arm applies only with probes, a demand
 allocating beside as many stale MSHRs as ways only with more lines than
-ways, and the pending mark only in variant B.
+ways, the pending mark only in variant B, and two pending buffer lines only
+with two buffer lines.
 
 Configurations and results
 --------------------------
@@ -185,7 +190,7 @@ expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard, and every cover must be hit in a passing
 configuration. Results are from ``make model-miss_msg`` and
 ``make model-miss_pipe`` with two checker threads. Times are wall-clock for the
-check alone, at a load average of 6 to 12 on 8 cores. Generating and
+check alone, at a load average of 4 to 12 on 8 cores. Generating and
 compiling each checker (``-O2 -mcx16``) takes another 5 to 8 s.
 
 =======================================================================  =========  =====
@@ -195,8 +200,9 @@ miss_msg, variant B (no error responses)                                 2,713,9
 miss_msg, variant F                                                      1,317,168  79 s
 miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    26 s
 miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    81 s
-miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   433,228    107 s
-miss_pipe, variant F                                                     303,172    79 s
+miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   433,228    93 s
+miss_pipe, variant F                                                     303,172    68 s
+miss_pipe, variant B, two buffer lines (``two_buffer_lines``)            532,900    118 s
 =======================================================================  =========  =====
 
 The failing configurations stop within 12 s (up to 5 s for ``miss_msg`` and
@@ -247,7 +253,7 @@ The failing configurations stop within 12 s (up to 5 s for ``miss_msg`` and
      - "a used buffer line stays until it moves"
 
 Every configuration gives its expected result within five minutes.
-``make model-miss_msg`` took 440 s and ``make model-miss_pipe`` 290 s. A
+``make model-miss_msg`` took 440 s and ``make model-miss_pipe`` 382 s. A
 third to a half of each passing check is the liveness check, which rumur
 runs on one thread. The state counts of ``miss_pipe`` can differ by a few
 states between runs, because rumur's symmetry reduction sorts the state
@@ -337,11 +343,12 @@ Both models:
   of the lookup matches, because a lookup has one line.
 - PLRU is a pointer to the next way, stepped past the way an allocation or
   hit takes, so that the model runs at four ways as well as two.
-- The prefetch buffer has one line, so its victim choice (an invalid line
-  first, then PLRU among lines neither held nor pending), the choice of the
-  lowest pending line and a block whose two lines are pending and move one
-  after the other are not modelled. The unit test ``victim_use`` covers the
-  last.
+- A refill takes the lowest buffer line that is neither held nor pending,
+  so the RTL's victim choice among such lines (an invalid line first, then
+  PLRU) is not modelled.
+- A block touches one line, so a block whose two lines are pending and move
+  one after the other is not modelled. The unit test ``victim_use`` covers
+  it.
 - A use is the F2 buffer hit, where the RTL takes it when the packet is
   accepted.
 - The beat generation is not modelled, so the reason that a refill made

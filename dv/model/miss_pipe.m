@@ -1213,5 +1213,8 @@ cover "a demand waits for a refill made stale by a use (variant B)"
 cover "a pending line moves beside the refill that its use made stale (variant B)"
   !VARIANT_B | live(MOVE) & exists m: MshrT do live(m) & rec[m].cancelled endexists;
 
+cover "two buffer lines pending (when SLOTS > 1)"
+  SLOTS = 1 | exists s: SlotT do exists t: SlotT do s != t & pending[s] & pending[t] endexists endexists;
+
 cover "every MSHR stale"
   forall m: MshrT do live(m) & rec[m].stale endforall;

@@ -30,6 +30,7 @@ case $name in
     configs=(
       "variant_b|PROBE_REARM=false|pass"
       "variant_f|VARIANT_B=false|pass"
+      "two_buffer_lines|PROBE_REARM=false,SLOTS=2|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current"
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
       "same_cycle_spared|SAME_CYCLE_STALE=false|valid line is whole and current"
