@@ -22,17 +22,22 @@ case $name in
       "second_mshr|STALE_REARM=false|one record per line"
       "stale_holds_way|STALE_HOLDS_WAY=true|a demand waits for a way that a stale record holds"
       "no_stale_window|STALE_WINDOW=false|valid line is whole and current;valid buffer line is whole and current"
+      "pending_victim|PENDING_VICTIM=true|a used buffer line stays until it moves"
+      "use_keeps_refill|USE_CANCELS=false|a used buffer line stays until it moves"
     )
     ;;
   miss_pipe)
     configs=(
       "variant_b|PROBE_REARM=false|pass"
       "variant_f|VARIANT_B=false|pass"
+      "two_buffer_lines|PROBE_REARM=false,SLOTS=2|pass"
       "no_move_record|MOVE_RECORD=false|valid line is whole and current"
       "probe_beside_move|PROBE_YIELDS_TO_MOVE=false|one fill per buffer slot"
       "same_cycle_spared|SAME_CYCLE_STALE=false|valid line is whole and current"
       "second_mshr|STALE_REARM=false|one record per line"
-      "no_stale_window|STALE_WINDOW=false|valid line is whole and current"
+      "no_stale_window|STALE_WINDOW=false|valid line is whole and current;valid buffer line is whole and current"
+      "pending_victim|PENDING_VICTIM=true|a used buffer line stays until it moves"
+      "use_keeps_refill|USE_CANCELS=false|a used buffer line stays until it moves"
     )
     ;;
   *)
