@@ -132,6 +132,7 @@ module dmi_ic_f2 #(
   localparam HW_W = 5;  // halfword offset in a line
 
   `include "dmi_ftq_age.vh"
+  `include "dmi_block_end.vh"
 
   /* verilator lint_off UNUSEDSIGNAL */
   // way 0 is the encoding of an all-zero vector as well
@@ -149,9 +150,8 @@ module dmi_ic_f2 #(
   wire [HW_W-1:0] f2_offset = f2_start_reg[5:1];
   assign f2_cross_line = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0);
   wire f2_cross_page = f2_cross_line && (&f2_start_reg[11:6]);
-  // The block ends at its exit, so only an end past the first line needs the second
-  wire [HW_W:0] f2_last = {1'b0, f2_offset} + {2'b00, f2_offset_reg};
-  wire f2_end_cross = f2_last[HW_W];
+  wire f2_end_cross = past_line(f2_offset, f2_offset_reg);
+  wire f2_may_end_first = !past_line(f2_offset, {`DMI_HW_IDX_W{1'b0}});
   wire [PPN_W-1:0] ppn_lo = f2_tlb_ppn_reg[0+:PPN_W];
   wire [PPN_W-1:0] ppn_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : ppn_lo;
   assign line_lo = {ppn_lo, f2_start_reg[11:6]};
@@ -224,11 +224,11 @@ module dmi_ic_f2 #(
   // A redirect target's exit comes from P1, and P2 may still move it into the
   // first line in this cycle, so a present first line is handed over without
   // a missing second line instead of parking on it. Delivery ends the block at
-  // the line end when the exit stays past it. A block that starts in the
-  // line's last halfword holds nothing of its own there, so it parks.
+  // the line end when the exit stays past it. A block that no exit ends in
+  // its first line parks.
   wire lo_present = !lo_fault && tlb_hit_lo && (cache_lo || pb_lo || uc_lo);
-  wire hi_short = f2_target_reg && hi_needed && lo_present && (f2_offset != 5'd31) &&
-      tlb_hit_hi && !hi_fault;
+  wire hi_short = f2_target_reg && hi_needed && lo_present && f2_may_end_first && tlb_hit_hi &&
+      !hi_fault;
   assign lk_replay = line_miss & {replay_hi, replay_lo};
   assign lk_need   = line_miss & ~lk_replay;
 

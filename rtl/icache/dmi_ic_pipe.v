@@ -162,7 +162,7 @@ module dmi_ic_pipe #(
   assign read_set_next = read_set + 1'b1;
 
   // F1 TRANSLATION
-  // The second page is looked up only when the block ends on it. A redirect
+  // The second page is looked up only when the block needs it. A redirect
   // target is looked up with its full window, because P1 gives its exit only
   // during F1, and a walk that it starts for a second page that the exit does
   // not reach is withdrawn in the next cycle.
