@@ -96,9 +96,10 @@ module dmi_fencei_checker (
   // PACKET BYTES
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
   wire check_lo = ic_pkt_valid && (ic_pkt_fault_lo == `DMI_FAULT_NONE);
-  // only a whole block that ends past its first line delivers the second
+  // only a whole block that needs its second line delivers it
   wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, f2_offset_reg};
-  wire check_hi = ic_pkt_valid && ic_pkt_whole && pkt_last[5] && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+  wire pkt_second = pkt_last[5] || (&ic_pkt_start[5:1]);
+  wire check_hi = ic_pkt_valid && ic_pkt_whole && pkt_second && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (ic_pkt_fault_hi == `DMI_FAULT_NONE);
 
   logic lo_fresh;

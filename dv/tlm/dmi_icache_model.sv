@@ -141,9 +141,11 @@ module dmi_icache_model #(
     bit                   target;  // redirect target before any park, exit from P1 only
   } block_t;
 
-  // A block ends at start + 2 * (offset + 1), and only an end past its first line needs the second
+  // A block ends at start + 2 * (offset + 1), and an end past its first line needs the second, as
+  // does a start in the line's last halfword, where a 32-bit instruction may begin
   function automatic bit needs_second(input block_t block);
-    return int'(block.start[`DMI_LINE_OFF_W-1:0]) + 2 * (block.offset + 1) > `DMI_LINE_BYTES;
+    return int'(block.start[`DMI_LINE_OFF_W-1:0]) + 2 * (block.offset + 1) > `DMI_LINE_BYTES ||
+        block.start[`DMI_LINE_OFF_W-1:1] == '1;
   endfunction
 
   // CACHE CONTENTS

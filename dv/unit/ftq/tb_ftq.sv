@@ -187,9 +187,9 @@ module tb_ftq;
     return (base + pos) % PTRS;
   endfunction
 
-  // a block of this start and exit offset ends past its first line
+  // a block of this start and exit offset needs the line after its first
   function automatic bit past_line(logic [63:0] start, bit [3:0] offset);
-    return int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
+    return int'(start[5:0]) + 2 * (int'(offset) + 1) > 64 || start[5:1] == 5'd31;
   endfunction
 
   function automatic int pos_of(int ptr);

@@ -849,8 +849,10 @@ module tb_icache #(
           else begin
             bit crossing;
             bit window_crossing;
-            // the block ends at its exit, and only bytes up to there are checked
-            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64;
+            // the block ends at its exit, and only bytes up to there are checked, or the second
+            // line's too when it starts in the first line's last halfword
+            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64 ||
+                ic_pkt_start[5:1] == 5'd31;
             window_crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
             if (ic_pkt_fault_lo != 0) fault_packets++;
             check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
@@ -1499,6 +1501,34 @@ module tb_icache #(
     if (exit_watch_ars != 1 || !present[23])
       fail($sformatf("exit in second line: %0d ARs and page present %0d, expected 1 and 1",
                      exit_watch_ars, present[23]));
+  endtask
+
+  // A block that starts in the last halfword of a page's last line, with its
+  // exit at offset 0. A 32-bit instruction there ends in the next line, so the
+  // block must wait for the second line and the second page, both when read
+  // from the queue and as a redirect target.
+  task automatic test_last_halfword_start();
+    logic [63:0] code = va_at(22, 63, 62);
+    int packets_before;
+    for (int redirect = 0; redirect < 2; redirect++) begin
+      reset_dut(4);
+      step(2);
+      exit_watch_ppn = ppn_of(23);
+      exit_watch_ars = 0;
+      run_block(va_at(22, 63, 0), 1);
+      wait_idle("last halfword start, first line");
+      packets_before = packets;
+      push_exit(redirect ? CMD_REDIRECT : CMD_REQ, code, 4'd0);
+      wait_idle("last halfword start");
+      if (packets - packets_before != 1 || exit_watch_ars != 1 || !present[23])
+        fail($sformatf(
+             "last halfword start (redirect %0d): %0d packets, %0d ARs, page present %0d, expected 1, 1 and 1",
+             redirect,
+             packets - packets_before,
+             exit_watch_ars,
+             present[23]
+             ));
+    end
   endtask
 
   // probe_beside_demand: a prefetch of the line that F2 allocates in the same cycle
@@ -2357,6 +2387,7 @@ module tb_icache #(
     test_abandoned_merge();
     test_idle_lookup();
     test_exit_first_line();
+    test_last_halfword_start();
     test_probe_beside_demand();
     test_demand_first();
     test_victim_after_hits();
