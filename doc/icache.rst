@@ -111,9 +111,12 @@ Every block reaches the L1I with its exit offset ``e``, and it ends at
 ``start + 2 * (e + 1)`` (a full window for ``e`` = 15). The macros always read
 the 32-byte window, but only a block that ends past its first line needs its
 second line, and only one that ends on the next page needs the second page.
-A block that ends in its first line therefore hits when that line hits. Its
-second line is not looked up for allocation, is not fetched uncached, makes no
-PLRU touch or buffer use and reports no fault. A 32-bit instruction that
+A block that starts in its first line's last halfword needs both whatever its
+exit, because an instruction that starts there may be 32 bits long and end in
+the second line. Any other block that ends in its first line hits when that
+line hits. Its second line is not looked up for allocation, is not fetched
+uncached, makes no PLRU touch or buffer use and reports no fault. A 32-bit
+instruction that
 starts in the last halfword of the first line and belongs to the block has its
 last halfword, and so the block's end, in the second line.
 
@@ -134,7 +137,7 @@ last halfword, and so the block's end, in the second line.
 The fetch buffer keeps the offset with each block, and the head entry takes
 P1's exit in the cycle after a redirect, so a replay after a park uses it.
 F1 looks a redirect target up with its full window. When the first page hits
-and P1's exit ends the block on that page, ``ic_tlb_cancel`` withdraws in
+and P1's exit does not need the second page, ``ic_tlb_cancel`` withdraws in
 cycle 2 the walk that the second page started in cycle 1, the way a flushed
 block's walk is withdrawn. The terms come from registers.
 
@@ -159,10 +162,10 @@ misses. The packet leaves with ``ic_pkt_whole`` low and allocates nothing
 for the second line. When the exit still lies past the first line, delivery
 ends the block at that line's end (see Short packets in the delivery note),
 and the next block, fetched from the line end, misses and allocates there.
-This applies only to the block's first F2 lookup after its redirect read: a
-replay after a park, a block read from the FTQ, and a block that starts in
-its line's last halfword (which holds nothing of its own in the first line)
-wait for the second line. A second page that needs a walk also holds the
+This applies only to the block's first F2 lookup after its redirect read. A
+replay after a park and a block read from the FTQ wait for the second line,
+as does a block that starts in its line's last halfword, which needs that
+line whatever its exit. A second page that needs a walk also holds the
 block, as for any block.
 
 Fetch buffer and replay

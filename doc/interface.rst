@@ -73,7 +73,9 @@ The exit of a block is the instruction at which it ends. A block whose exit
 is at offset ``e`` ends at ``start + 2 * (e + 1)``. A block with no predicted
 exit covers its 32 bytes. The IFU reads only the lines and pages from a
 block's start to its predicted end, so a block that ends in its first line
-makes no AR, walk or fault for the next line or page.
+makes no AR, walk or fault for the next line or page. A block that starts in
+a line's last halfword reads the next line and page whatever its exit,
+because an instruction that starts there may be 32 bits long.
 
 Backend redirect port
 ---------------------

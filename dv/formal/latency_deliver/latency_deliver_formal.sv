@@ -119,10 +119,10 @@ module latency_deliver_formal (
     end
     if (track_reg[2]) begin
       assume (ic_pkt_valid && !packet_drop);
-      // A target in a line's last halfword whose 32-bit instruction runs into
-      // a second line that the packet does not hold has no instruction of its
-      // own. That instruction is delivered with the next block, after the
-      // correction, so the bound does not hold for it.
+      // The L1I hands a block in its line's last halfword over whole or with
+      // a faulting first line (a_last_halfword_whole). Without its second
+      // line a 32-bit instruction there would reach decode with the next
+      // block only.
       assume (ic_pkt_whole || (ic_pkt_fault_lo != `DMI_FAULT_NONE) ||
               (ic_pkt_start[5:1] != 5'h1f) || (ic_pkt_data[1:0] != 2'b11));
     end

@@ -424,9 +424,8 @@ module tb_deliver;
       b.predicted = '{1, $urandom_range(0, room / 2 - 1), CFI_NONE, next_start + 64'd256};
       b.packet = cut_packet(b.packet);
       cover_short_planned++;
-    end else if (room < 32 && b.packet.fault_lo == 0 && b.packet.fault_hi == 0 &&
-                 b.predicted.offset < room / 2 && !(room == 2 && b.packet.data[1:0] == 2'b11) &&
-                 $urandom_range(0, 3) == 0) begin
+    end else if (room < 32 && room > 2 && b.packet.fault_lo == 0 && b.packet.fault_hi == 0 &&
+                 b.predicted.offset < room / 2 && $urandom_range(0, 3) == 0) begin
       b.packet = cut_packet(b.packet);
     end
     b.result = run_block(
@@ -586,13 +585,12 @@ module tb_deliver;
       4: begin
         // RVC code to the end of the line, in half the cases with a 32-bit
         // instruction in its last halfword, in a packet without the next line.
-        // A block that would hold only that instruction is left out (see the
-        // known issues).
+        // The L1I never cuts a block that starts in the last halfword.
         logic [63:0] line_end;
-        s = BASE + 64 * $urandom_range(30, 60) + 2 * $urandom_range(17, 31);
+        s = BASE + 64 * $urandom_range(30, 60) + 2 * $urandom_range(17, 30);
         line_end = {s[63:6], 6'd0} + 64;
         for (logic [63:0] a = s; a < line_end; a += 2) put16(a, 16'h0505);
-        if (s < line_end - 2 && $urandom_range(0, 1) == 1) put32(line_end - 2, 32'h00108093);
+        if ($urandom_range(0, 1) == 1) put32(line_end - 2, 32'h00108093);
         plan_short = 1;
         perfect = 1;
       end
