@@ -309,11 +309,6 @@ Decisions left open by the interface
   after the check, to keep the FTQ's write paths off the D2 logic.
 * ``ftq_d1_start`` is not used by the logic. The checker compares it with the
   start of every block that enters D2.
-* A short block that starts in its line's last halfword with a 32-bit
-  instruction there has no instruction of its own. It leaves D2 with no lane,
-  ends at the line end, and the instruction is delivered at offset 0 of the
-  next block. Its FTQ entry therefore holds no instruction, and a redirect to
-  it misses cycle 5.
 * D1 does not refill from the skid entry in the cycle a partial flush drops
   D1's block while D2 holds, so that cycle costs a bubble. The flush drops
   every younger packet as well, so the bubble never delays a correct-path
@@ -481,6 +476,6 @@ fills the buffer. The bound does not reach a pointer wrap, so wraps are
 checked by simulation only. Induction and deeper bounds did not finish in
 minutes and are not part of the target. The skid entry has no proof of its
 own, and ``formal-latency_deliver`` covers it on the redirect chain, where it
-must be passed through. That proof assumes that the target's packet is not
-the short block of a line's last halfword with a 32-bit instruction there
-(see the decisions above).
+must be passed through. That proof assumes that a target packet that starts
+in a line's last halfword is whole or faults in its first line, which the L1I
+keeps.

@@ -794,6 +794,11 @@ moves. A mismatch stops the run.
    * - idle_lookup
      - a page-crossing block fetched cold and warm; no ITLB lookup in the 20
        cycles after the pipeline drains
+   * - last_halfword_start
+     - a block in the last halfword of a page's last line with its exit at
+       offset 0, whose first line is present and whose second line and page
+       are not, read from the queue and as a redirect target; each time one
+       packet, one AR for the second line and a walk of the second page
    * - demand_first
      - prefetch ARs queued behind a held ARREADY, then a demand miss
    * - victim_after_hits

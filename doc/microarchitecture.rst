@@ -180,7 +180,8 @@ Fetch to delivery
   into it. Data bytes in a faulting line are undefined. ``ic_pkt_whole`` is
   high when every byte of the window up to a faulting line is valid. A
   packet of a block that ends in its first line can come without its second
-  line, and delivery cuts such a packet at the first line's end.
+  line, unless the block starts in that line's last halfword, and delivery
+  cuts such a packet at the first line's end.
 * F2 drives the packet, and delivery registers it into D1. A redirect's packet
   leaves F2 in cycle 2 and is in D1 in cycle 3.
 

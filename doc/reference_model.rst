@@ -126,7 +126,7 @@ mismatch, and so is an AR for a line that was not allocated.
    * - transaction
      - model action
    * - ``ic_demand_miss``
-     - allocate the missing lines of the head block (the second only when the block ends past its first line, at ``start + 2 * (offset + 1)`` with the offset from ``ftq_f0_offset``, or from ``ftq_target_offset`` in the cycle after a redirect target), choose and touch the victims, re-arm a stale record of a missing line
+     - allocate the missing lines of the head block (the second only when the block ends past its first line, at ``start + 2 * (offset + 1)`` with the offset from ``ftq_f0_offset``, or from ``ftq_target_offset`` in the cycle after a redirect target, or starts in that line's last halfword), choose and touch the victims, re-arm a stale record of a missing line
    * - AR
      - check the fields, a free ID, one AR per line, ``ARCACHE`` against the PMA and that the line misses, then bind the ID to the record
    * - first R beat of a cacheable fill
@@ -134,7 +134,7 @@ mismatch, and so is an AR for a line that was not allocated.
    * - last R beat
      - install the line unless the record went stale or a beat had an error
    * - packet handshake
-     - compare every byte of each line without a fault, skip the second line after a fault in the first or when the block ends in its first line (then its fault must be ``NONE``), touch the hit ways and empty the uncached buffers
+     - compare every byte of each line without a fault, skip the second line after a fault in the first or when the block ends in its first line and does not start in its last halfword (then its fault must be ``NONE``), touch the hit ways and empty the uncached buffers
    * - last beat written
      - free the record two cycles later; give an error fault to the head block only when it is parked and allocated or merged the record earlier
    * - ``fence.i``

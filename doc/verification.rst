@@ -157,7 +157,8 @@ Measurements
 Target 1. For every accepted backend redirect the testbench counts the cycles
 from the transfer (cycle 0) to the first cycle with ``m_dec_valid``. The
 block at the target uses the lines and pages from the target up to its
-predicted exit, which ends it at ``start + 2 * (e + 1)``. The exit is read
+predicted exit, which ends it at ``start + 2 * (e + 1)``, and a block that
+starts in a line's last halfword uses both lines. The exit is read
 from the block's decode lanes: a lane predicted taken, or the last lane before
 the next entry. When the next entry begins with a 32-bit instruction at offset
 0 that starts right after that lane, the instruction's first halfword is the

@@ -77,7 +77,8 @@ otherwise:
   fence's cycle, and the lookup, miss unit, move and prefetch acceptance take
   it from a register one cycle later with every write of that cycle counted
   as stale), a prefetched mark per line. A block reads only the lines and
-  pages from its start to its predicted end, and is fetched again when an
+  pages from its start to its predicted end (and the next ones when it starts
+  in a line's last halfword), and is fetched again when an
   override moves its end past a packet that left F2 without its second line.
   A line that a fill makes valid between a block's read and its lookup is read
   again ahead of the refill writes, and a fill of any other line leaves the
@@ -227,10 +228,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   line misses. F2 looks the block up in that cycle with P1's exit and parks
   for the second line. `top_ftq_full_refill`, `top_t4_prefetch_busy`,
   `top_b_t4_prefetch_busy`, `top_target3` and `top_b_target3` fail on it.
-- A block that starts in a line's last halfword with a 32-bit instruction
-  and is wrongly predicted to exit at offset 0 comes without its second line
-  when that line misses. Delivery ends it at the line end, so its FTQ entry
-  holds no instruction, against the interface specification.
 - Variant B misses synthesis after two attempts on the clock margins: WC
   setup fails by 6.7 ps and the worst arrival is 2,504.1 ps against the
   plan's 2,350 ps budget, from F2's prefetch buffer compare through the miss
