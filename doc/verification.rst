@@ -330,6 +330,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
    * - ``top_redirect_exit_first_page``
      - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000
      - the same, and no L2 TLB request for the page that the block does not use
+   * - ``top_redirect_last_halfword``
+     - the regions of ``top_redirect_exit_first_line`` and region 3 at 0x80030000 to 0x80031fff; a loop at 0x80000800 reaches 0x80000fde, whose block falls through to 0x80000ffe, where a ``jal`` from 0x80000ffc ends (offset 0 of the block at 0x80000ffe); exceptions from the loop to 0x80000ffe, where the ``jal``'s upper half starts a 32-bit instruction that ends in the uncacheable line 0x80001000
+     - every redirect's packet waits for 0x80001000 and its first lane is in the target's own entry, checked by the L1I checker, the L1I model and the decode port checks; 50 redirects to 0x80000ffe that P1 gives an exit at offset 0
    * - ``top_redirect_f2_miss``
      - callgraph512 as above with each redirect raised in the cycle F2 misses for a block it drops, and in half of them a redirect on an older live instruction in the next cycle
      - the dropped lookup's MSHRs send no AR and free two cycles later; targets 1 and 4; five cases 20 times each

@@ -23,7 +23,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   ittage_override ittage_itlb ras_wrongpath override_first far_dispatch redirect_f2_miss \
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
   redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page \
-  move_chain lead_pair
+  redirect_last_halfword move_chain lead_pair
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -272,6 +272,13 @@ TOP_ARGS_redirect_exit_first_line := +synth=exit_line $(TOP_EXIT_ARGS)
 # The same in S mode under Sv39, with each exception preceded by sfence.vma of the next page,
 # so that it is never in the ITLB and must not be walked
 TOP_ARGS_redirect_exit_first_page := +synth=exit_line_sv39 +except_sfence=80001000 $(TOP_EXIT_ARGS)
+
+# A loop in M mode whose block at 0x80000ffe, the last halfword of a line, exits at offset 0 at
+# the end of a jal that starts in the block before, with exceptions to it from the loop. Read
+# from there, the jal's upper half starts a 32-bit instruction that ends in the next line, which
+# is not cacheable, so every such redirect needs that line although P1 gives the exit at offset 0.
+TOP_ARGS_redirect_last_halfword := +synth=last_half +except_target=80000ffe +except_pct=10 \
+  +except_offset0_min=50 +dec_ready_pct=100 +dec_stall_permille=0 +max_instr=6000
 
 # A chain of 256 jumps, one per line and set, run 8 times with the reset lead. After its first
 # use a line must hit until another line of its set or a fence.i, so every AR of the later passes

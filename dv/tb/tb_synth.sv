@@ -14,6 +14,9 @@ package tb_synth_pkg;
   localparam longint unsigned STRAIGHT_BYTES = 64'h8_0000;
   localparam longint unsigned EXIT_LOOP = 64'h8000_0800;
   localparam longint unsigned EXIT_BLOCK = 64'h8000_0fe0;
+  localparam longint unsigned LAST_HALF_BLOCK = 64'h8000_0fde;
+  localparam longint unsigned LAST_HALF_JUMP = 64'h8000_0ffc;
+  localparam longint unsigned LAST_HALF_TARGET = 64'h8003_0ffc;
   localparam logic [15:0] ASID = 16'd1;
 
   // Settings of the built program, read by the backend model.
@@ -276,6 +279,23 @@ package tb_synth_pkg;
       emit_filler(addr, 4, int'(addr >> 2));
   endfunction
 
+  // A loop whose block at 0x...fde falls through to 0x...ffe, the last halfword of its line, where
+  // a jal from 0x...ffc ends, so that the block at 0x...ffe exits at offset 0. The jal's upper
+  // half reads as a 32-bit load (its offset 0x30000 sets bits 17:16), so an exception to
+  // 0x...ffe runs a load that ends in the next line, which is executable and not cacheable, and
+  // a jal back to the loop after it.
+  function automatic void build_last_half();
+    emit_jump(BOOT, EXIT_LOOP);
+    for (int i = 0; i < 8; i++) emit_filler(EXIT_LOOP + 4 * i, 4, i);
+    emit_jump(EXIT_LOOP + 32, LAST_HALF_BLOCK);
+    for (int i = 0; i < 7; i++) emit_filler(LAST_HALF_BLOCK + 4 * i, 4, i);
+    emit_filler(LAST_HALF_BLOCK + 28, 2, 0);
+    emit_jump(LAST_HALF_JUMP, LAST_HALF_TARGET);
+    emit_jump(LAST_HALF_TARGET, EXIT_LOOP);
+    mem_write16(BOOT + 64'h1000, 16'h0000);
+    emit_jump(BOOT + 64'h1002, EXIT_LOOP);
+  endfunction
+
   // PMA region 0 is the loop's page (cacheable), region 1 the next page (not cacheable) and
   // region 2 the page tables
   function automatic void setup_exit_regions();
@@ -330,6 +350,14 @@ package tb_synth_pkg;
         setup_sv39();
         setup_exit_regions();
         build_exit_line();
+      end
+      "last_half": begin
+        setup_bare();
+        setup_exit_regions();
+        pma_base[3] = 44'(LAST_HALF_TARGET >> 12);
+        pma_limit[3] = 44'(LAST_HALF_TARGET >> 12) + 44'd2;
+        pma_attr[3] = 3'b111;
+        build_last_half();
       end
       "set_chain": begin
         setup_bare();

@@ -120,6 +120,9 @@ module tb_top #(
   int unsigned stale_t4_min = 0;
   int unsigned fill_t4_min = 0;  // redirects to missing lines with a fill in their set
   int unsigned except_min = 0;  // redirects to a block predicted to exit in its first line
+  int unsigned except_offset0_min = 0;  // redirects to except_target given an exit at offset 0
+  int unsigned except_offset0 = 0;
+  logic [63:0] redirect_last_target = '0;
   int unsigned flushed_prefetch_min = 0;
   int unsigned f2_case_min = 0;  // each case of tb_f2_redirect_pkg at least this often
   int unsigned hint_min_count = 0;
@@ -634,6 +637,14 @@ module tb_top #(
     end
   end
 
+  // P1's exit of a redirect target reaches the L1I in cycle 1
+  always @(posedge clk) begin
+    if (s_redirect_valid && s_redirect_ready) redirect_last_target <= s_redirect_target;
+    if (!rst && dut.ftq_target_exit_valid && dut.ftq_target_offset == '0 &&
+        redirect_last_target == backend.except_target)
+      except_offset0++;
+  end
+
   // First valid-bit write in either set of the target's 32 bytes in cycles 0 to 2 of every
   // backend redirect, and whether an MSHR is free in cycle 2, when F2 detects the miss
   always @(posedge clk) begin
@@ -703,6 +714,7 @@ module tb_top #(
     void'($value$plusargs("stale_t4_min=%d", stale_t4_min));
     void'($value$plusargs("fill_t4_min=%d", fill_t4_min));
     void'($value$plusargs("except_min=%d", except_min));
+    void'($value$plusargs("except_offset0_min=%d", except_offset0_min));
     void'($value$plusargs("fence_case_min=%d", fence_case_min));
     backend.align_moves = VARIANT != 0;
     void'($value$plusargs("flushed_prefetch_min=%d", flushed_prefetch_min));
@@ -1237,6 +1249,11 @@ module tb_top #(
       if (complete && backend.except_taken < except_min)
         tb_error($sformatf("only %0d redirects to %h with the first lane predicted taken, the test needs %0d",
                            backend.except_taken, backend.except_target, except_min));
+      $display("  redirects to %h given an exit at offset 0 by P1: %0d", backend.except_target,
+               except_offset0);
+      if (complete && except_offset0 < except_offset0_min)
+        tb_error($sformatf("only %0d redirects to %h given an exit at offset 0, the test needs %0d",
+                           except_offset0, backend.except_target, except_offset0_min));
       if (backend.except_forbid != 0) begin
         $display("  jump at %h first predicted taken: as a redirect target in cycle %0d, in the loop's block in cycle %0d",
                  backend.except_target, backend.except_trained ? backend.except_trained_cycle : 0,
