@@ -207,11 +207,11 @@ the block past its first line, or when the block starts in that line's last
 halfword. An override of entry ``k`` in cycle t extends the block when
 ``k``'s old exit ends it in its first line and the new exit ends it past that
 line (``start[5:1] + offset`` carries out of 5 bits). A block that starts in
-the last halfword is never extended. The
-old exit and start are read at ``bp_p2_ptr`` and ``bp_p3_ptr``, which leave
-registers, so only the compare with the new offset follows the override
-decision, and the result is registered with the flush. P3 keeps the offset of
-the P2 exit, so in practice only P2 extends a block.
+the last halfword is never extended. The old exit and start are read at
+``bp_p2_ptr`` and ``bp_p3_ptr``, which leave registers, so only the compare
+with the new offset follows the override decision, and the result is
+registered with the flush. P3 keeps the offset of the P2 exit, so in practice
+only P2 extends a block.
 
 An extended block is by then in F2 at the latest, because F0 never runs ahead
 of P1. In cycle t+1 it is refetched when the fetch pointer is ``k + 1`` (the

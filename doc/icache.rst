@@ -116,9 +116,8 @@ exit, because an instruction that starts there may be 32 bits long and end in
 the second line. Any other block that ends in its first line hits when that
 line hits. Its second line is not looked up for allocation, is not fetched
 uncached, makes no PLRU touch or buffer use and reports no fault. A 32-bit
-instruction that
-starts in the last halfword of the first line and belongs to the block has its
-last halfword, and so the block's end, in the second line.
+instruction that starts in the last halfword of the first line and belongs to
+the block has its last halfword, and so the block's end, in the second line.
 
 .. list-table:: Where the exit offset comes from
    :header-rows: 1

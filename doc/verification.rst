@@ -158,11 +158,11 @@ Target 1. For every accepted backend redirect the testbench counts the cycles
 from the transfer (cycle 0) to the first cycle with ``m_dec_valid``. The
 block at the target uses the lines and pages from the target up to its
 predicted exit, which ends it at ``start + 2 * (e + 1)``, and a block that
-starts in a line's last halfword uses both lines. The exit is read
-from the block's decode lanes: a lane predicted taken, or the last lane before
-the next entry. When the next entry begins with a 32-bit instruction at offset
-0 that starts right after that lane, the instruction's first halfword is the
-block's exit. While the exit is unknown (a redirect, a fence or a fault lane
+starts in a line's last halfword uses both lines. The exit is read from the
+block's decode lanes: a lane predicted taken, or the last lane before the next
+entry. When the next entry begins with a 32-bit instruction at offset 0 that
+starts right after that lane, the instruction's first halfword is the block's
+exit. While the exit is unknown (a redirect, a fence or a fault lane
 comes first, or predecode corrects the block, whether or not the FTQ takes the
 correction) the block is taken to use both lines of the 32 bytes from the
 target, because the lanes then show the corrected exit and not the predicted

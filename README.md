@@ -78,8 +78,8 @@ otherwise:
   it from a register one cycle later with every write of that cycle counted
   as stale), a prefetched mark per line. A block reads only the lines and
   pages from its start to its predicted end (and the next ones when it starts
-  in a line's last halfword), and is fetched again when an
-  override moves its end past a packet that left F2 without its second line.
+  in a line's last halfword), and is fetched again when an override moves its
+  end past a packet that left F2 without its second line.
   A line that a fill makes valid between a block's read and its lookup is read
   again ahead of the refill writes, and a fill of any other line leaves the
   block's miss to allocate in its first lookup.
