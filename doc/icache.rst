@@ -862,14 +862,14 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 776 ARs, worst 2 cycles after subtraction (7 before), 10 misses
+     - 748 ARs, worst 2 cycles after subtraction (7 before), 11 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 175 ARs, worst 2 cycles
+     - 158 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
-     - 18, 6 before their AR and 12 after
+     - 19, 6 before their AR and 13 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
-     - 16 of 16
+     - 17 of 17 on time, 16 of them with an R beat in cycle 0
    * - other_line_fill and own_line_fill
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
    * - replay_beside_prefetch
