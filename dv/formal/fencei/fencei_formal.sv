@@ -239,10 +239,11 @@ module fencei_formal #(
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
   wire check_lo = ic_pkt_valid && fence_seen_reg && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (pkt_line_lo == track_line);
-  // only a block that needs its second line delivers it
+  // only a whole block that needs its second line delivers it
   wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, u_icache.f2_offset_reg};
   wire pkt_second = pkt_last[5] || (&ic_pkt_start[5:1]);
-  wire check_hi = ic_pkt_valid && fence_seen_reg && pkt_second && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
+  wire check_hi = ic_pkt_valid && ic_pkt_whole && fence_seen_reg && pkt_second &&
+      (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (ic_pkt_fault_hi == `DMI_FAULT_NONE) && (pkt_line_hi == track_line);
 
   logic [HW-1:0] lo_part;  // halfwords taken from the first line
