@@ -94,11 +94,11 @@ The L1I hands over a block that ends in its first line without its second
 line when that line misses, and also a redirect target whose second line
 misses in its first lookup, whatever its exit. It marks such a packet with
 ``ic_pkt_whole`` low (the term of its whole-packet report, see the L1I
-note). D1 registers
-the bit with the packet, through the skid entry. A packet that crosses into
-the next line, is not whole and has no fault is short: its bytes past the
-first line are undefined, and the block ends at the first line's end at the
-latest.
+note). A block that starts in its line's last halfword always waits for its
+second line. D1 registers the bit with the packet, through the skid entry. A
+packet that crosses into the next line, is not whole and has no fault is
+short: its bytes past the first line are undefined, and the block ends at the
+first line's end at the latest.
 
 D1 cuts a short packet's items at the line end exactly as it cuts them at a
 faulting second line, but adds no fault lane. Items ending at or after

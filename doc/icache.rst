@@ -301,8 +301,8 @@ execution, or when its demand fill returned SLVERR or DECERR, and a faulting
 line is never fetched. ``ic_pkt_fault_hi`` and the bytes of the second line
 are undefined whenever ``ic_pkt_fault_lo`` is not ``NONE``, and
 ``ic_pkt_fault_hi`` is ``NONE`` and the bytes of the second line are
-undefined when the block ends in its first line and that line was not
-present, which ``ic_pkt_whole`` low tells delivery. After an ITLB or
+undefined when the block does not need its second line (see Block end) and
+that line was not present, which ``ic_pkt_whole`` low tells delivery. After an ITLB or
 error fault on the first line the second is not looked up and
 ``ic_pkt_fault_hi`` is ``NONE``. After a PMP or PMA denial of a first line
 that hits, the second is looked up as usual.
