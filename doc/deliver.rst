@@ -390,7 +390,7 @@ time and never reads a parcel of a faulting line. ``DELIVER_SEED`` and
    * - ``deliver_predecode``
      - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
    * - ``deliver_flow``
-     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line, RVC code to the end of a line in a packet without its second line, predicted taken where no control flow ends and in half the cases with a 32-bit instruction in the line's last halfword), packets without their second line for one in four of the other crossing blocks whose predicted exit is in the first line, with noise in the second line's bytes, resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line, RVC code to the end of a line in a packet without its second line, predicted taken where no control flow ends and in half the cases with a 32-bit instruction in the line's last halfword), packets without their second line for one in four of the other crossing blocks whose predicted exit is in the first line and that do not start in its last halfword, with noise in the second line's bytes, resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
    * - ``deliver_skid``
