@@ -94,11 +94,11 @@ The L1I hands over a block that ends in its first line without its second
 line when that line misses, and also a redirect target whose second line
 misses in its first lookup, whatever its exit. It marks such a packet with
 ``ic_pkt_whole`` low (the term of its whole-packet report, see the L1I
-note). D1 registers
-the bit with the packet, through the skid entry. A packet that crosses into
-the next line, is not whole and has no fault is short: its bytes past the
-first line are undefined, and the block ends at the first line's end at the
-latest.
+note). A block that starts in its line's last halfword always waits for its
+second line. D1 registers the bit with the packet, through the skid entry. A
+packet that crosses into the next line, is not whole and has no fault is
+short: its bytes past the first line are undefined, and the block ends at the
+first line's end at the latest.
 
 D1 cuts a short packet's items at the line end exactly as it cuts them at a
 faulting second line, but adds no fault lane. Items ending at or after
@@ -309,11 +309,6 @@ Decisions left open by the interface
   after the check, to keep the FTQ's write paths off the D2 logic.
 * ``ftq_d1_start`` is not used by the logic. The checker compares it with the
   start of every block that enters D2.
-* A short block that starts in its line's last halfword with a 32-bit
-  instruction there has no instruction of its own. It leaves D2 with no lane,
-  ends at the line end, and the instruction is delivered at offset 0 of the
-  next block. Its FTQ entry therefore holds no instruction, and a redirect to
-  it misses cycle 5.
 * D1 does not refill from the skid entry in the cycle a partial flush drops
   D1's block while D2 holds, so that cycle costs a bubble. The flush drops
   every younger packet as well, so the bubble never delays a correct-path
@@ -395,7 +390,7 @@ time and never reads a parcel of a faulting line. ``DELIVER_SEED`` and
    * - ``deliver_predecode``
      - all 65,536 parcels with random upper halves and PCs, and 200,000 random 32-bit words weighted to ``jal``, ``jalr`` and branches with link registers; expansion, illegal flag, type and direct target
    * - ``deliver_flow``
-     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line, RVC code to the end of a line in a packet without its second line, predicted taken where no control flow ends and in half the cases with a 32-bit instruction in the line's last halfword), packets without their second line for one in four of the other crossing blocks whose predicted exit is in the first line, with noise in the second line's bytes, resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
+     - 20,000 blocks of random RV64GC code on 4 pages (one faulting page, three faulting lines), an FTQ model with right, near and wrong predictions, correction handshakes with ``ftq_pdr_ready`` low while the FTQ is full behind the corrected block, registered override flushes that name the youngest fetched block or a later one (the blocks after it arrive again from the cycle after next), backend redirects to directed starts (straddles across blocks, lines and pages, a fault on the second page, a block that exits before its faulting line, RVC code to the end of a line in a packet without its second line, predicted taken where no control flow ends and in half the cases with a 32-bit instruction in the line's last halfword), packets without their second line for one in four of the other crossing blocks whose predicted exit is in the first line and that do not start in its last halfword, with noise in the second line's bytes, resets in mid-traffic with the boot packet two cycles after reset, decode stalls that fill the buffer, and random initial state; the L1I stand-in keeps an offered packet until it is taken, withdraws one that a flush drops and offers nothing in reset; it fails if any of these cases is not reached, and prints how often the skid entry was full at each flush kind and how many corrections came in the first of two D2 cycles
    * - ``deliver_latency``
      - redirects to every halfword of a line and to the last halfword of two pages; the packet must be accepted in cycle 2 and the first instruction must be on the decode port in cycle 5
    * - ``deliver_skid``
@@ -481,6 +476,6 @@ fills the buffer. The bound does not reach a pointer wrap, so wraps are
 checked by simulation only. Induction and deeper bounds did not finish in
 minutes and are not part of the target. The skid entry has no proof of its
 own, and ``formal-latency_deliver`` covers it on the redirect chain, where it
-must be passed through. That proof assumes that the target's packet is not
-the short block of a line's last halfword with a 32-bit instruction there
-(see the decisions above).
+must be passed through. That proof assumes that a target packet that starts
+in a line's last halfword is whole or faults in its first line, which the L1I
+keeps.

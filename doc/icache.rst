@@ -111,11 +111,13 @@ Every block reaches the L1I with its exit offset ``e``, and it ends at
 ``start + 2 * (e + 1)`` (a full window for ``e`` = 15). The macros always read
 the 32-byte window, but only a block that ends past its first line needs its
 second line, and only one that ends on the next page needs the second page.
-A block that ends in its first line therefore hits when that line hits. Its
-second line is not looked up for allocation, is not fetched uncached, makes no
-PLRU touch or buffer use and reports no fault. A 32-bit instruction that
-starts in the last halfword of the first line and belongs to the block has its
-last halfword, and so the block's end, in the second line.
+A block that starts in its first line's last halfword needs both whatever its
+exit, because an instruction that starts there may be 32 bits long and end in
+the second line. Any other block that ends in its first line hits when that
+line hits. Its second line is not looked up for allocation, is not fetched
+uncached, makes no PLRU touch or buffer use and reports no fault. A 32-bit
+instruction that starts in the last halfword of the first line and belongs to
+the block has its last halfword, and so the block's end, in the second line.
 
 .. list-table:: Where the exit offset comes from
    :header-rows: 1
@@ -134,7 +136,7 @@ last halfword, and so the block's end, in the second line.
 The fetch buffer keeps the offset with each block, and the head entry takes
 P1's exit in the cycle after a redirect, so a replay after a park uses it.
 F1 looks a redirect target up with its full window. When the first page hits
-and P1's exit ends the block on that page, ``ic_tlb_cancel`` withdraws in
+and P1's exit does not need the second page, ``ic_tlb_cancel`` withdraws in
 cycle 2 the walk that the second page started in cycle 1, the way a flushed
 block's walk is withdrawn. The terms come from registers.
 
@@ -159,10 +161,10 @@ misses. The packet leaves with ``ic_pkt_whole`` low and allocates nothing
 for the second line. When the exit still lies past the first line, delivery
 ends the block at that line's end (see Short packets in the delivery note),
 and the next block, fetched from the line end, misses and allocates there.
-This applies only to the block's first F2 lookup after its redirect read: a
-replay after a park, a block read from the FTQ, and a block that starts in
-its line's last halfword (which holds nothing of its own in the first line)
-wait for the second line. A second page that needs a walk also holds the
+This applies only to the block's first F2 lookup after its redirect read. A
+replay after a park and a block read from the FTQ wait for the second line,
+as does a block that starts in its line's last halfword, which needs that
+line whatever its exit. A second page that needs a walk also holds the
 block, as for any block.
 
 Fetch buffer and replay
@@ -299,8 +301,8 @@ execution, or when its demand fill returned SLVERR or DECERR, and a faulting
 line is never fetched. ``ic_pkt_fault_hi`` and the bytes of the second line
 are undefined whenever ``ic_pkt_fault_lo`` is not ``NONE``, and
 ``ic_pkt_fault_hi`` is ``NONE`` and the bytes of the second line are
-undefined when the block ends in its first line and that line was not
-present, which ``ic_pkt_whole`` low tells delivery. After an ITLB or
+undefined when the block does not need its second line (see Block end) and
+that line was not present, which ``ic_pkt_whole`` low tells delivery. After an ITLB or
 error fault on the first line the second is not looked up and
 ``ic_pkt_fault_hi`` is ``NONE``. After a PMP or PMA denial of a first line
 that hits, the second is looked up as usual.
@@ -797,6 +799,11 @@ after the read is left out, as for the replay mark.
    * - idle_lookup
      - a page-crossing block fetched cold and warm; no ITLB lookup in the 20
        cycles after the pipeline drains
+   * - last_halfword_start
+     - a block in the last halfword of a page's last line with its exit at
+       offset 0, whose first line is present and whose second line and page
+       are not, read from the queue and as a redirect target; each time one
+       packet, one AR for the second line and a walk of the second page
    * - demand_first
      - prefetch ARs queued behind a held ARREADY, then a demand miss
    * - victim_after_hits
@@ -881,14 +888,14 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 787 ARs, worst 2 cycles after subtraction (7 before), 10 misses
+     - 748 ARs, worst 2 cycles after subtraction (7 before), 11 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
-     - 177 ARs, worst 2 cycles
+     - 158 ARs, worst 2 cycles
    * - MSHRs reclaimed by demand lookups
      - 19, 6 before their AR and 13 after
    * - redirects checked for cycle 2, with an R beat in cycle 0
-     - 16 of 16
+     - 17 of 17 on time, 16 of them with an R beat in cycle 0
    * - other_line_fill and own_line_fill
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
    * - replay_beside_prefetch
