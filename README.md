@@ -79,7 +79,9 @@ otherwise:
   as stale), a prefetched mark per line. A block reads only the lines and
   pages from its start to its predicted end (and the next ones when it starts
   in a line's last halfword), and is fetched again when an override moves its
-  end past a packet that left F2 without its second line.
+  end past a packet that left F2 without its second line. A redirect target
+  whose first line is present leaves F2 in cycle 2 without a missing second
+  line, so that a P2 override into its first line costs nothing.
   A line that a fill makes valid between a block's read and its lookup is read
   again ahead of the refill writes, and a fill of any other line leaves the
   block's miss to allocate in its first lookup.
@@ -157,15 +159,17 @@ documents.
 | figure | result | target | measured by |
 |---|---|---|---|
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 qualified redirects to every halfword offset of a line and the last halfword of a page (both variants); a redirect qualifies when every line and page from the target to the block's predicted end hits | 5 cycles | `make test-top_redirect_latency test-top_b_redirect_latency` |
-| target 1 for blocks that end in their first line | worst 5 cycles over 390 (F) and 381 (B) qualified redirects to a block whose jump ends it before an uncacheable line, and 387 and 388 before a page that is not in the ITLB, with no AR or walk for the next line or page once the jump is predicted | 5 cycles | `make test-top_redirect_exit_first_line test-top_redirect_exit_first_page` (and `top_b_`) |
-| target 1 from predecode corrections | worst 5 cycles over 497 (F) and 496 (B) qualified corrections in `top_correct_long`, most in blocks of more than eight instructions | 5 cycles | `make test-top_correct_long test-top_b_correct_long` |
+| target 1 for blocks that end in their first line | worst 5 cycles over 378 (F) and 379 (B) qualified redirects to a block whose jump ends it before an uncacheable line, and 387 and 388 before a page that is not in the ITLB, with no AR or walk for the next line or page once the jump is predicted | 5 cycles | `make test-top_redirect_exit_first_line test-top_redirect_exit_first_page` (and `top_b_`) |
+| target 1 from predecode corrections | worst 5 cycles over 475 (F) and 475 (B) qualified corrections in `top_correct_long`, most in blocks of more than eight instructions | 5 cycles | `make test-top_correct_long test-top_b_correct_long` |
 | target 1 under refill traffic, flushed prefetches and decode backpressure | worst 5 cycles in each test of both variants | 5 cycles | `make test-top_redirect_latency_traffic`, `test-top_redirect_flushed_prefetch`, `test-top_redirect_latency_backpressure` (and `top_b_`) |
-| target 1 after a P2 override in cycle 2 | missed: a target whose P2 override moves its exit into its hitting first line waits for its missing second line, worst 47 cycles (`top_ftq_full_refill`, 1 of 1,341 qualified corrections), 19 and 13 (`top_t4_prefetch_busy`, F and B), 38 (target 3 runs, 14 to 37 of several thousand per run) | 5 cycles | the same tests, listed in the known issues |
+| target 1 after a P2 override in cycle 2 into a present first line, second line missing | worst 5 cycles over 363 (F) and 351 (B) qualified redirects, and over 117 (both) before an uncacheable second line with no AR for it | 5 cycles | `make test-top_p2_first_line test-top_p2_uncached_line` (and `top_b_`) |
+| target 1 after a P2 override in cycle 2, second page not in the ITLB | missed: the target waits for the walk of its second page, worst 90 cycles (F, all 145 qualified redirects over the bound) and 91 (B, 131) | 5 cycles | `make test-top_p2_first_page` (and `top_b_`), listed in the known issues |
+| block that starts in a line's last halfword | 133 (F) and 136 (B) redirects to such a block that P1 ends at offset 0, where a 32-bit instruction starts; each waits for its second line and delivers the instruction in its own FTQ entry | every FTQ entry holds an instruction or a fault lane | `make test-top_redirect_last_halfword` (and `top_b_`) |
 | target 2, micro BTB loop | 1.000 cycles per taken branch (both variants) | 1 | `make test-top_ubtb_loop test-top_b_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch, one bubble (both variants) | exactly one bubble | `make test-top_mbtb_loop test-top_b_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump, no bubble (both variants) | no bubble | `make test-top_cut_loop test-top_b_cut_loop` |
 | ITTAGE override | every override exactly two bubbles, 1,273 measured (F) and 1,277 (B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
-| target 3, first 100,000 instructions | F: miss stall cycles 328,791 with prefetch off and 111,695 on, cut by 66.0%, 81.3% used before eviction (18,685 issued, 13,534 used, 1,532 late, 3,469 unused). B: 109,521 on, cut by 66.7%, 80.3% used (18,483 issued, 13,415 used, 1,381 late, 3,627 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
+| target 3, first 100,000 instructions | F: miss stall cycles 321,465 with prefetch off and 112,599 on, cut by 65.0%, 80.9% used before eviction (17,932 issued, 13,105 used, 1,307 late, 3,397 unused). B: 113,266 on, cut by 64.8%, 79.9% used (17,594 issued, 12,844 used, 1,166 late, 3,515 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
 | target 3, whole trace | not run on this RTL; on the RTL of commit 4404bda F cut 65.0% with 81.3% used and B cut 65.7% with 81.0% used | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3 | 2 cycles | `make test-icache_unit test-icache_unit_b` |
 | target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 161 redirects to missing lines (F) and 187 (B), 22 and 32 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
@@ -176,7 +180,7 @@ documents.
 | line and branch coverage of the RTL | at commit f99c1f1: 98.7% of lines (544 of 551), 98.6% of branches (1,303 of 1,321), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol | not run on this RTL (`rumur` is not installed here); on the RTL of commit 4404bda 16 of 16 configurations gave their expected result, longest 118 s. The models have no pending move of a used buffer line | each within five minutes | `make model` |
+| Murphi models of the miss protocol | at commit b6db535, with the pending move of a used buffer line: 21 of 21 configurations give their expected result, the longest passing one 179 s (`miss_msg` variant B, 2,713,972 states) | each within five minutes | `make model` |
 | synthesis, variant F, before placement | commit af48a6b (the logic of f99c1f1), 100 ps setup uncertainty: WC +133.3 ps, BC +283.5 ps, no failing endpoint; worst WC arrival 2,293.5 ps, into the ITLB's walk request; 637,485 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit af48a6b, 100 ps setup uncertainty: missed after two attempts, WC -6.7 ps on 50 L1I endpoints, BC +246.6 ps; worst WC arrival 2,504.1 ps, from F2's prefetch buffer compare into the MSHR registers; 714,814 cells, 126 macros. The run of commit 2f4006a met WC setup by 53.6 ps with an arrival of 2,380.5 ps on the same path | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit af48a6b, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
@@ -223,11 +227,15 @@ generic port delays.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- Target 1 is missed when a P2 override in cycle 2 moves a redirect or
-  correction target's exit into its hitting first line while its second
-  line misses. F2 looks the block up in that cycle with P1's exit and parks
-  for the second line. `top_ftq_full_refill`, `top_t4_prefetch_busy`,
-  `top_b_t4_prefetch_busy`, `top_target3` and `top_b_target3` fail on it.
+- Target 1 is missed when a P2 override in cycle 2 moves a redirect target's
+  exit onto its first page while its second page is not in the ITLB, because
+  the target waits for that walk (`top_p2_first_page`, listed). A target that
+  starts in a line's last halfword always waits for its second line, so a
+  redirect to a 16-bit jump there does not meet target 1 when that line
+  misses (`top_p2_last_halfword`, listed).
+- A redirect target handed over without its second line allocates nothing
+  for it, so when its exit stays past the first line the demand miss is
+  detected about four cycles later by the block fetched from the line end.
 - Variant B misses synthesis after two attempts on the clock margins: WC
   setup fails by 6.7 ps and the worst arrival is 2,504.1 ps against the
   plan's 2,350 ps budget, from F2's prefetch buffer compare through the miss
@@ -239,9 +247,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - Two proofs are bounded: no stale line after `fence.i` is proved to 12
   cycles from reset in variant F and 10 in variant B, with four pages in two
   sets.
-- The Murphi models of the miss protocol have no pending move of a used
-  buffer line and no prefetch refill made stale by a use. The unit test,
-  the reference model and the bound checkers cover them.
+- The Murphi models fill the lowest free prefetch buffer line and fetch one
+  line per block, so the buffer's victim order and a block whose two lines
+  move one after the other are covered by the unit test, the reference model
+  and the bound checkers only.
 - ITTAGE keeps target bits 49:1, so a target whose bits 63:50 differ from its
   block's is never predicted, and it trains only its provider.
 - The backend model resolves a conditional branch from the next pc of the
