@@ -375,6 +375,13 @@ A way is held by every live MSHR of the set that is not stale (check, AR,
 data or done), except an uncached MSHR after its check cycle. A denied MSHR
 holds its way only in its check cycle.
 
+Nothing reads the line, set and way of a free MSHR, so every free MSHR loads
+them in every cycle, from F2's lookup while F2 holds prefetches back and from
+the prefetch request otherwise. The lookup line that each MSHR would take is
+formed from the candidates and matches while F2 still compares. F2's lookup
+fire then gates only the state and class bits, and the fields of a reclaimed
+or re-armed MSHR, so it stays off the wide line and set multiplexers.
+
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the
 PLRU on the second port, so it waits in any cycle with a demand lookup or a

@@ -92,6 +92,20 @@ module dmi_miss_checker #(
     input logic                             m_axi_rlast,
     input logic                             fill_valid_set,
     input logic [                IDX_W-1:0] fill_id,
+    input logic [             2*LINE_W-1:0] lk_line,
+    input logic [               LINE_W-1:0] pf_line,
+    input logic [           `DMI_SET_W-1:0] pf_set,
+    input logic [           `DMI_WAY_W-1:0] victim_lo,
+    input logic [           `DMI_WAY_W-1:0] victim_hi,
+    input logic [           `DMI_WAY_W-1:0] victim_pf,
+    input logic [                IDX_W-1:0] pf_idx,
+    input logic                             pf_yield,
+    input logic                             take_lo,
+    input logic                             take_hi,
+    input logic [                IDX_W-1:0] take_lo_idx,
+    input logic [                IDX_W-1:0] take_hi_idx,
+    input logic [           MSHR_COUNT-1:0] take_lo_mask,
+    input logic [           MSHR_COUNT-1:0] take_hi_mask,
     input logic                             uc_clear,
     input logic [                      1:0] uc_consume,
     input logic [                      1:0] uc_pending_reg,
@@ -235,6 +249,41 @@ module dmi_miss_checker #(
   else $error("a demand MSHR, or one the lookup matches, was reclaimed");
 
   cover property (@(posedge clk) disable iff (rst) |reclaim_now);
+
+  // TAKES AND LOADED FIELDS
+  // The MSHRs apply the lookup's takes per MSHR and load the line, set and
+  // way of every free MSHR in every cycle, so each take must match the take
+  // indices and leave the fields of its own source.
+  assert property (@(posedge clk) disable iff (rst)
+                   take_lo_mask == (MSHR_COUNT'(take_lo) << take_lo_idx) &&
+                   take_hi_mask == (MSHR_COUNT'(take_hi) << take_hi_idx))
+  else $error("per-MSHR takes differ from the take indices");
+
+  assert property (@(posedge clk) disable iff (rst) pf_take |-> !pf_yield)
+  else $error("a prefetch allocated while F2 held prefetches back");
+
+  for (genvar g = 0; g < MSHR_COUNT; g++) begin : g_loaded
+    assert property (@(posedge clk) disable iff (rst)
+                     take_lo_mask[g] |=>
+                     line_reg[g*LINE_W+:LINE_W] == $past(lk_line[0+:LINE_W]) &&
+                     set_reg[g*`DMI_SET_W+:`DMI_SET_W] == $past(lk_set[0+:`DMI_SET_W]) &&
+                     way_reg[g*`DMI_WAY_W+:`DMI_WAY_W] == $past(victim_lo))
+    else $error("MSHR %0d does not hold the first lookup line it took", g);
+
+    assert property (@(posedge clk) disable iff (rst)
+                     take_hi_mask[g] && !take_lo_mask[g] |=>
+                     line_reg[g*LINE_W+:LINE_W] == $past(lk_line[LINE_W+:LINE_W]) &&
+                     set_reg[g*`DMI_SET_W+:`DMI_SET_W] == $past(lk_set[`DMI_SET_W+:`DMI_SET_W]) &&
+                     way_reg[g*`DMI_WAY_W+:`DMI_WAY_W] == $past(victim_hi))
+    else $error("MSHR %0d does not hold the second lookup line it took", g);
+
+    assert property (@(posedge clk) disable iff (rst)
+                     pf_take && pf_idx == g |=>
+                     line_reg[g*LINE_W+:LINE_W] == $past(pf_line) &&
+                     set_reg[g*`DMI_SET_W+:`DMI_SET_W] == $past(pf_set) &&
+                     way_reg[g*`DMI_WAY_W+:`DMI_WAY_W] == $past(victim_pf))
+    else $error("MSHR %0d does not hold the prefetch line it took", g);
+  end
 
   // The MSHR next state forms the reclaim bits and drain counts ahead of the
   // demand lookup, which relies on these two

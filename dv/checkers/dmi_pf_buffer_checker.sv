@@ -24,6 +24,7 @@ module dmi_pf_buffer_checker #(
     input logic [  ENTRY_W-1:0] wr_entry,
     input logic                 move_clear,
     input logic [  ENTRY_W-1:0] move_entry,
+    input logic [ 2*LINE_W-1:0] lk_line,
     input logic [          1:0] lk_hit,
     input logic [  2*LINES-1:0] lk_entry,
     input logic [COUNT_W-1:0]   unused_count
@@ -43,6 +44,11 @@ module dmi_pf_buffer_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    $onehot0(lk_entry[0+:LINES]) && $onehot0(lk_entry[LINES+:LINES]))
   else $error("buffer lookup hit two lines");
+
+  // The second line's compare takes its index from the first line
+  assert property (@(posedge clk) disable iff (rst)
+                   lk_line[LINE_W+:6] == 6'(lk_line[0+:6] + 1'b1))
+  else $error("second lookup line does not follow the first");
 
   // VICTIMS AND WRITES
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> room && !held[victim])

@@ -233,6 +233,9 @@ module dmi_miss #(
   wire take_hi;
   wire [IDX_W-1:0] take_lo_idx;
   wire [IDX_W-1:0] take_hi_idx;
+  wire [MSHR_COUNT-1:0] lo_slot;
+  wire [MSHR_COUNT-1:0] take_lo_mask;
+  wire [MSHR_COUNT-1:0] take_hi_mask;
   wire [1:0] own_now;
   wire pf_take;
   wire [IDX_W-1:0] pf_idx;
@@ -341,15 +344,15 @@ module dmi_miss #(
       .own_now      (own_now),
       .match_lo     (match_lo),
       .match_hi     (match_hi),
-      .take_lo      (take_lo),
-      .take_hi      (take_hi),
-      .take_lo_idx  (take_lo_idx),
-      .take_hi_idx  (take_hi_idx),
+      .lo_slot      (lo_slot),
+      .take_lo_mask (take_lo_mask),
+      .take_hi_mask (take_hi_mask),
       .victim_lo    (victim_lo),
       .victim_hi    (victim_hi),
       .victim_pf    (victim_pf),
       .pf_take      (pf_take),
       .pf_idx       (pf_idx),
+      .pf_yield     (pf_yield),
       .rearm_now    (rearm_now),
       .rearm_pf     (rearm_pf),
       .reclaim_now  (reclaim_now),
@@ -512,6 +515,9 @@ module dmi_miss #(
       .take_hi          (take_hi),
       .take_lo_idx      (take_lo_idx),
       .take_hi_idx      (take_hi_idx),
+      .lo_slot          (lo_slot),
+      .take_lo_mask     (take_lo_mask),
+      .take_hi_mask     (take_hi_mask),
       .own_now          (own_now),
       .pf_take          (pf_take),
       .pf_idx           (pf_idx),
@@ -705,7 +711,8 @@ module dmi_miss #(
   // Submodule outputs that only the bound checkers and testbenches read
   wire unused_checked = |{state_reg, lock_reg, convert, lk_alloc_reg, lk_merged_reg, rearm_ok,
                           rec_avail, want_lo, want_hi, alloc_lo, alloc_hi, alloc_lo_idx,
-                          alloc_hi_idx, rearm_lo, rearm_hi, untouched_reg, beat_full, drop_pop};
+                          alloc_hi_idx, rearm_lo, rearm_hi, untouched_reg, beat_full, drop_pop,
+                          take_lo, take_hi, take_lo_idx, take_hi_idx};
 
   // Only the beat count tracks a burst, so RLAST is not used
   wire unused_rlast = m_axi_rlast;

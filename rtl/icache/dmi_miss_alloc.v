@@ -130,6 +130,9 @@ module dmi_miss_alloc #(
     output wire                  take_hi,
     output wire [     IDX_W-1:0] take_lo_idx,
     output wire [     IDX_W-1:0] take_hi_idx,
+    output reg  [MSHR_COUNT-1:0] lo_slot,
+    output wire [MSHR_COUNT-1:0] take_lo_mask,
+    output wire [MSHR_COUNT-1:0] take_hi_mask,
     output wire [           1:0] own_now,
     output wire                  pf_take,
     output wire [     IDX_W-1:0] pf_idx,
@@ -264,9 +267,6 @@ module dmi_miss_alloc #(
   assign alloc_hi = want_hi && !(&held_hi) && (alloc_lo ? cand_b_ok : cand_a_ok);
   assign alloc_lo_idx = cand_a;
   assign alloc_hi_idx = alloc_lo ? cand_b : cand_a;
-  wire [MSHR_COUNT-1:0] alloc_lo_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_lo} << alloc_lo_idx;
-  wire [MSHR_COUNT-1:0] alloc_hi_mask = {{(MSHR_COUNT - 1) {1'b0}}, alloc_hi} << alloc_hi_idx;
-  assign reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;
 
   // A stale MSHR of the line is re-armed when the set has a way to give it
   assign rearm_lo = lk_fire && lk_need[0] && (|(match_lo & rearm_ok)) && !(&held_lo);
@@ -290,6 +290,38 @@ module dmi_miss_alloc #(
     own_now[1] && !(|(match_hi & demand_reg)), own_now[0] && !(|(match_lo & demand_reg))
   };
   assign lk_idx = {alloc_hi ? alloc_hi_idx : match_hi_idx, alloc_lo ? alloc_lo_idx : match_lo_idx};
+
+  // TAKES PER MSHR
+  // The same decisions as above, with F2's fire and line needs applied last.
+  // An MSHR's slot bits name the lookup line it takes if the lookup fires,
+  // and they settle on the candidates and matches while F2 still compares.
+  wire lo_new = !(|match_lo) && !mv_match_lo && !(&held_lo) && cand_a_ok;
+  wire lo_rearm = (|(match_lo & rearm_ok)) && !(&held_lo);
+  wire hi_new = !(|match_hi) && !mv_match_hi && !(&held_hi);
+  wire hi_rearm = (|(match_hi & rearm_ok)) && !(&held_hi);
+  wire lo_first = lk_need[0] && lo_new;
+  wire hi_new_ok = hi_new && (lo_first ? cand_b_ok : cand_a_ok);
+  reg [MSHR_COUNT-1:0] lo_alloc_slot;
+  reg [MSHR_COUNT-1:0] hi_alloc_slot;
+  reg [MSHR_COUNT-1:0] hi_slot;
+
+  always @(*) begin
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      lo_alloc_slot[i] = lk_need[0] && lo_new && (cand_a == i[IDX_W-1:0]);
+      hi_alloc_slot[i] = lk_need[1] && hi_new && (lo_first ?
+          (cand_b_ok && (cand_b == i[IDX_W-1:0])) : (cand_a_ok && (cand_a == i[IDX_W-1:0])));
+      lo_slot[i] = lo_alloc_slot[i] ||
+          (lk_need[0] && !lo_new && lo_rearm && (match_lo_idx == i[IDX_W-1:0]));
+      hi_slot[i] = hi_alloc_slot[i] ||
+          (lk_need[1] && !hi_new_ok && hi_rearm && (match_hi_idx == i[IDX_W-1:0]));
+    end
+  end
+
+  wire [MSHR_COUNT-1:0] alloc_lo_mask = {MSHR_COUNT{lk_fire}} & lo_alloc_slot;
+  wire [MSHR_COUNT-1:0] alloc_hi_mask = {MSHR_COUNT{lk_fire}} & hi_alloc_slot;
+  assign take_lo_mask = {MSHR_COUNT{lk_fire}} & lo_slot;
+  assign take_hi_mask = {MSHR_COUNT{lk_fire}} & hi_slot;
+  assign reclaim_now = (alloc_lo_mask | alloc_hi_mask) & ~free;
 
   // PREFETCH ALLOCATION
   // A prefetch takes the second PLRU port, so it waits for any cycle with a
@@ -450,9 +482,9 @@ module dmi_miss_alloc #(
           (touch_valid[1] && ({set_reg[i*SET_W+:SET_W], way_reg[i*WAY_W+:WAY_W]} ==
                               {touch_set[SET_W+:SET_W], touch_way[WAY_W+:WAY_W]}));
       marked_next[i] = marked_reg[i] && !used_now[i];
-      if (take_lo && (take_lo_idx == i[IDX_W-1:0])) begin
+      if (take_lo_mask[i]) begin
         marked_next[i] = marks_lo[victim_lo];
-      end else if (take_hi && (take_hi_idx == i[IDX_W-1:0])) begin
+      end else if (take_hi_mask[i]) begin
         marked_next[i] = marks_hi[victim_hi];
       end else if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
         marked_next[i] = !BUFFERED && pf_marks[victim_pf] && !pf_victim_used;

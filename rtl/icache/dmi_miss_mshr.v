@@ -36,15 +36,15 @@ module dmi_miss_mshr #(
     input wire [            1:0] own_now,
     input wire [ MSHR_COUNT-1:0] match_lo,
     input wire [ MSHR_COUNT-1:0] match_hi,
-    input wire                   take_lo,
-    input wire                   take_hi,
-    input wire [      IDX_W-1:0] take_lo_idx,
-    input wire [      IDX_W-1:0] take_hi_idx,
+    input wire [ MSHR_COUNT-1:0] lo_slot,
+    input wire [ MSHR_COUNT-1:0] take_lo_mask,
+    input wire [ MSHR_COUNT-1:0] take_hi_mask,
     input wire [ `DMI_WAY_W-1:0] victim_lo,
     input wire [ `DMI_WAY_W-1:0] victim_hi,
     input wire [ `DMI_WAY_W-1:0] victim_pf,
     input wire                   pf_take,
     input wire [      IDX_W-1:0] pf_idx,
+    input wire                   pf_yield,
     input wire [ MSHR_COUNT-1:0] rearm_now,
     input wire [ MSHR_COUNT-1:0] rearm_pf,
     input wire [ MSHR_COUNT-1:0] reclaim_now,
@@ -258,9 +258,6 @@ module dmi_miss_mshr #(
   // clear it by making the MSHR demand.
   always @(*) begin
     state_next = state_reg;
-    line_next = line_reg;
-    set_next = set_reg;
-    way_next = way_reg;
     crit_next = crit_reg;
     demand_next = demand_reg;
     stale_next = stale_reg;
@@ -338,9 +335,6 @@ module dmi_miss_mshr #(
 
       if (pf_take && (pf_idx == i[IDX_W-1:0])) begin
         state_next[i*ST_W+:ST_W] = (keep_ar && rearm_pf[i]) ? kept_state : ST_AR;
-        line_next[i*LINE_W+:LINE_W] = pf_line;
-        set_next[i*SET_W+:SET_W] = pf_set;
-        way_next[i*WAY_W+:WAY_W] = victim_pf;
         crit_next[i] = pf_crit;
         slot_next[i] = 1'b0;
         demand_next[i] = 1'b0;
@@ -365,19 +359,12 @@ module dmi_miss_mshr #(
         demand_next[i] = 1'b1;
       end
 
-      if ((take_lo && (take_lo_idx == i[IDX_W-1:0])) ||
-          (take_hi && (take_hi_idx == i[IDX_W-1:0]))) begin
+      if (take_lo_mask[i] || take_hi_mask[i]) begin
         state_next[i*ST_W+:ST_W] = ST_CHECK;
-        if (take_lo && (take_lo_idx == i[IDX_W-1:0])) begin
-          line_next[i*LINE_W+:LINE_W] = lk_line[0+:LINE_W];
-          set_next[i*SET_W+:SET_W] = lk_set[0+:SET_W];
-          way_next[i*WAY_W+:WAY_W] = victim_lo;
+        if (take_lo_mask[i]) begin
           crit_next[i] = lk_crit[0];
           slot_next[i] = 1'b0;
         end else begin
-          line_next[i*LINE_W+:LINE_W] = lk_line[LINE_W+:LINE_W];
-          set_next[i*SET_W+:SET_W] = lk_set[SET_W+:SET_W];
-          way_next[i*WAY_W+:WAY_W] = victim_hi;
           crit_next[i] = lk_crit[1];
           slot_next[i] = 1'b1;
         end
@@ -401,6 +388,34 @@ module dmi_miss_mshr #(
       end
 
       reclaim_next[i] = reclaim_kept[i] && !demand_next[i];
+    end
+  end
+
+  // LINE, SET AND WAY
+  // Nothing reads these fields of a free MSHR, so every free MSHR loads them
+  // in every cycle, from the lookup while F2 holds the prefetch back and from
+  // the prefetch otherwise. Only a live MSHR, taken by a reclaim or re-arm,
+  // waits on the lookup's fire, so the line and set registers see F2's
+  // outcome through one gate.
+  reg [MSHR_COUNT-1:0] lk_load;
+  reg [MSHR_COUNT-1:0] pf_load;
+
+  always @(*) begin
+    line_next = line_reg;
+    set_next  = set_reg;
+    way_next  = way_reg;
+    for (i = 0; i < MSHR_COUNT; i = i + 1) begin
+      lk_load[i] = (free[i] && pf_yield) || take_lo_mask[i] || take_hi_mask[i];
+      pf_load[i] = free[i] || (pf_take && (pf_idx == i[IDX_W-1:0]));
+      if (lk_load[i]) begin
+        line_next[i*LINE_W+:LINE_W] = lo_slot[i] ? lk_line[0+:LINE_W] : lk_line[LINE_W+:LINE_W];
+        set_next[i*SET_W+:SET_W] = lo_slot[i] ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+        way_next[i*WAY_W+:WAY_W] = lo_slot[i] ? victim_lo : victim_hi;
+      end else if (pf_load[i]) begin
+        line_next[i*LINE_W+:LINE_W] = pf_line;
+        set_next[i*SET_W+:SET_W] = pf_set;
+        way_next[i*WAY_W+:WAY_W] = victim_pf;
+      end
     end
   end
 

@@ -63,6 +63,7 @@ module dmi_pf_buffer #(
   localparam HALF_W = `DMI_HALF_LINE_W;
   localparam TREE_W = LINES - 1;
   localparam SET_W = `DMI_SET_W;
+  localparam INDEX_W = 12 - `DMI_LINE_OFF_W;  // line index within a page
 
   reg [LINES-1:0] valid_reg;
   reg [LINES-1:0] valid_next;
@@ -87,12 +88,20 @@ module dmi_pf_buffer #(
   reg [2*HALF_W-1:0] data_lo;
   reg [2*HALF_W-1:0] data_hi;
 
+  // The second line's index is always the first line's plus one, so each
+  // line compares its own index less one with the first line's index. F2's
+  // increment then stays off the hit compare.
+  wire [INDEX_W-1:0] lk_index = lk_line[0+:INDEX_W];
+  wire unused_hi_index = |lk_line[LINE_W+:INDEX_W];
+
   always @(*) begin
     data_lo = {2 * HALF_W{1'b0}};
     data_hi = {2 * HALF_W{1'b0}};
     for (e = 0; e < LINES; e = e + 1) begin
       match_lo[e] = valid_reg[e] && (line_reg[e] == lk_line[0+:LINE_W]);
-      match_hi[e] = valid_reg[e] && (line_reg[e] == lk_line[LINE_W+:LINE_W]);
+      match_hi[e] = valid_reg[e] &&
+          (line_reg[e][LINE_W-1:INDEX_W] == lk_line[LINE_W+INDEX_W+:LINE_W-INDEX_W]) &&
+          (line_reg[e][INDEX_W-1:0] - 1'b1 == lk_index);
       match_probe[e] = valid_reg[e] && (line_reg[e] == probe_line);
       data_lo = data_lo | ({2 * HALF_W{match_lo[e]}} & {data_reg[2*e+1], data_reg[2*e]});
       data_hi = data_hi | ({2 * HALF_W{match_hi[e]}} & {data_reg[2*e+1], data_reg[2*e]});
