@@ -379,8 +379,8 @@ Nothing reads the line, set and way of a free MSHR, so every free MSHR loads
 them in every cycle, from F2's lookup while F2 holds prefetches back and from
 the prefetch request otherwise. The lookup line that each MSHR would take is
 formed from the candidates and matches while F2 still compares. F2's lookup
-fire then gates only the state and class bits, and the fields of a reclaimed
-or re-armed MSHR, so it stays off the wide line and set multiplexers.
+fire then gates only the state and class bits and the load of a reclaimed or
+re-armed MSHR, one gate ahead of the line and set multiplexers.
 
 A prefetch takes the lowest-numbered free MSHR. It needs two unheld ways, a
 free MSHR and a live prefetch count below ``PF_MSHR_CAP``. It updates the

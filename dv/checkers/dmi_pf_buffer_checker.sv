@@ -25,6 +25,8 @@ module dmi_pf_buffer_checker #(
     input logic                 move_clear,
     input logic [  ENTRY_W-1:0] move_entry,
     input logic [ 2*LINE_W-1:0] lk_line,
+    input logic [ LINE_W-7:0]   lk_next_ppn,
+    input logic                 lk_cross_page,
     input logic [          1:0] lk_hit,
     input logic [  2*LINES-1:0] lk_entry,
     input logic [COUNT_W-1:0]   unused_count
@@ -49,6 +51,11 @@ module dmi_pf_buffer_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    lk_line[LINE_W+:6] == 6'(lk_line[0+:6] + 1'b1))
   else $error("second lookup line does not follow the first");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   lk_line[LINE_W+6+:LINE_W-6] ==
+                   (lk_cross_page ? lk_next_ppn : lk_line[6+:LINE_W-6]))
+  else $error("second lookup line is not on the page the buffer compares");
 
   // VICTIMS AND WRITES
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> room && !held[victim])

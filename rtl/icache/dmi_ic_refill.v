@@ -20,6 +20,7 @@ module dmi_ic_refill #(
     input  wire [               `DMI_SET_W-1:0] f2_set_lo,
     input  wire [               `DMI_SET_W-1:0] f2_set_hi,
     input  wire [                `DMI_VA_W-1:0] f2_start_reg,
+    input  wire [               `DMI_PPN_W-1:0] f2_next_ppn,  // translation of the second page
     output wire [                          1:0] lk_match,
     output wire [                          1:0] lk_wait_free,
     output wire [                          1:0] lk_alloc,
@@ -299,6 +300,9 @@ module dmi_ic_refill #(
     encode_entry(pb_entry[PB_LINES+:PB_LINES]), encode_entry(pb_entry[0+:PB_LINES])
   };
 
+  // A block's second line is on the next page only past the page's last line
+  wire lk_cross_page = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0) && (&f2_start_reg[11:6]);
+
   generate
     if (BUFFERED) begin : g_buffer
       dmi_pf_buffer #(
@@ -310,6 +314,8 @@ module dmi_ic_refill #(
           .rst         (rst),
           .fencei      (fn_fencei),
           .lk_line     ({line_hi, line_lo}),
+          .lk_next_ppn (f2_next_ppn),
+          .lk_cross_page(lk_cross_page),
           .lk_entry    (pb_entry),
           .lk_hit      (pb_hit),
           .lk_data     (pb_data),
@@ -355,6 +361,7 @@ module dmi_ic_refill #(
       assign pb_pend_entry = {PB_ENTRY_W{1'b0}};
       assign pb_pend_set = {SET_W{1'b0}};
       assign pb_pend_line = {LINE_W{1'b0}};
+      wire unused_next_page = |{f2_next_ppn, lk_cross_page};
       assign pb_unused_count = 5'd0;
 
       // Variant F has no buffer to write or move from

@@ -540,6 +540,7 @@ module dmi_icache #(
       .f2_set_lo        (f2_set_lo),
       .f2_set_hi        (f2_set_hi),
       .f2_start_reg     (f2_start_reg),
+      .f2_next_ppn      (f2_tlb_ppn_reg[PPN_W+:PPN_W]),
       .lk_match         (lk_match),
       .lk_wait_free     (lk_wait_free),
       .lk_alloc         (lk_alloc),

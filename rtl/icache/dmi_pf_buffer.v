@@ -5,7 +5,8 @@ module dmi_pf_buffer #(
     parameter LINES   = 16,
     parameter ENTRY_W = 4,
     parameter LINE_W  = 50,
-    parameter COUNT_W = 5
+    parameter COUNT_W = 5,
+    parameter INDEX_W = 6   // line index within a page
 ) (
     input wire clk,
     input wire rst,
@@ -13,6 +14,8 @@ module dmi_pf_buffer #(
 
     // F2 LOOKUP OF BOTH LINES
     input  wire [          2*LINE_W-1:0] lk_line,
+    input  wire [  LINE_W-INDEX_W-1:0] lk_next_ppn,  // page of a second line on the next page
+    input  wire                          lk_cross_page,
     output wire [           2*LINES-1:0] lk_entry,  // one-hot per line
     output wire [                   1:0] lk_hit,
     output wire [4*`DMI_HALF_LINE_W-1:0] lk_data,
@@ -63,7 +66,6 @@ module dmi_pf_buffer #(
   localparam HALF_W = `DMI_HALF_LINE_W;
   localparam TREE_W = LINES - 1;
   localparam SET_W = `DMI_SET_W;
-  localparam INDEX_W = 12 - `DMI_LINE_OFF_W;  // line index within a page
 
   reg [LINES-1:0] valid_reg;
   reg [LINES-1:0] valid_next;
@@ -88,19 +90,24 @@ module dmi_pf_buffer #(
   reg [2*HALF_W-1:0] data_lo;
   reg [2*HALF_W-1:0] data_hi;
 
-  // The second line's index is always the first line's plus one, so each
-  // line compares its own index less one with the first line's index. F2's
-  // increment then stays off the hit compare.
+  // The second line is the first line's successor, so each line compares
+  // its own index less one with the first line's index, and its page with
+  // both pages of the block. F2's increment and page select then stay off
+  // the hit compare.
   wire [INDEX_W-1:0] lk_index = lk_line[0+:INDEX_W];
-  wire unused_hi_index = |lk_line[LINE_W+:INDEX_W];
+  wire [LINE_W-INDEX_W-1:0] lk_ppn = lk_line[INDEX_W+:LINE_W-INDEX_W];
+  wire unused_hi_line = |lk_line[LINE_W+:LINE_W];
+  reg same_page;
+  reg next_page;
 
   always @(*) begin
     data_lo = {2 * HALF_W{1'b0}};
     data_hi = {2 * HALF_W{1'b0}};
     for (e = 0; e < LINES; e = e + 1) begin
-      match_lo[e] = valid_reg[e] && (line_reg[e] == lk_line[0+:LINE_W]);
-      match_hi[e] = valid_reg[e] &&
-          (line_reg[e][LINE_W-1:INDEX_W] == lk_line[LINE_W+INDEX_W+:LINE_W-INDEX_W]) &&
+      same_page = line_reg[e][LINE_W-1:INDEX_W] == lk_ppn;
+      next_page = line_reg[e][LINE_W-1:INDEX_W] == lk_next_ppn;
+      match_lo[e] = valid_reg[e] && same_page && (line_reg[e][INDEX_W-1:0] == lk_index);
+      match_hi[e] = valid_reg[e] && (lk_cross_page ? next_page : same_page) &&
           (line_reg[e][INDEX_W-1:0] - 1'b1 == lk_index);
       match_probe[e] = valid_reg[e] && (line_reg[e] == probe_line);
       data_lo = data_lo | ({2 * HALF_W{match_lo[e]}} & {data_reg[2*e+1], data_reg[2*e]});
