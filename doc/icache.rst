@@ -895,7 +895,7 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 748 ARs, worst 2 cycles after subtraction (7 before), 11 misses
+     - 755 ARs, worst 2 cycles after subtraction (7 before), 11 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
      - 158 ARs, worst 2 cycles

@@ -151,10 +151,8 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, from the
-`.ci/run` of commit d918e43 unless a line says otherwise. Commit f99c1f1 moves
-the block end compare into a shared header without changing its logic, and
-its `.ci/run` gave the same test results; later commits change only
-documents.
+`.ci/run` of commit def6f89 unless a line says otherwise. Later commits change
+only documents.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -172,19 +170,19 @@ documents.
 | target 3, first 100,000 instructions | F: miss stall cycles 321,465 with prefetch off and 112,599 on, cut by 65.0%, 80.9% used before eviction (17,932 issued, 13,105 used, 1,307 late, 3,397 unused). B: 113,266 on, cut by 64.8%, 79.9% used (17,594 issued, 12,844 used, 1,166 late, 3,515 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
 | target 3, whole trace | not run on this RTL; on the RTL of commit 4404bda F cut 65.0% with 81.3% used and B cut 65.7% with 81.0% used | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3 | 2 cycles | `make test-icache_unit test-icache_unit_b` |
-| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 161 redirects to missing lines (F) and 187 (B), 22 and 32 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 215 redirects to missing lines (F) and 211 (B), 34 and 31 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | target 4 after a fill in the target's set | worst 3 cycles from the redirect over 998 (F) and 963 (B) redirects to missing lines with an L1I valid-bit write in the target's sets in cycles 0 to 2 | 2 cycles from detection | `make test-top_t4_fill_set test-top_b_t4_fill_set` |
 | a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
 | fence.i window | 300 fences per run, 210 (F) and 169 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 14 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | at commit f99c1f1: 98.7% of lines (544 of 551), 98.6% of branches (1,303 of 1,321), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.7% of lines (549 of 556), 98.6% of branches (1,312 of 1,330), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol | at commit b6db535, with the pending move of a used buffer line: 21 of 21 configurations give their expected result, the longest passing one 179 s (`miss_msg` variant B, 2,713,972 states) | each within five minutes | `make model` |
 | synthesis, variant F, before placement | commit af48a6b (the logic of f99c1f1), 100 ps setup uncertainty: WC +133.3 ps, BC +283.5 ps, no failing endpoint; worst WC arrival 2,293.5 ps, into the ITLB's walk request; 637,485 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit af48a6b, 100 ps setup uncertainty: missed after two attempts, WC -6.7 ps on 50 L1I endpoints, BC +246.6 ps; worst WC arrival 2,504.1 ps, from F2's prefetch buffer compare into the MSHR registers; 714,814 cells, 126 macros. The run of commit 2f4006a met WC setup by 53.6 ps with an arrival of 2,380.5 ps on the same path | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit af48a6b, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit f99c1f1 with an empty `HOME`, not pinned to two cores: 623 s of targets in 10.4 minutes (lint 10 s, elab 7 s, formal 181 s, test 242 s with 130 tests, 5 of them failing as listed, coverage 2 s, mutants 181 s) | 60 minutes on two cores | `bash .ci/run` |
+| CI | `.ci/run` on a clean clone of commit def6f89 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 685 s of targets in 11.4 minutes (lint 8 s, elab 8 s, formal 180 s, test 294 s with 140 tests, 4 of them failing as listed, coverage 3 s, mutants 192 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
