@@ -437,13 +437,11 @@ engine's layout below.
 Synthesis results
 -----------------
 
-Both variants were synthesized from commit ``af48a6b``, whose logic is that
-of the CI run in the README (commit ``f99c1f1`` only moves a function into a
-header) (``make synth`` and ``make synth SYNTH_VARIANT=1``),
-with the margins above. Variant F meets the clock at both corners and keeps
-its worst slow-corner arrival inside the 2,350 ps budget. Variant B fails
-WC setup by 6.7 ps on 50 endpoints and misses the budget by 154.1 ps, all on
-one path in the L1I.
+Both variants were synthesized from commit ``def6f89`` (``make synth`` and
+``make synth SYNTH_VARIANT=1``) with the margins above. Both meet the clock
+at both corners with no failing endpoint. Variant F keeps its worst
+slow-corner arrival inside the 2,350 ps budget, and variant B misses it by
+0.3 ps on a path from the redirect port into the prediction unit.
 
 .. list-table::
    :header-rows: 1
@@ -452,20 +450,20 @@ one path in the L1I.
      - variant F
      - variant B
    * - worst setup slack, WC
-     - +133.3 ps
-     - -6.7 ps
+     - +6.6 ps
+     - +117.3 ps
    * - worst setup slack, BC
-     - +283.5 ps
-     - +246.6 ps
+     - +221.5 ps
+     - +278.3 ps
    * - failing endpoints, WC and BC
      - 0 and 0
-     - 50 (all in ``u_icache``) and 0
+     - 0 and 0
    * - worst data arrival, WC
-     - 2,293.5 ps
-     - 2,504.1 ps, past the 2,350 ps budget
+     - 2,306.6 ps
+     - 2,350.3 ps, 0.3 ps past the 2,350 ps budget
    * - cells
-     - 637,485
-     - 714,814
+     - 639,195
+     - 713,924
    * - macros
      - 126, every type as expected
      - 126, every type as expected
@@ -477,40 +475,40 @@ one path in the L1I.
      - variant F cells
      - variant B cells
    * - ``u_bpu``
-     - 155,930
-     - 158,544
+     - 156,828
+     - 157,664
    * - ``u_deliver``
-     - 157,217
-     - 156,029
+     - 156,825
+     - 158,883
    * - ``u_icache``
-     - 151,620
-     - 222,551
+     - 150,634
+     - 222,352
    * - ``u_ftq``
-     - 105,129
-     - 108,818
+     - 106,640
+     - 106,201
    * - ``u_itlb``
-     - 44,351
-     - 44,683
+     - 45,019
+     - 44,648
    * - ``u_prefetch``
-     - 18,591
-     - 19,428
+     - 18,602
+     - 19,426
    * - ``u_fence_mon``
      - 3,901
      - 3,944
    * - top
      - 746
-     - 817
+     - 806
 
-The worst arrival of variant F ends in the ITLB's walk request registers
-(``m_tlb_req_vpn``) from the L1I's lookup. Variant B's failing path starts
-at F2's block start (``f2_start_reg``), compares the block's lines with the
-prefetch buffer's 16 lines, decides F2's lookup, and goes through the miss
-unit's allocation into the MSHR line and set registers. The earlier run of
-commit ``2f4006a``, before the packet's whole bit reached delivery, met WC
-setup by 53.6 ps on the same path with an arrival of 2,380.5 ps. The buffer
-compare needs to leave F2's registers (a buffer hit vector registered in F1,
-as the tag compare's inputs are) before this path fits. That change has not
-been made.
+The worst setup slack of variant F is on the redirect port's ready, a path
+from port to port through the redirect's live check, and its worst arrival
+ends in F1's sampled valid bits from the redirect index. Variant B's worst
+arrival runs from the redirect index into the return stack's recovery
+registers. The L1I path from F2's block start through the prefetch buffer
+compare and the lookup decision into the MSHR line and set registers stays
+off both lists, because free MSHRs load their line, set
+and way in every cycle, the lookup's fire gates only the state, and the
+buffer compares the second line by index less one against both pages of the
+block.
 
 Layout
 ------
@@ -909,14 +907,14 @@ The latest runs:
      - run
      - result
    * - ``make gl-reset``
-     - variant F, commit ``af48a6b``
-     - 56 s, 6.2 GB
-     - 39 s
+     - variant F, commit ``def6f89``
+     - 55 s, 6.5 GB
+     - 50 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-reset SYNTH_VARIANT=1``
-     - variant B, commit ``af48a6b``
-     - 58 s, 6.9 GB
-     - 47 s
+     - variant B, commit ``def6f89``
+     - 69 s, 7.3 GB
+     - 62 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-program`` (Verilator 5.032)
      - variant F, commit ``55193d0``
@@ -949,10 +947,9 @@ unknown.
 Open misses and runs not made
 -----------------------------
 
-* Variant B's synthesis, missed after two attempts on the margins: WC setup
-  -6.7 ps and a worst arrival of 2,504.1 ps at ``af48a6b`` (the best, at
-  ``2f4006a``, met setup by 53.6 ps with an arrival of 2,380.5 ps), on F2's
-  prefetch buffer compare into the MSHR registers.
+* Variant B's arrival budget, missed after three attempts on the margins:
+  2,350.3 ps at ``def6f89``, 0.3 ps past the budget, from the redirect port
+  into the return stack's recovery registers, with setup met by 117.3 ps.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold

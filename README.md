@@ -179,9 +179,9 @@ only documents.
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol | at commit b6db535, with the pending move of a used buffer line: 21 of 21 configurations give their expected result, the longest passing one 179 s (`miss_msg` variant B, 2,713,972 states) | each within five minutes | `make model` |
-| synthesis, variant F, before placement | commit af48a6b (the logic of f99c1f1), 100 ps setup uncertainty: WC +133.3 ps, BC +283.5 ps, no failing endpoint; worst WC arrival 2,293.5 ps, into the ITLB's walk request; 637,485 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
-| synthesis, variant B, before placement | commit af48a6b, 100 ps setup uncertainty: missed after two attempts, WC -6.7 ps on 50 L1I endpoints, BC +246.6 ps; worst WC arrival 2,504.1 ps, from F2's prefetch buffer compare into the MSHR registers; 714,814 cells, 126 macros. The run of commit 2f4006a met WC setup by 53.6 ps with an arrival of 2,380.5 ps on the same path | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
-| reset from X at gate level | on the netlists of commit af48a6b, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
+| synthesis, variant F, before placement | commit def6f89, 100 ps setup uncertainty: WC +6.6 ps (the redirect port's ready, port to port), BC +221.5 ps, no failing endpoint; worst WC arrival 2,306.6 ps, from the redirect port into F1; 639,195 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
+| synthesis, variant B, before placement | commit def6f89, 100 ps setup uncertainty: WC +117.3 ps, BC +278.3 ps, no failing endpoint; worst WC arrival 2,350.3 ps, 0.3 ps past the budget, from the redirect port into the return stack's recovery registers; 713,924 cells, 126 macros. | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
+| reset from X at gate level | on the netlists of commit def6f89, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
 | CI | `.ci/run` on a clean clone of commit def6f89 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 685 s of targets in 11.4 minutes (lint 8 s, elab 8 s, formal 180 s, test 294 s with 140 tests, 4 of them failing as listed, coverage 3 s, mutants 192 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
@@ -234,10 +234,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 - A redirect target handed over without its second line allocates nothing
   for it, so when its exit stays past the first line the demand miss is
   detected about four cycles later by the block fetched from the line end.
-- Variant B misses synthesis after two attempts on the clock margins: WC
-  setup fails by 6.7 ps and the worst arrival is 2,504.1 ps against the
-  plan's 2,350 ps budget, from F2's prefetch buffer compare through the miss
-  unit's allocation into the MSHR registers. Variant F meets both.
+- Variant B meets setup on the clock margins but misses the plan's 2,350 ps
+  arrival budget by 0.3 ps (2,350.3 ps, from the redirect port into the
+  return stack's recovery registers), listed after three attempts. Variant F
+  meets both.
 - `make pnr` passes on the fence and monitor unit and the ITLB on the
   current constraints. ITTAGE missed BC hold by 18.5 ps after two attempts,
   and the prefetch engine and the micro BTB need RTL changes for same-cycle
