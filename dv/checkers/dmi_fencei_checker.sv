@@ -15,7 +15,7 @@ module dmi_fencei_checker (
     input logic [             `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
     input logic [             `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
     input logic                                 ic_pkt_whole,
-    input logic [            `DMI_HW_IDX_W-1:0] f2_offset_reg,
+    input logic [            `DMI_HW_IDX_W-1:0] f2_exit_offset,
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_lo,
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_hi,
     input logic                                 m_axi_arvalid,
@@ -97,7 +97,7 @@ module dmi_fencei_checker (
   wire pkt_cross = ic_pkt_start[5] && (ic_pkt_start[4:1] != 4'd0);
   wire check_lo = ic_pkt_valid && (ic_pkt_fault_lo == `DMI_FAULT_NONE);
   // only a whole block that needs its second line delivers it
-  wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, f2_offset_reg};
+  wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, f2_exit_offset};
   wire pkt_second = pkt_last[5] || (&ic_pkt_start[5:1]);
   wire check_hi = ic_pkt_valid && ic_pkt_whole && pkt_second && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (ic_pkt_fault_hi == `DMI_FAULT_NONE);

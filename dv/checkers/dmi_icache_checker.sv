@@ -103,12 +103,12 @@ module dmi_icache_checker #(
   ) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
   else $error("packet changed while waiting for predecode");
 
-  // LAST HALFWORD START: the block waits for its second line
+  // LAST HALFWORD START: a 32-bit instruction there waits for its second line
   a_last_halfword_whole :
   assert property (@(posedge clk) disable iff (rst)
-                   ic_pkt_valid && (&ic_pkt_start[5:1]) |->
+                   ic_pkt_valid && (&ic_pkt_start[5:1]) && (&ic_pkt_data[1:0]) |->
                    ic_pkt_whole || (ic_pkt_fault_lo != `DMI_FAULT_NONE))
-  else $error("packet of a block in its line's last halfword without its second line");
+  else $error("32-bit instruction in a line's last halfword without its second line");
 
   // REDIRECT CHAIN: the target is in F2 two cycles after the redirect
   assert property (@(posedge clk) disable iff (rst)

@@ -358,10 +358,10 @@ module tb_backend
     return e;
   endfunction
 
-  // Lines of the 32 bytes from the start that the block uses, 2 while its exit is unknown and
-  // for a start in a line's last halfword
+  // Lines of the 32 bytes from the start that the block uses, 2 while its exit is unknown. A
+  // 16-bit exit in a line's last halfword uses one line, a 32-bit instruction there two.
   function automatic int lines_used(exit_t e);
-    if (!e.known || e.start[5:1] == 5'h1f) return 2;
+    if (!e.known) return 2;
     return ((e.start ^ (e.block_end - 1)) >> 6) == 0 ? 1 : 2;
   endfunction
 

@@ -23,6 +23,9 @@ module dmi_icache_model #(
     input logic                 ftq_flush_all,
     input logic                 ftq_partial_flush,
     input logic [FTQ_IDX_W:0]   ftq_partial_flush_ptr,
+    input logic                 ftq_ovr_valid,
+    input logic [FTQ_IDX_W:0]   ftq_ovr_ptr,
+    input logic [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
 
     input logic [1:0]                ic_tlb_valid,
     input logic [2*`DMI_VA_W-1:0]    ic_tlb_vaddr,
@@ -66,6 +69,7 @@ module dmi_icache_model #(
 
     input logic ic_demand_miss,
     input logic lk_fire,
+    input logic lk_drop_hi,
     input logic pf_yield,
 `ifdef DMI_TLM_PREFETCH
     input logic ic_miss_parked,
@@ -141,11 +145,19 @@ module dmi_icache_model #(
     bit                   target;  // redirect target before any park, exit from P1 only
   } block_t;
 
-  // A block ends at start + 2 * (offset + 1), and an end past its first line needs the second, as
-  // does a start in the line's last halfword, where a 32-bit instruction may begin
+  // A block ends at start + 2 * (offset + 1)
+  function automatic bit exit_past(input logic [`DMI_VA_W-1:0] start, input int offset);
+    return int'(start[`DMI_LINE_OFF_W-1:0]) + 2 * (offset + 1) > `DMI_LINE_BYTES;
+  endfunction
+
+  function automatic bit last_halfword(input logic [`DMI_VA_W-1:0] start);
+    return start[`DMI_LINE_OFF_W-1:1] == '1;
+  endfunction
+
+  // An end past its first line needs the second, as does a 32-bit instruction in the line's last
+  // halfword. Before its bytes are seen, a start there counts as needing the second line.
   function automatic bit needs_second(input block_t block);
-    return int'(block.start[`DMI_LINE_OFF_W-1:0]) + 2 * (block.offset + 1) > `DMI_LINE_BYTES ||
-        block.start[`DMI_LINE_OFF_W-1:1] == '1;
+    return exit_past(block.start, block.offset) || last_halfword(block.start);
   endfunction
 
   // CACHE CONTENTS
@@ -1030,7 +1042,9 @@ module dmi_icache_model #(
   // A lookup that a backend redirect or fence dropped in its own cycle keeps its reclaims and
   // the PLRU touches of its victims, but its merges are undone and its new MSHRs free two
   // cycles after the lookup without an AR.
-  function automatic void demand_pulse(input block_t head, input int at, input bit undone = 1'b0);
+  function automatic void demand_pulse(input block_t head, input int at, input bit undone_all = 1'b0,
+                                       input bit undone_hi = 1'b0);
+    bit    undone;
     logic [`DMI_VA_W-1:0] vaddr[2];
     line_t line[2];
     int    set[2];
@@ -1064,6 +1078,7 @@ module dmi_icache_model #(
     end
     for (int i = 0; i < count; i++) begin
       int hit_way;
+      undone = undone_all || (i == 1 && undone_hi);
       if (!translate(vaddr[i], line[i])) break;
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
@@ -1159,6 +1174,7 @@ module dmi_icache_model #(
     taken      = -1;
     for (int pass = 0; pass < 2; pass++)
       for (int i = 0; i < count; i++) begin
+        undone = undone_all || (i == 1 && undone_hi);
         if (pass == 0 ? !fresh[i] : !(maybe[i] && explained == 0)) continue;
         if (maybe[i]) uncertain_lines++;
         slot = taken >= 0 ? cand_b : cand_a;
@@ -1179,7 +1195,7 @@ module dmi_icache_model #(
     foreach (reclaimed[k]) reclaim(reclaimed[k]);
     lookup_known[0] = 1'b0;
     lookup_known[1] = 1'b0;
-    if (explained == 0 && check_replacement != 0 && !undone)
+    if (explained == 0 && check_replacement != 0 && !undone_all)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
   endfunction
@@ -1400,6 +1416,9 @@ module dmi_icache_model #(
       clear_state();
     end else begin
       cycle++;
+      // An override ends its block at the new exit from this cycle on
+      if (ftq_ovr_valid)
+        foreach (blocks[b]) if (blocks[b].ptr == int'(ftq_ovr_ptr)) blocks[b].offset = int'(ftq_ovr_offset);
       head_valid = blocks.size() > 0;
       if (head_valid) head = blocks[0];
       move_started = 1'b0;
@@ -1420,7 +1439,13 @@ module dmi_icache_model #(
           report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
         if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
       end else if (ic_demand_miss) begin
-        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
+        // an override of this cycle that ends the block in its first line undoes the second line
+        if (alloc_head_valid && lk_drop_hi
+            && !(ftq_ovr_valid && int'(ftq_ovr_ptr) == alloc_head.ptr
+                 && !exit_past(alloc_head.start, int'(ftq_ovr_offset))))
+          report($sformatf("second line of the lookup of block %h ptr %0d", alloc_head.start, alloc_head.ptr),
+                 "kept, no override ends the block in its first line", "undone");
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b0, lk_drop_hi);
         else if (check_replacement != 0)
           report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
       end
@@ -1592,8 +1617,10 @@ module dmi_icache_model #(
         foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;
         if (m >= 0) begin
           read_bound = blocks[m].read_bound;
-          pkt_second = needs_second(blocks[m]);
-          pkt_short_target = blocks[m].target && blocks[m].start[`DMI_LINE_OFF_W-1:1] != '1;
+          pkt_second = exit_past(blocks[m].start, blocks[m].offset) ||
+              (last_halfword(blocks[m].start) && ic_pkt_data[1:0] == 2'b11);
+          pkt_short_target = blocks[m].target &&
+              !(last_halfword(blocks[m].start) && ic_pkt_data[1:0] == 2'b11);
           for (int b = 0; b <= m; b++) void'(blocks.pop_front());
           read_pointer = read_pointer > m ? read_pointer - m - 1 : 0;
         end
@@ -1614,10 +1641,8 @@ module dmi_icache_model #(
           if (ic_pkt_fault_lo != `DMI_FAULT_NONE)
             report($sformatf("short packet %h of a redirect target", ic_pkt_start), "no fault in its first line",
                    $sformatf("fault %0d", ic_pkt_fault_lo));
-          if (!translate(hi_addr, line))
-            report($sformatf("short packet %h of a redirect target", ic_pkt_start),
-                   "a second page that hit in the ITLB", "no lookup of the page");
-          else if (line_available(hi_addr, line, read_bound).len() > 0)
+          // the second page may be left untranslated, because its walk waits for the final exit
+          if (translate(hi_addr, line) && line_available(hi_addr, line, read_bound).len() > 0)
             report($sformatf("short packet %h ptr %0d of a redirect target", ic_pkt_start, ic_pkt_ptr),
                    $sformatf("its second line %s delivered", line_str(line)),
                    $sformatf("the line left out, although F2 had it in %s",

@@ -90,6 +90,11 @@ module dmi_ftq #(
     output wire               ftq_partial_flush,
     output wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
+    // OVERRIDE EXIT
+    output wire                     ftq_ovr_valid,
+    output wire [      FTQ_IDX_W:0] ftq_ovr_ptr,
+    output wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
+
     // EXIT RECORD READS
     input  wire [      FTQ_IDX_W:0] dl_d1_ptr,
     input  wire                     dl_d2_load,
@@ -377,6 +382,10 @@ module dmi_ftq #(
   reg             override_extend_reg;  // the exit moved past the first line
   reg [PTR_W-1:0] override_before_reg;  // entry before the override's
   reg [PTR_W-1:0] override_after_reg;  // entry after the override's
+  reg [`DMI_HW_IDX_W-1:0] override_offset_reg;  // new exit of the override's entry
+
+  // The new exit leaves out the redirects, which the flush valid carries
+  wire p3_pick = p3_request && !(p2_request && p2_older_than_p3);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -391,6 +400,7 @@ module dmi_ftq #(
   always @(posedge clk) begin
     override_before_reg <= override_ptr - PTR_ONE;
     override_after_reg  <= override_ptr + PTR_ONE;
+    override_offset_reg <= p3_pick ? bp_p3_offset : bp_p2_offset;
   end
 
   // REFETCH
@@ -421,6 +431,11 @@ module dmi_ftq #(
   // redirect it drops less than the flush of everything.
   assign ftq_flush_all = backend_fire || fn_flush;
   assign ftq_partial_flush = pdr_request || override_flush_reg;
+
+  // The L1I ends its copies of the override's block at the new exit
+  assign ftq_ovr_valid = override_flush_reg;
+  assign ftq_ovr_ptr = override_flush_ptr_reg;
+  assign ftq_ovr_offset = override_offset_reg;
   assign ftq_partial_flush_ptr = pdr_request ? dl_pdr_ptr :
       (refetch ? override_before_reg : override_flush_ptr_reg);
 

@@ -31,6 +31,7 @@ module dmi_ic_events #(
     // MISS UNIT AND PREFETCH BUFFER
     input wire       lk_fire,
     input wire       lk_drop,  // the previous cycle's lookup was flushed
+    input wire       lk_drop_hi,  // its second line was not needed
     input wire [1:0] pf_req_late,
     input wire       pf_req_valid,
     input wire       pf_req_accept,
@@ -127,7 +128,7 @@ module dmi_ic_events #(
       {10'd0, fence_used_reg[1]} + {10'd0, evict_unused_reg} + {6'd0, buffer_unused_reg};
 
   // A merge of a lookup that the registered flush drops is undone
-  wire [1:0] late_kept = late_reg & {2{!lk_drop}};
+  wire [1:0] late_kept = late_reg & ~{lk_drop || lk_drop_hi, lk_drop};
 
   // BACKLOGS
   // Each backlog drains one event a cycle and gains at most one prefetched

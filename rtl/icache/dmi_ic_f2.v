@@ -17,12 +17,18 @@ module dmi_ic_f2 #(
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input wire               redirect_take,
 
+    // OVERRIDE EXIT
+    input wire                     ftq_ovr_valid,
+    input wire [      FTQ_IDX_W:0] ftq_ovr_ptr,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
+
     // F2 REGISTERS
     input wire                                   f2_valid_reg,
     input wire [                    FTQ_IDX_W:0] f2_ptr_reg,
     input wire [                  `DMI_VA_W-1:0] f2_start_reg,
-    input wire [              `DMI_HW_IDX_W-1:0] f2_offset_reg,
+    input wire [              `DMI_HW_IDX_W-1:0] f2_exit_offset,
     input wire                                   f2_target_reg,
+    input wire                                   f2_first_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     input wire [                            1:0] f2_dirty_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_fresh_reg,
@@ -84,6 +90,7 @@ module dmi_ic_f2 #(
     output wire [        1:0] lk_need,
     output wire               lk_fire,
     output wire [        1:0] lk_replay,
+    output wire               lk_drop_hi,
 
     // UNCACHED LINE BUFFERS
     input  wire [                              1:0] uc_valid,
@@ -129,6 +136,7 @@ module dmi_ic_f2 #(
   localparam WIN_W = `DMI_BLOCK_DATA_W;
   localparam FAULT_W = `DMI_FAULT_W;
   localparam LINE_W = `DMI_PA_W - `DMI_LINE_OFF_W;
+  localparam HALF_W = `DMI_HALF_LINE_W;
   localparam HW_W = 5;  // halfword offset in a line
 
   `include "dmi_ftq_age.vh"
@@ -150,8 +158,7 @@ module dmi_ic_f2 #(
   wire [HW_W-1:0] f2_offset = f2_start_reg[5:1];
   assign f2_cross_line = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0);
   wire f2_cross_page = f2_cross_line && (&f2_start_reg[11:6]);
-  wire f2_end_cross = past_line(f2_offset, f2_offset_reg);
-  wire f2_may_end_first = !past_line(f2_offset, {`DMI_HW_IDX_W{1'b0}});
+  wire f2_last_hw = &f2_offset;
   wire [PPN_W-1:0] ppn_lo = f2_tlb_ppn_reg[0+:PPN_W];
   wire [PPN_W-1:0] ppn_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : ppn_lo;
   assign line_lo = {ppn_lo, f2_start_reg[11:6]};
@@ -201,6 +208,26 @@ module dmi_ic_f2 #(
   wire uc_lo = !cache_lo && !pb_lo && (|uc_match_lo);
   wire uc_hi = !cache_hi && !pb_hi && (|uc_match_hi);
 
+  // BLOCK END
+  // A block that starts in the line's last halfword needs the next line only
+  // for a 32-bit instruction there. Its length bits are taken from every
+  // source of the first line beside the hit compare. While the first line is
+  // missing the length is not known, and both lines are read.
+  reg [WAYS-1:0] way_long;
+
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_long[w] = &f2_window_reg[w*WIN_W+:2];
+    end
+  end
+
+  wire pb_long = &pb_data[31*16+:2];
+  wire uc_long = uc_match_lo[0] ? (&uc_data[31*16+:2]) : (&uc_data[2*HALF_W+31*16+:2]);
+  wire lo_long = (|(hit_lo & way_long)) || (pb_lo && pb_long) || (uc_lo && uc_long);
+  wire first_short = (cache_lo || pb_lo || uc_lo) && !lo_long;
+  wire f2_end_cross = past_line(f2_offset, f2_exit_offset) || (f2_last_hw && !first_short);
+  wire f2_may_end_first = !f2_last_hw || first_short;
+
   // PARK STATE
   wire [FAULT_W-1:0] sticky_lo_reg;
   wire [FAULT_W-1:0] sticky_hi_reg;
@@ -213,22 +240,29 @@ module dmi_ic_f2 #(
 
   wire lo_fault = (sticky_lo_reg != `DMI_FAULT_NONE) || (tlb_fault_lo != `DMI_FAULT_NONE);
   wire lo_tlb_miss = !lo_fault && !tlb_hit_lo;
+
+  // A redirect target's second page is walked only after its exit is final,
+  // so F2 does not wait for it. A target that starts in the last halfword
+  // keeps its walk.
+  wire hi_unwalked = f2_target_reg && !f2_last_hw && tlb_hit_lo;
   wire lo_ok = lo_fault || (tlb_hit_lo && (cache_lo || pb_lo || uc_lo));
   wire hi_needed = f2_end_cross && !lo_fault;
   wire hi_fault = (sticky_hi_reg != `DMI_FAULT_NONE) || (tlb_fault_hi != `DMI_FAULT_NONE);
   wire hi_tlb_miss = hi_needed && !hi_fault && !tlb_hit_hi;
   wire hi_ok = !hi_needed || hi_fault || (tlb_hit_hi && (cache_hi || pb_hi || uc_hi));
   wire [1:0] line_miss = {hi_needed && !hi_ok && !hi_tlb_miss, !lo_ok && !lo_tlb_miss};
+  wire hi_known = hi_needed && !hi_fault && tlb_hit_hi;  // translated, no fault
 
   // SHORT TARGET PACKET
   // A redirect target's exit comes from P1, and P2 may still move it into the
   // first line in this cycle, so a present first line is handed over without
-  // a missing second line instead of parking on it. Delivery ends the block at
-  // the line end when the exit stays past it. A block that no exit ends in
-  // its first line parks.
+  // a missing or untranslated second line instead of parking on it. The
+  // second line is looked up in the target's first F2 cycle all the same,
+  // and the lookup is undone in the next cycle when P2 ends the block in its
+  // first line. Delivery ends the block at the line end when the exit stays
+  // past it. A block that no exit ends in its first line parks.
   wire lo_present = !lo_fault && tlb_hit_lo && (cache_lo || pb_lo || uc_lo);
-  wire hi_short = f2_target_reg && hi_needed && lo_present && f2_may_end_first && tlb_hit_hi &&
-      !hi_fault;
+  wire hi_short = f2_target_reg && hi_needed && lo_present && f2_may_end_first && !hi_fault;
   assign lk_replay = line_miss & {replay_hi, replay_lo};
   assign lk_need   = line_miss & ~lk_replay;
 
@@ -288,8 +322,35 @@ module dmi_ic_f2 #(
   wire pkt_valid = f2_live && f2_ready;
   assign pkt_fire = pkt_valid && dl_pkt_ready;
   assign f2_park  = f2_live && !f2_ready;
-  wire tlb_miss_any = lo_tlb_miss || hi_tlb_miss;
-  assign lk_fire = f2_park && !tlb_miss_any && (|lk_need);
+  wire tlb_miss_any = lo_tlb_miss || (hi_tlb_miss && !hi_unwalked);
+  wire short_lookup = f2_first_reg && hi_short && lk_need[1] && !deny_hi;
+  assign lk_fire = (f2_park && !tlb_miss_any && (|lk_need)) || (f2_live && short_lookup);
+
+  // LOOKUP UNDO
+  // The second line of a lookup is not needed when the next cycle's
+  // override ends its block in the first line. The miss unit then frees its
+  // MSHR before the AR, or undoes its merge.
+  reg lk_hi_reg;
+  reg [PTR_W-1:0] lk_hi_ptr_reg;
+  reg [HW_W-1:0] lk_hi_hw_reg;
+  reg lk_hi_long_reg;  // a 32-bit instruction, or not known, in the last halfword
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lk_hi_reg <= 1'b0;
+    end else begin
+      lk_hi_reg <= lk_fire && lk_need[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    lk_hi_ptr_reg <= f2_ptr_reg;
+    lk_hi_hw_reg <= f2_offset;
+    lk_hi_long_reg <= !first_short;
+  end
+
+  assign lk_drop_hi = lk_hi_reg && ftq_ovr_valid && (ftq_ovr_ptr == lk_hi_ptr_reg) &&
+      !past_line(lk_hi_hw_reg, ftq_ovr_offset) && !((&lk_hi_hw_reg) && lk_hi_long_reg);
 
   wire [1:0] lk_own = lk_need & (lk_alloc | (lk_match & ~lk_wait_free));
   wire [1:0] lk_wait = lk_need & lk_match & lk_wait_free & ~lk_move;
@@ -335,7 +396,7 @@ module dmi_ic_f2 #(
   assign ic_pkt_fault_lo = (sticky_lo_reg != `DMI_FAULT_NONE) ? sticky_lo_reg :
       (tlb_fault_lo != `DMI_FAULT_NONE) ? tlb_fault_lo :
       deny_lo ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
-  assign ic_pkt_fault_hi = !hi_needed ? `DMI_FAULT_NONE :
+  assign ic_pkt_fault_hi = !(hi_needed && (tlb_hit_hi || hi_fault)) ? `DMI_FAULT_NONE :
       (sticky_hi_reg != `DMI_FAULT_NONE) ? sticky_hi_reg :
       (tlb_fault_hi != `DMI_FAULT_NONE) ? tlb_fault_hi :
       deny_hi ? `DMI_FAULT_ACCESS : `DMI_FAULT_NONE;
@@ -367,12 +428,12 @@ module dmi_ic_f2 #(
   wire retag_lo = |(hit_lo & f2_retag_reg[0+:WAYS]);
   wire retag_hi = |(hit_hi & f2_retag_reg[WAYS+:WAYS]);
   assign touch_valid = {
-    pkt_fire && hi_needed && !hi_fault && cache_hi && !retag_hi,
+    pkt_fire && hi_known && cache_hi && !retag_hi,
     pkt_fire && !lo_fault && cache_lo && !retag_lo
   };
 
   // PREFETCH BUFFER USES
-  assign pb_use = {pkt_fire && hi_needed && !hi_fault && pb_hi, pkt_fire && !lo_fault && pb_lo};
+  assign pb_use = {pkt_fire && hi_known && pb_hi, pkt_fire && !lo_fault && pb_lo};
 
   // PREFETCH YIELD
   // A prefetch yields to F2's demand lookup, second line hit and buffer uses
@@ -380,14 +441,15 @@ module dmi_ic_f2 #(
   // to keep the redirect port off the prefetch acceptance.
   wire f2_take = f2_valid_reg && f2_ready && dl_pkt_ready;
   assign pf_yield = (f2_valid_reg && !f2_ready && !tlb_miss_any && (|lk_need)) ||
-      (f2_take && hi_needed && !hi_fault && (cache_hi || pb_hi)) || (f2_take && !lo_fault && pb_lo);
+      (f2_valid_reg && short_lookup) || (f2_take && hi_known && (cache_hi || pb_hi)) ||
+      (f2_take && !lo_fault && pb_lo);
 
   // Buffer lines that a waiting packet takes, kept valid until it is
   // accepted. A block that the partial flush drops holds none, and the
   // flush's cut is the last gate, as it was through the packet fire.
   assign pb_protect = {PB_LINES{f2_live && !(f2_ready && dl_pkt_ready)}} &
       ((pb_entry[0+:PB_LINES] & {PB_LINES{pb_lo}}) |
-       (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_end_cross}}));
+       (pb_entry[PB_LINES+:PB_LINES] & {PB_LINES{pb_hi && f2_end_cross && tlb_hit_hi}}));
 
   // Both line buffers belong to the head block, so its packet empties them
   // even when a fault in the first line leaves the second unused or in flight.

@@ -19,6 +19,9 @@ module dmi_ic_fetch_buf #(
     input  wire                 ftq_f0_redirect,
     input  wire                 ftq_target_exit_valid,
     input  wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
+    input  wire                 ftq_ovr_valid,
+    input  wire [  FTQ_IDX_W:0] ftq_ovr_ptr,
+    input  wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
     output wire                 push,
 
     // FLUSHES
@@ -75,6 +78,7 @@ module dmi_ic_fetch_buf #(
   reg [FIFO_DEPTH-1:0] slot_flushed;  // by buffer slot
   reg [FIFO_DEPTH-1:0] flushed;  // by position from the head
   integer j;
+  integer slot;
 
   always @(*) begin
     for (j = 0; j < FIFO_DEPTH; j = j + 1) begin
@@ -134,11 +138,17 @@ module dmi_ic_fetch_buf #(
       head_reg[FIFO_W-1:0] + keep[FIFO_W-1:0];
 
   // A redirect target enters with a full window and takes P1's exit in the
-  // next cycle, so that a replay after a park fetches only what it needs. A
-  // push into the same slot is a newer block and wins.
+  // next cycle, and a block takes the exit of a later override, so that a
+  // replay after a park fetches only what it needs. A push into the same
+  // slot is a newer block and wins.
   always @(posedge clk) begin
     if (target_head_reg && ftq_target_exit_valid) begin
       fifo_offset_reg[head_reg[FIFO_W-1:0]] <= ftq_target_offset;
+    end
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin
+      if (ftq_ovr_valid && (fifo_ptr_reg[slot] == ftq_ovr_ptr)) begin
+        fifo_offset_reg[slot] <= ftq_ovr_offset;
+      end
     end
     if (redirect_take || push) begin
       fifo_ptr_reg[write_slot]    <= ftq_f0_ptr;

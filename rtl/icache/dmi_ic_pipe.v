@@ -24,6 +24,11 @@ module dmi_ic_pipe #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input wire               fn_fencei,
+
+    // OVERRIDE EXIT
+    input wire                     ftq_ovr_valid,
+    input wire [      FTQ_IDX_W:0] ftq_ovr_ptr,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
     input wire               flush_all_reg,
     input wire               fencei_reg,
 
@@ -88,8 +93,9 @@ module dmi_ic_pipe #(
     output reg                                   f2_valid_reg,
     output reg [                    FTQ_IDX_W:0] f2_ptr_reg,
     output reg [                  `DMI_VA_W-1:0] f2_start_reg,
-    output reg [              `DMI_HW_IDX_W-1:0] f2_offset_reg,  // exit offset
+    output wire [             `DMI_HW_IDX_W-1:0] f2_exit_offset,  // with a later override
     output reg                                   f2_target_reg,  // exit from P1 only
+    output reg                                   f2_first_reg,  // first cycle in F2
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
     output reg [                            1:0] f2_dirty_reg,  // lines marked in F1
@@ -123,6 +129,7 @@ module dmi_ic_pipe #(
   reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
   reg [`DMI_HW_IDX_W-1:0] f1_offset_reg;  // exit offset
   reg f1_target_reg;  // redirect target read in the cycle before
+  reg [`DMI_HW_IDX_W-1:0] f2_offset_reg;  // exit offset
 
   // F0 READ
   // F1 leaves in every cycle with room, so the macros may be read whenever
@@ -157,20 +164,26 @@ module dmi_ic_pipe #(
   wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
   assign read_start = from_port ? port_start : buffer_start;
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
-  wire [`DMI_HW_IDX_W-1:0] read_offset = from_port ? ftq_f0_offset : buffer_offset;
+  wire [`DMI_HW_IDX_W-1:0] read_offset_held = from_port ? ftq_f0_offset : buffer_offset;
+  wire read_ovr = ftq_ovr_valid && (read_ptr == ftq_ovr_ptr);
+  wire [`DMI_HW_IDX_W-1:0] read_offset = read_ovr ? ftq_ovr_offset : read_offset_held;
   assign read_set = read_start[13:6];
   assign read_set_next = read_set + 1'b1;
 
   // F1 TRANSLATION
-  // The second page is looked up only when the block needs it. A redirect
+  // The second page is looked up only when the block may need it. A redirect
   // target is looked up with its full window, because P1 gives its exit only
-  // during F1, and a walk that it starts for a second page that the exit does
-  // not reach is withdrawn in the next cycle.
+  // during F1. A walk started for a second page is withdrawn in the next
+  // cycle when P1's exit or an override ends the block on its first page.
+  // The walk of a redirect target's second page is always withdrawn, because
+  // P2 may end the block on its first page only in the cycle after. F2 then
+  // hands the target over without that page.
+  wire f1_ovr = ftq_ovr_valid && (ftq_ovr_ptr == f1_ptr_reg);
   wire [`DMI_HW_IDX_W-1:0] f1_exit_offset = (f1_target_reg && ftq_target_exit_valid) ?
-      ftq_target_offset : f1_offset_reg;
+      ftq_target_offset : (f1_ovr ? ftq_ovr_offset : f1_offset_reg);
   wire f1_last_line = &f1_start_reg[11:6];
-  wire f1_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_offset_reg);
-  wire f1_exit_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_exit_offset);
+  wire f1_cross_page = f1_last_line && may_need_next(f1_start_reg[5:1], f1_offset_reg);
+  wire f1_exit_cross_page = f1_last_line && may_need_next(f1_start_reg[5:1], f1_exit_offset);
   wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
 
   // A block that the flush names starts no walk
@@ -194,7 +207,10 @@ module dmi_ic_pipe #(
   // start is withdrawn the same way when P1's exit ends the block on the
   // first page.
   reg [PTR_W-1:0] looked_up_ptr_reg;
+  reg [4:0] looked_up_hw_reg;  // start halfword in the line
+  reg looked_up_second_reg;  // second page looked up
   reg looked_up_unneeded_reg;  // second page looked up, not reached by the exit
+  reg looked_up_target_reg;  // second page of a redirect target
   reg looked_up_hit_reg;  // first page hit
 
   always @(posedge clk) begin
@@ -207,11 +223,17 @@ module dmi_ic_pipe #(
 
   always @(posedge clk) begin
     looked_up_ptr_reg <= f1_ptr_reg;
+    looked_up_hw_reg <= f1_start_reg[5:1];
+    looked_up_second_reg <= f1_cross_page;
     looked_up_unneeded_reg <= f1_cross_page && !f1_exit_cross_page;
+    looked_up_target_reg <= f1_target_reg && f1_cross_page && !(&f1_start_reg[5:1]);
     looked_up_hit_reg <= tlb_hit[0];
   end
 
-  wire second_unneeded = looked_up_unneeded_reg && looked_up_hit_reg;
+  wire ovr_first_page = ftq_ovr_valid && (ftq_ovr_ptr == looked_up_ptr_reg) &&
+      looked_up_second_reg && !may_need_next(looked_up_hw_reg, ftq_ovr_offset);
+  wire second_unneeded = looked_up_hit_reg &&
+      (looked_up_unneeded_reg || looked_up_target_reg || ovr_first_page);
 
   assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || second_unneeded || flushed_by(
       below(
@@ -306,6 +328,7 @@ module dmi_ic_pipe #(
     if (rst) begin
       f2_valid_reg <= 1'b0;
       f2_target_reg <= 1'b0;
+      f2_first_reg <= 1'b0;
       f2_walk_seen_reg <= 1'b0;
       f2_dirty_reg <= 2'b00;
       f2_fresh_reg <= {2 * WAYS{1'b0}};
@@ -313,11 +336,13 @@ module dmi_ic_pipe #(
     end else if (f1_adv) begin
       f2_valid_reg <= !(ftq_flush_all || redirect_take);
       f2_target_reg <= f1_target_reg;
+      f2_first_reg <= 1'b1;
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
       f2_dirty_reg <= f1_dirty_reg | f1_dirty;
       f2_fresh_reg <= f1_fresh;
       f2_retag_reg <= f1_retag_reg | f1_retag;
     end else begin
+      f2_first_reg <= 1'b0;
       if (pkt_fire || f2_flushed || f2_park) begin
         f2_valid_reg <= 1'b0;
       end
@@ -326,7 +351,15 @@ module dmi_ic_pipe #(
     end
   end
 
+  // F2 EXIT
+  // An override that comes while the block waits in F2 ends it at once
+  wire f2_ovr = ftq_ovr_valid && (ftq_ovr_ptr == f2_ptr_reg);
+  assign f2_exit_offset = f2_ovr ? ftq_ovr_offset : f2_offset_reg;
+
   always @(posedge clk) begin
+    if (!f1_adv) begin
+      f2_offset_reg <= f2_exit_offset;
+    end
     if (f1_adv) begin
       f2_ptr_reg <= f1_ptr_reg;
       f2_start_reg <= f1_start_reg;

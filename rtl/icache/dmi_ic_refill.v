@@ -15,6 +15,7 @@ module dmi_ic_refill #(
     // MISS LOOKUP
     input  wire                                 lk_fire,
     input  wire [                          1:0] lk_need,
+    input  wire                                 lk_drop_hi,  // undo the last second line lookup
     input  wire [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_lo,
     input  wire [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_hi,
     input  wire [               `DMI_SET_W-1:0] f2_set_lo,
@@ -191,6 +192,7 @@ module dmi_ic_refill #(
       .lk_idx         (lk_idx),
       .lk_move        (lk_move),
       .lk_drop        (flush_all_reg),
+      .lk_drop_hi     (lk_drop_hi),
       .prot_deny      (prot_deny_reg),
       .prot_uncached  (prot_uncached_reg),
       .touch_valid    (touch_valid),
@@ -396,6 +398,7 @@ module dmi_ic_refill #(
       .pf_marks       (pf_marks),
       .lk_fire        (lk_fire),
       .lk_drop        (flush_all_reg),
+      .lk_drop_hi     (lk_drop_hi),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),
       .pf_req_accept  (pf_req_accept),

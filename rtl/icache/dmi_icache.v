@@ -35,6 +35,11 @@ module dmi_icache #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
 
+    // OVERRIDE EXIT
+    input wire                     ftq_ovr_valid,
+    input wire [      FTQ_IDX_W:0] ftq_ovr_ptr,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
+
     // ITLB FETCH LOOKUPS
     output wire [               1:0] ic_tlb_valid,
     output wire [   2*`DMI_VA_W-1:0] ic_tlb_vaddr,
@@ -183,6 +188,9 @@ module dmi_icache #(
       .ftq_f0_offset        (ftq_f0_offset),
       .ftq_target_exit_valid(ftq_target_exit_valid),
       .ftq_target_offset    (ftq_target_offset),
+      .ftq_ovr_valid        (ftq_ovr_valid),
+      .ftq_ovr_ptr          (ftq_ovr_ptr),
+      .ftq_ovr_offset       (ftq_ovr_offset),
       .ftq_f0_redirect      (ftq_f0_redirect),
       .push                 (push),
       .ftq_flush_all        (ftq_flush_all),
@@ -212,7 +220,9 @@ module dmi_icache #(
   wire f2_valid_reg;
   wire [PTR_W-1:0] f2_ptr_reg;
   wire [VA_W-1:0] f2_start_reg;
-  wire [`DMI_HW_IDX_W-1:0] f2_offset_reg;
+  wire [`DMI_HW_IDX_W-1:0] f2_exit_offset;
+  wire f2_first_reg;
+  wire lk_drop_hi;
   wire f2_target_reg;
   wire [2*WAYS-1:0] f2_lines_valid_reg;
   wire f2_walk_seen_reg;
@@ -316,11 +326,15 @@ module dmi_icache #(
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .redirect_take        (redirect_take),
+      .ftq_ovr_valid        (ftq_ovr_valid),
+      .ftq_ovr_ptr          (ftq_ovr_ptr),
+      .ftq_ovr_offset       (ftq_ovr_offset),
       .f2_valid_reg         (f2_valid_reg),
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
-      .f2_offset_reg        (f2_offset_reg),
+      .f2_exit_offset       (f2_exit_offset),
       .f2_target_reg        (f2_target_reg),
+      .f2_first_reg         (f2_first_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_dirty_reg         (f2_dirty_reg),
       .f2_fresh_reg         (f2_fresh_reg),
@@ -370,6 +384,7 @@ module dmi_icache #(
       .lk_need              (lk_need),
       .lk_fire              (lk_fire),
       .lk_replay            (lk_replay),
+      .lk_drop_hi           (lk_drop_hi),
       .uc_valid             (uc_valid),
       .uc_line              (uc_line),
       .uc_data              (uc_data),
@@ -417,6 +432,9 @@ module dmi_icache #(
       .ftq_partial_flush    (ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
       .fn_fencei            (fn_fencei),
+      .ftq_ovr_valid        (ftq_ovr_valid),
+      .ftq_ovr_ptr          (ftq_ovr_ptr),
+      .ftq_ovr_offset       (ftq_ovr_offset),
       .flush_all_reg        (flush_all_reg),
       .fencei_reg           (fencei_reg),
       .push                 (push),
@@ -467,8 +485,9 @@ module dmi_icache #(
       .f2_valid_reg         (f2_valid_reg),
       .f2_ptr_reg           (f2_ptr_reg),
       .f2_start_reg         (f2_start_reg),
-      .f2_offset_reg        (f2_offset_reg),
+      .f2_exit_offset       (f2_exit_offset),
       .f2_target_reg        (f2_target_reg),
+      .f2_first_reg         (f2_first_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_walk_seen_reg     (f2_walk_seen_reg),
       .f2_dirty_reg         (f2_dirty_reg),
@@ -535,6 +554,7 @@ module dmi_icache #(
       .fn_fencei        (fn_fencei),
       .lk_fire          (lk_fire),
       .lk_need          (lk_need),
+      .lk_drop_hi       (lk_drop_hi),
       .line_lo          (line_lo),
       .line_hi          (line_hi),
       .f2_set_lo        (f2_set_lo),

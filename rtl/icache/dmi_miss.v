@@ -30,6 +30,7 @@ module dmi_miss #(
     output wire [     2*IDX_W-1:0] lk_idx,
     output wire [             1:0] lk_move,
     input  wire                    lk_drop,  // the previous cycle's lookup was flushed
+    input  wire                    lk_drop_hi,  // its second line was not needed
 
     // PROTECTION OF THE PREVIOUS CYCLE'S LOOKUP LINES
     input wire [1:0] prot_deny,
@@ -431,6 +432,7 @@ module dmi_miss #(
       .lk_idx           (lk_idx),
       .lk_move          (lk_move),
       .lk_drop          (lk_drop),
+      .lk_drop_hi       (lk_drop_hi),
       .touch_valid      (touch_valid),
       .touch_set        (touch_set),
       .touch_way        (touch_way),

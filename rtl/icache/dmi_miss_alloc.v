@@ -28,6 +28,7 @@ module dmi_miss_alloc #(
     output wire [     2*IDX_W-1:0] lk_idx,
     output wire [             1:0] lk_move,
     input  wire                    lk_drop,
+    input  wire                    lk_drop_hi,
 
     // HIT TOUCHES AND PREFETCHED MARKS
     input wire [             1:0] touch_valid,
@@ -155,9 +156,14 @@ module dmi_miss_alloc #(
   // An allocation is checked and presents its AR one cycle after the lookup,
   // so the MSHRs of a lookup that the registered flush drops skip the check
   // and free, and a merge of that lookup is undone.
+  // An override can undo the second line alone.
   reg [MSHR_COUNT-1:0] lk_untouched_reg;
-  assign dropping = {MSHR_COUNT{lk_drop}} & lk_alloc_reg;
-  assign unmerge = {MSHR_COUNT{lk_drop}} & lk_merged_reg;
+  reg [MSHR_COUNT-1:0] lk_alloc_hi_reg;
+  reg [MSHR_COUNT-1:0] lk_merged_hi_reg;
+  assign dropping = ({MSHR_COUNT{lk_drop}} & lk_alloc_reg) |
+      ({MSHR_COUNT{lk_drop_hi}} & lk_alloc_hi_reg);
+  assign unmerge = ({MSHR_COUNT{lk_drop}} & lk_merged_reg) |
+      ({MSHR_COUNT{lk_drop_hi}} & lk_merged_hi_reg);
 
   // LINE MATCH
   reg [MSHR_COUNT-1:0] match_pf;
@@ -335,8 +341,8 @@ module dmi_miss_alloc #(
   wire pf_room = (free_any || pf_rearm) && (pf_count < PF_CAP) &&
       (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|(match_pf & ~rearm_ok)) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  assign pf_take = pf_valid && !pf_yield && !fencei_reg && !abandon_reg && !lk_drop && !pf_match &&
-      pf_room;
+  assign pf_take = pf_valid && !pf_yield && !fencei_reg && !abandon_reg && !lk_drop &&
+      !lk_drop_hi && !pf_match && pf_room;
   assign pf_idx = pf_rearm ? match_pf_idx : first_free;
 
   wire [MSHR_COUNT-1:0] rearm_demand = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
@@ -429,13 +435,20 @@ module dmi_miss_alloc #(
 
   // A dropped re-arm that sends a new AR frees like an allocation. One that
   // kept its stale AR cannot withdraw it, so it is undone like a merge.
+  wire [MSHR_COUNT-1:0] rearm_demand_hi = {{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx;
+  wire [MSHR_COUNT-1:0] merge_hi_mask = {MSHR_COUNT{lk_fire && lk_merge[1]}} & match_hi;
+
   always @(posedge clk) begin
     if (rst) begin
       lk_alloc_reg <= {MSHR_COUNT{1'b0}};
       lk_merged_reg <= {MSHR_COUNT{1'b0}};
+      lk_alloc_hi_reg <= {MSHR_COUNT{1'b0}};
+      lk_merged_hi_reg <= {MSHR_COUNT{1'b0}};
     end else begin
       lk_alloc_reg <= alloc_lo_mask | alloc_hi_mask | (rearm_demand & (data_st | done_st));
       lk_merged_reg <= merge_mask | (rearm_demand & (ar_st | check_st));
+      lk_alloc_hi_reg <= alloc_hi_mask | (rearm_demand_hi & (data_st | done_st));
+      lk_merged_hi_reg <= merge_hi_mask | (rearm_demand_hi & (ar_st | check_st));
     end
   end
 

@@ -195,6 +195,9 @@ module dmi_ifu #(
   wire                       ftq_flush_all;
   wire                       ftq_partial_flush;
   wire [FTQ_IDX_W:0]         ftq_partial_flush_ptr;
+  wire                       ftq_ovr_valid;
+  wire [FTQ_IDX_W:0]         ftq_ovr_ptr;
+  wire [`DMI_HW_IDX_W-1:0]   ftq_ovr_offset;
   wire                       ic_tlb_cancel;
   wire [1:0]                 ic_tlb_valid;
   wire [2*`DMI_VA_W-1:0]     ic_tlb_vaddr;
@@ -486,6 +489,9 @@ module dmi_ifu #(
       .ftq_flush_all    (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
+      .ftq_ovr_valid    (ftq_ovr_valid),
+      .ftq_ovr_ptr      (ftq_ovr_ptr),
+      .ftq_ovr_offset   (ftq_ovr_offset),
       .dl_d1_ptr        (dl_d1_ptr),
       .dl_d2_load       (dl_d2_load),
       .ftq_d1_start     (ftq_d1_start),
@@ -548,6 +554,9 @@ module dmi_ifu #(
       .ftq_flush_all  (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
+      .ftq_ovr_valid  (ftq_ovr_valid),
+      .ftq_ovr_ptr    (ftq_ovr_ptr),
+      .ftq_ovr_offset (ftq_ovr_offset),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (ic_tlb_cancel),

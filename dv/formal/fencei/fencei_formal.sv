@@ -96,6 +96,11 @@ module fencei_formal #(
   logic                     ic_whole_valid;
   logic [              3:0] ic_whole_ptr;
 
+  // The harness drives no override, so no block takes a later exit
+  wire                  ftq_ovr_valid = 1'b0;
+  wire [           3:0] ftq_ovr_ptr = 4'd0;
+  wire [           3:0] ftq_ovr_offset = 4'd0;
+
   dmi_icache #(
       .VARIANT    (VARIANT),
       .FTQ_ENTRIES(8),
@@ -240,7 +245,7 @@ module fencei_formal #(
   wire check_lo = ic_pkt_valid && fence_seen_reg && (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&
       (pkt_line_lo == track_line);
   // only a whole block that needs its second line delivers it
-  wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, u_icache.f2_offset_reg};
+  wire [5:0] pkt_last = {1'b0, ic_pkt_start[5:1]} + {2'b00, u_icache.f2_exit_offset};
   wire pkt_second = pkt_last[5] || (&ic_pkt_start[5:1]);
   wire check_hi = ic_pkt_valid && ic_pkt_whole && fence_seen_reg && pkt_second &&
       (ic_pkt_fault_lo == `DMI_FAULT_NONE) &&

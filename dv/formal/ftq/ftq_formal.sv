@@ -97,6 +97,9 @@ module ftq_formal (
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [                3:0] ftq_partial_flush_ptr;
+  logic                       ftq_ovr_valid;
+  logic [                3:0] ftq_ovr_ptr;
+  logic [                3:0] ftq_ovr_offset;
   logic [      `DMI_VA_W-1:0] ftq_d1_start;
   logic                       ftq_d1_taken;
   logic [  `DMI_HW_IDX_W-1:0] ftq_d1_offset;

@@ -101,6 +101,9 @@ module latency_ftq_formal (
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [          PTR_W-1:0] ftq_partial_flush_ptr;
+  logic                      ftq_ovr_valid;
+  logic [          PTR_W-1:0] ftq_ovr_ptr;
+  logic [`DMI_HW_IDX_W-1:0] ftq_ovr_offset;
   logic [      `DMI_VA_W-1:0] ftq_d1_start;
   logic                       ftq_d1_taken;
   logic [  `DMI_HW_IDX_W-1:0] ftq_d1_offset;

@@ -92,6 +92,11 @@ module latency_icache_formal (
   logic                     ic_whole_valid;
   logic [              3:0] ic_whole_ptr;
 
+  // The harness drives no override, so no block takes a later exit
+  wire                  ftq_ovr_valid = 1'b0;
+  wire [           3:0] ftq_ovr_ptr = 4'd0;
+  wire [           3:0] ftq_ovr_offset = 4'd0;
+
   dmi_icache #(
       .VARIANT    (0),
       .FTQ_ENTRIES(8),

@@ -80,6 +80,9 @@ module tb_ftq;
   logic                       ftq_flush_all;
   logic                       ftq_partial_flush;
   logic [        FTQ_IDX_W:0] ftq_partial_flush_ptr;
+  logic                       ftq_ovr_valid;
+  logic [        FTQ_IDX_W:0] ftq_ovr_ptr;
+  logic [  `DMI_HW_IDX_W-1:0] ftq_ovr_offset;
   logic [        FTQ_IDX_W:0] dl_d1_ptr;
   logic                       dl_d2_load;
   logic [      `DMI_VA_W-1:0] ftq_d1_start;
@@ -187,9 +190,9 @@ module tb_ftq;
     return (base + pos) % PTRS;
   endfunction
 
-  // a block of this start and exit offset needs the line after its first
+  // the exit of a block of this start and exit offset lies past its first line
   function automatic bit past_line(logic [63:0] start, bit [3:0] offset);
-    return int'(start[5:0]) + 2 * (int'(offset) + 1) > 64 || start[5:1] == 5'd31;
+    return int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
   endfunction
 
   function automatic int pos_of(int ptr);
@@ -219,6 +222,7 @@ module tb_ftq;
   bit d_backend, d_pdr, d_p3, d_p2, d_restart, d_override, d_truncate, d_p1, d_p1_offer, d_commit;
   bit prev_override;  // an override won in the previous cycle
   int prev_override_ptr;
+  bit [3:0] prev_override_offset;
   int d_trunc_pos;
   int d_trunc_ptr;
   bit d_extend;  // the override moves its block's exit past the first line
@@ -437,6 +441,7 @@ module tb_ftq;
 
     prev_override = d_override;
     prev_override_ptr = d_trunc_ptr;
+    prev_override_offset = d_p3 ? bp_p3_offset : bp_p2_offset;
     prev_extend = d_extend;
   endtask
 
@@ -494,6 +499,14 @@ module tb_ftq;
                  int'(ftq_partial_flush_ptr) != (d_pdr_req ? int'(dl_pdr_ptr) :
                  d_refetch ? (prev_override_ptr + PTRS - 1) % PTRS : prev_override_ptr)) begin
       fail("ftq_partial_flush_ptr");
+    end
+
+    // the override's new exit reaches the L1I from registers in the next cycle
+    if (ftq_ovr_valid !== prev_override) begin
+      fail("ftq_ovr_valid");
+    end else if (ftq_ovr_valid && (int'(ftq_ovr_ptr) % PTRS != prev_override_ptr ||
+                                   ftq_ovr_offset !== prev_override_offset)) begin
+      fail("ftq_ovr_ptr or ftq_ovr_offset");
     end
 
     if (ftq_cm_valid !== cm_valid) begin
