@@ -323,7 +323,7 @@ module dmi_ic_f2 #(
   assign pkt_fire = pkt_valid && dl_pkt_ready;
   assign f2_park  = f2_live && !f2_ready;
   wire tlb_miss_any = lo_tlb_miss || (hi_tlb_miss && !hi_unwalked);
-  wire short_lookup = f2_first_reg && hi_short && lk_need[1] && !deny_hi;
+  wire short_lookup = f2_first_reg && hi_short && lk_need[1];
   assign lk_fire = (f2_park && !tlb_miss_any && (|lk_need)) || (f2_live && short_lookup);
 
   // LOOKUP UNDO

@@ -142,7 +142,8 @@ module dmi_ic_park #(
     end else begin
       prot_deny_reg <= deny;
       prot_uncached_reg <= uncached;
-      prot_alloc_reg <= lk_fire ? lk_alloc : 2'b00;
+      // a short packet's lookup belongs to a block that has left
+      prot_alloc_reg <= (lk_fire && f2_park) ? lk_alloc : 2'b00;
       demand_miss_reg <= lk_fire && (|lk_own);
     end
   end
