@@ -278,6 +278,9 @@ the lines and pages up to the block's end:
        target's entry in this cycle (cycle 1 after a restart)
    * - ``ftq_target_offset``
      - ``bp_p1_offset``
+   * - ``ftq_ovr_valid``, ``ftq_ovr_ptr``, ``ftq_ovr_offset``
+     - registers: an override of the previous cycle, its entry and its new
+       exit offset, so the L1I ends its copies of that block at the new exit
 
 ``fn_flush`` stops fetch until the next backend redirect. In the cycle of
 ``fn_flush`` and while stopped, a predecode correction is still accepted and

@@ -111,13 +111,20 @@ Every block reaches the L1I with its exit offset ``e``, and it ends at
 ``start + 2 * (e + 1)`` (a full window for ``e`` = 15). The macros always read
 the 32-byte window, but only a block that ends past its first line needs its
 second line, and only one that ends on the next page needs the second page.
-A block that starts in its first line's last halfword needs both whatever its
-exit, because an instruction that starts there may be 32 bits long and end in
-the second line. Any other block that ends in its first line hits when that
-line hits. Its second line is not looked up for allocation, is not fetched
-uncached, makes no PLRU touch or buffer use and reports no fault. A 32-bit
-instruction that starts in the last halfword of the first line and belongs to
-the block has its last halfword, and so the block's end, in the second line.
+A block that ends in its first line hits when that line hits. Its second
+line is not looked up for allocation, is not fetched uncached, makes no PLRU
+touch or buffer use and reports no fault. A 32-bit instruction that starts in
+the last halfword of the first line and belongs to the block has its last
+halfword, and so the block's end, in the second line.
+
+A block that starts in its first line's last halfword with its exit there
+(``e`` = 0) needs the second line only when the instruction there is 32 bits
+long. F2 takes the length bits of that halfword from each way's window, the
+prefetch buffer line and the uncached line buffers beside the hit compare, so
+the choice costs no level after it. While the first line misses the length
+is not known, and both lines are looked up. F1 cannot see the bytes, so it
+looks up the second page of such a block at a page end whatever its
+instruction, and keeps its walk.
 
 .. list-table:: Where the exit offset comes from
    :header-rows: 1
@@ -132,40 +139,72 @@ the block has its last halfword, and so the block's end, in the second line.
      - 15, because P1 predicts the block only in cycle 1
      - P1's exit (``ftq_target_offset`` with ``ftq_target_exit_valid`` in
        cycle 1), or 15 when P1 did not write the entry in cycle 1
+   * - any block, after a P2 or P3 override of its entry
+     - the override's exit (``ftq_ovr_offset``) from the cycle after the
+       override
+     - the same
 
-The fetch buffer keeps the offset with each block, and the head entry takes
-P1's exit in the cycle after a redirect, so a replay after a park uses it.
-F1 looks a redirect target up with its full window. When the first page hits
-and P1's exit does not need the second page, ``ic_tlb_cancel`` withdraws in
-cycle 2 the walk that the second page started in cycle 1, the way a flushed
-block's walk is withdrawn. The terms come from registers.
+The fetch buffer keeps the offset with each block. The head entry takes P1's
+exit in the cycle after a redirect, and every entry, F1 and F2 take the exit
+of an override that names their block, in the cycle after the override
+(``ftq_ovr_valid``, ``ftq_ovr_ptr`` and ``ftq_ovr_offset`` are FTQ
+registers). F2 uses the new exit in that cycle. A read from the buffer in that
+cycle takes it too. So a replay after a park uses the latest exit.
 
-The exit can still move after the L1I has seen it, because P2 can override
-the block. The second line's data goes into the packet whenever that line is
-available, needed or not, and F2 reports from registers in the next cycle
-whether the packet it handed over was whole (``ic_whole_valid`` and
-``ic_whole_ptr``): a window in one line, a faulting first line, a needed
-second line, or a second line that hit in the ITLB, passed PMP and PMA and
-was found in the L1I, the prefetch buffer or an uncached line buffer. An
-override that moves the exit past the first line sends a block that was not
-handed over whole back to fetch (see Refetch in the FTQ note). An override
-that moves the exit earlier needs nothing, because the block then holds more
-than it needs.
+When the first page hits, ``ic_tlb_cancel`` withdraws in cycle t + 1 the walk
+that the second page of the block looked up in F1 in cycle t started, the way
+a flushed block's walk is withdrawn, when P1's exit or an override of cycle t
++ 1 ends the block on its first page. The walk of a redirect target's second
+page is always withdrawn, because P2 can end the block on its first page only
+in cycle 2 and its override reaches the L1I in cycle 3. A target that starts
+in its line's last halfword keeps it. The terms come from registers.
+
+An override that moves the exit past the first line sends a block that was
+not handed over whole back to fetch (see Refetch in the FTQ note). F2 reports
+from registers in the next cycle whether the packet it handed over was whole
+(``ic_whole_valid`` and ``ic_whole_ptr``): a window in one line, a faulting
+first line, a needed second line, or a second line that hit in the ITLB,
+passed PMP and PMA and was found in the L1I, the prefetch buffer or an
+uncached line buffer. The second line's data goes into the packet whenever
+that line is available, needed or not.
+
+A lookup in cycle t that looks up a block's second line is undone for that
+line in cycle t + 1 when an override of the block's entry, seen in cycle t +
+1, ends the block in its first line (``lk_drop_hi``). The miss unit frees an
+MSHR that the line allocated before its protection check and AR, as for a
+lookup that the registered flush drops, and undoes a merge or re-arm of it.
+No prefetch is accepted in that cycle. A park on that line then ends with
+the MSHR's free, and the block's replay uses the new exit.
+
+Short target packet
+~~~~~~~~~~~~~~~~~~~
 
 A redirect target reaches F2 in cycle 2 with P1's exit, while P2 can move
-that exit into the first line in the same cycle. So that such a block does
-not wait on a line its final exit may not need, F2 hands a redirect target
-over without its second line when the first line is present and not
-faulting, the second page hit in the ITLB with no fault, and the second line
-misses. The packet leaves with ``ic_pkt_whole`` low and allocates nothing
-for the second line. When the exit still lies past the first line, delivery
-ends the block at that line's end (see Short packets in the delivery note),
-and the next block, fetched from the line end, misses and allocates there.
-This applies only to the block's first F2 lookup after its redirect read. A
-replay after a park and a block read from the FTQ wait for the second line,
-as does a block that starts in its line's last halfword, which needs that
-line whatever its exit. A second page that needs a walk also holds the
-block, as for any block.
+that exit into the first line in the same cycle and its override reaches the
+L1I in cycle 3. So that such a block does not wait on a line or page its
+final exit may not need, F2 hands a redirect target over without its second
+line when the first line is present and not faulting, the second line has no
+ITLB fault, and the second line misses or its page was not translated. The
+packet leaves with ``ic_pkt_whole`` low. When the exit still lies past the
+first line, delivery ends the block at that line's end (see Short packets in
+the delivery note), and the next block, fetched from the line end, finds the
+second line or makes the walk. This applies only to the block's first F2
+lookup after its redirect read, and not to a block that starts in its line's
+last halfword with a 32-bit instruction there. A replay after a park and a
+block read from the FTQ wait for the second line.
+
+A translated second line that misses is looked up in that same F2 cycle
+(cycle 2), with the packet, so that its AR follows by cycle 4 as the
+interface requires. The lookup allocates, merges or re-arms as a parked
+block's would, pulses ``ic_demand_miss`` and takes the prefetch yield, but no
+park waits on it and it sets no sticky fault, because its block has left F2.
+When P2's override in cycle 2 ends the block in its first line, the lookup
+is undone in cycle 3, before the AR. A P3 override of the target in cycle 3
+comes after the AR, so that line may still be read. The block fetched from
+the line end merges into the MSHR or finds the line filled. An uncached
+second line binds an uncached line buffer in cycle 3. The packet of the block
+fetched from the line end takes it, and any earlier packet or a flush of
+the head block empties the buffer, in which case the line is fetched again.
 
 Fetch buffer and replay
 -----------------------
@@ -185,8 +224,8 @@ A block in F1 that ``ftq_partial_flush`` names raises no ``ic_tlb_valid``.
 For the block that was in F1 one cycle earlier, whose ITLB miss may already
 have set up a walk, the icache keeps the F1 pointer for one cycle and raises
 ``ic_tlb_cancel`` when the partial flush names it, when ``flush_all_reg``
-or the registered ``fence.i`` is high, or when it was a redirect target whose
-second page its exit does not reach (see Block end). The ITLB withdraws the request before
+or the registered ``fence.i`` is high, or when its exit, a redirect target
+or an override leaves its second page unneeded (see Block end). The ITLB withdraws the request before
 ``m_tlb_req_valid`` rises. These terms come from registers. A block in F2 is
 never younger than an override of its cycle, so no MSHR, PLRU update or mark
 write is made for a block that an override drops.

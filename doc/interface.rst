@@ -73,9 +73,19 @@ The exit of a block is the instruction at which it ends. A block whose exit
 is at offset ``e`` ends at ``start + 2 * (e + 1)``. A block with no predicted
 exit covers its 32 bytes. The IFU reads only the lines and pages from a
 block's start to its predicted end, so a block that ends in its first line
-makes no AR, walk or fault for the next line or page. A block that starts in
-a line's last halfword reads the next line and page whatever its exit,
-because an instruction that starts there may be 32 bits long.
+makes no AR, walk or fault for the next line or page. The predicted end is
+the latest one: when a P2 or P3 override ends a block in its first line
+after the L1I took the block, the L1I withdraws a walk or undoes a lookup of
+the next line or page in the cycle after the override, before any AR or
+walk request. One exception remains: the second line of a redirect target
+is looked up in cycle 2, so a P3 override that ends the target in its first
+line in cycle 3 may leave that line's AR in place.
+
+A block that starts in a line's last halfword with its exit there needs the
+next line only when the instruction there is 32 bits long. The IFU learns
+that from the first line, so while the first line misses it reads both
+lines. It looks up the next page of such a block at a page end, and may walk
+it, whatever the instruction's length.
 
 Backend redirect port
 ---------------------
@@ -536,8 +546,12 @@ while its beat buffer is full. ``ARVALID`` and the AR fields are held until
 ``ARREADY``, as AXI requires.
 
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
-target of a backend redirect transferred in cycle 0). A block whose page
-misses in the ITLB makes its first lookup after the walk has returned. A
+target of a backend redirect transferred in cycle 0). This holds for the
+second line of a redirect target too, whose first line may leave F2 without
+it in cycle 2. A block whose page misses in the ITLB makes its first lookup
+after the walk has returned. A redirect target's second page is walked only
+by the block fetched from its first line's end, because the target's exit
+is final only after cycle 2. A
 line that a refill or move made valid after its block's F0 read is not a
 miss: the block reads it again, and that read goes ahead of every refill
 write. A demand miss detected
@@ -880,6 +894,10 @@ The FTQ gives the other units three flushes:
      - every block younger than the pointer: a predecode correction of cycle
        t, or else an override of cycle t-1; never a backend redirect
      - the L1I and delivery
+   * - ``ftq_ovr_valid``, ``ftq_ovr_ptr``, ``ftq_ovr_offset``
+     - t
+     - the entry of an override of cycle t-1 and its new exit offset
+     - the L1I, which ends that block at the new exit
    * - ``ftq_pf_flush``
      - t
      - a backend redirect or predecode correction of cycle t-1, or an

@@ -67,6 +67,7 @@ module tb_ic_events;
       .pf_marks       (),
       .lk_fire        (lk_fire),
       .lk_drop        (1'b0),
+      .lk_drop_hi     (1'b0),
       .pf_req_late    (pf_req_late),
       .pf_req_valid   (pf_req_valid),
       .pf_req_accept  (pf_req_accept),

@@ -208,10 +208,12 @@ module tb_icache #(
   // MEMORY MODEL
   // Every line has a generation that a code change bumps.
   int unsigned line_gen[logic [49:0]];
+  logic [15:0] fixed_hw[logic [55:0]];  // halfwords a case sets, such as an instruction's length
 
   function automatic logic [15:0] mem_hw(input logic [55:0] pa);
     logic [31:0] x;
     int unsigned gen;
+    if (fixed_hw.exists(pa)) return fixed_hw[pa];
     gen = line_gen.exists(pa[55:6]) ? line_gen[pa[55:6]] : 0;
     x   = pa[31:1] * 32'h9E3779B1 ^ {8'd0, pa[55:32]} * 32'h85EBCA77 ^ gen * 32'hC2B2AE3D;
     x   = x ^ (x >> 15);
@@ -852,16 +854,17 @@ module tb_icache #(
           else begin
             bit crossing;
             bit window_crossing;
+            bit long_last;
             // the block ends at its exit, and only bytes up to there are checked, or the second
-            // line's too when it starts in the first line's last halfword
-            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64 ||
-                ic_pkt_start[5:1] == 5'd31;
+            // line's too for a 32-bit instruction in the first line's last halfword
+            long_last = ic_pkt_start[5:1] == 5'd31 && mem_hw(pa_of(ic_pkt_start))[1:0] == 2'b11;
+            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64 || long_last;
             window_crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
             if (ic_pkt_fault_lo != 0) fault_packets++;
             check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
             // a redirect target may leave without a missing second line
             if (!ic_pkt_whole && crossing && ic_pkt_fault_hi == `DMI_FAULT_NONE) begin
-              if (!block.target || ic_pkt_start[5:1] == 5'd31)
+              if (!block.target || long_last)
                 fail($sformatf("block %h ptr %0d left without its second line", ic_pkt_start, ic_pkt_ptr));
               short_targets++;
             end else if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
@@ -1510,12 +1513,17 @@ module tb_icache #(
   // exit at offset 0. A 32-bit instruction there ends in the next line, so the
   // block must wait for the second line and the second page, both when read
   // from the queue and as a redirect target.
+  // A block at a page's last halfword with its exit there reads the next line only for a 32-bit
+  // instruction, and looks up and walks the next page either way
   task automatic test_last_halfword_start();
     logic [63:0] code = va_at(22, 63, 62);
     int packets_before;
-    for (int redirect = 0; redirect < 2; redirect++) begin
+    for (int run = 0; run < 4; run++) begin
+      bit redirect = run[0];
+      bit long_last = !run[1];
       reset_dut(4);
       step(2);
+      fixed_hw[pa_of(code)] = long_last ? 16'h0003 : 16'h0001;
       exit_watch_ppn = ppn_of(23);
       exit_watch_ars = 0;
       run_block(va_at(22, 63, 0), 1);
@@ -1523,14 +1531,19 @@ module tb_icache #(
       packets_before = packets;
       push_exit(redirect ? CMD_REDIRECT : CMD_REQ, code, 4'd0);
       wait_idle("last halfword start");
-      if (packets - packets_before != 1 || exit_watch_ars != 1 || !present[23])
+      // only the 32-bit instruction waits for the walk
+      if (packets - packets_before != 1 || exit_watch_ars != int'(long_last) || (long_last && !present[23]))
         fail($sformatf(
-             "last halfword start (redirect %0d): %0d packets, %0d ARs, page present %0d, expected 1, 1 and 1",
+             "last halfword start (redirect %0d, 32-bit %0d): %0d packets, %0d ARs, page present %0d, expected 1, %0d and %0d",
              redirect,
+             long_last,
              packets - packets_before,
              exit_watch_ars,
-             present[23]
+             present[23],
+             long_last,
+             long_last
              ));
+      fixed_hw.delete(pa_of(code));
     end
   endtask
 
@@ -2418,7 +2431,8 @@ module tb_icache #(
 
   // Outcome a case expects
   typedef enum int {
-    SHORT_PACKET,
+    SHORT_PACKET,  // leaves in cycle 2, and a missing second line allocates in that lookup
+    SHORT_NO_PAGE,  // leaves in cycle 2, and the second page's walk is withdrawn
     WAIT_FIRST_LOOKUP,  // parks, and the second line allocates in the first F2 lookup
     WAIT_WALK  // walks the second page, parks, and the second line allocates on a replay
   } short_expect_t;
@@ -2431,6 +2445,7 @@ module tb_icache #(
     int ars = ar_count.exists(second) ? ar_count[second] : 0;
     int walks = walks_of[second_page];
     int tb_shorts = short_targets;
+    int withdrawn = walks_withdrawn;
     int model_shorts = dut.u_tlm_icache.short_targets;
     bit past_first = int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
     short_start = start;
@@ -2449,6 +2464,7 @@ module tb_icache #(
     short_armed = 1'b0;
     ars = (ar_count.exists(second) ? ar_count[second] : 0) - ars;
     walks = walks_of[second_page] - walks;
+    withdrawn = walks_withdrawn - withdrawn;
     $display("%s: packet in F2 in cycle %0d, whole %0d, parked %0d cycles, second line allocated in cycle %0d (first F2 cycle %0d), ARVALID in cycle %0d, %0d ARs, %0d walks",
              name, cycles_after(short_pkt_cycle, short_read_cycle), short_whole, short_parks,
              cycles_after(short_alloc_cycle, short_read_cycle),
@@ -2459,13 +2475,26 @@ module tb_icache #(
       return;
     end
     case (expect_kind)
-      SHORT_PACKET: begin
+      SHORT_PACKET, SHORT_NO_PAGE: begin
         if (short_pkt_cycle != short_read_cycle + 2)
           fail($sformatf("%s: the packet was not in F2 in cycle 2", name));
         if (short_whole) fail($sformatf("%s: the packet was handed over whole", name));
         if (short_parks != 0) fail($sformatf("%s: the block parked", name));
-        if (short_allocs != 0 || ars != 0 || short_ar_cycle >= 0)
-          fail($sformatf("%s: the missing second line was allocated or requested", name));
+        if (expect_kind == SHORT_PACKET && past_first) begin
+          // target 4 for the second line, looked up with the packet
+          if (short_allocs != 1 || ars != 1)
+            fail($sformatf("%s: %0d allocations and %0d ARs for the second line, expected 1 and 1", name,
+                           short_allocs, ars));
+          if (short_alloc_cycle != short_f2_cycle)
+            fail($sformatf("%s: the second line was not allocated in the block's first F2 lookup", name));
+          if (short_ar_cycle < 0 || short_ar_cycle > short_read_cycle + 4)
+            fail($sformatf("%s: no ARVALID for the second line by cycle 4", name));
+        end else if (short_allocs != 0 || ars != 0 || short_ar_cycle >= 0) begin
+          fail($sformatf("%s: the second line was allocated or requested", name));
+        end
+        if (expect_kind == SHORT_NO_PAGE && (walks != withdrawn || present[second_page]))
+          fail($sformatf("%s: %0d walks of the second page started, %0d withdrawn, page present %0d", name,
+                         walks, withdrawn, present[second_page]));
         if (past_first && (short_targets != tb_shorts + 1 ||
                            dut.u_tlm_icache.short_targets != model_shorts + 1))
           fail($sformatf("%s: the packet was not counted as a short redirect target", name));
@@ -2494,10 +2523,16 @@ module tb_icache #(
     arready_pct = 100;
     present[20] = 1'b1;
     present[21] = 1'b1;
+    fixed_hw[pa_of(va_at(20, 20, 62))] = 16'h0003;
+    fixed_hw[pa_of(va_at(20, 24, 62))] = 16'h0001;
     // first lines of the cases, each block within its line
     run_block(va_at(20, 10, 0), 1);
     wait_idle("short target warm");
+    run_block(va_at(20, 12, 0), 1);
+    wait_idle("short target warm");
     run_block(va_at(20, 20, 0), 1);
+    wait_idle("short target warm");
+    run_block(va_at(20, 24, 0), 1);
     wait_idle("short target warm");
     run_block(va_at(20, 30, 0), 1);
     wait_idle("short target warm");
@@ -2506,10 +2541,13 @@ module tb_icache #(
     if (present[22]) fail("short target: the page after page 21 was walked while warming");
 
     short_case("short_target", CMD_REDIRECT, va_at(20, 10, 40), 4'd13, SHORT_PACKET);
-    short_case("ftq_block_waits", CMD_REQ, va_at(20, 10, 40), 4'd13, WAIT_FIRST_LOOKUP);
+    short_case("ftq_block_waits", CMD_REQ, va_at(20, 12, 40), 4'd13, WAIT_FIRST_LOOKUP);
     short_case("last_halfword_waits", CMD_REDIRECT, va_at(20, 20, 62), 4'd3, WAIT_FIRST_LOOKUP);
+    short_case("last_halfword_short", CMD_REDIRECT, va_at(20, 24, 62), 4'd3, SHORT_PACKET);
     short_case("exit_in_first_line", CMD_REDIRECT, va_at(20, 30, 40), 4'd4, SHORT_PACKET);
-    short_case("second_page_walk", CMD_REDIRECT, va_at(21, 63, 40), 4'd13, WAIT_WALK);
+    short_case("second_page_short", CMD_REDIRECT, va_at(21, 63, 40), 4'd13, SHORT_NO_PAGE);
+    short_case("ftq_block_walks", CMD_REQ, va_at(21, 63, 40), 4'd13, WAIT_WALK);
+    fixed_hw.delete();
     if (VARIANT != 0) begin
       // the first line from the prefetch buffer
       prefetch(50'(pa_of(va_at(20, 40, 0)) >> 6), set_of(va_at(20, 40, 0)));
