@@ -442,7 +442,7 @@ assertions and covers:
      - the registered flush of every block and a correction leave the skid entry and D1 empty, and a partial flush that names the skid entry's block empties it
    * - ``a_short_first_line``
      - ``dmi_deliver_checker``
-     - no lane that D2 writes for a packet accepted with ``ic_pkt_whole`` low and crossing a line ends past the first line (kept per pointer from the packet port)
+     - no lane that D2 writes for a packet accepted with ``ic_pkt_whole`` low and crossing a line ends past the first line, except the fault lane of a faulting second line, at that line's first halfword and last in its cycle (kept per pointer from the packet port)
    * - ``a_record_final``, ``a_target_final``
      - ``dmi_exit_record_checker``
      - in every first D2 cycle that no flush drops, D2's taken bit and offset and ``ftq_d2_target`` equal the FTQ entry
@@ -467,6 +467,9 @@ assertions and covers:
    * - ``c_short_delivered``
      - ``dmi_deliver_checker``
      - D2 writes lanes of a short packet
+   * - ``c_short_fault_lane``
+     - ``dmi_deliver_checker``
+     - D2 writes the fault lane of a packet accepted with ``ic_pkt_whole`` low and a faulting second line
 
 ``formal-deliver_ibuf`` is a bounded proof of the buffer and decode register
 over 9 cycles from reset. The harness numbers every lane it writes and

@@ -98,6 +98,13 @@ p2_first_line       600 indirect jumps to 32 targets picked by a xorshift
                     target's exit into its first line
 p2_last_halfword    p2_first_line with every target a ``c.j`` in the last
                     halfword of its line
+short_fault_lane    100 trap returns to ``0x8000_1ff6``, whose four compressed
+                    instructions end at a 32-bit instruction reaching into
+                    page ``0x8000_2000``, which its PMA region makes not
+                    executable. QEMU has no PMA, so a locked PMP entry
+                    without execute stands in for the region there. The
+                    program stays in M mode, so its PMP writes are not logged
+                    and the IFU sees the PMA region alone
 ==================  ===========================================================
 
 The program sources are in ``dv/tests/cases/``, and the call graphs are
@@ -287,4 +294,5 @@ correct_long       4,128         0           0           0
 move_chain         2,090         0           0           0
 p2_first_line      15,350        0           0           0
 p2_last_halfword   13,230        0           0           0
+short_fault_lane   2,241         100         0           0
 =================  ============  ==========  ==========  ============

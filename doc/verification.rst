@@ -381,6 +381,9 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
    * - ``top_p2_first_page``
      - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000; errors do not stop the run
      - the same with the next page out of the ITLB, and no L2 TLB request for it
+   * - ``top_short_fault_lane``
+     - short_fault_lane: 100 trap returns to 0x80001ff6 in M mode, with a 32-bit instruction at 0x80001ffe that reaches into a page the PMA makes not executable; a locked PMP entry stands in for that region in QEMU
+     - each target after the first is handed over short, and decode gets its four compressed instructions and an access fault lane for 0x80001ffe; 90 short packets with a faulting second line
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
      - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again

@@ -4,7 +4,7 @@ PROGRAMS_SCRIPTS := dv/programs
 
 PROGRAMS := callgraph callgraph512 callgraph512_long interp recursion rvc vm_sv39 vm_sv48 pagecross \
   pmpfault ittage_itlb ras_wrongpath override_first \
-  far_dispatch fence_window correct_long move_chain p2_first_line p2_last_halfword
+  far_dispatch fence_window correct_long move_chain p2_first_line p2_last_halfword short_fault_lane
 
 # Programs that leave M mode need the CPU state and PMP events in the log
 PROGRAMS_CPU_LOG := vm_sv39 vm_sv48 pagecross pmpfault ittage_itlb override_first
@@ -78,10 +78,15 @@ PROGRAM_SOURCES_correct_long := $(PROGRAMS_CASES)/correct_long.S
 PROGRAM_SOURCES_move_chain := $(PROGRAMS_CASES)/move_chain.S
 PROGRAM_SOURCES_p2_first_line := $(PROGRAMS_CASES)/p2_first_line.S
 PROGRAM_SOURCES_p2_last_halfword := $(PROGRAMS_CASES)/p2_last_halfword.S
+PROGRAM_SOURCES_short_fault_lane := $(PROGRAMS_CASES)/short_fault_lane.S
 
 # pmpfault runs one page from an executable region that is not cacheable
 PROGRAM_PMA_pmpfault := --pma 80000000:196000:1:1 --pma 80196000:1000:1:0 \
   --pma 80197000:7e69000:1:1
+
+# short_fault_lane runs up to a page that is executable in neither the PMA nor its PMP stand-in
+PROGRAM_PMA_short_fault_lane := --pma 80000000:2000:1:1 --pma 80002000:1000:0:1 \
+  --pma 80003000:7ffd000:1:1
 
 PROGRAM_DEPS_vm_sv39 := $(PROGRAMS_CASES)/vm_common.S
 PROGRAM_DEPS_vm_sv48 := $(PROGRAMS_CASES)/vm_common.S

@@ -24,7 +24,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
   redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page \
   redirect_last_halfword move_chain lead_pair p2_first_line p2_last_halfword p2_uncached_line \
-  p2_first_page
+  p2_first_page short_fault_lane
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -321,6 +321,13 @@ TOP_ARGS_p2_first_page := +synth=exit_line_chain_sv39 +except_sfence=80001000 +m
 TOP_NEEDS_lead_pair := programs-callgraph
 TOP_ARGS_lead_pair := +program=$(PROGRAMS_DIR)/callgraph/callgraph +lead_pair=2000 \
   +tlm_icache_refetch=0 +max_instr=4000
+
+# 100 trap returns to 0x80001ff6, whose line is resident, with a 32-bit instruction at
+# 0x80001ffe that reaches into a page the PMA makes not executable. Each target is handed over
+# short and delivers its four compressed instructions and an access fault lane.
+TOP_NEEDS_short_fault_lane := programs-short_fault_lane
+TOP_ARGS_short_fault_lane := +program=$(PROGRAMS_DIR)/short_fault_lane/short_fault_lane \
+  +dec_ready_pct=100 +dec_stall_permille=0 +short_fault_min=90 +max_instr=0
 
 # RULES OF BOTH VARIANTS
 # TOP_B_ARGS_<name> replaces the arguments of a test in variant B

@@ -17,6 +17,8 @@ module dmi_deliver_checker #(
     input logic [       `DMI_BLOCK_DATA_W-1:0] ic_pkt_data,
     input logic [               `DMI_VA_W-1:0] ic_pkt_start,
     input logic                                ic_pkt_whole,
+    input logic [            `DMI_FAULT_W-1:0] ic_pkt_fault_lo,
+    input logic [            `DMI_FAULT_W-1:0] ic_pkt_fault_hi,
     input logic                                d1_valid,
     input logic [                 FTQ_IDX_W:0] d1_ptr,
     input logic [               `DMI_VA_W-1:0] d1_start,
@@ -34,6 +36,7 @@ module dmi_deliver_checker #(
     input logic [                 FTQ_IDX_W:0] d2_ptr,
     input logic [                         3:0] d2_lane_count,
     input logic [`DMI_LANES*`DMI_HW_IDX_W-1:0] d2_lane_offset,
+    input logic [ `DMI_LANES*`DMI_FAULT_W-1:0] d2_lane_fault,
     input logic                                dl_pd_valid,
     input logic                                dl_pdr_valid,
     input logic                                ftq_pdr_ready,
@@ -220,21 +223,27 @@ module dmi_deliver_checker #(
 
   // SHORT PACKETS
   // A packet handed over without its second line delivers only instructions
-  // that end in its first line. The record is kept per pointer from the
-  // packet port, apart from the stages.
+  // that end in its first line, and the fault lane when its second line
+  // faults. That lane sits at the faulting line's first halfword and is the
+  // last of its cycle. The record is kept per pointer from the packet port,
+  // apart from the stages.
   localparam PTRS = 2 << FTQ_IDX_W;
 
   logic [PTRS-1:0] short_by_ptr;
   logic [`DMI_HW_IDX_W-1:0] last_by_ptr[PTRS];
+  logic [`DMI_FAULT_W-1:0] fault_hi_by_ptr[PTRS];
   logic short_in;
   logic [`DMI_LANES-1:0] lane_past_line;
+  logic [`DMI_LANES-1:0] lane_fault_allowed;
 
   assign short_in = !ic_pkt_whole && ic_pkt_start[5] && (ic_pkt_start[4:1] != '0);
 
   always_ff @(posedge clk) begin
     if (pkt_fire) begin
       short_by_ptr[ic_pkt_ptr] <= short_in;
-      last_by_ptr[ic_pkt_ptr]  <= ~ic_pkt_start[4:1];
+      last_by_ptr[ic_pkt_ptr] <= ~ic_pkt_start[4:1];
+      fault_hi_by_ptr[ic_pkt_ptr] <= (ic_pkt_fault_lo == `DMI_FAULT_NONE) ? ic_pkt_fault_hi :
+          `DMI_FAULT_NONE;
     end
   end
 
@@ -242,16 +251,25 @@ module dmi_deliver_checker #(
     for (int n = 0; n < `DMI_LANES; n++) begin
       lane_past_line[n] = (n < d2_lane_count) &&
           (d2_lane_offset[`DMI_HW_IDX_W*n+:`DMI_HW_IDX_W] > last_by_ptr[d2_ptr]);
+      lane_fault_allowed[n] = (fault_hi_by_ptr[d2_ptr] != `DMI_FAULT_NONE) &&
+          (n == d2_lane_count - 1) &&
+          (d2_lane_offset[`DMI_HW_IDX_W*n+:`DMI_HW_IDX_W] == last_by_ptr[d2_ptr] + 1'b1) &&
+          (d2_lane_fault[`DMI_FAULT_W*n+:`DMI_FAULT_W] == fault_hi_by_ptr[d2_ptr]);
     end
   end
 
   a_short_first_line :
   assert property (@(posedge clk) disable iff (rst || flush_all_reg)
-                   (d2_lane_count != '0) && short_by_ptr[d2_ptr] |-> lane_past_line == '0)
+                   (d2_lane_count != '0) && short_by_ptr[d2_ptr] |->
+                   (lane_past_line & ~lane_fault_allowed) == '0)
   else $error("lane of a packet without its second line delivered from that line");
 
   c_short_delivered :
   cover property (@(posedge clk) disable iff (rst) (d2_lane_count != '0) && short_by_ptr[d2_ptr]);
+  c_short_fault_lane :
+  cover property (@(posedge clk) disable iff (rst || flush_all_reg)
+                  (d2_lane_count != '0) && short_by_ptr[d2_ptr] &&
+                  ((lane_past_line & lane_fault_allowed) != '0));
 
   // COVERS
   c_skid_full_at_correction :
@@ -283,6 +301,8 @@ bind dmi_deliver dmi_deliver_checker #(
     .ic_pkt_data          (ic_pkt_data),
     .ic_pkt_start         (ic_pkt_start),
     .ic_pkt_whole         (ic_pkt_whole),
+    .ic_pkt_fault_lo      (ic_pkt_fault_lo),
+    .ic_pkt_fault_hi      (ic_pkt_fault_hi),
     .d1_valid             (u_d1.valid_reg),
     .d1_ptr               (u_d1.ptr_reg),
     .d1_start             (u_d1.start_reg),
@@ -300,6 +320,7 @@ bind dmi_deliver dmi_deliver_checker #(
     .d2_ptr               (u_d2.u_exit.ptr_reg),
     .d2_lane_count        (u_d2.u_exit.lane_count),
     .d2_lane_offset       (u_d2.u_exit.lane_offset),
+    .d2_lane_fault        (u_d2.u_exit.lane_fault),
     .dl_pd_valid          (dl_pd_valid),
     .dl_pdr_valid         (dl_pdr_valid),
     .ftq_pdr_ready        (ftq_pdr_ready),

@@ -409,6 +409,36 @@ module tb_top #(
   end
 `endif
 
+  // SHORT PACKETS
+  // Packets that delivery takes with ic_pkt_whole low across a line end, counted when their
+  // second line faults, and packets that waited short and were taken whole
+  int unsigned short_fault_min = 0;
+  longint unsigned short_fault_packets = 0;
+  longint unsigned short_whole_packets = 0;
+`ifndef TB_SELFTEST
+  bit short_waiting;
+  logic [FTQ_IDX_W:0] short_waiting_ptr;
+  wire packet_crosses = dut.u_icache.ic_pkt_start[5] && dut.u_icache.ic_pkt_start[4:1] != 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      short_waiting <= 0;
+    end else begin
+      if (dut.u_icache.ic_pkt_valid && dut.u_icache.dl_pkt_ready) begin
+        if (!dut.u_icache.ic_pkt_whole && packet_crosses && dut.u_icache.ic_pkt_fault_lo == 0
+            && dut.u_icache.ic_pkt_fault_hi != 0)
+          short_fault_packets++;
+        if (dut.u_icache.ic_pkt_whole && short_waiting
+            && short_waiting_ptr == dut.u_icache.ic_pkt_ptr)
+          short_whole_packets++;
+      end
+      short_waiting <= dut.u_icache.ic_pkt_valid && !dut.u_icache.dl_pkt_ready
+          && !dut.u_icache.ic_pkt_whole && packet_crosses;
+      short_waiting_ptr <= dut.u_icache.ic_pkt_ptr;
+    end
+  end
+`endif
+
   // STALE RECORDS AFTER FENCE.I
   // A fence.i that the backend holds for alignment is raised at the falling edge of a cycle in
   // which F2 allocates an MSHR or starts a move. Every fence.i is then counted by what started
@@ -703,6 +733,7 @@ module tb_top #(
     void'($value$plusargs("ras_drop_min=%d", ras_drop_min));
     void'($value$plusargs("ret_stack_miss_max=%d", ret_stack_miss_max));
     void'($value$plusargs("override_walk_min_count=%d", override_walk_min_count));
+    void'($value$plusargs("short_fault_min=%d", short_fault_min));
     void'($value$plusargs("first_override_min=%d", first_override_min));
     tb_override_pkg::check_timing = first_override_min != 0;
     void'($value$plusargs("itt_far_min=%d", itt_far_min));
@@ -1195,6 +1226,13 @@ module tb_top #(
     if (complete && ret_stack_miss_max >= 0 && backend.return_stack_misses > ret_stack_miss_max)
       tb_error($sformatf("return stack: %0d returns predicted to a wrong address, at most %0d expected",
                          backend.return_stack_misses, ret_stack_miss_max));
+
+    // short packets
+    $display("  short packets with a faulting second line: %0d, short packets taken whole after a wait: %0d",
+             short_fault_packets, short_whole_packets);
+    if (complete && short_fault_packets < short_fault_min)
+      tb_error($sformatf("only %0d short packets with a faulting second line, the test needs %0d",
+                         short_fault_packets, short_fault_min));
 
     // ITTAGE override
     line = "  ITTAGE overrides (bubbles:count):";
