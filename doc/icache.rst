@@ -849,6 +849,12 @@ after the read is left out, as for the replay mark.
        last line of its page, with the next page out of the ITLB. The block
        must walk that page, park and fetch its second line once, and its
        packet must be whole
+   * - short_whole_wait
+     - variant B only: a redirect target whose exit lies in its first line,
+       which is in the prefetch buffer, while a prefetch of its second line
+       is in flight with a 30-cycle L2. Predecode holds the packet for 60
+       cycles. The packet must wait with ``ic_pkt_whole`` low, take the
+       second line when its refill completes, and be taken once, whole
    * - held_retag
      - after a reset, four lines fill one set so the tree points at line A's
        way, and a packet of A waits while that way is retagged (by a
@@ -914,6 +920,8 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
        later
    * - second_page_walk
      - one walk, second line allocated in cycle 17, ``ARVALID`` in cycle 18
+   * - short_whole_wait
+     - 31 cycles waiting without the second line, then taken whole
    * - lines replayed for a write of the line after their read
      - 3
 

@@ -181,7 +181,10 @@ Fetch to delivery
   high when every byte of the window up to a faulting line is valid. A
   packet of a block that ends in its first line can come without its second
   line, unless the block starts in that line's last halfword, and delivery
-  cuts such a packet at the first line's end.
+  cuts such a packet at the first line's end. A packet that waits for
+  ``dl_pkt_ready`` holds its pointer, start, faults and first-line bytes. A
+  packet without its second line can take that line's bytes and raise
+  ``ic_pkt_whole`` while it waits, and a whole packet holds unchanged.
 * F2 drives the packet, and delivery registers it into D1. A redirect's packet
   leaves F2 in cycle 2 and is in D1 in cycle 3.
 

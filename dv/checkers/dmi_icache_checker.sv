@@ -88,6 +88,18 @@ module dmi_icache_checker #(
   else $error("redirect without a flush");
 
   // PACKET HANDSHAKE
+  // A packet handed over without its second line may take that line's bytes
+  // and raise ic_pkt_whole while it waits, because its bytes past the first
+  // line are undefined. Everything else holds, and a whole packet stays whole.
+  logic [`DMI_BLOCK_DATA_W-1:0] first_line_mask;
+  logic [`DMI_BLOCK_DATA_W-1:0] pkt_first_line;
+  always_comb begin
+    for (int b = 0; b < `DMI_BLOCK_DATA_W / 8; b++) begin
+      first_line_mask[8*b+:8] = {8{(7'(ic_pkt_start[5:0]) + 7'(b)) < 7'd64}};
+    end
+  end
+  assign pkt_first_line = ic_pkt_data & first_line_mask;
+
   assert property (@(posedge clk) disable iff (rst)
                    ic_pkt_valid && !dl_pkt_ready && !flush_any |=>
                    $stable(
@@ -95,12 +107,16 @@ module dmi_icache_checker #(
   ) && $stable(
       ic_pkt_start
   ) && $stable(
-      ic_pkt_data
+      pkt_first_line
   ) && $stable(
       ic_pkt_fault_lo
   ) && $stable(
       ic_pkt_fault_hi
-  ) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
+  ) && (!$past(
+      ic_pkt_whole
+  ) || (ic_pkt_whole && $stable(
+      ic_pkt_data
+  ))) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
   else $error("packet changed while waiting for predecode");
 
   // LAST HALFWORD START: the block waits for its second line

@@ -2516,6 +2516,56 @@ module tb_icache #(
     arready_pct = 80;
   endtask
 
+  // A block that ends in its first line, taken from the prefetch buffer without its second
+  // line, waits for predecode while the prefetch refill of that second line completes. The
+  // packet may take the line and become whole while it waits, and must be taken once.
+  bit wait_armed = 1'b0;
+  logic [63:0] wait_start;
+  int wait_short_cycles;
+  int wait_takes;
+  bit wait_taken_whole;
+
+  always @(posedge clk) begin
+    if (!rst && wait_armed && ic_pkt_valid && ic_pkt_start == wait_start) begin
+      if (!dl_pkt_ready && !ic_pkt_whole) wait_short_cycles++;
+      if (dl_pkt_ready) begin
+        wait_takes++;
+        wait_taken_whole = ic_pkt_whole;
+      end
+    end
+  end
+
+  task automatic test_short_whole_wait();
+    logic [63:0] first_va = va_at(20, 50, 0);
+    logic [63:0] second_va = va_at(20, 51, 0);
+    force_ready = 1'b1;
+    arready_pct = 100;
+    prefetch(50'(pa_of(first_va) >> 6), set_of(first_va));
+    wait_idle("short whole wait prefetch");
+    l2_latency_min = 30;
+    l2_latency_max = 30;
+    wait_start = first_va + 64'd40;
+    wait_short_cycles = 0;
+    wait_takes = 0;
+    wait_taken_whole = 1'b0;
+    wait_armed = 1'b1;
+    force_ready = 1'b0;
+    prefetch(50'(pa_of(second_va) >> 6), set_of(second_va));
+    push_exit(CMD_REDIRECT, wait_start, 4'd4);
+    step(60);
+    force_ready = 1'b1;
+    wait_idle("short whole wait");
+    wait_armed = 1'b0;
+    $display("short_whole_wait: %0d cycles waiting short, taken %0d times, whole when taken %0d",
+             wait_short_cycles, wait_takes, wait_taken_whole);
+    if (wait_short_cycles == 0) fail("short_whole_wait: the packet never waited without its second line");
+    if (wait_takes != 1) fail("short_whole_wait: the packet was not taken exactly once");
+    if (!wait_taken_whole) fail("short_whole_wait: the packet did not take its second line while it waited");
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+    arready_pct = 80;
+  endtask
+
   int random_cycles = 20000;
 
   initial begin
@@ -2559,6 +2609,7 @@ module tb_icache #(
     test_held_retag();
     if (VARIANT != 0) test_victim_use();
     test_short_targets();
+    if (VARIANT != 0) test_short_whole_wait();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
