@@ -240,14 +240,12 @@ module dmi_prefetch_checker #(
     max_last_reg <= ctrl_lead_max;
     reset_late_reg <= reset_edge_reg;
   end
-  wire fields_stable = {max_last_reg, min_last_reg, init_last_reg} ==
-      {ctrl_lead_max, ctrl_lead_min, ctrl_lead_init};
   a_lead_start :
   assert property (@(posedge clk) disable iff (rst)
                    reset_late_reg && !reset_edge_reg |-> pf_lead == init_last_reg);
   a_lead_move :
   assert property (@(posedge clk) disable iff (rst)
-                   !reset_edge_reg && ctrl_pf_enable && $past(ctrl_pf_enable) && fields_stable &&
+                   !reset_edge_reg && ctrl_pf_enable && $past(ctrl_pf_enable) &&
                    pf_lead != $past(pf_lead) |->
                    pf_lead == $past(pf_lead) + 6'd2 || pf_lead == $past(pf_lead) - 6'd2 ||
                    pf_lead == min_last_reg || pf_lead == max_last_reg ||
