@@ -55,7 +55,6 @@ module dmi_icache_checker #(
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_lo,
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_hi,
     input logic [                  1:0] lk_replay,
-    input logic                         f2_walk_seen_reg,
     input logic [                  2:0] count,
     input logic [                  2:0] issued
 );
@@ -191,9 +190,8 @@ module dmi_icache_checker #(
 
   // REPLAY MARK
   // A missing line replays instead of allocating only when a fill or move
-  // write made that very line valid in its set after the block's read. A
-  // line whose page was still being walked while the block was held in F1 is
-  // marked for any such write of its set.
+  // write made that very line valid in its set after the block's read, also
+  // when its page was walked while the block was held in F1.
   longint valid_cycle[(1<<`DMI_SET_W)*`DMI_WAYS];
   logic [`DMI_TAG_W-1:0] valid_tag[(1<<`DMI_SET_W)*`DMI_WAYS];
   logic [1:0] own_write;
@@ -221,7 +219,7 @@ module dmi_icache_checker #(
 
   assert property (@(posedge clk) disable iff (rst)
                    f2_valid_reg && (lk_replay != 2'b00) |->
-                   ((own_write | ~lk_replay) == 2'b11) || f2_walk_seen_reg)
+                   ((own_write | ~lk_replay) == 2'b11))
   else $error("line replayed without a write of that line after the read");
 
 endmodule

@@ -25,6 +25,7 @@ module dmi_ic_f2 #(
     input wire                                   f2_target_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     input wire [                            1:0] f2_dirty_reg,
+    input wire [                            1:0] f2_retag_mark,  // lines marked in this first cycle
     input wire [                2*`DMI_WAYS-1:0] f2_fresh_reg,
     input wire [                2*`DMI_WAYS-1:0] f2_retag_reg,
     input wire [                            1:0] f2_tlb_hit_reg,
@@ -170,7 +171,9 @@ module dmi_ic_f2 #(
 
   // REPLAY MARK
   // A way made valid after the read with the tag of a missing line holds that
-  // line now, so the line replays instead of allocating a second copy.
+  // line now, so the line replays instead of allocating a second copy. The
+  // ways that still have the tag read at F0 are compared here, and the
+  // retagged ways by the pipeline registers in F2's first cycle.
   reg [WAYS-1:0] fresh_lo;
   reg [WAYS-1:0] fresh_hi;
 
@@ -181,8 +184,8 @@ module dmi_ic_f2 #(
     end
   end
 
-  wire replay_lo = (|fresh_lo) || f2_dirty_reg[0];
-  wire replay_hi = (|fresh_hi) || f2_dirty_reg[1];
+  wire replay_lo = (|fresh_lo) || f2_retag_mark[0] || f2_dirty_reg[0];
+  wire replay_hi = (|fresh_hi) || f2_retag_mark[1] || f2_dirty_reg[1];
 
   assign way_lo = encode_way(hit_lo);
   assign way_hi = encode_way(hit_hi);

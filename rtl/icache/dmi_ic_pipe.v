@@ -76,6 +76,7 @@ module dmi_ic_pipe #(
     input  wire                  park_active_reg,
     output wire                  park_held,
     output wire                  replay_read,
+    output wire [           1:0] f2_retag_mark,  // lines marked in F2's first cycle
 
     // F1 REGISTERS
     output wire                   f1_adv,
@@ -92,7 +93,7 @@ module dmi_ic_pipe #(
     output reg                                   f2_target_reg,  // exit from P1 only
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
-    output reg [                            1:0] f2_dirty_reg,  // lines marked in F1
+    output reg [                            1:0] f2_dirty_reg,  // lines marked in F2
     output reg [                2*`DMI_WAYS-1:0] f2_fresh_reg,  // ways made valid with the tag read
     output reg [                2*`DMI_WAYS-1:0] f2_retag_reg,
     output reg [                            1:0] f2_tlb_hit_reg,
@@ -108,6 +109,7 @@ module dmi_ic_pipe #(
   localparam SET_W = `DMI_SET_W;
   localparam WAYS = `DMI_WAYS;
   localparam PPN_W = `DMI_PPN_W;
+  localparam TAG_W = `DMI_TAG_W;
 
   `include "dmi_ftq_age.vh"
 
@@ -115,10 +117,7 @@ module dmi_ic_pipe #(
 
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;
-  reg [1:0] f1_dirty_reg;
   reg [2*WAYS-1:0] f1_fresh_reg;
-  reg [2*PPN_W-1:0] f1_page_reg;  // pages looked up in the previous cycle
-  reg [1:0] f1_page_hit_reg;
   reg park_held_last_reg;
   reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
   reg [`DMI_HW_IDX_W-1:0] f1_offset_reg;  // exit offset
@@ -242,49 +241,77 @@ module dmi_ic_pipe #(
   // REPLAY MARK
   // A way made valid after the read can turn a miss of the block into a hit.
   // When the way still has the tag read at F0, F2 compares that tag with the
-  // line. A way retagged after the read is compared here, with the written
-  // tag and the pages looked up in the previous cycle, which belong to the
-  // block from its second F1 cycle, and so before any such write. A page not
-  // translated in that cycle marks the line.
+  // line. For a way retagged after the read, F1 keeps the tag written with
+  // the valid bit, and a later retag drops it. The first F1 cycle writes
+  // none, because the retag and the set are two writes, so in that cycle
+  // the registers still hold the block that has just entered F2, and F2
+  // compares them with its registered pages. A line is thus marked only by
+  // a write of that line, also when the block waited in F1 for its walk.
   wire [WAYS-1:0] fill_set_bit = {{(WAYS - 1) {1'b0}}, fill_valid_set} << fill_way;
   wire [2*WAYS-1:0] f1_made_valid = {
     fill_set_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_set_bit & {WAYS{fill_set == f1_set}}
   };
   wire [2*WAYS-1:0] f1_fresh = (f1_fresh_reg & ~f1_retag) | (f1_made_valid & ~f1_retag_reg);
-  wire [PPN_W-1:0] f1_page_lo = f1_page_reg[0+:PPN_W];
-  wire [PPN_W-1:0] f1_page_hi = f1_cross_page ? f1_page_reg[PPN_W+:PPN_W] : f1_page_lo;
-  wire f1_page_hit_hi = f1_cross_page ? f1_page_hit_reg[1] : f1_page_hit_reg[0];
-  wire [1:0] f1_dirty = {
-    (|(f1_made_valid[WAYS+:WAYS] & f1_retag_reg[WAYS+:WAYS])) &&
-        (!f1_page_hit_hi || (fill_tag == f1_page_hi)),
-    (|(f1_made_valid[0+:WAYS] & f1_retag_reg[0+:WAYS])) &&
-        (!f1_page_hit_reg[0] || (fill_tag == f1_page_lo))
+  wire [2*WAYS-1:0] f1_written = f1_made_valid & f1_retag_reg;
+
+  reg [2*WAYS-1:0] written_reg;  // retagged ways of both sets made valid since the read
+  reg [2*WAYS*TAG_W-1:0] written_tag_reg;
+  reg f2_new_reg;  // F2's first cycle, and so F1's first cycle or an empty F1
+  wire [2*WAYS-1:0] written_next = (written_reg & ~f1_retag & {2 * WAYS{!f2_new_reg}}) | f1_written;
+
+  wire f2_cross_page = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0) && (&f2_start_reg[11:6]);
+  wire [PPN_W-1:0] f2_page_lo = f2_tlb_ppn_reg[0+:PPN_W];
+  wire [PPN_W-1:0] f2_page_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : f2_page_lo;
+  reg [2*WAYS-1:0] written_match;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      written_match[w] = written_reg[w] && (written_tag_reg[w*TAG_W+:TAG_W] == f2_page_lo);
+      written_match[WAYS+w] = written_reg[WAYS+w] &&
+          (written_tag_reg[(WAYS+w)*TAG_W+:TAG_W] == f2_page_hi);
+    end
+  end
+
+  assign f2_retag_mark = {
+    f2_new_reg && (|written_match[WAYS+:WAYS]), f2_new_reg && (|written_match[0+:WAYS])
   };
 
   always @(posedge clk) begin
-    f1_page_reg <= tlb_ppn;
-    f1_page_hit_reg <= tlb_hit & ic_tlb_valid;
+    if (rst) begin
+      f2_new_reg <= 1'b0;
+    end else begin
+      f2_new_reg <= f1_adv;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < 2 * WAYS; w = w + 1) begin
+      if (f1_written[w]) begin
+        written_tag_reg[w*TAG_W+:TAG_W] <= fill_tag;
+      end
+    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       f1_valid_reg <= 1'b0;
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 2'b00;
+      written_reg <= {2 * WAYS{1'b0}};
       f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
       f1_target_reg <= 1'b0;
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 2'b00;
+      written_reg <= f1_adv ? written_next : {2 * WAYS{1'b0}};  // kept for F2's first cycle
       f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
       f1_target_reg <= redirect_read;
     end else begin
       f1_target_reg <= 1'b0;
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f1_dirty_reg <= f1_dirty_reg | f1_dirty;
+      written_reg <= written_next;
       f1_fresh_reg <= f1_fresh;
       f1_retag_reg <= f1_retag_reg | f1_retag;
     end
@@ -314,7 +341,7 @@ module dmi_ic_pipe #(
       f2_valid_reg <= !(ftq_flush_all || redirect_take);
       f2_target_reg <= f1_target_reg;
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f2_dirty_reg <= f1_dirty_reg | f1_dirty;
+      f2_dirty_reg <= 2'b00;
       f2_fresh_reg <= f1_fresh;
       f2_retag_reg <= f1_retag_reg | f1_retag;
     end else begin
@@ -322,6 +349,7 @@ module dmi_ic_pipe #(
         f2_valid_reg <= 1'b0;
       end
       f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f2_dirty_reg | f2_retag_mark;
       f2_retag_reg <= f2_retag_reg | f2_retag;
     end
   end

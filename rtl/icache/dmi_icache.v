@@ -217,6 +217,7 @@ module dmi_icache #(
   wire [2*WAYS-1:0] f2_lines_valid_reg;
   wire f2_walk_seen_reg;
   wire [1:0] f2_dirty_reg;
+  wire [1:0] f2_retag_mark;
   wire [2*WAYS-1:0] f2_fresh_reg;
   wire [2*WAYS-1:0] f2_retag_reg;
   wire [1:0] f2_tlb_hit_reg;
@@ -323,6 +324,7 @@ module dmi_icache #(
       .f2_target_reg        (f2_target_reg),
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_dirty_reg         (f2_dirty_reg),
+      .f2_retag_mark        (f2_retag_mark),
       .f2_fresh_reg         (f2_fresh_reg),
       .f2_retag_reg         (f2_retag_reg),
       .f2_tlb_hit_reg       (f2_tlb_hit_reg),
@@ -472,6 +474,7 @@ module dmi_icache #(
       .f2_lines_valid_reg   (f2_lines_valid_reg),
       .f2_walk_seen_reg     (f2_walk_seen_reg),
       .f2_dirty_reg         (f2_dirty_reg),
+      .f2_retag_mark        (f2_retag_mark),
       .f2_fresh_reg         (f2_fresh_reg),
       .f2_retag_reg         (f2_retag_reg),
       .f2_tlb_hit_reg       (f2_tlb_hit_reg),
