@@ -242,25 +242,27 @@ a write of that line:
 - A valid bit set in a way that still has the tag read at F0 is kept in a
   mask (``f2_fresh_reg``), and F2 compares that tag with the line's
   physical page, beside the hit compare.
-- A valid bit set in a way retagged after the read is compared in F1 with
-  the written tag (``fill_tag``) and the page of the ITLB lookup of the
-  previous F1 cycle (``f2_dirty_reg``). The first F1 cycle needs no such
-  compare, because the retag and the set are two writes. When that lookup
-  did not translate the page (a walk that finishes while the block is held
-  in F1), any such write in the line's set marks the line.
-- A retag after the valid bit was set clears the way from the mask, because
-  the line has left the way.
+- A valid bit set in a way retagged after the read keeps the written tag
+  (``fill_tag``) for that way in F1. The first F1 cycle writes none,
+  because the retag and the set are two writes, so in that cycle the
+  registers still hold the block that has just entered F2, and F2 compares
+  the kept tags with the line's physical page in its first cycle
+  (``f2_retag_mark``), kept in ``f2_dirty_reg`` while the block waits. The
+  compare uses the page that F2 looks up, so this holds also for a block
+  held in F1 while its page is walked.
+- A retag after the valid bit was set clears the way from the mask and
+  drops its kept tag, because the line has left the way.
 
 The mark covers the cycles from the one after the F0 read to the one before
 the F2 lookup. A valid bit set in the F2 cycle is covered by the MSHR, which
 is still receiving data then, and a block held in F2 is ready and is not
-looked up again. A fill of another line never marks a line, and a
-``fence.i`` or stale record sets no valid bit. A marked line does not count
-as a miss. A block with a line to allocate or merge beside a marked line
-pulses ``ic_demand_miss`` and parks on that MSHR as usual. A block whose only
-missing lines are marked does not pulse ``ic_demand_miss``, parks for one
-cycle and is read again, and that read holds back the refill and move writes
-of its cycle, so prefetch refills never delay a replay.
+looked up again. A ``fence.i`` or stale record sets no valid bit. A marked
+line does not count as a miss. A block with a line to allocate or merge
+beside a marked line pulses ``ic_demand_miss`` and parks on that MSHR as
+usual. A block whose only missing lines are marked does not pulse
+``ic_demand_miss``, parks for one cycle and is read again, and that read
+holds back the refill and move writes of its cycle, so prefetch refills
+never delay a replay.
 
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
 target of a backend redirect transferred in cycle 0). Every missing line
@@ -824,6 +826,14 @@ after the read is left out, as for the replay mark.
        target is another line of A's set, or starts in A and crosses into
        the next line; the missing target line must allocate in cycle 2 and
        show ``ARVALID`` by cycle 4, and A must get no second AR
+   * - other_line_walk_fill, own_line_walk_fill
+     - after a reset, a hitting block waits in F2 for decode while the block
+       behind it waits in F1 for the walk of its page; a refill, whose block
+       a redirect abandoned, retags a way of the second block's set and makes
+       it valid during the walk. With another line, the second block's
+       missing line must allocate in its first F2 lookup and show
+       ``ARVALID`` by that cycle + 2; with its own line, the line must be
+       marked, replay and hit, with no second AR
    * - replay_beside_prefetch
      - a redirect target whose only line gets its last write in cycle 1,
        followed by six prefetch bursts whose refill writes are due in every
@@ -895,7 +905,7 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 755 ARs, worst 2 cycles after subtraction (7 before), 11 misses
+     - 760 ARs, worst 2 cycles after subtraction (7 before), 11 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
      - 158 ARs, worst 2 cycles
@@ -907,6 +917,11 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
    * - replay_beside_prefetch
      - replayed target in F2 in cycle 6
+   * - other_line_walk_fill
+     - missing line allocated in the first F2 lookup, ``ARVALID`` one cycle
+       later
+   * - own_line_walk_fill
+     - line marked in the first F2 lookup, replayed, one AR
    * - short_target and exit_in_first_line
      - short packet in F2 in cycle 2, no park, no AR for the second line
    * - ftq_block_waits and last_halfword_waits
@@ -915,15 +930,14 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - second_page_walk
      - one walk, second line allocated in cycle 17, ``ARVALID`` in cycle 18
    * - lines replayed for a write of the line after their read
-     - 3
+     - 4
 
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the rules of this note: the
 packet handshake, the redirect in F2 in cycle 2, no fetch read beside a
 refill write, fetch buffer order, nothing in flight behind a parked block,
 one hit way per line, the retag rule, the replay mark (a line marked only for
-a write of that line after the read, or of its set while its page was
-walked), one MSHR per line (move record included), one fill per way, the
+a write of that line after the read), one MSHR per line (move record included), one fill per way, the
 prefetch cap, AR stability and the lock, RREADY low with a full beat buffer,
 the reclaim and drain rules, the undoing of a dropped lookup, the cycle after
 a ``fence.i``, stale records, held ways, re-arms and, in variant B, one

@@ -272,6 +272,7 @@ module tb_icache #(
   logic [51:0] fault_vpn;
   bit tlb_random_evict = 1'b0;
   int walks_of[PAGES];  // walks started, by page
+  int walk_length = 0;  // a directed test's walk length in cycles, random when 0
 
   function automatic bit faulting_page(input int page);
     return page < 0 || page == FAULT_PAGE;
@@ -331,7 +332,7 @@ module tb_icache #(
           walks_of[page_of(ic_tlb_vaddr[k*64+:64])]++;
           walk_page  <= page_of(ic_tlb_vaddr[k*64+:64]);
           walk_vpn   <= ic_tlb_vaddr[k*64+12+:52];
-          walk_timer <= 3 + int'($urandom_range(12));
+          walk_timer <= (walk_length != 0) ? walk_length : 3 + int'($urandom_range(12));
           walk_stale <= 1'b0;
           walk_first <= 1'b1;
           fault_held <= 1'b0;
@@ -2237,6 +2238,119 @@ module tb_icache #(
     l2_latency_max = 40;
   endtask
 
+  // A WRITE IN THE BLOCK'S SET WHILE ITS PAGE IS WALKED IN F1
+  // Block A hits and waits in F2 for decode, so block B waits in F1 behind it while B's page is
+  // walked. A refill, whose block a redirect to A abandoned, retags a way of B's set and makes it
+  // valid during the walk, after B's read. With own = 0 the refill is of another line of B's set,
+  // and B's missing line must allocate in its first F2 lookup and show ARVALID two cycles later.
+  // With own = 1 the refill is of B's own line, which must be marked, replay and hit, with no
+  // second AR.
+  task automatic test_walk_fill(input bit own);
+    logic [63:0] warm = va_at(21, 10, 0);
+    logic [63:0] code = va_at(20, 30, 0);
+    logic [63:0] fill_va = own ? code : va_at(4, 30, 0);
+    logic [49:0] code_line = pa_of(code) >> 6;
+    logic [49:0] fill_line = pa_of(fill_va) >> 6;
+    logic [7:0] set = set_of(code);
+    string name = own ? "own line walk fill" : "other line walk fill";
+    logic [PTR_W-1:0] code_ptr;
+    bit code_read = 1'b0;
+    bit retag_after_read = 1'b0;
+    bit fill_in_walk = 1'b0;
+    bit looked_up = 1'b0;
+    bit allocated = 1'b0;
+    bit replayed = 1'b0;
+    longint lookup_cycle = -1;
+    longint ar_cycle = -1;
+    int waited = 0;
+    int code_ars = ar_count.exists(code_line) ? ar_count[code_line] : 0;
+    int fill_ars = ar_count.exists(fill_line) ? ar_count[fill_line] : 0;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    arready_pct = 100;
+    present[21] = 1'b1;
+    present[20] = 1'b1;
+    present[4] = 1'b1;
+    run_block(warm, 1);
+    wait_idle({name, " warm"});
+    // the refill's block misses and parks while the L2 holds the burst
+    l2_hold = 1'b1;
+    run_block(fill_va, 1);
+    while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) fail($sformatf("%s: the refill sent no AR", name));
+    // an sfence.vma leaves B's page untranslated
+    present[20] = 1'b0;
+    walk_length = 24;
+    force_ready = 1'b0;
+    push_cmd(CMD_REDIRECT, warm);
+    push_cmd(CMD_REQ, code);
+    waited = 0;
+    while (waited < 200 && !fill_in_walk) begin
+      @(negedge clk);
+      waited++;
+      if (ftq_f0_valid && ic_f0_ready && !ftq_f0_redirect && ftq_f0_start == code) begin
+        code_ptr = ftq_f0_ptr;
+        code_read = 1'b1;
+      end
+      if (code_read && dut.f1_valid_reg && dut.f1_ptr_reg == code_ptr && walk_busy) begin
+        l2_hold = 1'b0;
+        if (dut.fill_valid_clr && dut.fill_set == set) retag_after_read = 1'b1;
+        if (dut.fill_valid_set && dut.fill_set == set && retag_after_read) fill_in_walk = 1'b1;
+      end
+    end
+    waited = 0;
+    while (waited < 200 && !tlb_walk_done) begin
+      @(negedge clk);
+      waited++;
+    end
+    step(3);
+    if (!(dut.f1_valid_reg && dut.f1_ptr_reg == code_ptr))
+      fail($sformatf("%s: block B did not wait in F1 across the walk", name));
+    @(negedge clk);
+    force_ready = 1'b1;
+    waited = 0;
+    while (waited < 20 && !looked_up) begin
+      @(negedge clk);
+      waited++;
+      if (dut.f2_valid_reg && dut.f2_ptr_reg == code_ptr) begin
+        looked_up = 1'b1;
+        lookup_cycle = cycle;
+        allocated = dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == code_line;
+        replayed = dut.lk_replay[0];
+      end
+    end
+    for (int k = 0; k < 3 && ar_cycle < 0 && looked_up; k++) begin
+      if (m_axi_arvalid && m_axi_araddr[55:6] == code_line) ar_cycle = cycle;
+      else @(negedge clk);
+    end
+    $display("%s: fill in the walk %0d, first F2 lookup allocated %0d, replayed %0d, ARVALID %0d cycles after it",
+             name, fill_in_walk, allocated, replayed, ar_cycle < 0 ? -1 : int'(ar_cycle - lookup_cycle));
+    if (!fill_in_walk)
+      fail($sformatf("%s: no refill retagged and set a way of B's set during the walk", name));
+    if (!looked_up) fail($sformatf("%s: block B never reached F2", name));
+    if (own) begin
+      if (!replayed || allocated) fail($sformatf("%s: B's line written in the walk was not marked", name));
+    end else begin
+      if (replayed) fail($sformatf("%s: B's line was marked for a write of another line", name));
+      if (!allocated) fail($sformatf("%s: B's miss did not allocate in its first F2 lookup", name));
+      if (ar_cycle < 0 || ar_cycle - lookup_cycle > 2)
+        fail($sformatf("%s: no ARVALID for B's line two cycles after its first F2 lookup", name));
+    end
+    walk_length = 0;
+    wait_idle(name);
+    if (ar_count[code_line] != code_ars + 1)
+      fail($sformatf("%s: B's line was requested %0d times", name, ar_count[code_line] - code_ars));
+    if (!own && ar_count[fill_line] != fill_ars + 1)
+      fail($sformatf("%s: the refill's line was requested again", name));
+    rvalid_pct = 80;
+    arready_pct = 80;
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -2559,6 +2673,8 @@ module tb_icache #(
     test_held_retag();
     if (VARIANT != 0) test_victim_use();
     test_short_targets();
+    test_walk_fill(1'b0);
+    test_walk_fill(1'b1);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
