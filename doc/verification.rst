@@ -36,6 +36,8 @@ override monitor   ``dv/tb/tb_override_monitor.sv``  bound into the FTQ and the 
                                                      first block after every redirect
 correction tap     ``dv/tb/tb_pdr_monitor.sv``       bound into delivery, reports every predecode
                                                      correction the FTQ takes
+first-line monitor ``dv/tb/tb_first_line.sv``        counts requests for the next line or page of
+                                                     blocks that end in their first line
 directed programs  ``dv/tb/tb_synth.sv``             code images for the latency, loop,
                                                      self-modifying code and remap tests
 behavioural IFU    ``dv/tb/tb_ifu_model.sv``         fall-through stand-in for the RTL that checks
@@ -235,6 +237,43 @@ least 70%. In CI both runs stop after ``TARGET3_INSTR`` instructions
 (100,000, the cold pass and one hot pass), which still refetches every hot
 line from the L2. ``make target3`` runs the whole trace in both variants.
 
+Blocks that end in their first line. The first-line monitor follows every
+block from its F0 request (start and whether it is the first block of an F0
+redirect), through P2 and P3 overrides, the F1 lookup of its second page and
+its F2 demand lookups, to its lanes on the decode port. A block counts when
+its 32 bytes cross into the next line and its lanes end it in the first line:
+at a predicted-taken exit, at a not-taken exit below offset 14 (plus the first
+halfword of a 32-bit instruction that the next block starts there), or else
+at its 32 bytes. A block cut by a backend redirect, fence or predecode
+correction before or after its fetch is left out, as are a block whose first
+line missed in F2, the first block of a redirect overridden at P3, and a block
+that starts in a line's last halfword inside an instruction of the block
+before. Each case left out is counted. For a counted block the monitor counts
+F2 lookups that missed its second line, ARVALID for that line from the MSHR
+such a lookup allocated or first presented since the lookup, ITLB misses of
+its second page and L2 TLB requests for that page within 8 cycles of the miss.
+Every test prints the counts, and ``+first_line_check`` makes an AR or walk
+an error.
+
+Passes through one block. ``+pass_block``, ``+pass_exit`` and ``+pass_forbid``
+name a block, its exit and a line. Each delivery of the block with that exit
+predicted taken is a pass. From the second pass on, ARVALID for the line since
+the pass before is an error, and so is a first lane that comes more than
+``+pass_gap_max`` cycles after the lane before it. The summary counts the
+checked passes whose block a P2 override ended, and ``+pass_min`` sets how
+many a test must reach.
+
+Second line of a redirect target. With ``+second_ar_min`` set, every backend
+redirect whose 32 bytes cross into a second line is followed. It qualifies
+when the translation is off, the first line is filled, settled and held by the
+L1I model, the second line is neither held by the model nor in flight, no AR
+waits for ``ARREADY``, decode is ready throughout, the first lane is the
+target, and the block's predicted exit after the P2 and P3 overrides (from
+the prediction unit's entry writes) lies past the first line. Delivery may cut
+such a block at the line end, so its lanes do not give the exit. A qualified
+redirect must show ARVALID for the second line by cycle 4 and its first lane
+by cycle 5.
+
 First block overrides. The override monitor opens a record at every F0
 redirect request, names its source (a backend redirect or a predecode
 correction) and notes a P2 or P3 override of the first block within 12
@@ -371,16 +410,25 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
      - the same in RVC-dense code; 200 qualified corrections, 10 of them of blocks of more than 8 lanes
    * - ``top_p2_first_line``
      - p2_first_line with decode always ready
-     - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while its second line is missing; 150 such redirects qualified
+     - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while its second line is missing; 150 such redirects qualified; no AR or walk counted by the first-line monitor
    * - ``top_p2_last_halfword``
      - p2_last_halfword with decode always ready; errors do not stop the run
-     - the same for a ``c.j`` in the last halfword of its line; 150 such redirects qualified
+     - the same for a ``c.j`` in the last halfword of its line; 150 such redirects qualified; no AR or walk counted by the first-line monitor
    * - ``top_p2_uncached_line``
      - the loop of ``top_redirect_exit_first_line`` with a chain of 100 jumps before the block at 0x80000fe0, so that the micro BTB never holds the jump at 0x80000ff0
      - target 1 for a redirect whose exit P2 moves into its first line in cycle 2 while the next line is not cacheable; no AR for 0x80001000 once the jump is predicted taken; 50 such redirects qualified
    * - ``top_p2_first_page``
      - the same in S mode under Sv39, each exception preceded by ``sfence.vma`` of 0x80001000; errors do not stop the run
-     - the same with the next page out of the ITLB, and no L2 TLB request for it
+     - the same with the next page out of the ITLB, and no L2 TLB request for it; no AR or walk counted by the first-line monitor
+   * - ``top_p2_after_f0``
+     - the regions of ``top_redirect_exit_first_line``; a ring of 192 ``jal`` blocks of 16 bytes from 0x80000100, one of them at 0x80000ff0 with its ``jal`` at 0x80000ffc, run about 100 times with decode always ready; errors do not stop the run
+     - a block that P2 ends in its first line after F0 took it: no pass through 0x80000ff0 presents ARVALID for 0x80001000 or comes more than 10 cycles after the lane before it, and 90 checked passes with the exit from P2; no AR or walk counted by the first-line monitor
+   * - ``top_short_target_ar``
+     - the same regions, ARREADY and decode always ready; a loop at 0x80000800 and code with no branch from 0x80000fc0 (16-bit) to 0x80001020 (32-bit from 0x80001000), then a ``jal`` back; exceptions from the loop to the 14 halfwords from 0x80000fe2; errors do not stop the run
+     - target 4 for the uncached second line of a short redirect target: ARVALID for 0x80001000 by cycle 4 and the first lane by cycle 5, over 100 qualified redirects; no AR or walk counted by the first-line monitor
+   * - ``top_short_target_fill``
+     - prefetch off in variant F, ARREADY and decode always ready; 32 pairs of lines 128 bytes apart from 0x80010000, each the code of ``top_short_target_ar`` with a ``jal`` back at offset 0x20 of its second line, and a chain from the loop through the first line of every pair and five lines of its second line's set; exceptions from the loop go in turn to the pairs, each to one of the 14 halfwords from offset 0x22; errors do not stop the run
+     - the same for cacheable second lines that the chain has evicted, over 100 qualified redirects
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants
      - a line used once from the prefetch buffer is moved into the L1I, so no line that a packet took is requested again

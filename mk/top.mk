@@ -24,7 +24,7 @@ TOP_DIRECTED := redirect_latency redirect_latency_sv39 redirect_latency_traffic 
   fence_i_own_cycle fence_i_stale_set fence_i_window correct_long rvc_correct_long \
   redirect_latency_backpressure t4_fill_set redirect_exit_first_line redirect_exit_first_page \
   redirect_last_halfword move_chain lead_pair p2_first_line p2_last_halfword p2_uncached_line \
-  p2_first_page
+  p2_first_page p2_after_f0 short_target_ar short_target_fill
 # Tests of two runs each, with rules of their own below
 TOP_PAIRED := hint_ready_low target3
 
@@ -293,14 +293,16 @@ TOP_ARGS_move_chain := +program=$(PROGRAMS_DIR)/move_chain/move_chain +tlm_icach
 # does not. Decode is always ready, so that the redirects qualify.
 TOP_NEEDS_p2_first_line := programs-p2_first_line
 TOP_ARGS_p2_first_line := +program=$(PROGRAMS_DIR)/p2_first_line/p2_first_line \
-  +dec_ready_pct=100 +dec_stall_permille=0 +first_line_override_min=150 +max_instr=0
+  +dec_ready_pct=100 +dec_stall_permille=0 +first_line_override_min=150 +first_line_check \
+  +max_instr=0
 
 # The same with every target a c.j in the last halfword of its line. The errors do not stop the
 # run, so that the summary shows the target-1 figures; they still fail it.
 TOP_NEEDS_p2_last_halfword := programs-p2_last_halfword
 TOP_ARGS_p2_last_halfword := \
   +program=$(PROGRAMS_DIR)/p2_last_halfword/p2_last_halfword +dec_ready_pct=100 \
-  +dec_stall_permille=0 +first_line_override_min=150 +max_errors=1000 +max_instr=0
+  +dec_stall_permille=0 +first_line_override_min=150 +first_line_check +max_errors=1000 \
+  +max_instr=0
 
 # The loop of redirect_exit_first_line with a chain of 100 jumps before the block at
 # 0x80000fe0, so that the micro BTB never holds the jump at 0x80000ff0 and P2 moves the exit of
@@ -313,7 +315,34 @@ TOP_ARGS_p2_uncached_line := +synth=exit_line_chain $(TOP_P2_EXIT_ARGS)
 # The same in S mode under Sv39 with each exception preceded by sfence.vma of 0x80001000. The
 # errors do not stop the run, so that the summary shows the target-1 figures; they still fail it.
 TOP_ARGS_p2_first_page := +synth=exit_line_chain_sv39 +except_sfence=80001000 +max_errors=1000 \
-  $(TOP_P2_EXIT_ARGS)
+  +first_line_check $(TOP_P2_EXIT_ARGS)
+
+# A ring of 192 jal blocks, one of them at 0x80000ff0 with its jal at 0x80000ffc in the line
+# before an executable page that is not cacheable. The main BTB ends that block in its first line
+# at P2, after F0 has taken it with P1's 32 bytes, on every pass once trained. No pass may present
+# an AR for 0x80001000 or wait for one, and 90 of the about 100 passes must be checked.
+TOP_ARGS_p2_after_f0 := +synth=p2_after_f0 +pass_block=80000ff0 +pass_exit=80000ffc \
+  +pass_forbid=80001000 +pass_min=90 +pass_gap_max=10 +dec_ready_pct=100 +dec_stall_permille=0 \
+  +first_line_check +max_errors=1000 +max_instr=77000
+
+# Exceptions from a loop to the 14 halfwords from 0x80000fe2, in a resident line whose next line
+# is executable and not cacheable, with no branch up to 0x80001020 and ARREADY always high. Every
+# such redirect with no burst of 0x80001000 outstanding must present ARVALID for that line by
+# cycle 4 and deliver its first instruction by cycle 5.
+TOP_ARGS_short_target_ar := +synth=short_target +except_target=80000fe2 +except_span=14 \
+  +except_pct=10 +axi_arready_pct=100 +dec_ready_pct=100 +dec_stall_permille=0 \
+  +second_ar_min=100 +first_line_check +max_errors=1000 +max_instr=8000
+
+# The same for cacheable second lines: exceptions from the loop go in turn to the 32 line pairs
+# of the code image, each to one of the 14 halfwords from offset 0x22 of the first line. The
+# loop's chain, which runs after about one in 60 exceptions, keeps the first lines resident and
+# evicts the second lines. The L1I model tells which lines are held, because the ports do not
+# show an eviction. Variant F runs with prefetch off (see the known issues).
+TOP_SHORT_FILL_ARGS := +synth=short_pairs +except_target=80010022 +except_span=14 \
+  +except_lines=32 +except_stride=80 +except_pct=40 +axi_arready_pct=100 +dec_ready_pct=100 \
+  +dec_stall_permille=0 +second_ar_min=100 +first_line_check +max_errors=1000 +max_instr=14000
+TOP_ARGS_short_target_fill := $(TOP_SHORT_FILL_ARGS) +ctrl=0
+TOP_B_ARGS_short_target_fill := $(TOP_SHORT_FILL_ARGS)
 
 # LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
 # STATUS read five cycles after the second write. The L1I model's check of lines requested

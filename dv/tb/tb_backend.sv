@@ -175,6 +175,10 @@ module tb_backend
   longint unsigned fill_timeouts = 0;
   longint unsigned except_target = 0;  // exceptions from the code below it to this address
   int unsigned except_pct = 0;
+  int unsigned except_span = 1;  // targets at except_target and the halfwords after it
+  int unsigned except_lines = 1;  // and at except_stride apart, taken in turn
+  longint unsigned except_stride = 0;
+  longint unsigned except_serial = 0;
   longint unsigned except_sfence = 0;  // sfence.vma of this address with each of them
   longint unsigned except_forbid = 0;  // line that a block at except_target must not fetch
   longint unsigned except_count = 0;  // redirects to except_target delivered
@@ -878,14 +882,14 @@ module tb_backend
         next.fill_set = 1;
       end else if (except_pct != 0 && synthetic && record.pc + 64 <= except_target
                    && cfi_type(expected) == CFI_NONE && random.chance(except_pct)) begin
-        next = new_action(lane, KIND_EXCEPT, except_target, "exception");
+        next = new_action(lane, KIND_EXCEPT, except_pick(), "exception");
         if (except_sfence != 0) begin
           next.has_fence = 1;
           next.fence_kind = 1;
           next.fence_vaddr = except_sfence;
           next.fence_vaddr_valid = 1;
         end
-        restart_synthetic(except_target);
+        restart_synthetic(next.target);
       end else if (refetch_pct != 0 && random.chance(refetch_pct)) begin
         next = new_action(lane, resolved_kind(record, next_pc), next_pc, "refetch");
       end else begin
@@ -1346,6 +1350,14 @@ module tb_backend
     end
   endtask
 
+  function automatic longint unsigned except_pick();
+    longint unsigned target;
+    target = except_target;
+    if (except_lines > 1) target += except_stride * (except_serial++ % except_lines);
+    if (except_span > 1) target += 2 * longint'(random.range(0, int'(except_span) - 1));
+    return target;
+  endfunction
+
   // A directed program continues at a target that the backend picks itself.
   function automatic void restart_synthetic(longint unsigned target);
     while (records.size() > position) void'(records.pop_back());
@@ -1578,6 +1590,9 @@ module tb_backend
     void'($value$plusargs("fill_wait_max=%d", fill_wait_max));
     void'($value$plusargs("except_target=%h", except_target));
     void'($value$plusargs("except_pct=%d", except_pct));
+    void'($value$plusargs("except_span=%d", except_span));
+    void'($value$plusargs("except_lines=%d", except_lines));
+    void'($value$plusargs("except_stride=%h", except_stride));
     void'($value$plusargs("except_sfence=%h", except_sfence));
     void'($value$plusargs("except_forbid=%h", except_forbid));
     void'($value$plusargs("taken_warmup=%d", taken_warmup));

@@ -17,6 +17,9 @@ package tb_synth_pkg;
   localparam longint unsigned LAST_HALF_BLOCK = 64'h8000_0fde;
   localparam longint unsigned LAST_HALF_JUMP = 64'h8000_0ffc;
   localparam longint unsigned LAST_HALF_TARGET = 64'h8003_0ffc;
+  localparam longint unsigned CHAIN_BASE = 64'h8000_0100;
+  localparam longint unsigned CHAIN_EDGE_LINK = 64'h8000_0ff0;
+  localparam longint unsigned SHORT_LINE = 64'h8000_0fc0;
   localparam logic [15:0] ASID = 16'd1;
 
   // Settings of the built program, read by the backend model.
@@ -309,6 +312,61 @@ package tb_synth_pkg;
     emit_jump(BOOT + 64'h1002, EXIT_LOOP);
   endfunction
 
+  // A ring of 192 links of three fillers and a jal, one every 16 bytes from CHAIN_BASE, except
+  // that the 97th sits at 0x...ff0 with its jal at 0x...ffc, in the line before the page that
+  // is not cacheable. Commit lags prediction by up to the FTQ's 64 blocks, so a ring of 96
+  // left fewer than 64 micro BTB writes between a link's commit and its next lookup, and the
+  // round-robin micro BTB still held most links. With 192 the main BTB predicts every jal at P2.
+  function automatic void build_p2_after_f0();
+    longint unsigned links[$];
+    for (int i = 0; i < 191; i++) begin
+      links.push_back(CHAIN_BASE + 16 * i);
+      if (i == 95) links.push_back(CHAIN_EDGE_LINK);
+    end
+    emit_jump(BOOT, links[0]);
+    foreach (links[i]) begin
+      for (int k = 0; k < 3; k++) emit_filler(links[i] + 4 * k, 4, i * 3 + k);
+      emit_jump(links[i] + 12, links[(i + 1) % links.size()]);
+    end
+  endfunction
+
+  // A loop at EXIT_LOOP, and from SHORT_LINE to the end of the next line's first 32 bytes code
+  // with no branch (16-bit fillers in the cacheable line, 32-bit ones in the next page, which is
+  // not cacheable), then a jal back to the loop
+  function automatic void build_short_target();
+    longint unsigned addr;
+    emit_jump(BOOT, EXIT_LOOP);
+    for (int i = 0; i < 8; i++) emit_filler(EXIT_LOOP + 4 * i, 4, i);
+    emit_jump(EXIT_LOOP + 32, EXIT_LOOP);
+    for (addr = SHORT_LINE; addr < BOOT + 64'h1000; addr += 2) emit_filler(addr, 2, int'(addr >> 1));
+    for (; addr < BOOT + 64'h1020; addr += 4) emit_filler(addr, 4, int'(addr >> 2));
+    emit_jump(addr, EXIT_LOOP);
+  endfunction
+
+  // Pairs of lines 128 bytes apart from LOOP_BASE. The first line of each pair starts with a
+  // jal of a chain that the loop runs, so it stays resident, and the rest of the pair is code
+  // with no branch (16-bit fillers, then in the second line 32-bit ones) up to a jal back to the
+  // loop at offset 0x20 of the second line. After each pair the chain runs through five lines
+  // of the second line's set, 16 KiB apart, which evict that line whenever a wrong-path or
+  // exception block has fetched it.
+  function automatic void build_short_pairs(int pairs);
+    longint unsigned link[$];
+    longint unsigned pair;
+    longint unsigned addr;
+    emit_jump(BOOT, EXIT_LOOP);
+    for (int i = 0; i < 8; i++) emit_filler(EXIT_LOOP + 4 * i, 4, i);
+    for (int j = 0; j < pairs; j++) begin
+      pair = LOOP_BASE + 128 * j;
+      link.push_back(pair);
+      for (int k = 1; k <= 5; k++) link.push_back(pair + 64 + 64'h4000 * k);
+      for (addr = pair + 4; addr < pair + 64; addr += 2) emit_filler(addr, 2, int'(addr >> 1));
+      for (; addr < pair + 96; addr += 4) emit_filler(addr, 4, int'(addr >> 2));
+      emit_jump(addr, EXIT_LOOP);
+    end
+    emit_jump(EXIT_LOOP + 32, link[0]);
+    foreach (link[i]) emit_jump(link[i], i + 1 < link.size() ? link[i+1] : EXIT_LOOP);
+  endfunction
+
   // PMA region 0 is the loop's page (cacheable), region 1 the next page (not cacheable) and
   // region 2 the page tables
   function automatic void setup_exit_regions();
@@ -373,6 +431,20 @@ package tb_synth_pkg;
         setup_sv39();
         setup_exit_regions();
         build_exit_line_chain();
+      end
+      "p2_after_f0": begin
+        setup_bare();
+        setup_exit_regions();
+        build_p2_after_f0();
+      end
+      "short_target": begin
+        setup_bare();
+        setup_exit_regions();
+        build_short_target();
+      end
+      "short_pairs": begin
+        setup_bare();
+        build_short_pairs(32);
       end
       "last_half": begin
         setup_bare();

@@ -675,6 +675,326 @@ module tb_top #(
   end
 `endif
 
+  // BLOCKS THAT END IN THEIR FIRST LINE
+`ifndef TB_SELFTEST
+  tb_first_line_monitor #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W(FTQ_IDX_W)
+  ) first_line (
+      .clk(clk),
+      .rst(rst),
+      .bp_p2_valid(dut.u_bpu.bp_p2_valid),
+      .bp_p2_ptr(dut.u_bpu.bp_p2_ptr),
+      .bp_p3_valid(dut.u_bpu.bp_p3_valid),
+      .bp_p3_ptr(dut.u_bpu.bp_p3_ptr),
+      .ftq_rec_valid(dut.u_bpu.ftq_rec_valid),
+      .ftq_f0_valid(dut.u_icache.ftq_f0_valid),
+      .ic_f0_ready(dut.u_icache.ic_f0_ready),
+      .ftq_f0_ptr(dut.u_icache.ftq_f0_ptr),
+      .ftq_f0_start(dut.u_icache.ftq_f0_start),
+      .ftq_f0_redirect(dut.u_icache.ftq_f0_redirect),
+      .f1_valid(dut.u_icache.u_pipe.f1_valid_reg),
+      .f1_ptr(dut.u_icache.u_pipe.f1_ptr_reg),
+      .ic_tlb_valid(dut.u_icache.ic_tlb_valid),
+      .ic_tlb_vaddr(dut.u_icache.ic_tlb_vaddr),
+      .tlb_hit(dut.u_icache.tlb_hit),
+      .f2_ptr(dut.u_icache.u_f2.f2_ptr_reg),
+      .lk_fire(dut.u_icache.u_f2.lk_fire),
+      .lk_need(dut.u_icache.u_f2.lk_need),
+      .lk_alloc(dut.u_icache.u_refill.lk_alloc),
+      .lk_idx(dut.u_icache.u_refill.lk_idx),
+      .line_hi(dut.u_icache.u_f2.line_hi),
+      .line_lo(dut.u_icache.u_f2.line_lo),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_tlb_req_valid(m_tlb_req_valid),
+      .m_tlb_req_ready(m_tlb_req_ready),
+      .m_tlb_req_vpn(m_tlb_req_vpn),
+      .s_redirect_valid(s_redirect_valid),
+      .s_redirect_ready(s_redirect_ready),
+      .s_fence_valid(s_fence_valid),
+      .s_fence_ready(s_fence_ready),
+      .m_dec_valid(m_dec_valid),
+      .m_dec_ready(m_dec_ready),
+      .m_dec_lane_valid(m_dec_lane_valid),
+      .m_dec_pc(m_dec_pc),
+      .m_dec_ftq_idx(m_dec_ftq_idx),
+      .m_dec_offset(m_dec_offset),
+      .m_dec_rvc(m_dec_rvc),
+      .m_dec_pred_taken(m_dec_pred_taken),
+      .m_dec_fault(m_dec_fault)
+  );
+`endif
+
+  // PASSES THROUGH A BLOCK THAT ENDS IN ITS FIRST LINE
+  // A pass is a delivery of the block at pass_block with its exit at pass_exit predicted taken.
+  // Each pass after the first must come without an AR for the line pass_forbid since the pass
+  // before, and its first lane within pass_gap_max cycles of the lane before it, which is less
+  // than the L2's shortest latency, so that it waited for no burst of that line.
+  longint unsigned pass_block = 0;
+  longint unsigned pass_exit = 0;
+  longint unsigned pass_forbid = 0;
+  int unsigned pass_min = 0;
+  int unsigned pass_gap_max = 10;
+  longint unsigned pass_count = 0;  // passes with the exit predicted taken
+  longint unsigned pass_checked = 0;  // of them after the first
+  longint unsigned pass_p2 = 0;  // of those, with the exit given by a P2 override
+  longint unsigned pass_ar = 0;  // of those, with an AR for pass_forbid
+  longint unsigned pass_waited = 0;  // of those, with the first lane late
+  int pass_gap_worst = 0;
+  longint unsigned pass_last_cycle;
+  longint unsigned pass_lane_cycle = 0;  // cycle of the latest lane delivered
+  int pass_gap;
+  longint unsigned pass_forbid_ar;  // cycle of the latest ARVALID for pass_forbid, 0 for none
+  longint unsigned p1_start[2*FTQ_ENTRIES];
+  bit pass_p2_open = 0;
+
+  initial begin
+    void'($value$plusargs("pass_block=%h", pass_block));
+    void'($value$plusargs("pass_exit=%h", pass_exit));
+    void'($value$plusargs("pass_forbid=%h", pass_forbid));
+    void'($value$plusargs("pass_min=%d", pass_min));
+    void'($value$plusargs("pass_gap_max=%d", pass_gap_max));
+  end
+
+`ifndef TB_SELFTEST
+  always @(posedge clk) begin
+    longint unsigned pc;
+    longint unsigned start;
+    bit rvc;
+    if (rst) begin
+      pass_forbid_ar = 0;
+      pass_p2_open = 0;
+    end else if (pass_block != 0) begin
+      if (m_axi_arvalid && (longint'(m_axi_araddr) >> 6) == (pass_forbid >> 6))
+        pass_forbid_ar = cycle;
+      if (dut.u_bpu.bp_p1_valid && dut.u_bpu.ftq_alloc_ready)
+        p1_start[dut.u_bpu.ftq_alloc_ptr] = dut.u_bpu.bp_p1_start;
+      if (dut.u_bpu.bp_p2_valid && !dut.u_bpu.ftq_rec_valid && dut.u_bpu.bp_p2_taken
+          && p1_start[dut.u_bpu.bp_p2_ptr] == pass_block)
+        pass_p2_open = 1;
+      if (m_dec_valid && m_dec_ready)
+        for (int i = 0; i < 8; i++) begin
+          if (!m_dec_lane_valid[i]) break;
+          pc = m_dec_pc[64*i+:64];
+          rvc = m_dec_rvc[i];
+          if (pc == pass_block) pass_gap = i == 0 ? int'(cycle - pass_lane_cycle) : 0;
+          start = pc + (rvc ? 2 : 4) - 2 * longint'(m_dec_offset[4*i+:4] + 1);
+          if (pc == pass_exit && start == pass_block && m_dec_pred_taken[i]
+              && m_dec_fault[2*i+:2] == 0) begin
+            pass_count++;
+            if (pass_count > 1) begin
+              pass_checked++;
+              if (pass_p2_open) pass_p2++;
+              if (pass_gap > pass_gap_worst) pass_gap_worst = pass_gap;
+              if (pass_forbid_ar > pass_last_cycle) begin
+                pass_ar++;
+                tb_error($sformatf("pass %0d through the block at %h, whose exit at %h is predicted taken: ARVALID for %h in cycle %0d, after the pass of cycle %0d",
+                                   pass_count, pass_block, pass_exit, pass_forbid, pass_forbid_ar,
+                                   pass_last_cycle));
+              end
+              if (pass_gap > pass_gap_max) begin
+                pass_waited++;
+                tb_error($sformatf("pass %0d through the block at %h: its first lane came %0d cycles after the lane before it in cycle %0d (at most %0d)",
+                                   pass_count, pass_block, pass_gap, cycle, pass_gap_max));
+              end
+            end
+            pass_last_cycle = cycle;
+            pass_p2_open = 0;
+          end
+          pass_lane_cycle = cycle;
+        end
+    end
+  end
+`endif
+
+  // SECOND LINE OF A SHORT REDIRECT TARGET
+  // A backend redirect in cycle 0 to a target whose first line is resident, whose 32 bytes
+  // cross into a second line that is missing with no burst outstanding, and whose block's
+  // predicted exit (after the P2 and P3 overrides) lies past the first line, must show ARVALID
+  // for the second line by cycle 4 (target 4 from the lookup in cycle 2) and its first lane on
+  // the decode port by cycle 5 (target 1). Delivery may cut such a block at the line end, so
+  // the exit is taken from the prediction unit's writes and overrides of the entry.
+  localparam int SecondArBound = 4;
+  localparam int SecondLaneBound = 5;
+  int unsigned second_ar_min = 0;
+  bit second_open = 0;
+  longint unsigned second_start;
+  longint unsigned second_target;
+  longint unsigned second_lines[2];
+  string second_reason;
+  int second_ar_age;  // -1 until ARVALID for the second line
+  int second_lane_age;  // -1 until the first lane
+  int second_idx;
+  longint unsigned predicted_start[FTQ_ENTRIES];
+  longint unsigned predicted_end[FTQ_ENTRIES];
+  longint unsigned second_count = 0;
+  longint unsigned second_ar_late = 0;
+  longint unsigned second_lane_late = 0;
+  int second_ar_worst = 0;
+  int second_lane_worst = 0;
+  longint unsigned second_ar_histogram[16];
+  longint unsigned second_lane_histogram[16];
+  bit second_offsets[int];
+  int second_skipped[string];
+
+  initial void'($value$plusargs("second_ar_min=%d", second_ar_min));
+
+  function automatic void second_skip(string reason);
+    if (!second_skipped.exists(reason)) second_skipped[reason] = 0;
+    second_skipped[reason]++;
+    second_open = 0;
+  endfunction
+
+  function automatic void second_finish();
+    second_open = 0;
+    if (predicted_start[second_idx] != second_target) begin
+      second_skip("no prediction of the target's entry");
+      return;
+    end
+    if (predicted_end[second_idx] <= (second_lines[0] + 1) << 6) begin
+      second_skip("exit in the first line");
+      return;
+    end
+    if (second_reason != "") begin
+      second_skip(second_reason);
+      return;
+    end
+    second_count++;
+    second_offsets[int'(second_target[5:0])] = 1;
+    second_ar_histogram[second_ar_age < 0 || second_ar_age > 15 ? 15 : second_ar_age]++;
+    second_lane_histogram[second_lane_age > 15 ? 15 : second_lane_age]++;
+    if (second_ar_age < 0 || second_ar_age > second_ar_worst)
+      second_ar_worst = second_ar_age < 0 ? 99 : second_ar_age;
+    if (second_lane_age > second_lane_worst) second_lane_worst = second_lane_age;
+    if (second_ar_age < 0 || second_ar_age > SecondArBound) begin
+      second_ar_late++;
+      tb_error($sformatf("target 4: redirect of cycle %0d to %h, first line resident, second line %h missing with no burst outstanding and needed by the block: ARVALID for it %s",
+                         second_start, second_target, second_lines[1] << 6,
+                         second_ar_age < 0 ? "not seen" : $sformatf("in cycle %0d (bound %0d)", second_ar_age,
+                                                       SecondArBound)));
+    end
+    if (second_lane_age > SecondLaneBound) begin
+      second_lane_late++;
+      tb_error($sformatf("target 1: redirect of cycle %0d to %h with its first line resident reached decode in cycle %0d (bound %0d)",
+                         second_start, second_target, second_lane_age, SecondLaneBound));
+    end
+  endfunction
+
+`ifndef TB_SELFTEST
+  always @(posedge clk) begin
+    longint unsigned age;
+    int idx;
+    if (rst) begin
+      second_open = 0;
+    end else if (second_ar_min != 0) begin
+      // predicted exit of each entry
+      if (dut.u_bpu.bp_p1_valid && dut.u_bpu.ftq_alloc_ready) begin
+        idx = int'(dut.u_bpu.ftq_alloc_ptr) % FTQ_ENTRIES;
+        predicted_start[idx] = dut.u_bpu.bp_p1_start;
+        predicted_end[idx] = dut.u_bpu.bp_p1_start + 2 * (longint'(dut.u_bpu.bp_p1_offset) + 1);
+      end
+      if (dut.u_bpu.bp_p2_valid && !dut.u_bpu.ftq_rec_valid) begin
+        idx = int'(dut.u_bpu.bp_p2_ptr) % FTQ_ENTRIES;
+        predicted_end[idx] = predicted_start[idx] + 2 * (longint'(dut.u_bpu.bp_p2_offset) + 1);
+      end
+      if (dut.u_bpu.bp_p3_valid && !dut.u_bpu.ftq_rec_valid) begin
+        idx = int'(dut.u_bpu.bp_p3_ptr) % FTQ_ENTRIES;
+        predicted_end[idx] = predicted_start[idx] + 2 * (longint'(dut.u_bpu.bp_p3_offset) + 1);
+      end
+
+      age = cycle - second_start;
+      if (second_open) begin
+        if (second_ar_age < 0 && m_axi_arvalid
+            && (longint'(m_axi_araddr) >> 6) == second_lines[1])
+          second_ar_age = int'(age);
+        if (!m_dec_ready) second_reason = "decode ready low after the redirect";
+        if (second_lane_age < 0 && m_dec_valid && m_dec_ready) begin
+          if (m_dec_pc[63:0] != second_target || m_dec_fault[1:0] != 0) begin
+            second_skip("first lane not the target");
+          end else begin
+            second_lane_age = int'(age);
+            second_idx = int'(m_dec_ftq_idx[FTQ_IDX_W-1:0]);
+          end
+        end
+        // the record waits for the AR up to 64 cycles, so that a late one is timed
+        if (second_open && second_lane_age >= 0 && age >= SecondArBound
+            && (second_ar_age >= 0 || age >= 64))
+          second_finish();
+        if (second_open && age > 64) second_skip("first lane not within 64 cycles");
+      end
+      if (second_open && ((s_fence_valid && s_fence_ready) || (s_redirect_valid && s_redirect_ready))) begin
+        if (second_lane_age >= 0 && age >= SecondArBound) second_finish();
+        else second_skip("redirect or fence before the first lane");
+      end
+      if (s_redirect_valid && s_redirect_ready) begin
+        second_target = s_redirect_target;
+        second_lines[0] = s_redirect_target >> 6;
+        second_lines[1] = (s_redirect_target + 31) >> 6;
+        if (second_lines[0] != second_lines[1]) begin
+          second_open = 1;
+          second_start = cycle;
+          second_reason = "";
+          second_ar_age = -1;
+          second_lane_age = -1;
+          if (csr_priv != 2'd3 && csr_satp[63:60] != 0)
+            second_reason = "translated";
+          else if (!line_resident.exists(second_lines[0])
+                   || line_resident[second_lines[0]] + 8 > cycle
+                   || !backend.model_holds(s_redirect_target, second_lines[0])
+                   || (line_outstanding.exists(second_lines[0])
+                       && line_outstanding[second_lines[0]] > 0))
+            second_reason = "first line not resident";
+          else if (line_resident.exists(second_lines[1])
+                   && backend.model_holds(s_redirect_target + 31, second_lines[1]))
+            second_reason = "second line resident";
+          else if (line_outstanding.exists(second_lines[1]) && line_outstanding[second_lines[1]] > 0)
+            second_reason = "burst of the second line outstanding";
+          else if (m_axi_arvalid && !m_axi_arready)
+            second_reason = "an AR waiting for ARREADY";
+        end
+      end
+    end
+  end
+`endif
+
+  task automatic report_first_line(bit complete);
+    string line;
+`ifndef TB_SELFTEST
+    tb_first_line_pkg::report(complete);
+`endif
+    if (pass_block != 0) begin
+      $display("  passes through the block at %h with its exit at %h predicted taken: %0d, checked %0d (exit from P2 %0d), with an AR for %h %0d, first lane more than %0d cycles after the lane before %0d (worst %0d)",
+               pass_block, pass_exit, pass_count, pass_checked, pass_p2, pass_forbid, pass_ar,
+               pass_gap_max, pass_waited, pass_gap_worst);
+      if (complete && pass_p2 < pass_min)
+        tb_error($sformatf("only %0d checked passes through the block at %h with its exit from P2, the test needs %0d",
+                           pass_p2, pass_block, pass_min));
+    end
+    if (second_ar_min != 0) begin
+      $display("  redirects to a resident first line needing a missing second line: %0d qualified (%0d offsets of the line), ARVALID for the second line worst %0d cycles (bound %0d), over bound %0d; first lane worst %0d cycles (bound %0d), over bound %0d",
+               second_count, second_offsets.num(), second_ar_worst, SecondArBound, second_ar_late,
+               second_lane_worst, SecondLaneBound, second_lane_late);
+      line = "  second line ARVALID histogram (cycles:count):";
+      for (int i = 0; i < 16; i++)
+        if (second_ar_histogram[i] != 0)
+          line = {line, $sformatf(" %0d:%0d", i, second_ar_histogram[i])};
+      $display("%s", line);
+      line = "  first lane histogram (cycles:count):";
+      for (int i = 0; i < 16; i++)
+        if (second_lane_histogram[i] != 0)
+          line = {line, $sformatf(" %0d:%0d", i, second_lane_histogram[i])};
+      $display("%s", line);
+      foreach (second_skipped[reason])
+        $display("  redirects across two lines not qualified, %s: %0d", reason, second_skipped[reason]);
+      if (complete && second_count < second_ar_min)
+        tb_error($sformatf("only %0d qualified redirects needing a missing second line, the test needs %0d",
+                           second_count, second_ar_min));
+    end
+  endtask
+
   // RESET SEQUENCE
   longint unsigned resets_done = 0;
   longint unsigned resets_with_bursts = 0;
@@ -1279,6 +1599,8 @@ module tb_top #(
                              backend.except_forbid, backend.except_target));
       end
     end
+
+    report_first_line(complete);
 
     // stale records after fence.i
     $display("  fence.i: %0d raised on a refill or move start (%0d on a move start, %0d not aligned within 200 cycles); starts that stood in the fence's cycle: %0d refills, %0d moves; %0d with four or more lines of one set in flight (most %0d)",
