@@ -92,10 +92,10 @@ Short packets
 
 The L1I hands over a block that ends in its first line without its second
 line when that line misses, and also a redirect target whose second line
-misses in its first lookup, whatever its exit. It marks such a packet with
-``ic_pkt_whole`` low (the term of its whole-packet report, see the L1I
-note). A block that starts in its line's last halfword always waits for its
-second line. D1 registers the bit with the packet, through the skid entry. A
+misses or whose second page is not translated in its first lookup, whatever
+its exit. It marks such a packet with ``ic_pkt_whole`` low (the term of its
+whole-packet report, see the L1I note). A block with a 32-bit instruction in
+its line's last halfword always waits for its second line. D1 registers the bit with the packet, through the skid entry. A
 packet that crosses into the next line, is not whole and has no fault is
 short: its bytes past the first line are undefined, and the block ends at the
 first line's end at the latest.
@@ -479,6 +479,6 @@ fills the buffer. The bound does not reach a pointer wrap, so wraps are
 checked by simulation only. Induction and deeper bounds did not finish in
 minutes and are not part of the target. The skid entry has no proof of its
 own, and ``formal-latency_deliver`` covers it on the redirect chain, where it
-must be passed through. That proof assumes that a target packet that starts
-in a line's last halfword is whole or faults in its first line, which the L1I
-keeps.
+must be passed through. That proof assumes that a target packet with a
+32-bit instruction in its line's last halfword is whole or faults in its
+first line, which the L1I keeps.

@@ -382,7 +382,7 @@ ports, and the ports are wired one to one in ``dmi_ifu``.
      - no packet in t+1; in t+2 ``ic_pkt_valid`` with the request's pointer and start; no refill write to the data or tag macros in any redirect cycle
    * - 3
      - delivery
-     - ``ftq_flush_all`` in t, no packet in t+1, a packet in t+2, no reset, ``ftq_flush_all`` or partial flush that drops the block in t+1 to t+4; a packet that starts in a line's last halfword is whole or faults in its first line; any exit from the FTQ read port, any other data and faults, ``m_dec_ready`` free
+     - ``ftq_flush_all`` in t, no packet in t+1, a packet in t+2, no reset, ``ftq_flush_all`` or partial flush that drops the block in t+1 to t+4; a packet with a 32-bit instruction in a line's last halfword is whole or faults in its first line; any exit from the FTQ read port, any other data and faults, ``m_dec_ready`` free
      - ``dl_pkt_ready`` in t+2; ``m_dec_valid`` low in t+1 to t+4; in t+5 ``m_dec_valid`` with lane 0 valid, its PC equal to the packet start and its FTQ index equal to the packet's
 
 Chained, the three proofs give a bundle in cycle t+5 whose lane 0 is the
@@ -408,10 +408,11 @@ The remaining assumptions are not proved by a harness:
   cycle t empties P2 and P3 in ``dmi_bpu``, so the first override is for block
   k+1 itself (P2 in t+2) and truncates only younger entries. ``ftq_flush_all``
   empties D1 and D2, so no correction can name an older block.
-* A target packet that starts in a line's last halfword is whole or faults in
-  its first line. The L1I keeps this, because such a block waits for its
-  second line whatever its exit, and ``a_last_halfword_whole`` in the L1I
-  checker asserts it in simulation. The L1I step does not prove it.
+* A target packet with a 32-bit instruction in a line's last halfword is
+  whole or faults in its first line. The L1I keeps this, because F2 reads
+  the instruction's length bits and such a block waits for its second line
+  whatever its exit, and ``a_last_halfword_whole`` in the L1I checker
+  asserts it in simulation. The L1I step does not prove it.
 
 The L1I harness does not carry the arrays. ``dmi_ic_valid``, ``dmi_ic_tags``
 and ``dmi_ic_data`` are replaced by free-value models

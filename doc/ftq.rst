@@ -203,11 +203,14 @@ Refetch
 ~~~~~~~
 
 The L1I waits for a block's second line only when the exit it was given ends
-the block past its first line, or when the block starts in that line's last
-halfword. An override of entry ``k`` in cycle t extends the block when
-``k``'s old exit ends it in its first line and the new exit ends it past that
-line (``start[5:1] + offset`` carries out of 5 bits). A block that starts in
-the last halfword is never extended. The old exit and start are read at
+the block past its first line, or when a 32-bit instruction starts in that
+line's last halfword. An override of entry ``k`` in cycle t extends the
+block when ``k``'s old exit ends it in its first line and the new exit ends
+it past that line (``start[5:1] + offset`` carries out of 5 bits). The FTQ
+does not know the instruction's length, so a block with a 32-bit instruction
+in the last halfword and its exit there counts as ending in its first line.
+Its packet is whole, so the L1I's whole report keeps it from being fetched
+again. The old exit and start are read at
 ``bp_p2_ptr`` and ``bp_p3_ptr``, which leave registers, so only the compare
 with the new offset follows the override decision, and the result is
 registered with the flush. P3 keeps the offset of the P2 exit, so in practice

@@ -850,8 +850,10 @@ after the read is left out, as for the replay mark.
    * - last_halfword_start
      - a block in the last halfword of a page's last line with its exit at
        offset 0, whose first line is present and whose second line and page
-       are not, read from the queue and as a redirect target; each time one
-       packet, one AR for the second line and a walk of the second page
+       are not, read from the queue and as a redirect target, with a 32-bit
+       and with a 16-bit instruction there; each time one packet, and one AR
+       for the second line and a walk of the second page for the 32-bit
+       instruction only
    * - demand_first
      - prefetch ARs queued behind a held ARREADY, then a demand miss
    * - victim_after_hits
@@ -878,26 +880,29 @@ after the read is left out, as for the replay mark.
        followed by six prefetch bursts whose refill writes are due in every
        cycle; the replay must read in cycle 4 and be in F2 in cycle 6, with
        no second AR
-   * - short_target, short_target_buffer
+   * - short_target, short_target_buffer, last_halfword_short
      - after a reset, a redirect target whose P1 exit lies past its resident
-       first line and whose second line is absent, and in variant B one whose
-       first line is in the prefetch buffer. The packet must be in F2 in
-       cycle 2 with ``ic_pkt_whole`` low, and the block must not park,
-       allocate or request its second line
+       first line and whose second line is absent, in variant B one whose
+       first line is in the prefetch buffer, and one with a 16-bit
+       instruction in its line's last halfword. The packet must be in F2 in
+       cycle 2 with ``ic_pkt_whole`` low, the block must not park, and the
+       second line must allocate in that lookup with ``ARVALID`` by cycle 4
    * - ftq_block_waits, last_halfword_waits
-     - the block of short_target read from the FTQ, and a redirect target
-       that starts in its line's last halfword. Each must park, allocate its
-       second line in its first F2 lookup and show ``ARVALID`` for it by that
-       cycle + 2, and its packet must be whole
+     - a block like short_target read from the FTQ, and a redirect target
+       with a 32-bit instruction in its line's last halfword. Each must
+       park, allocate its second line in its first F2 lookup and show
+       ``ARVALID`` for it by that cycle + 2, and its packet must be whole
    * - exit_in_first_line
      - a redirect target whose P1 exit lies in its resident first line, with
        the second line absent. The packet must be in F2 in cycle 2 with
        ``ic_pkt_whole`` low, with no park and no AR
-   * - second_page_walk
+   * - second_page_short, ftq_block_walks
      - a redirect target whose exit lies past its resident first line, the
-       last line of its page, with the next page out of the ITLB. The block
-       must walk that page, park and fetch its second line once, and its
-       packet must be whole
+       last line of its page, with the next page out of the ITLB, and then
+       the same block read from the FTQ. The target's packet must be in F2
+       in cycle 2 with ``ic_pkt_whole`` low, with its walk withdrawn, no
+       allocation and no AR; the block from the FTQ must walk the page, park
+       and fetch its second line once, and its packet must be whole
    * - short_whole_wait
      - variant B only: a redirect target whose exit lies in its first line,
        which is in the prefetch buffer, while a prefetch of its second line

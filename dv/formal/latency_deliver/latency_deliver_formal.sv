@@ -119,10 +119,10 @@ module latency_deliver_formal (
     end
     if (track_reg[2]) begin
       assume (ic_pkt_valid && !packet_drop);
-      // The L1I hands a block in its line's last halfword over whole or with
-      // a faulting first line (a_last_halfword_whole). Without its second
-      // line a 32-bit instruction there would reach decode with the next
-      // block only.
+      // The L1I hands a block with a 32-bit instruction in its line's last
+      // halfword over whole or with a faulting first line
+      // (a_last_halfword_whole). Without its second line that instruction
+      // would reach decode with the next block only.
       assume (ic_pkt_whole || (ic_pkt_fault_lo != `DMI_FAULT_NONE) ||
               (ic_pkt_start[5:1] != 5'h1f) || (ic_pkt_data[1:0] != 2'b11));
     end
