@@ -278,6 +278,9 @@ module dmi_ic_pipe #(
 
   reg [2*WAYS-1:0] written_reg;  // retagged ways of both sets made valid since the read
   reg [2*WAYS*TAG_W-1:0] written_tag_reg;
+  reg [2*WAYS-1:0] written_last_reg;  // ways written in the cycle before
+  reg [TAG_W-1:0] fill_tag_last_reg;
+  reg [2*WAYS*TAG_W-1:0] written_tag;
   reg f2_new_reg;  // F2's first cycle, and so F1's first cycle or an empty F1
   wire [2*WAYS-1:0] written_next = (written_reg & ~f1_retag & {2 * WAYS{!f2_new_reg}}) | f1_written;
 
@@ -287,11 +290,17 @@ module dmi_ic_pipe #(
   reg [2*WAYS-1:0] written_match;
   integer w;
 
+  // The write enable waits on the redirect port, so the tag is taken one
+  // cycle later from registers, and the cycle between reads it from there.
   always @(*) begin
+    for (w = 0; w < 2 * WAYS; w = w + 1) begin
+      written_tag[w*TAG_W+:TAG_W] = written_last_reg[w] ? fill_tag_last_reg :
+          written_tag_reg[w*TAG_W+:TAG_W];
+    end
     for (w = 0; w < WAYS; w = w + 1) begin
-      written_match[w] = written_reg[w] && (written_tag_reg[w*TAG_W+:TAG_W] == f2_page_lo);
+      written_match[w] = written_reg[w] && (written_tag[w*TAG_W+:TAG_W] == f2_page_lo);
       written_match[WAYS+w] = written_reg[WAYS+w] &&
-          (written_tag_reg[(WAYS+w)*TAG_W+:TAG_W] == f2_page_hi);
+          (written_tag[(WAYS+w)*TAG_W+:TAG_W] == f2_page_hi);
     end
   end
 
@@ -308,9 +317,18 @@ module dmi_ic_pipe #(
   end
 
   always @(posedge clk) begin
+    if (rst) begin
+      written_last_reg <= {2 * WAYS{1'b0}};
+    end else begin
+      written_last_reg <= f1_written;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_tag_last_reg <= fill_tag;
     for (w = 0; w < 2 * WAYS; w = w + 1) begin
-      if (f1_written[w]) begin
-        written_tag_reg[w*TAG_W+:TAG_W] <= fill_tag;
+      if (written_last_reg[w]) begin
+        written_tag_reg[w*TAG_W+:TAG_W] <= fill_tag_last_reg;
       end
     end
   end
