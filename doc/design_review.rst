@@ -306,3 +306,23 @@ the review's columns.
      - medium
      - The L1I reads the redirect target and holds refill writes only for a redirect with ``s_redirect_ready`` high. The ready is a compare of the index with the youngest entry, ahead of the live check, so the read still does not wait on it.
      - ``top_ftq_full_refill`` and ``top_b_ftq_full_refill`` (50 redirects held while their target lines refill, target 1 worst 5 cycles at seeds 1, 4 and 5 in variant F and 1 and 5 in variant B), ``top_ftq_full``, ``top_redirect_latency_traffic``.
+   * - A redirect to a ``c.j`` in a line's last halfword, with that line resident and the next line missing and uncacheable, reached decode in cycle 69 (82 in variant B), because every block that starts in a line's last halfword waited for its next line and page.
+     - medium
+     - Such a block with its exit there needs the next line only for a 32-bit instruction. F2 takes the length bits of that halfword from each source of the first line beside the hit compare, and reads both lines only while the first line misses.
+     - ``top_p2_last_halfword`` and ``top_b_p2_last_halfword`` (target 1 over 390 qualified redirects, worst 5 cycles), ``icache_unit`` and ``icache_unit_b`` (last_halfword_start, last_halfword_waits, last_halfword_short), ``a_last_halfword_whole``.
+   * - A redirect to a ``jal`` whose exit P2 moves into its resident first line in cycle 2, at a page end with the next page out of the ITLB, made a walk of that page in cycle 2 and reached decode in cycle 27 (35 to 50 in variant B).
+     - medium
+     - The walk of a redirect target's second page is withdrawn in cycle 2, and F2 hands the target over without that page when its first line is present. The block fetched from the line end walks the page when the exit stays past it.
+     - ``top_p2_first_page`` and ``top_b_p2_first_page`` (no L2 TLB request for the page, target 1 worst 5 cycles), ``icache_unit`` and ``icache_unit_b`` (second_page_short, ftq_block_walks).
+   * - A block that P2 ended in its first line after F0 had taken it with P1's 32 bytes sent an uncached AR for the next line and waited for its beats, on 95 of 99 passes through it.
+     - medium
+     - The FTQ registers each override's entry and new exit (``ftq_ovr_*``). The fetch buffer, F1 and F2 take the new exit in the next cycle, the walk of an unneeded second page is withdrawn then, and a second line looked up in the cycle before is undone before its AR (``lk_drop_hi``).
+     - ``top_p2_after_f0`` and ``top_b_p2_after_f0`` (no AR for the next line on 99 checked passes), the first-line monitor in every top-level test, ``ftq_random64`` and ``ftq_random8`` (the registered override exit).
+   * - A redirect target handed over without its missing second line allocated nothing for it, so the line's AR came in cycle 5 from the block fetched from the line end, against the rule that a miss is detected in its block's first F2 lookup (115 of 120 redirects).
+     - medium
+     - The short packet's first F2 cycle also looks up the missing second line, and the lookup is undone in cycle 3 when P2's override ends the block in its first line. No park waits on it and it sets no sticky fault.
+     - ``top_short_target_ar`` and ``top_short_target_fill`` in both variants (ARVALID for the second line by cycle 3 on every qualified redirect), ``icache_unit`` and ``icache_unit_b`` (short_target, short_target_buffer, last_halfword_short).
+   * - A block held in F1 while its page walk finished was marked for replay by a refill of another line into a retagged way of its set, so its missing line allocated only after a replay.
+     - low
+     - F1 keeps the tag written into each retagged way made valid after the read, and F2 compares it with its own page in its first cycle, so only a write of the block's line marks it.
+     - ``icache_unit`` and ``icache_unit_b`` (other_line_walk_fill, own_line_walk_fill), the replay-mark assertion of the L1I checker.
