@@ -45,7 +45,6 @@ module dmi_miss_checker #(
     input logic                             rearm_hi,
     input logic [           MSHR_COUNT-1:0] rearm_now,
     input logic [           MSHR_COUNT-1:0] rearm_ok,
-    input logic [           MSHR_COUNT-1:0] cancelled_reg,
     input logic [           MSHR_COUNT-1:0] pb_cancel,
     input logic                             mv_start_pend,
     input logic [                      1:0] mv_req,
@@ -409,6 +408,7 @@ module dmi_miss_checker #(
   logic [WIDE_W-1:0] wide_gen[MSHR_COUNT];
   logic [MSHR_COUNT*2-1:0] gen_seen;
   logic [WIDE_W-1:0] beat_gen[SHADOW];
+  logic [IDX_W-1:0] beat_id[SHADOW];
   logic [2:0] shadow_rd;
   logic [2:0] shadow_wr;
 
@@ -425,6 +425,7 @@ module dmi_miss_checker #(
       for (int i = 0; i < MSHR_COUNT; i++) wide_gen[i] <= wide_now(i);
       if (r_fire) begin
         beat_gen[shadow_wr] <= wide_now(int'(r_id));
+        beat_id[shadow_wr] <= r_id;
         shadow_wr <= shadow_wr + 1'b1;
       end
       if (wr_fire || drop_pop) shadow_rd <= shadow_rd + 1'b1;
@@ -435,6 +436,33 @@ module dmi_miss_checker #(
   assert property (@(posedge clk) disable iff (rst)
                    wr_fire |-> head_valid && beat_gen[shadow_rd] == wide_now(int'(head_id)))
   else $error("beat of an overtaken request written as MSHR %0d's own", head_id);
+
+  // Every stale MSHR, a refill that a buffer use made stale included, can
+  // be re-armed while its ID owes at most 5 beats and no beat of the ID waits
+  // in the beat buffer
+  function automatic logic beat_waiting(int id);
+    for (logic [2:0] k = shadow_rd; k != shadow_wr; k++) if (int'(beat_id[k]) == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  for (genvar g = 0; g < MSHR_COUNT; g++) begin : g_rearm_ok
+    assert property (@(posedge clk) disable iff (rst)
+                     live[g] && stale_reg[g] && drain_reg[g*DRAIN_W+:DRAIN_W] <= 3'd5 &&
+                     !beat_waiting(g) |-> rearm_ok[g])
+    else $error("stale MSHR %0d with room and no waiting beat cannot be re-armed", g);
+  end
+
+  // refills that a buffer use made stale, until they are re-armed or free
+  logic [MSHR_COUNT-1:0] use_stale;
+
+  always @(posedge clk) begin
+    if (rst) use_stale <= '0;
+    else use_stale <= (use_stale & live & ~rearm_now & ~reclaim_now) | pb_cancel;
+  end
+
+  cover property (@(posedge clk) disable iff (rst) (rearm_now & use_stale) != '0);
+  cover property (@(posedge clk) disable iff (rst)
+                  (rearm_now & use_stale) != '0 && !lk_fire);
 
   // DRAIN: a discarded beat writes nothing and reports nothing
   assert property (@(posedge clk) disable iff (rst)
@@ -489,11 +517,8 @@ module dmi_miss_checker #(
   else $error("record accepted in the cycle after fence.i");
 
   // PENDING MOVES
-  // A refill that a buffer use made stale is never re-armed, and a move from
-  // a pending line never shares a cycle with a use or another allocation
-  assert property (@(posedge clk) disable iff (rst) (rearm_now & cancelled_reg) == '0)
-  else $error("refill made stale by a buffer use was re-armed");
-
+  // A move from a pending line never shares a cycle with a use or another
+  // allocation
   assert property (@(posedge clk) disable iff (rst) (pb_cancel & ~(live & to_buffer_reg)) == '0)
   else $error("buffer use made stale a record that fills no buffer line");
 

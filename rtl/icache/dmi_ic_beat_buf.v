@@ -2,7 +2,8 @@
 module dmi_ic_beat_buf #(
     parameter DEPTH   = 4,
     parameter DEPTH_W = 2,
-    parameter WIDTH   = 262
+    parameter WIDTH   = 262,
+    parameter TAG_W   = 1
 ) (
     input wire clk,
     input wire rst,
@@ -13,7 +14,11 @@ module dmi_ic_beat_buf #(
 
     input  wire             pop,
     output wire             head_valid,
-    output wire [WIDTH-1:0] head_data
+    output wire [WIDTH-1:0] head_data,
+
+    // TOP BITS OF EVERY WAITING ENTRY
+    output reg [      DEPTH-1:0] entry_valid,
+    output reg [DEPTH*TAG_W-1:0] entry_tag
 );
 
   reg  [  WIDTH-1:0] entry_reg                  [0:DEPTH-1];
@@ -27,6 +32,17 @@ module dmi_ic_beat_buf #(
   assign full       = (count_reg == DEPTH);
   assign head_valid = (count_reg != 0);
   assign head_data  = entry_reg[rd_idx_reg];
+
+  integer k;
+  reg [DEPTH_W-1:0] place;  // entries ahead of entry k
+
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      place = k[DEPTH_W-1:0] - rd_idx_reg;
+      entry_valid[k] = {1'b0, place} < count_reg;
+      entry_tag[k*TAG_W+:TAG_W] = entry_reg[k][WIDTH-1-:TAG_W];
+    end
+  end
 
   always @(posedge clk) begin
     if (do_push) begin

@@ -262,6 +262,7 @@ module dmi_miss #(
   wire wr_err_all;
   wire wr_stale;
   wire wr_macro;
+  wire [MSHR_COUNT-1:0] gen_wait;
 
   // UNCACHED LINE BUFFERS
   wire [1:0] uc_pending_reg;
@@ -283,7 +284,8 @@ module dmi_miss #(
   // BUFFER USES
   // A prefetch refill whose buffer line a packet uses before the refill's
   // first beat is made stale, and that beat waits in the use cycle, so the
-  // used line stays in the buffer until it moves.
+  // used line stays in the buffer until it moves. The stale refill is
+  // re-armed like one that a fence.i made stale.
   reg [PB_LINES-1:0] use_mask;
   reg [MSHR_COUNT-1:0] pb_cancel;
   integer u;
@@ -298,19 +300,6 @@ module dmi_miss #(
     for (u = 0; u < MSHR_COUNT; u = u + 1) begin
       pb_cancel[u] = live[u] && to_buffer_reg[u] && !stale_reg[u] && !done_st[u] &&
           use_mask[entry_reg[u*PB_ENTRY_W+:PB_ENTRY_W]];
-    end
-  end
-
-  // A refill made stale by a use is never re-armed. It drains and frees, so
-  // that only a fence.i, which lets every older beat go, can give a beat in
-  // the beat buffer an older generation.
-  reg [MSHR_COUNT-1:0] cancelled_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cancelled_reg <= {MSHR_COUNT{1'b0}};
-    end else begin
-      cancelled_reg <= (cancelled_reg & live & ~reclaim_now) | pb_cancel;
     end
   end
 
@@ -481,7 +470,7 @@ module dmi_miss #(
       .mv_start_pend    (mv_start_pend),
       .pend_set         (pb_pend_set),
       .pend_unheld      (pend_unheld),
-      .cancelled_reg    (cancelled_reg),
+      .gen_wait         (gen_wait),
       .wr_fire          (wr_fire),
       .wr_first         (wr_first),
       .head_id          (head_id),
@@ -575,6 +564,7 @@ module dmi_miss #(
       .wr_err_all     (wr_err_all),
       .wr_stale       (wr_stale),
       .wr_macro       (wr_macro),
+      .gen_wait       (gen_wait),
       .mv_go          (mv_go),
       .mv_live        (mv_live),
       .mv_half_reg    (mv_half_reg),

@@ -72,6 +72,7 @@ module dmi_miss_alloc #(
     input wire [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg,
     input wire [           MSHR_COUNT-1:0] reclaim_reg,
     input wire [   MSHR_COUNT*DRAIN_W-1:0] drain_reg,
+    input wire [           MSHR_COUNT-1:0] gen_wait,
     input wire                             ar_valid,
     input wire [                IDX_W-1:0] ar_sel,
 
@@ -88,7 +89,6 @@ module dmi_miss_alloc #(
     input  wire                  mv_start_pend,
     input  wire [`DMI_SET_W-1:0] pend_set,
     output wire                  pend_unheld,
-    input  wire [MSHR_COUNT-1:0] cancelled_reg,
 
     // REFILL WRITES
     input  wire             wr_fire,
@@ -186,10 +186,12 @@ module dmi_miss_alloc #(
   end
 
   // STALE MSHRS THAT A LOOKUP CAN RE-ARM
+  // A re-arm after the stale AR was accepted steps the beat generation, so
+  // it waits while a beat that the step would make current still waits.
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      rearm_ok[i] = stale_reg[i] && !cancelled_reg[i] &&
-          (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
+      rearm_ok[i] = stale_reg[i] && (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM) &&
+          !(gen_wait[i] && (data_st[i] || done_st[i]));
     end
   end
 

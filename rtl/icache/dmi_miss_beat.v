@@ -56,6 +56,9 @@ module dmi_miss_beat #(
     output wire             wr_stale,
     output wire             wr_macro,
 
+    // WAITING BEATS BY ID
+    output reg [MSHR_COUNT-1:0] gen_wait,
+
     // MOVE RECORD
     input wire                        mv_go,
     input wire                        mv_live,
@@ -105,6 +108,7 @@ module dmi_miss_beat #(
   localparam WAY_W = `DMI_WAY_W;
   localparam GEN_W = 2;
   localparam BEAT_W = 1 + IDX_W + GEN_W + 1 + `DMI_AXI_DATA_W;
+  localparam TAG_W = 1 + IDX_W + GEN_W;
 
   // BEAT BUFFER
   wire [BEAT_W-1:0] head_beat;
@@ -179,20 +183,47 @@ module dmi_miss_beat #(
   assign pb_wr_line = line_reg[head_id*LINE_W+:LINE_W];
   assign pb_wr_data = head_beat[`DMI_AXI_DATA_W-1:0];
 
+  wire [BEAT_DEPTH-1:0] entry_valid;
+  wire [BEAT_DEPTH*TAG_W-1:0] entry_tag;
+
   dmi_ic_beat_buf #(
       .DEPTH  (BEAT_DEPTH),
       .DEPTH_W(BEAT_DEPTH_W),
-      .WIDTH  (BEAT_W)
+      .WIDTH  (BEAT_W),
+      .TAG_W  (TAG_W)
   ) u_beat_buf (
-      .clk       (clk),
-      .rst       (rst),
-      .push      (r_fire),
-      .push_data ({r_drop, r_id, gen_reg[r_id*GEN_W+:GEN_W], m_axi_rresp[1], m_axi_rdata}),
-      .full      (beat_full),
-      .pop       (wr_fire || drop_pop),
-      .head_valid(head_valid),
-      .head_data (head_beat)
+      .clk        (clk),
+      .rst        (rst),
+      .push       (r_fire),
+      .push_data  ({r_drop, r_id, gen_reg[r_id*GEN_W+:GEN_W], m_axi_rresp[1], m_axi_rdata}),
+      .full       (beat_full),
+      .pop        (wr_fire || drop_pop),
+      .head_valid (head_valid),
+      .head_data  (head_beat),
+      .entry_valid(entry_valid),
+      .entry_tag  (entry_tag)
   );
+
+  // WAITING BEATS THREE RE-ARMS OLD
+  // A beat that a re-arm overtook leaves at the buffer head because its
+  // generation differs from its MSHR's. A fourth re-arm would bring the
+  // generation back to that of a beat still waiting, so the MSHR is not
+  // re-armed while its ID has a waiting beat one generation ahead of it.
+  integer b;
+  integer m;
+
+  always @(*) begin
+    gen_wait = {MSHR_COUNT{1'b0}};
+    for (m = 0; m < MSHR_COUNT; m = m + 1) begin
+      for (b = 0; b < BEAT_DEPTH; b = b + 1) begin
+        if (entry_valid[b] && !entry_tag[b*TAG_W+TAG_W-1] &&
+            (entry_tag[b*TAG_W+GEN_W+:IDX_W] == m[IDX_W-1:0]) &&
+            (entry_tag[b*TAG_W+:GEN_W] == gen_reg[m*GEN_W+:GEN_W] + 1'b1)) begin
+          gen_wait[m] = 1'b1;
+        end
+      end
+    end
+  end
 
   // UNCACHED LINE BUFFERS
   dmi_miss_uncached #(

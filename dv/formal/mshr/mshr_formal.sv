@@ -386,7 +386,6 @@ module mshr_formal #(
 
   wire head_valid = beat_count != 2'd0;
   wire [260:0] head_entry = beat_rd ? beat_entry1 : beat_entry0;
-  wire [260:0] second_entry = beat_rd ? beat_entry0 : beat_entry1;
   wire [2:0] st0 = u_miss.state_reg[2:0];
   wire [2:0] st1 = u_miss.state_reg[5:3];
   wire [1:0] in_buffer0 = {1'b0, own_entry(entry0_valid, beat_entry0, 1'b0, gen[1:0])} +
@@ -415,18 +414,10 @@ module mshr_formal #(
       // own beats waiting in the buffer
       assert (in_buffer0 == own_buffered(st0, rbeat[0], rboth[0], beat_written[0]));
       assert (in_buffer1 == own_buffered(st1, rbeat[1], rboth[1], beat_written[1]));
-      // A beat behind the head has been overtaken by at most one re-arm,
-      // because a re-arm needs a fence.i, which also lets the head go. The
-      // head drops as soon as a re-arm overtakes it, so the generation
-      // count never wraps onto a waiting beat. A refill that a buffer use
-      // made stale is never re-armed, so its beats age no further.
-      assert (!head_valid || head_entry[BEAT_DROP] || entry_age(head_entry, gen) <= 2'd2);
-      assert (beat_count != 2'd2 || second_entry[BEAT_DROP] || entry_age(second_entry, gen) <= 2'd1);
-      assert (!(beat_count == 2'd2 && !second_entry[BEAT_DROP] &&
-                entry_age(second_entry, gen) == 2'd1 && u_miss.stale_reg[second_entry[BEAT_ID]] &&
-                !u_miss.cancelled_reg[second_entry[BEAT_ID]]) ||
-              head_entry[BEAT_DROP] || entry_age(head_entry, gen) != 2'd0 ||
-              u_miss.stale_reg[head_entry[BEAT_ID]]);
+      // No bound on how far a waiting beat falls behind is needed: a re-arm
+      // that steps the generation waits while a beat of its ID one
+      // generation ahead is in the buffer, so the own-beat counts above
+      // carry the step.
       // the locked AR belongs to an MSHR that presents it
       assert (!lock || (lock_idx ? st1 : st0) == ST_AR);
       // reclaim candidates
@@ -461,6 +452,8 @@ module mshr_formal #(
         if (!rst) begin
           cover (fill_valid_set && fill_move);
           cover (pb_wr_en && pb_wr_set_valid);
+          // a refill that a buffer use made stale re-armed after its AR
+          cover ((u_miss.rearm_now & u_miss.data_st & $past(u_miss.pb_cancel)) != 2'b00);
         end
       end
     end
