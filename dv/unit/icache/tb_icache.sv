@@ -1086,6 +1086,8 @@ module tb_icache #(
     step(4);
   endtask
 
+  int pf_waited = 0;  // cycles the latest prefetch request waited for acceptance
+
   task automatic prefetch(input logic [49:0] line, input logic [7:0] set);
     int waited = 0;
     @(negedge clk);
@@ -1097,6 +1099,7 @@ module tb_icache #(
       waited++;
     end while (!dut.u_refill.pf_req_accept && waited < 2000);
     if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
+    pf_waited = waited;
     @(negedge clk);
     pf_valid = 1'b0;
     if (waited >= 2000) fail("prefetch request never accepted");
@@ -2368,6 +2371,93 @@ module tb_icache #(
     if (moves - moves_before != 2) fail("two line use: a line moved twice");
   endtask
 
+  // VARIANT B: RE-ARM OF A REFILL THAT A BUFFER USE MADE STALE
+  // Run after a reset. Sixteen prefetches fill the buffer, and two more take valid unused lines
+  // as their victims while the L2 holds every burst. Demand blocks use both victim lines before
+  // the refills' first beats, which makes both refills stale. With the L2 still holding the stale
+  // bursts, a demand redirect to the first refill's line must re-arm it and present its AR within
+  // target 4's bound, and a prefetch of the second refill's line must re-arm that one at once.
+  int use_stale_refills = 0;
+
+  always @(posedge clk) if (!rst) use_stale_refills += $countones(dut.u_refill.u_miss.pb_cancel);
+
+  task automatic test_use_stale_rearm();
+    logic [63:0] stale_code[2];
+    logic [49:0] stale_line[2];
+    int victim_index[2];
+    int stale_before;
+    int waited;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    present[14] = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      prefetch(50'(pa_of(va_at(14, i, 0)) >> 6), set_of(va_at(14, i, 0)));
+      wait_idle("use stale fill");
+    end
+
+    // two refills that hold valid unused lines, with their bursts held
+    l2_hold = 1'b1;
+    arready_pct = 100;
+    for (int k = 0; k < 2; k++) begin
+      stale_code[k] = va_at(14, 16 + 8 * k, 0);
+      stale_line[k] = 50'(pa_of(stale_code[k]) >> 6);
+      prefetch(stale_line[k], set_of(stale_code[k]));
+      step(1);
+      victim_index[k] = pf_victim_entry;
+    end
+    if (victim_index[0] < 0 || victim_index[0] > 15 || victim_index[1] < 0 || victim_index[1] > 15 ||
+        victim_index[0] == victim_index[1]) begin
+      fail("use stale: the two refills took no two valid buffer lines");
+      l2_hold = 1'b0;
+      arready_pct = 80;
+      return;
+    end
+
+    // the uses before the first beats
+    stale_before = use_stale_refills;
+    for (int k = 0; k < 2; k++) begin
+      int packets_before = packets;
+      run_block(va_at(14, victim_index[k], 0), 1);
+      waited = 0;
+      while (packets == packets_before && waited < 500) begin
+        step(1);
+        waited++;
+      end
+      if (waited >= 500) fail("use stale: the buffered block was not delivered");
+    end
+    step(4);
+    if (use_stale_refills - stale_before != 2)
+      fail($sformatf("use stale: %0d refills made stale by the uses, expected 2",
+                     use_stale_refills - stale_before));
+
+    // a demand for the first line and a prefetch of the second while the stale bursts are held
+    stale_t4(stale_code[0], "use stale demand");
+    wait_idle_lookups(50);
+    prefetch(stale_line[1], set_of(stale_code[1]));
+    $display("use stale: prefetch of the second line accepted after %0d cycles", pf_waited);
+    if (pf_waited > 2)
+      fail($sformatf("use stale: the prefetch waited %0d cycles for the stale refill", pf_waited));
+    l2_hold = 1'b0;
+    arready_pct = 80;
+    wait_idle("use stale drain");
+    for (int k = 0; k < 2; k++) begin
+      run_block(stale_code[k], 1);
+      wait_idle("use stale check");
+    end
+  endtask
+
+  // Steps until F2 has made no lookup for the given number of cycles
+  task automatic wait_idle_lookups(input int quiet);
+    int calm = 0;
+    int waited = 0;
+    while (calm < quiet && waited < 2000) begin
+      step(1);
+      waited++;
+      calm = dut.lk_fire ? 0 : calm + 1;
+    end
+  endtask
+
   // SHORT REDIRECT TARGETS
   // Run after a reset. A redirect target whose P1 exit lies past its present first line and whose
   // second line misses in the same page leaves F2 in cycle 2 without that line, with ic_pkt_whole
@@ -2558,6 +2648,7 @@ module tb_icache #(
     test_random(random_cycles, 3);
     test_held_retag();
     if (VARIANT != 0) test_victim_use();
+    if (VARIANT != 0) test_use_stale_rearm();
     test_short_targets();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
