@@ -110,7 +110,7 @@ module dmi_icache_model #(
     bit                          cacheable;
     bit                          denied;
     bit                          stale;
-    bit                          cancelled;  // made stale by a use of its buffer line, never re-armed
+    bit                          cancelled;  // made stale by a use of its buffer line
     bit                          error;
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
@@ -227,6 +227,8 @@ module dmi_icache_model #(
     int    fill_set;  // L1I set and way whose valid bit a good last beat sets, or -1
     int    fill_way;
     int    slot;
+    int    overtaken_slot;  // MSHR whose re-arms overtook it, or -1
+    int    overtaken;       // re-arms of that MSHR since the beat arrived
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
   beat_t beat_queue[$];
@@ -304,6 +306,8 @@ module dmi_icache_model #(
   int moves_started;
   int pending_moves;  // moves started from a pending mark
   int cancelled_refills;  // refills made stale by a use of their buffer line
+  int cancelled_rearms;  // re-arms of such refills
+  int rearms_waited;  // re-arms held back by a beat three re-arms old
   int moves_written;
   int fills_seen;
   int way_free_lines;
@@ -688,17 +692,27 @@ module dmi_icache_model #(
     misses.delete(m);
   endfunction
 
-  // A stale MSHR is re-armed when a lookup of its line finds an unheld way (or buffer line) and
-  // its ID owes at most DrainRoom beats. The beats its burst still owes are drained, and an AR
-  // not yet accepted serves the new request. Returns the MSHR index, or -1 to wait.
+  // A stale MSHR, whether a fence.i or a use of its buffer line made it stale, is re-armed when a
+  // lookup of its line finds an unheld way (or buffer line) and its ID owes at most DrainRoom
+  // beats. A re-arm after the stale AR was accepted also waits while a beat that three earlier
+  // such re-arms of the MSHR overtook is still in the beat buffer. The beats its burst still owes
+  // are drained, and an AR not yet accepted serves the new request. Returns the MSHR index, or -1
+  // to wait.
   function automatic int rearm(input int m, input int set, input int at);
     int slot;
     slot = misses[m].slot;
-    if (misses[m].move || !misses[m].stale || misses[m].cancelled || slot < 0
-        || drain_before_r[slot] > DrainRoom) return -1;
+    if (misses[m].move || !misses[m].stale || slot < 0 || drain_before_r[slot] > DrainRoom)
+      return -1;
+    if (misses[m].id >= 0)
+      foreach (beat_queue[i])
+        if (beat_queue[i].overtaken_slot == slot && beat_queue[i].overtaken >= 3) begin
+          rearms_waited++;
+          return -1;
+        end
     if (set >= 0 && plru_victim(set, at, 0) < 0) return -1;
     if (set < 0 && buffer_victim(at, 0) < 0) return -1;
     rearms++;
+    if (misses[m].cancelled) cancelled_rearms++;
     if (trace_set >= 0)
       $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
                cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
@@ -709,13 +723,17 @@ module dmi_icache_model #(
       drain[misses[m].id] += 2 - misses[m].beats;
     end
     // beats of the stale request still in the beat buffer leave it as drained beats do
-    foreach (beat_queue[i])
+    foreach (beat_queue[i]) begin
+      if (misses[m].id >= 0 && beat_queue[i].overtaken_slot == slot) beat_queue[i].overtaken++;
       if (beat_queue[i].slot == slot && !beat_queue[i].drained) begin
         beat_queue[i].slot    = -1;
         beat_queue[i].stale   = 1'b1;
         beat_queue[i].macro   = 1'b0;
         beat_queue[i].drained = 1'b1;
+        beat_queue[i].overtaken_slot = slot;
+        beat_queue[i].overtaken = 1;
       end
+    end
     misses.delete(m);
     return slot;
   endfunction
@@ -1670,6 +1688,8 @@ module dmi_icache_model #(
         beat.drained     = 1'b1;
         beat.unmarked    = 1'b0;
         beat.slot        = -1;
+        beat.overtaken_slot = -1;
+        beat.overtaken   = 0;
         beat.fill_set    = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
@@ -1701,6 +1721,8 @@ module dmi_icache_model #(
             beat.drained     = 1'b0;
             beat.unmarked    = 1'b0;
             beat.slot        = id;
+            beat.overtaken_slot = -1;
+            beat.overtaken   = 0;
             beat.data        = {misses[m].half1, misses[m].half0};
             beat.fill_set    = (beat.last && beat.macro) ? set : -1;
             beat.fill_way    = way;
@@ -2081,8 +2103,8 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR, %0d with a beat in the lookup cycle",
              reclaims, reclaims_drained, reclaims_with_beat);
-    $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
-             rearms, hits_beside_record, fence_lookups);
+    $display("tlm_icache: %0d stale MSHRs re-armed (%0d re-arms held back by a beat three re-arms old), %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
+             rearms, rearms_waited, hits_beside_record, fence_lookups);
     $display("tlm_icache: %0d redirect targets handed over without their missing second line", short_targets);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
     if (refetch_check != 0)
@@ -2096,8 +2118,8 @@ module dmi_icache_model #(
       $display("tlm_icache: prefetch buffer: %0d allocations (%0d with every line valid, %0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
                buffer_allocations, full_buffer_allocations, uncertain_buffer_victims, buffer_hits,
                moves_started, moves_written);
-      $display("tlm_icache: prefetch buffer: %0d refills made stale by a use of their line, %0d moves started from a pending line",
-               cancelled_refills, pending_moves);
+      $display("tlm_icache: prefetch buffer: %0d refills made stale by a use of their line (%0d re-armed), %0d moves started from a pending line",
+               cancelled_refills, cancelled_rearms, pending_moves);
     end
 `endif
   end
