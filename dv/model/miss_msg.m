@@ -368,7 +368,6 @@ end;
 procedure rearm(m: MshrT; demand: boolean; to_buffer: boolean);
 var x: LineT;
 begin
-  assert !rec[m].cancelled "a refill made stale by a use is re-armed";
   x := rec[m].line;
   owe_burst(m);
   clear_record(m);
@@ -646,12 +645,6 @@ begin
   r := match_stale(x);
   if r <= MOVE & STALE_REARM then
     assert r != MOVE "stale move still live";
-    -- a refill made stale by a use drains first
-    if rec[r].cancelled then
-      fetch.state := F_WAIT_FREE;
-      fetch.owner := r;
-      return;
-    endif;
     -- with no unheld way, or too many beats owed on its ID, wait for it to free
     if unheld_ways() = 0 | !can_owe(r) then
       assert unheld_ways() > 0 | forall v: WayT do
@@ -664,6 +657,7 @@ begin
     cover "a demand re-arms a stale MSHR" true;
     cover "a demand takes a way with as many MSHRs stale as ways" stale_count() >= WAYS;
     cover "a demand re-arms a stale MSHR with beats owed" l2[r].busy;
+    cover "a demand re-arms a refill made stale by a use (variant B)" !VARIANT_B | rec[r].cancelled;
     rearm(r, true, false);
     if in_fence then fence_drop[r] := true; endif;
     fetch.state := F_PARKED;
@@ -724,8 +718,7 @@ begin
   if r >= MSHRS then
     return false;
   endif;
-  return !rec[r].cancelled
-         & (!rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP) & can_owe(r)
+  return (!rec[r].abandoned & !rec[r].demand | engine_count() < PREFETCH_CAP) & can_owe(r)
          & (VARIANT_B -> exists s: SlotT do slot_open(s) endexists)
          & (!VARIANT_B -> unheld_ways() >= 2);
 end;
@@ -739,6 +732,8 @@ ruleset x: LineT do
     r: MatchT;
   begin
     cover "a prefetch re-arms a stale MSHR (when PROBES)" !PROBES | prefetch_rearms(x);
+    cover "a prefetch re-arms a refill made stale by a use (variant B with PROBES)"
+      !VARIANT_B | !PROBES | prefetch_rearms(x) & rec[match_stale(x)].cancelled;
     if !PROBES | cache_hit(x) | buffer_hit(x) then return; endif;
 
     r := match_stale(x);
@@ -1139,9 +1134,6 @@ cover "as many MSHRs stale as ways"
 
 cover "a used line waits for the move record (variant B)"
   !VARIANT_B | exists s: SlotT do pending[s] & !live(MOVE) endexists;
-
-cover "a demand waits for a refill made stale by a use (variant B)"
-  !VARIANT_B | fetch.state = F_WAIT_FREE & fetch.owner != MOVE & rec[fetch.owner].cancelled;
 
 cover "a pending line moves beside the refill that its use made stale (variant B)"
   !VARIANT_B | live(MOVE) & exists m: MshrT do live(m) & rec[m].cancelled endexists;

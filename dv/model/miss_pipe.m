@@ -652,8 +652,7 @@ do
     if q1.valid & STALE_REARM & PROBE_REARM & !q1.hit & buffer_slot(q1.line) = SLOTS then
       stale_mshr := match_stale(q1.line);
       if stale_mshr < MSHRS then
-        if !rec[stale_mshr].cancelled
-           & (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
+        if (!rec[stale_mshr].abandoned & !rec[stale_mshr].demand | engine_count() < PREFETCH_CAP)
            & can_owe(stale_mshr) then
           if VARIANT_B then
             if exists t: SlotT do slot_open(t) endexists then
@@ -734,7 +733,7 @@ do
           if r <= MSHRS & STALE_REARM then
             -- re-arm: a new victim and a new AR on the same ID, the old beats drained
             assert r != MOVE "stale move still live";
-            if rec[r].cancelled | unheld_ways() = 0 | !can_owe(r) then
+            if unheld_ways() = 0 | !can_owe(r) then
               park.state := P_WAIT_FREE;
               park.line := f2.line;
               park.owner := r;
@@ -745,7 +744,9 @@ do
               rec[r].way := w;
               rec[r].demand := true;
               rec[r].abandoned := false;
+              rec[r].to_buffer := false;
               rec[r].stale := false;
+              rec[r].cancelled := false;
               demand_alloc := true;
               alloc_mshr := r;
               lookup_merge := r;
@@ -756,6 +757,8 @@ do
               cover "a demand re-arms a stale MSHR" true;
               cover "a demand takes a way with as many MSHRs stale as ways" stale_count() >= WAYS;
               cover "a demand re-arms a stale MSHR with beats owed" l2[r].busy;
+              cover "a demand re-arms a refill made stale by a use (variant B)"
+                !VARIANT_B | rec[r].cancelled;
               owe_burst(r);
               clear_record(r);
               allocate(r, f2.line, true, false);
@@ -1206,9 +1209,6 @@ liveness "drained"
 -- COVERS
 cover "a used line waits for the move record (variant B)"
   !VARIANT_B | exists s: SlotT do pending[s] & !live(MOVE) endexists;
-
-cover "a demand waits for a refill made stale by a use (variant B)"
-  !VARIANT_B | park.state = P_WAIT_FREE & park.owner != MOVE & rec[park.owner].cancelled;
 
 cover "a pending line moves beside the refill that its use made stale (variant B)"
   !VARIANT_B | live(MOVE) & exists m: MshrT do live(m) & rec[m].cancelled endexists;
