@@ -22,7 +22,8 @@ module tb_l2_axi
     output logic        m_axi_rlast,
 
     input wire redirect_pending,  // the backend will present a redirect soon
-    input wire redirect_valid
+    input wire redirect_valid,
+    input wire [15:0] discard_ids  // IDs whose outstanding bursts the IFU now discards
 );
 
   typedef struct {
@@ -35,7 +36,7 @@ module tb_l2_axi
     longint unsigned first_beat;  // cycle its first beat was taken
     bit cacheable;
     bit failed;
-    bit reclaimed;  // a later AR reused the ID, so the IFU discards this burst
+    bit reclaimed;  // reclaimed or re-armed away from its request, so the IFU discards it
     logic [255:0] data[2];
     logic [1:0] resp[2];
   } burst_t;
@@ -241,6 +242,10 @@ module tb_l2_axi
       m_axi_rlast <= 0;
       m_axi_arready <= random.chance(arready_pct);
     end else begin
+      // A reclaim or re-arm that a dropped lookup then frees reuses no ID, so the port alone
+      // cannot tell that the IFU discards the bursts still outstanding on it.
+      foreach (bursts[i]) if (discard_ids[bursts[i].id]) bursts[i].reclaimed = 1;
+
       // AR held until ARREADY with stable fields
       if (ar_waiting) begin
         if (!m_axi_arvalid)

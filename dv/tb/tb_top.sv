@@ -275,6 +275,16 @@ module tb_top #(
       .done(backend_done)
   );
 
+  // An ID's drain count rises when a reclaim or re-arm gives up the requests outstanding on it
+  wire [47:0] l2_drain = dut.u_icache.u_refill.u_miss.drain_reg;
+  logic [47:0] l2_drain_seen;
+  logic [15:0] l2_discard_ids;
+
+  always @(posedge clk) l2_drain_seen <= rst ? '0 : l2_drain;
+
+  always_comb
+    for (int i = 0; i < 16; i++) l2_discard_ids[i] = !rst && l2_drain[i*3+:3] > l2_drain_seen[i*3+:3];
+
   tb_l2_axi l2 (
       .clk(clk),
       .rst(rst),
@@ -294,7 +304,8 @@ module tb_top #(
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .redirect_pending(redirect_pending),
-      .redirect_valid(s_redirect_valid)
+      .redirect_valid(s_redirect_valid),
+      .discard_ids(l2_discard_ids)
   );
 
   // A fence, a satp or privilege change and a change of the PMP or PMA
