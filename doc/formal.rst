@@ -175,11 +175,10 @@ buffer:
   none in any other state);
 * the own beats waiting in the beat buffer (not marked to drop, of the MSHR's
   current generation) are the beats accepted less the beats written, and an
-  MSHR out of its data state has none;
-* a beat behind the head has been overtaken by at most one re-arm of its
-  MSHR, and by one only while the head can still leave, so the two-bit
-  generation count never wraps onto a waiting beat (a re-arm needs a
-  ``fence.i``, which makes the head's own MSHR stale as well);
+  MSHR out of its data state has none (a re-arm that steps the generation
+  waits while a waiting beat of its ID carries the next generation, so the
+  step never makes an old beat current and no bound on a beat's age is
+  needed);
 * the beat buffer pointers agree with its count, a locked AR belongs to an
   MSHR in the AR state, and a reclaim candidate is a prefetch in the AR or
   data state with no own beat and at most 5 beats to drain;
@@ -203,10 +202,11 @@ into the miss unit in every simulation that contains it, and so are the
 invariants that hold at every size: the owed beats equal to the drain count
 plus the rest of the own burst (read from the MSHR's receive flags), the
 reclaim candidates, no beat written before an AR, a finished MSHR with its
-first write done, and the locked AR. In place of the harness's bounds on how
-far a waiting beat falls behind, which it proves for a two-entry beat
-buffer, the checker counts re-arms without wrapping and asserts that every
-beat written as an MSHR's own was received for its current request.
+first write done, and the locked AR. The checker also counts re-arms without
+wrapping and asserts that every beat written as an MSHR's own was received
+for its current request, and that a stale MSHR (a refill made stale by a
+buffer use included) with drain room and no beat of its ID waiting can be
+re-armed.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------

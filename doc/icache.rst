@@ -216,8 +216,9 @@ condition is met.
        the block was in F1 or F2)
    * - a miss, and a live MSHR that is receiving data and not stale
      - merge (the MSHR becomes demand); its last write
-   * - a miss, and a stale MSHR, an unheld way in its set and at most 5
-       beats owed on its ID
+   * - a miss, and a stale MSHR, an unheld way in its set, at most 5
+       beats owed on its ID and no waiting beat that a re-arm would make
+       current (see fence.i timing)
      - re-arm it; its last write
    * - a miss, and a stale MSHR that cannot be re-armed, or an MSHR that has
        finished writing
@@ -449,15 +450,21 @@ port stays off F2's lookup and the MSHR next state. In cycle t+1
 of the cycle, holds back prefetch acceptance and makes every record count as
 stale for every write. From cycle t+2 the stale bits alone stop the writes.
 
-A re-armed MSHR takes a victim, touches the PLRU, clears its stale bit and
-takes the class, critical half and protection slot of the new request, as an
-allocation would. When the stale AR was accepted, the MSHR goes to the check
-state (demand) or AR state (prefetch), the beats not yet received are added
-to the drain count and the 2-bit generation steps. A beat of the stale
-request still in the beat buffer carries the old generation and leaves
-without writing. Two bits are enough, because each re-arm is a lookup in a
-cycle without a redirect read or a read after a park, as is the cycle before
-it, so four re-arms pop at least seven entries, more than the buffer holds. A
+The same re-arm applies in variant B to a prefetch refill that a use of its
+buffer line made stale (see Use, moves and counters). A re-armed MSHR takes
+a victim, touches the PLRU, clears its stale bit and takes the class,
+critical half and protection slot of the new request, as an allocation
+would. When the stale AR was accepted, the MSHR goes to the check state
+(demand) or AR state (prefetch), the beats not yet received are added to the
+drain count and the 2-bit generation steps. A beat of the stale request
+still in the beat buffer carries the old generation and leaves without
+writing. A beat waiting behind a write that a redirect read or a waiting
+packet holds back can be overtaken by several re-arms, because a use makes
+a refill stale without a ``fence.i``. Such a re-arm therefore waits while a
+beat of the MSHR's ID that is not marked to drop carries the generation the
+step would give, that is a beat three re-arms old. The miss unit compares
+every beat buffer entry's ID and generation with the MSHR's from registers,
+beside the drain count, so the check adds nothing to the lookup path. A
 re-arm by a dropped lookup is undone like an allocation when it presented a
 new AR, and like a merge when it kept the stale AR. A prefetch re-arm needs
 the cap and two unheld ways (variant F) or a buffer line (variant B), but no
@@ -579,10 +586,10 @@ lookup. A pending line stays in the buffer until its move releases it or
   reached the done state is made stale in the use cycle, and its first beat
   waits in that cycle (the beat gate takes the lines of the accepted packet
   beside those of a waiting one). From the next cycle it writes nothing and
-  holds no buffer line. It is never re-armed but drains and frees, so a
-  demand for its line waits for it and a prefetch of the line is dropped
-  meanwhile. Only a ``fence.i`` then gives a beat in the beat buffer an
-  older generation, and it lets every beat ahead of that one leave.
+  holds no buffer line. A later demand or prefetch for its line re-arms it
+  as after a ``fence.i`` (see fence.i timing), so a demand miss of that line
+  presents its AR by the rules of Refill timing while the stale burst is
+  still owed.
 
 A use starts a move at once when the move record is free, the L1I set has a
 way no MSHR or move holds, no record (live, finished or stale) holds the line
@@ -678,8 +685,9 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
 - In variant B ``pf_set`` is ignored, and ``pf_match`` is high with
   ``pf_accept`` low for a line that is valid in the buffer (compared with
   ``pf_line`` in the cycle of the request) or held by any record other than
-  a re-armable stale MSHR, or by a stale MSHR whose ID owes more than 5
-  beats. The engine's ``pf_buffer_hit`` input is tied low.
+  a re-armable stale MSHR, or by a stale MSHR that cannot be re-armed (its
+  ID owes more than 5 beats, or a beat three re-arms old waits). The
+  engine's ``pf_buffer_hit`` input is tied low.
 - Each MSHR has an origin bit, set when the engine allocated it, and an
   untouched bit, set with origin and cleared by the first demand merge (a
   later conversion leaves it clear, a dropped merge restores it).
@@ -784,6 +792,13 @@ after the read is left out, as for the replay mark.
        held prefetch refill took as its victim, before the refill's first
        beat; the line moves and hits later with no AR, and a block whose two
        lines come from the buffer moves both on its one use
+   * - use_stale_rearm
+     - variant B, after a reset: two held prefetch refills take valid unused
+       buffer lines as victims, and demand blocks use both lines before the
+       refills' first beats, which makes both refills stale; with the stale
+       bursts still held, a redirect to the first refill's line re-arms it
+       and presents its AR within 2 cycles of detection, and a prefetch of
+       the second refill's line re-arms that one within 2 cycles
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, interleaved bursts; a demand waits for a free way (review

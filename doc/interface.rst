@@ -324,10 +324,15 @@ Outcome when a fence meets work in flight:
   the prefetch engine in cycle t, so no demand or prefetch reaches the miss
   unit in cycle t+1.
 * A demand waits for the stale miss to finish, and then misses again, only
-  when every way of its set is held or the MSHR's ID already owes more than 5
-  beats. A prefetch in that case is not accepted: ``pf_match`` is high when
-  the ID owes too many beats, and otherwise the engine presents the line
-  again, as for any prefetch that finds no room.
+  when every way of its set is held, the MSHR's ID already owes more than 5
+  beats, or a beat that three earlier re-arms of the MSHR overtook still
+  waits in the L1I's beat buffer (see the L1I note). A prefetch in that case
+  is not accepted: ``pf_match`` is high when the ID owes too many beats or
+  such a beat waits, and otherwise the engine presents the line again, as
+  for any prefetch that finds no room.
+* In variant B a prefetch refill can also be made stale by a use of its
+  buffer line (see "Where requests meet"). It is then re-armed by these
+  rules, as a miss that a ``fence.i`` made stale is.
 * A walk in flight at ``sfence.vma`` or at a change of ``csr_satp`` is
   dropped when it returns, and the lookup is repeated with a new L2 TLB
   request.
@@ -565,7 +570,9 @@ and abandoned demand misses):
   is still outstanding on the other ID.
 - A re-armed MSHR (see the fence port) whose stale AR was accepted owes the
   beats of that burst not yet received in the same way, and beats of it that
-  were received but not yet written are discarded too.
+  were received but not yet written are discarded too. When a redirect then
+  drops the lookup that re-armed it, the MSHR frees before its new AR, and a
+  later miss to the line allocates again as after a reclaim.
 
 An MSHR can be reclaimed while it is of the prefetch class, is not
 presenting its AR, has taken no beat of its own burst before the lookup
@@ -1020,4 +1027,4 @@ Where requests meet
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
    * - a prefetch buffer line that the block in F2 takes, and a refill's first beat into that line or the release of a move out of it (variant B)
-     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold a move's release, but it does hold a refill's first beat: that refill is made stale, writes nothing and is never re-armed, and the used line stays in the buffer until it moves. A used line that cannot move at once stays in the buffer, is never chosen as a victim, and moves in a later cycle, so no used line is lost before its move. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does
+     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold a move's release, but it does hold a refill's first beat: that refill is made stale and writes nothing, a later demand or prefetch for its line re-arms it as the fence port's rules re-arm a stale miss, and the used line stays in the buffer until it moves. A used line that cannot move at once stays in the buffer, is never chosen as a victim, and moves in a later cycle, so no used line is lost before its move. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does

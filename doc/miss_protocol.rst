@@ -70,11 +70,11 @@ lowest pending line. The move's release clears the mark with the buffer
 line, and a fence.i clears every mark.
 
 A prefetch refill that holds the used line as its victim and is not done
-becomes stale in the use and is marked as made stale by a use. It is never
-re-armed, so a demand for its line waits for it to free and a probe of the
-line is dropped. In ``miss_pipe`` its first beat waits in the use cycle. No
-prefetch allocation or prefetch re-arm takes a pending line, and in
-``miss_pipe`` a probe waits in any cycle with a use.
+becomes stale in the use and is marked as made stale by a use. A lookup or
+probe of its line re-arms it as it re-arms a record that a fence.i made
+stale. In ``miss_pipe`` its first beat waits in the use cycle. No prefetch
+allocation or prefetch re-arm takes a pending line, and in ``miss_pipe`` a
+probe waits in any cycle with a use.
 
 Size
 ----
@@ -141,7 +141,7 @@ ownership          at most one record (MSHR or move) per line, stale ones
                    reclaim finds every MSHR finished, receiving or owing
                    beats; a demand never waits for a way that a stale
                    record holds (``miss_msg``); a refill made stale by a
-                   use is a stale prefetch refill and is never re-armed
+                   use is a stale prefetch refill until it is re-armed
 data               a valid L1I or buffer line holds both halves of its own
                    line, current; every delivered block is checked the same
                    way; a pending buffer line stays valid until its move
@@ -173,9 +173,9 @@ stale mark, in ``miss_msg`` an MSHR that the fence's lookup allocated and the
 register freed, and in ``miss_pipe`` a refill start and a move start in the
 cycle of a fence.i and a move's second write in the cycle after it. Three
 more show the pending mark at work: a used line waiting for the move record,
-a demand waiting for a refill that a use made stale, and a pending line
-moving while that refill drains. rumur reports a cover that is never hit as
-an error. A cover that some configurations cannot reach names, in
+a demand re-arming a refill that a use made stale (and in ``miss_msg`` a
+prefetch re-arming one), and a pending line moving while that refill
+drains. rumur reports a cover that is never hit as an error. A cover that some configurations cannot reach names, in
 parentheses, the condition under which it applies, and is hit at once where
 it does not hold. A prefetch re-arm applies only with probes, a demand
 allocating beside as many stale MSHRs as ways only with more lines than
@@ -190,23 +190,22 @@ expected failure must fail on exactly that invariant, which shows that the
 model sees the hazard, and every cover must be hit in a passing
 configuration. Results are from ``make model-miss_msg`` and
 ``make model-miss_pipe`` with two checker threads. Times are wall-clock for the
-check alone, at a load average of 4 to 12 on 8 cores. Generating and
+check alone, at a load average of 2 to 15 on 8 cores. Generating and
 compiling each checker (``-O2 -mcx16``) takes another 5 to 8 s.
 
 =======================================================================  =========  =====
 Passing configuration                                                    States     Time
 =======================================================================  =========  =====
-miss_msg, variant B (no error responses)                                 2,713,972  179 s
-miss_msg, variant F                                                      1,317,168  79 s
-miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    26 s
-miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    81 s
-miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   433,228    93 s
-miss_pipe, variant F                                                     303,172    68 s
-miss_pipe, variant B, two buffer lines (``two_buffer_lines``)            532,900    118 s
+miss_msg, variant B (no error responses)                                 2,835,892  136 s
+miss_msg, variant F                                                      1,317,168  71 s
+miss_msg, four stale records, no probes (``four_stale_demand``)          218,612    21 s
+miss_msg, four stale records, no abandoned block (``four_stale_probe``)  705,504    44 s
+miss_pipe, variant B (probe drops a stale line, ``PROBE_REARM`` false)   438,396    64 s
+miss_pipe, variant F                                                     303,172    103 s
+miss_pipe, variant B, two buffer lines (``two_buffer_lines``)            538,068    130 s
 =======================================================================  =========  =====
 
-The failing configurations stop within 12 s (up to 5 s for ``miss_msg`` and
-12 s for ``miss_pipe``), each on the invariant given:
+The failing configurations stop within 7 s, each on the invariant given:
 
 .. list-table::
    :header-rows: 1
@@ -253,9 +252,9 @@ The failing configurations stop within 12 s (up to 5 s for ``miss_msg`` and
      - "a used buffer line stays until it moves"
 
 Every configuration gives its expected result within five minutes.
-``make model-miss_msg`` took 440 s and ``make model-miss_pipe`` 382 s. A
-third to a half of each passing check is the liveness check, which rumur
-runs on one thread. The state counts of ``miss_pipe`` can differ by a few
+``make model-miss_msg`` took about 370 s and ``make model-miss_pipe`` about
+350 s. A third to a half of each passing check is the liveness check, which
+rumur runs on one thread. The state counts of ``miss_pipe`` can differ by a few
 states between runs, because rumur's symmetry reduction sorts the state
 heuristically and the two threads race. A failing configuration stops at
 the first error either thread finds, so its count varies. ``miss_msg``
@@ -351,9 +350,9 @@ Both models:
   it.
 - A use is the F2 buffer hit, where the RTL takes it when the packet is
   accepted.
-- The beat generation is not modelled, so the reason that a refill made
-  stale by a use is never re-armed is not checked. The models check that a
-  demand for its line waits for it and that progress holds.
+- The beat generation is not modelled, and the beat buffer has one entry,
+  so the rule that a re-arm waits while a beat three re-arms old is in the
+  beat buffer is not checked. The MSHR proof and the miss checker cover it.
 - Predecode backpressure, so the RTL's hold on clearing a buffer line that a
   waiting packet takes only adds waits to steps that may already wait.
 - A prefetch re-arm is allowed whenever an allocation would be, without
@@ -431,8 +430,8 @@ Records and victims
    line moves later. Every use marks its buffer line pending until its move
    releases it or a fence.i clears it. A pending line is never a refill
    victim, a prefetch MSHR that holds it and is not done becomes stale in the
-   use cycle and is never re-armed, and no beat writes the line in that
-   cycle. A pending line that
+   use cycle and is re-armed like any stale MSHR (rule 18), and no beat
+   writes the line in that cycle. A pending line that
    did not move on its use starts a move under the same conditions in a
    later cycle with no use, lookup, second-line hit or prefetch allocation.
    A refill beat never waits on a move beyond the use cycle.
@@ -512,7 +511,8 @@ Reclaim and drain
 Re-arm
 
 18. A demand or prefetch for a line that a stale MSHR holds re-arms that MSHR
-    instead of waiting for it, unless a buffer use made it stale (rule 3). The MSHR takes a victim way (or buffer line),
+    instead of waiting for it, whether a fence.i or a buffer use (rule 3)
+    made it stale. The MSHR takes a victim way (or buffer line),
     touches the PLRU and takes the class of the request, as a new allocation
     does. A demand re-arm needs an unheld way, and a prefetch re-arm needs
     what a prefetch allocation needs except a free MSHR.
@@ -521,7 +521,8 @@ Re-arm
     its own ID, the unreceived stale beats are added to the ID's drain count
     and the received but unwritten ones leave the beat buffer without
     writing, by the request generation. A re-arm needs the ID to owe at most
-    5 beats. Otherwise a demand waits for the stale MSHR to free and replays,
+    5 beats and, when it steps the generation, no waiting beat three re-arms
+    old. Otherwise a demand waits for the stale MSHR to free and replays,
     and a prefetch drops its line.
 
 Directed tests
@@ -602,6 +603,15 @@ model returning beats in the order given.
      - The refill turns stale and writes nothing. X moves into the L1I and
        its second fetch hits with no AR. Both lines of the crossing block
        move after its one use, the second from its pending mark.
+   * - use_stale_rearm
+     - Variant B. Fill all 16 buffer lines, then prefetch two more lines Y
+       and Z and hold every burst, so that their refills hold valid unused
+       lines. Demand both lines before the refills' first beats. With the
+       stale bursts still held, demand Y, then prefetch Z.
+     - Both refills turn stale. The demand re-arms Y's MSHR and its AR for
+       Y follows its detection within 2 cycles, and the prefetch re-arms
+       Z's MSHR within 2 cycles. The stale beats are discarded, and Y and
+       Z are delivered from their new bursts.
    * - fence_window_move
      - Variant B. A move of X writes its first half in the cycle before a
        fence.i, and its second write is held to the cycle after it.

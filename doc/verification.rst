@@ -133,7 +133,7 @@ Every test runs every check below. The first error stops the run
    * - fence, register
      - ``s_fence_ready`` and ``s_reg_req_ready`` high outside reset; one response per access, one cycle later; an unmapped address gives an error; ``STATUS`` shows the variant; ``CTRL`` bit 0 reads as written; ``PF_USED`` plus ``PF_UNUSED`` at most ``PF_ISSUED``
    * - AXI
-     - AR held until ARREADY; ARID not outstanding; one outstanding AR per line; ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
+     - AR held until ARREADY; ARID not outstanding; one outstanding AR per line, not counting bursts that the IFU discards (on an ID that a later AR reuses, or whose drain count in the miss unit rose at a reclaim or re-arm); ARLEN 1, ARSIZE 5, ARBURST WRAP, 32-byte aligned ARADDR, ARPROT 100; ARCACHE 1111 or 0010 as the PMA region is cacheable; no AR outside an executable PMA region
    * - L2 TLB
      - request held until ready with stable fields; one request outstanding; ASID equal to the ``satp`` ASID; mode Sv39 or Sv48
    * - hint
