@@ -241,9 +241,13 @@ ports, so the ``tlm_icache`` tests build the model without the define.
    * - packet handshake on a marked way
      - count one used and clear the mark
    * - first R beat of a live cacheable fill into a marked way
-     - count one unused and clear the mark
+     - move the mark to the evicted copy, which F2 may still read until the beat is written
+   * - packet handshake on an evicted copy with its mark, read before the beat's write and taken before it or in its cycle
+     - count one used and clear the copy's mark
+   * - write of that first beat
+     - count one unused when the copy's mark is still set after the packet of that cycle, and clear it
    * - ``fence.i``
-     - count one unused for every mark and clear them all
+     - count one unused for every mark, of the lines and of the evicted copies, and clear them all
 
 The counters take their events through backlogs, so the model compares
 running totals. ``PF_ISSUED`` must stay within two of the model's count, and

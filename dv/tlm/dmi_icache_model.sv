@@ -211,6 +211,13 @@ module dmi_icache_model #(
   int                    ghost_cycle[SETS][Ways];
   bit                    ghost_pending[SETS][Ways];
   int                    ghost_valid_cycle[SETS][Ways];  // valid write of the evicted line
+  // The prefetched mark of a line whose way a first beat retags. The retag is the beat's write,
+  // so a packet that takes the old copy before that write, or in its cycle, uses the line and
+  // clears this mark, and the write counts the line unused only when it is still set.
+  bit                    ghost_mark[SETS][Ways];
+  // ways whose retag was written in this cycle, counted after this cycle's packet
+  int                    evict_mark_set[$];
+  int                    evict_mark_way[$];
 
   // BEAT BUFFER
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
@@ -649,6 +656,8 @@ module dmi_icache_model #(
   // ID and discarded, and an engine prefetch ends unused.
   function automatic void reclaim(input int m);
     int id;
+    int beat_set;
+    int beat_way;
     reclaims++;
     id = misses[m].id;
     if (trace_set >= 0)
@@ -672,7 +681,13 @@ module dmi_icache_model #(
             ghost_valid_cycle[beat_queue[i].set][beat_queue[i].way] = beat_queue[i].ghost_valid_before;
             ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
           end
-          if (beat_queue[i].unmarked) begin
+          // the mark stands unless a packet used the old copy meanwhile
+          if (beat_queue[i].unmarked && beat_queue[i].set >= 0) begin
+            beat_set = beat_queue[i].set;
+            beat_way = beat_queue[i].way;
+            mark[beat_set][beat_way]       = ghost_mark[beat_set][beat_way];
+            ghost_mark[beat_set][beat_way] = 1'b0;
+          end else if (beat_queue[i].unmarked) begin
             mark[misses[m].set][misses[m].way] = 1'b1;
             model_unused--;
             owed_unused--;
@@ -1311,8 +1326,16 @@ module dmi_icache_model #(
       way = ghost_way(set, line_tag(line), read_bound, 1'b1);
       expected = ghost_data[set][way];
       hits_before_eviction++;
-      if (retagged_since(set, way, read_bound, line_tag(line))) hits_after_retag++;
-      else plru_touch(set, way, "hit before eviction");
+      if (retagged_since(set, way, read_bound, line_tag(line))) begin
+        hits_after_retag++;
+      end else begin
+        plru_touch(set, way, "hit before eviction");
+        if (ghost_mark[set][way]) begin
+          model_used++;
+          owed_used++;
+          ghost_mark[set][way] = 1'b0;
+        end
+      end
     end else if (fill_data.exists(line) && check_replacement == 0) begin
       expected = fill_data[line];
       way_free_lines++;
@@ -1334,6 +1357,8 @@ module dmi_icache_model #(
 
   function automatic void clear_state();
     fence_cycle = -1;
+    evict_mark_set.delete();
+    evict_mark_way.delete();
     reuse.delete();
     fences_seen = 0;
     foreach (set_events[s]) set_events[s] = 0;
@@ -1341,6 +1366,7 @@ module dmi_icache_model #(
       plru[s] = '0;
       for (int w = 0; w < Ways; w++) begin
         mark[s][w] = 1'b0;
+        ghost_mark[s][w] = 1'b0;
         valid_array[s][w] = 1'b0;
         ghost_cycle[s][w] = -1;
         ghost_pending[s][w] = 1'b0;
@@ -1493,6 +1519,10 @@ module dmi_icache_model #(
         if (beat.set >= 0 && ghost_pending[beat.set][beat.way]) begin
           ghost_cycle[beat.set][beat.way]   = cycle;
           ghost_pending[beat.set][beat.way] = 1'b0;
+          if (ghost_mark[beat.set][beat.way]) begin
+            evict_mark_set.push_back(beat.set);
+            evict_mark_way.push_back(beat.way);
+          end
         end
         if (beat.fill_set >= 0 && !beat.stale && !beat.drained && !beat.error
             && tag_array[beat.fill_set][beat.fill_way] == line_tag(beat.line))
@@ -1669,6 +1699,15 @@ module dmi_icache_model #(
       end
       if (late_touch_set >= 0) plru_touch(late_touch_set, late_touch_way, "pending move after the hits");
       late_touch_set = -1;
+      // a retag written in this cycle ends its line unused unless this cycle's packet used it
+      foreach (evict_mark_set[i])
+        if (ghost_mark[evict_mark_set[i]][evict_mark_way[i]]) begin
+          model_unused++;
+          owed_unused++;
+          ghost_mark[evict_mark_set[i]][evict_mark_way[i]] = 1'b0;
+        end
+      evict_mark_set.delete();
+      evict_mark_way.delete();
 
       // READ DATA
       drain_before_r = drain;
@@ -1730,11 +1769,16 @@ module dmi_icache_model #(
             beat.fill_set    = (beat.last && beat.macro) ? set : -1;
             beat.fill_way    = way;
             if (misses[m].beats == 0) misses[m].first_beat_cycle = cycle;
-            // a first beat retagging a marked way ends that prefetch unused
+            // a first beat retagging a marked way ends that prefetch unused when it is written,
+            // unless a packet uses the old copy before then
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && mark[set][way]) begin
-              model_unused++;
-              owed_unused++;
+              if (valid_array[set][way]) begin
+                ghost_mark[set][way] = 1'b1;
+              end else begin
+                model_unused++;
+                owed_unused++;
+              end
               mark[set][way] = 1'b0;
               beat.unmarked  = 1'b1;
             end
@@ -1998,7 +2042,12 @@ module dmi_icache_model #(
               model_unused++;
               owed_unused++;
             end
+            if (ghost_mark[s][w]) begin
+              model_unused++;
+              owed_unused++;
+            end
             mark[s][w] = 1'b0;
+            ghost_mark[s][w] = 1'b0;
             valid_array[s][w] = 1'b0;
             ghost_cycle[s][w] = -1;
             ghost_pending[s][w] = 1'b0;
