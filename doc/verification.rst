@@ -430,7 +430,7 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
      - the same regions, ARREADY and decode always ready; a loop at 0x80000800 and code with no branch from 0x80000fc0 (16-bit) to 0x80001020 (32-bit from 0x80001000), then a ``jal`` back; exceptions from the loop to the 14 halfwords from 0x80000fe2; errors do not stop the run
      - target 4 for the uncached second line of a short redirect target: ARVALID for 0x80001000 by cycle 4 and the first lane by cycle 5, over 100 qualified redirects; no AR or walk counted by the first-line monitor
    * - ``top_short_target_fill``
-     - prefetch off in variant F, ARREADY and decode always ready; 32 pairs of lines 128 bytes apart from 0x80010000, each the code of ``top_short_target_ar`` with a ``jal`` back at offset 0x20 of its second line, and a chain from the loop through the first line of every pair and five lines of its second line's set; exceptions from the loop go in turn to the pairs, each to one of the 14 halfwords from offset 0x22; errors do not stop the run
+     - ARREADY and decode always ready; 32 pairs of lines 128 bytes apart from 0x80010000, each the code of ``top_short_target_ar`` with a ``jal`` back at offset 0x20 of its second line, and a chain from the loop through the first line of every pair and five lines of its second line's set; exceptions from the loop go in turn to the pairs, each to one of the 14 halfwords from offset 0x22; errors do not stop the run
      - the same for cacheable second lines that the chain has evicted, over 100 qualified redirects
    * - ``top_move_chain``
      - move_chain, eight passes over 256 lines with the reset ``LEAD``, the line check on in both variants

@@ -337,12 +337,10 @@ TOP_ARGS_short_target_ar := +synth=short_target +except_target=80000fe2 +except_
 # of the code image, each to one of the 14 halfwords from offset 0x22 of the first line. The
 # loop's chain, which runs after about one in 60 exceptions, keeps the first lines resident and
 # evicts the second lines. The L1I model tells which lines are held, because the ports do not
-# show an eviction. Variant F runs with prefetch off (see the known issues).
-TOP_SHORT_FILL_ARGS := +synth=short_pairs +except_target=80010022 +except_span=14 \
+# show an eviction.
+TOP_ARGS_short_target_fill := +synth=short_pairs +except_target=80010022 +except_span=14 \
   +except_lines=32 +except_stride=80 +except_pct=40 +axi_arready_pct=100 +dec_ready_pct=100 \
   +dec_stall_permille=0 +second_ar_min=100 +first_line_check +max_errors=1000 +max_instr=14000
-TOP_ARGS_short_target_fill := $(TOP_SHORT_FILL_ARGS) +ctrl=0
-TOP_B_ARGS_short_target_fill := $(TOP_SHORT_FILL_ARGS)
 
 # LEAD written in two cycles in a row while prefetching, with initial leads 10 and then 20, and
 # STATUS read five cycles after the second write. The L1I model's check of lines requested
