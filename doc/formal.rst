@@ -175,11 +175,10 @@ buffer:
   none in any other state);
 * the own beats waiting in the beat buffer (not marked to drop, of the MSHR's
   current generation) are the beats accepted less the beats written, and an
-  MSHR out of its data state has none;
-* a beat behind the head has been overtaken by at most one re-arm of its
-  MSHR, and by one only while the head can still leave, so the two-bit
-  generation count never wraps onto a waiting beat (a re-arm needs a
-  ``fence.i``, which makes the head's own MSHR stale as well);
+  MSHR out of its data state has none (a re-arm that steps the generation
+  waits while a waiting beat of its ID carries the next generation, so the
+  step never makes an old beat current and no bound on a beat's age is
+  needed);
 * the beat buffer pointers agree with its count, a locked AR belongs to an
   MSHR in the AR state, and a reclaim candidate is a prefetch in the AR or
   data state with no own beat and at most 5 beats to drain;
@@ -203,10 +202,11 @@ into the miss unit in every simulation that contains it, and so are the
 invariants that hold at every size: the owed beats equal to the drain count
 plus the rest of the own burst (read from the MSHR's receive flags), the
 reclaim candidates, no beat written before an AR, a finished MSHR with its
-first write done, and the locked AR. In place of the harness's bounds on how
-far a waiting beat falls behind, which it proves for a two-entry beat
-buffer, the checker counts re-arms without wrapping and asserts that every
-beat written as an MSHR's own was received for its current request.
+first write done, and the locked AR. The checker also counts re-arms without
+wrapping and asserts that every beat written as an MSHR's own was received
+for its current request, and that a stale MSHR (a refill made stale by a
+buffer use included) with drain room and no beat of its ID waiting can be
+re-armed.
 
 No prefetch to a faulting or non-cacheable page
 -----------------------------------------------
@@ -382,7 +382,7 @@ ports, and the ports are wired one to one in ``dmi_ifu``.
      - no packet in t+1; in t+2 ``ic_pkt_valid`` with the request's pointer and start; no refill write to the data or tag macros in any redirect cycle
    * - 3
      - delivery
-     - ``ftq_flush_all`` in t, no packet in t+1, a packet in t+2, no reset, ``ftq_flush_all`` or partial flush that drops the block in t+1 to t+4; a packet that starts in a line's last halfword is whole or faults in its first line; any exit from the FTQ read port, any other data and faults, ``m_dec_ready`` free
+     - ``ftq_flush_all`` in t, no packet in t+1, a packet in t+2, no reset, ``ftq_flush_all`` or partial flush that drops the block in t+1 to t+4; a packet with a 32-bit instruction in a line's last halfword is whole or faults in its first line; any exit from the FTQ read port, any other data and faults, ``m_dec_ready`` free
      - ``dl_pkt_ready`` in t+2; ``m_dec_valid`` low in t+1 to t+4; in t+5 ``m_dec_valid`` with lane 0 valid, its PC equal to the packet start and its FTQ index equal to the packet's
 
 Chained, the three proofs give a bundle in cycle t+5 whose lane 0 is the
@@ -408,10 +408,11 @@ The remaining assumptions are not proved by a harness:
   cycle t empties P2 and P3 in ``dmi_bpu``, so the first override is for block
   k+1 itself (P2 in t+2) and truncates only younger entries. ``ftq_flush_all``
   empties D1 and D2, so no correction can name an older block.
-* A target packet that starts in a line's last halfword is whole or faults in
-  its first line. The L1I keeps this, because such a block waits for its
-  second line whatever its exit, and ``a_last_halfword_whole`` in the L1I
-  checker asserts it in simulation. The L1I step does not prove it.
+* A target packet with a 32-bit instruction in a line's last halfword is
+  whole or faults in its first line. The L1I keeps this, because F2 reads
+  the instruction's length bits and such a block waits for its second line
+  whatever its exit, and ``a_last_halfword_whole`` in the L1I checker
+  asserts it in simulation. The L1I step does not prove it.
 
 The L1I harness does not carry the arrays. ``dmi_ic_valid``, ``dmi_ic_tags``
 and ``dmi_ic_data`` are replaced by free-value models

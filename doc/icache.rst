@@ -111,13 +111,20 @@ Every block reaches the L1I with its exit offset ``e``, and it ends at
 ``start + 2 * (e + 1)`` (a full window for ``e`` = 15). The macros always read
 the 32-byte window, but only a block that ends past its first line needs its
 second line, and only one that ends on the next page needs the second page.
-A block that starts in its first line's last halfword needs both whatever its
-exit, because an instruction that starts there may be 32 bits long and end in
-the second line. Any other block that ends in its first line hits when that
-line hits. Its second line is not looked up for allocation, is not fetched
-uncached, makes no PLRU touch or buffer use and reports no fault. A 32-bit
-instruction that starts in the last halfword of the first line and belongs to
-the block has its last halfword, and so the block's end, in the second line.
+A block that ends in its first line hits when that line hits. Its second
+line is not looked up for allocation, is not fetched uncached, makes no PLRU
+touch or buffer use and reports no fault. A 32-bit instruction that starts in
+the last halfword of the first line and belongs to the block has its last
+halfword, and so the block's end, in the second line.
+
+A block that starts in its first line's last halfword with its exit there
+(``e`` = 0) needs the second line only when the instruction there is 32 bits
+long. F2 takes the length bits of that halfword from each way's window, the
+prefetch buffer line and the uncached line buffers beside the hit compare, so
+the choice costs no level after it. While the first line misses the length
+is not known, and both lines are looked up. F1 cannot see the bytes, so it
+looks up the second page of such a block at a page end whatever its
+instruction, and keeps its walk.
 
 .. list-table:: Where the exit offset comes from
    :header-rows: 1
@@ -132,40 +139,72 @@ the block has its last halfword, and so the block's end, in the second line.
      - 15, because P1 predicts the block only in cycle 1
      - P1's exit (``ftq_target_offset`` with ``ftq_target_exit_valid`` in
        cycle 1), or 15 when P1 did not write the entry in cycle 1
+   * - any block, after a P2 or P3 override of its entry
+     - the override's exit (``ftq_ovr_offset``) from the cycle after the
+       override
+     - the same
 
-The fetch buffer keeps the offset with each block, and the head entry takes
-P1's exit in the cycle after a redirect, so a replay after a park uses it.
-F1 looks a redirect target up with its full window. When the first page hits
-and P1's exit does not need the second page, ``ic_tlb_cancel`` withdraws in
-cycle 2 the walk that the second page started in cycle 1, the way a flushed
-block's walk is withdrawn. The terms come from registers.
+The fetch buffer keeps the offset with each block. The head entry takes P1's
+exit in the cycle after a redirect, and every entry, F1 and F2 take the exit
+of an override that names their block, in the cycle after the override
+(``ftq_ovr_valid``, ``ftq_ovr_ptr`` and ``ftq_ovr_offset`` are FTQ
+registers). F2 uses the new exit in that cycle. A read from the buffer in that
+cycle takes it too. So a replay after a park uses the latest exit.
 
-The exit can still move after the L1I has seen it, because P2 can override
-the block. The second line's data goes into the packet whenever that line is
-available, needed or not, and F2 reports from registers in the next cycle
-whether the packet it handed over was whole (``ic_whole_valid`` and
-``ic_whole_ptr``): a window in one line, a faulting first line, a needed
-second line, or a second line that hit in the ITLB, passed PMP and PMA and
-was found in the L1I, the prefetch buffer or an uncached line buffer. An
-override that moves the exit past the first line sends a block that was not
-handed over whole back to fetch (see Refetch in the FTQ note). An override
-that moves the exit earlier needs nothing, because the block then holds more
-than it needs.
+When the first page hits, ``ic_tlb_cancel`` withdraws in cycle t + 1 the walk
+that the second page of the block looked up in F1 in cycle t started, the way
+a flushed block's walk is withdrawn, when P1's exit or an override of cycle t
++ 1 ends the block on its first page. The walk of a redirect target's second
+page is always withdrawn, because P2 can end the block on its first page only
+in cycle 2 and its override reaches the L1I in cycle 3. A target that starts
+in its line's last halfword keeps it. The terms come from registers.
+
+An override that moves the exit past the first line sends a block that was
+not handed over whole back to fetch (see Refetch in the FTQ note). F2 reports
+from registers in the next cycle whether the packet it handed over was whole
+(``ic_whole_valid`` and ``ic_whole_ptr``): a window in one line, a faulting
+first line, a needed second line, or a second line that hit in the ITLB,
+passed PMP and PMA and was found in the L1I, the prefetch buffer or an
+uncached line buffer. The second line's data goes into the packet whenever
+that line is available, needed or not.
+
+A lookup in cycle t that looks up a block's second line is undone for that
+line in cycle t + 1 when an override of the block's entry, seen in cycle t +
+1, ends the block in its first line (``lk_drop_hi``). The miss unit frees an
+MSHR that the line allocated before its protection check and AR, as for a
+lookup that the registered flush drops, and undoes a merge or re-arm of it.
+No prefetch is accepted in that cycle. A park on that line then ends with
+the MSHR's free, and the block's replay uses the new exit.
+
+Short target packet
+~~~~~~~~~~~~~~~~~~~
 
 A redirect target reaches F2 in cycle 2 with P1's exit, while P2 can move
-that exit into the first line in the same cycle. So that such a block does
-not wait on a line its final exit may not need, F2 hands a redirect target
-over without its second line when the first line is present and not
-faulting, the second page hit in the ITLB with no fault, and the second line
-misses. The packet leaves with ``ic_pkt_whole`` low and allocates nothing
-for the second line. When the exit still lies past the first line, delivery
-ends the block at that line's end (see Short packets in the delivery note),
-and the next block, fetched from the line end, misses and allocates there.
-This applies only to the block's first F2 lookup after its redirect read. A
-replay after a park and a block read from the FTQ wait for the second line,
-as does a block that starts in its line's last halfword, which needs that
-line whatever its exit. A second page that needs a walk also holds the
-block, as for any block.
+that exit into the first line in the same cycle and its override reaches the
+L1I in cycle 3. So that such a block does not wait on a line or page its
+final exit may not need, F2 hands a redirect target over without its second
+line when the first line is present and not faulting, the second line has no
+ITLB fault, and the second line misses or its page was not translated. The
+packet leaves with ``ic_pkt_whole`` low. When the exit still lies past the
+first line, delivery ends the block at that line's end (see Short packets in
+the delivery note), and the next block, fetched from the line end, finds the
+second line or makes the walk. This applies only to the block's first F2
+lookup after its redirect read, and not to a block that starts in its line's
+last halfword with a 32-bit instruction there. A replay after a park and a
+block read from the FTQ wait for the second line.
+
+A translated second line that misses is looked up in that same F2 cycle
+(cycle 2), with the packet, so that its AR follows by cycle 4 as the
+interface requires. The lookup allocates, merges or re-arms as a parked
+block's would, pulses ``ic_demand_miss`` and takes the prefetch yield, but no
+park waits on it and it sets no sticky fault, because its block has left F2.
+When P2's override in cycle 2 ends the block in its first line, the lookup
+is undone in cycle 3, before the AR. A P3 override of the target in cycle 3
+comes after the AR, so that line may still be read. The block fetched from
+the line end merges into the MSHR or finds the line filled. An uncached
+second line binds an uncached line buffer in cycle 3. The packet of the block
+fetched from the line end takes it, and any earlier packet or a flush of
+the head block empties the buffer, in which case the line is fetched again.
 
 Fetch buffer and replay
 -----------------------
@@ -185,8 +224,8 @@ A block in F1 that ``ftq_partial_flush`` names raises no ``ic_tlb_valid``.
 For the block that was in F1 one cycle earlier, whose ITLB miss may already
 have set up a walk, the icache keeps the F1 pointer for one cycle and raises
 ``ic_tlb_cancel`` when the partial flush names it, when ``flush_all_reg``
-or the registered ``fence.i`` is high, or when it was a redirect target whose
-second page its exit does not reach (see Block end). The ITLB withdraws the request before
+or the registered ``fence.i`` is high, or when its exit, a redirect target
+or an override leaves its second page unneeded (see Block end). The ITLB withdraws the request before
 ``m_tlb_req_valid`` rises. These terms come from registers. A block in F2 is
 never younger than an override of its cycle, so no MSHR, PLRU update or mark
 write is made for a block that an override drops.
@@ -216,8 +255,9 @@ condition is met.
        the block was in F1 or F2)
    * - a miss, and a live MSHR that is receiving data and not stale
      - merge (the MSHR becomes demand); its last write
-   * - a miss, and a stale MSHR, an unheld way in its set and at most 5
-       beats owed on its ID
+   * - a miss, and a stale MSHR, an unheld way in its set, at most 5
+       beats owed on its ID and no waiting beat that a re-arm would make
+       current (see fence.i timing)
      - re-arm it; its last write
    * - a miss, and a stale MSHR that cannot be re-armed, or an MSHR that has
        finished writing
@@ -242,25 +282,27 @@ a write of that line:
 - A valid bit set in a way that still has the tag read at F0 is kept in a
   mask (``f2_fresh_reg``), and F2 compares that tag with the line's
   physical page, beside the hit compare.
-- A valid bit set in a way retagged after the read is compared in F1 with
-  the written tag (``fill_tag``) and the page of the ITLB lookup of the
-  previous F1 cycle (``f2_dirty_reg``). The first F1 cycle needs no such
-  compare, because the retag and the set are two writes. When that lookup
-  did not translate the page (a walk that finishes while the block is held
-  in F1), any such write in the line's set marks the line.
-- A retag after the valid bit was set clears the way from the mask, because
-  the line has left the way.
+- A valid bit set in a way retagged after the read keeps the written tag
+  (``fill_tag``) for that way in F1. The first F1 cycle writes none,
+  because the retag and the set are two writes, so in that cycle the
+  registers still hold the block that has just entered F2, and F2 compares
+  the kept tags with the line's physical page in its first cycle
+  (``f2_retag_mark``), kept in ``f2_dirty_reg`` while the block waits. The
+  compare uses the page that F2 looks up, so this holds also for a block
+  held in F1 while its page is walked.
+- A retag after the valid bit was set clears the way from the mask and
+  drops its kept tag, because the line has left the way.
 
 The mark covers the cycles from the one after the F0 read to the one before
 the F2 lookup. A valid bit set in the F2 cycle is covered by the MSHR, which
 is still receiving data then, and a block held in F2 is ready and is not
-looked up again. A fill of another line never marks a line, and a
-``fence.i`` or stale record sets no valid bit. A marked line does not count
-as a miss. A block with a line to allocate or merge beside a marked line
-pulses ``ic_demand_miss`` and parks on that MSHR as usual. A block whose only
-missing lines are marked does not pulse ``ic_demand_miss``, parks for one
-cycle and is read again, and that read holds back the refill and move writes
-of its cycle, so prefetch refills never delay a replay.
+looked up again. A ``fence.i`` or stale record sets no valid bit. A marked
+line does not count as a miss. A block with a line to allocate or merge
+beside a marked line pulses ``ic_demand_miss`` and parks on that MSHR as
+usual. A block whose only missing lines are marked does not pulse
+``ic_demand_miss``, parks for one cycle and is read again, and that read
+holds back the refill and move writes of its cycle, so prefetch refills
+never delay a replay.
 
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
 target of a backend redirect transferred in cycle 0). Every missing line
@@ -449,15 +491,21 @@ port stays off F2's lookup and the MSHR next state. In cycle t+1
 of the cycle, holds back prefetch acceptance and makes every record count as
 stale for every write. From cycle t+2 the stale bits alone stop the writes.
 
-A re-armed MSHR takes a victim, touches the PLRU, clears its stale bit and
-takes the class, critical half and protection slot of the new request, as an
-allocation would. When the stale AR was accepted, the MSHR goes to the check
-state (demand) or AR state (prefetch), the beats not yet received are added
-to the drain count and the 2-bit generation steps. A beat of the stale
-request still in the beat buffer carries the old generation and leaves
-without writing. Two bits are enough, because each re-arm is a lookup in a
-cycle without a redirect read or a read after a park, as is the cycle before
-it, so four re-arms pop at least seven entries, more than the buffer holds. A
+The same re-arm applies in variant B to a prefetch refill that a use of its
+buffer line made stale (see Use, moves and counters). A re-armed MSHR takes
+a victim, touches the PLRU, clears its stale bit and takes the class,
+critical half and protection slot of the new request, as an allocation
+would. When the stale AR was accepted, the MSHR goes to the check state
+(demand) or AR state (prefetch), the beats not yet received are added to the
+drain count and the 2-bit generation steps. A beat of the stale request
+still in the beat buffer carries the old generation and leaves without
+writing. A beat waiting behind a write that a redirect read or a waiting
+packet holds back can be overtaken by several re-arms, because a use makes
+a refill stale without a ``fence.i``. Such a re-arm therefore waits while a
+beat of the MSHR's ID that is not marked to drop carries the generation the
+step would give, that is a beat three re-arms old. The miss unit compares
+every beat buffer entry's ID and generation with the MSHR's from registers,
+beside the drain count, so the check adds nothing to the lookup path. A
 re-arm by a dropped lookup is undone like an allocation when it presented a
 new AR, and like a merge when it kept the stale AR. A prefetch re-arm needs
 the cap and two unheld ways (variant F) or a buffer line (variant B), but no
@@ -579,10 +627,10 @@ lookup. A pending line stays in the buffer until its move releases it or
   reached the done state is made stale in the use cycle, and its first beat
   waits in that cycle (the beat gate takes the lines of the accepted packet
   beside those of a waiting one). From the next cycle it writes nothing and
-  holds no buffer line. It is never re-armed but drains and frees, so a
-  demand for its line waits for it and a prefetch of the line is dropped
-  meanwhile. Only a ``fence.i`` then gives a beat in the beat buffer an
-  older generation, and it lets every beat ahead of that one leave.
+  holds no buffer line. A later demand or prefetch for its line re-arms it
+  as after a ``fence.i`` (see fence.i timing), so a demand miss of that line
+  presents its AR by the rules of Refill timing while the stale burst is
+  still owed.
 
 A use starts a move at once when the move record is free, the L1I set has a
 way no MSHR or move holds, no record (live, finished or stale) holds the line
@@ -678,8 +726,9 @@ The prefetch engine (see the prefetch note) uses these parts of the L1I:
 - In variant B ``pf_set`` is ignored, and ``pf_match`` is high with
   ``pf_accept`` low for a line that is valid in the buffer (compared with
   ``pf_line`` in the cycle of the request) or held by any record other than
-  a re-armable stale MSHR, or by a stale MSHR whose ID owes more than 5
-  beats. The engine's ``pf_buffer_hit`` input is tied low.
+  a re-armable stale MSHR, or by a stale MSHR that cannot be re-armed (its
+  ID owes more than 5 beats, or a beat three re-arms old waits). The
+  engine's ``pf_buffer_hit`` input is tied low.
 - Each MSHR has an origin bit, set when the engine allocated it, and an
   untouched bit, set with origin and cleared by the first demand merge (a
   later conversion leaves it clear, a dropped merge restores it).
@@ -784,6 +833,13 @@ after the read is left out, as for the replay mark.
        held prefetch refill took as its victim, before the refill's first
        beat; the line moves and hits later with no AR, and a block whose two
        lines come from the buffer moves both on its one use
+   * - use_stale_rearm
+     - variant B, after a reset: two held prefetch refills take valid unused
+       buffer lines as victims, and demand blocks use both lines before the
+       refills' first beats, which makes both refills stale; with the stale
+       bursts still held, a redirect to the first refill's line re-arms it
+       and presents its AR within 2 cycles of detection, and a prefetch of
+       the second refill's line re-arms that one within 2 cycles
    * - one_set
      - two prefetches and four demand misses to one set, abandoned by
        redirects, interleaved bursts; a demand waits for a free way (review
@@ -809,8 +865,10 @@ after the read is left out, as for the replay mark.
    * - last_halfword_start
      - a block in the last halfword of a page's last line with its exit at
        offset 0, whose first line is present and whose second line and page
-       are not, read from the queue and as a redirect target; each time one
-       packet, one AR for the second line and a walk of the second page
+       are not, read from the queue and as a redirect target, with a 32-bit
+       and with a 16-bit instruction there; each time one packet, and one AR
+       for the second line and a walk of the second page for the 32-bit
+       instruction only
    * - demand_first
      - prefetch ARs queued behind a held ARREADY, then a demand miss
    * - victim_after_hits
@@ -824,31 +882,48 @@ after the read is left out, as for the replay mark.
        target is another line of A's set, or starts in A and crosses into
        the next line; the missing target line must allocate in cycle 2 and
        show ``ARVALID`` by cycle 4, and A must get no second AR
+   * - other_line_walk_fill, own_line_walk_fill
+     - after a reset, a hitting block waits in F2 for decode while the block
+       behind it waits in F1 for the walk of its page; a refill, whose block
+       a redirect abandoned, retags a way of the second block's set and makes
+       it valid during the walk. With another line, the second block's
+       missing line must allocate in its first F2 lookup and show
+       ``ARVALID`` by that cycle + 2; with its own line, the line must be
+       marked, replay and hit, with no second AR
    * - replay_beside_prefetch
      - a redirect target whose only line gets its last write in cycle 1,
        followed by six prefetch bursts whose refill writes are due in every
        cycle; the replay must read in cycle 4 and be in F2 in cycle 6, with
        no second AR
-   * - short_target, short_target_buffer
+   * - short_target, short_target_buffer, last_halfword_short
      - after a reset, a redirect target whose P1 exit lies past its resident
-       first line and whose second line is absent, and in variant B one whose
-       first line is in the prefetch buffer. The packet must be in F2 in
-       cycle 2 with ``ic_pkt_whole`` low, and the block must not park,
-       allocate or request its second line
+       first line and whose second line is absent, in variant B one whose
+       first line is in the prefetch buffer, and one with a 16-bit
+       instruction in its line's last halfword. The packet must be in F2 in
+       cycle 2 with ``ic_pkt_whole`` low, the block must not park, and the
+       second line must allocate in that lookup with ``ARVALID`` by cycle 4
    * - ftq_block_waits, last_halfword_waits
-     - the block of short_target read from the FTQ, and a redirect target
-       that starts in its line's last halfword. Each must park, allocate its
-       second line in its first F2 lookup and show ``ARVALID`` for it by that
-       cycle + 2, and its packet must be whole
+     - a block like short_target read from the FTQ, and a redirect target
+       with a 32-bit instruction in its line's last halfword. Each must
+       park, allocate its second line in its first F2 lookup and show
+       ``ARVALID`` for it by that cycle + 2, and its packet must be whole
    * - exit_in_first_line
      - a redirect target whose P1 exit lies in its resident first line, with
        the second line absent. The packet must be in F2 in cycle 2 with
        ``ic_pkt_whole`` low, with no park and no AR
-   * - second_page_walk
+   * - second_page_short, ftq_block_walks
      - a redirect target whose exit lies past its resident first line, the
-       last line of its page, with the next page out of the ITLB. The block
-       must walk that page, park and fetch its second line once, and its
-       packet must be whole
+       last line of its page, with the next page out of the ITLB, and then
+       the same block read from the FTQ. The target's packet must be in F2
+       in cycle 2 with ``ic_pkt_whole`` low, with its walk withdrawn, no
+       allocation and no AR; the block from the FTQ must walk the page, park
+       and fetch its second line once, and its packet must be whole
+   * - short_whole_wait
+     - variant B only: a redirect target whose exit lies in its first line,
+       which is in the prefetch buffer, while a prefetch of its second line
+       is in flight with a 30-cycle L2. Predecode holds the packet for 60
+       cycles. The packet must wait with ``ic_pkt_whole`` low, take the
+       second line when its refill completes, and be taken once, whole
    * - held_retag
      - after a reset, four lines fill one set so the tree points at line A's
        way, and a packet of A waits while that way is retagged (by a
@@ -895,7 +970,7 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
    * - measurement
      - result
    * - demand ARs, random ARREADY
-     - 755 ARs, worst 2 cycles after subtraction (7 before), 11 misses
+     - 760 ARs, worst 2 cycles after subtraction (7 before), 11 misses
        abandoned before their AR
    * - demand ARs, ARREADY held high
      - 158 ARs, worst 2 cycles
@@ -907,6 +982,11 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
      - target line allocated in cycle 2, ``ARVALID`` in cycle 3
    * - replay_beside_prefetch
      - replayed target in F2 in cycle 6
+   * - other_line_walk_fill
+     - missing line allocated in the first F2 lookup, ``ARVALID`` one cycle
+       later
+   * - own_line_walk_fill
+     - line marked in the first F2 lookup, replayed, one AR
    * - short_target and exit_in_first_line
      - short packet in F2 in cycle 2, no park, no AR for the second line
    * - ftq_block_waits and last_halfword_waits
@@ -914,16 +994,17 @@ length (seeds 2 to 8 at 20,000 cycles also pass with a worst of 2):
        later
    * - second_page_walk
      - one walk, second line allocated in cycle 17, ``ARVALID`` in cycle 18
+   * - short_whole_wait
+     - 31 cycles waiting without the second line, then taken whole
    * - lines replayed for a write of the line after their read
-     - 3
+     - 4
 
 The bound checkers (``dv/checkers/dmi_icache_checker.sv``,
 ``dv/checkers/dmi_miss_checker.sv``) assert the rules of this note: the
 packet handshake, the redirect in F2 in cycle 2, no fetch read beside a
 refill write, fetch buffer order, nothing in flight behind a parked block,
 one hit way per line, the retag rule, the replay mark (a line marked only for
-a write of that line after the read, or of its set while its page was
-walked), one MSHR per line (move record included), one fill per way, the
+a write of that line after the read), one MSHR per line (move record included), one fill per way, the
 prefetch cap, AR stability and the lock, RREADY low with a full beat buffer,
 the reclaim and drain rules, the undoing of a dropped lookup, the cycle after
 a ``fence.i``, stale records, held ways, re-arms and, in variant B, one

@@ -73,9 +73,19 @@ The exit of a block is the instruction at which it ends. A block whose exit
 is at offset ``e`` ends at ``start + 2 * (e + 1)``. A block with no predicted
 exit covers its 32 bytes. The IFU reads only the lines and pages from a
 block's start to its predicted end, so a block that ends in its first line
-makes no AR, walk or fault for the next line or page. A block that starts in
-a line's last halfword reads the next line and page whatever its exit,
-because an instruction that starts there may be 32 bits long.
+makes no AR, walk or fault for the next line or page. The predicted end is
+the latest one: when a P2 or P3 override ends a block in its first line
+after the L1I took the block, the L1I withdraws a walk or undoes a lookup of
+the next line or page in the cycle after the override, before any AR or
+walk request. One exception remains: the second line of a redirect target
+is looked up in cycle 2, so a P3 override that ends the target in its first
+line in cycle 3 may leave that line's AR in place.
+
+A block that starts in a line's last halfword with its exit there needs the
+next line only when the instruction there is 32 bits long. The IFU learns
+that from the first line, so while the first line misses it reads both
+lines. It looks up the next page of such a block at a page end, and may walk
+it, whatever the instruction's length.
 
 Backend redirect port
 ---------------------
@@ -324,10 +334,15 @@ Outcome when a fence meets work in flight:
   the prefetch engine in cycle t, so no demand or prefetch reaches the miss
   unit in cycle t+1.
 * A demand waits for the stale miss to finish, and then misses again, only
-  when every way of its set is held or the MSHR's ID already owes more than 5
-  beats. A prefetch in that case is not accepted: ``pf_match`` is high when
-  the ID owes too many beats, and otherwise the engine presents the line
-  again, as for any prefetch that finds no room.
+  when every way of its set is held, the MSHR's ID already owes more than 5
+  beats, or a beat that three earlier re-arms of the MSHR overtook still
+  waits in the L1I's beat buffer (see the L1I note). A prefetch in that case
+  is not accepted: ``pf_match`` is high when the ID owes too many beats or
+  such a beat waits, and otherwise the engine presents the line again, as
+  for any prefetch that finds no room.
+* In variant B a prefetch refill can also be made stale by a use of its
+  buffer line (see "Where requests meet"). It is then re-armed by these
+  rules, as a miss that a ``fence.i`` made stale is.
 * A walk in flight at ``sfence.vma`` or at a change of ``csr_satp`` is
   dropped when it returns, and the lookup is repeated with a new L2 TLB
   request.
@@ -536,8 +551,12 @@ while its beat buffer is full. ``ARVALID`` and the AR fields are held until
 ``ARREADY``, as AXI requires.
 
 A miss is detected in the first F2 lookup of its block (cycle 2 for the
-target of a backend redirect transferred in cycle 0). A block whose page
-misses in the ITLB makes its first lookup after the walk has returned. A
+target of a backend redirect transferred in cycle 0). This holds for the
+second line of a redirect target too, whose first line may leave F2 without
+it in cycle 2. A block whose page misses in the ITLB makes its first lookup
+after the walk has returned. A redirect target's second page is walked only
+by the block fetched from its first line's end, because the target's exit
+is final only after cycle 2. A
 line that a refill or move made valid after its block's F0 read is not a
 miss: the block reads it again, and that read goes ahead of every refill
 write. A demand miss detected
@@ -565,7 +584,9 @@ and abandoned demand misses):
   is still outstanding on the other ID.
 - A re-armed MSHR (see the fence port) whose stale AR was accepted owes the
   beats of that burst not yet received in the same way, and beats of it that
-  were received but not yet written are discarded too.
+  were received but not yet written are discarded too. When a redirect then
+  drops the lookup that re-armed it, the MSHR frees before its new AR, and a
+  later miss to the line allocates again as after a reclaim.
 
 An MSHR can be reclaimed while it is of the prefetch class, is not
 presenting its AR, has taken no beat of its own burst before the lookup
@@ -880,6 +901,10 @@ The FTQ gives the other units three flushes:
      - every block younger than the pointer: a predecode correction of cycle
        t, or else an override of cycle t-1; never a backend redirect
      - the L1I and delivery
+   * - ``ftq_ovr_valid``, ``ftq_ovr_ptr``, ``ftq_ovr_offset``
+     - t
+     - the entry of an override of cycle t-1 and its new exit offset
+     - the L1I, which ends that block at the new exit
    * - ``ftq_pf_flush``
      - t
      - a backend redirect or predecode correction of cycle t-1, or an
@@ -1020,4 +1045,4 @@ Where requests meet
    * - a demand and a prefetch for the same line (variant B)
      - a line valid in the prefetch buffer is delivered from it and is never requested again while it is there; a demand that finds the buffer refill in flight merges into it as above
    * - a prefetch buffer line that the block in F2 takes, and a refill's first beat into that line or the release of a move out of it (variant B)
-     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold a move's release, but it does hold a refill's first beat: that refill is made stale, writes nothing and is never re-armed, and the used line stays in the buffer until it moves. A used line that cannot move at once stays in the buffer, is never chosen as a victim, and moves in a later cycle, so no used line is lost before its move. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does
+     - the beat or release waits while the block's packet waits for predecode, and in a cycle in which the block looks up its lines and parks without a packet. A packet accepted in the cycle does not hold a move's release, but it does hold a refill's first beat: that refill is made stale and writes nothing, a later demand or prefetch for its line re-arms it as the fence port's rules re-arm a stale miss, and the used line stays in the buffer until it moves. A used line that cannot move at once stays in the buffer, is never chosen as a victim, and moves in a later cycle, so no used line is lost before its move. Nothing waits for a block that a partial flush drops in F2 in that cycle, because that block makes no lookup and its packet is withdrawn, so a wrong-path block never delays a refill or makes a later demand for the line late. A block in F2 in the cycle of a backend redirect or of a fence (``fence.i`` included) still looks up its lines and may present its packet, so it holds the line as any other block does

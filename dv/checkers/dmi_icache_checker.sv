@@ -55,7 +55,6 @@ module dmi_icache_checker #(
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_lo,
     input logic [`DMI_PA_W-`DMI_LINE_OFF_W-1:0] line_hi,
     input logic [                  1:0] lk_replay,
-    input logic                         f2_walk_seen_reg,
     input logic [                  2:0] count,
     input logic [                  2:0] issued
 );
@@ -88,6 +87,18 @@ module dmi_icache_checker #(
   else $error("redirect without a flush");
 
   // PACKET HANDSHAKE
+  // A packet handed over without its second line may take that line's bytes
+  // and raise ic_pkt_whole while it waits, because its bytes past the first
+  // line are undefined. Everything else holds, and a whole packet stays whole.
+  logic [`DMI_BLOCK_DATA_W-1:0] first_line_mask;
+  logic [`DMI_BLOCK_DATA_W-1:0] pkt_first_line;
+  always_comb begin
+    for (int b = 0; b < `DMI_BLOCK_DATA_W / 8; b++) begin
+      first_line_mask[8*b+:8] = {8{(7'(ic_pkt_start[5:0]) + 7'(b)) < 7'd64}};
+    end
+  end
+  assign pkt_first_line = ic_pkt_data & first_line_mask;
+
   assert property (@(posedge clk) disable iff (rst)
                    ic_pkt_valid && !dl_pkt_ready && !flush_any |=>
                    $stable(
@@ -95,20 +106,24 @@ module dmi_icache_checker #(
   ) && $stable(
       ic_pkt_start
   ) && $stable(
-      ic_pkt_data
+      pkt_first_line
   ) && $stable(
       ic_pkt_fault_lo
   ) && $stable(
       ic_pkt_fault_hi
-  ) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
+  ) && (!$past(
+      ic_pkt_whole
+  ) || (ic_pkt_whole && $stable(
+      ic_pkt_data
+  ))) && (ic_pkt_valid || ftq_flush_all || ftq_partial_flush || fn_fencei || redirect_take))
   else $error("packet changed while waiting for predecode");
 
-  // LAST HALFWORD START: the block waits for its second line
+  // LAST HALFWORD START: a 32-bit instruction there waits for its second line
   a_last_halfword_whole :
   assert property (@(posedge clk) disable iff (rst)
-                   ic_pkt_valid && (&ic_pkt_start[5:1]) |->
+                   ic_pkt_valid && (&ic_pkt_start[5:1]) && (&ic_pkt_data[1:0]) |->
                    ic_pkt_whole || (ic_pkt_fault_lo != `DMI_FAULT_NONE))
-  else $error("packet of a block in its line's last halfword without its second line");
+  else $error("32-bit instruction in a line's last halfword without its second line");
 
   // REDIRECT CHAIN: the target is in F2 two cycles after the redirect
   assert property (@(posedge clk) disable iff (rst)
@@ -191,9 +206,8 @@ module dmi_icache_checker #(
 
   // REPLAY MARK
   // A missing line replays instead of allocating only when a fill or move
-  // write made that very line valid in its set after the block's read. A
-  // line whose page was still being walked while the block was held in F1 is
-  // marked for any such write of its set.
+  // write made that very line valid in its set after the block's read, also
+  // when its page was walked while the block was held in F1.
   longint valid_cycle[(1<<`DMI_SET_W)*`DMI_WAYS];
   logic [`DMI_TAG_W-1:0] valid_tag[(1<<`DMI_SET_W)*`DMI_WAYS];
   logic [1:0] own_write;
@@ -221,7 +235,7 @@ module dmi_icache_checker #(
 
   assert property (@(posedge clk) disable iff (rst)
                    f2_valid_reg && (lk_replay != 2'b00) |->
-                   ((own_write | ~lk_replay) == 2'b11) || f2_walk_seen_reg)
+                   ((own_write | ~lk_replay) == 2'b11))
   else $error("line replayed without a write of that line after the read");
 
 endmodule

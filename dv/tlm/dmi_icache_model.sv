@@ -23,6 +23,9 @@ module dmi_icache_model #(
     input logic                 ftq_flush_all,
     input logic                 ftq_partial_flush,
     input logic [FTQ_IDX_W:0]   ftq_partial_flush_ptr,
+    input logic                 ftq_ovr_valid,
+    input logic [FTQ_IDX_W:0]   ftq_ovr_ptr,
+    input logic [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
 
     input logic [1:0]                ic_tlb_valid,
     input logic [2*`DMI_VA_W-1:0]    ic_tlb_vaddr,
@@ -66,6 +69,7 @@ module dmi_icache_model #(
 
     input logic ic_demand_miss,
     input logic lk_fire,
+    input logic lk_drop_hi,
     input logic pf_yield,
 `ifdef DMI_TLM_PREFETCH
     input logic ic_miss_parked,
@@ -110,7 +114,7 @@ module dmi_icache_model #(
     bit                          cacheable;
     bit                          denied;
     bit                          stale;
-    bit                          cancelled;  // made stale by a use of its buffer line, never re-armed
+    bit                          cancelled;  // made stale by a use of its buffer line
     bit                          error;
     bit                          critical;
     bit                          done;       // burst ended, kept until hold_until
@@ -141,11 +145,19 @@ module dmi_icache_model #(
     bit                   target;  // redirect target before any park, exit from P1 only
   } block_t;
 
-  // A block ends at start + 2 * (offset + 1), and an end past its first line needs the second, as
-  // does a start in the line's last halfword, where a 32-bit instruction may begin
+  // A block ends at start + 2 * (offset + 1)
+  function automatic bit exit_past(input logic [`DMI_VA_W-1:0] start, input int offset);
+    return int'(start[`DMI_LINE_OFF_W-1:0]) + 2 * (offset + 1) > `DMI_LINE_BYTES;
+  endfunction
+
+  function automatic bit last_halfword(input logic [`DMI_VA_W-1:0] start);
+    return start[`DMI_LINE_OFF_W-1:1] == '1;
+  endfunction
+
+  // An end past its first line needs the second, as does a 32-bit instruction in the line's last
+  // halfword. Before its bytes are seen, a start there counts as needing the second line.
   function automatic bit needs_second(input block_t block);
-    return int'(block.start[`DMI_LINE_OFF_W-1:0]) + 2 * (block.offset + 1) > `DMI_LINE_BYTES ||
-        block.start[`DMI_LINE_OFF_W-1:1] == '1;
+    return exit_past(block.start, block.offset) || last_halfword(block.start);
   endfunction
 
   // CACHE CONTENTS
@@ -199,6 +211,13 @@ module dmi_icache_model #(
   int                    ghost_cycle[SETS][Ways];
   bit                    ghost_pending[SETS][Ways];
   int                    ghost_valid_cycle[SETS][Ways];  // valid write of the evicted line
+  // The prefetched mark of a line whose way a first beat retags. The retag is the beat's write,
+  // so a packet that takes the old copy before that write, or in its cycle, uses the line and
+  // clears this mark, and the write counts the line unused only when it is still set.
+  bit                    ghost_mark[SETS][Ways];
+  // ways whose retag was written in this cycle, counted after this cycle's packet
+  int                    evict_mark_set[$];
+  int                    evict_mark_way[$];
 
   // BEAT BUFFER
   // Beats are written in arrival order, one a cycle from the cycle after arrival, in every cycle
@@ -227,6 +246,8 @@ module dmi_icache_model #(
     int    fill_set;  // L1I set and way whose valid bit a good last beat sets, or -1
     int    fill_way;
     int    slot;
+    int    overtaken_slot;  // MSHR whose re-arms overtook it, or -1
+    int    overtaken;       // re-arms of that MSHR since the beat arrived
     logic [LineBits-1:0] data;  // whole line, on the last beat
   } beat_t;
   beat_t beat_queue[$];
@@ -304,6 +325,8 @@ module dmi_icache_model #(
   int moves_started;
   int pending_moves;  // moves started from a pending mark
   int cancelled_refills;  // refills made stale by a use of their buffer line
+  int cancelled_rearms;  // re-arms of such refills
+  int rearms_waited;  // re-arms held back by a beat three re-arms old
   int moves_written;
   int fills_seen;
   int way_free_lines;
@@ -637,6 +660,8 @@ module dmi_icache_model #(
   // ID and discarded, and an engine prefetch ends unused.
   function automatic void reclaim(input int m);
     int id;
+    int beat_set;
+    int beat_way;
     reclaims++;
     id = misses[m].id;
     if (trace_set >= 0)
@@ -660,7 +685,13 @@ module dmi_icache_model #(
             ghost_valid_cycle[beat_queue[i].set][beat_queue[i].way] = beat_queue[i].ghost_valid_before;
             ghost_pending[beat_queue[i].set][beat_queue[i].way] = 1'b0;
           end
-          if (beat_queue[i].unmarked) begin
+          // the mark stands unless a packet used the old copy meanwhile
+          if (beat_queue[i].unmarked && beat_queue[i].set >= 0) begin
+            beat_set = beat_queue[i].set;
+            beat_way = beat_queue[i].way;
+            mark[beat_set][beat_way]       = ghost_mark[beat_set][beat_way];
+            ghost_mark[beat_set][beat_way] = 1'b0;
+          end else if (beat_queue[i].unmarked) begin
             mark[misses[m].set][misses[m].way] = 1'b1;
             model_unused--;
             owed_unused--;
@@ -688,17 +719,27 @@ module dmi_icache_model #(
     misses.delete(m);
   endfunction
 
-  // A stale MSHR is re-armed when a lookup of its line finds an unheld way (or buffer line) and
-  // its ID owes at most DrainRoom beats. The beats its burst still owes are drained, and an AR
-  // not yet accepted serves the new request. Returns the MSHR index, or -1 to wait.
+  // A stale MSHR, whether a fence.i or a use of its buffer line made it stale, is re-armed when a
+  // lookup of its line finds an unheld way (or buffer line) and its ID owes at most DrainRoom
+  // beats. A re-arm after the stale AR was accepted also waits while a beat that three earlier
+  // such re-arms of the MSHR overtook is still in the beat buffer. The beats its burst still owes
+  // are drained, and an AR not yet accepted serves the new request. Returns the MSHR index, or -1
+  // to wait.
   function automatic int rearm(input int m, input int set, input int at);
     int slot;
     slot = misses[m].slot;
-    if (misses[m].move || !misses[m].stale || misses[m].cancelled || slot < 0
-        || drain_before_r[slot] > DrainRoom) return -1;
+    if (misses[m].move || !misses[m].stale || slot < 0 || drain_before_r[slot] > DrainRoom)
+      return -1;
+    if (misses[m].id >= 0)
+      foreach (beat_queue[i])
+        if (beat_queue[i].overtaken_slot == slot && beat_queue[i].overtaken >= 3) begin
+          rearms_waited++;
+          return -1;
+        end
     if (set >= 0 && plru_victim(set, at, 0) < 0) return -1;
     if (set < 0 && buffer_victim(at, 0) < 0) return -1;
     rearms++;
+    if (misses[m].cancelled) cancelled_rearms++;
     if (trace_set >= 0)
       $display("tlm_icache %0d: stale MSHR %0d of line %s re-armed, AR ID %0d, %0d beats taken",
                cycle, slot, line_str(misses[m].line), misses[m].id, misses[m].beats);
@@ -709,13 +750,17 @@ module dmi_icache_model #(
       drain[misses[m].id] += 2 - misses[m].beats;
     end
     // beats of the stale request still in the beat buffer leave it as drained beats do
-    foreach (beat_queue[i])
+    foreach (beat_queue[i]) begin
+      if (misses[m].id >= 0 && beat_queue[i].overtaken_slot == slot) beat_queue[i].overtaken++;
       if (beat_queue[i].slot == slot && !beat_queue[i].drained) begin
         beat_queue[i].slot    = -1;
         beat_queue[i].stale   = 1'b1;
         beat_queue[i].macro   = 1'b0;
         beat_queue[i].drained = 1'b1;
+        beat_queue[i].overtaken_slot = slot;
+        beat_queue[i].overtaken = 1;
       end
+    end
     misses.delete(m);
     return slot;
   endfunction
@@ -1030,7 +1075,9 @@ module dmi_icache_model #(
   // A lookup that a backend redirect or fence dropped in its own cycle keeps its reclaims and
   // the PLRU touches of its victims, but its merges are undone and its new MSHRs free two
   // cycles after the lookup without an AR.
-  function automatic void demand_pulse(input block_t head, input int at, input bit undone = 1'b0);
+  function automatic void demand_pulse(input block_t head, input int at, input bit undone_all = 1'b0,
+                                       input bit undone_hi = 1'b0);
+    bit    undone;
     logic [`DMI_VA_W-1:0] vaddr[2];
     line_t line[2];
     int    set[2];
@@ -1064,6 +1111,7 @@ module dmi_icache_model #(
     end
     for (int i = 0; i < count; i++) begin
       int hit_way;
+      undone = undone_all || (i == 1 && undone_hi);
       if (!translate(vaddr[i], line[i])) break;
       set[i] = int'(vaddr[i][`DMI_LINE_OFF_W+:`DMI_SET_W]);
       if (fault_line(line[i])) break;
@@ -1159,6 +1207,7 @@ module dmi_icache_model #(
     taken      = -1;
     for (int pass = 0; pass < 2; pass++)
       for (int i = 0; i < count; i++) begin
+        undone = undone_all || (i == 1 && undone_hi);
         if (pass == 0 ? !fresh[i] : !(maybe[i] && explained == 0)) continue;
         if (maybe[i]) uncertain_lines++;
         slot = taken >= 0 ? cand_b : cand_a;
@@ -1179,7 +1228,7 @@ module dmi_icache_model #(
     foreach (reclaimed[k]) reclaim(reclaimed[k]);
     lookup_known[0] = 1'b0;
     lookup_known[1] = 1'b0;
-    if (explained == 0 && check_replacement != 0 && !undone)
+    if (explained == 0 && check_replacement != 0 && !undone_all)
       report($sformatf("ic_demand_miss for block %h ptr %0d", head.start, head.ptr),
              "a line to allocate or merge", found.len() > 0 ? found : " no translated line");
   endfunction
@@ -1295,8 +1344,16 @@ module dmi_icache_model #(
       way = ghost_way(set, line_tag(line), read_bound, 1'b1);
       expected = ghost_data[set][way];
       hits_before_eviction++;
-      if (retagged_since(set, way, read_bound, line_tag(line))) hits_after_retag++;
-      else plru_touch(set, way, "hit before eviction");
+      if (retagged_since(set, way, read_bound, line_tag(line))) begin
+        hits_after_retag++;
+      end else begin
+        plru_touch(set, way, "hit before eviction");
+        if (ghost_mark[set][way]) begin
+          model_used++;
+          owed_used++;
+          ghost_mark[set][way] = 1'b0;
+        end
+      end
     end else if (fill_data.exists(line) && check_replacement == 0) begin
       expected = fill_data[line];
       way_free_lines++;
@@ -1318,6 +1375,8 @@ module dmi_icache_model #(
 
   function automatic void clear_state();
     fence_cycle = -1;
+    evict_mark_set.delete();
+    evict_mark_way.delete();
     reuse.delete();
     fences_seen = 0;
     foreach (set_events[s]) set_events[s] = 0;
@@ -1325,6 +1384,7 @@ module dmi_icache_model #(
       plru[s] = '0;
       for (int w = 0; w < Ways; w++) begin
         mark[s][w] = 1'b0;
+        ghost_mark[s][w] = 1'b0;
         valid_array[s][w] = 1'b0;
         ghost_cycle[s][w] = -1;
         ghost_pending[s][w] = 1'b0;
@@ -1400,6 +1460,9 @@ module dmi_icache_model #(
       clear_state();
     end else begin
       cycle++;
+      // An override ends its block at the new exit from this cycle on
+      if (ftq_ovr_valid)
+        foreach (blocks[b]) if (blocks[b].ptr == int'(ftq_ovr_ptr)) blocks[b].offset = int'(ftq_ovr_offset);
       head_valid = blocks.size() > 0;
       if (head_valid) head = blocks[0];
       move_started = 1'b0;
@@ -1420,7 +1483,13 @@ module dmi_icache_model #(
           report("ic_demand_miss", "no event for a lookup that a redirect or fence dropped", "an event");
         if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b1);
       end else if (ic_demand_miss) begin
-        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1);
+        // an override of this cycle that ends the block in its first line undoes the second line
+        if (alloc_head_valid && lk_drop_hi
+            && !(ftq_ovr_valid && int'(ftq_ovr_ptr) == alloc_head.ptr
+                 && !exit_past(alloc_head.start, int'(ftq_ovr_offset))))
+          report($sformatf("second line of the lookup of block %h ptr %0d", alloc_head.start, alloc_head.ptr),
+                 "kept, no override ends the block in its first line", "undone");
+        if (alloc_head_valid) demand_pulse(alloc_head, cycle - 1, 1'b0, lk_drop_hi);
         else if (check_replacement != 0)
           report("ic_demand_miss", "a block at the head of the fetch buffer", "none");
       end
@@ -1468,6 +1537,10 @@ module dmi_icache_model #(
         if (beat.set >= 0 && ghost_pending[beat.set][beat.way]) begin
           ghost_cycle[beat.set][beat.way]   = cycle;
           ghost_pending[beat.set][beat.way] = 1'b0;
+          if (ghost_mark[beat.set][beat.way]) begin
+            evict_mark_set.push_back(beat.set);
+            evict_mark_way.push_back(beat.way);
+          end
         end
         if (beat.fill_set >= 0 && !beat.stale && !beat.drained && !beat.error
             && tag_array[beat.fill_set][beat.fill_way] == line_tag(beat.line))
@@ -1592,8 +1665,10 @@ module dmi_icache_model #(
         foreach (blocks[b]) if (blocks[b].ptr == int'(ic_pkt_ptr) && m < 0) m = b;
         if (m >= 0) begin
           read_bound = blocks[m].read_bound;
-          pkt_second = needs_second(blocks[m]);
-          pkt_short_target = blocks[m].target && blocks[m].start[`DMI_LINE_OFF_W-1:1] != '1;
+          pkt_second = exit_past(blocks[m].start, blocks[m].offset) ||
+              (last_halfword(blocks[m].start) && ic_pkt_data[1:0] == 2'b11);
+          pkt_short_target = blocks[m].target &&
+              !(last_halfword(blocks[m].start) && ic_pkt_data[1:0] == 2'b11);
           for (int b = 0; b <= m; b++) void'(blocks.pop_front());
           read_pointer = read_pointer > m ? read_pointer - m - 1 : 0;
         end
@@ -1614,10 +1689,8 @@ module dmi_icache_model #(
           if (ic_pkt_fault_lo != `DMI_FAULT_NONE)
             report($sformatf("short packet %h of a redirect target", ic_pkt_start), "no fault in its first line",
                    $sformatf("fault %0d", ic_pkt_fault_lo));
-          if (!translate(hi_addr, line))
-            report($sformatf("short packet %h of a redirect target", ic_pkt_start),
-                   "a second page that hit in the ITLB", "no lookup of the page");
-          else if (line_available(hi_addr, line, read_bound).len() > 0)
+          // the second page may be left untranslated, because its walk waits for the final exit
+          if (translate(hi_addr, line) && line_available(hi_addr, line, read_bound).len() > 0)
             report($sformatf("short packet %h ptr %0d of a redirect target", ic_pkt_start, ic_pkt_ptr),
                    $sformatf("its second line %s delivered", line_str(line)),
                    $sformatf("the line left out, although F2 had it in %s",
@@ -1644,6 +1717,15 @@ module dmi_icache_model #(
       end
       if (late_touch_set >= 0) plru_touch(late_touch_set, late_touch_way, "pending move after the hits");
       late_touch_set = -1;
+      // a retag written in this cycle ends its line unused unless this cycle's packet used it
+      foreach (evict_mark_set[i])
+        if (ghost_mark[evict_mark_set[i]][evict_mark_way[i]]) begin
+          model_unused++;
+          owed_unused++;
+          ghost_mark[evict_mark_set[i]][evict_mark_way[i]] = 1'b0;
+        end
+      evict_mark_set.delete();
+      evict_mark_way.delete();
 
       // READ DATA
       drain_before_r = drain;
@@ -1670,6 +1752,8 @@ module dmi_icache_model #(
         beat.drained     = 1'b1;
         beat.unmarked    = 1'b0;
         beat.slot        = -1;
+        beat.overtaken_slot = -1;
+        beat.overtaken   = 0;
         beat.fill_set    = -1;
         beat_queue.push_back(beat);
       end else if (m_axi_rvalid && m_axi_rready) begin
@@ -1701,15 +1785,22 @@ module dmi_icache_model #(
             beat.drained     = 1'b0;
             beat.unmarked    = 1'b0;
             beat.slot        = id;
+            beat.overtaken_slot = -1;
+            beat.overtaken   = 0;
             beat.data        = {misses[m].half1, misses[m].half0};
             beat.fill_set    = (beat.last && beat.macro) ? set : -1;
             beat.fill_way    = way;
             if (misses[m].beats == 0) misses[m].first_beat_cycle = cycle;
-            // a first beat retagging a marked way ends that prefetch unused
+            // a first beat retagging a marked way ends that prefetch unused when it is written,
+            // unless a packet uses the old copy before then
             if (misses[m].beats == 0 && misses[m].cacheable && !misses[m].stale && way >= 0
                 && mark[set][way]) begin
-              model_unused++;
-              owed_unused++;
+              if (valid_array[set][way]) begin
+                ghost_mark[set][way] = 1'b1;
+              end else begin
+                model_unused++;
+                owed_unused++;
+              end
               mark[set][way] = 1'b0;
               beat.unmarked  = 1'b1;
             end
@@ -1973,7 +2064,12 @@ module dmi_icache_model #(
               model_unused++;
               owed_unused++;
             end
+            if (ghost_mark[s][w]) begin
+              model_unused++;
+              owed_unused++;
+            end
             mark[s][w] = 1'b0;
+            ghost_mark[s][w] = 1'b0;
             valid_array[s][w] = 1'b0;
             ghost_cycle[s][w] = -1;
             ghost_pending[s][w] = 1'b0;
@@ -2081,8 +2177,8 @@ module dmi_icache_model #(
                uncertain_lines, uncertain_victims, invalid_passed);
     $display("tlm_icache: %0d MSHRs reclaimed by demand lookups, %0d of them after their AR, %0d with a beat in the lookup cycle",
              reclaims, reclaims_drained, reclaims_with_beat);
-    $display("tlm_icache: %0d stale MSHRs re-armed, %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
-             rearms, hits_beside_record, fence_lookups);
+    $display("tlm_icache: %0d stale MSHRs re-armed (%0d re-arms held back by a beat three re-arms old), %0d lookup lines hit the L1I beside a record of the line, %0d lookups in the cycle of a fence.i",
+             rearms, rearms_waited, hits_beside_record, fence_lookups);
     $display("tlm_icache: %0d redirect targets handed over without their missing second line", short_targets);
     if (packets_compared == 0) $display("FAIL tlm_icache: no packet was compared");
     if (refetch_check != 0)
@@ -2096,8 +2192,8 @@ module dmi_icache_model #(
       $display("tlm_icache: prefetch buffer: %0d allocations (%0d with every line valid, %0d victims uncertain), %0d lines delivered, %0d moves started, %0d move writes",
                buffer_allocations, full_buffer_allocations, uncertain_buffer_victims, buffer_hits,
                moves_started, moves_written);
-      $display("tlm_icache: prefetch buffer: %0d refills made stale by a use of their line, %0d moves started from a pending line",
-               cancelled_refills, pending_moves);
+      $display("tlm_icache: prefetch buffer: %0d refills made stale by a use of their line (%0d re-armed), %0d moves started from a pending line",
+               cancelled_refills, cancelled_rearms, pending_moves);
     end
 `endif
   end

@@ -24,6 +24,11 @@ module dmi_ic_pipe #(
     input wire               ftq_partial_flush,
     input wire [FTQ_IDX_W:0] ftq_partial_flush_ptr,
     input wire               fn_fencei,
+
+    // OVERRIDE EXIT
+    input wire                     ftq_ovr_valid,
+    input wire [      FTQ_IDX_W:0] ftq_ovr_ptr,
+    input wire [`DMI_HW_IDX_W-1:0] ftq_ovr_offset,
     input wire               flush_all_reg,
     input wire               fencei_reg,
 
@@ -76,6 +81,7 @@ module dmi_ic_pipe #(
     input  wire                  park_active_reg,
     output wire                  park_held,
     output wire                  replay_read,
+    output wire [           1:0] f2_retag_mark,  // lines marked in F2's first cycle
 
     // F1 REGISTERS
     output wire                   f1_adv,
@@ -88,11 +94,12 @@ module dmi_ic_pipe #(
     output reg                                   f2_valid_reg,
     output reg [                    FTQ_IDX_W:0] f2_ptr_reg,
     output reg [                  `DMI_VA_W-1:0] f2_start_reg,
-    output reg [              `DMI_HW_IDX_W-1:0] f2_offset_reg,  // exit offset
+    output wire [             `DMI_HW_IDX_W-1:0] f2_exit_offset,  // with a later override
     output reg                                   f2_target_reg,  // exit from P1 only
+    output reg                                   f2_first_reg,  // first cycle in F2
     output reg [                2*`DMI_WAYS-1:0] f2_lines_valid_reg,
     output reg                                   f2_walk_seen_reg,
-    output reg [                            1:0] f2_dirty_reg,  // lines marked in F1
+    output reg [                            1:0] f2_dirty_reg,  // lines marked in F2
     output reg [                2*`DMI_WAYS-1:0] f2_fresh_reg,  // ways made valid with the tag read
     output reg [                2*`DMI_WAYS-1:0] f2_retag_reg,
     output reg [                            1:0] f2_tlb_hit_reg,
@@ -108,6 +115,7 @@ module dmi_ic_pipe #(
   localparam SET_W = `DMI_SET_W;
   localparam WAYS = `DMI_WAYS;
   localparam PPN_W = `DMI_PPN_W;
+  localparam TAG_W = `DMI_TAG_W;
 
   `include "dmi_ftq_age.vh"
 
@@ -115,14 +123,12 @@ module dmi_ic_pipe #(
 
   // PIPELINE REGISTERS
   reg f1_walk_seen_reg;
-  reg [1:0] f1_dirty_reg;
   reg [2*WAYS-1:0] f1_fresh_reg;
-  reg [2*PPN_W-1:0] f1_page_reg;  // pages looked up in the previous cycle
-  reg [1:0] f1_page_hit_reg;
   reg park_held_last_reg;
   reg [2*WAYS-1:0] f1_retag_reg;  // ways of both sets retagged since the read
   reg [`DMI_HW_IDX_W-1:0] f1_offset_reg;  // exit offset
   reg f1_target_reg;  // redirect target read in the cycle before
+  reg [`DMI_HW_IDX_W-1:0] f2_offset_reg;  // exit offset
 
   // F0 READ
   // F1 leaves in every cycle with room, so the macros may be read whenever
@@ -157,20 +163,26 @@ module dmi_ic_pipe #(
   wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
   assign read_start = from_port ? port_start : buffer_start;
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
-  wire [`DMI_HW_IDX_W-1:0] read_offset = from_port ? ftq_f0_offset : buffer_offset;
+  wire [`DMI_HW_IDX_W-1:0] read_offset_held = from_port ? ftq_f0_offset : buffer_offset;
+  wire read_ovr = ftq_ovr_valid && (read_ptr == ftq_ovr_ptr);
+  wire [`DMI_HW_IDX_W-1:0] read_offset = read_ovr ? ftq_ovr_offset : read_offset_held;
   assign read_set = read_start[13:6];
   assign read_set_next = read_set + 1'b1;
 
   // F1 TRANSLATION
-  // The second page is looked up only when the block needs it. A redirect
+  // The second page is looked up only when the block may need it. A redirect
   // target is looked up with its full window, because P1 gives its exit only
-  // during F1, and a walk that it starts for a second page that the exit does
-  // not reach is withdrawn in the next cycle.
+  // during F1. A walk started for a second page is withdrawn in the next
+  // cycle when P1's exit or an override ends the block on its first page.
+  // The walk of a redirect target's second page is always withdrawn, because
+  // P2 may end the block on its first page only in the cycle after. F2 then
+  // hands the target over without that page.
+  wire f1_ovr = ftq_ovr_valid && (ftq_ovr_ptr == f1_ptr_reg);
   wire [`DMI_HW_IDX_W-1:0] f1_exit_offset = (f1_target_reg && ftq_target_exit_valid) ?
-      ftq_target_offset : f1_offset_reg;
+      ftq_target_offset : (f1_ovr ? ftq_ovr_offset : f1_offset_reg);
   wire f1_last_line = &f1_start_reg[11:6];
-  wire f1_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_offset_reg);
-  wire f1_exit_cross_page = f1_last_line && past_line(f1_start_reg[5:1], f1_exit_offset);
+  wire f1_cross_page = f1_last_line && may_need_next(f1_start_reg[5:1], f1_offset_reg);
+  wire f1_exit_cross_page = f1_last_line && may_need_next(f1_start_reg[5:1], f1_exit_offset);
   wire [VA_W-1:0] f1_next_page = {f1_start_reg[VA_W-1:12] + 1'b1, 12'd0};
 
   // A block that the flush names starts no walk
@@ -194,7 +206,10 @@ module dmi_ic_pipe #(
   // start is withdrawn the same way when P1's exit ends the block on the
   // first page.
   reg [PTR_W-1:0] looked_up_ptr_reg;
+  reg [4:0] looked_up_hw_reg;  // start halfword in the line
+  reg looked_up_second_reg;  // second page looked up
   reg looked_up_unneeded_reg;  // second page looked up, not reached by the exit
+  reg looked_up_target_reg;  // second page of a redirect target
   reg looked_up_hit_reg;  // first page hit
 
   always @(posedge clk) begin
@@ -207,11 +222,17 @@ module dmi_ic_pipe #(
 
   always @(posedge clk) begin
     looked_up_ptr_reg <= f1_ptr_reg;
+    looked_up_hw_reg <= f1_start_reg[5:1];
+    looked_up_second_reg <= f1_cross_page;
     looked_up_unneeded_reg <= f1_cross_page && !f1_exit_cross_page;
+    looked_up_target_reg <= f1_target_reg && f1_cross_page && !(&f1_start_reg[5:1]);
     looked_up_hit_reg <= tlb_hit[0];
   end
 
-  wire second_unneeded = looked_up_unneeded_reg && looked_up_hit_reg;
+  wire ovr_first_page = ftq_ovr_valid && (ftq_ovr_ptr == looked_up_ptr_reg) &&
+      looked_up_second_reg && !may_need_next(looked_up_hw_reg, ftq_ovr_offset);
+  wire second_unneeded = looked_up_hit_reg &&
+      (looked_up_unneeded_reg || looked_up_target_reg || ovr_first_page);
 
   assign ic_tlb_cancel = looked_up_reg && (flush_all_reg || fencei_reg || second_unneeded || flushed_by(
       below(
@@ -242,49 +263,95 @@ module dmi_ic_pipe #(
   // REPLAY MARK
   // A way made valid after the read can turn a miss of the block into a hit.
   // When the way still has the tag read at F0, F2 compares that tag with the
-  // line. A way retagged after the read is compared here, with the written
-  // tag and the pages looked up in the previous cycle, which belong to the
-  // block from its second F1 cycle, and so before any such write. A page not
-  // translated in that cycle marks the line.
+  // line. For a way retagged after the read, F1 keeps the tag written with
+  // the valid bit, and a later retag drops it. The first F1 cycle writes
+  // none, because the retag and the set are two writes, so in that cycle
+  // the registers still hold the block that has just entered F2, and F2
+  // compares them with its registered pages. A line is thus marked only by
+  // a write of that line, also when the block waited in F1 for its walk.
   wire [WAYS-1:0] fill_set_bit = {{(WAYS - 1) {1'b0}}, fill_valid_set} << fill_way;
   wire [2*WAYS-1:0] f1_made_valid = {
     fill_set_bit & {WAYS{fill_set == f1_set + 1'b1}}, fill_set_bit & {WAYS{fill_set == f1_set}}
   };
   wire [2*WAYS-1:0] f1_fresh = (f1_fresh_reg & ~f1_retag) | (f1_made_valid & ~f1_retag_reg);
-  wire [PPN_W-1:0] f1_page_lo = f1_page_reg[0+:PPN_W];
-  wire [PPN_W-1:0] f1_page_hi = f1_cross_page ? f1_page_reg[PPN_W+:PPN_W] : f1_page_lo;
-  wire f1_page_hit_hi = f1_cross_page ? f1_page_hit_reg[1] : f1_page_hit_reg[0];
-  wire [1:0] f1_dirty = {
-    (|(f1_made_valid[WAYS+:WAYS] & f1_retag_reg[WAYS+:WAYS])) &&
-        (!f1_page_hit_hi || (fill_tag == f1_page_hi)),
-    (|(f1_made_valid[0+:WAYS] & f1_retag_reg[0+:WAYS])) &&
-        (!f1_page_hit_reg[0] || (fill_tag == f1_page_lo))
+  wire [2*WAYS-1:0] f1_written = f1_made_valid & f1_retag_reg;
+
+  reg [2*WAYS-1:0] written_reg;  // retagged ways of both sets made valid since the read
+  reg [2*WAYS*TAG_W-1:0] written_tag_reg;
+  reg [2*WAYS-1:0] written_last_reg;  // ways written in the cycle before
+  reg [TAG_W-1:0] fill_tag_last_reg;
+  reg [2*WAYS*TAG_W-1:0] written_tag;
+  reg f2_new_reg;  // F2's first cycle, and so F1's first cycle or an empty F1
+  wire [2*WAYS-1:0] written_next = (written_reg & ~f1_retag & {2 * WAYS{!f2_new_reg}}) | f1_written;
+
+  wire f2_cross_page = f2_start_reg[5] && (f2_start_reg[4:1] != 4'd0) && (&f2_start_reg[11:6]);
+  wire [PPN_W-1:0] f2_page_lo = f2_tlb_ppn_reg[0+:PPN_W];
+  wire [PPN_W-1:0] f2_page_hi = f2_cross_page ? f2_tlb_ppn_reg[PPN_W+:PPN_W] : f2_page_lo;
+  reg [2*WAYS-1:0] written_match;
+  integer w;
+
+  // The write enable waits on the redirect port, so the tag is taken one
+  // cycle later from registers, and the cycle between reads it from there.
+  always @(*) begin
+    for (w = 0; w < 2 * WAYS; w = w + 1) begin
+      written_tag[w*TAG_W+:TAG_W] = written_last_reg[w] ? fill_tag_last_reg :
+          written_tag_reg[w*TAG_W+:TAG_W];
+    end
+    for (w = 0; w < WAYS; w = w + 1) begin
+      written_match[w] = written_reg[w] && (written_tag[w*TAG_W+:TAG_W] == f2_page_lo);
+      written_match[WAYS+w] = written_reg[WAYS+w] &&
+          (written_tag[(WAYS+w)*TAG_W+:TAG_W] == f2_page_hi);
+    end
+  end
+
+  assign f2_retag_mark = {
+    f2_new_reg && (|written_match[WAYS+:WAYS]), f2_new_reg && (|written_match[0+:WAYS])
   };
 
   always @(posedge clk) begin
-    f1_page_reg <= tlb_ppn;
-    f1_page_hit_reg <= tlb_hit & ic_tlb_valid;
+    if (rst) begin
+      f2_new_reg <= 1'b0;
+    end else begin
+      f2_new_reg <= f1_adv;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      written_last_reg <= {2 * WAYS{1'b0}};
+    end else begin
+      written_last_reg <= f1_written;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_tag_last_reg <= fill_tag;
+    for (w = 0; w < 2 * WAYS; w = w + 1) begin
+      if (written_last_reg[w]) begin
+        written_tag_reg[w*TAG_W+:TAG_W] <= fill_tag_last_reg;
+      end
+    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       f1_valid_reg <= 1'b0;
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 2'b00;
+      written_reg <= {2 * WAYS{1'b0}};
       f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
       f1_target_reg <= 1'b0;
     end else if (redirect_read || !f1_valid_reg || f1_adv || f1_flushed || f2_park) begin
       f1_valid_reg <= f1_load && !(f2_park && !redirect_read);
       f1_walk_seen_reg <= 1'b0;
-      f1_dirty_reg <= 2'b00;
+      written_reg <= f1_adv ? written_next : {2 * WAYS{1'b0}};  // kept for F2's first cycle
       f1_fresh_reg <= {2 * WAYS{1'b0}};
       f1_retag_reg <= {2 * WAYS{1'b0}};
       f1_target_reg <= redirect_read;
     end else begin
       f1_target_reg <= 1'b0;
       f1_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f1_dirty_reg <= f1_dirty_reg | f1_dirty;
+      written_reg <= written_next;
       f1_fresh_reg <= f1_fresh;
       f1_retag_reg <= f1_retag_reg | f1_retag;
     end
@@ -306,6 +373,7 @@ module dmi_ic_pipe #(
     if (rst) begin
       f2_valid_reg <= 1'b0;
       f2_target_reg <= 1'b0;
+      f2_first_reg <= 1'b0;
       f2_walk_seen_reg <= 1'b0;
       f2_dirty_reg <= 2'b00;
       f2_fresh_reg <= {2 * WAYS{1'b0}};
@@ -313,20 +381,31 @@ module dmi_ic_pipe #(
     end else if (f1_adv) begin
       f2_valid_reg <= !(ftq_flush_all || redirect_take);
       f2_target_reg <= f1_target_reg;
+      f2_first_reg <= 1'b1;
       f2_walk_seen_reg <= f1_walk_seen_reg || tlb_walk_done;
-      f2_dirty_reg <= f1_dirty_reg | f1_dirty;
+      f2_dirty_reg <= 2'b00;
       f2_fresh_reg <= f1_fresh;
       f2_retag_reg <= f1_retag_reg | f1_retag;
     end else begin
+      f2_first_reg <= 1'b0;
       if (pkt_fire || f2_flushed || f2_park) begin
         f2_valid_reg <= 1'b0;
       end
       f2_walk_seen_reg <= f2_walk_seen_reg || tlb_walk_done;
+      f2_dirty_reg <= f2_dirty_reg | f2_retag_mark;
       f2_retag_reg <= f2_retag_reg | f2_retag;
     end
   end
 
+  // F2 EXIT
+  // An override that comes while the block waits in F2 ends it at once
+  wire f2_ovr = ftq_ovr_valid && (ftq_ovr_ptr == f2_ptr_reg);
+  assign f2_exit_offset = f2_ovr ? ftq_ovr_offset : f2_offset_reg;
+
   always @(posedge clk) begin
+    if (!f1_adv) begin
+      f2_offset_reg <= f2_exit_offset;
+    end
     if (f1_adv) begin
       f2_ptr_reg <= f1_ptr_reg;
       f2_start_reg <= f1_start_reg;

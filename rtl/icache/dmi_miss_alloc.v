@@ -28,6 +28,7 @@ module dmi_miss_alloc #(
     output wire [     2*IDX_W-1:0] lk_idx,
     output wire [             1:0] lk_move,
     input  wire                    lk_drop,
+    input  wire                    lk_drop_hi,
 
     // HIT TOUCHES AND PREFETCHED MARKS
     input wire [             1:0] touch_valid,
@@ -72,6 +73,7 @@ module dmi_miss_alloc #(
     input wire [MSHR_COUNT*PB_ENTRY_W-1:0] entry_reg,
     input wire [           MSHR_COUNT-1:0] reclaim_reg,
     input wire [   MSHR_COUNT*DRAIN_W-1:0] drain_reg,
+    input wire [           MSHR_COUNT-1:0] gen_wait,
     input wire                             ar_valid,
     input wire [                IDX_W-1:0] ar_sel,
 
@@ -88,7 +90,6 @@ module dmi_miss_alloc #(
     input  wire                  mv_start_pend,
     input  wire [`DMI_SET_W-1:0] pend_set,
     output wire                  pend_unheld,
-    input  wire [MSHR_COUNT-1:0] cancelled_reg,
 
     // REFILL WRITES
     input  wire             wr_fire,
@@ -155,9 +156,14 @@ module dmi_miss_alloc #(
   // An allocation is checked and presents its AR one cycle after the lookup,
   // so the MSHRs of a lookup that the registered flush drops skip the check
   // and free, and a merge of that lookup is undone.
+  // An override can undo the second line alone.
   reg [MSHR_COUNT-1:0] lk_untouched_reg;
-  assign dropping = {MSHR_COUNT{lk_drop}} & lk_alloc_reg;
-  assign unmerge = {MSHR_COUNT{lk_drop}} & lk_merged_reg;
+  reg [MSHR_COUNT-1:0] lk_alloc_hi_reg;
+  reg [MSHR_COUNT-1:0] lk_merged_hi_reg;
+  assign dropping = ({MSHR_COUNT{lk_drop}} & lk_alloc_reg) |
+      ({MSHR_COUNT{lk_drop_hi}} & lk_alloc_hi_reg);
+  assign unmerge = ({MSHR_COUNT{lk_drop}} & lk_merged_reg) |
+      ({MSHR_COUNT{lk_drop_hi}} & lk_merged_hi_reg);
 
   // LINE MATCH
   reg [MSHR_COUNT-1:0] match_pf;
@@ -186,10 +192,12 @@ module dmi_miss_alloc #(
   end
 
   // STALE MSHRS THAT A LOOKUP CAN RE-ARM
+  // A re-arm after the stale AR was accepted steps the beat generation, so
+  // it waits while a beat that the step would make current still waits.
   always @(*) begin
     for (i = 0; i < MSHR_COUNT; i = i + 1) begin
-      rearm_ok[i] = stale_reg[i] && !cancelled_reg[i] &&
-          (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM);
+      rearm_ok[i] = stale_reg[i] && (drain_reg[i*DRAIN_W+:DRAIN_W] <= DRAIN_ROOM) &&
+          !(gen_wait[i] && (data_st[i] || done_st[i]));
     end
   end
 
@@ -335,8 +343,8 @@ module dmi_miss_alloc #(
   wire pf_room = (free_any || pf_rearm) && (pf_count < PF_CAP) &&
       (BUFFERED ? pb_room : pf_two_unheld);
   assign pf_match = (|(match_pf & ~rearm_ok)) || mv_match_pf || (BUFFERED && pb_probe_hit);
-  assign pf_take = pf_valid && !pf_yield && !fencei_reg && !abandon_reg && !lk_drop && !pf_match &&
-      pf_room;
+  assign pf_take = pf_valid && !pf_yield && !fencei_reg && !abandon_reg && !lk_drop &&
+      !lk_drop_hi && !pf_match && pf_room;
   assign pf_idx = pf_rearm ? match_pf_idx : first_free;
 
   wire [MSHR_COUNT-1:0] rearm_demand = ({{(MSHR_COUNT - 1) {1'b0}}, rearm_lo} << match_lo_idx) |
@@ -429,13 +437,20 @@ module dmi_miss_alloc #(
 
   // A dropped re-arm that sends a new AR frees like an allocation. One that
   // kept its stale AR cannot withdraw it, so it is undone like a merge.
+  wire [MSHR_COUNT-1:0] rearm_demand_hi = {{(MSHR_COUNT - 1) {1'b0}}, rearm_hi} << match_hi_idx;
+  wire [MSHR_COUNT-1:0] merge_hi_mask = {MSHR_COUNT{lk_fire && lk_merge[1]}} & match_hi;
+
   always @(posedge clk) begin
     if (rst) begin
       lk_alloc_reg <= {MSHR_COUNT{1'b0}};
       lk_merged_reg <= {MSHR_COUNT{1'b0}};
+      lk_alloc_hi_reg <= {MSHR_COUNT{1'b0}};
+      lk_merged_hi_reg <= {MSHR_COUNT{1'b0}};
     end else begin
       lk_alloc_reg <= alloc_lo_mask | alloc_hi_mask | (rearm_demand & (data_st | done_st));
       lk_merged_reg <= merge_mask | (rearm_demand & (ar_st | check_st));
+      lk_alloc_hi_reg <= alloc_hi_mask | (rearm_demand_hi & (data_st | done_st));
+      lk_merged_hi_reg <= merge_hi_mask | (rearm_demand_hi & (ar_st | check_st));
     end
   end
 

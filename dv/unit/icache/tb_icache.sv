@@ -133,6 +133,9 @@ module tb_icache #(
       .ftq_flush_all  (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
+      .ftq_ovr_valid  (1'b0),
+      .ftq_ovr_ptr    ('0),
+      .ftq_ovr_offset ('0),
       .ic_tlb_valid   (ic_tlb_valid),
       .ic_tlb_vaddr   (ic_tlb_vaddr),
       .ic_tlb_cancel  (ic_tlb_cancel),
@@ -205,10 +208,12 @@ module tb_icache #(
   // MEMORY MODEL
   // Every line has a generation that a code change bumps.
   int unsigned line_gen[logic [49:0]];
+  logic [15:0] fixed_hw[logic [55:0]];  // halfwords a case sets, such as an instruction's length
 
   function automatic logic [15:0] mem_hw(input logic [55:0] pa);
     logic [31:0] x;
     int unsigned gen;
+    if (fixed_hw.exists(pa)) return fixed_hw[pa];
     gen = line_gen.exists(pa[55:6]) ? line_gen[pa[55:6]] : 0;
     x   = pa[31:1] * 32'h9E3779B1 ^ {8'd0, pa[55:32]} * 32'h85EBCA77 ^ gen * 32'hC2B2AE3D;
     x   = x ^ (x >> 15);
@@ -272,6 +277,7 @@ module tb_icache #(
   logic [51:0] fault_vpn;
   bit tlb_random_evict = 1'b0;
   int walks_of[PAGES];  // walks started, by page
+  int walk_length = 0;  // a directed test's walk length in cycles, random when 0
 
   function automatic bit faulting_page(input int page);
     return page < 0 || page == FAULT_PAGE;
@@ -331,7 +337,7 @@ module tb_icache #(
           walks_of[page_of(ic_tlb_vaddr[k*64+:64])]++;
           walk_page  <= page_of(ic_tlb_vaddr[k*64+:64]);
           walk_vpn   <= ic_tlb_vaddr[k*64+12+:52];
-          walk_timer <= 3 + int'($urandom_range(12));
+          walk_timer <= (walk_length != 0) ? walk_length : 3 + int'($urandom_range(12));
           walk_stale <= 1'b0;
           walk_first <= 1'b1;
           fault_held <= 1'b0;
@@ -849,16 +855,17 @@ module tb_icache #(
           else begin
             bit crossing;
             bit window_crossing;
+            bit long_last;
             // the block ends at its exit, and only bytes up to there are checked, or the second
-            // line's too when it starts in the first line's last halfword
-            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64 ||
-                ic_pkt_start[5:1] == 5'd31;
+            // line's too for a 32-bit instruction in the first line's last halfword
+            long_last = ic_pkt_start[5:1] == 5'd31 && mem_hw(pa_of(ic_pkt_start))[1:0] == 2'b11;
+            crossing = int'(ic_pkt_start[5:0]) + 2 * (int'(block.offset) + 1) > 64 || long_last;
             window_crossing = ic_pkt_start[5] && (ic_pkt_start[4:1] != 0);
             if (ic_pkt_fault_lo != 0) fault_packets++;
             check_line(ic_pkt_start, 1'b0, ic_pkt_fault_lo);
             // a redirect target may leave without a missing second line
             if (!ic_pkt_whole && crossing && ic_pkt_fault_hi == `DMI_FAULT_NONE) begin
-              if (!block.target || ic_pkt_start[5:1] == 5'd31)
+              if (!block.target || long_last)
                 fail($sformatf("block %h ptr %0d left without its second line", ic_pkt_start, ic_pkt_ptr));
               short_targets++;
             end else if (crossing && ic_pkt_fault_lo == `DMI_FAULT_NONE)
@@ -1086,6 +1093,8 @@ module tb_icache #(
     step(4);
   endtask
 
+  int pf_waited = 0;  // cycles the latest prefetch request waited for acceptance
+
   task automatic prefetch(input logic [49:0] line, input logic [7:0] set);
     int waited = 0;
     @(negedge clk);
@@ -1097,6 +1106,7 @@ module tb_icache #(
       waited++;
     end while (!dut.u_refill.pf_req_accept && waited < 2000);
     if (trace) $display("%0d PF line %h set %0d accepted after %0d", cycle, line, set, waited);
+    pf_waited = waited;
     @(negedge clk);
     pf_valid = 1'b0;
     if (waited >= 2000) fail("prefetch request never accepted");
@@ -1507,12 +1517,17 @@ module tb_icache #(
   // exit at offset 0. A 32-bit instruction there ends in the next line, so the
   // block must wait for the second line and the second page, both when read
   // from the queue and as a redirect target.
+  // A block at a page's last halfword with its exit there reads the next line only for a 32-bit
+  // instruction, and looks up and walks the next page either way
   task automatic test_last_halfword_start();
     logic [63:0] code = va_at(22, 63, 62);
     int packets_before;
-    for (int redirect = 0; redirect < 2; redirect++) begin
+    for (int run = 0; run < 4; run++) begin
+      bit redirect = run[0];
+      bit long_last = !run[1];
       reset_dut(4);
       step(2);
+      fixed_hw[pa_of(code)] = long_last ? 16'h0003 : 16'h0001;
       exit_watch_ppn = ppn_of(23);
       exit_watch_ars = 0;
       run_block(va_at(22, 63, 0), 1);
@@ -1520,14 +1535,19 @@ module tb_icache #(
       packets_before = packets;
       push_exit(redirect ? CMD_REDIRECT : CMD_REQ, code, 4'd0);
       wait_idle("last halfword start");
-      if (packets - packets_before != 1 || exit_watch_ars != 1 || !present[23])
+      // only the 32-bit instruction waits for the walk
+      if (packets - packets_before != 1 || exit_watch_ars != int'(long_last) || (long_last && !present[23]))
         fail($sformatf(
-             "last halfword start (redirect %0d): %0d packets, %0d ARs, page present %0d, expected 1, 1 and 1",
+             "last halfword start (redirect %0d, 32-bit %0d): %0d packets, %0d ARs, page present %0d, expected 1, %0d and %0d",
              redirect,
+             long_last,
              packets - packets_before,
              exit_watch_ars,
-             present[23]
+             present[23],
+             long_last,
+             long_last
              ));
+      fixed_hw.delete(pa_of(code));
     end
   endtask
 
@@ -2237,6 +2257,119 @@ module tb_icache #(
     l2_latency_max = 40;
   endtask
 
+  // A WRITE IN THE BLOCK'S SET WHILE ITS PAGE IS WALKED IN F1
+  // Block A hits and waits in F2 for decode, so block B waits in F1 behind it while B's page is
+  // walked. A refill, whose block a redirect to A abandoned, retags a way of B's set and makes it
+  // valid during the walk, after B's read. With own = 0 the refill is of another line of B's set,
+  // and B's missing line must allocate in its first F2 lookup and show ARVALID two cycles later.
+  // With own = 1 the refill is of B's own line, which must be marked, replay and hit, with no
+  // second AR.
+  task automatic test_walk_fill(input bit own);
+    logic [63:0] warm = va_at(21, 10, 0);
+    logic [63:0] code = va_at(20, 30, 0);
+    logic [63:0] fill_va = own ? code : va_at(4, 30, 0);
+    logic [49:0] code_line = pa_of(code) >> 6;
+    logic [49:0] fill_line = pa_of(fill_va) >> 6;
+    logic [7:0] set = set_of(code);
+    string name = own ? "own line walk fill" : "other line walk fill";
+    logic [PTR_W-1:0] code_ptr;
+    bit code_read = 1'b0;
+    bit retag_after_read = 1'b0;
+    bit fill_in_walk = 1'b0;
+    bit looked_up = 1'b0;
+    bit allocated = 1'b0;
+    bit replayed = 1'b0;
+    longint lookup_cycle = -1;
+    longint ar_cycle = -1;
+    int waited = 0;
+    int code_ars = ar_count.exists(code_line) ? ar_count[code_line] : 0;
+    int fill_ars = ar_count.exists(fill_line) ? ar_count[fill_line] : 0;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    arready_pct = 100;
+    present[21] = 1'b1;
+    present[20] = 1'b1;
+    present[4] = 1'b1;
+    run_block(warm, 1);
+    wait_idle({name, " warm"});
+    // the refill's block misses and parks while the L2 holds the burst
+    l2_hold = 1'b1;
+    run_block(fill_va, 1);
+    while (!(bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 500) fail($sformatf("%s: the refill sent no AR", name));
+    // an sfence.vma leaves B's page untranslated
+    present[20] = 1'b0;
+    walk_length = 24;
+    force_ready = 1'b0;
+    push_cmd(CMD_REDIRECT, warm);
+    push_cmd(CMD_REQ, code);
+    waited = 0;
+    while (waited < 200 && !fill_in_walk) begin
+      @(negedge clk);
+      waited++;
+      if (ftq_f0_valid && ic_f0_ready && !ftq_f0_redirect && ftq_f0_start == code) begin
+        code_ptr = ftq_f0_ptr;
+        code_read = 1'b1;
+      end
+      if (code_read && dut.f1_valid_reg && dut.f1_ptr_reg == code_ptr && walk_busy) begin
+        l2_hold = 1'b0;
+        if (dut.fill_valid_clr && dut.fill_set == set) retag_after_read = 1'b1;
+        if (dut.fill_valid_set && dut.fill_set == set && retag_after_read) fill_in_walk = 1'b1;
+      end
+    end
+    waited = 0;
+    while (waited < 200 && !tlb_walk_done) begin
+      @(negedge clk);
+      waited++;
+    end
+    step(3);
+    if (!(dut.f1_valid_reg && dut.f1_ptr_reg == code_ptr))
+      fail($sformatf("%s: block B did not wait in F1 across the walk", name));
+    @(negedge clk);
+    force_ready = 1'b1;
+    waited = 0;
+    while (waited < 20 && !looked_up) begin
+      @(negedge clk);
+      waited++;
+      if (dut.f2_valid_reg && dut.f2_ptr_reg == code_ptr) begin
+        looked_up = 1'b1;
+        lookup_cycle = cycle;
+        allocated = dut.lk_fire && dut.lk_alloc[0] && dut.line_lo == code_line;
+        replayed = dut.lk_replay[0];
+      end
+    end
+    for (int k = 0; k < 3 && ar_cycle < 0 && looked_up; k++) begin
+      if (m_axi_arvalid && m_axi_araddr[55:6] == code_line) ar_cycle = cycle;
+      else @(negedge clk);
+    end
+    $display("%s: fill in the walk %0d, first F2 lookup allocated %0d, replayed %0d, ARVALID %0d cycles after it",
+             name, fill_in_walk, allocated, replayed, ar_cycle < 0 ? -1 : int'(ar_cycle - lookup_cycle));
+    if (!fill_in_walk)
+      fail($sformatf("%s: no refill retagged and set a way of B's set during the walk", name));
+    if (!looked_up) fail($sformatf("%s: block B never reached F2", name));
+    if (own) begin
+      if (!replayed || allocated) fail($sformatf("%s: B's line written in the walk was not marked", name));
+    end else begin
+      if (replayed) fail($sformatf("%s: B's line was marked for a write of another line", name));
+      if (!allocated) fail($sformatf("%s: B's miss did not allocate in its first F2 lookup", name));
+      if (ar_cycle < 0 || ar_cycle - lookup_cycle > 2)
+        fail($sformatf("%s: no ARVALID for B's line two cycles after its first F2 lookup", name));
+    end
+    walk_length = 0;
+    wait_idle(name);
+    if (ar_count[code_line] != code_ars + 1)
+      fail($sformatf("%s: B's line was requested %0d times", name, ar_count[code_line] - code_ars));
+    if (!own && ar_count[fill_line] != fill_ars + 1)
+      fail($sformatf("%s: the refill's line was requested again", name));
+    rvalid_pct = 80;
+    arready_pct = 80;
+  endtask
+
   int prefetch_serial = 0;
 
   task automatic test_random(input int cycles, input int errors_in);
@@ -2368,6 +2501,93 @@ module tb_icache #(
     if (moves - moves_before != 2) fail("two line use: a line moved twice");
   endtask
 
+  // VARIANT B: RE-ARM OF A REFILL THAT A BUFFER USE MADE STALE
+  // Run after a reset. Sixteen prefetches fill the buffer, and two more take valid unused lines
+  // as their victims while the L2 holds every burst. Demand blocks use both victim lines before
+  // the refills' first beats, which makes both refills stale. With the L2 still holding the stale
+  // bursts, a demand redirect to the first refill's line must re-arm it and present its AR within
+  // target 4's bound, and a prefetch of the second refill's line must re-arm that one at once.
+  int use_stale_refills = 0;
+
+  always @(posedge clk) if (!rst) use_stale_refills += $countones(dut.u_refill.u_miss.pb_cancel);
+
+  task automatic test_use_stale_rearm();
+    logic [63:0] stale_code[2];
+    logic [49:0] stale_line[2];
+    int victim_index[2];
+    int stale_before;
+    int waited;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    present[14] = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      prefetch(50'(pa_of(va_at(14, i, 0)) >> 6), set_of(va_at(14, i, 0)));
+      wait_idle("use stale fill");
+    end
+
+    // two refills that hold valid unused lines, with their bursts held
+    l2_hold = 1'b1;
+    arready_pct = 100;
+    for (int k = 0; k < 2; k++) begin
+      stale_code[k] = va_at(14, 16 + 8 * k, 0);
+      stale_line[k] = 50'(pa_of(stale_code[k]) >> 6);
+      prefetch(stale_line[k], set_of(stale_code[k]));
+      step(1);
+      victim_index[k] = pf_victim_entry;
+    end
+    if (victim_index[0] < 0 || victim_index[0] > 15 || victim_index[1] < 0 || victim_index[1] > 15 ||
+        victim_index[0] == victim_index[1]) begin
+      fail("use stale: the two refills took no two valid buffer lines");
+      l2_hold = 1'b0;
+      arready_pct = 80;
+      return;
+    end
+
+    // the uses before the first beats
+    stale_before = use_stale_refills;
+    for (int k = 0; k < 2; k++) begin
+      int packets_before = packets;
+      run_block(va_at(14, victim_index[k], 0), 1);
+      waited = 0;
+      while (packets == packets_before && waited < 500) begin
+        step(1);
+        waited++;
+      end
+      if (waited >= 500) fail("use stale: the buffered block was not delivered");
+    end
+    step(4);
+    if (use_stale_refills - stale_before != 2)
+      fail($sformatf("use stale: %0d refills made stale by the uses, expected 2",
+                     use_stale_refills - stale_before));
+
+    // a demand for the first line and a prefetch of the second while the stale bursts are held
+    stale_t4(stale_code[0], "use stale demand");
+    wait_idle_lookups(50);
+    prefetch(stale_line[1], set_of(stale_code[1]));
+    $display("use stale: prefetch of the second line accepted after %0d cycles", pf_waited);
+    if (pf_waited > 2)
+      fail($sformatf("use stale: the prefetch waited %0d cycles for the stale refill", pf_waited));
+    l2_hold = 1'b0;
+    arready_pct = 80;
+    wait_idle("use stale drain");
+    for (int k = 0; k < 2; k++) begin
+      run_block(stale_code[k], 1);
+      wait_idle("use stale check");
+    end
+  endtask
+
+  // Steps until F2 has made no lookup for the given number of cycles
+  task automatic wait_idle_lookups(input int quiet);
+    int calm = 0;
+    int waited = 0;
+    while (calm < quiet && waited < 2000) begin
+      step(1);
+      waited++;
+      calm = dut.lk_fire ? 0 : calm + 1;
+    end
+  endtask
+
   // SHORT REDIRECT TARGETS
   // Run after a reset. A redirect target whose P1 exit lies past its present first line and whose
   // second line misses in the same page leaves F2 in cycle 2 without that line, with ic_pkt_whole
@@ -2415,7 +2635,8 @@ module tb_icache #(
 
   // Outcome a case expects
   typedef enum int {
-    SHORT_PACKET,
+    SHORT_PACKET,  // leaves in cycle 2, and a missing second line allocates in that lookup
+    SHORT_NO_PAGE,  // leaves in cycle 2, and the second page's walk is withdrawn
     WAIT_FIRST_LOOKUP,  // parks, and the second line allocates in the first F2 lookup
     WAIT_WALK  // walks the second page, parks, and the second line allocates on a replay
   } short_expect_t;
@@ -2428,6 +2649,7 @@ module tb_icache #(
     int ars = ar_count.exists(second) ? ar_count[second] : 0;
     int walks = walks_of[second_page];
     int tb_shorts = short_targets;
+    int withdrawn = walks_withdrawn;
     int model_shorts = dut.u_tlm_icache.short_targets;
     bit past_first = int'(start[5:0]) + 2 * (int'(offset) + 1) > 64;
     short_start = start;
@@ -2446,6 +2668,7 @@ module tb_icache #(
     short_armed = 1'b0;
     ars = (ar_count.exists(second) ? ar_count[second] : 0) - ars;
     walks = walks_of[second_page] - walks;
+    withdrawn = walks_withdrawn - withdrawn;
     $display("%s: packet in F2 in cycle %0d, whole %0d, parked %0d cycles, second line allocated in cycle %0d (first F2 cycle %0d), ARVALID in cycle %0d, %0d ARs, %0d walks",
              name, cycles_after(short_pkt_cycle, short_read_cycle), short_whole, short_parks,
              cycles_after(short_alloc_cycle, short_read_cycle),
@@ -2456,13 +2679,26 @@ module tb_icache #(
       return;
     end
     case (expect_kind)
-      SHORT_PACKET: begin
+      SHORT_PACKET, SHORT_NO_PAGE: begin
         if (short_pkt_cycle != short_read_cycle + 2)
           fail($sformatf("%s: the packet was not in F2 in cycle 2", name));
         if (short_whole) fail($sformatf("%s: the packet was handed over whole", name));
         if (short_parks != 0) fail($sformatf("%s: the block parked", name));
-        if (short_allocs != 0 || ars != 0 || short_ar_cycle >= 0)
-          fail($sformatf("%s: the missing second line was allocated or requested", name));
+        if (expect_kind == SHORT_PACKET && past_first) begin
+          // target 4 for the second line, looked up with the packet
+          if (short_allocs != 1 || ars != 1)
+            fail($sformatf("%s: %0d allocations and %0d ARs for the second line, expected 1 and 1", name,
+                           short_allocs, ars));
+          if (short_alloc_cycle != short_f2_cycle)
+            fail($sformatf("%s: the second line was not allocated in the block's first F2 lookup", name));
+          if (short_ar_cycle < 0 || short_ar_cycle > short_read_cycle + 4)
+            fail($sformatf("%s: no ARVALID for the second line by cycle 4", name));
+        end else if (short_allocs != 0 || ars != 0 || short_ar_cycle >= 0) begin
+          fail($sformatf("%s: the second line was allocated or requested", name));
+        end
+        if (expect_kind == SHORT_NO_PAGE && (walks != withdrawn || present[second_page]))
+          fail($sformatf("%s: %0d walks of the second page started, %0d withdrawn, page present %0d", name,
+                         walks, withdrawn, present[second_page]));
         if (past_first && (short_targets != tb_shorts + 1 ||
                            dut.u_tlm_icache.short_targets != model_shorts + 1))
           fail($sformatf("%s: the packet was not counted as a short redirect target", name));
@@ -2491,10 +2727,16 @@ module tb_icache #(
     arready_pct = 100;
     present[20] = 1'b1;
     present[21] = 1'b1;
+    fixed_hw[pa_of(va_at(20, 20, 62))] = 16'h0003;
+    fixed_hw[pa_of(va_at(20, 24, 62))] = 16'h0001;
     // first lines of the cases, each block within its line
     run_block(va_at(20, 10, 0), 1);
     wait_idle("short target warm");
+    run_block(va_at(20, 12, 0), 1);
+    wait_idle("short target warm");
     run_block(va_at(20, 20, 0), 1);
+    wait_idle("short target warm");
+    run_block(va_at(20, 24, 0), 1);
     wait_idle("short target warm");
     run_block(va_at(20, 30, 0), 1);
     wait_idle("short target warm");
@@ -2503,16 +2745,69 @@ module tb_icache #(
     if (present[22]) fail("short target: the page after page 21 was walked while warming");
 
     short_case("short_target", CMD_REDIRECT, va_at(20, 10, 40), 4'd13, SHORT_PACKET);
-    short_case("ftq_block_waits", CMD_REQ, va_at(20, 10, 40), 4'd13, WAIT_FIRST_LOOKUP);
+    short_case("ftq_block_waits", CMD_REQ, va_at(20, 12, 40), 4'd13, WAIT_FIRST_LOOKUP);
     short_case("last_halfword_waits", CMD_REDIRECT, va_at(20, 20, 62), 4'd3, WAIT_FIRST_LOOKUP);
+    short_case("last_halfword_short", CMD_REDIRECT, va_at(20, 24, 62), 4'd3, SHORT_PACKET);
     short_case("exit_in_first_line", CMD_REDIRECT, va_at(20, 30, 40), 4'd4, SHORT_PACKET);
-    short_case("second_page_walk", CMD_REDIRECT, va_at(21, 63, 40), 4'd13, WAIT_WALK);
+    short_case("second_page_short", CMD_REDIRECT, va_at(21, 63, 40), 4'd13, SHORT_NO_PAGE);
+    short_case("ftq_block_walks", CMD_REQ, va_at(21, 63, 40), 4'd13, WAIT_WALK);
+    fixed_hw.delete();
     if (VARIANT != 0) begin
       // the first line from the prefetch buffer
       prefetch(50'(pa_of(va_at(20, 40, 0)) >> 6), set_of(va_at(20, 40, 0)));
       wait_idle("short target prefetch");
       short_case("short_target_buffer", CMD_REDIRECT, va_at(20, 40, 40), 4'd13, SHORT_PACKET);
     end
+    arready_pct = 80;
+  endtask
+
+  // A block that ends in its first line, taken from the prefetch buffer without its second
+  // line, waits for predecode while the prefetch refill of that second line completes. The
+  // packet may take the line and become whole while it waits, and must be taken once.
+  bit wait_armed = 1'b0;
+  logic [63:0] wait_start;
+  int wait_short_cycles;
+  int wait_takes;
+  bit wait_taken_whole;
+
+  always @(posedge clk) begin
+    if (!rst && wait_armed && ic_pkt_valid && ic_pkt_start == wait_start) begin
+      if (!dl_pkt_ready && !ic_pkt_whole) wait_short_cycles++;
+      if (dl_pkt_ready) begin
+        wait_takes++;
+        wait_taken_whole = ic_pkt_whole;
+      end
+    end
+  end
+
+  task automatic test_short_whole_wait();
+    logic [63:0] first_va = va_at(20, 50, 0);
+    logic [63:0] second_va = va_at(20, 51, 0);
+    force_ready = 1'b1;
+    arready_pct = 100;
+    prefetch(50'(pa_of(first_va) >> 6), set_of(first_va));
+    wait_idle("short whole wait prefetch");
+    l2_latency_min = 30;
+    l2_latency_max = 30;
+    wait_start = first_va + 64'd40;
+    wait_short_cycles = 0;
+    wait_takes = 0;
+    wait_taken_whole = 1'b0;
+    wait_armed = 1'b1;
+    force_ready = 1'b0;
+    prefetch(50'(pa_of(second_va) >> 6), set_of(second_va));
+    push_exit(CMD_REDIRECT, wait_start, 4'd4);
+    step(60);
+    force_ready = 1'b1;
+    wait_idle("short whole wait");
+    wait_armed = 1'b0;
+    $display("short_whole_wait: %0d cycles waiting short, taken %0d times, whole when taken %0d",
+             wait_short_cycles, wait_takes, wait_taken_whole);
+    if (wait_short_cycles == 0) fail("short_whole_wait: the packet never waited without its second line");
+    if (wait_takes != 1) fail("short_whole_wait: the packet was not taken exactly once");
+    if (!wait_taken_whole) fail("short_whole_wait: the packet did not take its second line while it waited");
+    l2_latency_min = 14;
+    l2_latency_max = 40;
     arready_pct = 80;
   endtask
 
@@ -2558,7 +2853,11 @@ module tb_icache #(
     test_random(random_cycles, 3);
     test_held_retag();
     if (VARIANT != 0) test_victim_use();
+    if (VARIANT != 0) test_use_stale_rearm();
     test_short_targets();
+    if (VARIANT != 0) test_short_whole_wait();
+    test_walk_fill(1'b0);
+    test_walk_fill(1'b1);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
