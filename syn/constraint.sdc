@@ -181,6 +181,11 @@ dmi_port_time {ftq_target_exit_valid ftq_target_offset} 1650
 # refetch compare
 dmi_port_time {ic_whole_valid ic_whole_ptr} 300
 
+# Override exit from the FTQ's registers into the L1I's fetch buffer, F1 and
+# F2 exits, the walk withdrawal and the undo of a second line lookup ahead
+# of its protection check and AR
+dmi_port_time {ftq_ovr_valid ftq_ovr_ptr ftq_ovr_offset} 300
+
 # ITLB lookups from the L1I and the prefetch engine. Both addresses leave
 # registers, the L1I's second page after an increment, and the results go
 # into registers on the far side behind at most an AND and a compare. The
