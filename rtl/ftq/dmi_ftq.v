@@ -400,7 +400,14 @@ module dmi_ftq #(
   always @(posedge clk) begin
     override_before_reg <= override_ptr - PTR_ONE;
     override_after_reg  <= override_ptr + PTR_ONE;
-    override_offset_reg <= p3_pick ? bp_p3_offset : bp_p2_offset;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      override_offset_reg <= {`DMI_HW_IDX_W{1'b0}};
+    end else begin
+      override_offset_reg <= p3_pick ? bp_p3_offset : bp_p2_offset;
+    end
   end
 
   // REFETCH

@@ -341,15 +341,15 @@ module dmi_ic_f2 #(
   always @(posedge clk) begin
     if (rst) begin
       lk_hi_reg <= 1'b0;
+      lk_hi_ptr_reg <= {PTR_W{1'b0}};
+      lk_hi_hw_reg <= {HW_W{1'b0}};
+      lk_hi_long_reg <= 1'b1;
     end else begin
       lk_hi_reg <= lk_fire && lk_need[1];
+      lk_hi_ptr_reg <= f2_ptr_reg;
+      lk_hi_hw_reg <= f2_offset;
+      lk_hi_long_reg <= !first_short;
     end
-  end
-
-  always @(posedge clk) begin
-    lk_hi_ptr_reg <= f2_ptr_reg;
-    lk_hi_hw_reg <= f2_offset;
-    lk_hi_long_reg <= !first_short;
   end
 
   assign lk_drop_hi = lk_hi_reg && ftq_ovr_valid && (ftq_ovr_ptr == lk_hi_ptr_reg) &&

@@ -223,10 +223,19 @@ module dmi_ic_pipe #(
   always @(posedge clk) begin
     looked_up_ptr_reg <= f1_ptr_reg;
     looked_up_hw_reg <= f1_start_reg[5:1];
-    looked_up_second_reg <= f1_cross_page;
-    looked_up_unneeded_reg <= f1_cross_page && !f1_exit_cross_page;
-    looked_up_target_reg <= f1_target_reg && f1_cross_page && !(&f1_start_reg[5:1]);
     looked_up_hit_reg <= tlb_hit[0];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      looked_up_second_reg <= 1'b0;
+      looked_up_unneeded_reg <= 1'b0;
+      looked_up_target_reg <= 1'b0;
+    end else begin
+      looked_up_second_reg <= f1_cross_page;
+      looked_up_unneeded_reg <= f1_cross_page && !f1_exit_cross_page;
+      looked_up_target_reg <= f1_target_reg && f1_cross_page && !(&f1_start_reg[5:1]);
+    end
   end
 
   wire ovr_first_page = ftq_ovr_valid && (ftq_ovr_ptr == looked_up_ptr_reg) &&

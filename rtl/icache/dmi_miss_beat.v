@@ -190,7 +190,8 @@ module dmi_miss_beat #(
       .DEPTH  (BEAT_DEPTH),
       .DEPTH_W(BEAT_DEPTH_W),
       .WIDTH  (BEAT_W),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .RESET_W(BEAT_W - `DMI_AXI_DATA_W)
   ) u_beat_buf (
       .clk        (clk),
       .rst        (rst),

@@ -354,8 +354,12 @@ module mshr_formal #(
   wire [1:0] beat_count = u_miss.u_beat.u_beat_buf.count_reg;
   wire beat_rd = u_miss.u_beat.u_beat_buf.rd_idx_reg;
   wire beat_wr = u_miss.u_beat.u_beat_buf.wr_idx_reg;
-  wire [260:0] beat_entry0 = u_miss.u_beat.u_beat_buf.entry_reg[0];
-  wire [260:0] beat_entry1 = u_miss.u_beat.u_beat_buf.entry_reg[1];
+  wire [260:0] beat_entry0 = {
+    u_miss.u_beat.u_beat_buf.entry_top_reg[0], u_miss.u_beat.u_beat_buf.entry_reg[0]
+  };
+  wire [260:0] beat_entry1 = {
+    u_miss.u_beat.u_beat_buf.entry_top_reg[1], u_miss.u_beat.u_beat_buf.entry_reg[1]
+  };
   wire lock = u_miss.u_mshr.u_ar.lock_reg;
   wire lock_idx = u_miss.u_mshr.u_ar.lock_idx_reg;
 

@@ -151,38 +151,41 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, from the
-`.ci/run` of commit def6f89 unless a line says otherwise. Later commits change
+`.ci/run` of commit 4222351 unless a line says otherwise. Later commits change
 only documents.
 
 | figure | result | target | measured by |
 |---|---|---|---|
 | target 1, redirect to first instruction at decode (hitting target) | worst 5 cycles over 598 qualified redirects to every halfword offset of a line and the last halfword of a page (both variants); a redirect qualifies when every line and page from the target to the block's predicted end hits | 5 cycles | `make test-top_redirect_latency test-top_b_redirect_latency` |
-| target 1 for blocks that end in their first line | worst 5 cycles over 378 (F) and 379 (B) qualified redirects to a block whose jump ends it before an uncacheable line, and 387 and 388 before a page that is not in the ITLB, with no AR or walk for the next line or page once the jump is predicted | 5 cycles | `make test-top_redirect_exit_first_line test-top_redirect_exit_first_page` (and `top_b_`) |
+| target 1 for blocks that end in their first line | worst 5 cycles over 378 (F) and 379 (B) qualified redirects to a block whose jump ends it before an uncacheable line, and 386 and 383 before a page that is not in the ITLB, with no AR or walk for the next line or page once the jump is predicted | 5 cycles | `make test-top_redirect_exit_first_line test-top_redirect_exit_first_page` (and `top_b_`) |
 | target 1 from predecode corrections | worst 5 cycles over 475 (F) and 475 (B) qualified corrections in `top_correct_long`, most in blocks of more than eight instructions | 5 cycles | `make test-top_correct_long test-top_b_correct_long` |
 | target 1 under refill traffic, flushed prefetches and decode backpressure | worst 5 cycles in each test of both variants | 5 cycles | `make test-top_redirect_latency_traffic`, `test-top_redirect_flushed_prefetch`, `test-top_redirect_latency_backpressure` (and `top_b_`) |
-| target 1 after a P2 override in cycle 2 into a present first line, second line missing | worst 5 cycles over 363 (F) and 351 (B) qualified redirects, and over 117 (both) before an uncacheable second line with no AR for it | 5 cycles | `make test-top_p2_first_line test-top_p2_uncached_line` (and `top_b_`) |
-| target 1 after a P2 override in cycle 2, second page not in the ITLB | missed: the target waits for the walk of its second page, worst 90 cycles (F, all 145 qualified redirects over the bound) and 91 (B, 131) | 5 cycles | `make test-top_p2_first_page` (and `top_b_`), listed in the known issues |
-| block that starts in a line's last halfword | 133 (F) and 136 (B) redirects to such a block that P1 ends at offset 0, where a 32-bit instruction starts; each waits for its second line and delivers the instruction in its own FTQ entry | every FTQ entry holds an instruction or a fault lane | `make test-top_redirect_last_halfword` (and `top_b_`) |
+| target 1 after a P2 override in cycle 2 into a present first line, second line missing | worst 5 cycles over 361 (F) and 348 (B) qualified redirects, and over 117 (both) before an uncacheable second line; the second line's lookup is undone with no AR for it | 5 cycles | `make test-top_p2_first_line test-top_p2_uncached_line` (and `top_b_`) |
+| target 1 after a P2 override in cycle 2, second page not in the ITLB | worst 5 cycles over 144 qualified redirects in each variant, with no walk of the second page | 5 cycles | `make test-top_p2_first_page` (and `top_b_`) |
+| target 1 for a 16-bit jump in a line's last halfword, next line missing | worst 5 cycles over 390 (F) and 378 (B) qualified redirects whose exit P2 moves there in cycle 2, with no AR for the next line | 5 cycles | `make test-top_p2_last_halfword` (and `top_b_`) |
+| block that P2 ends in its first line after F0 took it | 99 checked passes in each variant through a block whose jump only the main BTB predicts, with no AR for the uncacheable next line and the first lane at most 3 cycles after the lane before | no AR or walk past the block's end | `make test-top_p2_after_f0` (and `top_b_`) |
+| block that starts in a line's last halfword | 125 (F) and 127 (B) redirects to such a block that P1 ends at offset 0, where a 32-bit instruction starts; each waits for its second line and delivers the instruction in its own FTQ entry | every FTQ entry holds an instruction or a fault lane | `make test-top_redirect_last_halfword` (and `top_b_`) |
 | target 2, micro BTB loop | 1.000 cycles per taken branch (both variants) | 1 | `make test-top_ubtb_loop test-top_b_ubtb_loop` |
 | target 2, main BTB taken hit | 2.000 cycles per taken branch, one bubble (both variants) | exactly one bubble | `make test-top_mbtb_loop test-top_b_mbtb_loop` |
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump, no bubble (both variants) | no bubble | `make test-top_cut_loop test-top_b_cut_loop` |
 | ITTAGE override | every override exactly two bubbles, 1,273 measured (F) and 1,277 (B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
-| target 3, first 100,000 instructions | F: miss stall cycles 321,465 with prefetch off and 112,599 on, cut by 65.0%, 80.9% used before eviction (17,932 issued, 13,105 used, 1,307 late, 3,397 unused). B: 113,266 on, cut by 64.8%, 79.9% used (17,594 issued, 12,844 used, 1,166 late, 3,515 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
+| target 3, first 100,000 instructions | F: miss stall cycles 318,959 with prefetch off and 113,748 on, cut by 64.3%, 81.3% used before eviction (17,587 issued, 12,725 used, 1,439 late, 3,253 unused). B: 111,938 on, cut by 64.9%, 79.7% used (17,432 issued, 12,630 used, 1,216 late, 3,518 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
 | target 3, whole trace | not run on this RTL; on the RTL of commit 4404bda F cut 65.0% with 81.3% used and B cut 65.7% with 81.0% used | half the stall cycles, 70% used | `make target3` |
-| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3 | 2 cycles | `make test-icache_unit test-icache_unit_b` |
-| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 215 redirects to missing lines (F) and 211 (B), 34 and 31 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
+| target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3, and so does a missing line whose block waited in F1 for its walk while another line filled its set; in variant B a demand for the line of a refill that a buffer use made stale re-arms it with ARVALID 1 cycle after detection | 2 cycles | `make test-icache_unit test-icache_unit_b` |
+| target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 214 redirects to missing lines (F) and 211 (B), 24 and 28 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | target 4 after a fill in the target's set | worst 3 cycles from the redirect over 998 (F) and 963 (B) redirects to missing lines with an L1I valid-bit write in the target's sets in cycles 0 to 2 | 2 cycles from detection | `make test-top_t4_fill_set test-top_b_t4_fill_set` |
+| target 4 for the second line of a redirect target handed over without it | ARVALID for the second line in cycle 3 on every one of 282 (F) and 277 (B) qualified redirects before an uncacheable second line, and 267 and 192 before a cacheable one that was evicted, with the first lane in cycle 5 | 2 cycles from detection in cycle 2 | `make test-top_short_target_ar test-top_short_target_fill` (and `top_b_`) |
 | a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
 | fence.i window | 300 fences per run, 210 (F) and 169 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 14 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | 98.7% of lines (549 of 556), 98.6% of branches (1,312 of 1,330), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.8% of lines (565 of 572), 98.6% of branches (1,335 of 1,354), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol | at commit b6db535, with the pending move of a used buffer line: 21 of 21 configurations give their expected result, the longest passing one 179 s (`miss_msg` variant B, 2,713,972 states) | each within five minutes | `make model` |
+| Murphi models of the miss protocol | on the models of commit 4222351, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
 | synthesis, variant F, before placement | commit def6f89, 100 ps setup uncertainty: WC +6.6 ps (the redirect port's ready, port to port), BC +221.5 ps, no failing endpoint; worst WC arrival 2,306.6 ps, from the redirect port into F1; 639,195 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit def6f89, 100 ps setup uncertainty: WC +117.3 ps, BC +278.3 ps, no failing endpoint; worst WC arrival 2,350.3 ps, 0.3 ps past the budget, from the redirect port into the return stack's recovery registers; 713,924 cells, 126 macros. | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit def6f89, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit def6f89 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 685 s of targets in 11.4 minutes (lint 8 s, elab 8 s, formal 180 s, test 294 s with 140 tests, 4 of them failing as listed, coverage 3 s, mutants 192 s) | 60 minutes on two cores | `bash .ci/run` |
+| CI | `.ci/run` on a clean clone of commit 4222351 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 409 s of targets in 6.9 minutes (lint 5 s, elab 5 s, formal 123 s, test 172 s with 148 tests, none failing, coverage 2 s, mutants 102 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
@@ -225,15 +228,11 @@ generic port delays.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- Target 1 is missed when a P2 override in cycle 2 moves a redirect target's
-  exit onto its first page while its second page is not in the ITLB, because
-  the target waits for that walk (`top_p2_first_page`, listed). A target that
-  starts in a line's last halfword always waits for its second line, so a
-  redirect to a 16-bit jump there does not meet target 1 when that line
-  misses (`top_p2_last_halfword`, listed).
-- A redirect target handed over without its second line allocates nothing
-  for it, so when its exit stays past the first line the demand miss is
-  detected about four cycles later by the block fetched from the line end.
+- A redirect target's second line is looked up in cycle 2, and only P2's
+  override undoes that lookup, so a P3 override in cycle 3 that ends the
+  target in its first line still reads the line. A block that starts in a
+  line's last halfword looks up and may walk the next page whatever the
+  length of its instruction.
 - Variant B meets setup on the clock margins but misses the plan's 2,350 ps
   arrival budget by 0.3 ps (2,350.3 ps, from the redirect port into the
   return stack's recovery registers), listed after three attempts. Variant F
