@@ -114,10 +114,15 @@ module dmi_ic_park #(
   end
 
   // STICKY FAULTS OF THE HEAD BLOCK
-  wire error_lo = park_active_reg && park_owner_valid_reg[0] &&
-      done_error[park_owner_idx_reg[0+:IDX_W]];
-  wire error_hi = park_active_reg && park_owner_valid_reg[1] &&
-      done_error[park_owner_idx_reg[IDX_W+:IDX_W]];
+  // An owner that finished without an error may be reallocated to another
+  // line while the park waits for the other owner, so only an owner that is
+  // still busy for the block gives it a fault.
+  wire [IDX_W-1:0] owner_lo = park_owner_idx_reg[0+:IDX_W];
+  wire [IDX_W-1:0] owner_hi = park_owner_idx_reg[IDX_W+:IDX_W];
+  wire error_lo = park_active_reg && park_owner_valid_reg[0] && park_own_reg[owner_lo] &&
+      done_error[owner_lo];
+  wire error_hi = park_active_reg && park_owner_valid_reg[1] && park_own_reg[owner_hi] &&
+      done_error[owner_hi];
 
   always @(posedge clk) begin
     if (rst || head_leaves) begin
