@@ -934,6 +934,16 @@ after the read is left out, as for the replay mark.
    * - uncached_after_fault
      - a block crossing two uncached lines whose first burst returns SLVERR,
        then a block in the second line; the second line is requested twice
+   * - owner_reused_error, owner_reused_error_lo
+     - after a reset, a block crossing two lines parks with one line
+       allocated to a 700-cycle burst and the other merged into a prefetch
+       in flight on MSHR P with a 60-cycle burst and no error, the second
+       line in the first case and the first line in the other; P frees
+       while the block is parked, a forced prefetch of another line takes
+       P and its burst returns SLVERR before the slow burst ends. The test
+       fails unless the merge, the park, P's reallocation and the error all
+       happen in that order, and the packet must carry both lines' bytes
+       with no fault on either line
    * - redirect_storm
      - the prefetch cap filled, three redirects to blocks missing on both
        lines (the third finds every MSHR taken), then 24 back-to-back

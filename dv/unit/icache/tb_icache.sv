@@ -2811,6 +2811,169 @@ module tb_icache #(
     arready_pct = 80;
   endtask
 
+  // OWNER REUSED FOR ANOTHER LINE'S ERROR
+  // Run after a reset. A block crossing two lines parks with one line allocated to a slow burst
+  // and the other merged into a prefetch in flight on MSHR P, whose burst is fast and without
+  // error. P finishes and frees while the block still waits, a forced prefetch of another line
+  // takes P, and that line's burst returns SLVERR. The error belongs to the other line only, so
+  // the block's packet must carry its two lines' bytes with no fault. merged_hi picks which of
+  // the block's lines merges into P.
+  bit owner_armed = 1'b0;
+  logic [63:0] owner_start;
+  logic [49:0] owner_merge_line;
+  logic [49:0] owner_new_line;
+  logic [49:0] owner_error_line;
+  int owner_idx = -1;  // P, the MSHR of the prefetch of the merged line
+  bit owner_merged = 1'b0;  // the block's lookup merged that line into P and allocated the other
+  bit owner_parked = 1'b0;
+  bit owner_freed = 1'b0;  // P freed while the block was parked
+  bit owner_reused = 1'b0;  // the erroring line's AR came on P's ID while the block was parked
+  bit owner_error = 1'b0;  // and its error beat came while the block was still parked
+  bit owner_new_done = 1'b0;  // the slow line's last beat
+  int owner_new_id = -1;  // the ID of the slow line's burst
+  bit owner_packet = 1'b0;
+  logic [1:0] owner_fault_lo;
+  logic [1:0] owner_fault_hi;
+
+  always @(posedge clk) begin
+    if (!rst && owner_armed) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_araddr[55:6] == owner_merge_line && owner_idx < 0)
+        owner_idx = int'(m_axi_arid);
+      if (dut.lk_fire && !owner_merged && owner_idx >= 0) begin
+        // the line at k = merged_hi merges, the other allocates
+        for (int k = 0; k < 2; k++) begin
+          logic [49:0] line;
+          line = k ? dut.line_hi : dut.line_lo;
+          if (line == owner_merge_line && dut.lk_need[k] && dut.u_refill.lk_merge[k] &&
+              int'(dut.lk_idx[k*IDX_W+:IDX_W]) == owner_idx) begin
+            logic [49:0] other;
+            other = k ? dut.line_lo : dut.line_hi;
+            owner_merged = other == owner_new_line && dut.lk_alloc[1-k];
+          end
+        end
+      end
+      if (owner_merged && dut.park_active_reg) owner_parked = 1'b1;
+      if (owner_parked && dut.park_active_reg && !owner_new_done && owner_idx >= 0 &&
+          !dut.mshr_live[owner_idx])
+        owner_freed = 1'b1;
+      if (owner_freed && dut.park_active_reg && !owner_new_done && m_axi_arvalid && m_axi_arready &&
+          int'(m_axi_arid) == owner_idx && m_axi_araddr[55:6] == owner_error_line)
+        owner_reused = 1'b1;
+      if (owner_reused && dut.park_active_reg && !owner_new_done && m_axi_rvalid && m_axi_rready &&
+          int'(m_axi_rid) == owner_idx && m_axi_rresp[1])
+        owner_error = 1'b1;
+      if (m_axi_arvalid && m_axi_arready && m_axi_araddr[55:6] == owner_new_line)
+        owner_new_id = int'(m_axi_arid);
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && int'(m_axi_rid) == owner_new_id)
+        owner_new_done = 1'b1;
+      if (ic_pkt_valid && dl_pkt_ready && ic_pkt_start == owner_start && !owner_packet) begin
+        owner_packet = 1'b1;
+        owner_fault_lo = ic_pkt_fault_lo;
+        owner_fault_hi = ic_pkt_fault_hi;
+      end
+    end
+  end
+
+  task automatic test_owner_reused_error(input bit merged_hi);
+    logic [63:0] code = va_at(21, merged_hi ? 40 : 44, 40);
+    logic [49:0] lines[2];
+    string name = merged_hi ? "owner_reused_error" : "owner_reused_error_lo";
+    int waited;
+    lines[0] = 50'(pa_of(code) >> 6);
+    lines[1] = 50'(pa_of(code + 64'd64) >> 6);
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    arready_pct = 100;
+    rvalid_pct = 100;
+    present[21] = 1'b1;
+    owner_start = code;
+    owner_merge_line = lines[merged_hi];
+    owner_new_line = lines[!merged_hi];
+    owner_error_line = '1;
+    owner_idx = -1;
+    owner_merged = 1'b0;
+    owner_parked = 1'b0;
+    owner_freed = 1'b0;
+    owner_reused = 1'b0;
+    owner_error = 1'b0;
+    owner_new_done = 1'b0;
+    owner_new_id = -1;
+    owner_packet = 1'b0;
+    owner_armed = 1'b1;
+
+    // the merged line's prefetch, with a fast burst
+    l2_latency_min = 60;
+    l2_latency_max = 60;
+    prefetch(owner_merge_line, set_of(merged_hi ? code + 64'd64 : code));
+    waited = 0;
+    while (owner_idx < 0 && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    // the block, whose other line's burst is slow
+    l2_latency_min = 700;
+    l2_latency_max = 700;
+    run_block(code, 1);
+    waited = 0;
+    while (!owner_merged && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    step(4);
+    l2_latency_min = 10;
+    l2_latency_max = 10;
+    waited = 0;
+    while (!owner_freed && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    // forced prefetches of failing lines until one takes P
+    for (int k = 0; k < 4 && owner_freed && !owner_reused; k++) begin
+      int ars;
+      owner_error_line = {PREFETCH_PPN + 44'd12, 6'(k)};
+      force_error_line = owner_error_line;
+      force_error = 1'b1;
+      ars = ar_count.exists(owner_error_line) ? ar_count[owner_error_line] : 0;
+      prefetch(owner_error_line, 8'(150 + k));
+      waited = 0;
+      while ((ar_count.exists(owner_error_line) ? ar_count[owner_error_line] : 0) == ars &&
+             waited < 100) begin
+        step(1);
+        waited++;
+      end
+      step(1);
+    end
+    waited = 0;
+    while (owner_reused && !owner_error && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    wait_idle(name);
+    force_error = 1'b0;
+    owner_armed = 1'b0;
+    $display("%s: P %0d, merged %0d, parked %0d, P freed %0d, reused %0d, error while parked %0d, packet faults %0d %0d",
+             name, owner_idx, owner_merged, owner_parked, owner_freed, owner_reused, owner_error,
+             owner_fault_lo, owner_fault_hi);
+    if (owner_idx < 0) fail($sformatf("%s: the merged line's prefetch sent no AR", name));
+    if (!owner_merged)
+      fail($sformatf("%s: the block did not merge one line into P and allocate the other", name));
+    if (!owner_parked) fail($sformatf("%s: the block did not park", name));
+    if (!owner_freed) fail($sformatf("%s: P did not free while the block was parked", name));
+    if (!owner_reused)
+      fail($sformatf("%s: no prefetch of a failing line took P while the block was parked", name));
+    if (!owner_error)
+      fail($sformatf("%s: the failing line's error did not come while the block was parked", name));
+    if (!owner_packet) fail($sformatf("%s: the block was not delivered", name));
+    else if (owner_fault_lo != `DMI_FAULT_NONE || owner_fault_hi != `DMI_FAULT_NONE)
+      fail($sformatf("%s: the block got faults %0d %0d from another line's error", name,
+                     owner_fault_lo, owner_fault_hi));
+    l2_latency_min = 14;
+    l2_latency_max = 40;
+    arready_pct = 80;
+    rvalid_pct = 80;
+  endtask
+
   int random_cycles = 20000;
 
   initial begin
@@ -2858,6 +3021,8 @@ module tb_icache #(
     if (VARIANT != 0) test_short_whole_wait();
     test_walk_fill(1'b0);
     test_walk_fill(1'b1);
+    test_owner_reused_error(1'b1);
+    test_owner_reused_error(1'b0);
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
