@@ -329,4 +329,4 @@ the review's columns.
    * - A block parked on two missing lines had its second line merged into an in-flight MSHR that finished, freed and was allocated to another line whose burst returned SLVERR while the block still waited for its first line. The park took that error as its second line's and delivered an access fault on valid code (``top_l2_errors``, seed 4, found by ``make top-seeds``).
      - high
      - The park takes an owner's error only while that owner is still busy for the block (``park_own_reg``).
-     - ``top_l2_errors`` at seeds 1 to 6, and the L1I unit case that reuses the owner for a failing line (``icache_unit``, ``icache_unit_b``).
+     - ``top_l2_errors`` at seeds 1 to 6, and ``icache_unit`` and ``icache_unit_b`` (owner_reused_error, owner_reused_error_lo, which fail before the fix).
