@@ -3,7 +3,7 @@
 ICACHE_BUILD := $(BUILD_DIR)/icache
 ICACHE_SEED ?= 1
 ICACHE_CYCLES ?= 20000
-# A passing run takes about 25,000 cycles, so a hang ends well before the testbench's own limit
+# A passing run takes about 28,000 cycles in variant F and 32,000 in B, so a hang ends well before the testbench's own limit
 ICACHE_TIMEOUT ?= 200000
 ICACHE_RTL := rtl/common/dmi_ram_1rw.v $(shell cat rtl/icache/icache.f)
 ICACHE_CHECKERS := $(shell cat dv/checkers/icache.f)
