@@ -151,7 +151,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, from the
-`.ci/run` of commit 4222351 unless a line says otherwise. Later commits change
+`.ci/run` of commit 8ca7fbc unless a line says otherwise. Later commits change
 only documents.
 
 | figure | result | target | measured by |
@@ -176,16 +176,16 @@ only documents.
 | target 4 after a fill in the target's set | worst 3 cycles from the redirect over 998 (F) and 963 (B) redirects to missing lines with an L1I valid-bit write in the target's sets in cycles 0 to 2 | 2 cycles from detection | `make test-top_t4_fill_set test-top_b_t4_fill_set` |
 | target 4 for the second line of a redirect target handed over without it | ARVALID for the second line in cycle 3 on every one of 282 (F) and 277 (B) qualified redirects before an uncacheable second line, and 267 and 192 before a cacheable one that was evicted, with the first lane in cycle 5 | 2 cycles from detection in cycle 2 | `make test-top_short_target_ar test-top_short_target_fill` (and `top_b_`) |
 | a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
-| fence.i window | 300 fences per run, 210 (F) and 169 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 14 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
+| fence.i window | 300 fences per run, 210 (F) and 174 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 15 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | 98.8% of lines (565 of 572), 98.6% of branches (1,335 of 1,354), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.8% of lines (569 of 576), 98.6% of branches (1,348 of 1,367), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol | on the models of commit 4222351, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
+| Murphi models of the miss protocol | on the models of commit 8ca7fbc, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
 | synthesis, variant F, before placement | commit def6f89, 100 ps setup uncertainty: WC +6.6 ps (the redirect port's ready, port to port), BC +221.5 ps, no failing endpoint; worst WC arrival 2,306.6 ps, from the redirect port into F1; 639,195 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit def6f89, 100 ps setup uncertainty: WC +117.3 ps, BC +278.3 ps, no failing endpoint; worst WC arrival 2,350.3 ps, 0.3 ps past the budget, from the redirect port into the return stack's recovery registers; 713,924 cells, 126 macros. | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit def6f89, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit 4222351 with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 409 s of targets in 6.9 minutes (lint 5 s, elab 5 s, formal 123 s, test 172 s with 148 tests, none failing, coverage 2 s, mutants 102 s) | 60 minutes on two cores | `bash .ci/run` |
+| CI | `.ci/run` on a clean clone of commit 8ca7fbc with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 420 s of targets in 7.0 minutes (lint 6 s, elab 6 s, formal 133 s, test 174 s with 148 tests, none failing, coverage 1 s, mutants 100 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` at commit 4c15dd7 passed 439 of its 440 runs (every
 top-level test of both variants at seeds 1 to 4); `top_l2_errors` at seed 4
