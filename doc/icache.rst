@@ -81,10 +81,7 @@ packet from F2 in cycle 2. The read is launched from the port: whenever
 buffer. A redirect held with ``s_redirect_ready`` low is not read. Otherwise a
 predecode correction (``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The
 macro address and the write decision therefore wait only on the ready's
-compare with the youngest entry, not on the FTQ's arbitration. The valid
-bits that F1 samples are read both at the redirect target's sets and at the
-other read's sets, and the port's valid picks one set of bits just ahead of
-the register, so even that compare stays off the valid-bit select. The read of
+compare with the youngest entry, not on the FTQ's arbitration. The read of
 the head block in the cycle after its park ends (``replay_read``) also holds
 every refill and move write back for that cycle. Any other read waits for
 every refill and move write.
