@@ -10,9 +10,7 @@ module dmi_ic_arrays (
     input  wire                                   read_en,
     input  wire [                  `DMI_VA_W-1:0] read_start,
     input  wire [                 `DMI_SET_W-1:0] read_set,
-    input  wire                                   read_redirect,
-    input  wire [                 `DMI_SET_W-1:0] redirect_set,
-    input  wire [                 `DMI_SET_W-1:0] other_set,
+    input  wire [                 `DMI_SET_W-1:0] read_set_next,
     input  wire [                  `DMI_VA_W-1:0] f1_start_reg,
     output wire [                  `DMI_WAYS-1:0] read_valid_a,
     output wire [                  `DMI_WAYS-1:0] read_valid_b,
@@ -44,36 +42,17 @@ module dmi_ic_arrays (
   localparam VA_W = `DMI_VA_W;
   localparam SET_W = `DMI_SET_W;
 
-  // even row of the set after the read set
-  wire [SET_W-2:0] read_even_row = read_set[SET_W-1:1] + {{(SET_W - 2) {1'b0}}, read_set[0]};
-
-  // FETCH VALID BITS
-  // The bits are read at the backend redirect's set and at the other read's
-  // set, and the redirect port's valid picks one just ahead of F1's register,
-  // so the FTQ's ready does not wait on the bit select.
-  wire [`DMI_WAYS-1:0] redirect_valid_a;
-  wire [`DMI_WAYS-1:0] redirect_valid_b;
-  wire [`DMI_WAYS-1:0] other_valid_a;
-  wire [`DMI_WAYS-1:0] other_valid_b;
-
-  assign read_valid_a = read_redirect ? redirect_valid_a : other_valid_a;
-  assign read_valid_b = read_redirect ? redirect_valid_b : other_valid_b;
-
   // ARRAYS
   dmi_ic_valid u_valid (
       .clk       (clk),
       .rst       (rst),
       .fencei    (fn_fencei),
-      .rd_set_a  (other_set),
-      .rd_set_b  (other_set + 1'b1),
-      .rd_valid_a(other_valid_a),
-      .rd_valid_b(other_valid_b),
+      .rd_set_a  (read_set),
+      .rd_set_b  (read_set_next),
+      .rd_valid_a(read_valid_a),
+      .rd_valid_b(read_valid_b),
       .rd_set_c  (pf_probe_set),
       .rd_valid_c(ic_probe_valid),
-      .rd_set_d  (redirect_set),
-      .rd_set_e  (redirect_set + 1'b1),
-      .rd_valid_d(redirect_valid_a),
-      .rd_valid_e(redirect_valid_b),
       .clr_en    (fill_valid_clr),
       .clr_set   (fill_set),
       .clr_way   (fill_way),
@@ -102,7 +81,7 @@ module dmi_ic_arrays (
   dmi_ic_tags u_tags (
       .clk            (clk),
       .rd_en          (read_en),
-      .rd_even_row    (read_even_row),
+      .rd_even_row    (read_set_next[SET_W-1:1]),
       .rd_odd_row     (read_set[SET_W-1:1]),
       .rd_even_tags   (even_tags),
       .rd_odd_tags    (odd_tags),

@@ -16,7 +16,6 @@ module dmi_ic_pipe #(
     input wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     input wire                 s_redirect_valid,
     input wire [`DMI_VA_W-1:0] s_redirect_target,
-    input wire                 ftq_f0_pdr,
     input wire                 redirect_read,
     input wire                 redirect_take,
 
@@ -46,7 +45,7 @@ module dmi_ic_pipe #(
     output wire                                   read_en,
     output wire [                  `DMI_VA_W-1:0] read_start,
     output wire [                 `DMI_SET_W-1:0] read_set,
-    output wire [                 `DMI_SET_W-1:0] other_set,  // read set without the backend redirect
+    output wire [                 `DMI_SET_W-1:0] read_set_next,
     input  wire [                  `DMI_WAYS-1:0] read_valid_a,
     input  wire [                  `DMI_WAYS-1:0] read_valid_b,
     input  wire [       `DMI_WAYS*`DMI_TAG_W-1:0] even_tags,
@@ -163,12 +162,12 @@ module dmi_ic_pipe #(
   wire from_port = redirect_read || !unread;
   wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
   assign read_start = from_port ? port_start : buffer_start;
-  assign other_set = (ftq_f0_pdr || !unread) ? ftq_f0_read_start[13:6] : buffer_start[13:6];
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;
   wire [`DMI_HW_IDX_W-1:0] read_offset_held = from_port ? ftq_f0_offset : buffer_offset;
   wire read_ovr = ftq_ovr_valid && (read_ptr == ftq_ovr_ptr);
   wire [`DMI_HW_IDX_W-1:0] read_offset = read_ovr ? ftq_ovr_offset : read_offset_held;
   assign read_set = read_start[13:6];
+  assign read_set_next = read_set + 1'b1;
 
   // F1 TRANSLATION
   // The second page is looked up only when the block may need it. A redirect

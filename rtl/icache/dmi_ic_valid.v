@@ -13,10 +13,6 @@ module dmi_ic_valid (
     output wire [ `DMI_WAYS-1:0] rd_valid_b,
     input  wire [`DMI_SET_W-1:0] rd_set_c,
     output wire [ `DMI_WAYS-1:0] rd_valid_c,
-    input  wire [`DMI_SET_W-1:0] rd_set_d,
-    input  wire [`DMI_SET_W-1:0] rd_set_e,
-    output wire [ `DMI_WAYS-1:0] rd_valid_d,
-    output wire [ `DMI_WAYS-1:0] rd_valid_e,
 
     // REFILL
     input wire                  clr_en,
@@ -65,16 +61,12 @@ module dmi_ic_valid (
     end
   endfunction
 
-  wire [4:0] clr_match = {
-    pend_clr_valid_reg && (pend_clr_set_reg == rd_set_e),
-    pend_clr_valid_reg && (pend_clr_set_reg == rd_set_d),
+  wire [2:0] clr_match = {
     pend_clr_valid_reg && (pend_clr_set_reg == rd_set_c),
     pend_clr_valid_reg && (pend_clr_set_reg == rd_set_b),
     pend_clr_valid_reg && (pend_clr_set_reg == rd_set_a)
   };
-  wire [4:0] set_match = {
-    pend_set_valid_reg && (pend_set_set_reg == rd_set_e),
-    pend_set_valid_reg && (pend_set_set_reg == rd_set_d),
+  wire [2:0] set_match = {
     pend_set_valid_reg && (pend_set_set_reg == rd_set_c),
     pend_set_valid_reg && (pend_set_set_reg == rd_set_b),
     pend_set_valid_reg && (pend_set_set_reg == rd_set_a)
@@ -88,12 +80,6 @@ module dmi_ic_valid (
   );
   assign rd_valid_c = settled(
       valid_reg[rd_set_c*WAYS+:WAYS], clr_match[2], pend_clr_way_reg, set_match[2], pend_set_way_reg
-  );
-  assign rd_valid_d = settled(
-      valid_reg[rd_set_d*WAYS+:WAYS], clr_match[3], pend_clr_way_reg, set_match[3], pend_set_way_reg
-  );
-  assign rd_valid_e = settled(
-      valid_reg[rd_set_e*WAYS+:WAYS], clr_match[4], pend_clr_way_reg, set_match[4], pend_set_way_reg
   );
 
   // BIT WRITE

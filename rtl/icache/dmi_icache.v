@@ -304,7 +304,7 @@ module dmi_icache #(
   wire read_en;
   wire [VA_W-1:0] read_start;
   wire [SET_W-1:0] read_set;
-  wire [SET_W-1:0] other_set;
+  wire [SET_W-1:0] read_set_next;
   wire [WAYS-1:0] read_valid_a;
   wire [WAYS-1:0] read_valid_b;
   wire [WAYS*WIN_W-1:0] way_window;
@@ -428,7 +428,6 @@ module dmi_icache #(
       .ftq_target_offset    (ftq_target_offset),
       .s_redirect_valid     (s_redirect_valid),
       .s_redirect_target    (s_redirect_target),
-      .ftq_f0_pdr           (ftq_f0_pdr),
       .redirect_read        (redirect_read),
       .redirect_take        (redirect_take),
       .ftq_flush_all        (ftq_flush_all),
@@ -450,7 +449,7 @@ module dmi_icache #(
       .read_en              (read_en),
       .read_start           (read_start),
       .read_set             (read_set),
-      .other_set            (other_set),
+      .read_set_next        (read_set_next),
       .read_valid_a         (read_valid_a),
       .read_valid_b         (read_valid_b),
       .even_tags            (even_tags),
@@ -520,9 +519,7 @@ module dmi_icache #(
       .read_en           (read_en),
       .read_start        (read_start),
       .read_set          (read_set),
-      .read_redirect     (s_redirect_valid),
-      .redirect_set      (s_redirect_target[13:6]),
-      .other_set         (other_set),
+      .read_set_next     (read_set_next),
       .f1_start_reg      (f1_start_reg),
       .read_valid_a      (read_valid_a),
       .read_valid_b      (read_valid_b),

@@ -17,10 +17,6 @@ module dmi_ic_valid (
     output wire [ `DMI_WAYS-1:0] rd_valid_b,
     input  wire [`DMI_SET_W-1:0] rd_set_c,
     output wire [ `DMI_WAYS-1:0] rd_valid_c,
-    input  wire [`DMI_SET_W-1:0] rd_set_d,
-    input  wire [`DMI_SET_W-1:0] rd_set_e,
-    output wire [ `DMI_WAYS-1:0] rd_valid_d,
-    output wire [ `DMI_WAYS-1:0] rd_valid_e,
 
     // REFILL
     input wire                  clr_en,
@@ -34,14 +30,10 @@ module dmi_ic_valid (
   wire [`DMI_WAYS-1:0] free_a;  // left undriven, made free by setundef
   wire [`DMI_WAYS-1:0] free_b;
   wire [`DMI_WAYS-1:0] free_c;
-  wire [`DMI_WAYS-1:0] free_d;
-  wire [`DMI_WAYS-1:0] free_e;
 
   assign rd_valid_a = free_a;
   assign rd_valid_b = free_b;
   assign rd_valid_c = free_c;
-  assign rd_valid_d = free_d;
-  assign rd_valid_e = free_e;
 
 endmodule
 

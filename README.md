@@ -170,7 +170,7 @@ only documents.
 | loop through blocks cut after their second branch | 2.000 cycles per taken jump, no bubble (both variants) | no bubble | `make test-top_cut_loop test-top_b_cut_loop` |
 | ITTAGE override | every override exactly two bubbles, 1,273 measured (F) and 1,277 (B) | exactly two bubbles | `make test-top_ittage_override test-top_b_ittage_override` |
 | target 3, first 100,000 instructions | F: miss stall cycles 318,959 with prefetch off and 113,748 on, cut by 64.3%, 81.3% used before eviction (17,587 issued, 12,725 used, 1,439 late, 3,253 unused). B: 111,938 on, cut by 64.9%, 79.7% used (17,432 issued, 12,630 used, 1,216 late, 3,518 unused) | half the stall cycles, 70% used | `make test-top_target3 test-top_b_target3` |
-| target 3, whole trace | on the RTL of commit ec82c2d: F cut 64.1% (640,915 stall cycles off, 229,789 on) with 80.3% used, B cut 63.8% (232,194 on) with 79.7% used | half the stall cycles, 70% used | `make target3` |
+| target 3, whole trace | not run on this RTL; on the RTL of commit 4404bda F cut 65.0% with 81.3% used and B cut 65.7% with 81.0% used | half the stall cycles, 70% used | `make target3` |
 | target 4, demand miss to ARVALID | worst 2 cycles from F2 detection with random ARREADY (after the cycles behind a waiting AR, counted apart) and with ARREADY held high, both variants; a fill of another line in the block's set in the lookup window allocates in cycle 2 with ARVALID in cycle 3, and so does a missing line whose block waited in F1 for its walk while another line filled its set; in variant B a demand for the line of a refill that a buffer use made stale re-arms it with ARVALID 1 cycle after detection | 2 cycles | `make test-icache_unit test-icache_unit_b` |
 | target 4 at the top level | worst 3 cycles from the redirect (detection is in cycle 2) over 214 redirects to missing lines (F) and 211 (B), 24 and 28 of them with every prefetch MSHR busy | 2 cycles from detection | `make test-top_t4_prefetch_busy test-top_b_t4_prefetch_busy` |
 | target 4 after a fill in the target's set | worst 3 cycles from the redirect over 998 (F) and 963 (B) redirects to missing lines with an L1I valid-bit write in the target's sets in cycles 0 to 2 | 2 cycles from detection | `make test-top_t4_fill_set test-top_b_t4_fill_set` |
@@ -187,13 +187,8 @@ only documents.
 | reset from X at gate level | on the netlists of commit def6f89, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
 | CI | `.ci/run` on a clean clone of commit 8ca7fbc with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 420 s of targets in 7.0 minutes (lint 6 s, elab 6 s, formal 133 s, test 174 s with 148 tests, none failing, coverage 1 s, mutants 100 s) | 60 minutes on two cores | `bash .ci/run` |
 
-`make top-seeds` at commit 4c15dd7 passed 439 of its 440 runs (every
-top-level test of both variants at seeds 1 to 4); `top_l2_errors` at seed 4
-delivered a fault from another line's failed fill, which commit ec82c2d
-fixes, and there that test passes at seeds 1 to 6. Target 3 at CI length
-met both figures at every seed (cut 63.1% to 65.3%, 79.3% to 81.3% used).
-`make gl-program` was not run on this RTL. The synthesis note gives the
-gate-level details.
+`make top-seeds` and `make gl-program` were not run on this RTL. The
+synthesis note gives the earlier figures and the gate-level details.
 
 Target 3 runs the 512 KiB call-graph program (`callgraph512_long`, about
 200,000 instructions over four passes of its 512 functions) with a fixed
