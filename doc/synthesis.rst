@@ -437,11 +437,12 @@ engine's layout below.
 Synthesis results
 -----------------
 
-Both variants were synthesized from commit ``def6f89`` (``make synth`` and
-``make synth SYNTH_VARIANT=1``) with the margins above. Both meet the clock
-at both corners with no failing endpoint. Variant F keeps its worst
-slow-corner arrival inside the 2,350 ps budget, and variant B misses it by
-0.3 ps on a path from the redirect port into the prediction unit.
+Both variants were synthesized from commit ``ec82c2d`` (``make synth`` and
+``make synth SYNTH_VARIANT=1``) with the margins above, and the current RTL
+is that commit's. Variant F meets the clock at both corners and keeps its
+worst slow-corner arrival inside the 2,350 ps budget. Variant B misses setup
+at the slow corner on one port-to-port path, the redirect port's ready, and
+its worst arrival is past the budget.
 
 .. list-table::
    :header-rows: 1
@@ -450,20 +451,20 @@ slow-corner arrival inside the 2,350 ps budget, and variant B misses it by
      - variant F
      - variant B
    * - worst setup slack, WC
-     - +6.6 ps
-     - +117.3 ps
+     - +8.3 ps
+     - -34.6 ps, one endpoint (``s_redirect_idx`` to ``s_redirect_ready``)
    * - worst setup slack, BC
-     - +221.5 ps
-     - +278.3 ps
+     - +225.0 ps
+     - +200.9 ps
    * - failing endpoints, WC and BC
      - 0 and 0
-     - 0 and 0
+     - 1 and 0
    * - worst data arrival, WC
-     - 2,306.6 ps
-     - 2,350.3 ps, 0.3 ps past the 2,350 ps budget
+     - 2,343.7 ps
+     - 2,384.1 ps, 34.1 ps past the 2,350 ps budget
    * - cells
-     - 639,195
-     - 713,924
+     - 643,298
+     - 717,885
    * - macros
      - 126, every type as expected
      - 126, every type as expected
@@ -475,40 +476,52 @@ slow-corner arrival inside the 2,350 ps budget, and variant B misses it by
      - variant F cells
      - variant B cells
    * - ``u_bpu``
-     - 156,828
-     - 157,664
+     - 161,200
+     - 160,466
    * - ``u_deliver``
-     - 156,825
-     - 158,883
+     - 158,192
+     - 156,579
    * - ``u_icache``
-     - 150,634
-     - 222,352
+     - 151,940
+     - 225,466
    * - ``u_ftq``
-     - 106,640
-     - 106,201
+     - 104,313
+     - 106,850
    * - ``u_itlb``
-     - 45,019
-     - 44,648
+     - 44,115
+     - 44,145
    * - ``u_prefetch``
-     - 18,602
-     - 19,426
+     - 18,888
+     - 19,585
    * - ``u_fence_mon``
      - 3,901
      - 3,944
    * - top
-     - 746
-     - 806
+     - 749
+     - 850
 
-The worst setup slack of variant F is on the redirect port's ready, a path
-from port to port through the redirect's live check, and its worst arrival
-ends in F1's sampled valid bits from the redirect index. Variant B's worst
-arrival runs from the redirect index into the return stack's recovery
-registers. The L1I path from F2's block start through the prefetch buffer
-compare and the lookup decision into the MSHR line and set registers stays
-off both lists, because free MSHRs load their line, set
-and way in every cycle, the lookup's fire gates only the state, and the
-buffer compares the second line by index less one against both pages of the
-block.
+The worst setup slack of both variants is on the redirect port's ready, a
+path from port to port through the compare of the redirect index with the
+youngest entry, and the worst arrival of both ends in F1's sampled valid
+bits, from the redirect index through the ready, the F0 address select and
+the valid-bit select. The override exit leaves FTQ registers, and its path
+through the undo of a second line lookup into the AR select reaches the AXI
+port with 185.6 ps (F) and 143.0 ps or more (B) to spare.
+
+These redirect port paths move by tens of picoseconds between runs whose RTL
+differs elsewhere. Commit ``4c15dd7``, whose RTL differs from ``ec82c2d``
+only in the park's owner-error gate, passed in both variants (F: WC +145.6
+ps, BC +285.4 ps, worst arrival 2,300.6 ps, 645,244 cells; B: WC +97.9 ps,
+BC +265.5 ps, worst arrival 2,342.8 ps, 718,206 cells). Commit ``8ca7fbc``
+read F1's valid bits at both the redirect target's sets and the other read's
+sets and picked one with the port's valid ahead of the register. Its
+variant F met setup by 107.2 ps but arrived at 2,387.3 ps (into the fetch
+buffer's read pointer), and its variant B missed setup by 16.6 ps on the
+ready and arrived at 2,398.4 ps (into F2's fresh mask), so that change was
+taken back. The first run of this change (``6b03917``) put the written tags
+of the replay mark behind the redirect port's write yield, 352 enables, and
+variant F arrived at 2,359.6 ps. The tags are now taken from registers one
+cycle after the write.
 
 Layout
 ------
@@ -907,14 +920,14 @@ The latest runs:
      - run
      - result
    * - ``make gl-reset``
-     - variant F, commit ``def6f89``
-     - 55 s, 6.5 GB
-     - 50 s
+     - variant F, commit ``ec82c2d``
+     - 30 s, 6.5 GB
+     - 21 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-reset SYNTH_VARIANT=1``
-     - variant B, commit ``def6f89``
-     - 69 s, 7.3 GB
-     - 62 s
+     - variant B, commit ``ec82c2d``
+     - 35 s, 7.3 GB
+     - 24 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-program`` (Verilator 5.032)
      - variant F, commit ``55193d0``
@@ -939,7 +952,12 @@ pointer's compare with its own inverse and shares the merge compare of W
 with the load enable of the previous line, so Icarus made the engine's T
 stage valid unknown. The FTQ's override flush pointer is reset for the same
 reason (a flush search in the fetch buffer whose variant B netlist joins
-pointer bits with their own inverses). ``make gl-reset`` gives the block an
+pointer bits with their own inverses). The beat buffer resets the ID and
+flag bits of its entries: while it is empty they still select MSHR state,
+and the variant F netlist of ``1efd5d4`` turned F2's uncached line buffer
+valid bits unknown from them in the boot block's first lookup. The FTQ's
+override exit and the L1I's lookup undo and walk withdrawal registers are
+reset too. ``make gl-reset`` gives the block an
 executable boot region, because from an unknown state a faulting boot block
 carries unwritten L1I data into D1's item count and ``m_dec_valid`` turns
 unknown.
@@ -947,9 +965,10 @@ unknown.
 Open misses and runs not made
 -----------------------------
 
-* Variant B's arrival budget, missed after three attempts on the margins:
-  2,350.3 ps at ``def6f89``, 0.3 ps past the budget, from the redirect port
-  into the return stack's recovery registers, with setup met by 117.3 ps.
+* Variant B at ``ec82c2d``, listed after five runs of this change: setup
+  missed by 34.6 ps on the redirect port's ready (port to port), and the
+  worst arrival 2,384.1 ps, 34.1 ps past the budget, into F1's sampled valid
+  bits. The best run, ``4c15dd7``, passed in both variants.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold

@@ -151,7 +151,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, from the
-`.ci/run` of commit 8ca7fbc unless a line says otherwise. Later commits change
+`.ci/run` of commit 5496782 unless a line says otherwise. Later commits change
 only documents.
 
 | figure | result | target | measured by |
@@ -178,14 +178,14 @@ only documents.
 | a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
 | fence.i window | 300 fences per run, 210 (F) and 174 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 15 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | 98.8% of lines (569 of 576), 98.6% of branches (1,348 of 1,367), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.8% of lines (569 of 576), 98.6% of branches (1,342 of 1,361), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
-| Murphi models of the miss protocol | on the models of commit 8ca7fbc, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
-| synthesis, variant F, before placement | commit def6f89, 100 ps setup uncertainty: WC +6.6 ps (the redirect port's ready, port to port), BC +221.5 ps, no failing endpoint; worst WC arrival 2,306.6 ps, from the redirect port into F1; 639,195 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
-| synthesis, variant B, before placement | commit def6f89, 100 ps setup uncertainty: WC +117.3 ps, BC +278.3 ps, no failing endpoint; worst WC arrival 2,350.3 ps, 0.3 ps past the budget, from the redirect port into the return stack's recovery registers; 713,924 cells, 126 macros. | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
-| reset from X at gate level | on the netlists of commit def6f89, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit 8ca7fbc with an empty `HOME`, not pinned to two cores, beside two synthesis runs: 420 s of targets in 7.0 minutes (lint 6 s, elab 6 s, formal 133 s, test 174 s with 148 tests, none failing, coverage 1 s, mutants 100 s) | 60 minutes on two cores | `bash .ci/run` |
+| Murphi models of the miss protocol | on the models of commit 5496782, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
+| synthesis, variant F, before placement | commit ec82c2d (the current RTL), 100 ps setup uncertainty: WC +8.3 ps (the redirect port's ready, port to port), BC +225.0 ps, no failing endpoint; worst WC arrival 2,343.7 ps, from the redirect port into F1's sampled valid bits; 643,298 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
+| synthesis, variant B, before placement | commit ec82c2d, 100 ps setup uncertainty: missed, WC -34.6 ps on one endpoint (the redirect port's ready, port to port), BC +200.9 ps; worst WC arrival 2,384.1 ps, 34.1 ps past the budget, into F1's sampled valid bits; 717,885 cells, 126 macros. The best run of this change, 4c15dd7 (RTL differing only in the park's owner-error gate), passed: WC +97.9 ps, arrival 2,342.8 ps | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1`, listed in the known issues |
+| reset from X at gate level | on the netlists of commit ec82c2d, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
+| CI | `.ci/run` on a clean clone of commit 5496782 with an empty `HOME`, not pinned to two cores: 323 s of targets in 5.4 minutes (lint 5 s, elab 4 s, formal 101 s, test 129 s with 148 tests, none failing, coverage 1 s, mutants 83 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
@@ -233,10 +233,10 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
   target in its first line still reads the line. A block that starts in a
   line's last halfword looks up and may walk the next page whatever the
   length of its instruction.
-- Variant B meets setup on the clock margins but misses the plan's 2,350 ps
-  arrival budget by 0.3 ps (2,350.3 ps, from the redirect port into the
-  return stack's recovery registers), listed after three attempts. Variant F
-  meets both.
+- Variant B misses setup by 34.6 ps on the redirect port's ready (port to
+  port) and the plan's 2,350 ps arrival budget by 34.1 ps (into F1's sampled
+  valid bits) at the current RTL, listed after five runs; the best run,
+  whose RTL differed only in one park gate, met both. Variant F meets both.
 - `make pnr` passes on the fence and monitor unit and the ITLB on the
   current constraints. ITTAGE missed BC hold by 18.5 ps after two attempts,
   and the prefetch engine and the micro BTB need RTL changes for same-cycle
