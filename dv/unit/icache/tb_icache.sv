@@ -1112,6 +1112,14 @@ module tb_icache #(
     if (waited >= 2000) fail("prefetch request never accepted");
   endtask
 
+  // Fill the prefetch buffer with lines 0 to 15 of a page, one at a time
+  task automatic fill_buffer(input int page, input string name);
+    for (int i = 0; i < 16; i++) begin
+      prefetch(50'(pa_of(va_at(page, i, 0)) >> 6), set_of(va_at(page, i, 0)));
+      wait_idle(name);
+    end
+  endtask
+
   task automatic reset_dut(input int cycles);
     rst <= 1'b1;
     step(cycles);
@@ -2115,10 +2123,7 @@ module tb_icache #(
     present[21] = 1'b1;
 
     // fill
-    for (int i = 0; i < 16; i++) begin
-      prefetch(50'(pa_of(va_at(21, i, 0)) >> 6), set_of(va_at(21, i, 0)));
-      wait_idle("full buffer fill");
-    end
+    fill_buffer(21, "full buffer fill");
 
     // replace
     for (int i = 16; i < 28; i += 3) begin
@@ -2439,10 +2444,7 @@ module tb_icache #(
     step(2);
     force_ready = 1'b1;
     present[12] = 1'b1;
-    for (int i = 0; i < 16; i++) begin
-      prefetch(50'(pa_of(va_at(12, i, 0)) >> 6), set_of(va_at(12, i, 0)));
-      wait_idle("victim use fill");
-    end
+    fill_buffer(12, "victim use fill");
 
     // the refill that holds a valid unused line
     l2_hold = 1'b1;
@@ -2521,10 +2523,7 @@ module tb_icache #(
     step(2);
     force_ready = 1'b1;
     present[14] = 1'b1;
-    for (int i = 0; i < 16; i++) begin
-      prefetch(50'(pa_of(va_at(14, i, 0)) >> 6), set_of(va_at(14, i, 0)));
-      wait_idle("use stale fill");
-    end
+    fill_buffer(14, "use stale fill");
 
     // two refills that hold valid unused lines, with their bursts held
     l2_hold = 1'b1;
