@@ -199,12 +199,11 @@ interface requires. The lookup allocates, merges or re-arms as a parked
 block's would, pulses ``ic_demand_miss`` and takes the prefetch yield, but no
 park waits on it and it sets no sticky fault, because its block has left F2.
 When P2's override in cycle 2 ends the block in its first line, the lookup
-is undone in cycle 3, before the AR. A P3 override of the target in cycle 3
-comes after the AR, so that line may still be read. The block fetched from
-the line end merges into the MSHR or finds the line filled. An uncached
-second line binds an uncached line buffer in cycle 3. The packet of the block
-fetched from the line end takes it, and any earlier packet or a flush of
-the head block empties the buffer, in which case the line is fetched again.
+is undone in cycle 3, before the AR. The block fetched from the line end
+merges into the MSHR or finds the line filled. An uncached second line binds
+an uncached line buffer in cycle 3. The packet of the block fetched from the
+line end takes it, and any earlier packet or a flush of the head block
+empties the buffer, in which case the line is fetched again.
 
 Fetch buffer and replay
 -----------------------

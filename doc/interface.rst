@@ -77,9 +77,7 @@ makes no AR, walk or fault for the next line or page. The predicted end is
 the latest one: when a P2 or P3 override ends a block in its first line
 after the L1I took the block, the L1I withdraws a walk or undoes a lookup of
 the next line or page in the cycle after the override, before any AR or
-walk request. One exception remains: the second line of a redirect target
-is looked up in cycle 2, so a P3 override that ends the target in its first
-line in cycle 3 may leave that line's AR in place.
+walk request.
 
 A block that starts in a line's last halfword with its exit there needs the
 next line only when the instruction there is 32 bits long. The IFU learns

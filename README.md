@@ -228,11 +228,8 @@ generic port delays.
 
 The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
-- A redirect target's second line is looked up in cycle 2, and only P2's
-  override undoes that lookup, so a P3 override in cycle 3 that ends the
-  target in its first line still reads the line. A block that starts in a
-  line's last halfword looks up and may walk the next page whatever the
-  length of its instruction.
+- A block that starts in a line's last halfword looks up and may walk the
+  next page whatever the length of its instruction.
 - Variant B misses setup by 34.6 ps on the redirect port's ready (port to
   port) and the plan's 2,350 ps arrival budget by 34.1 ps (into F1's sampled
   valid bits) at the current RTL, listed after five runs; the best run,
