@@ -169,6 +169,11 @@ dmi_port_time {ftq_partial_flush ftq_partial_flush_ptr} 1100
 # registers, so the FTQ's arbitration and F0's request fit behind it.
 dmi_port_time {dl_pdr_*} 300
 
+# The FTQ's ready of the backend redirect into the L1I, which gates the
+# redirect read, its refill write yield and F1's load. It is one compare of
+# the port's index after the port's 40 percent.
+dmi_port_time {ftq_redirect_ready} 1200
+
 # F0 ready from the L1I to the FTQ's fetch pointer
 dmi_port_time {ic_f0_ready} 800
 

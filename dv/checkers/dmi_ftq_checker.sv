@@ -55,6 +55,8 @@ module dmi_ftq_checker #(
     input logic [FTQ_IDX_W:0] predict_ptr_reg,
     input logic               target_pending_reg,
     input logic               fetch_halt_reg,
+    input logic               full_reg,
+    input logic [FTQ_IDX_W-1:0] youngest_idx_reg,
     input logic               cm_valid_reg,
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
     input logic [FTQ_IDX_W:0] pf_ptr_reg,
@@ -203,6 +205,13 @@ module dmi_ftq_checker #(
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (rst)
                    ftq_alloc_ready == !queue_full && ftq_alloc_ptr == predict_ptr_reg);
+  a_ready_copies :
+  assert property (@(posedge clk) disable iff (rst)
+                   full_reg == queue_full && youngest_idx_reg == youngest_ptr[FTQ_IDX_W-1:0]);
+  // a backend redirect that waits starts nothing
+  a_wait_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_redirect_valid && !s_redirect_ready |-> !ftq_f0_valid && !ftq_rec_valid);
 
   // POINTER ORDER
   a_occupancy :

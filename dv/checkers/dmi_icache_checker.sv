@@ -24,6 +24,7 @@ module dmi_icache_checker #(
     input logic                         ic_pkt_whole,
     input logic                         redirect_take,
     input logic                         s_redirect_valid,
+    input logic                         ftq_redirect_ready,
     input logic                         read_en,
     input logic                         redirect_read,
     input logic                         unread,
@@ -136,8 +137,9 @@ module dmi_icache_checker #(
   // MACRO PORT: a fetch read never meets a refill write
   assert property (@(posedge clk) disable iff (rst) !(read_en && fill_busy))
   else $error("fetch read and refill write in one cycle");
-  assert property (@(posedge clk) disable iff (rst) !(s_redirect_valid && fill_busy))
-  else $error("refill write beside the raw redirect valid");
+  assert property (@(posedge clk) disable iff (rst)
+                   !(s_redirect_valid && ftq_redirect_ready && fill_busy))
+  else $error("refill write beside a redirect that transfers");
 
   // REDIRECT READS: every redirect read is the read of a transferred redirect
   assert property (@(posedge clk) disable iff (rst) redirect_read == redirect_take)

@@ -170,6 +170,10 @@ module dmi_ftq #(
   reg target_pending_next;
   reg fetch_halt_reg;  // fence seen, waiting for the backend redirect
   reg fetch_halt_next;
+  reg full_reg;  // FTQ_ENTRIES entries live
+  reg full_next;
+  reg [FTQ_IDX_W-1:0] youngest_idx_reg;  // predict pointer less one
+  reg [FTQ_IDX_W-1:0] youngest_idx_next;
 
   // ENTRY FIELDS
   reg [`DMI_VA_W-1:0] start_mem[0:FTQ_ENTRIES-1];
@@ -188,7 +192,6 @@ module dmi_ftq #(
 
   // OCCUPANCY
   wire [PTR_W-1:0] occupancy = predict_ptr_reg - commit_ptr_reg;
-  wire queue_full = {1'b0, occupancy} == ENTRY_COUNT;
   wire queue_empty = occupancy == {PTR_W{1'b0}};
   wire [PTR_W-1:0] youngest_ptr = predict_ptr_reg - PTR_ONE;
 
@@ -216,13 +219,16 @@ module dmi_ftq #(
   // redirect always names a live entry, so its transfer needs no live check.
   // Reset reaches no ready here. Every register behind these ports is reset
   // in the same cycle, and the top level holds the block's ports low.
-  assign s_redirect_ready = !(queue_full && (s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
-  assign ftq_pdr_ready = !(queue_full && (dl_pdr_ptr == youngest_ptr));
-  assign ftq_alloc_ready = !queue_full;
+  // The ready is one compare of the index with registers. It gates only
+  // enables, and every select of the redirect's data takes the valid alone.
+  assign s_redirect_ready = !(full_reg && (s_redirect_idx == youngest_idx_reg));
+  assign ftq_pdr_ready = !(full_reg && (dl_pdr_ptr == youngest_ptr));
+  assign ftq_alloc_ready = !full_reg;
   assign ftq_alloc_ptr = predict_ptr_reg;
 
   // REDIRECT ARBITRATION
   wire backend_fire = s_redirect_valid && s_redirect_ready;
+  wire backend_sel = s_redirect_valid;  // data selects, also while the redirect waits
   wire pdr_request = dl_pdr_valid && ftq_pdr_ready && pdr_live;
   wire p3_request = bp_p3_valid && p3_live;
   wire p2_request = bp_p2_valid && p2_live;
@@ -232,13 +238,16 @@ module dmi_ftq #(
   // The block in D2 has passed P3, so a predecode redirect is never younger
   // than an override of its cycle. Both redirects are arbitrated without the
   // P2 and P3 terms, which keeps the override off the F0 and flush outputs.
-  wire pdr_win = !backend_fire && pdr_request;
+  // A backend redirect that waits also holds back a predecode redirect, so
+  // that the restart selects need no ready. The backend redirect names the
+  // youngest entry then, and it drops the corrected block once it transfers.
+  wire pdr_win = !backend_sel && pdr_request;
   wire restart = backend_fire || pdr_win;
   wire p3_win = !restart && p3_request && !(p2_request && p2_older_than_p3);
   wire p2_win = !restart && p2_request && !(p3_request && !p2_older_than_p3);
 
-  wire [PTR_W-1:0] restart_ptr = backend_fire ? redirect_ptr : dl_pdr_ptr;
-  wire [`DMI_VA_W-1:0] restart_target = backend_fire ? s_redirect_target : dl_pdr_target;
+  wire [PTR_W-1:0] restart_ptr = backend_sel ? redirect_ptr : dl_pdr_ptr;
+  wire [`DMI_VA_W-1:0] restart_target = backend_sel ? s_redirect_target : dl_pdr_target;
   wire override_win = p3_win || p2_win;
   wire [PTR_W-1:0] override_ptr = p3_win ? bp_p3_ptr : bp_p2_ptr;
 
@@ -337,40 +346,44 @@ module dmi_ftq #(
   wire fetch_bypass = p1_fire && (fetch_ptr_reg == predict_ptr_reg);
   wire fetch_open = !fetch_halt_reg && !fn_flush;
   wire fetch_squashed = override_win && is_younger(fetch_base, override_ptr);
+  // F0 takes no block while a backend redirect waits, so its selects follow
+  // the redirect's valid and only its valid waits on the ready.
+  wire f0_redirect_sel = backend_sel || (pdr_win && fetch_open);
   wire f0_redirect = backend_fire || (pdr_win && fetch_open);
   // F0 may launch a block that an override of this cycle squashes. The
   // registered flush of the next cycle drops it in F1.
-  wire f0_normal = fetch_open && !restart && !refetch && (fetch_written || fetch_bypass);
+  wire f0_normal = fetch_open && !backend_sel && !pdr_win && !refetch &&
+      (fetch_written || fetch_bypass);
   wire f0_advance = f0_normal && ic_f0_ready;
 
   assign ftq_f0_valid = f0_redirect || f0_normal;
   assign ftq_f0_redirect = f0_redirect;
-  assign ftq_f0_ptr = f0_redirect ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
-  assign ftq_f0_start = f0_redirect ? restart_target :
+  assign ftq_f0_ptr = f0_redirect_sel ? (restart_ptr + PTR_ONE) : fetch_ptr_reg;
+  assign ftq_f0_start = f0_redirect_sel ? restart_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
 
   // EXIT OFFSETS FOR THE L1I
   // A redirect target's exit is not known in its F0 cycle, so it is fetched
   // as a full window until P1 writes its entry in the next cycle.
-  assign ftq_f0_offset = f0_redirect ? FULL_OFFSET :
+  assign ftq_f0_offset = f0_redirect_sel ? FULL_OFFSET :
       (fetch_written ? offset_mem[fetch_idx] : bp_p1_offset);
   assign ftq_target_exit_valid = target_pending_reg && p1_fire;
   assign ftq_target_offset = bp_p1_offset;
 
   // L1I read address without the backend redirect. The L1I takes the backend
-  // target straight from the port, so its macro address does not wait on the
-  // live check of the redirect index.
-  wire f0_pdr = pdr_request && fetch_open;
-  assign ftq_f0_pdr = f0_pdr;
-  assign ftq_f0_read_start = f0_pdr ? dl_pdr_target :
+  // target straight from the port whenever its valid is high, so the
+  // address select leaves out the backend terms.
+  wire pdr_read = pdr_request && fetch_open;
+  assign ftq_f0_pdr = pdr_win && fetch_open;
+  assign ftq_f0_read_start = pdr_read ? dl_pdr_target :
       (fetch_written ? start_mem[fetch_idx] : bp_p1_start);
 
   // RECOVERY AND FLUSHES
   assign ftq_rec_valid = restart;
-  assign ftq_rec_src = backend_fire ? `DMI_SRC_BACKEND : `DMI_SRC_PREDECODE;
+  assign ftq_rec_src = backend_sel ? `DMI_SRC_BACKEND : `DMI_SRC_PREDECODE;
   assign ftq_rec_ptr = restart_ptr;
-  assign ftq_rec_offset = backend_fire ? s_redirect_offset : dl_pdr_offset;
-  assign ftq_rec_kind = backend_fire ? s_redirect_kind : pdr_kind;
+  assign ftq_rec_offset = backend_sel ? s_redirect_offset : dl_pdr_offset;
+  assign ftq_rec_kind = backend_sel ? s_redirect_kind : pdr_kind;
   assign ftq_rec_target = restart_target;
   assign ftq_rec_start = start_mem[restart_ptr[FTQ_IDX_W-1:0]];
 
@@ -498,6 +511,18 @@ module dmi_ftq #(
     end else begin
       fetch_halt_next = fetch_halt_reg;
     end
+
+    // the pointers' own updates, with no arithmetic on the way
+    if (restart) begin
+      youngest_idx_next = restart_ptr[FTQ_IDX_W-1:0];
+    end else if (override_win) begin
+      youngest_idx_next = override_ptr[FTQ_IDX_W-1:0];
+    end else if (p1_fire) begin
+      youngest_idx_next = predict_ptr_reg[FTQ_IDX_W-1:0];
+    end else begin
+      youngest_idx_next = youngest_idx_reg;
+    end
+    full_next = predict_ptr_next == (commit_ptr_next ^ ENTRY_COUNT[PTR_W-1:0]);
   end
 
   // PREFETCH POINTER
@@ -581,12 +606,16 @@ module dmi_ftq #(
       predict_ptr_reg    <= {PTR_W{1'b0}};
       target_pending_reg <= 1'b0;
       fetch_halt_reg     <= 1'b0;
+      full_reg           <= 1'b0;
+      youngest_idx_reg   <= {FTQ_IDX_W{1'b1}};
     end else begin
       commit_ptr_reg     <= commit_ptr_next;
       fetch_ptr_reg      <= fetch_ptr_next;
       predict_ptr_reg    <= predict_ptr_next;
       target_pending_reg <= target_pending_next;
       fetch_halt_reg     <= fetch_halt_next;
+      full_reg           <= full_next;
+      youngest_idx_reg   <= youngest_idx_next;
     end
   end
 

@@ -16,6 +16,7 @@ module dmi_ic_pipe #(
     input wire [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     input wire                 s_redirect_valid,
     input wire [`DMI_VA_W-1:0] s_redirect_target,
+    input wire                 redirect_sel,
     input wire                 redirect_read,
     input wire                 redirect_take,
 
@@ -154,12 +155,13 @@ module dmi_ic_pipe #(
 
   // A read goes ahead in the cycle of an override's flush, which names only
   // older blocks than the one F0 takes from the port, unless the buffer entry
-  // it would read is one of those flushed.
-  assign normal_read = !redirect_read && !ftq_flush_all && !read_flushed && read_open &&
+  // it would read is one of those flushed. A redirect that waits for the
+  // FTQ's ready takes the address and leaves F1 empty.
+  assign normal_read = !redirect_sel && !ftq_flush_all && !read_flushed && read_open &&
       (unread || push);
   assign read_en = redirect_read || read_open;
   wire f1_load = redirect_read || normal_read;
-  wire from_port = redirect_read || !unread;
+  wire from_port = redirect_sel || !unread;
   wire [VA_W-1:0] port_start = s_redirect_valid ? s_redirect_target : ftq_f0_read_start;
   assign read_start = from_port ? port_start : buffer_start;
   wire [PTR_W-1:0] read_ptr = from_port ? ftq_f0_ptr : buffer_ptr;

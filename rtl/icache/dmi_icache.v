@@ -29,6 +29,7 @@ module dmi_icache #(
     // BACKEND REDIRECT PORT
     input wire                 s_redirect_valid,
     input wire [`DMI_VA_W-1:0] s_redirect_target,
+    input wire                 ftq_redirect_ready,
 
     // FLUSHES
     input wire               ftq_flush_all,
@@ -134,11 +135,14 @@ module dmi_icache #(
   wire             redirect_take = ftq_f0_valid && ftq_f0_redirect;
 
   // REDIRECT READ
-  // The macros are read for the port's redirect valid, which the top level
-  // gates with the FTQ's ready, with the port's target, so the read and the
-  // refill write decision do not wait on the FTQ's arbitration. Every such
-  // redirect transfers, so the read is the one that redirect_take restarts.
-  wire             redirect_read = s_redirect_valid || ftq_f0_pdr;
+  // The read address takes the port's target whenever the port's valid is
+  // high, and the FTQ offers F0 nothing while a redirect waits, so the
+  // address never waits on the FTQ's ready. The read itself, its refill
+  // write yield and F1's load wait only for the ready's compare, never for
+  // the FTQ's arbitration. Every redirect read is the one that
+  // redirect_take restarts.
+  wire             redirect_sel = s_redirect_valid || ftq_f0_pdr;
+  wire             redirect_read = (s_redirect_valid && ftq_redirect_ready) || ftq_f0_pdr;
 
   // REGISTERED DROP
   // A backend redirect or fence flush drops F2's block one cycle late. F2's
@@ -428,6 +432,7 @@ module dmi_icache #(
       .ftq_target_offset    (ftq_target_offset),
       .s_redirect_valid     (s_redirect_valid),
       .s_redirect_target    (s_redirect_target),
+      .redirect_sel         (redirect_sel),
       .redirect_read        (redirect_read),
       .redirect_take        (redirect_take),
       .ftq_flush_all        (ftq_flush_all),

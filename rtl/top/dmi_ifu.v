@@ -125,11 +125,6 @@ module dmi_ifu #(
   assign m_dec_valid      = dec_valid && !rst;
   assign m_hint_valid     = hint_valid && !rst;
 
-  // A redirect held with ready low would stop every refill write while it
-  // waits, so the L1I reads and yields only for a redirect that transfers.
-  // The ready is a compare of the index with the youngest entry.
-  wire redirect_offer = s_redirect_valid && redirect_ready;
-
   // PREDICTION TO FTQ
   wire                       ftq_alloc_ready;
   wire [FTQ_IDX_W:0]         ftq_alloc_ptr;
@@ -549,8 +544,9 @@ module dmi_ifu #(
       .ftq_target_offset(ftq_target_offset),
       .ic_whole_valid (ic_whole_valid),
       .ic_whole_ptr   (ic_whole_ptr),
-      .s_redirect_valid(redirect_offer),
+      .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
+      .ftq_redirect_ready(redirect_ready),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),

@@ -54,6 +54,8 @@ module dmi_ftq_props #(
     input logic [FTQ_IDX_W:0] predict_ptr_reg,
     input logic               target_pending_reg,
     input logic               fetch_halt_reg,
+    input logic               full_reg,
+    input logic [FTQ_IDX_W-1:0] youngest_idx_reg,
     input logic               cm_valid_reg,
     input logic [FTQ_IDX_W:0] cm_ptr_reg,
     input logic [FTQ_IDX_W:0] pf_ptr_reg,
@@ -221,6 +223,8 @@ module dmi_ftq_props #(
       p_redirect_ready :
       assert (s_redirect_ready == !(queue_full && s_redirect_idx == youngest_ptr[FTQ_IDX_W-1:0]));
       p_pdr_ready : assert (ftq_pdr_ready == !(queue_full && dl_pdr_ptr == youngest_ptr));
+      p_full_copy : assert (full_reg == queue_full);
+      p_youngest_copy : assert (youngest_idx_reg == youngest_ptr[FTQ_IDX_W-1:0]);
       // override timing
       p_f0_not_ahead :
       assert (!ftq_f0_valid || ftq_f0_redirect ||

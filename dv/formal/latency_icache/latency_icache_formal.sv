@@ -87,6 +87,7 @@ module latency_icache_formal (
   wire                  backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
   wire                  s_redirect_valid = backend_redirect;
   wire [`DMI_VA_W-1:0]  s_redirect_target = ftq_f0_start;
+  wire                  ftq_redirect_ready = 1'b1;
   wire                  ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
   wire [`DMI_VA_W-1:0]  ftq_f0_read_start = ftq_f0_start;
   logic                     ic_whole_valid;

@@ -47,6 +47,7 @@ module tb_icache #(
   wire ftq_f0_pdr;
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
+  wire ftq_redirect_ready = 1'b1;
   wire [1:0] ic_tlb_valid;
   wire ic_pf_done;
   wire [127:0] ic_tlb_vaddr;
@@ -130,6 +131,7 @@ module tb_icache #(
       .ic_whole_ptr(),
       .s_redirect_valid(s_redirect_valid),
       .s_redirect_target(s_redirect_target),
+      .ftq_redirect_ready(ftq_redirect_ready),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),

@@ -247,6 +247,7 @@ module tb_prefetch #(
       .ic_whole_ptr(),
       .s_redirect_valid  (ftq_f0_valid && ftq_f0_redirect),
       .s_redirect_target (ftq_f0_start),
+      .ftq_redirect_ready(1'b1),
       // the FTQ flushes everything for every fence
       .ftq_flush_all     (ftq_flush_all || fn_fencei || fn_sfence_valid),
       .ftq_partial_flush (ftq_partial_flush),
