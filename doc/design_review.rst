@@ -304,7 +304,7 @@ the review's columns.
      - ``top_t4_prefetch_busy`` and ``top_b_t4_prefetch_busy`` (target 4 from the redirect with the cap full for about 40% of the run, worst 3 cycles at seeds 1, 2 and 4 in both variants), ``icache_unit`` and ``icache_unit_b`` (reclaim before and after the AR, and row 10's redirect storm), the miss unit's bound checker (a lookup always finds a free or reclaimable MSHR, owed beats write nothing) in every simulation with the miss unit, ``formal-mshr``, ``formal-mshr_b`` and ``make model``.
    * - A backend redirect on the youngest entry of a full FTQ waits with ``s_redirect_ready`` low for a commit. The L1I read the redirect target and held every refill write for the port's valid alone, so a target line whose last beat arrived during the wait was still in the beat buffer when the accepted redirect read it. In ``top_ftq_full_refill`` (seed 1) the first instruction reached decode 10 cycles after acceptance.
      - medium
-     - The L1I reads the redirect target and holds refill writes only for a redirect with ``s_redirect_ready`` high. The ready is a compare of the index with the youngest entry, ahead of the live check, so the read still does not wait on it.
+     - The L1I reads the redirect target and holds refill writes only for a redirect with ``s_redirect_ready`` high. The ready is one compare of the index with registers, and the read address takes the port's valid alone.
      - ``top_ftq_full_refill`` and ``top_b_ftq_full_refill`` (50 redirects held while their target lines refill, target 1 worst 5 cycles at seeds 1, 4 and 5 in variant F and 1 and 5 in variant B), ``top_ftq_full``, ``top_redirect_latency_traffic``.
    * - A redirect to a ``c.j`` in a line's last halfword, with that line resident and the next line missing and uncacheable, reached decode in cycle 69 (82 in variant B), because every block that starts in a line's last halfword waited for its next line and page.
      - medium

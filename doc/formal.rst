@@ -432,9 +432,10 @@ The L1I reads the backend target from the port (``s_redirect_valid`` and
 ``s_redirect_target``), so its harness drives the port from the FTQ side as
 step 1 leaves it: a request with ``ftq_flush_all`` is a backend redirect whose
 port target equals ``ftq_f0_start``, and any other redirect request is a
-predecode correction on ``ftq_f0_pdr``. The port's valid reaches the L1I
-only with a backend redirect, because the top level gates it with
-``s_redirect_ready`` and such a redirect always transfers.
+predecode correction on ``ftq_f0_pdr``. The harness raises the port's valid
+only with a backend redirect and ties ``ftq_redirect_ready`` high, so every
+such redirect transfers. A redirect that waits reaches no F0 request, which
+the FTQ's bound checker asserts (``a_wait_quiet``).
 
 Each harness tracks one redirect chosen by a free input, so untracked
 redirects, including back-to-back ones, stay free around it.

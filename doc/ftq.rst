@@ -135,7 +135,11 @@ Rewrites and arbitration
 In one cycle at most one entry is rewritten and every younger entry dropped:
 
 * A backend redirect always wins, as the interface note requires. It fires
-  on ``s_redirect_valid`` and ``s_redirect_ready`` alone.
+  on ``s_redirect_valid`` and ``s_redirect_ready`` alone. While it waits
+  with the ready low, a predecode correction waits too and F0 is offered
+  nothing, so every select of the redirect's data (restart pointer and
+  target, F0's pointer, start and offset, and the recovery fields) takes the
+  port's valid alone, and only the enables wait on the ready.
 * Otherwise a predecode correction wins. The block in D2 has passed P3, so it
   is always older than the blocks in P2 and P3, and the correction is
   arbitrated without looking at them. The top-level checker asserts the age
@@ -316,9 +320,13 @@ Timing
 
 The redirect ready, F0 request and ``ftq_rec_*`` outputs are combinational
 from the redirect and predecode ports, as the redirect chain requires. The
-deepest path runs from ``s_redirect_idx`` through the compare with the
-youngest entry, the ready and the arbitration to the pointer registers,
-``ftq_flush_all`` and ``ftq_f0_valid``. The backend fire has no live select,
+ready is one compare of ``s_redirect_idx`` with two registers that follow
+the pointers, a full flag and the youngest index, each loaded from the
+pointers' own update terms without arithmetic. The deepest path runs from
+``s_redirect_idx`` through that compare and the arbitration to the pointer
+registers, ``ftq_flush_all`` and ``ftq_f0_valid``. The data outputs of a
+restart and F0's start, pointer and offset take the port's valid instead,
+so the ready stays off them. The backend fire has no live select,
 and ``ftq_partial_flush`` does not depend on the redirect port. The override
 inputs reach only the entry fields, the pointer registers and the flush
 registers. ``bp_p1_offset`` reaches ``ftq_f0_offset`` on the bypass, as
@@ -398,7 +406,8 @@ cycle:
 * every live entry older than the fetch pointer has been handed over and no
   younger one has;
 * commits reach training in pointer order;
-* the redirect and predecode ready rules, and no fetch after a fence until a
+* the redirect and predecode ready rules, the full flag and youngest index
+  registers against the pointers, and no fetch after a fence until a
   backend redirect.
 
 The contracts assumed in the proof, and asserted in the checker, are that the

@@ -75,13 +75,16 @@ Fetch pipeline
        checks, packet to predecode, or park and MSHR allocation on a miss
 
 A redirect transferred in cycle 0 reads the macros in cycle 0 and drives its
-packet from F2 in cycle 2. The read is launched from the port: whenever
-``s_redirect_valid`` and ``s_redirect_ready`` are high, F0 reads at
-``s_redirect_target`` and every refill and move write waits in the beat
-buffer. A redirect held with ``s_redirect_ready`` low is not read. Otherwise a
-predecode correction (``ftq_f0_pdr``) is read at ``ftq_f0_read_start``. The
-macro address and the write decision therefore wait only on the ready's
-compare with the youngest entry, not on the FTQ's arbitration. The read of
+packet from F2 in cycle 2. The read is launched from the port. Whenever
+``s_redirect_valid`` is high, the read address is ``s_redirect_target``, and
+when the FTQ's ready (``ftq_redirect_ready``) is high too, F0 reads there,
+loads F1 and every refill and move write waits in the beat buffer. A
+redirect held with the ready low is not read. F0 then reads nothing else,
+because the FTQ offers no block and no predecode correction while a redirect
+waits. Otherwise a predecode correction (``ftq_f0_pdr``) is read at
+``ftq_f0_read_start``. The macro address never waits on the ready, and the
+read enable and the write decision wait only on the ready's compare of the
+index with a register, not on the FTQ's arbitration. The read of
 the head block in the cycle after its park ends (``replay_read``) also holds
 every refill and move write back for that cycle. Any other read waits for
 every refill and move write.

@@ -157,6 +157,11 @@ never on ``s_redirect_valid`` or another input of the same cycle. The
 backend may hold a redirect with the ready low and change it, because no
 transfer has taken place.
 
+While a redirect waits, the IFU starts no fetch: F0 takes no block and a
+predecode correction waits. The named instruction was delivered, so every
+block before it has been delivered too, and the blocks held back are the
+ones that the redirect drops once it transfers.
+
 Target 1 is counted from the transfer. The first instruction of the target
 is on the decode port within 5 cycles when the target block hits in the L1I
 and the ITLB (in variant B, a line valid in the prefetch buffer counts as a
@@ -997,7 +1002,7 @@ Where requests meet
    * - backend redirect and a refill write in the same cycle
      - the redirect's L1I read goes first and the beat waits in the beat buffer (``RREADY`` may drop); the redirect keeps its 5-cycle bound
    * - ``s_redirect_valid`` high while ``s_redirect_ready`` is low, and a refill write
-     - the write goes ahead and ordinary fetch reads continue, because the L1I reads and yields only for a redirect that transfers
+     - the write goes ahead, because the L1I reads and yields only for a redirect that transfers; F0 takes no block until the redirect transfers
    * - backend redirect and F2's demand miss of a block that it drops
      - the lookup's new MSHRs never present an AR and are free two cycles later, a merge into a prefetch is undone, hits keep their PLRU touch and mark clear (see the backend redirect timing above)
    * - a refill and a lookup of the same line
