@@ -20,6 +20,7 @@ module dmi_icache_model #(
     input logic                 ftq_target_exit_valid,
     input logic [`DMI_HW_IDX_W-1:0] ftq_target_offset,
     input logic                 s_redirect_valid,
+    input logic                 ftq_redirect_ready,
     input logic                 ftq_flush_all,
     input logic                 ftq_partial_flush,
     input logic [FTQ_IDX_W:0]   ftq_partial_flush_ptr,
@@ -188,7 +189,7 @@ module dmi_icache_model #(
   logic [BufferLines-2:0] buffer_plru;
   bit move_started;  // a move started in this cycle
 
-  // The macro port goes to a redirect read and to the head block's read in the cycle after its
+  // The macro port goes to a redirect read that transfers and to the head block's read in the cycle after its
   // park ends, unless the registered flush of everything drops the park, and refill and move
   // writes wait in those cycles.
   bit parked_last;
@@ -197,7 +198,7 @@ module dmi_icache_model #(
     parked_last  <= !rst && ic_miss_parked;
     flushed_last <= !rst && ftq_flush_all;
   end
-  wire redirect_read = s_redirect_valid || ftq_f0_pdr ||
+  wire redirect_read = (s_redirect_valid && ftq_redirect_ready) || ftq_f0_pdr ||
       (parked_last && !ic_miss_parked && !flushed_last);
 `ifdef DMI_TLM_PREFETCH
   wire pick_accept = pf_accept;

@@ -92,6 +92,7 @@ module tb_tlm_icache #(
       .ic_whole_ptr(),
       .s_redirect_valid (ftq_f0_valid && ftq_f0_redirect && ftq_flush_all),
       .s_redirect_target(ftq_f0_start),
+      .ftq_redirect_ready(1'b1),
       .ftq_flush_all  (ftq_flush_all),
       .ftq_partial_flush(ftq_partial_flush),
       .ftq_partial_flush_ptr(ftq_partial_flush_ptr),
