@@ -47,7 +47,7 @@ module tb_icache #(
   wire ftq_f0_pdr;
   wire s_redirect_valid;
   wire [63:0] s_redirect_target;
-  wire ftq_redirect_ready = 1'b1;
+  wire ftq_redirect_ready;
   wire [1:0] ic_tlb_valid;
   wire ic_pf_done;
   wire [127:0] ic_tlb_vaddr;
@@ -521,6 +521,14 @@ module tb_icache #(
   bit fenced = 1'b0;
   bit latency_flag = 1'b0;
 
+  // backend redirects held with the FTQ's ready low
+  int wait_pct = 0;
+  int wait_left = 0;
+  cmd_t wait_cmd;
+  logic [PTR_W-1:0] wait_ptr = '0;
+  logic redirect_waiting = 1'b0;
+  logic [63:0] wait_target = '0;
+
   typedef struct {
     logic [PTR_W-1:0] ptr;
     logic [63:0] start;
@@ -641,6 +649,7 @@ module tb_icache #(
       pdr_armed = 1'b0;
       override_floor = '0;
       override_cycle = -10;
+      wait_left = 0;
     end else if (pdr_due && cycle + 1 == pdr_cycle) begin
       // the correction takes F0 whatever request is waiting
       if (accepted) seq_start = ftq_f0_start + 64'd32;
@@ -665,8 +674,18 @@ module tb_icache #(
       cmd.offset = 4'hf;
       ftq_f0_offset <= 4'hf;
       override_oldest = 1'b0;
-      if (cmds.size() != 0) begin
+      if (wait_left != 0) begin
+        wait_left--;
+        if (wait_left == 0) cmd = wait_cmd;
+      end else if (cmds.size() != 0) begin
         cmd = cmds.pop_front();
+        if (cmd.kind == CMD_REDIRECT && wait_pct != 0 && $urandom_range(99) < wait_pct) begin
+          // the FTQ offers F0 nothing while the redirect waits
+          wait_cmd = cmd;
+          wait_left = $urandom_range(8, 1);
+          wait_ptr <= next_ptr;
+          cmd.kind = CMD_IDLE;
+        end
       end else if (random_mode) begin
         int roll;
         logic [PTR_W-1:0] oldest_ptr;
@@ -743,21 +762,50 @@ module tb_icache #(
         default: ;
       endcase
     end
+    redirect_waiting <= !rst && wait_left != 0;
+    wait_target <= wait_cmd.start;
   end
 
   // BACKEND PORT
-  // A backend redirect is a redirect with ftq_flush_all. The L1I sees the
-  // port's valid only for a redirect that transfers.
+  // A backend redirect is a redirect with ftq_flush_all. The port's valid is
+  // also high while a redirect waits with the FTQ's ready low, and the
+  // transfer cycle is the cycle of the redirect's F0 request.
   int dropped_lookups = 0;  // F2 lookups in the cycle of a backend redirect
   int dropped_allocs = 0;  // MSHRs that such a lookup allocated
   wire backend_redirect = ftq_f0_valid && ftq_f0_redirect && ftq_flush_all;
   assign ftq_f0_pdr = ftq_f0_valid && ftq_f0_redirect && !ftq_flush_all;
-  assign s_redirect_valid = backend_redirect;
-  assign s_redirect_target = ftq_f0_start;
+  assign s_redirect_valid = backend_redirect || redirect_waiting;
+  assign s_redirect_target = redirect_waiting ? wait_target : ftq_f0_start;
+  assign ftq_redirect_ready = !redirect_waiting;
 
   always @(posedge clk) begin
     if (!rst && backend_redirect && dut.lk_fire) dropped_lookups++;
     if (!rst && backend_redirect && dut.lk_fire) dropped_allocs += $countones(dut.lk_alloc);
+  end
+
+  // WAITING REDIRECT
+  int wait_cycles = 0;
+  int wait_redirects = 0;
+  int wait_beats = 0;  // R beats accepted while a redirect waits
+  int wait_writes = 0;  // refill and move writes while a redirect waits
+  logic wait_seen = 1'b0;
+
+  always @(posedge clk) begin
+    wait_seen <= !rst && redirect_waiting;
+    if (!rst && redirect_waiting) begin
+      wait_cycles++;
+      if (!wait_seen) wait_redirects++;
+      if (m_axi_rvalid && m_axi_rready) wait_beats++;
+      if (dut.fill_busy) wait_writes++;
+      if (ftq_f0_valid || ftq_f0_pdr) fail("the FTQ offered F0 a request while a redirect waited");
+      if (dut.redirect_read) fail($sformatf("redirect read while the redirect to %h waited", wait_target));
+      if (ic_pkt_valid && ic_pkt_ptr == wait_ptr && ic_pkt_start == wait_target)
+        fail($sformatf("packet of the redirect to %h before its transfer", wait_target));
+    end
+    // F1 is loaded in the cycle after a read
+    if (!rst && wait_seen && dut.f1_valid_reg && dut.f1_ptr_reg == wait_ptr &&
+        dut.f1_start_reg == wait_target)
+      fail($sformatf("F1 loaded the redirect to %h while it waited", wait_target));
   end
 
   bit force_ready = 1'b1;
@@ -1083,7 +1131,8 @@ module tb_icache #(
   task automatic wait_idle(input string phase, input int limit = 20000);
     int waited = 0;
     while (waited < limit && (cmds.size() != 0 || ftq_f0_valid || expected.size() != 0 ||
-                              dut.mshr_live != 0 || bursts.size() != 0 || pf_valid || pdr_due)) begin
+                              dut.mshr_live != 0 || bursts.size() != 0 || pf_valid || pdr_due ||
+                              wait_left != 0)) begin
       step(1);
       waited++;
     end
@@ -2975,6 +3024,47 @@ module tb_icache #(
     rvalid_pct = 80;
   endtask
 
+  // BACKEND REDIRECTS THAT WAIT
+  // Run after a reset. Every backend redirect waits 1 to 8 cycles with the port's valid and target
+  // high and the FTQ's ready low, then transfers. The L2 holds the bursts of cold blocks until a
+  // redirect to a warm block is queued, so beats arrive while it waits. At least one refill or move
+  // write must happen in a wait, nothing of the redirect may be read, enter F1 or leave as a packet
+  // before the transfer, and every target must be in F2 in cycle 2 after it.
+  task automatic test_redirect_wait();
+    int checked_before;
+    int on_time_before;
+    reset_dut(4);
+    step(2);
+    force_ready = 1'b1;
+    rvalid_pct = 100;
+    wait_pct = 100;
+    run_block(va_at(4, 0, 0), 34);
+    wait_idle("redirect wait warm");
+    checked_before = redirects_checked;
+    on_time_before = redirects_on_time;
+    for (int i = 0; i < 16; i++) begin
+      int waited = 0;
+      l2_hold = 1'b1;
+      run_block(va_at(6, 4 * i, 0), 4);
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(cmds.size() == 0 && bursts.size() != 0 && bursts[0].ready_at < cycle) && waited < 500);
+      if (waited >= 500) fail("redirect wait: the cold blocks sent no AR");
+      l2_hold = 1'b0;
+      step($urandom_range(3));
+      push_cmd(CMD_REDIRECT, va_at(4, i, 2 * $urandom_range(31)), 1'b1);
+      wait_idle("redirect wait");
+    end
+    wait_pct = 0;
+    rvalid_pct = 80;
+    $display("redirect wait: %0d redirects waited %0d cycles, with %0d R beats and %0d refill or move writes; %0d checked for cycle 2, %0d on time",
+             wait_redirects, wait_cycles, wait_beats, wait_writes, redirects_checked - checked_before,
+             redirects_on_time - on_time_before);
+    if (wait_writes == 0) fail("redirect wait: no refill or move write while a redirect waited");
+    if (redirects_checked - checked_before != 16) fail("redirect wait: a waiting redirect was not checked for cycle 2");
+  endtask
+
   int random_cycles = 20000;
 
   initial begin
@@ -3024,6 +3114,7 @@ module tb_icache #(
     test_walk_fill(1'b1);
     test_owner_reused_error(1'b1);
     test_owner_reused_error(1'b0);
+    test_redirect_wait();
     $display("packets %0d (faulting %0d, error faults %0d, uncached lines %0d), ARs %0d, beats %0d",
              packets, fault_packets, error_faults, uncached_packets, ar_total, beats_total);
     $display("redirect targets handed over without their second line: %0d", short_targets);
