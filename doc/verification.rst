@@ -238,22 +238,20 @@ least 70%. In CI both runs stop after ``TARGET3_INSTR`` instructions
 line from the L2. ``make target3`` runs the whole trace in both variants.
 
 Blocks that end in their first line. The first-line monitor follows every
-block from its F0 request (start and whether it is the first block of an F0
-redirect), through P2 and P3 overrides, the F1 lookup of its second page and
-its F2 demand lookups, to its lanes on the decode port. A block counts when
-its 32 bytes cross into the next line and its lanes end it in the first line:
-at a predicted-taken exit, at a not-taken exit below offset 14 (plus the first
-halfword of a 32-bit instruction that the next block starts there), or else
-at its 32 bytes. A block cut by a backend redirect, fence or predecode
-correction before or after its fetch is left out, as are a block whose first
-line missed in F2, the first block of a redirect overridden at P3, and a block
-that starts in a line's last halfword inside an instruction of the block
-before. Each case left out is counted. For a counted block the monitor counts
-F2 lookups that missed its second line, ARVALID for that line from the MSHR
-such a lookup allocated or first presented since the lookup, ITLB misses of
-its second page and L2 TLB requests for that page within 8 cycles of the miss.
-Every test prints the counts, and ``+first_line_check`` makes an AR or walk
-an error.
+block from its F0 request, through P2 overrides, the F1 lookup of its second
+page and its F2 demand lookups, to its lanes on the decode port. A block
+counts when its 32 bytes cross into the next line and its lanes end it in the
+first line: at a predicted-taken exit, at a not-taken exit below offset 14
+(plus the first halfword of a 32-bit instruction that the next block starts
+there), or else at its 32 bytes. A block cut by a backend redirect, fence or
+predecode correction before or after its fetch is left out, as are a block
+whose first line missed in F2 and a block that starts in a line's last
+halfword inside an instruction of the block before. Each case left out is
+counted. For a counted block the monitor counts F2 lookups that missed its
+second line, ARVALID for that line from the MSHR such a lookup allocated or
+first presented since the lookup, ITLB misses of its second page and L2 TLB
+requests for that page within 8 cycles of the miss. Every test prints the
+counts, and ``+first_line_check`` makes an AR or walk an error.
 
 Passes through one block. ``+pass_block``, ``+pass_exit`` and ``+pass_forbid``
 name a block, its exit and a line. Each delivery of the block with that exit

@@ -44,8 +44,6 @@ module tb_first_line_monitor #(
     // prediction
     input logic bp_p2_valid,
     input logic [FTQ_IDX_W:0] bp_p2_ptr,
-    input logic bp_p3_valid,
-    input logic [FTQ_IDX_W:0] bp_p3_ptr,
     input logic ftq_rec_valid,
     // F0 and F1
     input logic ftq_f0_valid,
@@ -95,9 +93,7 @@ module tb_first_line_monitor #(
     int generation;
     longint unsigned start;
     longint unsigned f0_cycle;
-    bit redirect_first;  // the first block of an F0 redirect
     bit p2_after_f0;
-    bit p3;
     bit first_miss;  // F2 missed the first line, so the block's length was unknown there
     bit lookup;
     longint unsigned lookup_cycle;
@@ -169,10 +165,6 @@ module tb_first_line_monitor #(
     end
     if (b.first_miss) begin
       skip("first line missed in F2");
-      return;
-    end
-    if (b.redirect_first && b.p3) begin
-      skip("redirect target overridden at P3");
       return;
     end
     // the L1I reads the halfword at the start, here the upper half of an instruction
@@ -257,17 +249,15 @@ module tb_first_line_monitor #(
         blocks_by_idx[idx].generation = generation;
         blocks_by_idx[idx].start = ftq_f0_start;
         blocks_by_idx[idx].f0_cycle = tb_pkg::cycle;
-        blocks_by_idx[idx].redirect_first = ftq_f0_redirect;
         corrected[idx] = 0;
       end
 
-      // OVERRIDES
+      // P2 OVERRIDES
       if (bp_p2_valid && !ftq_rec_valid) begin
         idx = int'(bp_p2_ptr) % FTQ_ENTRIES;
         if (blocks_by_idx[idx].fetched && blocks_by_idx[idx].f0_cycle <= tb_pkg::cycle)
           blocks_by_idx[idx].p2_after_f0 = 1;
       end
-      if (bp_p3_valid && !ftq_rec_valid) blocks_by_idx[int'(bp_p3_ptr) % FTQ_ENTRIES].p3 = 1;
 
       // F1: the second page's lookup
       if (miss_open && tb_pkg::cycle > miss_cycle + 8) miss_open = 0;

@@ -726,8 +726,6 @@ module tb_top #(
       .rst(rst),
       .bp_p2_valid(dut.u_bpu.bp_p2_valid),
       .bp_p2_ptr(dut.u_bpu.bp_p2_ptr),
-      .bp_p3_valid(dut.u_bpu.bp_p3_valid),
-      .bp_p3_ptr(dut.u_bpu.bp_p3_ptr),
       .ftq_rec_valid(dut.u_bpu.ftq_rec_valid),
       .ftq_f0_valid(dut.u_icache.ftq_f0_valid),
       .ic_f0_ready(dut.u_icache.ic_f0_ready),
