@@ -248,10 +248,13 @@ predecode correction before or after its fetch is left out, as are a block
 whose first line missed in F2 and a block that starts in a line's last
 halfword inside an instruction of the block before. Each case left out is
 counted. For a counted block the monitor counts F2 lookups that missed its
-second line, ARVALID for that line from the MSHR such a lookup allocated or
-first presented since the lookup, ITLB misses of its second page and L2 TLB
-requests for that page within 8 cycles of the miss. Every test prints the
-counts, and ``+first_line_check`` makes an AR or walk an error.
+second line, ARs for that line, ITLB misses of its second page and L2 TLB
+requests for that page within 8 cycles of the miss. An AR is tied by its ID to
+an MSHR, and so to the demand lookup that last allocated, re-armed or merged
+into that MSHR before its first ARVALID, so a later block that misses the line
+in its own lookup owns that AR. An AR whose MSHR is a prefetch in the next
+cycle (an undone merge) belongs to no block. Every test prints the counts, and
+``+first_line_check`` makes an AR or walk an error.
 
 Passes through one block. ``+pass_block``, ``+pass_exit`` and ``+pass_forbid``
 name a block, its exit and a line. Each delivery of the block with that exit
@@ -396,7 +399,7 @@ arguments, except that ``top_b_hint_ready_low`` also requires hints and
      - dropped pushes, and every return predicted taken goes to the right address
    * - ``top_override_first``
      - override_first (``TOP_OVERRIDE_FIRST_INSTR``)
-     - the first block after a redirect overridden; each of the ten cases 20 times
+     - the first block after a redirect overridden; each of the ten cases 20 times; no AR or walk counted by the first-line monitor
    * - ``top_far_dispatch``
      - far_dispatch
      - 1,800 far targets taken from ITTAGE and committed

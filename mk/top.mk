@@ -189,12 +189,13 @@ TOP_ARGS_ittage_itlb := +program=$(PROGRAMS_DIR)/ittage_itlb/ittage_itlb \
   +override_min_count=50 +override_walk_min_count=50 +max_instr=$(TOP_ITTAGE_ITLB_INSTR)
 
 # The first block after each backend and predecode redirect is overridden at P2 or P3,
-# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss). CI stops after 10,000 of
-# the trace's 16,142 instructions, and make top-full runs the whole trace.
+# some after a fence.i (L1I miss) or an sfence.vma (ITLB miss). Those that end in their first
+# line must not read the next one. CI stops after 10,000 of the trace's 16,142 instructions,
+# and make top-full runs the whole trace.
 TOP_OVERRIDE_FIRST_INSTR ?= 10000
 TOP_NEEDS_override_first := programs-override_first
 TOP_ARGS_override_first := +program=$(PROGRAMS_DIR)/override_first/override_first \
-  +first_override_min=20 +max_instr=$(TOP_OVERRIDE_FIRST_INSTR)
+  +first_override_min=20 +first_line_check +max_instr=$(TOP_OVERRIDE_FIRST_INSTR)
 
 # Indirect calls from one site to handlers near it and 8 MiB away, beyond the main BTB's
 # reach. The handlers' history bits tell the targets apart, so once trained ITTAGE must

@@ -6,7 +6,7 @@ package tb_first_line_pkg;
   longint unsigned blocks = 0;
   longint unsigned after_f0 = 0;  // of them, given that exit by a P2 override after F0
   longint unsigned lookups = 0;  // F2 demand lookups that missed the second line
-  longint unsigned ars = 0;  // ARVALID of an MSHR that such a lookup allocated
+  longint unsigned ars = 0;  // ARs of MSHRs that such a lookup claimed
   longint unsigned page_misses = 0;  // ITLB lookups that missed the second page
   longint unsigned walks = 0;  // L2 TLB requests for that page
   // Blocks left out, by reason
@@ -61,7 +61,9 @@ module tb_first_line_monitor #(
     input logic lk_fire,
     input logic [1:0] lk_need,
     input logic [1:0] lk_alloc,
+    input logic [1:0] lk_merge,
     input logic [2*MSHR_IDX_W-1:0] lk_idx,
+    input logic [MSHR_COUNT-1:0] mshr_prefetch,
     input logic [49:0] line_hi,
     input logic [49:0] line_lo,
     // ports
@@ -96,24 +98,33 @@ module tb_first_line_monitor #(
     bit p2_after_f0;
     bit first_miss;  // F2 missed the first line, so the block's length was unknown there
     bit lookup;
-    longint unsigned lookup_cycle;
-    longint unsigned lookup_line;
     bit ar;
     bit page_miss;
     bit walk;
     longint unsigned ar_cycle;
     longint unsigned walk_cycle;
+    bit counted;  // delivered and counted
+    longint unsigned end_address;
   } block_t;
 
   block_t blocks_by_idx[FTQ_ENTRIES];
   int generation = 0;
   bit corrected[FTQ_ENTRIES];
 
-  // MSHRs allocated for a second line, until their first ARVALID
-  bit alloc_open[MSHR_COUNT];
-  int alloc_idx[MSHR_COUNT];
-  int alloc_generation[MSHR_COUNT];
-  longint unsigned alloc_line[MSHR_COUNT];
+  // The last demand lookup that allocated, re-armed or merged into each MSHR, until its
+  // first ARVALID
+  bit claim_open[MSHR_COUNT];
+  bit claim_second[MSHR_COUNT];  // for the second line of its block
+  int claim_idx[MSHR_COUNT];
+  int claim_generation[MSHR_COUNT];
+  longint unsigned claim_line[MSHR_COUNT];
+
+  // An AR claimed for a second line, judged in the next cycle
+  bit ar_pending = 0;
+  int ar_pending_id;
+  int ar_pending_idx;
+  int ar_pending_generation;
+  longint unsigned ar_pending_cycle;
 
   // Second pages that missed the ITLB, until their walk request or 8 cycles
   bit miss_open;
@@ -137,6 +148,22 @@ module tb_first_line_monitor #(
 
   function automatic void note(string text);
     if (examples.size() < 8) examples.push_back(text);
+  endfunction
+
+  function automatic void note_ar(int idx);
+    block_t b = blocks_by_idx[idx];
+    ars++;
+    note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and presented an AR for line %h in cycle %0d",
+                   b.start, idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
+                   b.end_address, ((b.start >> 6) + 1) << 6, b.ar_cycle));
+  endfunction
+
+  function automatic void note_walk(int idx);
+    block_t b = blocks_by_idx[idx];
+    walks++;
+    note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and requested a walk of page %h in cycle %0d",
+                   b.start, idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
+                   b.end_address, ((b.start >> 12) + 1) << 12, b.walk_cycle));
   endfunction
 
   // The run ends at a lane of another entry, which may be the upper half of a 32-bit
@@ -172,34 +199,21 @@ module tb_first_line_monitor #(
       skip("start in the last halfword inside an instruction of the block before");
       return;
     end
-    // an uncached or merged line shows only at the port, by its first ARVALID since the lookup
-    if (b.lookup && !b.ar && tb_pkg::line_first_arvalid.exists(b.lookup_line)
-        && tb_pkg::line_first_arvalid[b.lookup_line] >= b.lookup_cycle) begin
-      b.ar = 1;
-      b.ar_cycle = tb_pkg::line_first_arvalid[b.lookup_line];
-    end
+    blocks_by_idx[run_idx].counted = 1;
+    blocks_by_idx[run_idx].end_address = block_end;
     blocks++;
     if (b.p2_after_f0) after_f0++;
     if (b.lookup) lookups++;
-    if (b.ar) begin
-      ars++;
-      note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and presented an AR for line %h in cycle %0d",
-                     run_start, run_idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
-                     block_end, line_end, b.ar_cycle));
-    end
+    if (b.ar) note_ar(run_idx);
     if (b.page_miss) page_misses++;
-    if (b.walk) begin
-      walks++;
-      note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and requested a walk of page %h in cycle %0d",
-                     run_start, run_idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
-                     block_end, line_end, b.walk_cycle));
-    end
+    if (b.walk) note_walk(run_idx);
   endfunction
 
   initial if ($test$plusargs("first_line_check")) check = 1;
 
   always @(posedge clk) begin
     int idx;
+    int id;
     longint unsigned pc;
     int offset;
     bit rvc;
@@ -207,7 +221,8 @@ module tb_first_line_monitor #(
     if (rst) begin
       foreach (blocks_by_idx[i]) blocks_by_idx[i].fetched = 0;
       foreach (corrected[i]) corrected[i] = 0;
-      foreach (alloc_open[i]) alloc_open[i] = 0;
+      foreach (claim_open[i]) claim_open[i] = 0;
+      ar_pending = 0;
       miss_open = 0;
       run_open = 0;
       arvalid_before = 0;
@@ -263,9 +278,10 @@ module tb_first_line_monitor #(
       if (miss_open && tb_pkg::cycle > miss_cycle + 8) miss_open = 0;
       if (miss_open && m_tlb_req_valid && m_tlb_req_ready && longint'(m_tlb_req_vpn) == miss_vpn) begin
         miss_open = 0;
-        if (blocks_by_idx[miss_idx].generation == miss_generation) begin
+        if (blocks_by_idx[miss_idx].generation == miss_generation && !blocks_by_idx[miss_idx].walk) begin
           blocks_by_idx[miss_idx].walk = 1;
           blocks_by_idx[miss_idx].walk_cycle = tb_pkg::cycle;
+          if (blocks_by_idx[miss_idx].counted) note_walk(miss_idx);
         end
       end
       if (f1_valid && ic_tlb_valid[1] && !tlb_hit[1]) begin
@@ -281,37 +297,46 @@ module tb_first_line_monitor #(
         end
       end
 
+      // AR OF A CLAIMED MSHR
+      // An override can undo a merge in the cycle of the MSHR's first ARVALID, which then
+      // stays a prefetch AR, so an AR is judged in the next cycle.
+      if (ar_pending) begin
+        ar_pending = 0;
+        if (!mshr_prefetch[ar_pending_id] && blocks_by_idx[ar_pending_idx].generation == ar_pending_generation
+            && !blocks_by_idx[ar_pending_idx].ar) begin
+          blocks_by_idx[ar_pending_idx].ar = 1;
+          blocks_by_idx[ar_pending_idx].ar_cycle = ar_pending_cycle;
+          if (blocks_by_idx[ar_pending_idx].counted) note_ar(ar_pending_idx);
+        end
+      end
+      if (m_axi_arvalid && !arvalid_before) begin
+        id = int'(m_axi_arid);
+        if (claim_open[id] && claim_second[id] && (longint'(m_axi_araddr) >> 6) == claim_line[id]) begin
+          ar_pending = 1;
+          ar_pending_id = id;
+          ar_pending_idx = claim_idx[id];
+          ar_pending_generation = claim_generation[id];
+          ar_pending_cycle = tb_pkg::cycle;
+        end
+        claim_open[id] = 0;
+      end
+
       // F2
       if (lk_fire) begin
         idx = int'(f2_ptr) % FTQ_ENTRIES;
         if (lk_need[0]) blocks_by_idx[idx].first_miss = 1;
-        if (lk_need[1] && line_hi != line_lo) begin
-          if (!blocks_by_idx[idx].lookup) begin
-            blocks_by_idx[idx].lookup_cycle = tb_pkg::cycle;
-            blocks_by_idx[idx].lookup_line = longint'(line_hi);
+        if (lk_need[1] && line_hi != line_lo) blocks_by_idx[idx].lookup = 1;
+        for (int half = 0; half < 2; half++)
+          if (lk_need[half] && (lk_alloc[half] || lk_merge[half])) begin
+            id = int'(lk_idx[MSHR_IDX_W*half+:MSHR_IDX_W]);
+            claim_open[id] = 1;
+            claim_second[id] = half == 1 && line_hi != line_lo;
+            claim_idx[id] = idx;
+            claim_generation[id] = blocks_by_idx[idx].generation;
+            claim_line[id] = longint'(half == 1 ? line_hi : line_lo);
           end
-          blocks_by_idx[idx].lookup = 1;
-          if (lk_alloc[1]) begin
-            int id = int'(lk_idx[MSHR_IDX_W+:MSHR_IDX_W]);
-            alloc_open[id] = 1;
-            alloc_idx[id] = idx;
-            alloc_generation[id] = blocks_by_idx[idx].generation;
-            alloc_line[id] = longint'(line_hi);
-          end
-        end
       end
 
-      // AR of such an MSHR
-      if (m_axi_arvalid && !arvalid_before) begin
-        int id = int'(m_axi_arid);
-        if (alloc_open[id] && (longint'(m_axi_araddr) >> 6) == alloc_line[id]) begin
-          if (blocks_by_idx[alloc_idx[id]].generation == alloc_generation[id]) begin
-            blocks_by_idx[alloc_idx[id]].ar = 1;
-            blocks_by_idx[alloc_idx[id]].ar_cycle = tb_pkg::cycle;
-          end
-        end
-        alloc_open[id] = 0;
-      end
       arvalid_before = m_axi_arvalid && !m_axi_arready;
     end
   end
