@@ -330,3 +330,7 @@ the review's columns.
      - high
      - The park takes an owner's error only while that owner is still busy for the block (``park_own_reg``).
      - ``top_l2_errors`` at seeds 1 to 6, and ``icache_unit`` and ``icache_unit_b`` (owner_reused_error, owner_reused_error_lo, which fail before the fix).
+   * - The backend redirect's ready was a compare of the index with the youngest pointer, a decrement of the predict pointer, and fanned out to every select of the redirect's data, among them the L1I's read address and F1's sampled valid bits. ``make synth SYNTH_VARIANT=1`` missed setup by 34.6 ps on ``s_redirect_idx`` to ``s_redirect_ready`` and arrived 34.1 ps past the 2,350 ps budget.
+     - high
+     - The ready compares the index with two FTQ registers, a full flag and the youngest index, loaded from the pointers' own update terms. The selects of the redirect's data take the port's valid alone, and while a redirect waits F0 takes no block and a predecode correction waits, so only enables wait on the ready. The L1I takes the FTQ's ready on its own input for its redirect read, write yield and F1 load.
+     - ``make synth`` and ``make synth SYNTH_VARIANT=1`` (no failing endpoint, worst WC arrival 2,270.8 ps and 2,310.7 ps), ``formal-ftq`` (the two registers against the pointers), the FTQ checker's ``a_wait_quiet``, ``icache_unit`` and ``icache_unit_b`` (redirect wait phase), ``top_ftq_full``, ``top_ftq_full_refill`` and their ``top_b_`` runs.

@@ -437,12 +437,10 @@ engine's layout below.
 Synthesis results
 -----------------
 
-Both variants were synthesized from commit ``ec82c2d`` (``make synth`` and
+Both variants were synthesized from commit ``2765a04`` (``make synth`` and
 ``make synth SYNTH_VARIANT=1``) with the margins above, and the current RTL
-is that commit's. Variant F meets the clock at both corners and keeps its
-worst slow-corner arrival inside the 2,350 ps budget. Variant B misses setup
-at the slow corner on one port-to-port path, the redirect port's ready, and
-its worst arrival is past the budget.
+is that commit's. Both meet the clock at both corners and keep their worst
+slow-corner arrival inside the 2,350 ps budget.
 
 .. list-table::
    :header-rows: 1
@@ -451,20 +449,23 @@ its worst arrival is past the budget.
      - variant F
      - variant B
    * - worst setup slack, WC
-     - +8.3 ps
-     - -34.6 ps, one endpoint (``s_redirect_idx`` to ``s_redirect_ready``)
+     - +150.4 ps (FTQ allocation pointer to ``m_tlb_req_valid``)
+     - +73.4 ps (``s_redirect_idx`` to ``s_redirect_ready``)
+   * - the redirect port's ready, WC
+     - +153.3 ps
+     - +73.4 ps
    * - worst setup slack, BC
-     - +225.0 ps
-     - +200.9 ps
+     - +291.8 ps
+     - +249.7 ps
    * - failing endpoints, WC and BC
      - 0 and 0
-     - 1 and 0
+     - 0 and 0
    * - worst data arrival, WC
-     - 2,343.7 ps
-     - 2,384.1 ps, 34.1 ps past the 2,350 ps budget
+     - 2,270.8 ps (the ITLB's walk request ASID)
+     - 2,310.7 ps (F2's fresh mask)
    * - cells
-     - 643,298
-     - 717,885
+     - 637,685
+     - 708,559
    * - macros
      - 126, every type as expected
      - 126, every type as expected
@@ -476,52 +477,39 @@ its worst arrival is past the budget.
      - variant F cells
      - variant B cells
    * - ``u_bpu``
-     - 161,200
-     - 160,466
+     - 159,265
+     - 154,972
    * - ``u_deliver``
-     - 158,192
-     - 156,579
+     - 156,358
+     - 155,227
    * - ``u_icache``
-     - 151,940
-     - 225,466
+     - 150,639
+     - 224,108
    * - ``u_ftq``
-     - 104,313
-     - 106,850
+     - 104,882
+     - 106,014
    * - ``u_itlb``
-     - 44,115
-     - 44,145
+     - 42,964
+     - 44,672
    * - ``u_prefetch``
-     - 18,888
-     - 19,585
+     - 18,899
+     - 19,549
    * - ``u_fence_mon``
      - 3,901
-     - 3,944
+     - 3,994
    * - top
-     - 749
-     - 850
+     - 777
+     - 23
 
-The worst setup slack of both variants is on the redirect port's ready, a
-path from port to port through the compare of the redirect index with the
-youngest entry, and the worst arrival of both ends in F1's sampled valid
-bits, from the redirect index through the ready, the F0 address select and
-the valid-bit select. The override exit leaves FTQ registers, and its path
-through the undo of a second line lookup into the AR select reaches the AXI
-port with 185.6 ps (F) and 143.0 ps or more (B) to spare.
-
-These redirect port paths move by tens of picoseconds between runs whose RTL
-differs elsewhere. Commit ``4c15dd7``, whose RTL differs from ``ec82c2d``
-only in the park's owner-error gate, passed in both variants (F: WC +145.6
-ps, BC +285.4 ps, worst arrival 2,300.6 ps, 645,244 cells; B: WC +97.9 ps,
-BC +265.5 ps, worst arrival 2,342.8 ps, 718,206 cells). Commit ``8ca7fbc``
-read F1's valid bits at both the redirect target's sets and the other read's
-sets and picked one with the port's valid ahead of the register. Its
-variant F met setup by 107.2 ps but arrived at 2,387.3 ps (into the fetch
-buffer's read pointer), and its variant B missed setup by 16.6 ps on the
-ready and arrived at 2,398.4 ps (into F2's fresh mask), so that change was
-taken back. The first run of this change (``6b03917``) put the written tags
-of the replay mark behind the redirect port's write yield, 352 enables, and
-variant F arrived at 2,359.6 ps. The tags are now taken from registers one
-cycle after the write.
+The redirect port's ready is one compare of the index with two FTQ
+registers (the full flag and the youngest index), and it drives only
+enables: the FTQ's state, F0's valid, the recovery valid, the flush of
+everything, and the L1I's redirect read, write yield and F1 load. The
+selects of the redirect's data, among them the L1I's read address, take the
+port's valid alone. The ready's port-to-port path therefore holds the
+compare and its fan-out only. The override exit leaves FTQ registers, and
+its path through the undo of a second line lookup into the AR select reaches
+the AXI port with 161.0 ps (F) and 137.7 ps (B) to spare.
 
 Layout
 ------
@@ -920,14 +908,14 @@ The latest runs:
      - run
      - result
    * - ``make gl-reset``
-     - variant F, commit ``ec82c2d``
-     - 30 s, 6.5 GB
-     - 21 s
+     - variant F, commit ``2765a04``
+     - 66 s, 6.5 GB
+     - 58 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-reset SYNTH_VARIANT=1``
-     - variant B, commit ``ec82c2d``
-     - 35 s, 7.3 GB
-     - 24 s
+     - variant B, commit ``2765a04``
+     - 73 s, 7.2 GB
+     - 57 s
      - PASS, the boot AR in cycle 2 after reset
    * - ``make gl-program`` (Verilator 5.032)
      - variant F, commit ``55193d0``
@@ -965,10 +953,6 @@ unknown.
 Open misses and runs not made
 -----------------------------
 
-* Variant B at ``ec82c2d``, listed after five runs of this change: setup
-  missed by 34.6 ps on the redirect port's ready (port to port), and the
-  worst arrival 2,384.1 ps, 34.1 ps past the budget, into F1's sampled valid
-  bits. The best run, ``4c15dd7``, passed in both variants.
 * ``make pnr-dmi_prefetch``, which fails on the FTQ record's three-edge
   chain until the engine registers the record.
 * ``make pnr-dmi_ittage``, missed after two attempts by 18.5 ps of BC hold

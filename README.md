@@ -182,9 +182,9 @@ only documents.
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol | on the models of commit 4f456ff, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
-| synthesis, variant F, before placement | commit ec82c2d (the current RTL), 100 ps setup uncertainty: WC +8.3 ps (the redirect port's ready, port to port), BC +225.0 ps, no failing endpoint; worst WC arrival 2,343.7 ps, from the redirect port into F1's sampled valid bits; 643,298 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
-| synthesis, variant B, before placement | commit ec82c2d, 100 ps setup uncertainty: missed, WC -34.6 ps on one endpoint (the redirect port's ready, port to port), BC +200.9 ps; worst WC arrival 2,384.1 ps, 34.1 ps past the budget, into F1's sampled valid bits; 717,885 cells, 126 macros. The best run of this change, 4c15dd7 (RTL differing only in the park's owner-error gate), passed: WC +97.9 ps, arrival 2,342.8 ps | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1`, listed in the known issues |
-| reset from X at gate level | on the netlists of commit ec82c2d, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
+| synthesis, variant F, before placement | commit 2765a04 (the current RTL), 100 ps setup uncertainty: WC +150.4 ps (FTQ allocation pointer to the walk request valid; the redirect port's ready, port to port, +153.3 ps), BC +291.8 ps, no failing endpoint; worst WC arrival 2,270.8 ps, into the ITLB's walk request ASID; 637,685 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
+| synthesis, variant B, before placement | commit 2765a04, 100 ps setup uncertainty: WC +73.4 ps (the redirect port's ready, port to port), BC +249.7 ps, no failing endpoint; worst WC arrival 2,310.7 ps, into F2's fresh mask; 708,559 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
+| reset from X at gate level | on the netlists of commit 2765a04, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
 | CI | `.ci/run` on a clean clone of commit 4f456ff with an empty `HOME`, not pinned to two cores: 336 s of targets in 5.6 minutes (lint 5 s, elab 4 s, formal 108 s, test 131 s with 148 tests, none failing, coverage 1 s, mutants 87 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
@@ -230,10 +230,6 @@ The full list, one line each, is `dv/known_issues.txt`. The main ones:
 
 - A block that starts in a line's last halfword looks up and may walk the
   next page whatever the length of its instruction.
-- Variant B misses setup by 34.6 ps on the redirect port's ready (port to
-  port) and the plan's 2,350 ps arrival budget by 34.1 ps (into F1's sampled
-  valid bits) at the current RTL, listed after five runs; the best run,
-  whose RTL differed only in one park gate, met both. Variant F meets both.
 - `make pnr` passes on the fence and monitor unit and the ITLB on the
   current constraints. ITTAGE missed BC hold by 18.5 ps after two attempts,
   and the prefetch engine and the micro BTB need RTL changes for same-cycle
