@@ -151,7 +151,7 @@ the traces come from QEMU's per-instruction execution log (Debian package
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1, from the
-`.ci/run` of commit 4f456ff unless a line says otherwise. Later commits change
+`.ci/run` of commit c29f88e unless a line says otherwise. Later commits change
 only documents.
 
 | figure | result | target | measured by |
@@ -178,14 +178,14 @@ only documents.
 | a used buffer line is not requested again | 0 lines requested again after a use with no other line of the set and no `fence.i`, checked in every variant B top-level test, for example 376 ARs in the 256-line `jal` chain | none | `make test-top_b_move_chain` and every `top_b_` test |
 | fence.i window | 300 fences per run, 210 (F) and 174 (B) with a demand miss in F2 in the fence's cycle, 15 on an L1I refill's last beat in the fence's cycle and 15 in the cycle after (B), no AR from the lookups that the fence dropped, no stale byte delivered | no stale line | `make test-top_fence_i_window test-top_b_fence_i_window` |
 | programs without divergence, with the prediction and L1I models in agreement | every top-level test of both variants | no divergence, bit for bit | `make test` |
-| line and branch coverage of the RTL | 98.8% of lines (569 of 576), 98.6% of branches (1,342 of 1,361), 19 of 19 planned cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL | 98.8% of lines (573 of 580), 98.6% of branches (1,346 of 1,365), 19 of 19 planned cover points | 90% | `make coverage` |
 | proofs | 12 of 12 pass (the formal note gives each time and depth) | all proved | `make formal` |
 | mutants | 55 rows: 49 killed, 5 proved equivalent, 1 waived (M44, reason in `dv/mutants/waivers.tsv`) | every mutant killed or proved, at most two waived | `make mutants` |
 | Murphi models of the miss protocol | on the models of commit 4f456ff, with the re-arm of a refill that a buffer use made stale: 21 of 21 configurations give their expected result, the longest passing one 136 s (`miss_msg` variant B, 2,835,892 states) | each within five minutes | `make model` |
 | synthesis, variant F, before placement | commit 2765a04 (the current RTL), 100 ps setup uncertainty: WC +150.4 ps (FTQ allocation pointer to the walk request valid; the redirect port's ready, port to port, +153.3 ps), BC +291.8 ps, no failing endpoint; worst WC arrival 2,270.8 ps, into the ITLB's walk request ASID; 637,685 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth` |
 | synthesis, variant B, before placement | commit 2765a04, 100 ps setup uncertainty: WC +73.4 ps (the redirect port's ready, port to port), BC +249.7 ps, no failing endpoint; worst WC arrival 2,310.7 ps, into F2's fresh mask; 708,559 cells, 126 macros | no negative slack, worst WC arrival 2,350 ps | `make synth SYNTH_VARIANT=1` |
 | reset from X at gate level | on the netlists of commit 2765a04, every control output low in both reset cycles and known for the 16 cycles after, with the boot AR in cycle 2, in both variants | every control output known | `make gl-reset`, `make gl-reset SYNTH_VARIANT=1` |
-| CI | `.ci/run` on a clean clone of commit 4f456ff with an empty `HOME`, not pinned to two cores: 336 s of targets in 5.6 minutes (lint 5 s, elab 4 s, formal 108 s, test 131 s with 148 tests, none failing, coverage 1 s, mutants 87 s) | 60 minutes on two cores | `bash .ci/run` |
+| CI | `.ci/run` on a clean clone of commit c29f88e with an empty `HOME`, not pinned to two cores: 905 s of targets in 15.1 minutes (lint 10 s, elab 10 s, formal 211 s, test 414 s with 148 tests, none failing, coverage 4 s, mutants 256 s) | 60 minutes on two cores | `bash .ci/run` |
 
 `make top-seeds` and `make gl-program` were not run on this RTL. The
 synthesis note gives the earlier figures and the gate-level details.
