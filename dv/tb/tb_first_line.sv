@@ -150,20 +150,22 @@ module tb_first_line_monitor #(
     if (examples.size() < 8) examples.push_back(text);
   endfunction
 
-  function automatic void note_ar(int idx);
+  // a request for the line or page past the block's end, of 2**shift bytes
+  function automatic void note_past_end(int idx, string request, int shift, longint unsigned at);
     block_t b = blocks_by_idx[idx];
-    ars++;
-    note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and presented an AR for line %h in cycle %0d",
+    note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and %s %h in cycle %0d",
                    b.start, idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
-                   b.end_address, ((b.start >> 6) + 1) << 6, b.ar_cycle));
+                   b.end_address, request, ((b.start >> shift) + 1) << shift, at));
+  endfunction
+
+  function automatic void note_ar(int idx);
+    ars++;
+    note_past_end(idx, "presented an AR for line", 6, blocks_by_idx[idx].ar_cycle);
   endfunction
 
   function automatic void note_walk(int idx);
-    block_t b = blocks_by_idx[idx];
     walks++;
-    note($sformatf("block at %h (entry %0d, F0 in cycle %0d%s) ends at %h and requested a walk of page %h in cycle %0d",
-                   b.start, idx, b.f0_cycle, b.p2_after_f0 ? ", exit from P2 after F0" : "",
-                   b.end_address, ((b.start >> 12) + 1) << 12, b.walk_cycle));
+    note_past_end(idx, "requested a walk of page", 12, blocks_by_idx[idx].walk_cycle);
   endfunction
 
   // The run ends at a lane of another entry, which may be the upper half of a 32-bit
